@@ -1,0 +1,97 @@
+// Flop FIFO
+
+`include "trm_assert.svh"
+
+module trm_fifo #(
+    parameter int unsigned Width = 8,
+    parameter int unsigned Depth = 4,
+    localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1,
+    localparam int unsigned CountWidth = $clog2(Depth + 1)
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  flush_i,
+    input  logic                  in_valid_i,
+    output logic                  in_ready_o,
+    input  logic [     Width-1:0] in_data_i,
+    output logic                  out_valid_o,
+    input  logic                  out_ready_i,
+    output logic [     Width-1:0] out_data_o,
+    output logic [CountWidth-1:0] count_o
+);
+
+  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
+  localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
+
+  logic [Width-1:0] storage_q[Depth];
+  logic [PtrWidth-1:0] write_ptr_q, write_ptr_d;
+  logic [PtrWidth-1:0] read_ptr_q, read_ptr_d;
+  logic [CountWidth-1:0] count_q, count_d;
+  logic push, pop;
+
+  // Handshakes
+  assign in_ready_o = (count_q != FullCount);
+  assign out_valid_o = (count_q != '0);
+  assign push = in_valid_i && in_ready_o;
+  assign pop = out_valid_o && out_ready_i;
+  assign out_data_o = storage_q[read_ptr_q];
+  assign count_o = count_q;
+
+  // Advance pointers and count
+  always_comb begin
+    write_ptr_d = write_ptr_q;
+    read_ptr_d = read_ptr_q;
+    count_d = count_q;
+    if (flush_i) begin
+      write_ptr_d = '0;
+      read_ptr_d = '0;
+      count_d = '0;
+    end else begin
+      if (push) begin
+        write_ptr_d = (write_ptr_q == LastPtr) ? '0 : write_ptr_q + 1'b1;
+      end
+      if (pop) begin
+        read_ptr_d = (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
+      end
+      if (push && !pop) begin
+        count_d = count_q + 1'b1;
+      end else if (pop && !push) begin
+        count_d = count_q - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      count_q <= '0;
+    end else begin
+      write_ptr_q <= write_ptr_d;
+      read_ptr_q <= read_ptr_d;
+      count_q <= count_d;
+    end
+  end
+
+  // Write storage on push only
+  always_ff @(posedge clk_i) begin
+    if (push && !flush_i) begin
+      storage_q[write_ptr_q] <= in_data_i;
+    end
+  end
+
+  // Checks
+  `TRM_ASSERT(NoPushWhenFull_A, push |-> (count_q != FullCount))
+  `TRM_ASSERT(NoPopWhenEmpty_A, pop |-> (count_q != '0))
+  // verilator lint_off CMPCONST
+  `TRM_ASSERT(CountInRange_A, count_q <= FullCount)
+  // verilator lint_on CMPCONST
+  `TRM_ASSERT(PointersMatchCount_A,
+              ((count_q == '0) || (count_q == FullCount)) == (write_ptr_q == read_ptr_q))
+  `TRM_ASSERT(OutputHeld_A, (out_valid_o && !out_ready_i && !flush_i) |=> (out_valid_o && $stable
+                            (out_data_o)))
+  `TRM_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
+  `TRM_ASSERT_KNOWN(OutReadyKnown_A, out_ready_i)
+  `TRM_ASSERT_KNOWN(FlushKnown_A, flush_i)
+
+endmodule

@@ -1,0 +1,31 @@
+// Flop synchronizer
+
+module trm_sync #(
+    parameter int unsigned Width  = 1,
+    parameter int unsigned Stages = 2
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic [Width-1:0] d_i,
+    output logic [Width-1:0] q_o
+);
+
+  logic [Width-1:0] stage_q[Stages];
+
+  // Shift through the chain
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned i = 0; i < Stages; i++) begin
+        stage_q[i] <= '0;
+      end
+    end else begin
+      stage_q[0] <= d_i;
+      for (int unsigned i = 1; i < Stages; i++) begin
+        stage_q[i] <= stage_q[i-1];
+      end
+    end
+  end
+
+  assign q_o = stage_q[Stages-1];
+
+endmodule
