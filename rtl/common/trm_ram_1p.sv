@@ -15,24 +15,154 @@ module trm_ram_1p #(
     output logic [    Width-1:0] rdata_o
 );
 
-  logic [Width-1:0] storage_q[Depth];
-  logic [Width-1:0] rdata_q;
+  // Arrays above this size go to macros when they are enabled
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam int unsigned NumShapes = 15;
 
-  // Write on a selected write
-  always_ff @(posedge clk_i) begin
-    if (cs_i && we_i) begin
-      storage_q[addr_i] <= wdata_i;
+`ifdef TRM_ASAP7_MACROS
+  localparam bit UseMacros = (Width * Depth) > MaxFlopBits;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  // Macro shapes
+  function automatic int unsigned shape_words(int unsigned index);
+    case (index)
+      0: return 256;
+      1: return 256;
+      2: return 256;
+      3: return 256;
+      4: return 256;
+      5: return 2048;
+      6: return 128;
+      7: return 64;
+      8: return 64;
+      9: return 64;
+      10: return 64;
+      11: return 64;
+      12: return 64;
+      13: return 32;
+      default: return 512;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_bits(int unsigned index);
+    case (index)
+      0: return 256;
+      1: return 128;
+      2: return 64;
+      3: return 34;
+      4: return 32;
+      5: return 39;
+      6: return 64;
+      7: return 256;
+      8: return 28;
+      9: return 25;
+      10: return 22;
+      11: return 21;
+      12: return 20;
+      13: return 46;
+      default: return 8;
+    endcase
+  endfunction
+
+  // Choose the shape with the fewest macro bits, then the fewest tiles
+  function automatic int unsigned pick_shape(int unsigned width, int unsigned depth);
+    int unsigned best_bits = 0;
+    int unsigned best_tiles = 0;
+    int unsigned best = 0;
+    for (int unsigned i = 0; i < NumShapes; i++) begin
+      int unsigned columns = (width + shape_bits(i) - 1) / shape_bits(i);
+      int unsigned rows = (depth + shape_words(i) - 1) / shape_words(i);
+      int unsigned tiles = columns * rows;
+      int unsigned bits = tiles * shape_words(i) * shape_bits(i);
+      if (i == 0 || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
+        best = i;
+        best_bits = bits;
+        best_tiles = tiles;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  // Read on a selected read and hold otherwise
-  always_ff @(posedge clk_i) begin
-    if (cs_i && !we_i) begin
-      rdata_q <= storage_q[addr_i];
+  if (UseMacros) begin : gen_macros
+    localparam int unsigned Shape = pick_shape(Width, Depth);
+    localparam int unsigned MacroWords = shape_words(Shape);
+    localparam int unsigned MacroBits = shape_bits(Shape);
+    localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
+    localparam int unsigned Columns = (Width + MacroBits - 1) / MacroBits;
+    localparam int unsigned Rows = (Depth + MacroWords - 1) / MacroWords;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PaddedWidth = Columns * MacroBits;
+    localparam int unsigned FullAddrWidth = MacroAddrWidth + RowWidth;
+
+    logic [FullAddrWidth-1:0] full_addr;
+    logic [MacroAddrWidth-1:0] macro_addr;
+    logic [RowWidth-1:0] row;
+    logic [RowWidth-1:0] read_row_q;
+    logic [PaddedWidth-1:0] padded_wdata;
+    logic [PaddedWidth-1:0] row_rdata[Rows];
+
+    // Split the address into row and word
+    assign full_addr = FullAddrWidth'(addr_i);
+    assign macro_addr = full_addr[MacroAddrWidth-1:0];
+    assign row = (Rows > 1) ? full_addr[FullAddrWidth-1:MacroAddrWidth] : '0;
+    assign padded_wdata = PaddedWidth'(wdata_i);
+
+    // Select only the macros of the addressed row
+    for (genvar r = 0; r < Rows; r++) begin : gen_row
+      logic row_ce;
+      assign row_ce = cs_i && (row == RowWidth'(r));
+
+      for (genvar c = 0; c < Columns; c++) begin : gen_column
+        trm_ram_1p_macro #(
+            .Words(MacroWords),
+            .Bits (MacroBits)
+        ) u_tile (
+            .clk_i  (clk_i),
+            .ce_i   (row_ce),
+            .we_i   (we_i),
+            .addr_i (macro_addr),
+            .wdata_i(padded_wdata[c*MacroBits+:MacroBits]),
+            .rdata_o(row_rdata[r][c*MacroBits+:MacroBits])
+        );
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    // Remember the row of the last read
+    always_ff @(posedge clk_i) begin
+      if (cs_i && !we_i) begin
+        read_row_q <= row;
+      end
+    end
+
+    // Padding bits above Width are read back unused
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PaddedWidth-1:0] selected_rdata;
+    // verilator lint_on UNUSEDSIGNAL
+    assign selected_rdata = row_rdata[read_row_q];
+    assign rdata_o = selected_rdata[Width-1:0];
+
+  end else begin : gen_flops
+    logic [Width-1:0] storage_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    // Write on a selected write
+    always_ff @(posedge clk_i) begin
+      if (cs_i && we_i) begin
+        storage_q[addr_i] <= wdata_i;
+      end
+    end
+
+    // Read on a selected read and hold otherwise
+    always_ff @(posedge clk_i) begin
+      if (cs_i && !we_i) begin
+        rdata_q <= storage_q[addr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
 
   // Checks
   `TRM_ASSERT_CLK(AddrInRange_A, cs_i |-> (32'(addr_i) < Depth), clk_i, 1'b1)

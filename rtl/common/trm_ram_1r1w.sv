@@ -19,24 +19,135 @@ module trm_ram_1r1w #(
   // A read of the address written in the same cycle returns the old data.
   // Callers that need the new data must forward it themselves.
 
-  logic [Width-1:0] storage_q[Depth];
-  logic [Width-1:0] rdata_q;
+  // Arrays above this size go to macros when they are enabled
+  localparam int unsigned MaxFlopBits = 4096;
+  localparam int unsigned NumShapes = 3;
 
-  // Write port
-  always_ff @(posedge clk_i) begin
-    if (we_i) begin
-      storage_q[waddr_i] <= wdata_i;
+`ifdef TRM_ASAP7_MACROS
+  localparam bit UseMacros = (Width * Depth) > MaxFlopBits;
+`else
+  localparam bit UseMacros = 1'b0;
+`endif
+
+  // Macro shapes
+  function automatic int unsigned shape_words(int unsigned index);
+    case (index)
+      0: return 128;
+      1: return 64;
+      default: return 32;
+    endcase
+  endfunction
+
+  function automatic int unsigned shape_bits(int unsigned index);
+    case (index)
+      0: return 64;
+      1: return 64;
+      default: return 46;
+    endcase
+  endfunction
+
+  // Choose the shape with the fewest macro bits, then the fewest tiles
+  function automatic int unsigned pick_shape(int unsigned width, int unsigned depth);
+    int unsigned best_bits = 0;
+    int unsigned best_tiles = 0;
+    int unsigned best = 0;
+    for (int unsigned i = 0; i < NumShapes; i++) begin
+      int unsigned columns = (width + shape_bits(i) - 1) / shape_bits(i);
+      int unsigned rows = (depth + shape_words(i) - 1) / shape_words(i);
+      int unsigned tiles = columns * rows;
+      int unsigned bits = tiles * shape_words(i) * shape_bits(i);
+      if (i == 0 || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
+        best = i;
+        best_bits = bits;
+        best_tiles = tiles;
+      end
     end
-  end
+    return best;
+  endfunction
 
-  // Read port, held between reads
-  always_ff @(posedge clk_i) begin
-    if (re_i) begin
-      rdata_q <= storage_q[raddr_i];
+  if (UseMacros) begin : gen_macros
+    localparam int unsigned Shape = pick_shape(Width, Depth);
+    localparam int unsigned MacroWords = shape_words(Shape);
+    localparam int unsigned MacroBits = shape_bits(Shape);
+    localparam int unsigned MacroAddrWidth = $clog2(MacroWords);
+    localparam int unsigned Columns = (Width + MacroBits - 1) / MacroBits;
+    localparam int unsigned Rows = (Depth + MacroWords - 1) / MacroWords;
+    localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
+    localparam int unsigned PaddedWidth = Columns * MacroBits;
+    localparam int unsigned FullAddrWidth = MacroAddrWidth + RowWidth;
+
+    logic [FullAddrWidth-1:0] full_waddr;
+    logic [FullAddrWidth-1:0] full_raddr;
+    logic [RowWidth-1:0] write_row;
+    logic [RowWidth-1:0] read_row;
+    logic [RowWidth-1:0] read_row_q;
+    logic [PaddedWidth-1:0] padded_wdata;
+    logic [PaddedWidth-1:0] row_rdata[Rows];
+
+    // Split the addresses into row and word
+    assign full_waddr = FullAddrWidth'(waddr_i);
+    assign full_raddr = FullAddrWidth'(raddr_i);
+    assign write_row = (Rows > 1) ? full_waddr[FullAddrWidth-1:MacroAddrWidth] : '0;
+    assign read_row = (Rows > 1) ? full_raddr[FullAddrWidth-1:MacroAddrWidth] : '0;
+    assign padded_wdata = PaddedWidth'(wdata_i);
+
+    // Enable only the macros of the addressed rows
+    for (genvar r = 0; r < Rows; r++) begin : gen_row
+      logic row_we;
+      logic row_re;
+      assign row_we = we_i && (write_row == RowWidth'(r));
+      assign row_re = re_i && (read_row == RowWidth'(r));
+
+      for (genvar c = 0; c < Columns; c++) begin : gen_column
+        trm_ram_1r1w_macro #(
+            .Words(MacroWords),
+            .Bits (MacroBits)
+        ) u_tile (
+            .clk_i  (clk_i),
+            .we_i   (row_we),
+            .waddr_i(full_waddr[MacroAddrWidth-1:0]),
+            .wdata_i(padded_wdata[c*MacroBits+:MacroBits]),
+            .re_i   (row_re),
+            .raddr_i(full_raddr[MacroAddrWidth-1:0]),
+            .rdata_o(row_rdata[r][c*MacroBits+:MacroBits])
+        );
+      end
     end
-  end
 
-  assign rdata_o = rdata_q;
+    // Remember the row of the last read
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        read_row_q <= read_row;
+      end
+    end
+
+    // Padding bits above Width are read back unused
+    // verilator lint_off UNUSEDSIGNAL
+    logic [PaddedWidth-1:0] selected_rdata;
+    // verilator lint_on UNUSEDSIGNAL
+    assign selected_rdata = row_rdata[read_row_q];
+    assign rdata_o = selected_rdata[Width-1:0];
+
+  end else begin : gen_flops
+    logic [Width-1:0] storage_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    // Write port
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        storage_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    // Read port, held between reads
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= storage_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
 
   // Checks
   `TRM_ASSERT_CLK(WriteAddrInRange_A, we_i |-> (32'(waddr_i) < Depth), clk_i, 1'b1)

@@ -1,0 +1,25 @@
+// ASAP7 SRAM macro model, 2048 words by 39 bits
+
+module fakeram7_2048x39 (
+    input  logic        clk,
+    input  logic        ce_in,
+    input  logic        we_in,
+    input  logic [10:0] addr_in,
+    input  logic [38:0] wd_in,
+    output logic [38:0] rd_out
+);
+
+  trm_model_sram_1p #(
+      .Words    (2048),
+      .Bits     (39),
+      .MacroName("fakeram7_2048x39")
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule

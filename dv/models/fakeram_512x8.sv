@@ -1,0 +1,25 @@
+// ASAP7 SRAM macro model, 512 words by 8 bits
+
+module fakeram_512x8 (
+    input  logic       clk,
+    input  logic       ce_in,
+    input  logic       we_in,
+    input  logic [8:0] addr_in,
+    input  logic [7:0] wd_in,
+    output logic [7:0] rd_out
+);
+
+  trm_model_sram_1p #(
+      .Words    (512),
+      .Bits     (8),
+      .MacroName("fakeram_512x8")
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
+
+endmodule
