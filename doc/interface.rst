@@ -1,0 +1,1077 @@
+Tahiti-RMA interface specification
+==================================
+
+Tahiti-RMA moves data between the host memories of network nodes without the
+remote processor taking part. Software on a node writes 64-byte commands into
+host rings and rings a doorbell. The engine fetches the commands, reads the
+source data from host memory over its AXI4 master and sends packets on the
+request channel. The engine of the destination node checks each request
+against its memory-region table, writes or reads its own host memory and
+answers on the response channel. Completions update counters and are reported
+as events in host rings.
+
+This document gives everything that you can see at the ports and registers. A
+testbench written from it alone must be able to predict every packet, host
+memory access that matters, completion, counter value and event.
+
+All multi-byte fields are little-endian. Byte 0 of a 64-byte structure is in
+bits 7:0 of the 512-bit beat that carries it. The package ``trm_pkg`` defines
+every format below as a packed struct, with the same names.
+
+Ports
+-----
+
+There is one clock, ``clk_i``, and one active-low asynchronous reset,
+``rst_ni``, whose release is synchronized inside the block. All other ports are
+synchronous to the rising edge of ``clk_i``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port group
+     - Direction
+     - Width
+     - Use
+   * - ``node_id_i``
+     - in
+     - 16
+     - this engine's node number, static while out of reset
+   * - ``s_axil_*``
+     - AXI4-Lite slave
+     - 24-bit address, 32-bit data
+     - registers and doorbells
+   * - ``m_axi_*``
+     - AXI4 master
+     - 64-bit address, 512-bit data, 8-bit ID
+     - all host memory traffic
+   * - ``m_axis_req_*``
+     - AXI4-Stream out
+     - 512-bit ``tdata``, ``tkeep``, ``tlast``, 16-bit ``tdest``, 1-bit ``tuser``
+     - requests sent
+   * - ``s_axis_req_*``
+     - AXI4-Stream in
+     - as above
+     - requests received
+   * - ``m_axis_rsp_*``
+     - AXI4-Stream out
+     - as above
+     - responses sent
+   * - ``s_axis_rsp_*``
+     - AXI4-Stream in
+     - as above
+     - responses received
+   * - ``fail_valid_i``, ``fail_ready_o``, ``fail_node_i``
+     - valid/ready in
+     - 16-bit node
+     - the transport declares a node failed
+   * - ``irq_o``
+     - out
+     - 256
+     - one-cycle pulse per event-queue interrupt
+   * - ``clk_en_o``
+     - out
+     - 10
+     - per-unit clock enables, for the chip's clock controller
+
+AXI signals not listed (lock, cache, prot, qos, region, user) are absent. The
+master always issues INCR bursts (``awburst``/``arburst`` = 1) of full 64-byte
+beats (``awsize``/``arsize`` = 6) with ``awlen``/``arlen`` of 0 to 3, and a
+burst never crosses a 256-byte boundary. Write strobes select the bytes that
+are written. The master accepts read data and write responses for different
+IDs in any order, and it relies on the AXI rule that responses with one ID
+return in issue order.
+
+On the four streams, ``tdest`` carries the destination node of the packet and
+``tuser`` is the poison bit of the beat. Every beat is 64 bytes wide. The
+first beat of a packet is its header and ``tlast`` marks its last beat.
+
+The transport
+~~~~~~~~~~~~~
+
+The engine expects the following of the transport that connects it to the
+fabric.
+
+* Every packet is delivered exactly once, whole, to the node named in
+  ``tdest``. Packets may be reordered in any way, within and across classes.
+* Requests and responses travel in separate classes, so a blocked request
+  channel never blocks responses.
+* After the transport declares node N failed (``fail_valid_i`` with
+  ``fail_node_i`` = N, held until ``fail_ready_o``), it discards every packet
+  to N and delivers none from N.
+* When the engine is reset, the transport's engine-side streams are reset with
+  it. The transport drops any packet that was partly transferred on them and
+  every packet that belongs to the engine's previous session, in both
+  directions, before the engine leaves reset. The other engines are told that
+  this node failed.
+
+Registers
+---------
+
+The AXI4-Lite address space of 16 MB is split into windows of 1 MB selected by
+address bits 23:20. Every register is 32 bits wide and must be accessed as a
+whole word at a word-aligned address. Byte strobes other than ``4'b1111`` are
+ignored for read-only registers and give undefined results elsewhere. An
+access to an address that holds no register returns SLVERR, with read data of
+zero, and has no effect. The block accepts one AXI4-Lite transaction at a
+time and returns its response before it accepts the next.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Window
+     - Base
+     - Contents
+   * - 0
+     - ``0x000000``
+     - global registers
+   * - 1
+     - ``0x100000``
+     - doorbell pages, 4 KB per queue
+   * - 2
+     - ``0x200000``
+     - queue configuration, 64 bytes per queue
+   * - 3
+     - ``0x300000``
+     - memory-region table, 32 bytes per entry
+   * - 4
+     - ``0x400000``
+     - counters, 16 bytes per counter
+   * - 5
+     - ``0x500000``
+     - event queues, 64 bytes per event queue
+   * - 6
+     - ``0x600000``
+     - request tracker and failed-node map
+   * - 7
+     - ``0x700000``
+     - atomic unit
+   * - 8
+     - ``0x800000``
+     - host memory port status
+   * - 9
+     - ``0x900000``
+     - target memory engine status
+   * - 10
+     - ``0xA00000``
+     - ordering unit status
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - ``0x00``
+     - ``ID``
+     - RO
+     - ``0x54524D41``
+     - block identifier
+   * - ``0x04``
+     - ``VERSION``
+     - RO
+     - ``0x00010000``
+     - major version in bits 31:16, minor in bits 15:0
+   * - ``0x08``
+     - ``NODE_ID``
+     - RO
+     - strap
+     - ``node_id_i`` in bits 15:0
+   * - ``0x0C``
+     - ``CONFIG``
+     - RO
+     - build
+     - log2 of the queue count in bits 3:0, log2 of the tag count in bits 7:4,
+       log2 of the event-queue count in bits 11:8, log2 of the counter count
+       in bits 15:12, log2 of the region count in bits 19:16
+   * - ``0x10``
+     - ``IDLE_LIMIT``
+     - RW
+     - 32
+     - idle cycles before a unit's clock enable drops, 1 to 64 (values
+       outside are clamped)
+   * - ``0x14``
+     - ``CLOCK_ENABLE``
+     - RO
+     - 
+     - the ten unit clock enables, as on ``clk_en_o``
+   * - ``0x18``
+     - ``GATE_CONTROL``
+     - RW
+     - 1
+     - bit 0: clock gating allowed. When 0 every enable stays high.
+   * - ``0x1C``
+     - ``UNIT_IDLE``
+     - RO
+     - 
+     - the ten unit idle flags
+   * - ``0x20``
+     - ``ERR_STATUS``
+     - RW1C
+     - 0
+     - bit 0: an error was captured. Bits 11:8 unit, bits 23:16 status code of
+       the first error captured since the bit was cleared. Write 1 to bit 0 to
+       clear.
+   * - ``0x24``
+     - ``ERR_INFO``
+     - RO
+     - 0
+     - unit-specific detail of the captured error (queue number for a command
+       fetch error, node for a failed destination, tag otherwise)
+   * - ``0x28``
+     - ``ERR_COUNT``
+     - RO
+     - 0
+     - errors reported since reset, saturating
+
+The unit numbers used in ``CLOCK_ENABLE``, ``UNIT_IDLE``, ``ERR_STATUS`` and
+``clk_en_o`` are: 0 command front end, 1 ordering unit, 2 request tracker,
+3 initiator engine, 4 target front end, 5 target memory engine, 6 atomic unit,
+7 counter unit, 8 event unit, 9 host memory port.
+
+Queues and doorbells
+~~~~~~~~~~~~~~~~~~~~
+
+A queue is a ring of 2^SIZE commands of 64 bytes in host memory, starting at a
+64-byte aligned base. The command with index I is at base + 64 x (I mod
+2^SIZE). Indexes are 16 bits and wrap. You write commands at the producer
+index and then write the new producer index to the queue's doorbell at
+``0x100000 + 0x1000 x Q``. Only bits 15:0 of the write are used, and the other
+offsets of the page are reserved. A doorbell write to a disabled queue is
+ignored.
+
+The engine fetches commands from the consumer index up to the producer index.
+A slot may be rewritten once the consumer index has passed it. The producer
+index must never run ahead of the consumer index by more than 2^SIZE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (queue Q at ``0x200000 + 0x40 x Q``)
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - ``0x00``
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - ring base bits 31:6 (bits 5:0 read as zero)
+   * - ``0x04``
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - ring base bits 63:32
+   * - ``0x08``
+     - ``RING_SIZE``
+     - RW
+     - 0
+     - log2 of the ring size in commands, 1 to 15
+   * - ``0x0C``
+     - ``CONTROL``
+     - RW
+     - 0
+     - bit 0: enable. Bits 15:8: error event queue.
+   * - ``0x10``
+     - ``PRODUCER``
+     - RO
+     - 0
+     - last producer index written to the doorbell
+   * - ``0x14``
+     - ``CONSUMER``
+     - RO
+     - 0
+     - index of the next command to fetch
+   * - ``0x18``
+     - ``STATUS``
+     - RO
+     - 0
+     - bits 1:0: state (0 disabled, 1 active, 2 draining, 3 error). Bit 8:
+       commands buffered or in flight.
+
+Enable a queue by writing ``RING_BASE_*`` and ``RING_SIZE`` while it is
+disabled, then setting ``CONTROL`` bit 0. Enabling a queue sets its producer
+and consumer indexes to zero. Configuration writes to an enabled queue are
+ignored, except to ``CONTROL``. Clearing the enable bit starts a drain, which
+is described under Queue disable.
+
+Memory-region table
+~~~~~~~~~~~~~~~~~~~
+
+A remote key is a 32-bit value. Its bits 11:0 select an entry of the
+4,096-entry memory-region table of the target, and its bits 31:12 must match
+the entry's check value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (entry E at ``0x300000 + 0x20 x E``)
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - ``0x00``
+     - ``CHECK``
+     - RW
+     - 0
+     - check value in bits 19:0
+   * - ``0x04``
+     - ``RIGHTS``
+     - RW
+     - 0
+     - bit 0 remote read, bit 1 remote write, bit 2 remote atomic, bit 3
+       valid
+   * - ``0x08``
+     - ``BASE_LO``
+     - RW
+     - 0
+     - region base bits 31:0
+   * - ``0x0C``
+     - ``BASE_HI``
+     - RW
+     - 0
+     - region base bits 63:32
+   * - ``0x10``
+     - ``LENGTH_LO``
+     - RW
+     - 0
+     - region length in bytes, bits 31:0
+   * - ``0x14``
+     - ``LENGTH_HI``
+     - RW
+     - 0
+     - region length bits 63:32
+
+Clear the valid bit before you change an entry and set it last. A request
+that is checked while an entry changes sees either the old or the new value of
+each register. The table's contents are not reset. Software must write every
+entry it uses, and clear the valid bit of every other entry, after each reset.
+
+Counters
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (counter C at ``0x400000 + 0x10 x C``)
+     - Name
+     - Access
+     - Contents
+   * - ``0x0``
+     - ``SUCCESS_LO``
+     - RW
+     - success count bits 31:0
+   * - ``0x4``
+     - ``SUCCESS_HI``
+     - RW
+     - success count bits 63:32
+   * - ``0x8``
+     - ``FAILURE_LO``
+     - RW
+     - failure count bits 31:0
+   * - ``0xC``
+     - ``FAILURE_HI``
+     - RW
+     - failure count bits 63:32
+
+Reading a ``_LO`` register returns the low half and captures the high half of
+the same 64-bit value, which the next read of the matching ``_HI`` register
+returns. Writing a ``_LO`` register holds the value, and writing the matching
+``_HI`` register then stores the 64-bit value through the counter pipeline, as
+a counter set would. Triggered operations are not released by a register
+write. Counter values are not reset. Software must set every counter it uses
+after each reset.
+
+Event queues
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (event queue V at ``0x500000 + 0x40 x V``)
+     - Name
+     - Access
+     - Reset
+     - Contents
+   * - ``0x00``
+     - ``BASE_LO``
+     - RW
+     - 0
+     - ring base bits 31:6
+   * - ``0x04``
+     - ``BASE_HI``
+     - RW
+     - 0
+     - ring base bits 63:32
+   * - ``0x08``
+     - ``SIZE``
+     - RW
+     - 0
+     - log2 of the ring size in events, 1 to 15
+   * - ``0x0C``
+     - ``CONSUMER``
+     - RW
+     - 0
+     - index of the next event software will read (16 bits)
+   * - ``0x10``
+     - ``PRODUCER``
+     - RO
+     - 0
+     - index of the next event the engine will write
+   * - ``0x14``
+     - ``THRESHOLD``
+     - RW
+     - 1
+     - events that raise an interrupt at once, 1 to 65,535
+   * - ``0x18``
+     - ``HOLDOFF``
+     - RW
+     - 0
+     - holdoff time in units of 256 cycles, 0 to 65,535
+   * - ``0x1C``
+     - ``CONTROL``
+     - RW
+     - 0
+     - bit 0: enable. Bit 1: interrupts enabled.
+   * - ``0x20``
+     - ``OVERFLOW_COUNT``
+     - RO
+     - 0
+     - events dropped because the ring was full, saturating. Cleared with the
+       flag.
+   * - ``0x24``
+     - ``STATUS``
+     - RW1C
+     - 0
+     - bit 0: overflow flag. Write 1 to clear the flag and the count.
+
+Setting the enable bit sets the producer index to zero and the phase to 1.
+
+Request tracker
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (``0x600000 +``)
+     - Name
+     - Access
+     - Contents
+   * - ``0x0000``
+     - ``FAIL_SET``
+     - WO
+     - write a node number to mark it failed
+   * - ``0x0004``
+     - ``FAIL_CLEAR``
+     - WO
+     - write a node number to mark it live
+   * - ``0x0008``
+     - ``ACTIVE``
+     - RO
+     - tracker entries in use
+   * - ``0x2000 + 4 x W``
+     - ``FAIL_MAP``
+     - RO
+     - failed-node map, nodes 32W to 32W+31 in bits 0 to 31
+
+Marking a node failed through ``FAIL_SET`` has the same effect as a failure
+notice on ``fail_*``. The map is cleared by reset, so after a reset you must
+mark again the nodes that you know to be failed.
+
+Atomic unit
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (``0x700000 +``)
+     - Name
+     - Access
+     - Contents
+   * - ``0x0``
+     - ``INVALIDATE``
+     - RW
+     - write 1 to bit 0 to invalidate the atomic cache. Bit 0 reads as 1 until
+       the invalidation is done.
+   * - ``0x4``
+     - ``STATUS``
+     - RO
+     - valid cache lines in bits 7:0, fills outstanding in bits 11:8
+
+The atomic cache does not see stores by the host processors. When software
+changes a word in host memory that remote atomics use, it must stop the
+atomics on that word, make its store, then invalidate the cache and wait for
+``INVALIDATE`` bit 0 to read 0 before atomics on the word resume. The
+invalidation is done only when every fill and write-through that was
+outstanding when it was requested has finished and every line is invalid.
+
+Commands
+--------
+
+A command is 64 bytes. Reserved fields and flags must be zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0
+     - ``opcode``
+     - operation, see below
+   * - 1
+     - ``flags``
+     - bit 0 event on success, bit 1 triggered, bit 2 signal adds
+   * - 2..3
+     - ``dest``
+     - destination node
+   * - 4..7
+     - ``length``
+     - bytes to move
+   * - 8..15
+     - ``local_addr``
+     - put source, get destination or fetched-value address
+   * - 16..23
+     - ``remote_addr``
+     - address in the destination's host memory
+   * - 24..27
+     - ``rkey``
+     - remote key
+   * - 28..29
+     - ``counter``
+     - bits 10:0 completion counter, bit 15 counter enable
+   * - 30
+     - ``event_queue``
+     - event queue of the completion
+   * - 31
+     - ``atomic_op``
+     - bits 3:0 operation, bit 4 64-bit, bit 5 fetch
+   * - 32..63
+     - ``payload``
+     - inline data, operands, signal or trigger fields
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Command
+     - Fields used
+   * - ``0x00``
+     - no operation
+     - completes at once, with an event if asked
+   * - ``0x01``
+     - put
+     - dest, length (1 to 2^32 - 1), local_addr, remote_addr, rkey
+   * - ``0x02``
+     - inline put
+     - dest, length (1 to 32), remote_addr, rkey, data in payload bytes 0 to
+       length - 1
+   * - ``0x03``
+     - put with signal
+     - as put, with the signal address in payload bytes 0..7 and the signal
+       value in bytes 8..15. The signal is stored, or added when flag bit 2 is
+       set, as a 64-bit word.
+   * - ``0x04``
+     - get
+     - dest, length, local_addr (destination), remote_addr (source), rkey
+   * - ``0x05``
+     - atomic
+     - dest, remote_addr, rkey, atomic_op, operand in payload bytes 0..7,
+       compare value in bytes 8..15, local_addr for the fetched value
+   * - ``0x06``
+     - fence
+     - none
+   * - ``0x07``
+     - quiet
+     - none
+   * - ``0x08``
+     - counter add
+     - counter bits 10:0, value in payload bytes 0..7
+   * - ``0x09``
+     - counter set
+     - counter bits 10:0, value in payload bytes 0..7
+
+A command with the triggered flag is not issued when it is fetched. It is
+posted to the trigger counter named in command bytes 56..57 (bits 10:0), with
+the 64-bit threshold in command bytes 48..55, and issued when the counter's success count reaches the threshold.
+Puts, inline puts of at most 16 bytes, puts with signal, gets and atomics may
+be triggered.
+
+Atomic operations
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Operation
+     - New value of the word
+   * - 0
+     - add
+     - old + operand, modulo 2^32 or 2^64
+   * - 1
+     - and
+     - old AND operand
+   * - 2
+     - or
+     - old OR operand
+   * - 3
+     - xor
+     - old XOR operand
+   * - 4
+     - swap
+     - operand
+   * - 5
+     - compare-swap
+     - operand if old equals compare, else old
+   * - 6, 7
+     - signed min, max
+     - the smaller or larger as two's complement
+   * - 8, 9
+     - unsigned min, max
+     - the smaller or larger as unsigned
+   * - 10
+     - floating-point add
+     - old + operand in IEEE 754 binary32 or binary64, round to nearest even,
+       subnormals kept, a NaN result is the default quiet NaN
+
+A 32-bit atomic uses the low 32 bits of the operand and compare fields and
+must be 4-byte aligned. A 64-bit atomic must be 8-byte aligned. With the fetch
+bit set, the old value is written to local_addr (4 or 8 bytes, aligned like
+the operand) and the operation completes only after that write has landed.
+Every atomic's new value is written to host memory before the operation is
+acknowledged.
+
+Malformed commands
+~~~~~~~~~~~~~~~~~~
+
+A command completes at once with status ``MALFORMED``, without any packet,
+when its opcode is unknown, a reserved bit is set, a put or get has length 0,
+an inline put has length 0 or above 32 (above 16 when triggered), an atomic is
+misaligned or has an unknown operation, or a triggered flag is set on a fence,
+quiet or counter command. The queue goes on with its next command.
+
+Packets
+-------
+
+Every packet starts with a header beat. Bits 255:0 of the header beat hold the
+common header and bits 511:256 hold fields that depend on the packet type.
+The header beat has ``tkeep`` all ones and ``tuser`` zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0
+     - ``pkt_type``
+     - ``0x01`` put, ``0x02`` get, ``0x03`` atomic, ``0x81`` acknowledgement,
+       ``0x82`` get response, ``0x83`` atomic response
+   * - 1
+     - ``flags``
+     - bit 0 last segment, bit 1 inline data, bit 2 signal, bit 3 signal adds
+   * - 2..3
+     - ``src_node``
+     - sender
+   * - 4..5
+     - ``dst_node``
+     - receiver, equal to ``tdest``
+   * - 6..7
+     - ``tag``
+     - bits 9:0 initiator tag, bits 15:10 tag generation
+   * - 8..15
+     - ``remote_addr``
+     - target address of the segment
+   * - 16..19
+     - ``rkey``
+     - remote key
+   * - 20..21
+     - ``length``
+     - bytes in the segment, 1 to 4,096 (8 or 4 for atomics)
+   * - 22
+     - ``atomic_op``
+     - as in the command
+   * - 23
+     - ``status``
+     - responses only, status code
+   * - 24..31
+     - ``local_addr``
+     - get request and get response: the initiator's address of the segment
+   * - 32..63
+     - type-specific
+     - inline data, atomic operand (bytes 32..39) and compare (bytes 40..47),
+       signal address (32..39) and value (40..47), fetched value in an atomic
+       response (32..39)
+
+A request carries the initiator's node in ``src_node`` and the target's in
+``dst_node``. A response copies ``tag``, ``remote_addr``, ``length``,
+``atomic_op`` and ``local_addr`` from its request, swaps the two nodes and sets
+``status``. Fields that a packet type does not use are zero.
+
+Segmentation and payload
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A put or get is cut into segments at every 4 KB boundary of the remote
+address, so that a segment never crosses one. Segments of one operation may
+leave in any order relative to other operations, but the segments of one put
+leave in address order. The last segment has flag bit 0 set.
+
+A put segment's data follows the header in payload beats. Payload beat k holds
+the 64-byte aligned block that starts at (segment address rounded down to 64)
++ 64k, with each data byte in the lane of its remote address modulo 64.
+``tkeep`` marks the bytes of the segment. A beat whose source data came with
+SLVERR or DECERR has ``tuser`` set. An inline put has no payload beats. Its
+data is in the upper half of the header beat, with the byte for address A in
+byte 32 + (A mod 32), and flag bit 1 set.
+
+A get request has no payload. Its get response carries the data in payload
+beats placed by the initiator's address of the segment (``local_addr``), in
+the same way. A beat that the target read with an error has ``tuser`` set.
+
+Acknowledgements and atomic responses are a header beat alone.
+
+Status codes
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - ``OK``
+     - success
+   * - 1
+     - ``KEY``
+     - no valid region entry, or the check value differs
+   * - 2
+     - ``BOUNDS``
+     - the segment is not inside the region
+   * - 3
+     - ``RIGHTS``
+     - the region lacks the read, write or atomic right
+   * - 4
+     - ``POISON``
+     - a payload beat arrived poisoned, nothing of the segment was written
+   * - 5
+     - ``TARGET_WRITE``
+     - SLVERR or DECERR on a target write
+   * - 6
+     - ``TARGET_READ``
+     - SLVERR or DECERR on a target read
+   * - 7
+     - ``LOCAL_WRITE``
+     - SLVERR or DECERR on a local get-data or fetched-value write
+   * - 8
+     - ``DEST_FAILED``
+     - the destination failed
+   * - 9
+     - ``MALFORMED``
+     - the command was malformed
+   * - 10
+     - ``CANCELLED``
+     - the queue was disabled before the command was issued
+   * - 11
+     - ``FETCH``
+     - SLVERR or DECERR on a command fetch
+   * - 12
+     - ``ATOMIC_HOST``
+     - SLVERR or DECERR on an atomic fill or write-through
+   * - 13
+     - ``SOURCE_READ``
+     - reserved for a source read error seen at the initiator
+
+The checks at the target are made in the order key, bounds, rights, and the
+first that fails gives the status. A segment is inside the region when
+``base <= remote_addr`` and ``remote_addr + length <= base + length of
+region``, computed without wrap-around. Puts need the write right, gets the
+read right and atomics the atomic right. A put-with-signal's signal address
+must lie in the same region and needs the write right.
+
+Events
+------
+
+An event queue is a ring of 2^SIZE events of 64 bytes. The engine writes each
+event as one 64-byte aligned write. The phase bit is 1 on the first pass over
+the ring after the queue is enabled and flips on every wrap, so software needs
+no producer index.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Contents
+   * - 0
+     - ``event_type``
+     - 1 completion, 2 queue error, 3 queue disabled
+   * - 2
+     - ``status``
+     - status code
+   * - 3
+     - ``opcode``
+     - opcode of the command
+   * - 4..5
+     - ``queue``
+     - queue number
+   * - 6..7
+     - ``ring_index``
+     - ring index of the command
+   * - 8..9
+     - ``dest``
+     - destination node
+   * - 10..11
+     - ``counter``
+     - counter field of the command
+   * - 12..15
+     - ``length``
+     - length field of the command
+   * - 16..23
+     - ``local_addr``
+     - local address of the command
+   * - 24..31
+     - ``remote_addr``
+     - remote address of the command
+   * - 63
+     - ``phase``
+     - bit 7
+
+Every other byte is zero. A completion event is written for every command that
+completes with an error, and for a successful one whose flag bit 0 is set. A
+queue error event (fetch error) and a queue disabled event go to the queue's
+error event queue and carry only type, status, queue and ring index.
+
+When the ring holds 2^SIZE unread events (producer - consumer = 2^SIZE), a new
+event is dropped, ``OVERFLOW_COUNT`` is incremented and the overflow flag set.
+Completions never wait for ring space.
+
+Interrupts
+~~~~~~~~~~
+
+With interrupts enabled, event queue V pulses ``irq_o[V]`` for one cycle when
+the events written since its last pulse reach ``THRESHOLD``, or when
+``HOLDOFF`` x 256 cycles (within one prescaler period of 256 cycles) have
+passed since the first such event and at least one is pending. A pulse clears
+the pending count and stops the timer. With ``HOLDOFF`` = 0 only the threshold
+raises an interrupt.
+
+Operation
+---------
+
+Issue and completion
+~~~~~~~~~~~~~~~~~~~~
+
+The engine fetches each queue's commands in ring order and issues them in ring
+order. Queues are served round-robin, one command per cycle in all. Operations
+of one queue are unordered by default: their packets may leave, land and
+complete in any order, except as fences order them.
+
+A put completes when acknowledgements for all of its bytes have arrived. A
+target acknowledges a segment only after the write responses for all its
+bytes, so a completed put is remotely visible. A get completes when its data
+has been written to local memory and the write responses have returned. An
+atomic completes when its response has arrived and, for a fetching atomic, the
+fetched value's local write has its write response. A put with signal
+completes when the acknowledgement of its last segment, which carries the
+signal, has arrived.
+
+Every operation that takes part in issue completes exactly once, with status
+``OK`` or the first error status seen for it. On completion:
+
+* if the command's counter enable bit is set, the counter's success count is
+  incremented for status ``OK`` and the failure count otherwise;
+* a completion event is written when the status is not ``OK`` or the command
+  asks for one.
+
+Counter add and counter set change the success count of the counter in their
+counter field. They complete without an event or counter update of their own.
+
+Fence and quiet
+~~~~~~~~~~~~~~~
+
+A fence orders every put and atomic issued before it on its queue against
+every put and atomic after it to the same destination. No write of a later put
+or atomic to destination D lands before every earlier put and atomic to D has
+completed. Gets are not ordered by fences. Each queue tracks up to 16
+destinations. When a fence finds more destinations in use than that, it waits
+until every earlier operation of the queue has completed. A fence completes
+without an event unless it asks for one.
+
+A quiet completes once every earlier operation of its queue has completed,
+which means remotely visible for puts and atomics and landed locally for gets
+and fetched values. The quiet's own completion (its counter update and event)
+is reported after the completions of those operations.
+
+A triggered operation belongs to the queue that posted it. A fence or quiet
+waits until each earlier post of its queue has been stored in its counter's
+list or released. A released operation counts as issued from its release, so a
+later fence or quiet waits for it. Once released, it is checked against its
+queue's destination table as it stands then, and if it must wait for a fence
+it does so without holding back its queue.
+
+Triggered operations
+~~~~~~~~~~~~~~~~~~~~
+
+A counter holds the triggered operations posted to it in a list ordered by
+threshold, with equal thresholds in posting order. When its success count
+reaches or passes the threshold of the list's head, the head is released, and
+so on down the list, so one update can release several operations. They are
+released in list order. A post whose threshold the success count has already
+reached is released at once, provided nothing in the list is at or below the
+count. A counter set that follows an update is applied only after every
+operation that the update made due has been released.
+
+A post that must be linked between the head and the tail walks the list from
+the head, one list node per cycle. The walk adds a cycle for every node passed
+before the post is stored. Posts of other counters and all counter updates go
+on during a walk. Releases of the walked counter wait until the walk ends.
+
+Up to 1,024 triggered operations can be stored. A post that finds no free slot
+waits, and its queue waits behind it.
+
+Destination failure
+~~~~~~~~~~~~~~~~~~~
+
+After node N is marked failed, by the transport or by ``FAIL_SET``, every
+operation to N that has not completed completes with ``DEST_FAILED``, and every
+later operation to N completes with ``DEST_FAILED`` without sending a packet.
+An operation whose local get-data or fetched-value writes have been issued
+completes after their write responses, so no write of a completed operation
+lands later. The queue goes on serving other destinations. A failure notice
+while the engine is idle wakes it, and a notice is never lost.
+
+Queue disable
+~~~~~~~~~~~~~
+
+Clearing a queue's enable bit stops its fetches. Commands that are buffered
+but not issued complete with ``CANCELLED``. Issued operations complete
+normally. When nothing of the queue is buffered or in flight, the queue's
+state becomes disabled and a queue disabled event is written to its error
+event queue.
+
+Errors
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Effect
+   * - key, bounds or rights failure at the target
+     - error response, no memory access at the target, the operation fails
+   * - SLVERR or DECERR on a source read beat
+     - beat sent poisoned, the target writes nothing of that segment, the
+       operation fails with ``POISON``
+   * - SLVERR or DECERR on any beat of a target write burst or read
+     - that segment's response carries ``TARGET_WRITE`` or ``TARGET_READ``,
+       the operation fails
+   * - SLVERR or DECERR on a local get-data or fetched-value write
+     - the operation fails with ``LOCAL_WRITE``
+   * - SLVERR or DECERR on an atomic fill or write-through
+     - that atomic fails with ``ATOMIC_HOST``
+   * - SLVERR or DECERR on a command fetch
+     - the queue enters the error state, a queue error event with ``FETCH`` is
+       written to its error event queue
+   * - malformed command
+     - the command fails with ``MALFORMED``, the queue goes on
+   * - failed destination
+     - see Destination failure
+
+Each failed operation completes exactly once, with its failure count and an
+error event. A target that receives a poisoned beat writes none of the
+segment's bytes.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - two puts to overlapping bytes, from one or several initiators, without
+       a fence between them
+     - order free: each byte ends with the value of one of the puts
+   * - put and atomic on one word
+     - order free, but each is whole: the word ends with the put's bytes or
+       the atomic's result, and the atomic's fetched value is the word before
+       or after the put
+   * - get and put on overlapping bytes
+     - order free per 64-byte beat
+   * - get and atomic on one word
+     - the get returns the word before or after the atomic
+   * - atomics from several nodes on one word
+     - serialized at the target in arrival order: every fetched value is the
+       result of the previous atomic in that order
+   * - counter update and post on one counter
+     - handled in the order they reach the counter unit
+   * - release and walk on one counter
+     - the walk completes first
+   * - completions of one queue
+     - reported in the order the operations completed, a quiet after those
+       it waited for
+
+Reset
+-----
+
+The whole engine is one reset domain. While ``rst_ni`` is low, and for the
+cycles its synchronizer takes after release, every valid and ready output is
+low and every register holds its reset value. A reset abandons all work in
+flight. The host's AXI4 slave must be reset with the engine, because the
+engine drops every outstanding transaction. The transport must reset the
+engine-side streams and tell the other engines that this node failed, as
+described under The transport. Registers that have no reset value (region
+table, counters) hold unknown values until software writes them.
+
+The first AXI4-Lite access after reset may start in the first cycle in which
+``s_axil_awready_o`` or ``s_axil_arready_o`` is high.
+
+Clock gating
+------------
+
+The control unit gates the clocks of the ten other units. A unit whose queues,
+pipelines and timers are empty and that has nothing outstanding is idle. After
+``IDLE_LIMIT`` consecutive idle cycles its enable drops. The enable rises
+again in the cycle after a valid appears at one of the unit's inputs or a
+register access targets it, so a gated unit costs one cycle of latency on its
+first transfer. A unit whose enable is low neither offers nor accepts a
+transfer. The event unit stays enabled while an interrupt holdoff timer runs,
+and the initiator stays enabled while an operation waits for a fence, so
+neither pays the wake-up cycle.
+
+Measurement definitions
+-----------------------
+
+Each target of the requirements is measured by a top-level test, with the make
+target named in the results table of the README.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Definition
+   * - inline-put rate
+     - eight-byte inline puts from 16 queues to 8 destinations, in steady
+       state, operations completed per cycle at the initiator, with the round
+       trip (last request beat leaving the engine to its acknowledgement
+       arriving) set to 2,000 cycles
+   * - put beat fill
+     - 4 KB puts with host reads of 400 cycles, request beats sent divided by
+       cycles, in steady state
+   * - atomic rate
+     - 64-bit fetch-adds to one word from four initiators, hitting the atomic
+       cache, cycles between successive write-throughs of the word at the
+       target; likewise for FP64 adds
+   * - fence latency
+     - from the cycle the last pre-fence acknowledgement is accepted on
+       ``s_axis_rsp`` to the cycle the first post-fence header beat is
+       accepted on ``m_axis_req``, with no other queue active
+   * - idle power
+     - power reported for an idle run against a full-load run, each with its
+       own switching activity
