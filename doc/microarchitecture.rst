@@ -1,0 +1,133 @@
+Tahiti-RMA microarchitecture
+============================
+
+The engine is built as eleven units around one clock. The control unit runs on
+the free clock and gates the other ten. Units talk through valid/ready streams
+whose payloads are packed structs of ``trm_pkg``. A transfer happens in a cycle
+in which both valid and ready are high. A valid, once raised, stays high with
+stable data until the transfer, and no ready depends on a valid of the same
+stream in a way that forms a loop.
+
+::
+
+   AXI4-Lite --> ctrl --(register bus, clock enables)--> every unit
+
+   host rings -> frontend -op-> ordering -issue-> tracker -work-> initiator -> request TX
+                  ^   |           ^   |            |   ^               |
+          release |   | ctr_cmd   |   | completions|   | response RX   | source reads
+                  |   v           |   v            v   |               v
+                 counter <------ ordering ---> event    |          host port <-> AXI4
+                                                        |               ^
+   request RX -> target frontend -treq/beat-> target memory -> response TX
+                                                   |  ^
+                                       areq/arsp   v  | lock
+                                                 atomic
+
+Unit streams
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - From, to
+     - Payload
+     - Contract
+   * - register bus
+     - control unit, any unit
+     - ``trm_reg_req_t``, ``trm_reg_rsp_t``
+     - One request in the whole block at a time. The unit answers every
+       accepted request with exactly one ``reg_rsp_valid`` cycle, at any
+       latency.
+   * - ``op``
+     - front end, ordering unit
+     - ``trm_op_t``
+     - One entry per fetched command that is not a counter command or a post,
+       per queue in ring order, and one per released triggered command
+       (``released`` set). A status other than ``ST_OK`` means complete at
+       once as failed. ``event_type`` other than ``EV_COMPLETION`` is a
+       queue-level event.
+   * - ``tag``
+     - tracker, ordering unit
+     - ``trm_tag_t``
+     - Free tags with their current generation, one per cycle. The ordering
+       unit takes one for every put, inline put, put with signal, get and
+       atomic.
+   * - ``issue``
+     - ordering unit, tracker
+     - ``trm_issue_t``
+     - Operation with its tag, destination slot and whether the slot counts
+       it.
+   * - ``work``
+     - tracker, initiator
+     - ``trm_work_t``
+     - Operation to build into packets. Operations to failed destinations
+       never appear here.
+   * - ``cpl`` (tracker)
+     - tracker, ordering unit
+     - ``trm_cpl_t``
+     - One per issued operation, when it completes.
+   * - ``ctr_cpl``, ``evt_cpl``
+     - ordering unit, counter and event units
+     - ``trm_cpl_t``
+     - The merged completions in retirement order. Only completions with the
+       counter enable bit go to the counter unit. Only failures, completions
+       that ask for an event and queue-level events go to the event unit.
+   * - ``ctr_cmd``
+     - front end, counter unit
+     - ``trm_ctr_cmd_t``
+     - Counter add, counter set and triggered posts. A post is accepted only
+       when a trigger slot is free.
+   * - ``post_done``
+     - counter unit, front end
+     - queue number
+     - One per post, once it is stored in a list or released.
+   * - ``release``
+     - counter unit, front end
+     - ``trm_release_t``
+     - A released triggered command, issued ahead of queued commands.
+   * - ``slot``
+     - target memory engine, target front end
+     - response slot number
+     - Free response slots. One is taken before each request header is
+       consumed.
+   * - ``treq``
+     - target front end, target memory engine
+     - ``trm_treq_t``
+     - Every request header, with its slot and check result.
+   * - ``beat``
+     - target front end, target memory engine
+     - ``trm_beat_t``
+     - Payload beats of puts that passed their checks, in packet order.
+       Payload of a failed request is discarded.
+   * - ``areq``, ``arsp``
+     - target memory engine, atomic unit
+     - ``trm_areq_t``, ``trm_arsp_t``
+     - Atomics and signals in arrival order, results by slot.
+   * - lock request, grant, release
+     - target memory engine or tracker, atomic unit
+     - ``trm_lock_req_t``, lock number
+     - A lock covers one 256-byte block. Grants return in request order with
+       a lock number, and the writer releases the lock by number after its
+       write responses. Up to 32 locks per writer.
+   * - read client
+     - any reader, host memory port
+     - ``trm_rd_req_t``, ``trm_rd_data_t``
+     - Whole beats in one 256-byte block. Data returns in request order per
+       client, with RRESP on every beat.
+   * - write client
+     - any writer, host memory port
+     - ``trm_wr_req_t``, ``trm_wr_data_t``, ``trm_wr_rsp_t``
+     - A request is presented only when all its beats can follow back to
+       back. One response per burst, with the client's tag. The atomic
+       unit's write-throughs use one AXI ID and complete in issue order.
+
+Power and idle
+--------------
+
+Every unit has ``clk_i`` (its gated clock), ``clk_en_i`` (the registered
+enable that gates it), ``idle_o`` and ``err_o``. Every ready and valid output of
+a unit is qualified by ``clk_en_i``. A unit raises ``idle_o`` only when none of
+its outputs is valid, nothing is buffered or outstanding and no timer runs.
+``err_o`` is valid for one cycle per error, and the control unit captures the
+first one.
