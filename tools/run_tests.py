@@ -1,0 +1,321 @@
+#!/usr/bin/env python3
+# Regression runner
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DEFAULT_WALL_SECONDS = 600
+BUILD_SECONDS = 600
+KILL_GRACE_SECONDS = 5
+TAIL_LINES = 30
+MAX_SEED = 2**31 - 1
+
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
+EXPECTED_FAIL_PATTERN = re.compile(r"^\.\.\s+expected-fail:\s*(\S+)\s*$")
+FAIL_LINE_PATTERN = re.compile(r"^FAIL(\s|$)")
+
+
+@dataclass
+class Test:
+    name: str
+    top: str
+    file_list: str
+    seed: int
+    wall_seconds: int = DEFAULT_WALL_SECONDS
+    defines: list = field(default_factory=list)
+    random_init: str = ""
+    plusargs: list = field(default_factory=list)
+
+
+@dataclass
+class Outcome:
+    test: Test
+    passed: bool
+    reason: str
+    log: Path
+
+
+class ListError(Exception):
+    pass
+
+
+def parse_test_list(path, shown):
+    tests = []
+    problems = []
+    seen = set()
+    for number, raw in enumerate(path.read_text().splitlines(), start=1):
+        text = raw.split("#", 1)[0].strip()
+        if not text:
+            continue
+        where = f"{shown}:{number}"
+        fields = text.split()
+        if len(fields) < 4:
+            problems.append(f"{where}: expected <name> <top> <file list> <seed> [fields]")
+            continue
+        name, top, file_list, seed_text = fields[:4]
+        if not NAME_PATTERN.match(name):
+            problems.append(f"{where}: test name '{name}' may hold only letters, digits, '_', '.' and '-'")
+        if name in seen:
+            problems.append(f"{where}: test '{name}' is listed twice")
+        seen.add(name)
+        if not seed_text.isdigit() or not 1 <= int(seed_text) <= MAX_SEED:
+            problems.append(f"{where}: seed '{seed_text}' must be an integer from 1 to {MAX_SEED}")
+            continue
+        test = Test(name=name, top=top, file_list=file_list, seed=int(seed_text))
+
+        # Sort the optional fields
+        for word in fields[4:]:
+            if word.startswith("+wall_seconds="):
+                value = word.split("=", 1)[1]
+                if not value.isdigit() or int(value) == 0:
+                    problems.append(f"{where}: '{word}' needs a positive number of seconds")
+                else:
+                    test.wall_seconds = int(value)
+            elif word.startswith("+random_init="):
+                test.random_init = word.split("=", 1)[1]
+                if not test.random_init:
+                    problems.append(f"{where}: '{word}' needs a module name")
+            elif word.startswith("+define+"):
+                test.defines.append(word)
+            elif word.startswith("+"):
+                test.plusargs.append(word)
+            else:
+                problems.append(f"{where}: field '{word}' does not start with '+'")
+        tests.append(test)
+    if problems:
+        raise ListError("\n".join(problems))
+    return tests
+
+
+def parse_expected_failures(path):
+    if not path.is_file():
+        return set()
+    names = set()
+    for raw in path.read_text().splitlines():
+        match = EXPECTED_FAIL_PATTERN.match(raw.strip())
+        if match:
+            names.add(match.group(1))
+    return names
+
+
+def run_logged(command, log, wall_seconds, env=None):
+    with open(log, "a") as handle:
+        handle.write("$ " + shlex.join(command) + "\n")
+        handle.flush()
+        process = subprocess.Popen(
+            command,
+            cwd=ROOT,
+            stdin=subprocess.DEVNULL,
+            stdout=handle,
+            stderr=subprocess.STDOUT,
+            start_new_session=True,
+            env=env,
+        )
+        try:
+            return process.wait(timeout=wall_seconds), False
+        except subprocess.TimeoutExpired:
+            stop_group(process)
+            return process.returncode, True
+
+
+def stop_group(process):
+    # Stop the whole process group, because the simulator may have children of its own
+    for stop_signal in (signal.SIGTERM, signal.SIGKILL):
+        try:
+            os.killpg(process.pid, stop_signal)
+        except ProcessLookupError:
+            return
+        try:
+            process.wait(timeout=KILL_GRACE_SECONDS)
+            return
+        except subprocess.TimeoutExpired:
+            continue
+
+
+def judge(test, status, overrun, log):
+    if overrun:
+        return False, overrun
+    if status < 0:
+        return False, f"killed by signal {-status}"
+    if status != 0:
+        return False, f"exit status {status}"
+    lines = [line.strip() for line in log.read_text(errors="replace").splitlines()]
+    if any(FAIL_LINE_PATTERN.match(line) for line in lines):
+        return False, "reported FAIL"
+    pass_pattern = re.compile(r"^PASS " + re.escape(test.name) + r"(\s|$)")
+    if not any(pass_pattern.match(line) for line in lines):
+        return False, f"no 'PASS {test.name}' line"
+    return True, ""
+
+
+class Poppy:
+    """Compiles and runs each test in one call."""
+
+    def __init__(self, out_dir, threads, _build_flags):
+        self.out_dir = out_dir
+        self.threads = threads
+
+    def run(self, test):
+        log = self.out_dir / f"{test.name}.log"
+        log.unlink(missing_ok=True)
+        command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
+        command += ["--seed", str(test.seed), "--threads", str(self.threads)]
+        command += test.defines
+        if test.random_init:
+            command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
+        command += [f"+testname={test.name}"] + test.plusargs
+        status, timed_out = run_logged(command, log, test.wall_seconds)
+        return log, status, f"no finish within {test.wall_seconds} s" if timed_out else ""
+
+
+class Verilator:
+    """Builds each test into its own folder, then runs the binary."""
+
+    def __init__(self, out_dir, threads, build_flags):
+        self.out_dir = out_dir
+        self.threads = threads
+        self.build_flags = build_flags
+
+    def run(self, test):
+        log = self.out_dir / f"{test.name}.log"
+        log.unlink(missing_ok=True)
+        build_dir = self.out_dir / test.name
+        build = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+        build += ["--top-module", test.top, "-f", test.file_list]
+        build += ["-Mdir", str(build_dir), "-o", "sim", "--build-jobs", str(self.threads)]
+        build += test.defines + self.build_flags
+        if test.random_init:
+            build += ["--x-initial", "unique"]
+
+        # Keep the build's own make off the job server of the caller
+        env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+        build_seconds = max(BUILD_SECONDS, test.wall_seconds)
+        status, timed_out = run_logged(build, log, build_seconds, env=env)
+        if timed_out:
+            return log, status, f"no build within {build_seconds} s"
+        if status != 0:
+            return log, status, ""
+
+        command = [str(build_dir / "sim"), f"+verilator+seed+{test.seed}"]
+        if test.random_init:
+            command += ["+verilator+rand+reset+2"]
+        command += [f"+testname={test.name}"] + test.plusargs
+        status, timed_out = run_logged(command, log, test.wall_seconds)
+        return log, status, f"no finish within {test.wall_seconds} s" if timed_out else ""
+
+
+SIMULATORS = {"poppy": Poppy, "verilator": Verilator}
+
+
+def print_now(text=""):
+    print(text, flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run the tests of a test list in parallel.")
+    parser.add_argument("names", nargs="*", help="run only these tests")
+    parser.add_argument("--simulator", choices=sorted(SIMULATORS), default="poppy")
+    parser.add_argument("--list", type=Path, default=Path("dv/tests.list"))
+    parser.add_argument("--known-issues", type=Path, default=Path("doc/known_issues.rst"))
+    parser.add_argument("--out", type=Path, default=Path("build/test"))
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
+    parser.add_argument("--build-flags", default="", help="extra options of each build")
+    args = parser.parse_args()
+
+    # Read the list and the expected failures
+    list_path = args.list if args.list.is_absolute() else ROOT / args.list
+    if not list_path.is_file():
+        print_now(f"test list {args.list} not found")
+        return 1
+    try:
+        tests = parse_test_list(list_path, args.list)
+    except ListError as error:
+        print_now(str(error))
+        return 1
+    known_path = args.known_issues if args.known_issues.is_absolute() else ROOT / args.known_issues
+    expected_failures = parse_expected_failures(known_path)
+    listed = {test.name for test in tests}
+    for name in sorted(expected_failures - listed):
+        print_now(f"note: expected failure '{name}' is not in {args.list}")
+
+    # Pick the tests to run
+    unknown = [name for name in args.names if name not in listed]
+    if unknown:
+        print_now("not in the test list: " + " ".join(unknown))
+        return 1
+    if args.names:
+        tests = [test for test in tests if test.name in args.names]
+    if not tests:
+        print_now(f"no test to run in {args.list}")
+        return 1
+
+    # Run the tests in parallel
+    jobs = max(1, min(args.jobs, len(tests)))
+    cores = len(os.sched_getaffinity(0))
+    threads = max(1, cores // jobs)
+    out_dir = args.out if args.out.is_absolute() else ROOT / args.out
+    out_dir.mkdir(parents=True, exist_ok=True)
+    simulator = SIMULATORS[args.simulator](out_dir, threads, shlex.split(args.build_flags))
+    print_now(f"Running {len(tests)} tests from {args.list}, {jobs} at a time")
+
+    outcomes = []
+    started = time.monotonic()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = {pool.submit(simulator.run, test): test for test in tests}
+        try:
+            for future in concurrent.futures.as_completed(futures):
+                test = futures[future]
+                try:
+                    log, status, overrun = future.result()
+                    passed, reason = judge(test, status, overrun, log)
+                except OSError as error:
+                    log = out_dir / f"{test.name}.log"
+                    passed, reason = False, f"could not run: {error}"
+                outcomes.append(Outcome(test, passed, reason, log))
+                shown_log = os.path.relpath(log, Path.cwd())
+                if test.name in expected_failures:
+                    print_now(f"XPASS {test.name} (listed as an expected failure)" if passed else f"XFAIL {test.name}")
+                elif passed:
+                    print_now(f"PASS {test.name}")
+                else:
+                    print_now(f"FAIL {test.name} ({reason}, see {shown_log})")
+        except KeyboardInterrupt:
+            for pending in futures:
+                pending.cancel()
+            raise
+
+    # Show the end of each failing log
+    failures = [o for o in outcomes if not o.passed and o.test.name not in expected_failures]
+    for outcome in sorted(failures, key=lambda o: o.test.name):
+        print_now()
+        print_now(f"---- {outcome.test.name}: last lines of {os.path.relpath(outcome.log, Path.cwd())}")
+        if outcome.log.is_file():
+            for line in outcome.log.read_text(errors="replace").splitlines()[-TAIL_LINES:]:
+                print_now("  " + line)
+
+    # Summarize
+    expected = [o for o in outcomes if o.test.name in expected_failures and not o.passed]
+    unexpected_passes = [o for o in outcomes if o.test.name in expected_failures and o.passed]
+    passed = [o for o in outcomes if o.passed]
+    print_now()
+    print_now(f"Finished in {time.monotonic() - started:.0f} s")
+    print_now(f"{len(passed)} passed, {len(failures)} failed")
+    closing = f"{len(expected)} expected failures"
+    if unexpected_passes:
+        closing += f", {len(unexpected_passes)} unexpected passes"
+    print_now(closing)
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
