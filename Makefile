@@ -1,0 +1,95 @@
+# Tahiti-RMA build
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := all
+
+# Design and test inputs
+FILELIST := rtl/trm_rma.f
+LINT_TOP := trm_rma
+ELAB_TOP = $(LINT_TOP)
+CLOCK_GATE := trm_clk_gate
+TEST_LIST := dv/tests.list
+KNOWN_ISSUES := doc/known_issues.rst
+TESTS :=
+
+# Build settings
+BUILD := build
+JOBS := $(shell nproc)
+VERILATOR := verilator
+SLANG := slang
+VERILATOR_BUILD_FLAGS :=
+
+# Configurations
+CONFIGS := full small
+DEFINES_full :=
+DEFINES_small := +define+TRM_SMALL
+
+include tools/tools.mk
+-include model/model.mk
+
+LINT_WAIVERS := rtl/lint/verilator.vlt
+SLANG_WAIVERS := rtl/lint/slang.f
+LINT_RUNS := $(addprefix lint-verilator-,$(CONFIGS)) $(addprefix lint-slang-,$(CONFIGS))
+ELAB_RUNS := $(addprefix elab-,$(CONFIGS))
+
+# Start a parallel sub-make unless a job server is already running
+PARALLEL = $(if $(findstring jobserver,$(MAKEFLAGS)),,-j$(JOBS))
+SUBMAKE = $(MAKE) --no-print-directory --keep-going --output-sync=target $(PARALLEL)
+
+# Run a command into a log and report the outcome
+# $(1) label, $(2) log, $(3) command
+define run_logged
+@mkdir -p $(dir $(2))
+@echo '$$ $(strip $(3))' >$(2)
+@if $(3) >>$(2) 2>&1; then \
+  echo "PASS $(1)"; \
+else \
+  echo "FAIL $(1) (see $(2))"; \
+  tail -n 40 $(2) | sed 's/^/  /'; \
+  exit 1; \
+fi
+endef
+
+.PHONY: all lint test test-verilator elab check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
+
+all: lint test elab
+
+# Lint every configuration with both tools
+lint:
+	@echo "Linting $(FILELIST) with top $(LINT_TOP) in configurations: $(CONFIGS)"
+	@$(SUBMAKE) $(LINT_RUNS)
+
+$(addprefix lint-verilator-,$(CONFIGS)): lint-verilator-%:
+	$(call run_logged,$@,$(BUILD)/lint/verilator-$*.log,$(VERILATOR) --lint-only -Wall --top-module $(LINT_TOP) $(DEFINES_$*) $(LINT_WAIVERS) -f $(FILELIST))
+
+$(addprefix lint-slang-,$(CONFIGS)): lint-slang-%:
+	$(call run_logged,$@,$(BUILD)/lint/slang-$*.log,$(SLANG) --top $(LINT_TOP) $(DEFINES_$*) -f $(SLANG_WAIVERS) -f $(FILELIST))
+
+# Run the regression
+test:
+	$(RUN_TESTS) --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/test --jobs $(JOBS) $(TESTS)
+
+test-verilator:
+	$(RUN_TESTS_VERILATOR) --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/vtest --jobs $(JOBS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS)
+
+# Check the synthesizable design of every configuration
+elab:
+	@echo "Elaborating $(FILELIST) with top $(ELAB_TOP) in configurations: $(CONFIGS)"
+	@$(SUBMAKE) $(ELAB_RUNS)
+
+$(ELAB_RUNS): elab-%:
+	$(call run_logged,$@,$(BUILD)/elab/$*.log,$(ELAB_CHECK) $(DEFINES_$*) -f $(FILELIST))
+
+# Report the commands that the build needs
+check-tools:
+	@for command in $(TOOL_COMMANDS) $(VERILATOR) $(SLANG) python3; do \
+	  if ! path=$$(command -v $$command); then \
+	    echo "missing command: $$command is not on PATH"; \
+	    exit 1; \
+	  fi; \
+	  echo "$$command: $$path, $$($$command --version 2>&1 | head -n 1)"; \
+	done
+
+clean:
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest
