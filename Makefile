@@ -51,7 +51,7 @@ else \
 fi
 endef
 
-.PHONY: all lint test test-verilator elab check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
+.PHONY: all lint test test-verilator elab model check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
 
 all: lint test elab
 
@@ -90,6 +90,13 @@ check-tools:
 	  fi; \
 	  echo "$$command: $$path, $$($$command --version 2>&1 | head -n 1)"; \
 	done
+
+# Fail where the models have no make include yet
+ifeq ($(wildcard model/model.mk),)
+model:
+	@echo "No model/model.mk, so there is no model to check"
+	@exit 1
+endif
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest
