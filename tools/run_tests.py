@@ -49,16 +49,32 @@ class ListError(Exception):
     pass
 
 
-def parse_test_list(path, shown):
+def parse_test_list(path, shown, seen=None):
     tests = []
     problems = []
-    seen = set()
+    if seen is None:
+        seen = set()
     for number, raw in enumerate(path.read_text().splitlines(), start=1):
         text = raw.split("#", 1)[0].strip()
         if not text:
             continue
         where = f"{shown}:{number}"
         fields = text.split()
+
+        # Read an included list, relative to the repository root
+        if fields[0] == "-f":
+            if len(fields) != 2:
+                problems.append(f"{where}: expected -f <test list>")
+                continue
+            included = ROOT / fields[1]
+            if not included.is_file():
+                problems.append(f"{where}: included list {fields[1]} not found")
+                continue
+            try:
+                tests.extend(parse_test_list(included, fields[1], seen))
+            except ListError as error:
+                problems.append(str(error))
+            continue
         if len(fields) < 4:
             problems.append(f"{where}: expected <name> <top> <file list> <seed> [fields]")
             continue
