@@ -1,0 +1,1 @@
+rtl/units/trm_ctrl/trm_ctrl.sv
