@@ -974,7 +974,9 @@ Errors
    * - SLVERR or DECERR on a local get-data or fetched-value write
      - the operation fails with ``LOCAL_WRITE``
    * - SLVERR or DECERR on an atomic fill or write-through
-     - that atomic fails with ``ATOMIC_HOST``
+     - that atomic fails with ``ATOMIC_HOST``. Later atomics to the word are
+       not affected: the line is refilled only after every write-through of
+       it has finished.
    * - SLVERR or DECERR on a command fetch
      - the queue enters the error state, a queue error event with ``FETCH`` is
        written to its error event queue

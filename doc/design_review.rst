@@ -1,0 +1,181 @@
+Design review
+=============
+
+The microarchitecture was reviewed before design work by reviewers who had
+only the requirements and the plan. They worked concrete cases through it and
+reported the faults they could show. A second review of the plan found the
+cases from R12 on. Each row gives the failing case, its severity, the fix or
+the reason for none, and the test or run that covers it. A row that says "not
+yet covered" names the test that will cover it, and that test is listed in the
+known issues until it exists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 30 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - A fetching atomic's response retires its bytes, so the operation and a
+       following quiet complete before the fetched value is written locally.
+       Software reads a stale result, and a result-write error is lost or
+       counted twice.
+     - data corruption
+     - For fetching atomics only the result write's response retires the
+       bytes.
+     - not yet covered (top-level fetching atomic, then quiet, with slow host
+       writes; result write with SLVERR gives one failure)
+   * - R2
+     - Sustained fetch-adds keep a line busy with write-throughs, and a put or
+       get-data write to that line asks for the interlock lock, which is never
+       granted. The response path stalls and the node hangs.
+     - hang
+     - A pending lock holds new operations to overlapping lines, so the grant
+       comes within one write-through latency.
+     - not yet covered (atomic-unit test and top-level test with fetch-adds
+       and puts on one line)
+   * - R3
+     - A triggered post walks a list while releases on the same counter free
+       its chosen predecessor, so the node is linked into a dead slot. A post
+       at an equal threshold during a release run overtakes listed
+       operations.
+     - hang, data corruption
+     - One walk per counter, whose releases wait during it, and the head is
+       checked again after linking. A post is released at once only if
+       nothing listed is at or below the count.
+     - not yet covered (counter-unit test with out-of-order posts racing
+       updates, equal thresholds during a release run)
+   * - R4
+     - Released operations fill the release queue and their queue's command
+       buffer share while that queue's head is a post that the full release
+       queue cannot take.
+     - hang
+     - Releases enter the issue pipeline through their own input and wait for
+       fences without holding their queue. Posts go to the counter unit on
+       credit.
+     - not yet covered (top-level test with many releases to one queue whose
+       next command is a post with a passed threshold)
+   * - R5
+     - The held last segment of a put-with-signal has its source data read
+       ahead, blocks the in-order put-data region for a round trip, and is
+       never released after a failure. A poisoned or failed last segment still
+       writes the signal.
+     - hang, performance, data corruption
+     - No reads for the held segment until the tracker hands it back. A failed
+       operation never sends it. The target skips the signal on poison or
+       write error.
+     - not yet covered (put-with-signal beside 4 KB puts, with a source
+       SLVERR, and with the destination failing)
+   * - R6
+     - The failure sweep completes a get whose local writes are in flight. The
+       tag is reused, the old write responses retire bytes of the new
+       operation, and old data lands in a reused buffer.
+     - data corruption
+     - The sweep marks entries failed, drops unissued bursts, and completes
+       each only after its issued local writes respond. Host write tags carry
+       the generation.
+     - not yet covered (destination fails during get responses with slow host
+       writes)
+   * - R7
+     - A failure notice pulses while the tracker is gated or in reset, the map
+       bit is never set, and later puts to the dead node hang.
+     - hang
+     - The notice is a valid/ready stream held until accepted. Software can
+       set map bits after a reset.
+     - not yet covered (failure notice while the engine is idle and gated,
+       reset then re-marking)
+   * - R8
+     - An event queue below its threshold arms its holdoff timer, the event
+       unit is gated, and the interrupt never fires.
+     - hang
+     - A unit with an armed timer is not idle.
+     - not yet covered (fewer events than the threshold, then silence,
+       interrupt within the holdoff)
+   * - R9
+     - Put, fence, put on an idle engine. The initiator is gated during the
+       round trip and the wake-up adds a cycle, so the post-fence packet leaves
+       in the seventh cycle.
+     - requirement missed
+     - The initiator is held awake while a parking slot is occupied, and
+       parking slots are flops.
+     - not yet covered (fence latency measurement with clock gating on)
+   * - R10
+     - Command fetch was in no budget. With one fetch per queue the inline-put
+       rate is at most 0.16 per cycle.
+     - requirement missed
+     - Up to four fetch reads per queue, 16 commands per queue, and reorder
+       and tag shares per client.
+     - not yet covered (inline-put and 4 KB put rate measurements with
+       400-cycle reads)
+   * - R11
+     - Destination counts with increment and decrement on one 1R1W port limit
+       issue to 0.5 per cycle and lose updates to one entry.
+     - performance, hang
+     - Issued and retired numbers on separate 1R1W copies, fenced bits in
+       flops.
+     - not yet covered (ordering-unit test with issue and completion on one
+       entry in one cycle, and the inline-put rate run)
+   * - R12
+     - Many two-segment puts-with-signal are outstanding to a node whose
+       response slots are full. The tracker's handback of last segments
+       stalls on the initiator's staging, so the tracker stops draining
+       responses, and neither node's channels move again.
+     - hang
+     - The tracker keeps a queue of ready tags as deep as the tag count and
+       the held segment's descriptor in the entry, so response handling only
+       writes that queue and never waits for the initiator.
+     - not yet covered (hundreds of two-segment puts-with-signal to a node
+       with full response slots)
+   * - R13
+     - Software invalidates the atomic cache and then stores a word. An
+       atomic on a neighbouring word refills the line in between, and the
+       next atomic on the stored word returns the old value.
+     - data corruption
+     - Software invalidates after its store and before atomics on the word
+       resume. The invalidation reports done only when earlier fills and
+       write-throughs have drained and every line is invalid.
+     - not yet covered (store, refill by a neighbouring atomic, invalidate,
+       atomic on the stored word)
+   * - R14
+     - A queue holds a triggered put whose threshold has passed, then a quiet.
+       The quiet finds the queue count at zero and completes before the
+       released put is sent, so its source buffer is reused too early. A
+       fence misses it in the same way.
+     - data corruption
+     - A fence or quiet waits until every earlier post of its queue is stored
+       or released. A released operation counts as issued from its release,
+       and fences wait for parked operations.
+     - not yet covered (triggered put with a passed threshold followed by a
+       quiet, and by a fence)
+   * - R15
+     - A counter add makes four listed operations due and a counter set
+       follows at once. The set lowers the count before the next heads are
+       checked, so three due operations stay in the list.
+     - hang
+     - The release queue holds as many entries as there are trigger slots, so
+       moving due heads never waits. A set, and later updates to that counter,
+       apply only after its due heads have moved.
+     - not yet covered (add crossing four thresholds followed by a set)
+   * - R16
+     - A short reset in mid-packet leaves the transport holding beat 20 of a
+       put, which the target then parses as a header. Acknowledgements of
+       pre-reset puts match new tags, because tags restart at reset.
+     - data corruption
+     - The transport resets its engine-side streams with the engine and drops
+       partial packets and every packet of the previous session before the
+       engine accepts traffic.
+     - not yet covered (reset of one engine in mid-traffic)
+   * - R17
+     - Four fetch-adds have write-throughs outstanding when the first returns
+       SLVERR. Invalidating the line at once lets a refill read memory before
+       the later write-throughs land, so fetched values repeat and updates
+       are lost.
+     - data corruption
+     - On a fill or write-through error, new operations to the line wait
+       until those in flight and all its write-throughs finish, and only then
+       is the line invalidated. Software invalidation follows the same rule.
+     - not yet covered (write-through error among back-to-back fetch-adds on
+       one word)
