@@ -1,0 +1,448 @@
+// Host port write path
+
+`include "trm_assert.svh"
+
+module trm_host_port_write
+  import trm_pkg::*;
+#(
+    localparam int unsigned WrIdW = $clog2(WrIds + 1),
+    localparam int unsigned WrCountW = $clog2(WrIds + 2 ** AxiIdW + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_en_i,
+    output logic idle_o,
+    output logic [WrCountW-1:0] writes_outstanding_o,
+    output logic error_burst_o,
+
+    // Write clients
+    input  logic         [NumWrClients-1:0] wr_req_valid_i,
+    output logic         [NumWrClients-1:0] wr_req_ready_o,
+    input  trm_wr_req_t  [NumWrClients-1:0] wr_req_i,
+    input  logic         [NumWrClients-1:0] wr_data_valid_i,
+    output logic         [NumWrClients-1:0] wr_data_ready_o,
+    input  trm_wr_data_t [NumWrClients-1:0] wr_data_i,
+    output logic         [NumWrClients-1:0] wr_rsp_valid_o,
+    input  logic         [NumWrClients-1:0] wr_rsp_ready_i,
+    output trm_wr_rsp_t  [NumWrClients-1:0] wr_rsp_o,
+
+    // AXI4 write channels
+    output logic [AxiIdW-1:0] m_axi_awid_o,
+    output logic [ AddrW-1:0] m_axi_awaddr_o,
+    output logic [       7:0] m_axi_awlen_o,
+    output logic [       2:0] m_axi_awsize_o,
+    output logic [       1:0] m_axi_awburst_o,
+    output logic              m_axi_awvalid_o,
+    input  logic              m_axi_awready_i,
+    output logic [ DataW-1:0] m_axi_wdata_o,
+    output logic [ KeepW-1:0] m_axi_wstrb_o,
+    output logic              m_axi_wlast_o,
+    output logic              m_axi_wvalid_o,
+    input  logic              m_axi_wready_i,
+    input  logic [AxiIdW-1:0] m_axi_bid_i,
+    input  logic [       1:0] m_axi_bresp_i,
+    input  logic              m_axi_bvalid_i,
+    output logic              m_axi_bready_o
+);
+
+  // IDs 0 to WrIds - 1 form the pool and ID WrIds is the ordered one
+  localparam logic [WrIdW-1:0] OrderedId = WrIdW'(WrIds);
+  localparam int unsigned OrderedDepth = 2 ** AxiIdW;
+  localparam int unsigned OrderedCountW = $clog2(OrderedDepth + 1);
+  localparam int unsigned ClientW = $clog2(NumWrClients);
+  localparam int unsigned BeatW = $clog2(MaxBurstBeats);
+  localparam int unsigned BurstQueueDepth = 4;
+  localparam int unsigned RspDepth = 2;
+  localparam int unsigned PoolCountW = WrIdW + 1;
+  localparam logic [2:0] SizeBeat = 3'd6;
+  localparam logic [1:0] BurstIncr = 2'b01;
+
+  typedef logic [WrIdW-1:0] wr_id_t;
+  typedef logic [BeatW-1:0] beat_t;
+  typedef logic [ClientW-1:0] client_t;
+
+  typedef struct packed {
+    client_t               client;
+    logic [ClientTagW-1:0] tag;
+  } owner_t;
+
+  typedef struct packed {
+    client_t client;
+    beat_t   last_beat;
+  } burst_t;
+
+  logic active_q;
+
+  // ID pool
+  wr_id_t fresh_q;
+  logic fresh_left;
+  logic pool_available;
+  wr_id_t pool_id;
+  logic free_push;
+  logic free_ready;
+  logic free_valid;
+  logic free_pop;
+  wr_id_t free_head;
+  logic [PoolCountW-1:0] free_count;
+  logic [PoolCountW-1:0] in_use_q;
+
+  // Ordered ID tags
+  logic ordered_push;
+  logic ordered_ready;
+  logic ordered_valid;
+  logic ordered_pop;
+  logic [ClientTagW-1:0] ordered_head;
+  logic [OrderedCountW-1:0] ordered_count;
+
+  // Burst arbitration
+  logic [NumWrClients-1:0] burst_eligible;
+  logic [NumWrClients-1:0] burst_grant;
+  client_t burst_index;
+  logic burst_any;
+  logic grant_ordered;
+  wr_id_t grant_id;
+  logic aw_free;
+  logic aw_valid_q;
+  wr_id_t aw_id_q;
+  logic [AddrW-1:0] aw_addr_q;
+  beat_t aw_len_q;
+
+  // W order
+  logic queue_ready;
+  logic queue_valid;
+  logic queue_pop;
+  burst_t queue_in;
+  burst_t queue_head;
+  logic [$clog2(BurstQueueDepth+1)-1:0] queue_count;
+  beat_t w_beat_q;
+  logic w_free;
+  logic w_take;
+  logic w_take_last;
+  logic w_valid_q;
+  logic [DataW-1:0] w_data_q;
+  logic [KeepW-1:0] w_strb_q;
+  logic w_last_q;
+
+  // Responses
+  logic b0_valid_q;
+  wr_id_t b0_id_q;
+  logic [1:0] b0_resp_q;
+  logic b0_move;
+  logic b1_valid_q;
+  wr_id_t b1_id_q;
+  logic [1:0] b1_resp_q;
+  logic b1_ordered_q;
+  logic b1_move;
+  owner_t owner_rdata;
+  owner_t owner_wdata;
+  client_t b1_client;
+  trm_wr_rsp_t b1_rsp;
+  logic [NumWrClients-1:0] rsp_push;
+  logic [NumWrClients-1:0] rsp_ready;
+  logic [NumWrClients-1:0] rsp_valid;
+  logic [$clog2(RspDepth+1)-1:0] rsp_count[NumWrClients];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Hand out never-used IDs first, then recycled ones
+  assign fresh_left = (fresh_q != OrderedId);
+  assign pool_available = fresh_left || free_valid;
+  assign pool_id = fresh_left ? fresh_q : free_head;
+
+  // Grant whole bursts
+  assign aw_free = !aw_valid_q || m_axi_awready_i;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumWrClients; c++) begin
+      burst_eligible[c] = wr_req_valid_i[c] && ((c == WrAtomic) ? ordered_ready : pool_available)
+                          && aw_free && queue_ready && active_q && clk_en_i;
+    end
+  end
+
+  trm_rr_arb #(
+      .N(NumWrClients)
+  ) u_burst_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (burst_eligible),
+      .advance_i  (burst_any),
+      .gnt_o      (burst_grant),
+      .gnt_idx_o  (burst_index),
+      .gnt_valid_o(burst_any)
+  );
+
+  assign wr_req_ready_o = burst_grant;
+  assign grant_ordered = (burst_index == client_t'(WrAtomic));
+  assign grant_id = grant_ordered ? OrderedId : pool_id;
+  assign free_pop = burst_any && !grant_ordered && !fresh_left;
+  assign ordered_push = burst_any && grant_ordered;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (burst_any && !grant_ordered && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  // Issue AW
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_valid_q <= 1'b0;
+    end else if (aw_free) begin
+      aw_valid_q <= burst_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (burst_any) begin
+      aw_id_q   <= grant_id;
+      aw_addr_q <= wr_req_i[burst_index].addr;
+      aw_len_q  <= beat_t'(wr_req_i[burst_index].beats - 1'b1);
+    end
+  end
+
+  assign m_axi_awvalid_o = aw_valid_q && clk_en_i;
+  assign m_axi_awid_o = AxiIdW'(aw_id_q);
+  assign m_axi_awaddr_o = aw_addr_q;
+  assign m_axi_awlen_o = 8'(aw_len_q);
+  assign m_axi_awsize_o = SizeBeat;
+  assign m_axi_awburst_o = BurstIncr;
+
+  // Record the owner of every pool ID
+  assign owner_wdata.client = burst_index;
+  assign owner_wdata.tag = wr_req_i[burst_index].tag;
+
+  trm_ram_1r1w #(
+      .Width($bits(owner_t)),
+      .Depth(2 ** WrIdW)
+  ) u_owner (
+      .clk_i  (clk_i),
+      .we_i   (burst_any && !grant_ordered),
+      .waddr_i(pool_id),
+      .wdata_i(owner_wdata),
+      .re_i   (b0_move && (b0_id_q != OrderedId)),
+      .raddr_i(b0_id_q),
+      .rdata_o(owner_rdata)
+  );
+
+  trm_fifo #(
+      .Width(WrIdW),
+      .Depth(2 ** WrIdW)
+  ) u_free (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (free_push),
+      .in_ready_o (free_ready),
+      .in_data_i  (b1_id_q),
+      .out_valid_o(free_valid),
+      .out_ready_i(free_pop),
+      .out_data_o (free_head),
+      .count_o    (free_count)
+  );
+
+  trm_fifo_ram #(
+      .Width(ClientTagW),
+      .Depth(OrderedDepth)
+  ) u_ordered (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ordered_push),
+      .in_ready_o (ordered_ready),
+      .in_data_i  (wr_req_i[WrAtomic].tag),
+      .out_valid_o(ordered_valid),
+      .out_ready_i(ordered_pop),
+      .out_data_o (ordered_head),
+      .count_o    (ordered_count)
+  );
+
+  // Queue bursts for the W channel in AW order
+  assign queue_in.client = burst_index;
+  assign queue_in.last_beat = beat_t'(wr_req_i[burst_index].beats - 1'b1);
+
+  trm_fifo #(
+      .Width($bits(burst_t)),
+      .Depth(BurstQueueDepth)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (burst_any),
+      .in_ready_o (queue_ready),
+      .in_data_i  (queue_in),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      .count_o    (queue_count)
+  );
+
+  // Move the head burst's beats to W
+  assign w_free = !w_valid_q || m_axi_wready_i;
+  assign w_take = queue_valid && w_free && wr_data_valid_i[queue_head.client] && active_q
+                  && clk_en_i;
+  assign w_take_last = (w_beat_q == queue_head.last_beat);
+  assign queue_pop = w_take && w_take_last;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumWrClients; c++) begin
+      wr_data_ready_o[c] = queue_valid && w_free && (queue_head.client == client_t'(c))
+                           && active_q && clk_en_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q  <= '0;
+      w_valid_q <= 1'b0;
+    end else begin
+      if (w_take) begin
+        w_beat_q <= w_take_last ? '0 : w_beat_q + 1'b1;
+      end
+      if (w_free) begin
+        w_valid_q <= w_take;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_take) begin
+      w_data_q <= wr_data_i[queue_head.client].data;
+      w_strb_q <= wr_data_i[queue_head.client].strb;
+      w_last_q <= w_take_last;
+    end
+  end
+
+  assign m_axi_wvalid_o = w_valid_q && clk_en_i;
+  assign m_axi_wdata_o = w_data_q;
+  assign m_axi_wstrb_o = w_strb_q;
+  assign m_axi_wlast_o = w_last_q;
+
+  // Register write responses
+  assign b1_move = b1_valid_q && rsp_ready[b1_client];
+  assign b0_move = b0_valid_q && (!b1_valid_q || b1_move);
+  assign m_axi_bready_o = (!b0_valid_q || b0_move) && active_q && clk_en_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b0_valid_q <= 1'b0;
+      b1_valid_q <= 1'b0;
+    end else begin
+      if (!b0_valid_q || b0_move) begin
+        b0_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
+      end
+      if (!b1_valid_q || b1_move) begin
+        b1_valid_q <= b0_move;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_bvalid_i && m_axi_bready_o) begin
+      b0_id_q   <= wr_id_t'(m_axi_bid_i);
+      b0_resp_q <= m_axi_bresp_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b0_move) begin
+      b1_id_q <= b0_id_q;
+      b1_resp_q <= b0_resp_q;
+      b1_ordered_q <= (b0_id_q == OrderedId);
+    end
+  end
+
+  // Route each response to its owner and recycle the ID
+  assign b1_client = b1_ordered_q ? client_t'(WrAtomic) : owner_rdata.client;
+  assign b1_rsp.tag = b1_ordered_q ? ordered_head : owner_rdata.tag;
+  assign b1_rsp.resp = b1_resp_q;
+  assign ordered_pop = b1_move && b1_ordered_q;
+  assign free_push = b1_move && !b1_ordered_q;
+  assign error_burst_o = b1_move && b1_resp_q[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q <= '0;
+    end else if ((burst_any && !grant_ordered) && !free_push) begin
+      in_use_q <= in_use_q + 1'b1;
+    end else if (free_push && !(burst_any && !grant_ordered)) begin
+      in_use_q <= in_use_q - 1'b1;
+    end
+  end
+
+  for (genvar c = 0; c < NumWrClients; c++) begin : g_rsp
+    assign rsp_push[c] = b1_move && (b1_client == client_t'(c));
+
+    trm_fifo #(
+        .Width($bits(trm_wr_rsp_t)),
+        .Depth(RspDepth)
+    ) u_rsp (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (rsp_push[c]),
+        .in_ready_o (rsp_ready[c]),
+        .in_data_i  (b1_rsp),
+        .out_valid_o(rsp_valid[c]),
+        .out_ready_i(wr_rsp_ready_i[c]),
+        .out_data_o (wr_rsp_o[c]),
+        .count_o    (rsp_count[c])
+    );
+
+    assign wr_rsp_valid_o[c] = rsp_valid[c] && clk_en_i;
+
+    `TRM_ASSERT(RspCountMatches_A, rsp_valid[c] == (rsp_count[c] != '0))
+    `TRM_ASSERT_STABLE_VALID(RspHeld_A, wr_rsp_valid_o[c], wr_rsp_ready_i[c], wr_rsp_o[c])
+    `TRM_ASSERT_STABLE_VALID(RequestHeld_A, wr_req_valid_i[c], wr_req_ready_o[c], wr_req_i[c])
+    `TRM_ASSERT(RequestBeats_A, wr_req_valid_i[c] |-> (wr_req_i[c].beats inside {[3'd1 : 3'd4]}))
+    `TRM_ASSERT(RequestInBlock_A,
+                wr_req_valid_i[c] |-> (32'(wr_req_i[c].addr[7:6]) + 32'(wr_req_i[c].beats) <= 4))
+  end
+
+  assign writes_outstanding_o = WrCountW'(in_use_q) + WrCountW'(ordered_count);
+  assign idle_o = !aw_valid_q && !queue_valid && !w_valid_q && (in_use_q == '0)
+                  && (ordered_count == '0) && !b0_valid_q && !b1_valid_q && (rsp_valid == '0);
+
+  // Checks
+`ifndef SYNTHESIS
+  logic [2**WrIdW-1:0] busy_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+    end else begin
+      if (burst_any && !grant_ordered) begin
+        busy_q[pool_id] <= 1'b1;
+      end
+      if (free_push) begin
+        busy_q[b1_id_q] <= 1'b0;
+      end
+    end
+  end
+
+  `TRM_ASSERT(IdNotReused_A, (burst_any && !grant_ordered) |-> !busy_q[pool_id])
+  `TRM_ASSERT(ResponseIdBusy_A, b0_valid_q && (b0_id_q != OrderedId) |-> busy_q[b0_id_q])
+  `TRM_ASSERT(OrderedTagPresent_A, b1_valid_q && b1_ordered_q |-> ordered_valid)
+`endif
+
+  `TRM_ASSERT(QueueCountMatches_A, queue_valid == (queue_count != '0))
+  `TRM_ASSERT(FreeNeverFull_A, free_push |-> free_ready)
+  `TRM_ASSERT(InUseMatchesPool_A, 32'(in_use_q) + 32'(free_count) == 32'(fresh_q))
+  `TRM_ASSERT(WriteLastMatches_A, w_take |-> (wr_data_i[queue_head.client].last == w_take_last))
+  if (WrIds + 1 < 2 ** AxiIdW) begin : g_id_range
+    `TRM_ASSERT(ResponseIdInRange_A, m_axi_bvalid_i |-> (32'(m_axi_bid_i) <= WrIds))
+  end
+  `TRM_ASSERT_STABLE_VALID(AwHeld_A, m_axi_awvalid_o, m_axi_awready_i, {
+                           m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o})
+  `TRM_ASSERT_STABLE_VALID(WHeld_A, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
+                                                                     m_axi_wlast_o})
+  `TRM_ASSERT_KNOWN(ResponseValidKnown_A, m_axi_bvalid_i)
+
+endmodule
