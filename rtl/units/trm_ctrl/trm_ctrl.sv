@@ -227,10 +227,10 @@ module trm_ctrl
       RegUnitIdle: local_rdata = RegDataW'(unit_idle_i);
       RegErrStatus: begin
         local_rdata[0] = err_captured_q;
-        local_rdata[8+:UnitW] = err_unit_q;
-        local_rdata[23:16] = err_code_q;
+        local_rdata[8+:UnitW] = err_captured_q ? err_unit_q : '0;
+        local_rdata[23:16] = err_captured_q ? err_code_q : ST_OK;
       end
-      RegErrInfo: local_rdata = err_info_q;
+      RegErrInfo: local_rdata = err_captured_q ? err_info_q : '0;
       RegErrCount: local_rdata = err_count_q;
       default: local_error = 1'b1;
     endcase
