@@ -1,0 +1,192 @@
+// Initiator engine
+
+`include "trm_assert.svh"
+
+module trm_initiator
+  import trm_pkg::*;
+  import trm_initiator_pkg::*;
+(
+    input  logic                 clk_i,
+    input  logic                 rst_ni,
+    input  logic                 clk_en_i,
+    output logic                 idle_o,
+    output trm_err_t             err_o,
+    input  logic     [NodeW-1:0] node_id_i,
+
+    input  logic      work_valid_i,
+    output logic      work_ready_o,
+    input  trm_work_t work_i,
+
+    output logic        src_req_valid_o,
+    input  logic        src_req_ready_i,
+    output trm_rd_req_t src_req_o,
+
+    input  logic         src_data_valid_i,
+    output logic         src_data_ready_o,
+    input  trm_rd_data_t src_data_i,
+
+    output logic      req_tx_valid_o,
+    input  logic      req_tx_ready_i,
+    output trm_axis_t req_tx_o
+);
+
+  // Put plans cover the reads that the host port lets us keep in flight
+  localparam int unsigned PutPlans = 32;
+  localparam int unsigned ShortPackets = 2;
+
+  logic segment_work_ready, segment_busy;
+  logic seg_valid, seg_ready;
+  trm_ini_seg_t seg;
+  logic short_in_valid, short_in_ready, short_out_valid, short_out_ready;
+  trm_ini_short_t short_in, short_out;
+  logic read_req_valid, read_busy;
+  logic plan_in_valid, plan_in_ready, plan_out_valid, plan_out_ready;
+  trm_ini_put_t plan_in, plan_out;
+  logic [$clog2(PutPlans+1)-1:0] plan_count;
+  logic [$clog2(ShortPackets+1)-1:0] short_count;
+  logic build_src_ready, build_busy;
+  logic beat_valid, beat_ready;
+  trm_axis_t beat;
+  logic tx_valid;
+  logic build_err_valid;
+  trm_pkt_tag_t build_err_tag;
+  trm_err_t err_q;
+
+  // Cut operations into segments
+  trm_initiator_segment u_segment (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .node_id_i    (node_id_i),
+      .work_valid_i (work_valid_i && clk_en_i),
+      .work_ready_o (segment_work_ready),
+      .work_i       (work_i),
+      .put_valid_o  (seg_valid),
+      .put_ready_i  (seg_ready),
+      .put_o        (seg),
+      .short_valid_o(short_in_valid),
+      .short_ready_i(short_in_ready),
+      .short_o      (short_in),
+      .busy_o       (segment_busy)
+  );
+
+  assign work_ready_o = segment_work_ready && clk_en_i;
+
+  // Issue source reads ahead of packet build
+  trm_initiator_read u_read (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .seg_valid_i    (seg_valid),
+      .seg_ready_o    (seg_ready),
+      .seg_i          (seg),
+      .src_req_valid_o(read_req_valid),
+      .src_req_ready_i(src_req_ready_i && clk_en_i),
+      .src_req_o      (src_req_o),
+      .desc_valid_o   (plan_in_valid),
+      .desc_ready_i   (plan_in_ready),
+      .desc_o         (plan_in),
+      .busy_o         (read_busy)
+  );
+
+  assign src_req_valid_o = read_req_valid && clk_en_i;
+
+  // Queue put plans and short packets for packet build
+  trm_fifo_ram #(
+      .Width($bits(trm_ini_put_t)),
+      .Depth(PutPlans)
+  ) u_plan_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (plan_in_valid),
+      .in_ready_o (plan_in_ready),
+      .in_data_i  (plan_in),
+      .out_valid_o(plan_out_valid),
+      .out_ready_i(plan_out_ready),
+      .out_data_o (plan_out),
+      .count_o    (plan_count)
+  );
+
+  trm_fifo #(
+      .Width($bits(trm_ini_short_t)),
+      .Depth(ShortPackets)
+  ) u_short_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (short_in_valid),
+      .in_ready_o (short_in_ready),
+      .in_data_i  (short_in),
+      .out_valid_o(short_out_valid),
+      .out_ready_i(short_out_ready),
+      .out_data_o (short_out),
+      .count_o    (short_count)
+  );
+
+  // Build packets and rotate payload into remote lanes
+  trm_initiator_build u_build (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .node_id_i       (node_id_i),
+      .put_valid_i     (plan_out_valid),
+      .put_ready_o     (plan_out_ready),
+      .put_i           (plan_out),
+      .short_valid_i   (short_out_valid),
+      .short_ready_o   (short_out_ready),
+      .short_i         (short_out),
+      .src_data_valid_i(src_data_valid_i && clk_en_i),
+      .src_data_ready_o(build_src_ready),
+      .src_data_i      (src_data_i),
+      .beat_valid_o    (beat_valid),
+      .beat_ready_i    (beat_ready),
+      .beat_o          (beat),
+      .err_valid_o     (build_err_valid),
+      .err_tag_o       (build_err_tag),
+      .busy_o          (build_busy)
+  );
+
+  assign src_data_ready_o = build_src_ready && clk_en_i;
+
+  // Cut the ready path from the request channel
+  trm_skid #(
+      .Width($bits(trm_axis_t))
+  ) u_tx_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (beat_valid),
+      .in_ready_o (beat_ready),
+      .in_data_i  (beat),
+      .out_valid_o(tx_valid),
+      .out_ready_i(req_tx_ready_i && clk_en_i),
+      .out_data_o (req_tx_o)
+  );
+
+  assign req_tx_valid_o = tx_valid && clk_en_i;
+
+  // Report source read errors
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else if (build_err_valid || err_q.valid) begin
+      err_q.valid <= build_err_valid;
+      err_q.unit  <= UNIT_INITIATOR;
+      err_q.code  <= ST_SOURCE_READ;
+      err_q.info  <= 32'(build_err_tag);
+    end
+  end
+
+  assign err_o = err_q;
+
+  // Idle when nothing is held anywhere
+  assign idle_o = !segment_busy && !read_busy && (plan_count == '0) && (short_count == '0)
+      && !build_busy && !tx_valid && !err_q.valid;
+
+  // Checks
+  `TRM_ASSERT_STABLE_VALID(TxHeld_A, req_tx_valid_o, req_tx_ready_i, req_tx_o)
+  `TRM_ASSERT_STABLE_VALID(ReadHeld_A, src_req_valid_o, src_req_ready_i, src_req_o)
+  `TRM_ASSERT(TxKnown_A, req_tx_valid_o |-> !$isunknown(req_tx_o))
+  `TRM_ASSERT(ReadKnown_A, src_req_valid_o |-> !$isunknown(src_req_o))
+  `TRM_ASSERT(IdleMeansQuiet_A, idle_o |-> (!req_tx_valid_o && !src_req_valid_o))
+  `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
+  `TRM_ASSERT_KNOWN(TxReadyKnown_A, req_tx_ready_i)
+
+endmodule

@@ -1,0 +1,235 @@
+// Initiator segmentation
+
+`include "trm_assert.svh"
+
+module trm_initiator_segment
+  import trm_pkg::*;
+  import trm_initiator_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    input logic [NodeW-1:0] node_id_i,
+
+    input  logic      work_valid_i,
+    output logic      work_ready_o,
+    // The queue number plays no part in packets
+    // verilator lint_off UNUSEDSIGNAL
+    input  trm_work_t work_i,
+    // verilator lint_on UNUSEDSIGNAL
+
+    output logic         put_valid_o,
+    input  logic         put_ready_i,
+    output trm_ini_seg_t put_o,
+
+    output logic           short_valid_o,
+    input  logic           short_ready_i,
+    output trm_ini_short_t short_o,
+
+    output logic busy_o
+);
+
+  localparam int unsigned PageW = 12;
+  localparam int unsigned LengthW = 32;
+  localparam logic [SegLenW-1:0] PageBytes = SegLenW'(MaxSegBytes);
+
+  typedef enum logic [2:0] {
+    KIND_PUT,
+    KIND_GET,
+    KIND_INLINE,
+    KIND_ATOMIC,
+    KIND_DROP
+  } kind_e;
+
+  logic op_valid_q;
+  kind_e kind_q;
+  logic [NodeW-1:0] dest_q;
+  trm_pkt_tag_t tag_q;
+  trm_rkey_t rkey_q;
+  trm_atomic_op_t atomic_op_q;
+  logic signal_q;
+  logic signal_add_q;
+  logic [HalfW-1:0] payload_q;
+  logic [AddrW-1:0] remote_q, remote_d;
+  logic [AddrW-1:0] local_q, local_d;
+  logic [LengthW-1:0] remaining_q, remaining_d;
+
+  kind_e work_kind;
+  logic [HalfW-1:0] work_payload;
+  logic accept, emit, finish;
+  logic [SegLenW-1:0] remote_room, local_room, room, seg_length;
+  logic seg_last;
+
+  // Decode the operation kind
+  always_comb begin
+    unique case (work_i.cmd.opcode)
+      OP_PUT, OP_PUT_SIGNAL: work_kind = KIND_PUT;
+      OP_GET: work_kind = KIND_GET;
+      OP_PUT_INLINE: work_kind = KIND_INLINE;
+      OP_ATOMIC: work_kind = KIND_ATOMIC;
+      default: work_kind = KIND_DROP;
+    endcase
+  end
+
+  // Place inline bytes in their lanes of the upper half
+  always_comb begin
+    logic [HalfW-1:0] masked;
+    logic [InlineBytes-1:0] byte_valid;
+    logic [$clog2(InlineBytes)-1:0] lane_offset;
+    logic [$clog2(InlineBytes)-1:0] source;
+    for (int unsigned i = 0; i < InlineBytes; i++) begin
+      byte_valid[i] = (work_i.cmd.length > LengthW'(i));
+    end
+    for (int unsigned i = 0; i < InlineBytes; i++) begin
+      masked[i*8+:8] = byte_valid[i] ? work_i.cmd.payload[i*8+:8] : 8'h00;
+    end
+    lane_offset = work_i.cmd.remote_addr[$clog2(InlineBytes)-1:0];
+    source = '0;
+    work_payload = work_i.cmd.payload;
+    if (work_kind == KIND_INLINE) begin
+      for (int unsigned lane = 0; lane < InlineBytes; lane++) begin
+        source = $clog2(InlineBytes)'(lane) - lane_offset;
+        work_payload[lane*8+:8] = masked[source*8+:8];
+      end
+    end
+  end
+
+  // Accept work when the last packet of the current operation leaves
+  assign accept = work_valid_i && work_ready_o;
+  assign work_ready_o = !op_valid_q || finish;
+
+  // Cut at remote 4 KB boundaries, and gets also at local ones
+  assign remote_room = PageBytes - SegLenW'(remote_q[PageW-1:0]);
+  assign local_room = PageBytes - SegLenW'(local_q[PageW-1:0]);
+  assign room = ((kind_q == KIND_GET) && (local_room < remote_room)) ? local_room : remote_room;
+  assign seg_last = (remaining_q[LengthW-1:SegLenW] == '0) && (remaining_q[SegLenW-1:0] <= room);
+  assign seg_length = seg_last ? remaining_q[SegLenW-1:0] : room;
+
+  // Offer the segment on its path
+  assign put_valid_o = op_valid_q && (kind_q == KIND_PUT);
+  assign short_valid_o = op_valid_q && (kind_q inside {KIND_GET, KIND_INLINE, KIND_ATOMIC});
+  assign emit = (put_valid_o && put_ready_i) || (short_valid_o && short_ready_i)
+      || (op_valid_q && (kind_q == KIND_DROP));
+  assign finish = emit && (seg_last || (kind_q inside {KIND_INLINE, KIND_ATOMIC, KIND_DROP}));
+
+  always_comb begin
+    put_o = '0;
+    put_o.dest = dest_q;
+    put_o.tag = tag_q;
+    put_o.rkey = rkey_q;
+    put_o.remote_addr = remote_q;
+    put_o.local_addr = local_q;
+    put_o.length = seg_length;
+    put_o.last_segment = seg_last;
+    put_o.signal = signal_q && seg_last;
+    put_o.signal_add = signal_add_q && signal_q && seg_last;
+    if (signal_q && seg_last) begin
+      put_o.signal_word = payload_q[SignalW-1:0];
+    end
+  end
+
+  // Build the header beat of a get, inline put or atomic
+  always_comb begin
+    trm_pkt_hdr_t header;
+    logic [HalfW-1:0] upper;
+    header = '0;
+    upper = '0;
+    header.src_node = node_id_i;
+    header.dst_node = dest_q;
+    header.tag = tag_q;
+    header.remote_addr = remote_q;
+    header.rkey = rkey_q;
+    header.status = ST_OK;
+    header.flags.last_segment = 1'b1;
+    unique case (kind_q)
+      KIND_GET: begin
+        header.pkt_type = PKT_GET;
+        header.flags.last_segment = seg_last;
+        header.length = 16'(seg_length);
+        header.local_addr = local_q;
+      end
+      KIND_INLINE: begin
+        header.pkt_type = PKT_PUT;
+        header.flags.inline_data = 1'b1;
+        header.length = remaining_q[15:0];
+        upper = payload_q;
+      end
+      KIND_ATOMIC: begin
+        header.pkt_type = PKT_ATOMIC;
+        header.atomic_op = atomic_op_q;
+        header.length = atomic_op_q.wide ? 16'd8 : 16'd4;
+        upper[SignalW-1:0] = payload_q[SignalW-1:0];
+      end
+      default: begin
+        header.pkt_type = PKT_NONE;
+      end
+    endcase
+    short_o.dest = dest_q;
+    short_o.data = {upper, header};
+  end
+
+  // Advance to the next segment
+  always_comb begin
+    remote_d = remote_q;
+    local_d = local_q;
+    remaining_d = remaining_q;
+    if (accept) begin
+      remote_d = work_i.cmd.remote_addr;
+      local_d = work_i.cmd.local_addr;
+      remaining_d = work_i.cmd.length;
+    end else if (emit && !finish) begin
+      remote_d = remote_q + AddrW'(seg_length);
+      local_d = local_q + AddrW'(seg_length);
+      remaining_d = remaining_q - LengthW'(seg_length);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      kind_q <= KIND_DROP;
+    end else begin
+      if (accept) begin
+        op_valid_q <= 1'b1;
+        kind_q <= work_kind;
+      end else if (finish) begin
+        op_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // Load operation fields with the work only
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      dest_q <= work_i.cmd.dest;
+      tag_q.gen <= work_i.tag.gen;
+      tag_q.tag <= PktTagW'(work_i.tag.tag);
+      rkey_q <= work_i.cmd.rkey;
+      atomic_op_q <= work_i.cmd.atomic_op;
+      signal_q <= (work_i.cmd.opcode == OP_PUT_SIGNAL);
+      signal_add_q <= work_i.cmd.flags.signal_add;
+    end
+    if (accept && ((work_kind inside {KIND_INLINE, KIND_ATOMIC})
+        || (work_i.cmd.opcode == OP_PUT_SIGNAL))) begin
+      payload_q <= work_payload;
+    end
+    if (accept || (emit && !finish)) begin
+      remote_q <= remote_d;
+      local_q <= local_d;
+      remaining_q <= remaining_d;
+    end
+  end
+
+  assign busy_o = op_valid_q;
+
+  // Checks
+  `TRM_ASSERT_STABLE_VALID(PutHeld_A, put_valid_o, put_ready_i, put_o)
+  `TRM_ASSERT_STABLE_VALID(ShortHeld_A, short_valid_o, short_ready_i, short_o)
+  `TRM_ASSERT(OnlyPacketWork_A, accept |-> (work_kind != KIND_DROP))
+  `TRM_ASSERT(NoEmptyTransfer_A,
+              (accept && (work_kind inside {KIND_PUT, KIND_GET})) |-> (work_i.cmd.length != '0))
+  `TRM_ASSERT(
+      SegmentInPage_A,
+      (op_valid_q && (kind_q inside {KIND_PUT, KIND_GET})) |-> ((seg_length != '0) && (seg_length <= remote_room)))
+  `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
+
+endmodule
