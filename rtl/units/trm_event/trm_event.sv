@@ -1,0 +1,627 @@
+// Event unit
+
+`include "trm_assert.svh"
+
+module trm_event
+  import trm_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     clk_en_i,
+    output logic     idle_o,
+    output trm_err_t err_o,
+
+    // Register bus
+    input  logic         reg_req_valid_i,
+    output logic         reg_req_ready_o,
+    // The control unit selects the window, and every register is written
+    // as a whole word, so the window and strobes are not used
+    // verilator lint_off UNUSEDSIGNAL
+    input  trm_reg_req_t reg_req_i,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic         reg_rsp_valid_o,
+    output trm_reg_rsp_t reg_rsp_o,
+
+    // Completions that need an event
+    input  logic     cpl_valid_i,
+    output logic     cpl_ready_o,
+    input  trm_cpl_t cpl_i,
+
+    // Event writes to host memory
+    output logic         ev_req_valid_o,
+    input  logic         ev_req_ready_i,
+    output trm_wr_req_t  ev_req_o,
+    output logic         ev_data_valid_o,
+    input  logic         ev_data_ready_i,
+    output trm_wr_data_t ev_data_o,
+    input  logic         ev_rsp_valid_i,
+    output logic         ev_rsp_ready_o,
+    input  trm_wr_rsp_t  ev_rsp_i,
+
+    output logic [NumEventQueues-1:0] irq_o
+);
+
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned CreditW = $clog2(OutDepth + 1);
+  localparam int unsigned IndexW = RingIndexW;
+  localparam int unsigned SlotW = RingIndexW - 1;
+  localparam int unsigned OutstandingW = 10;
+  localparam int unsigned RegOffsetW = 6;
+  localparam int unsigned BaseW = AddrW - 6;
+
+  typedef logic [EventQueueW-1:0] queue_t;
+
+  // Ring state of one event queue
+  typedef struct packed {
+    logic [BaseW-1:0]  base;
+    logic [3:0]        size;
+    logic [IndexW-1:0] consumer;
+    logic [IndexW-1:0] producer;
+    logic [31:0]       overflow_count;
+    logic              overflow;
+  } ring_t;
+
+  typedef struct packed {
+    logic [15:0] threshold;
+    logic [15:0] holdoff;
+  } moderation_t;
+
+  // Event fields carried down the pipeline
+  typedef struct packed {
+    trm_event_type_e       event_type;
+    trm_status_e           status;
+    trm_opcode_e           opcode;
+    logic [QueueW-1:0]     queue;
+    logic [RingIndexW-1:0] ring_index;
+    logic [NodeW-1:0]      dest;
+    trm_ctr_ref_t          counter;
+    logic [31:0]           length;
+    logic [63:0]           local_addr;
+    logic [63:0]           remote_addr;
+  } fields_t;
+
+  typedef struct packed {
+    logic [BaseW-1:0] line;
+    queue_t           queue;
+    logic             phase;
+    fields_t          fields;
+  } out_t;
+
+  typedef struct packed {
+    logic                  write;
+    logic [RegOffsetW-1:0] offset;
+    logic [RegDataW-1:0]   wdata;
+  } reg_op_t;
+
+  localparam moderation_t ModerationReset = '{threshold: 16'd1, holdoff: 16'd0};
+
+  logic active_q;
+
+  // Register requests
+  logic reg_take;
+  logic reg_mapped;
+  logic reg_pending_q;
+  reg_op_t reg_op_q;
+  queue_t reg_queue_q;
+  logic rsp_valid_q;
+  trm_reg_rsp_t rsp_q;
+  logic rsp_load;
+  trm_reg_rsp_t rsp_d;
+
+  // Pipeline entry
+  logic cpl_in_range;
+  logic cpl_needs_event;
+  logic cpl_take;
+  logic event_issue;
+  logic reg_issue;
+  logic ring_read;
+  queue_t ring_raddr;
+  logic [CreditW-1:0] credits_used_q;
+
+  // Ring update stage
+  logic s1_valid_q;
+  logic s1_reg_q;
+  queue_t s1_queue_q;
+  fields_t s1_fields_q;
+  reg_op_t s1_op_q;
+  ring_t ring_rdata;
+  ring_t ring_row;
+  ring_t ring_next;
+  logic ring_write;
+  logic fwd_valid_q;
+  queue_t fwd_queue_q;
+  ring_t fwd_row_q;
+  logic [NumEventQueues-1:0] row_valid_q;
+  logic [NumEventQueues-1:0] enable_q;
+  logic [NumEventQueues-1:0] irq_enable_q;
+  logic s1_enabled;
+  logic [IndexW-1:0] capacity;
+  logic [IndexW-1:0] occupancy;
+  logic ring_full;
+  logic event_write;
+  logic event_drop;
+  logic s1_event;
+  logic [SlotW-1:0] slot;
+  logic phase;
+  moderation_t moderation_rdata;
+  moderation_t s1_moderation;
+  moderation_t moderation_wdata;
+  logic moderation_write;
+  logic [NumEventQueues-1:0] moderation_valid_q;
+  logic moderation_known_q;
+  logic irq_clear;
+
+  // Address stage and output
+  logic s2_valid_q;
+  logic [BaseW-1:0] s2_base_q;
+  logic [SlotW-1:0] s2_slot_q;
+  queue_t s2_queue_q;
+  logic s2_phase_q;
+  fields_t s2_fields_q;
+  out_t s2_out;
+  logic out_valid;
+  logic out_pop;
+  out_t out_head;
+  logic out_ready;
+  logic [CreditW-1:0] out_count;
+  logic req_sent_q;
+  logic data_sent_q;
+  logic req_take;
+  logic data_take;
+  trm_event_t event_word;
+
+  // Write responses
+  logic [OutstandingW-1:0] outstanding_q;
+  logic rsp_take;
+  logic r1_valid_q;
+  queue_t r1_queue_q;
+  logic r1_ok_q;
+  moderation_t r1_moderation;
+  logic moderation_read;
+  queue_t moderation_raddr;
+  logic irq_busy;
+  trm_err_t err_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+    end else begin
+      active_q <= 1'b1;
+    end
+  end
+
+  // Accept one register request at a time
+  assign reg_req_ready_o = !reg_pending_q && !rsp_valid_q && !(s1_valid_q && s1_reg_q) && active_q
+                           && clk_en_i;
+  assign reg_take = reg_req_valid_i && reg_req_ready_o;
+
+  always_comb begin
+    reg_mapped = (32'(reg_req_i.addr) < NumEventQueues * EventQueueStride);
+    unique case (reg_req_i.addr[RegOffsetW-1:0])
+      EqRegBaseLo, EqRegBaseHi, EqRegSize, EqRegConsumer, EqRegProducer, EqRegThreshold,
+          EqRegHoldoff, EqRegControl, EqRegOverflowCount, EqRegStatus:
+      ;
+      default: reg_mapped = 1'b0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_pending_q <= 1'b0;
+    end else if (reg_take && reg_mapped) begin
+      reg_pending_q <= 1'b1;
+    end else if (reg_issue) begin
+      reg_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reg_take) begin
+      reg_op_q.write <= reg_req_i.write;
+      reg_queue_q <= queue_t'(reg_req_i.addr >> RegOffsetW);
+      reg_op_q.offset <= reg_req_i.addr[RegOffsetW-1:0];
+      reg_op_q.wdata <= reg_req_i.wdata;
+    end
+  end
+
+  // Take a register operation first, else a completion within the credits
+  assign cpl_in_range = (32'(cpl_i.event_queue) < NumEventQueues);
+  assign cpl_needs_event = cpl_in_range && ((cpl_i.event_type != EV_COMPLETION)
+                                            || (cpl_i.status != ST_OK) || cpl_i.event_on_success);
+  assign reg_issue = reg_pending_q && active_q && clk_en_i;
+  assign cpl_ready_o = !reg_pending_q && (credits_used_q != CreditW'(OutDepth)) && active_q
+                       && clk_en_i;
+  assign cpl_take = cpl_valid_i && cpl_ready_o;
+  assign event_issue = cpl_take && cpl_needs_event;
+  assign ring_read = reg_issue || event_issue;
+  assign ring_raddr = reg_issue ? reg_queue_q : queue_t'(cpl_i.event_queue);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else begin
+      s1_valid_q <= ring_read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ring_read) begin
+      s1_reg_q <= reg_issue;
+      s1_queue_q <= ring_raddr;
+      s1_op_q <= reg_op_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_issue) begin
+      s1_fields_q.event_type <= cpl_i.event_type;
+      s1_fields_q.status <= cpl_i.status;
+      s1_fields_q.opcode <= cpl_i.opcode;
+      s1_fields_q.queue <= cpl_i.queue;
+      s1_fields_q.ring_index <= cpl_i.ring_index;
+      s1_fields_q.dest <= cpl_i.dest;
+      s1_fields_q.counter <= cpl_i.counter;
+      s1_fields_q.length <= cpl_i.length;
+      s1_fields_q.local_addr <= cpl_i.local_addr;
+      s1_fields_q.remote_addr <= cpl_i.remote_addr;
+    end
+  end
+
+  trm_ram_1r1w #(
+      .Width($bits(ring_t)),
+      .Depth(NumEventQueues)
+  ) u_ring (
+      .clk_i  (clk_i),
+      .we_i   (ring_write),
+      .waddr_i(s1_queue_q),
+      .wdata_i(ring_next),
+      .re_i   (ring_read),
+      .raddr_i(ring_raddr),
+      .rdata_o(ring_rdata)
+  );
+
+  // Moderation settings, read for register accesses and for landed events
+  assign moderation_read  = reg_issue || rsp_take;
+  assign moderation_raddr = reg_issue ? reg_queue_q : queue_t'(ev_rsp_i.tag);
+
+  // Take the written flag with the read, so that a first write in the same
+  // cycle is not mistaken for the data read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      moderation_known_q <= 1'b0;
+    end else if (moderation_read) begin
+      moderation_known_q <= moderation_valid_q[moderation_raddr];
+    end
+  end
+
+  trm_ram_1r1w #(
+      .Width($bits(moderation_t)),
+      .Depth(NumEventQueues)
+  ) u_moderation (
+      .clk_i  (clk_i),
+      .we_i   (moderation_write),
+      .waddr_i(s1_queue_q),
+      .wdata_i(moderation_wdata),
+      .re_i   (moderation_read),
+      .raddr_i(moderation_raddr),
+      .rdata_o(moderation_rdata)
+  );
+
+  // Forward the row written in the last cycle, and show reset values until
+  // a queue's row is first written
+  always_comb begin
+    if (fwd_valid_q && (fwd_queue_q == s1_queue_q)) begin
+      ring_row = fwd_row_q;
+    end else if (row_valid_q[s1_queue_q]) begin
+      ring_row = ring_rdata;
+    end else begin
+      ring_row = '0;
+    end
+    s1_moderation = moderation_known_q ? moderation_rdata : ModerationReset;
+  end
+
+  // Place the event or drop it on a full ring
+  assign s1_event = s1_valid_q && !s1_reg_q;
+  assign s1_enabled = enable_q[s1_queue_q];
+  assign capacity = IndexW'(1) << ring_row.size;
+  assign occupancy = ring_row.producer - ring_row.consumer;
+  assign ring_full = (occupancy >= capacity);
+  assign event_write = s1_event && s1_enabled && !ring_full;
+  assign event_drop = s1_event && !event_write;
+  assign slot = SlotW'(ring_row.producer & (capacity - 1'b1));
+  assign phase = !ring_row.producer[ring_row.size];
+
+  always_comb begin
+    ring_next = ring_row;
+    ring_write = 1'b0;
+    moderation_wdata = s1_moderation;
+    moderation_write = 1'b0;
+    irq_clear = 1'b0;
+    rsp_d = '0;
+    if (s1_event && s1_enabled) begin
+      ring_write = 1'b1;
+      if (ring_full) begin
+        ring_next.overflow = 1'b1;
+        if (ring_row.overflow_count != '1) begin
+          ring_next.overflow_count = ring_row.overflow_count + 1'b1;
+        end
+      end else begin
+        ring_next.producer = ring_row.producer + 1'b1;
+      end
+    end
+    if (s1_valid_q && s1_reg_q) begin
+      unique case (s1_op_q.offset)
+        EqRegBaseLo: rsp_d.rdata = {ring_row.base[25:0], 6'b0};
+        EqRegBaseHi: rsp_d.rdata = ring_row.base[BaseW-1:26];
+        EqRegSize: rsp_d.rdata = RegDataW'(ring_row.size);
+        EqRegConsumer: rsp_d.rdata = RegDataW'(ring_row.consumer);
+        EqRegProducer: rsp_d.rdata = RegDataW'(ring_row.producer);
+        EqRegThreshold: rsp_d.rdata = RegDataW'(s1_moderation.threshold);
+        EqRegHoldoff: rsp_d.rdata = RegDataW'(s1_moderation.holdoff);
+        EqRegControl: rsp_d.rdata = RegDataW'({irq_enable_q[s1_queue_q], s1_enabled});
+        EqRegOverflowCount: rsp_d.rdata = ring_row.overflow_count;
+        EqRegStatus: rsp_d.rdata = RegDataW'(ring_row.overflow);
+        default: ;
+      endcase
+      if (s1_op_q.write) begin
+        rsp_d.rdata = '0;
+        unique case (s1_op_q.offset)
+          EqRegBaseLo: begin
+            ring_next.base[25:0] = s1_op_q.wdata[31:6];
+            ring_write = 1'b1;
+          end
+          EqRegBaseHi: begin
+            ring_next.base[BaseW-1:26] = s1_op_q.wdata;
+            ring_write = 1'b1;
+          end
+          EqRegSize: begin
+            ring_next.size = s1_op_q.wdata[3:0];
+            ring_write = 1'b1;
+          end
+          EqRegConsumer: begin
+            ring_next.consumer = s1_op_q.wdata[IndexW-1:0];
+            ring_write = 1'b1;
+          end
+          EqRegThreshold: begin
+            moderation_wdata.threshold = s1_op_q.wdata[15:0];
+            moderation_write = 1'b1;
+          end
+          EqRegHoldoff: begin
+            moderation_wdata.holdoff = s1_op_q.wdata[15:0];
+            moderation_write = 1'b1;
+          end
+          EqRegControl: begin
+            // Enabling restarts the ring at index zero with phase 1
+            if (s1_op_q.wdata[0] && !s1_enabled) begin
+              ring_next.producer = '0;
+              ring_write = 1'b1;
+            end
+            irq_clear = !(s1_op_q.wdata[0] && s1_op_q.wdata[1]);
+          end
+          EqRegStatus: begin
+            if (s1_op_q.wdata[0]) begin
+              ring_next.overflow = 1'b0;
+              ring_next.overflow_count = '0;
+              ring_write = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= '0;
+      moderation_valid_q <= '0;
+      enable_q <= '0;
+      irq_enable_q <= '0;
+      fwd_valid_q <= 1'b0;
+    end else begin
+      fwd_valid_q <= ring_write;
+      if (ring_write) begin
+        row_valid_q[s1_queue_q] <= 1'b1;
+      end
+      if (moderation_write) begin
+        moderation_valid_q[s1_queue_q] <= 1'b1;
+      end
+      if (s1_valid_q && s1_reg_q && s1_op_q.write && (s1_op_q.offset == EqRegControl)) begin
+        enable_q[s1_queue_q] <= s1_op_q.wdata[0];
+        irq_enable_q[s1_queue_q] <= s1_op_q.wdata[1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ring_write) begin
+      fwd_queue_q <= s1_queue_q;
+      fwd_row_q   <= ring_next;
+    end
+  end
+
+  // Count events between entry and the output queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_used_q <= '0;
+    end else begin
+      credits_used_q <= credits_used_q + CreditW'(event_issue) - CreditW'(event_drop)
+                        - CreditW'(out_pop);
+    end
+  end
+
+  // Form the address of the event's line
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= event_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (event_write) begin
+      s2_base_q   <= ring_row.base;
+      s2_slot_q   <= slot;
+      s2_queue_q  <= s1_queue_q;
+      s2_phase_q  <= phase;
+      s2_fields_q <= s1_fields_q;
+    end
+  end
+
+  assign s2_out.line   = s2_base_q + BaseW'(s2_slot_q);
+  assign s2_out.queue  = s2_queue_q;
+  assign s2_out.phase  = s2_phase_q;
+  assign s2_out.fields = s2_fields_q;
+
+  trm_fifo #(
+      .Width($bits(out_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (s2_valid_q),
+      .in_ready_o (out_ready),
+      .in_data_i  (s2_out),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_head),
+      .count_o    (out_count)
+  );
+
+  // Offer the request and the data beat together
+  assign ev_req_valid_o = out_valid && !req_sent_q && clk_en_i;
+  assign ev_data_valid_o = out_valid && !data_sent_q && clk_en_i;
+  assign req_take = ev_req_valid_o && ev_req_ready_i;
+  assign data_take = ev_data_valid_o && ev_data_ready_i;
+  assign out_pop = out_valid && (req_sent_q || req_take) && (data_sent_q || data_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_sent_q  <= 1'b0;
+      data_sent_q <= 1'b0;
+    end else if (out_pop) begin
+      req_sent_q  <= 1'b0;
+      data_sent_q <= 1'b0;
+    end else begin
+      req_sent_q  <= req_sent_q || req_take;
+      data_sent_q <= data_sent_q || data_take;
+    end
+  end
+
+  assign ev_req_o.addr  = {out_head.line, 6'b0};
+  assign ev_req_o.beats = BurstBeatsW'(1);
+  assign ev_req_o.tag   = ClientTagW'(out_head.queue);
+
+  // Queue-level events carry only type, status, queue and ring index
+  always_comb begin
+    event_word = '0;
+    event_word.event_type = out_head.fields.event_type;
+    event_word.status = out_head.fields.status;
+    event_word.queue = 16'(out_head.fields.queue);
+    event_word.ring_index = out_head.fields.ring_index;
+    event_word.phase = out_head.phase;
+    if (out_head.fields.event_type == EV_COMPLETION) begin
+      event_word.opcode = out_head.fields.opcode;
+      event_word.dest = out_head.fields.dest;
+      event_word.counter = out_head.fields.counter;
+      event_word.length = out_head.fields.length;
+      event_word.local_addr = out_head.fields.local_addr;
+      event_word.remote_addr = out_head.fields.remote_addr;
+    end
+  end
+
+  assign ev_data_o.data = event_word;
+  assign ev_data_o.strb = '1;
+  assign ev_data_o.last = 1'b1;
+
+  // Count the moderation of every event that landed
+  assign ev_rsp_ready_o = !reg_issue && active_q && clk_en_i;
+  assign rsp_take = ev_rsp_valid_i && ev_rsp_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      outstanding_q <= '0;
+      r1_valid_q <= 1'b0;
+    end else begin
+      outstanding_q <= outstanding_q + OutstandingW'(req_take) - OutstandingW'(rsp_take);
+      r1_valid_q <= rsp_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_take) begin
+      r1_queue_q <= queue_t'(ev_rsp_i.tag);
+      r1_ok_q <= !ev_rsp_i.resp[1];
+    end
+  end
+
+  assign r1_moderation = moderation_known_q ? moderation_rdata : ModerationReset;
+
+  trm_event_irq u_irq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clk_en_i     (clk_en_i),
+      .hit_valid_i  (r1_valid_q && r1_ok_q && irq_enable_q[r1_queue_q] && enable_q[r1_queue_q]),
+      .hit_queue_i  (r1_queue_q),
+      .threshold_i  (r1_moderation.threshold),
+      .holdoff_i    (r1_moderation.holdoff),
+      .clear_valid_i(irq_clear),
+      .clear_queue_i(s1_queue_q),
+      .busy_o       (irq_busy),
+      .irq_o        (irq_o)
+  );
+
+  // Report a failed event write with its event queue
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else if (rsp_take && ev_rsp_i.resp[1]) begin
+      err_q <= '{valid: 1'b1, unit: UNIT_EVENT, code: ST_LOCAL_WRITE, info: 32'(ev_rsp_i.tag)};
+    end else if (err_q.valid) begin
+      err_q <= '0;
+    end
+  end
+
+  assign err_o = err_q;
+
+  // Answer the register access
+  assign rsp_load = (reg_take && !reg_mapped) || (s1_valid_q && s1_reg_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (reg_take && !reg_mapped) begin
+      rsp_q <= '{rdata: '0, error: 1'b1};
+    end else if (s1_valid_q && s1_reg_q) begin
+      rsp_q <= rsp_d;
+    end
+  end
+
+  assign reg_rsp_valid_o = rsp_valid_q && clk_en_i;
+  assign reg_rsp_o = rsp_q;
+
+  assign idle_o = !reg_pending_q && !rsp_valid_q && !s1_valid_q && !s2_valid_q && !out_valid
+                  && (outstanding_q == '0) && !r1_valid_q && !irq_busy && !err_q.valid;
+
+  // Checks
+  `TRM_ASSERT(OutNeverFull_A, s2_valid_q |-> out_ready)
+  `TRM_ASSERT(CreditsCoverOutput_A, 32'(out_count) <= 32'(credits_used_q))
+  `TRM_ASSERT(ResponseExpected_A, rsp_take |-> (outstanding_q != '0) || req_take)
+  `TRM_ASSERT(OutstandingBounded_A, req_take |-> (outstanding_q != '1))
+  `TRM_ASSERT(ResponseQueueInRange_A, ev_rsp_valid_i |-> (32'(ev_rsp_i.tag) < NumEventQueues))
+  `TRM_ASSERT(RegResponseOneCycle_A, rsp_valid_q |=> !rsp_valid_q)
+  `TRM_ASSERT_STABLE_VALID(ReqHeld_A, ev_req_valid_o, ev_req_ready_i, ev_req_o)
+  `TRM_ASSERT_STABLE_VALID(DataHeld_A, ev_data_valid_o, ev_data_ready_i, ev_data_o)
+  `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_i, cpl_ready_o, cpl_i)
+  `TRM_ASSERT_KNOWN(CplValidKnown_A, cpl_valid_i)
+  `TRM_ASSERT_KNOWN(RspValidKnown_A, ev_rsp_valid_i)
+
+endmodule
