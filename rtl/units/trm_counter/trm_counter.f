@@ -1,0 +1,1 @@
+rtl/units/trm_counter/trm_counter.sv
