@@ -1,0 +1,1001 @@
+// Target memory engine testbench
+
+module tb_trm_target_memory;
+
+  import trm_pkg::*;
+
+  localparam logic [NodeW-1:0] NodeId = 16'h0a5c;
+  localparam int unsigned WatchdogCycles = 20000;
+  localparam int unsigned MaxLockIds = 2 ** LockIdW;
+  localparam int unsigned MaxHeldSlots = 4;
+
+  typedef enum int {
+    KIND_PUT,
+    KIND_INLINE,
+    KIND_ATOMIC,
+    KIND_FAILED
+  } kind_e;
+
+  typedef struct {
+    kind_e        kind;
+    int unsigned  slot;
+    trm_pkt_hdr_t hdr;
+    logic [255:0] upper;
+    trm_status_e  check;
+    bit           poisoned;
+    int unsigned  bursts_expected;
+    int unsigned  bursts_done;
+    bit           write_error;
+    bit           arsp_seen;
+    trm_status_e  arsp_status;
+    logic [63:0]  arsp_value;
+  } req_t;
+
+  typedef struct {
+    trm_wr_req_t      req;
+    int unsigned      beat;
+    int               owner;
+    logic [AddrW-1:8] block;
+  } burst_t;
+
+  typedef struct {
+    trm_wr_rsp_t      rsp;
+    longint           due;
+    int               owner;
+    logic [AddrW-1:8] block;
+  } bresp_t;
+
+  typedef struct {
+    logic [AddrW-1:8] block;
+    longint           due;
+  } grant_t;
+
+  typedef struct {
+    trm_arsp_t rsp;
+    longint    due;
+  } arsp_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic                         clk_i;
+  logic                         rst_ni;
+  logic                         clk_en_i;
+  logic                         idle_o;
+  trm_err_t                     err_o;
+  logic                         reg_req_valid_i;
+  logic                         reg_req_ready_o;
+  trm_reg_req_t                 reg_req_i;
+  logic                         reg_rsp_valid_o;
+  trm_reg_rsp_t                 reg_rsp_o;
+  logic                         slot_valid_o;
+  logic                         slot_ready_i;
+  logic          [RspSlotW-1:0] slot_o;
+  logic                         treq_valid_i;
+  logic                         treq_ready_o;
+  trm_treq_t                    treq_i;
+  logic                         beat_valid_i;
+  logic                         beat_ready_o;
+  trm_beat_t                    beat_i;
+  logic                         wr_req_valid_o;
+  logic                         wr_req_ready_i;
+  trm_wr_req_t                  wr_req_o;
+  logic                         wr_data_valid_o;
+  logic                         wr_data_ready_i;
+  trm_wr_data_t                 wr_data_o;
+  logic                         wr_rsp_valid_i;
+  logic                         wr_rsp_ready_o;
+  trm_wr_rsp_t                  wr_rsp_i;
+  logic                         rd_req_valid_o;
+  logic                         rd_req_ready_i;
+  trm_rd_req_t                  rd_req_o;
+  logic                         rd_data_valid_i;
+  logic                         rd_data_ready_o;
+  trm_rd_data_t                 rd_data_i;
+  logic                         areq_valid_o;
+  logic                         areq_ready_i;
+  trm_areq_t                    areq_o;
+  logic                         arsp_valid_i;
+  logic                         arsp_ready_o;
+  trm_arsp_t                    arsp_i;
+  logic                         lock_req_valid_o;
+  logic                         lock_req_ready_i;
+  trm_lock_req_t                lock_req_o;
+  logic                         lock_gnt_valid_i;
+  logic                         lock_gnt_ready_o;
+  logic          [ LockIdW-1:0] lock_gnt_id_i;
+  logic                         lock_rel_valid_o;
+  logic                         lock_rel_ready_i;
+  logic          [ LockIdW-1:0] lock_rel_id_o;
+  logic                         rsp_tx_valid_o;
+  logic                         rsp_tx_ready_i;
+  trm_axis_t                    rsp_tx_o;
+
+  trm_target_memory u_dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .idle_o          (idle_o),
+      .err_o           (err_o),
+      .node_id_i       (NodeId),
+      .reg_req_valid_i (reg_req_valid_i),
+      .reg_req_ready_o (reg_req_ready_o),
+      .reg_req_i       (reg_req_i),
+      .reg_rsp_valid_o (reg_rsp_valid_o),
+      .reg_rsp_o       (reg_rsp_o),
+      .slot_valid_o    (slot_valid_o),
+      .slot_ready_i    (slot_ready_i),
+      .slot_o          (slot_o),
+      .treq_valid_i    (treq_valid_i),
+      .treq_ready_o    (treq_ready_o),
+      .treq_i          (treq_i),
+      .beat_valid_i    (beat_valid_i),
+      .beat_ready_o    (beat_ready_o),
+      .beat_i          (beat_i),
+      .wr_req_valid_o  (wr_req_valid_o),
+      .wr_req_ready_i  (wr_req_ready_i),
+      .wr_req_o        (wr_req_o),
+      .wr_data_valid_o (wr_data_valid_o),
+      .wr_data_ready_i (wr_data_ready_i),
+      .wr_data_o       (wr_data_o),
+      .wr_rsp_valid_i  (wr_rsp_valid_i),
+      .wr_rsp_ready_o  (wr_rsp_ready_o),
+      .wr_rsp_i        (wr_rsp_i),
+      .rd_req_valid_o  (rd_req_valid_o),
+      .rd_req_ready_i  (rd_req_ready_i),
+      .rd_req_o        (rd_req_o),
+      .rd_data_valid_i (rd_data_valid_i),
+      .rd_data_ready_o (rd_data_ready_o),
+      .rd_data_i       (rd_data_i),
+      .areq_valid_o    (areq_valid_o),
+      .areq_ready_i    (areq_ready_i),
+      .areq_o          (areq_o),
+      .arsp_valid_i    (arsp_valid_i),
+      .arsp_ready_o    (arsp_ready_o),
+      .arsp_i          (arsp_i),
+      .lock_req_valid_o(lock_req_valid_o),
+      .lock_req_ready_i(lock_req_ready_i),
+      .lock_req_o      (lock_req_o),
+      .lock_gnt_valid_i(lock_gnt_valid_i),
+      .lock_gnt_ready_o(lock_gnt_ready_o),
+      .lock_gnt_id_i   (lock_gnt_id_i),
+      .lock_rel_valid_o(lock_rel_valid_o),
+      .lock_rel_ready_i(lock_rel_ready_i),
+      .lock_rel_id_o   (lock_rel_id_o),
+      .rsp_tx_valid_o  (rsp_tx_valid_o),
+      .rsp_tx_ready_i  (rsp_tx_ready_i),
+      .rsp_tx_o        (rsp_tx_o)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+
+  string                   name;
+  int unsigned             errors;
+  longint                  cycle;
+  longint                  last_progress;
+  int unsigned             num_requests;
+  int unsigned             issued;
+  int unsigned             answered;
+  int unsigned             resets;
+  int unsigned             mid_reset_at;
+  int unsigned             poison_percent;
+  int unsigned             error_percent;
+  int unsigned             failed_percent;
+  int unsigned             atomic_percent;
+  int unsigned             inline_percent;
+  int unsigned             ready_percent;
+  int unsigned             valid_percent;
+  int unsigned             max_b_latency;
+  int unsigned             max_grant_delay;
+  bit                      in_reset;
+
+  req_t                    reqs              [int];
+  int                      byte_owner        [logic          [     63:0]];
+  logic        [      7:0] byte_value        [logic          [     63:0]];
+  int unsigned             byte_writes       [logic          [     63:0]];
+  bit                      slot_busy         [int unsigned];
+  int unsigned             held_slots        [$];
+  logic        [     63:0] next_addr;
+  int unsigned             next_tag;
+
+  trm_beat_t               beat_q            [$];
+  trm_areq_t               areq_expected     [$];
+  burst_t                  bursts            [$];
+  bresp_t                  bresps            [$];
+  grant_t                  grants            [$];
+  bit                      lock_held         [int unsigned];
+  logic        [AddrW-1:8] lock_block        [int unsigned];
+  int unsigned             block_held        [logic          [AddrW-1:8]];
+  int unsigned             block_writing     [logic          [AddrW-1:8]];
+  int unsigned             block_written     [logic          [AddrW-1:8]];
+  arsp_entry_t             arsps             [$];
+
+  bit                      treq_pending;
+  bit                      beat_pending;
+  bit                      bresp_pending;
+  bit                      grant_pending;
+  bit                      arsp_pending;
+  bit                      reg_pending;
+  int unsigned             reg_outstanding;
+  int unsigned             write_errors_sent;
+  int unsigned             err_reports;
+  int unsigned             write_error_acks;
+  int unsigned             stat_bursts;
+  int unsigned             stat_beats;
+  int unsigned             stat_poisoned;
+  int unsigned             stat_locks;
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  function automatic logic [63:0] random64();
+    return {$urandom(), $urandom()};
+  endfunction
+
+  task automatic report_error(string message);
+    errors++;
+    $display("ERROR %s at cycle %0d: %s", name, cycle, message);
+    if (errors > 20) begin
+      $fatal(1, "FAIL %s too many errors", name);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Request generation
+  // ---------------------------------------------------------------------------
+
+  // Place a segment after the previous one, inside one 4 KB page
+  function automatic logic [63:0] place_segment(int unsigned length);
+    logic [63:0] start;
+    start = next_addr + 64'($urandom_range(3) == 0 ? $urandom_range(300) : 0);
+    if ((int'(start[11:0]) + length) > MaxSegBytes) begin
+      start = {start[63:12] + 1'b1, 12'h000} + 64'($urandom_range(MaxSegBytes - length));
+    end
+    next_addr = start + 64'(length);
+    return start;
+  endfunction
+
+  function automatic int unsigned random_length();
+    case ($urandom_range(
+        9
+    ))
+      0, 1, 2, 3: return $urandom_range(64, 1);
+      4, 5, 6: return $urandom_range(512, 65);
+      7, 8: return $urandom_range(4096, 513);
+      default: return MaxSegBytes;
+    endcase
+  endfunction
+
+  function automatic int unsigned bursts_of(logic [63:0] start, int unsigned length);
+    logic [63:0] last;
+    last = start + 64'(length) - 1;
+    return int'(last[63:8] - start[63:8]) + 1;
+  endfunction
+
+  // Build the next request for a held slot, with its payload and expectations
+  task automatic make_request();
+    req_t               r;
+    int unsigned        length;
+    logic        [63:0] start;
+    int unsigned        poison_beat;
+    int unsigned        num_beats;
+
+    r = '{kind: KIND_PUT, check: ST_OK, arsp_status: ST_OK, default: '0};
+    r.slot = held_slots.pop_front();
+    r.hdr = '0;
+    r.upper = {random64(), random64(), random64(), random64()};
+    r.hdr.src_node = 16'($urandom());
+    r.hdr.dst_node = NodeId;
+    r.hdr.tag = trm_pkt_tag_t'(next_tag[15:0]);
+    next_tag++;
+    r.hdr.rkey = trm_rkey_t'($urandom());
+    r.hdr.local_addr = random64();
+    r.check = ST_OK;
+
+    if (chance(failed_percent)) begin
+      r.kind = KIND_FAILED;
+      case ($urandom_range(
+          2
+      ))
+        0: r.hdr.pkt_type = PKT_PUT;
+        1: r.hdr.pkt_type = PKT_GET;
+        default: r.hdr.pkt_type = PKT_ATOMIC;
+      endcase
+      case ($urandom_range(
+          2
+      ))
+        0: r.check = ST_KEY;
+        1: r.check = ST_BOUNDS;
+        default: r.check = ST_RIGHTS;
+      endcase
+      r.hdr.remote_addr = random64();
+      r.hdr.length = 16'($urandom_range(4096, 1));
+    end else if (chance(atomic_percent)) begin
+      trm_pkt_atomic_t fields;
+      r.kind = KIND_ATOMIC;
+      r.hdr.pkt_type = PKT_ATOMIC;
+      r.hdr.atomic_op = trm_atomic_op_t'({2'b00, 1'($urandom()), 1'b1, 4'($urandom_range(10))});
+      r.hdr.remote_addr = random64() & ~64'h7;
+      r.hdr.length = 16'd8;
+      fields = trm_pkt_atomic_t'(r.upper);
+      areq_expected.push_back('{slot: RspSlotW'(r.slot), atomic_op: r.hdr.atomic_op,
+                              addr: r.hdr.remote_addr, operand: fields.operand,
+                              compare: fields.compare});
+    end else if (chance(inline_percent)) begin
+      r.kind = KIND_INLINE;
+      r.hdr.pkt_type = PKT_PUT;
+      r.hdr.flags.inline_data = 1'b1;
+      r.hdr.flags.last_segment = 1'b1;
+      length = $urandom_range(InlineBytes, 1);
+      start = place_segment(length);
+      r.hdr.remote_addr = start;
+      r.hdr.length = 16'(length);
+      r.bursts_expected = bursts_of(start, length);
+      for (int unsigned i = 0; i < length; i++) begin
+        logic [63:0] a;
+        a = start + 64'(i);
+        byte_owner[a] = int'(r.hdr.tag);
+        byte_value[a] = r.upper[8*a[4:0]+:8];
+        byte_writes[a] = 0;
+      end
+    end else begin
+      logic [63:0] base;
+      r.kind = KIND_PUT;
+      r.hdr.pkt_type = PKT_PUT;
+      r.hdr.flags.last_segment = 1'($urandom());
+      length = random_length();
+      start = place_segment(length);
+      r.hdr.remote_addr = start;
+      r.hdr.length = 16'(length);
+      r.bursts_expected = bursts_of(start, length);
+      base = {start[63:6], 6'd0};
+      num_beats = int'(((start + 64'(length) - 1) >> 6) - (start >> 6)) + 1;
+      poison_beat = chance(poison_percent) ? $urandom_range(num_beats - 1) : num_beats;
+      r.poisoned = (poison_beat < num_beats);
+      if (r.poisoned) begin
+        stat_poisoned++;
+      end
+      for (int unsigned k = 0; k < num_beats; k++) begin
+        trm_beat_t b;
+        for (int unsigned w = 0; w < DataW / 64; w++) begin
+          b.data[64*w+:64] = random64();
+        end
+        b.keep = '0;
+        for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+          logic [63:0] a;
+          a = base + 64'(64 * k + lane);
+          if (a >= start && a < start + 64'(length)) begin
+            b.keep[lane]   = 1'b1;
+            byte_owner[a]  = int'(r.hdr.tag);
+            byte_value[a]  = b.data[8*lane+:8];
+            byte_writes[a] = 0;
+          end
+        end
+        b.poison = (k == poison_beat);
+        b.last   = (k == num_beats - 1);
+        beat_q.push_back(b);
+      end
+    end
+
+    treq_i.hdr = r.hdr;
+    treq_i.upper = r.upper;
+    treq_i.slot = RspSlotW'(r.slot);
+    treq_i.check = r.check;
+    treq_i.has_payload = (r.kind == KIND_PUT);
+    reqs[int'(r.hdr.tag)] = r;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Checks of each transfer
+  // ---------------------------------------------------------------------------
+
+  task automatic on_slot();
+    int unsigned s;
+    s = int'(slot_o);
+    if (slot_busy.exists(s) && slot_busy[s]) begin
+      report_error($sformatf("slot %0d offered while in use", s));
+    end
+    slot_busy[s] = 1'b1;
+    held_slots.push_back(s);
+  endtask
+
+  task automatic on_treq();
+    req_t r;
+    r = reqs[int'(treq_i.hdr.tag)];
+    issued++;
+    if (r.kind == KIND_ATOMIC) begin
+      // expectation queued at generation
+    end
+    last_progress = cycle;
+  endtask
+
+  task automatic on_areq();
+    trm_areq_t expected;
+    if (areq_expected.size() == 0) begin
+      report_error("atomic request without an atomic");
+      return;
+    end
+    expected = areq_expected.pop_front();
+    if (areq_o !== expected) begin
+      report_error($sformatf("atomic request %p, expected %p", areq_o, expected));
+    end
+    arsps.push_back('{
+                    rsp: '{
+                        slot: areq_o.slot,
+                        status: chance(10) ? ST_ATOMIC_HOST : ST_OK,
+                        value: random64()
+                    },
+                    due: cycle + longint'($urandom_range(40))});
+  endtask
+
+  task automatic on_arsp();
+    foreach (reqs[t]) begin
+      if (reqs[t].kind == KIND_ATOMIC && reqs[t].slot == int'(arsp_i.slot)) begin
+        reqs[t].arsp_seen   = 1'b1;
+        reqs[t].arsp_status = arsp_i.status;
+        reqs[t].arsp_value  = arsp_i.value;
+      end
+    end
+  endtask
+
+  task automatic on_lock_req();
+    int unsigned held;
+    held = 0;
+    foreach (lock_held[id]) begin
+      held += lock_held[id];
+    end
+    if (held + grants.size() >= MaxLockIds) begin
+      report_error("more than 32 locks requested");
+    end
+    grants.push_back('{block: lock_req_o.block,
+                     due: cycle + longint'($urandom_range(max_grant_delay))});
+    stat_locks++;
+  endtask
+
+  task automatic on_lock_gnt();
+    grant_t g;
+    int unsigned id;
+    g = grants.pop_front();
+    id = int'(lock_gnt_id_i);
+    lock_held[id] = 1'b1;
+    lock_block[id] = g.block;
+    if (!block_held.exists(g.block)) begin
+      block_held[g.block] = 0;
+      block_writing[g.block] = 0;
+      block_written[g.block] = 0;
+    end
+    block_held[g.block]++;
+  endtask
+
+  // A lock is released only after a write to its block has its response. The
+  // bursts of one block are counted, because the unit may pair them with its
+  // locks of that block in any order.
+  task automatic on_lock_rel();
+    int unsigned id;
+    logic [AddrW-1:8] block;
+    id = int'(lock_rel_id_o);
+    if (!lock_held.exists(id) || !lock_held[id]) begin
+      report_error($sformatf("release of lock %0d that is not held", id));
+      return;
+    end
+    block = lock_block[id];
+    if (block_written[block] == 0) begin
+      report_error($sformatf("lock %0d released before a write response of its block", id));
+    end else begin
+      block_written[block]--;
+      block_writing[block]--;
+    end
+    block_held[block]--;
+    lock_held[id] = 1'b0;
+  endtask
+
+  task automatic on_wr_req();
+    burst_t        b;
+    logic   [63:0] a;
+    a = wr_req_o.addr;
+    if (a[5:0] != 0 || wr_req_o.beats == 0 || int'(wr_req_o.beats) > MaxBurstBeats) begin
+      report_error($sformatf("bad burst at %h of %0d beats", a, wr_req_o.beats));
+    end
+    if (int'(a[7:6]) + int'(wr_req_o.beats) > MaxBurstBeats) begin
+      report_error($sformatf("burst at %h of %0d beats crosses 256 bytes", a, wr_req_o.beats));
+    end
+
+    // Every burst needs a granted lock of its own on its block
+    if (!block_held.exists(a[63:8]) || block_writing[a[63:8]] >= block_held[a[63:8]]) begin
+      report_error($sformatf("burst at %h written without a lock", a));
+    end else begin
+      block_writing[a[63:8]]++;
+    end
+    b.req   = wr_req_o;
+    b.beat  = 0;
+    b.owner = -1;
+    b.block = a[63:8];
+    bursts.push_back(b);
+    stat_bursts++;
+  endtask
+
+  task automatic on_wr_data();
+    burst_t b;
+    bit     any;
+    if (bursts.size() == 0) begin
+      report_error("write data before its request");
+      return;
+    end
+    b   = bursts[0];
+    any = 1'b0;
+    for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+      logic [63:0] a;
+      a = b.req.addr + 64'(64 * b.beat + lane);
+      if (wr_data_o.strb[lane]) begin
+        any = 1'b1;
+        if (!byte_owner.exists(a) || !reqs.exists(byte_owner[a])) begin
+          report_error($sformatf("write to %h outside every put", a));
+        end else begin
+          if (b.owner < 0) begin
+            b.owner = byte_owner[a];
+          end else if (b.owner != byte_owner[a]) begin
+            report_error($sformatf("burst at %h mixes two segments", b.req.addr));
+          end
+          if (reqs[byte_owner[a]].poisoned) begin
+            report_error($sformatf("write to %h of a poisoned segment", a));
+          end
+          if (byte_writes[a] != 0) begin
+            report_error($sformatf("byte %h written twice", a));
+          end
+          if (wr_data_o.data[8*lane+:8] !== byte_value[a]) begin
+            report_error($sformatf(
+                         "byte %h is %h, expected %h", a, wr_data_o.data[8*lane+:8], byte_value[a]
+                         ));
+          end
+          byte_writes[a]++;
+        end
+      end
+    end
+    if (!any) begin
+      report_error($sformatf("beat %0d of burst at %h has no strobes", b.beat, b.req.addr));
+    end
+    if (wr_data_o.last != (b.beat == int'(b.req.beats) - 1)) begin
+      report_error("write last flag misplaced");
+    end
+    stat_beats++;
+    b.beat++;
+    if (b.beat == int'(b.req.beats)) begin
+      void'(bursts.pop_front());
+      bresps.push_back('{
+                       rsp: '{
+                           tag: b.req.tag,
+                           resp:
+                           chance
+                           (
+                               error_percent
+                           ) ?
+                           (chance(50) ? AxiSlvErr : AxiDecErr)
+                           :
+                           AxiOkay
+                       },
+                       due: cycle + longint'($urandom_range(max_b_latency)), owner: b.owner,
+                       block: b.block});
+    end else begin
+      bursts[0] = b;
+    end
+  endtask
+
+  task automatic on_wr_rsp(bresp_t e);
+    if (e.owner >= 0 && reqs.exists(e.owner)) begin
+      reqs[e.owner].bursts_done++;
+      if (e.rsp.resp != AxiOkay) begin
+        reqs[e.owner].write_error = 1'b1;
+      end
+    end
+    if (e.rsp.resp != AxiOkay) begin
+      write_errors_sent++;
+    end
+    block_written[e.block]++;
+  endtask
+
+  // Compare a response with the model of its request
+  task automatic on_rsp();
+    trm_pkt_hdr_t           h;
+    trm_pkt_atomic_t        u;
+    req_t                   r;
+    trm_pkt_type_e          expected_type;
+    trm_status_e            expected_status;
+    logic            [63:0] expected_value;
+    h = trm_pkt_hdr_t'(rsp_tx_o.data[HdrW-1:0]);
+    u = trm_pkt_atomic_t'(rsp_tx_o.data[DataW-1:HdrW]);
+    if (!reqs.exists(int'(h.tag))) begin
+      report_error($sformatf("response with unknown tag %h", h.tag));
+      return;
+    end
+    r = reqs[int'(h.tag)];
+    expected_value = '0;
+    case (r.hdr.pkt_type)
+      PKT_PUT: expected_type = PKT_ACK;
+      PKT_GET: expected_type = PKT_GET_RSP;
+      default: expected_type = PKT_ATOMIC_RSP;
+    endcase
+    case (r.kind)
+      KIND_FAILED: expected_status = r.check;
+      KIND_ATOMIC: begin
+        if (!r.arsp_seen) begin
+          report_error("atomic response before its result");
+        end
+        expected_status = r.arsp_status;
+        expected_value  = r.arsp_value;
+      end
+      default: begin
+        if (r.poisoned) begin
+          expected_status = ST_POISON;
+          if (r.bursts_done != 0) begin
+            report_error("poisoned segment was written");
+          end
+        end else begin
+          expected_status = r.write_error ? ST_TARGET_WRITE : ST_OK;
+          if (r.bursts_done != r.bursts_expected) begin
+            report_error($sformatf(
+                         "ack after %0d of %0d write responses", r.bursts_done, r.bursts_expected));
+          end
+          for (int unsigned i = 0; i < int'(r.hdr.length); i++) begin
+            logic [63:0] a;
+            a = r.hdr.remote_addr + 64'(i);
+            if (byte_writes[a] != 1) begin
+              report_error($sformatf("byte %h written %0d times", a, byte_writes[a]));
+              break;
+            end
+          end
+        end
+      end
+    endcase
+    if (expected_status == ST_TARGET_WRITE) begin
+      write_error_acks++;
+    end
+    if (h.pkt_type != expected_type || h.src_node != NodeId || h.dst_node != r.hdr.src_node
+        || h.remote_addr != r.hdr.remote_addr || h.length != r.hdr.length
+        || h.atomic_op != r.hdr.atomic_op || h.local_addr != r.hdr.local_addr
+        || h.flags != '0 || h.rkey != '0) begin
+      report_error($sformatf("response header %p for request %p", h, r.hdr));
+    end
+    if (h.status != expected_status) begin
+      report_error($sformatf("status %s, expected %s", h.status.name(), expected_status.name()));
+    end
+    if (u.operand != expected_value || u.compare != '0 || u.reserved != '0) begin
+      report_error($sformatf("response upper half %h", u));
+    end
+    if (rsp_tx_o.keep != '1 || rsp_tx_o.last != 1'b1 || rsp_tx_o.dest != r.hdr.src_node
+        || rsp_tx_o.poison != 1'b0) begin
+      report_error("response sideband wrong");
+    end
+    slot_busy[r.slot] = 1'b0;
+    reqs.delete(int'(h.tag));
+    answered++;
+    last_progress = cycle;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Monitor: sample every transfer at the clock edge
+  // ---------------------------------------------------------------------------
+
+  always @(posedge clk_i) begin
+    cycle++;
+    if (in_reset) begin
+      if (slot_valid_o || treq_ready_o || beat_ready_o || wr_req_valid_o || wr_data_valid_o
+          || wr_rsp_ready_o || areq_valid_o || arsp_ready_o || lock_req_valid_o
+          || lock_gnt_ready_o || lock_rel_valid_o || rsp_tx_valid_o || reg_req_ready_o
+          || reg_rsp_valid_o || rd_req_valid_o || rd_data_ready_o || err_o.valid) begin
+        report_error("valid or ready high in reset");
+      end
+    end else begin
+      if (idle_o && issued > answered) begin
+        report_error("idle with requests in flight");
+      end
+      if (reg_rsp_valid_o) begin
+        if (reg_outstanding == 0) begin
+          report_error("register response without a request");
+        end else begin
+          reg_outstanding--;
+        end
+        if (!reg_rsp_o.error || reg_rsp_o.rdata != '0) begin
+          report_error("register access did not fail");
+        end
+      end
+      if (reg_req_valid_i && reg_req_ready_o) begin
+        reg_pending = 1'b0;
+        reg_outstanding++;
+      end
+      if (err_o.valid) begin
+        err_reports++;
+        if (err_o.unit != UNIT_TARGET_MEMORY || err_o.code != ST_TARGET_WRITE) begin
+          report_error($sformatf("error report %p", err_o));
+        end
+      end
+      if (slot_valid_o && slot_ready_i) on_slot();
+      if (treq_valid_i && treq_ready_o) begin
+        on_treq();
+        treq_pending = 1'b0;
+      end
+      if (beat_valid_i && beat_ready_o) begin
+        void'(beat_q.pop_front());
+        beat_pending = 1'b0;
+      end
+      if (areq_valid_o && areq_ready_i) on_areq();
+      if (arsp_valid_i && arsp_ready_o) begin
+        on_arsp();
+        arsp_pending = 1'b0;
+      end
+      if (lock_req_valid_o && lock_req_ready_i) on_lock_req();
+      if (lock_gnt_valid_i && lock_gnt_ready_o) begin
+        on_lock_gnt();
+        grant_pending = 1'b0;
+      end
+      if (lock_rel_valid_o && lock_rel_ready_i) on_lock_rel();
+      if (wr_rsp_valid_i && wr_rsp_ready_o) begin
+        bresp_t e;
+        e = bresps[0];
+        void'(bresps.pop_front());
+        on_wr_rsp(e);
+        bresp_pending = 1'b0;
+      end
+      if (wr_req_valid_o && wr_req_ready_i) on_wr_req();
+      if (wr_data_valid_o && wr_data_ready_i) on_wr_data();
+      if (rsp_tx_valid_o && rsp_tx_ready_i) on_rsp();
+      if (rd_req_valid_o) begin
+        report_error("read request without a get");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Drivers: change inputs away from the clock edge
+  // ---------------------------------------------------------------------------
+
+  task automatic drive_inputs();
+    slot_ready_i = (held_slots.size() < MaxHeldSlots) && chance(ready_percent);
+    wr_req_ready_i = chance(ready_percent);
+    wr_data_ready_i = chance(ready_percent);
+    areq_ready_i = chance(ready_percent);
+    lock_req_ready_i = chance(ready_percent);
+    lock_rel_ready_i = chance(ready_percent);
+    rsp_tx_ready_i = chance(ready_percent);
+
+    // Next request once a slot is held
+    if (!treq_pending && held_slots.size() != 0 && (issued + 1 <= num_requests) && chance(
+            valid_percent
+        )) begin
+      if (reqs.size() + 1 < 65536) begin
+        make_request();
+        treq_pending = 1'b1;
+      end
+    end
+    treq_valid_i = treq_pending;
+
+    if (!beat_pending && beat_q.size() != 0 && chance(valid_percent)) begin
+      beat_i = beat_q[0];
+      beat_pending = 1'b1;
+    end
+    beat_valid_i = beat_pending;
+
+    // Write responses in any order once due
+    if (!bresp_pending) begin
+      int picked;
+      picked = -1;
+      foreach (bresps[i]) begin
+        if (bresps[i].due <= cycle && (picked < 0 || chance(30))) begin
+          picked = i;
+        end
+      end
+      if (picked > 0) begin
+        bresp_t e;
+        e = bresps[picked];
+        bresps.delete(picked);
+        bresps.push_front(e);
+        picked = 0;
+      end
+      if (picked == 0) begin
+        wr_rsp_i = bresps[0].rsp;
+        bresp_pending = 1'b1;
+      end
+    end
+    wr_rsp_valid_i = bresp_pending;
+
+    // Grants in request order with a free lock number
+    if (!grant_pending && grants.size() != 0 && grants[0].due <= cycle) begin
+      int free_id;
+      free_id = -1;
+      for (int unsigned id = 0; id < MaxLockIds; id++) begin
+        if (free_id < 0 && (!lock_held.exists(id) || !lock_held[id])) begin
+          free_id = int'(id);
+        end
+      end
+      if (free_id >= 0) begin
+        lock_gnt_id_i = LockIdW'(free_id);
+        grant_pending = 1'b1;
+      end
+    end
+    lock_gnt_valid_i = grant_pending;
+
+    if (!arsp_pending) begin
+      foreach (arsps[i]) begin
+        if (!arsp_pending && arsps[i].due <= cycle) begin
+          arsp_i = arsps[i].rsp;
+          arsps.delete(i);
+          arsp_pending = 1'b1;
+          break;
+        end
+      end
+    end
+    arsp_valid_i = arsp_pending;
+
+    if (!reg_pending && chance(1)) begin
+      reg_req_i.write = 1'($urandom());
+      reg_req_i.window = WIN_TARGET;
+      reg_req_i.addr = UnitRegAddrW'($urandom_range(255) * 4);
+      reg_req_i.wdata = $urandom();
+      reg_req_i.wstrb = 4'hf;
+      reg_pending = 1'b1;
+    end
+    reg_req_valid_i = reg_pending;
+  endtask
+
+  task automatic clear_model();
+    treq_pending = 1'b0;
+    beat_pending = 1'b0;
+    bresp_pending = 1'b0;
+    grant_pending = 1'b0;
+    arsp_pending = 1'b0;
+    reg_pending = 1'b0;
+    reg_outstanding = 0;
+    reqs.delete();
+    slot_busy.delete();
+    held_slots.delete();
+    beat_q.delete();
+    areq_expected.delete();
+    bursts.delete();
+    bresps.delete();
+    grants.delete();
+    lock_held.delete();
+    block_held.delete();
+    block_writing.delete();
+    block_written.delete();
+    arsps.delete();
+    issued = 0;
+    answered = 0;
+    write_errors_sent = 0;
+    err_reports = 0;
+    write_error_acks = 0;
+    treq_valid_i = 1'b0;
+    beat_valid_i = 1'b0;
+    wr_rsp_valid_i = 1'b0;
+    lock_gnt_valid_i = 1'b0;
+    arsp_valid_i = 1'b0;
+    reg_req_valid_i = 1'b0;
+  endtask
+
+  initial begin
+    clk_i = 1'b0;
+    forever #5 clk_i = ~clk_i;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("testname=%s", name)) begin
+      name = "trm_target_memory";
+    end
+    if (!$value$plusargs("requests=%d", num_requests)) num_requests = 600;
+    if (!$value$plusargs("mid_reset=%d", mid_reset_at)) mid_reset_at = 0;
+    poison_percent  = 8;
+    error_percent   = 4;
+    failed_percent  = 8;
+    atomic_percent  = 12;
+    inline_percent  = 30;
+    ready_percent   = 40 + $urandom_range(60);
+    valid_percent   = 50 + $urandom_range(50);
+    max_b_latency   = 20 + $urandom_range(200);
+    max_grant_delay = $urandom_range(30);
+    $display(
+        "%s: %0d requests, ready %0d%%, valid %0d%%, write latency up to %0d, grant delay up to %0d",
+        name, num_requests, ready_percent, valid_percent, max_b_latency, max_grant_delay);
+
+    errors = 0;
+    cycle = 0;
+    resets = 0;
+    next_tag = $urandom_range(1000);
+    next_addr = {16'h0000, 16'($urandom()), 32'h0000_0000};
+    clk_en_i = 1'b1;
+    rd_req_ready_i = 1'b0;
+    rd_data_valid_i = 1'b0;
+    rd_data_i = '0;
+    treq_i = '0;
+    beat_i = '0;
+    wr_rsp_i = '0;
+    arsp_i = '0;
+    reg_req_i = '0;
+    lock_gnt_id_i = '0;
+    clear_model();
+    in_reset = 1'b1;
+    rst_ni = 1'b0;
+    slot_ready_i = 1'b0;
+    wr_req_ready_i = 1'b0;
+    wr_data_ready_i = 1'b0;
+    areq_ready_i = 1'b0;
+    lock_req_ready_i = 1'b0;
+    lock_rel_ready_i = 1'b0;
+    rsp_tx_ready_i = 1'b0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+    in_reset = 1'b0;
+    last_progress = cycle;
+
+    // Random traffic until every request is answered
+    while (answered < num_requests || issued < num_requests) begin
+      @(negedge clk_i);
+      if (mid_reset_at != 0 && resets == 0 && answered >= mid_reset_at) begin
+        $display("%s: reset in traffic at cycle %0d with %0d requests in flight", name, cycle,
+                 reqs.size());
+        rst_ni   = 1'b0;
+        in_reset = 1'b1;
+        resets++;
+        clear_model();
+        repeat (2) begin
+          drive_inputs();
+          treq_valid_i = 1'b0;
+          @(negedge clk_i);
+        end
+        rst_ni = 1'b1;
+        in_reset = 1'b0;
+        last_progress = cycle;
+      end
+      drive_inputs();
+      if (cycle - last_progress > longint'(WatchdogCycles)) begin
+        $fatal(1, "FAIL %s no progress for %0d cycles, %0d of %0d answered", name, WatchdogCycles,
+               answered, num_requests);
+      end
+      if (answered % 100 == 0 && answered != 0 && rsp_tx_valid_o && rsp_tx_ready_i) begin
+        $display("%s: cycle %0d, %0d answered, %0d bursts, %0d beats, %0d locks", name, cycle,
+                 answered, stat_bursts, stat_beats, stat_locks);
+      end
+    end
+
+    // Drain and check the unit goes idle
+    slot_ready_i = 1'b0;
+    repeat (300) begin
+      @(negedge clk_i);
+      drive_inputs();
+      slot_ready_i = 1'b0;
+      treq_valid_i = 1'b0;
+      if (idle_o && reg_outstanding == 0 && !reg_pending) break;
+    end
+    #1;
+    if (!idle_o) report_error("not idle after the last response");
+    foreach (lock_held[id]) begin
+      if (lock_held[id]) report_error($sformatf("lock %0d never released", id));
+    end
+    if (grants.size() != 0 || bursts.size() != 0 || bresps.size() != 0) begin
+      report_error("locks or writes left over");
+    end
+    if (err_reports != write_error_acks) begin
+      report_error($sformatf(
+                   "%0d error reports for %0d failed writes", err_reports, write_error_acks));
+    end
+    if (stat_bursts == 0 || stat_poisoned == 0 || write_errors_sent == 0) begin
+      report_error("too little traffic");
+    end
+    $display("%s: %0d requests, %0d bursts, %0d beats, %0d locks, %0d poisoned, %0d write errors",
+             name, num_requests, stat_bursts, stat_beats, stat_locks, stat_poisoned,
+             write_errors_sent);
+    if (errors == 0) begin
+      $display("PASS %s", name);
+    end else begin
+      $display("FAIL %s %0d errors", name, errors);
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

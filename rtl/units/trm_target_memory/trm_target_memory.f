@@ -1,0 +1,4 @@
+rtl/units/trm_target_memory/trm_target_memory_pkg.sv
+rtl/units/trm_target_memory/trm_target_memory_put.sv
+rtl/units/trm_target_memory/trm_target_memory_rsp.sv
+rtl/units/trm_target_memory/trm_target_memory.sv

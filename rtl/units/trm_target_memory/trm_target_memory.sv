@@ -1,0 +1,406 @@
+// Target memory engine
+
+`include "trm_assert.svh"
+
+module trm_target_memory
+  import trm_pkg::*;
+  import trm_target_memory_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_en_i,
+    output logic idle_o,
+    output trm_err_t err_o,
+
+    input logic [NodeW-1:0] node_id_i,
+
+    // Register bus
+    input  logic         reg_req_valid_i,
+    output logic         reg_req_ready_o,
+    input  trm_reg_req_t reg_req_i,
+    output logic         reg_rsp_valid_o,
+    output trm_reg_rsp_t reg_rsp_o,
+
+    // Free response slots
+    output logic                slot_valid_o,
+    input  logic                slot_ready_i,
+    output logic [RspSlotW-1:0] slot_o,
+
+    // Checked requests and their payload
+    input  logic      treq_valid_i,
+    output logic      treq_ready_o,
+    input  trm_treq_t treq_i,
+    input  logic      beat_valid_i,
+    output logic      beat_ready_o,
+    input  trm_beat_t beat_i,
+
+    // Host write client
+    output logic         wr_req_valid_o,
+    input  logic         wr_req_ready_i,
+    output trm_wr_req_t  wr_req_o,
+    output logic         wr_data_valid_o,
+    input  logic         wr_data_ready_i,
+    output trm_wr_data_t wr_data_o,
+    input  logic         wr_rsp_valid_i,
+    output logic         wr_rsp_ready_o,
+    input  trm_wr_rsp_t  wr_rsp_i,
+
+    // Host read client
+    output logic         rd_req_valid_o,
+    input  logic         rd_req_ready_i,
+    output trm_rd_req_t  rd_req_o,
+    input  logic         rd_data_valid_i,
+    output logic         rd_data_ready_o,
+    input  trm_rd_data_t rd_data_i,
+
+    // Atomic unit
+    output logic      areq_valid_o,
+    input  logic      areq_ready_i,
+    output trm_areq_t areq_o,
+    input  logic      arsp_valid_i,
+    output logic      arsp_ready_o,
+    input  trm_arsp_t arsp_i,
+
+    // Coherence interlock
+    output logic                        lock_req_valid_o,
+    input  logic                        lock_req_ready_i,
+    output trm_lock_req_t               lock_req_o,
+    input  logic                        lock_gnt_valid_i,
+    output logic                        lock_gnt_ready_o,
+    input  logic          [LockIdW-1:0] lock_gnt_id_i,
+    output logic                        lock_rel_valid_o,
+    input  logic                        lock_rel_ready_i,
+    output logic          [LockIdW-1:0] lock_rel_id_o,
+
+    // Response channel
+    output logic      rsp_tx_valid_o,
+    input  logic      rsp_tx_ready_i,
+    output trm_axis_t rsp_tx_o
+);
+
+  localparam int unsigned AreqFifoDepth = 2;
+  localparam int unsigned SlotCountW = RspSlotW + 1;
+  localparam logic [SlotCountW-1:0] AllSlots = SlotCountW'(RspSlots);
+
+  // ---------------------------------------------------------------------------
+  // Free response slots
+  // ---------------------------------------------------------------------------
+
+  logic [SlotCountW-1:0] init_count_q;
+  logic                  free_fifo_ready;
+  logic [SlotCountW-1:0] free_count;
+  logic                  init_active;
+  logic                  free_valid;
+  logic [  RspSlotW-1:0] free_slot;
+  logic                  free_pop;
+  logic                  slot_fire;
+  logic                  slot_free;
+  logic [  RspSlotW-1:0] slot_free_id;
+
+  // Keep the slot offer and register ready low until the first edge after reset
+  logic                  running_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // Hand out every slot once after reset, then the returned ones
+  assign init_active = (init_count_q != AllSlots);
+  assign slot_valid_o = clk_en_i && running_q && (init_active || free_valid);
+  assign slot_o = init_active ? init_count_q[RspSlotW-1:0] : free_slot;
+  assign slot_fire = slot_valid_o && slot_ready_i;
+  assign free_pop = slot_fire && !init_active;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_count_q <= '0;
+    end else if (slot_fire && init_active) begin
+      init_count_q <= init_count_q + 1'b1;
+    end
+  end
+
+  trm_fifo #(
+      .Width(RspSlotW),
+      .Depth(RspSlots)
+  ) u_free_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (slot_free),
+      .in_ready_o (free_fifo_ready),
+      .in_data_i  (slot_free_id),
+      .out_valid_o(free_valid),
+      .out_ready_i(free_pop),
+      .out_data_o (free_slot),
+      .count_o    (free_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Request stage
+  // ---------------------------------------------------------------------------
+
+  logic                          treq_fire;
+  logic                          is_put;
+  logic                          is_atomic;
+  logic                          passed;
+  logic                          check_push;
+  logic                          check_ready;
+  trm_tm_done_t                  check_new;
+  logic                          put_push;
+  logic                          put_ready;
+  trm_tm_put_t                   put_new;
+  logic                          areq_push;
+  logic                          areq_fifo_ready;
+  trm_areq_t                     areq_new;
+  trm_tm_rsp_hdr_t               hdr_new;
+  trm_pkt_atomic_t               atomic_fields;
+
+  logic            [PageLsb-1:0] seg_start;
+  logic            [PageLsb-1:0] seg_last;
+
+  assign treq_ready_o = clk_en_i && check_ready && put_ready && areq_fifo_ready;
+  assign treq_fire = treq_valid_i && treq_ready_o;
+  assign passed = (treq_i.check == ST_OK);
+  assign is_put = (treq_i.hdr.pkt_type == PKT_PUT);
+  assign is_atomic = (treq_i.hdr.pkt_type == PKT_ATOMIC);
+
+  // Keep what the response copies
+  always_comb begin
+    unique case (treq_i.hdr.pkt_type)
+      PKT_GET: hdr_new.kind = RSP_GET;
+      PKT_ATOMIC: hdr_new.kind = RSP_ATOMIC;
+      default: hdr_new.kind = RSP_ACK;
+    endcase
+    hdr_new.node = treq_i.hdr.src_node;
+    hdr_new.tag = treq_i.hdr.tag;
+    hdr_new.remote_addr = treq_i.hdr.remote_addr;
+    hdr_new.length = treq_i.hdr.length;
+    hdr_new.atomic_op = treq_i.hdr.atomic_op;
+    hdr_new.local_addr = treq_i.hdr.local_addr;
+  end
+
+  // Answer failed checks at once. Gets are answered with a read error until the
+  // read path exists, so that no requester waits forever.
+  assign check_push = treq_fire && !(passed && (is_put || is_atomic));
+  assign check_new.slot = treq_i.slot;
+  assign check_new.status = passed ? ST_TARGET_READ : treq_i.check;
+
+  // Split the put segment by beats within its page
+  assign seg_start = treq_i.hdr.remote_addr[PageLsb-1:0];
+  assign seg_last = seg_start + treq_i.hdr.length[PageLsb-1:0] - 1'b1;
+  assign put_push = treq_fire && passed && is_put;
+
+  always_comb begin
+    put_new.slot = treq_i.slot;
+    put_new.page = treq_i.hdr.remote_addr[AddrW-1:PageLsb];
+    put_new.first_beat = seg_start[PageLsb-1:LaneW];
+    put_new.last_beat = seg_last[PageLsb-1:LaneW];
+    put_new.first_lane = seg_start[LaneW-1:0];
+    put_new.last_lane = seg_last[LaneW-1:0];
+    put_new.inline_data = treq_i.hdr.flags.inline_data;
+    put_new.inline_bytes = treq_i.upper;
+  end
+
+  // Forward atomics in arrival order
+  assign atomic_fields = trm_pkt_atomic_t'(treq_i.upper);
+  assign areq_push = treq_fire && passed && is_atomic;
+
+  always_comb begin
+    areq_new.slot = treq_i.slot;
+    areq_new.atomic_op = treq_i.hdr.atomic_op;
+    areq_new.addr = treq_i.hdr.remote_addr;
+    areq_new.operand = atomic_fields.operand;
+    areq_new.compare = atomic_fields.compare;
+  end
+
+  logic                                    areq_valid;
+  trm_areq_t                               areq_head;
+  logic      [$clog2(AreqFifoDepth+1)-1:0] areq_count;
+  logic                                    areq_fire;
+
+  trm_fifo #(
+      .Width($bits(trm_areq_t)),
+      .Depth(AreqFifoDepth)
+  ) u_areq_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (areq_push),
+      .in_ready_o (areq_fifo_ready),
+      .in_data_i  (areq_new),
+      .out_valid_o(areq_valid),
+      .out_ready_i(areq_fire),
+      .out_data_o (areq_head),
+      .count_o    (areq_count)
+  );
+
+  assign areq_valid_o = clk_en_i && areq_valid;
+  assign areq_o = areq_head;
+  assign areq_fire = areq_valid_o && areq_ready_i;
+
+  // Read path is not built yet
+  assign rd_req_valid_o = 1'b0;
+  assign rd_req_o = '0;
+  assign rd_data_ready_o = 1'b0;
+
+  // The compare field and the register request are not needed, the latter
+  // because the window holds no registers
+  logic unused_inputs;
+  assign unused_inputs = ^{atomic_fields.reserved, reg_req_i, rd_req_ready_i, rd_data_valid_i,
+                           rd_data_i, areq_count};
+
+  // ---------------------------------------------------------------------------
+  // Put writes and responses
+  // ---------------------------------------------------------------------------
+
+  logic         done_valid;
+  logic         done_ready;
+  trm_tm_done_t done;
+  logic         poison_valid;
+  logic         poison_ready;
+  trm_tm_done_t poison;
+  logic         put_busy;
+  logic         rsp_busy;
+
+  trm_target_memory_put u_put (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .put_valid_i     (put_push),
+      .put_ready_o     (put_ready),
+      .put_i           (put_new),
+      .beat_valid_i    (beat_valid_i),
+      .beat_ready_o    (beat_ready_o),
+      .beat_i          (beat_i),
+      .lock_req_valid_o(lock_req_valid_o),
+      .lock_req_ready_i(lock_req_ready_i),
+      .lock_req_o      (lock_req_o),
+      .lock_gnt_valid_i(lock_gnt_valid_i),
+      .lock_gnt_ready_o(lock_gnt_ready_o),
+      .lock_gnt_id_i   (lock_gnt_id_i),
+      .lock_rel_valid_o(lock_rel_valid_o),
+      .lock_rel_ready_i(lock_rel_ready_i),
+      .lock_rel_id_o   (lock_rel_id_o),
+      .wr_req_valid_o  (wr_req_valid_o),
+      .wr_req_ready_i  (wr_req_ready_i),
+      .wr_req_o        (wr_req_o),
+      .wr_data_valid_o (wr_data_valid_o),
+      .wr_data_ready_i (wr_data_ready_i),
+      .wr_data_o       (wr_data_o),
+      .wr_rsp_valid_i  (wr_rsp_valid_i),
+      .wr_rsp_ready_o  (wr_rsp_ready_o),
+      .wr_rsp_i        (wr_rsp_i),
+      .done_valid_o    (done_valid),
+      .done_ready_i    (done_ready),
+      .done_o          (done),
+      .poison_valid_o  (poison_valid),
+      .poison_ready_i  (poison_ready),
+      .poison_o        (poison),
+      .busy_o          (put_busy)
+  );
+
+  trm_target_memory_rsp u_rsp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clk_en_i      (clk_en_i),
+      .node_id_i     (node_id_i),
+      .hdr_write_i   (treq_fire),
+      .hdr_slot_i    (treq_i.slot),
+      .hdr_i         (hdr_new),
+      .check_valid_i (check_push),
+      .check_ready_o (check_ready),
+      .check_i       (check_new),
+      .done_valid_i  (done_valid),
+      .done_ready_o  (done_ready),
+      .done_i        (done),
+      .poison_valid_i(poison_valid),
+      .poison_ready_o(poison_ready),
+      .poison_i      (poison),
+      .arsp_valid_i  (arsp_valid_i),
+      .arsp_ready_o  (arsp_ready_o),
+      .arsp_i        (arsp_i),
+      .rsp_tx_valid_o(rsp_tx_valid_o),
+      .rsp_tx_ready_i(rsp_tx_ready_i),
+      .rsp_tx_o      (rsp_tx_o),
+      .slot_free_o   (slot_free),
+      .slot_free_id_o(slot_free_id),
+      .err_o         (err_o),
+      .busy_o        (rsp_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Register window
+  // ---------------------------------------------------------------------------
+
+  // The window holds no registers, so every access answers with an error
+  logic reg_rsp_valid_q;
+  logic reg_fire;
+
+  assign reg_req_ready_o = clk_en_i && running_q && !reg_rsp_valid_q;
+  assign reg_fire = reg_req_valid_i && reg_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_rsp_valid_q <= 1'b0;
+    end else begin
+      reg_rsp_valid_q <= reg_fire;
+    end
+  end
+
+  assign reg_rsp_valid_o = clk_en_i && reg_rsp_valid_q;
+  assign reg_rsp_o.rdata = '0;
+  assign reg_rsp_o.error = 1'b1;
+
+  // ---------------------------------------------------------------------------
+  // Activity
+  // ---------------------------------------------------------------------------
+
+  // Requests hold their slot until the response leaves. A slot on offer is not work.
+  logic [SlotCountW-1:0] in_flight_q, in_flight_d;
+
+  always_comb begin
+    in_flight_d = in_flight_q;
+    if (treq_fire && !slot_free) begin
+      in_flight_d = in_flight_q + 1'b1;
+    end else if (slot_free && !treq_fire) begin
+      in_flight_d = in_flight_q - 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_flight_q <= '0;
+    end else begin
+      in_flight_q <= in_flight_d;
+    end
+  end
+
+  assign idle_o = (in_flight_q == '0) && !put_busy && !rsp_busy && !areq_valid && !reg_rsp_valid_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `TRM_ASSERT_STABLE_VALID(SlotHeld_A, slot_valid_o, slot_ready_i, slot_o)
+  `TRM_ASSERT_STABLE_VALID(AreqHeld_A, areq_valid_o, areq_ready_i, areq_o)
+  `TRM_ASSERT(InFlightInRange_A, in_flight_q <= AllSlots)
+  `TRM_ASSERT(FreeListNeverOverflows_A, slot_free |-> free_fifo_ready)
+  `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(in_flight_q) <= RspSlots)
+  `TRM_ASSERT(KnownRequestType_A,
+              treq_fire |-> (treq_i.hdr.pkt_type inside {PKT_PUT, PKT_GET, PKT_ATOMIC}))
+  `TRM_ASSERT(
+      PutLengthInPage_A,
+      put_push |-> ((treq_i.hdr.length != '0) && ((32'(seg_start) + 32'(treq_i.hdr.length)) <= MaxSegBytes)))
+  `TRM_ASSERT(InlineLength_A,
+              (put_push && put_new.inline_data) |-> (32'(treq_i.hdr.length) <= InlineBytes))
+  `TRM_ASSERT(InlineHasNoPayload_A, (put_push && put_new.inline_data) |-> !treq_i.has_payload)
+  `TRM_ASSERT_KNOWN(TreqValidKnown_A, treq_valid_i)
+  `TRM_ASSERT_KNOWN(SlotReadyKnown_A, slot_ready_i)
+  `TRM_ASSERT_KNOWN(RegReqValidKnown_A, reg_req_valid_i)
+  `TRM_ASSERT_KNOWN(IdleKnown_A, idle_o)
+
+endmodule

@@ -1,0 +1,102 @@
+// Target memory engine types
+
+package trm_target_memory_pkg;
+
+  import trm_pkg::*;
+
+  // Put data buffer, at least one whole segment
+`ifdef TRM_SMALL
+  localparam int unsigned BufBeats = 64;
+`else
+  localparam int unsigned BufBeats = 128;
+`endif
+  localparam int unsigned BufIdxW = $clog2(BufBeats);
+
+  // Address split of a segment, which never crosses a 4 KB page
+  localparam int unsigned PageLsb = $clog2(MaxSegBytes);
+  localparam int unsigned LaneW = $clog2(BeatBytes);
+  localparam int unsigned BlockLsb = $clog2(MaxBurstBytes);
+  localparam int unsigned BeatIdxW = PageLsb - LaneW;
+  localparam int unsigned BlockIdxW = PageLsb - BlockLsb;
+  localparam int unsigned BeatInBlockW = BlockLsb - LaneW;
+  localparam int unsigned SegBeatsW = BeatIdxW + 1;
+  localparam int unsigned SegBurstsW = BlockIdxW + 1;
+
+  // Segments with writes outstanding, and locks per writer
+  localparam int unsigned WriteSegs = 32;
+  localparam int unsigned WriteSegW = $clog2(WriteSegs);
+  localparam int unsigned MaxLocks = 2 ** LockIdW;
+  localparam int unsigned LockCountW = LockIdW + 1;
+
+  typedef enum logic [1:0] {
+    RSP_ACK    = 2'd0,
+    RSP_GET    = 2'd1,
+    RSP_ATOMIC = 2'd2
+  } trm_tm_rsp_kind_e;
+
+  // What a response copies from its request, kept per slot
+  typedef struct packed {
+    trm_tm_rsp_kind_e kind;
+    logic [NodeW-1:0] node;
+    trm_pkt_tag_t     tag;
+    logic [63:0]      remote_addr;
+    logic [15:0]      length;
+    trm_atomic_op_t   atomic_op;
+    logic [63:0]      local_addr;
+  } trm_tm_rsp_hdr_t;
+
+  // Put segment as it leaves the request stage
+  typedef struct packed {
+    logic [RspSlotW-1:0]      slot;
+    logic [AddrW-1:PageLsb]   page;
+    logic [BeatIdxW-1:0]      first_beat;
+    logic [BeatIdxW-1:0]      last_beat;
+    logic [LaneW-1:0]         first_lane;
+    logic [LaneW-1:0]         last_lane;
+    logic                     inline_data;
+    logic [InlineBytes*8-1:0] inline_bytes;
+  } trm_tm_put_t;
+
+  // Put segment whose data is buffered
+  typedef struct packed {
+    logic [RspSlotW-1:0]    slot;
+    logic [AddrW-1:PageLsb] page;
+    logic [BeatIdxW-1:0]    first_beat;
+    logic [BeatIdxW-1:0]    last_beat;
+    logic [LaneW-1:0]       first_lane;
+    logic [LaneW-1:0]       last_lane;
+    logic                   poisoned;
+  } trm_tm_seg_t;
+
+  // Blocks that a buffered segment must lock
+  typedef struct packed {
+    logic [AddrW-1:PageLsb] page;
+    logic [BlockIdxW-1:0]   first_block;
+    logic [BlockIdxW-1:0]   last_block;
+  } trm_tm_lock_seg_t;
+
+  // Work for the data streamer: one burst, or buffer beats to drop
+  typedef struct packed {
+    logic                 skip;
+    logic [BufIdxW-1:0]   ring_addr;
+    logic [SegBeatsW-1:0] beats_m1;
+    logic                 first;
+    logic                 last;
+    logic [LaneW-1:0]     first_lane;
+    logic [LaneW-1:0]     last_lane;
+  } trm_tm_stream_t;
+
+  // Write client tag of a burst
+  typedef struct packed {
+    logic [ClientTagW-WriteSegW-LockIdW-1:0] unused;
+    logic [WriteSegW-1:0]                    seg;
+    logic [LockIdW-1:0]                      lock;
+  } trm_tm_wr_tag_t;
+
+  // Response ready to send
+  typedef struct packed {
+    logic [RspSlotW-1:0] slot;
+    trm_status_e         status;
+  } trm_tm_done_t;
+
+endpackage

@@ -1,0 +1,297 @@
+// Target memory engine response queue and transmit
+
+`include "trm_assert.svh"
+
+module trm_target_memory_rsp
+  import trm_pkg::*;
+  import trm_target_memory_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_en_i,
+
+    input logic [NodeW-1:0] node_id_i,
+
+    // Request headers, stored by slot
+    input logic                           hdr_write_i,
+    input logic            [RspSlotW-1:0] hdr_slot_i,
+    input trm_tm_rsp_hdr_t                hdr_i,
+
+    // Responses ready to send
+    input  logic         check_valid_i,
+    output logic         check_ready_o,
+    input  trm_tm_done_t check_i,
+    input  logic         done_valid_i,
+    output logic         done_ready_o,
+    input  trm_tm_done_t done_i,
+    input  logic         poison_valid_i,
+    output logic         poison_ready_o,
+    input  trm_tm_done_t poison_i,
+    input  logic         arsp_valid_i,
+    output logic         arsp_ready_o,
+    input  trm_arsp_t    arsp_i,
+
+    // Response channel
+    output logic      rsp_tx_valid_o,
+    input  logic      rsp_tx_ready_i,
+    output trm_axis_t rsp_tx_o,
+
+    // Slot freed once its response has left
+    output logic                slot_free_o,
+    output logic [RspSlotW-1:0] slot_free_id_o,
+
+    output trm_err_t err_o,
+    output logic     busy_o
+);
+
+  localparam int unsigned NumSources = 4;
+  localparam int unsigned SrcCheck = 0;
+  localparam int unsigned SrcDone = 1;
+  localparam int unsigned SrcPoison = 2;
+  localparam int unsigned SrcAtomic = 3;
+  localparam int unsigned SourceW = $clog2(NumSources);
+  localparam int unsigned InFifoDepth = 2;
+  localparam int unsigned OutFifoDepth = 3;
+  localparam int unsigned OutCountW = $clog2(OutFifoDepth + 1);
+
+  typedef struct packed {
+    logic [RspSlotW-1:0] slot;
+    trm_status_e         status;
+    logic [63:0]         value;
+  } ready_t;
+
+  typedef struct packed {
+    logic [RspSlotW-1:0] slot;
+    trm_pkt_hdr_t        hdr;
+    logic [63:0]         value;
+  } out_t;
+
+  // ---------------------------------------------------------------------------
+  // Sources
+  // ---------------------------------------------------------------------------
+
+  logic         [$clog2(InFifoDepth+1)-1:0] check_count;
+  logic         [$clog2(InFifoDepth+1)-1:0] arsp_count;
+  logic                                     out_fifo_ready;
+  logic                                     check_push;
+  logic                                     check_fifo_ready;
+  logic                                     check_valid;
+  trm_tm_done_t                             check_head;
+  logic                                     arsp_push;
+  logic                                     arsp_fifo_ready;
+  logic                                     arsp_valid;
+  trm_arsp_t                                arsp_head;
+
+  logic         [           NumSources-1:0] src_valid;
+  ready_t                                   src_data         [NumSources];
+  logic         [           NumSources-1:0] src_pop;
+
+  assign check_ready_o = check_fifo_ready;
+  assign check_push = check_valid_i && check_fifo_ready;
+
+  trm_fifo #(
+      .Width($bits(trm_tm_done_t)),
+      .Depth(InFifoDepth)
+  ) u_check_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (check_push),
+      .in_ready_o (check_fifo_ready),
+      .in_data_i  (check_i),
+      .out_valid_o(check_valid),
+      .out_ready_i(src_pop[SrcCheck]),
+      .out_data_o (check_head),
+      .count_o    (check_count)
+  );
+
+  assign arsp_ready_o = clk_en_i && arsp_fifo_ready;
+  assign arsp_push = arsp_valid_i && arsp_ready_o;
+
+  trm_fifo #(
+      .Width($bits(trm_arsp_t)),
+      .Depth(InFifoDepth)
+  ) u_arsp_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (arsp_push),
+      .in_ready_o (arsp_fifo_ready),
+      .in_data_i  (arsp_i),
+      .out_valid_o(arsp_valid),
+      .out_ready_i(src_pop[SrcAtomic]),
+      .out_data_o (arsp_head),
+      .count_o    (arsp_count)
+  );
+
+  assign src_valid[SrcCheck] = check_valid;
+  assign src_data[SrcCheck] = '{slot: check_head.slot, status: check_head.status, value: '0};
+  assign src_valid[SrcDone] = done_valid_i;
+  assign src_data[SrcDone] = '{slot: done_i.slot, status: done_i.status, value: '0};
+  assign src_valid[SrcPoison] = poison_valid_i;
+  assign src_data[SrcPoison] = '{slot: poison_i.slot, status: poison_i.status, value: '0};
+  assign src_valid[SrcAtomic] = arsp_valid;
+  assign src_data[SrcAtomic] = '{
+          slot: arsp_head.slot,
+          status: arsp_head.status,
+          value: arsp_head.value
+      };
+  assign done_ready_o = src_pop[SrcDone];
+  assign poison_ready_o = src_pop[SrcPoison];
+
+  // ---------------------------------------------------------------------------
+  // Pick one response a cycle and read its header
+  // ---------------------------------------------------------------------------
+
+  logic            [NumSources-1:0] grant;
+  logic            [   SourceW-1:0] grant_idx;
+  logic                             grant_valid;
+  logic                             credit;
+  logic                             pick;
+  ready_t                           picked;
+  ready_t                           read_ctx_q;
+  logic                             read_pending_q;
+  logic            [ OutCountW-1:0] out_count;
+  trm_tm_rsp_hdr_t                  hdr_rdata;
+
+  assign credit = (32'(out_count) + 32'(read_pending_q)) < OutFifoDepth;
+
+  trm_rr_arb #(
+      .N(NumSources)
+  ) u_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (src_valid & {NumSources{credit}}),
+      .advance_i  (pick),
+      .gnt_o      (grant),
+      .gnt_idx_o  (grant_idx),
+      .gnt_valid_o(grant_valid)
+  );
+
+  assign pick = grant_valid;
+  assign src_pop = grant;
+  assign picked = src_data[grant_idx];
+
+  trm_ram_1r1w #(
+      .Width($bits(trm_tm_rsp_hdr_t)),
+      .Depth(RspSlots)
+  ) u_hdr_ram (
+      .clk_i  (clk_i),
+      .we_i   (hdr_write_i),
+      .waddr_i(hdr_slot_i),
+      .wdata_i(hdr_i),
+      .re_i   (pick),
+      .raddr_i(picked.slot),
+      .rdata_o(hdr_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_pending_q <= 1'b0;
+    end else begin
+      read_pending_q <= pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pick) begin
+      read_ctx_q <= picked;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Build the header beat
+  // ---------------------------------------------------------------------------
+
+  out_t out_in;
+  logic out_valid;
+  out_t out_head;
+  logic out_pop;
+
+  always_comb begin
+    out_in.slot  = read_ctx_q.slot;
+    out_in.value = (hdr_rdata.kind == RSP_ATOMIC) ? read_ctx_q.value : '0;
+    out_in.hdr   = '0;
+    unique case (hdr_rdata.kind)
+      RSP_GET: out_in.hdr.pkt_type = PKT_GET_RSP;
+      RSP_ATOMIC: out_in.hdr.pkt_type = PKT_ATOMIC_RSP;
+      default: out_in.hdr.pkt_type = PKT_ACK;
+    endcase
+    out_in.hdr.src_node = node_id_i;
+    out_in.hdr.dst_node = hdr_rdata.node;
+    out_in.hdr.tag = hdr_rdata.tag;
+    out_in.hdr.remote_addr = hdr_rdata.remote_addr;
+    out_in.hdr.length = hdr_rdata.length;
+    out_in.hdr.atomic_op = hdr_rdata.atomic_op;
+    out_in.hdr.status = read_ctx_q.status;
+    out_in.hdr.local_addr = hdr_rdata.local_addr;
+  end
+
+  trm_fifo #(
+      .Width($bits(out_t)),
+      .Depth(OutFifoDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (read_pending_q),
+      .in_ready_o (out_fifo_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(out_valid),
+      .out_ready_i(out_pop),
+      .out_data_o (out_head),
+      .count_o    (out_count)
+  );
+
+  trm_pkt_atomic_t upper;
+  always_comb begin
+    upper = '0;
+    upper.operand = out_head.value;
+  end
+
+  assign rsp_tx_valid_o = clk_en_i && out_valid;
+  assign rsp_tx_o.data = {upper, out_head.hdr};
+  assign rsp_tx_o.keep = '1;
+  assign rsp_tx_o.last = 1'b1;
+  assign rsp_tx_o.dest = out_head.hdr.dst_node;
+  assign rsp_tx_o.poison = 1'b0;
+  assign out_pop = rsp_tx_valid_o && rsp_tx_ready_i;
+
+  assign slot_free_o = out_pop;
+  assign slot_free_id_o = out_head.slot;
+
+  // Report host errors of this unit as their responses leave
+  trm_err_t err_q, err_d;
+  always_comb begin
+    err_d = '0;
+    if (out_pop && (out_head.hdr.status inside {ST_TARGET_WRITE, ST_TARGET_READ})) begin
+      err_d.valid = 1'b1;
+      err_d.unit  = UNIT_TARGET_MEMORY;
+      err_d.code  = out_head.hdr.status;
+      err_d.info  = {out_head.hdr.dst_node, out_head.hdr.tag};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_q <= '0;
+    end else begin
+      err_q <= err_d;
+    end
+  end
+
+  assign err_o = err_q;
+
+  logic unused_counts;
+  assign unused_counts = ^{check_count, arsp_count};
+  assign busy_o = check_valid || arsp_valid || read_pending_q || out_valid;
+
+  // Checks
+  `TRM_ASSERT_STABLE_VALID(RspTxHeld_A, rsp_tx_valid_o, rsp_tx_ready_i, rsp_tx_o)
+  `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> out_fifo_ready)
+  `TRM_ASSERT(KnownKind_A,
+              read_pending_q |-> (hdr_rdata.kind inside {RSP_ACK, RSP_GET, RSP_ATOMIC}))
+  `TRM_ASSERT_KNOWN(ArspValidKnown_A, arsp_valid_i)
+  `TRM_ASSERT_KNOWN(RspTxReadyKnown_A, rsp_tx_ready_i)
+
+endmodule
