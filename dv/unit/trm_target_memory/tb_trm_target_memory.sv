@@ -962,14 +962,19 @@ module tb_trm_target_memory;
       end
     end
 
-    // Drain and check the unit goes idle
-    slot_ready_i = 1'b0;
-    repeat (300) begin
+    // Drain, take every free slot, and check the unit goes idle only then
+    repeat (RspSlots + 300) begin
       @(negedge clk_i);
+      if (idle_o && slot_valid_o) report_error("idle while a slot is offered");
       drive_inputs();
-      slot_ready_i = 1'b0;
+      slot_ready_i = 1'b1;
       treq_valid_i = 1'b0;
       if (idle_o && reg_outstanding == 0 && !reg_pending) break;
+    end
+    slot_ready_i = 1'b0;
+    if (held_slots.size() != RspSlots) begin
+      report_error($sformatf("%0d slots free at the end, expected %0d", held_slots.size(), RspSlots
+                   ));
     end
     #1;
     if (!idle_o) report_error("not idle after the last response");

@@ -359,7 +359,9 @@ module trm_target_memory
   // Activity
   // ---------------------------------------------------------------------------
 
-  // Requests hold their slot until the response leaves. A slot on offer is not work.
+  // Requests hold their slot until the response leaves. The unit also stays
+  // awake while it offers a slot, because the target front end waits for one
+  // before it takes a header and nothing else would wake this unit then.
   logic [SlotCountW-1:0] in_flight_q, in_flight_d;
 
   always_comb begin
@@ -379,7 +381,8 @@ module trm_target_memory
     end
   end
 
-  assign idle_o = (in_flight_q == '0) && !put_busy && !rsp_busy && !areq_valid && !reg_rsp_valid_q;
+  assign idle_o = (in_flight_q == '0) && !put_busy && !rsp_busy && !areq_valid && !reg_rsp_valid_q
+                  && !slot_valid_o;
 
   // ---------------------------------------------------------------------------
   // Checks
