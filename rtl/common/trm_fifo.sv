@@ -28,11 +28,13 @@ module trm_fifo #(
   logic [PtrWidth-1:0] read_ptr_q, read_ptr_d;
   logic [CountWidth-1:0] count_q, count_d;
   logic push, pop;
+  logic ready_q;
 
   // Handshakes
-  assign in_ready_o = (count_q != FullCount);
+  // Hold ready low until the first clock edge after reset
+  assign in_ready_o = ready_q;
   assign out_valid_o = (count_q != '0);
-  assign push = in_valid_i && in_ready_o;
+  assign push = in_valid_i && ready_q;
   assign pop = out_valid_o && out_ready_i;
   assign out_data_o = storage_q[read_ptr_q];
   assign count_o = count_q;
@@ -66,10 +68,12 @@ module trm_fifo #(
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       count_q <= '0;
+      ready_q <= 1'b0;
     end else begin
       write_ptr_q <= write_ptr_d;
       read_ptr_q <= read_ptr_d;
       count_q <= count_d;
+      ready_q <= (count_d != FullCount);
     end
   end
 

@@ -22,11 +22,15 @@ module trm_fifo_ram #(
 
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(Depth);
 
-  // Output buffer of two entries
-  localparam int unsigned BufferDepth = 2;
+  // The output buffer has two slots. A slot is allocated in order when a word
+  // is bypassed or read from the RAM, and a read's word is shown from the RAM
+  // output until it lands, so every allocated slot is valid the next cycle.
+  localparam int unsigned Slots = 2;
+  localparam logic [1:0] SlotsFull = 2'(Slots);
 
-  logic [CountWidth-1:0] count_q, count_d;
   logic push, pop;
+  logic [CountWidth-1:0] count_q, count_d;
+  logic ready_q;
 
   // RAM pointers carry one extra wrap bit
   logic [AddrWidth:0] ram_write_ptr_q, ram_write_ptr_d;
@@ -34,54 +38,52 @@ module trm_fifo_ram #(
   logic ram_empty, ram_write, ram_read;
   logic [Width-1:0] ram_rdata;
 
-  logic read_pending_q, read_pending_d;
-
-  logic [Width-1:0] buffer_q[BufferDepth];
-  logic [1:0] buffer_count_q, buffer_count_d;
-  logic buffer_write_sel_q, buffer_write_sel_d;
-  logic buffer_read_sel_q, buffer_read_sel_d;
-  logic buffer_write;
-  logic [Width-1:0] buffer_wdata;
-  logic buffer_has_room, bypass;
+  logic [Width-1:0] slot_q[Slots];
+  logic [1:0] allocated_q, allocated_d;
+  logic head_q, head_d;
+  logic tail_q, tail_d;
+  logic pending_q;
+  logic pending_slot_q;
+  logic room, bypass, allocate, land;
 
   // Handshakes
-  assign in_ready_o = (count_q != FullCount);
-  assign out_valid_o = (buffer_count_q != '0);
-  assign push = in_valid_i && in_ready_o;
+  assign in_ready_o = ready_q;
+  assign push = in_valid_i && ready_q;
+  assign out_valid_o = (allocated_q != '0);
   assign pop = out_valid_o && out_ready_i;
-  assign out_data_o = buffer_q[buffer_read_sel_q];
   assign count_o = count_q;
 
-  // Send a push straight to the buffer while nothing older sits in the RAM
+  // Show a word still on the RAM output
+  assign out_data_o = (pending_q && (pending_slot_q == head_q)) ? ram_rdata : slot_q[head_q];
+
+  // Bypass the RAM while it is empty, else prefetch from it
   assign ram_empty = (ram_write_ptr_q == ram_read_ptr_q);
-  assign buffer_has_room = (buffer_count_q != 2'(BufferDepth)) || pop;
-  assign bypass = push && ram_empty && !read_pending_q && buffer_has_room;
+  // Leave the pop out of the room check so that out_ready_i does not reach the
+  // RAM read enable. A read's word is shown the next cycle, so one slot keeps
+  // a stream at one word per cycle.
+  assign room = (allocated_q != SlotsFull);
+  assign bypass = push && ram_empty && room && !flush_i;
   assign ram_write = push && !bypass && !flush_i;
+  assign ram_read = !ram_empty && room && !flush_i;
+  assign allocate = bypass || ram_read;
 
-  // Prefetch when the buffer can take the word a cycle later. This cycle's pop
-  // is counted so that two entries sustain one word per cycle.
-  assign ram_read = !ram_empty && !flush_i &&
-      ((3'(buffer_count_q) + 3'(read_pending_q)) < (3'(BufferDepth) + 3'(pop)));
-
-  // Fill the buffer from the RAM or the bypass
-  assign buffer_write = (read_pending_q || bypass) && !flush_i;
-  assign buffer_wdata = read_pending_q ? ram_rdata : in_data_i;
+  // Land a read unless it leaves in the same cycle
+  assign land = pending_q && !flush_i && !(pop && (pending_slot_q == head_q));
 
   always_comb begin
     count_d = count_q;
     ram_write_ptr_d = ram_write_ptr_q;
     ram_read_ptr_d = ram_read_ptr_q;
-    read_pending_d = ram_read;
-    buffer_count_d = buffer_count_q;
-    buffer_write_sel_d = buffer_write_sel_q;
-    buffer_read_sel_d = buffer_read_sel_q;
+    allocated_d = allocated_q;
+    head_d = head_q;
+    tail_d = tail_q;
     if (flush_i) begin
       count_d = '0;
       ram_write_ptr_d = '0;
       ram_read_ptr_d = '0;
-      buffer_count_d = '0;
-      buffer_write_sel_d = 1'b0;
-      buffer_read_sel_d = 1'b0;
+      allocated_d = '0;
+      head_d = 1'b0;
+      tail_d = 1'b0;
     end else begin
       if (push && !pop) begin
         count_d = count_q + 1'b1;
@@ -94,16 +96,16 @@ module trm_fifo_ram #(
       if (ram_read) begin
         ram_read_ptr_d = ram_read_ptr_q + 1'b1;
       end
-      if (buffer_write) begin
-        buffer_write_sel_d = !buffer_write_sel_q;
+      if (allocate) begin
+        tail_d = !tail_q;
       end
       if (pop) begin
-        buffer_read_sel_d = !buffer_read_sel_q;
+        head_d = !head_q;
       end
-      if (buffer_write && !pop) begin
-        buffer_count_d = buffer_count_q + 1'b1;
-      end else if (pop && !buffer_write) begin
-        buffer_count_d = buffer_count_q - 1'b1;
+      if (allocate && !pop) begin
+        allocated_d = allocated_q + 1'b1;
+      end else if (pop && !allocate) begin
+        allocated_d = allocated_q - 1'b1;
       end
     end
   end
@@ -111,27 +113,42 @@ module trm_fifo_ram #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_q <= '0;
+      ready_q <= 1'b0;
       ram_write_ptr_q <= '0;
       ram_read_ptr_q <= '0;
-      read_pending_q <= 1'b0;
-      buffer_count_q <= '0;
-      buffer_write_sel_q <= 1'b0;
-      buffer_read_sel_q <= 1'b0;
+      allocated_q <= '0;
+      head_q <= 1'b0;
+      tail_q <= 1'b0;
+      pending_q <= 1'b0;
+      pending_slot_q <= 1'b0;
     end else begin
       count_q <= count_d;
+      ready_q <= (count_d != FullCount);
       ram_write_ptr_q <= ram_write_ptr_d;
       ram_read_ptr_q <= ram_read_ptr_d;
-      read_pending_q <= read_pending_d;
-      buffer_count_q <= buffer_count_d;
-      buffer_write_sel_q <= buffer_write_sel_d;
-      buffer_read_sel_q <= buffer_read_sel_d;
+      allocated_q <= allocated_d;
+      head_q <= head_d;
+      tail_q <= tail_d;
+      pending_q <= ram_read;
+      if (ram_read) begin
+        pending_slot_q <= tail_q;
+      end
     end
   end
 
-  // Load buffer entries on writes only
-  always_ff @(posedge clk_i) begin
-    if (buffer_write) begin
-      buffer_q[buffer_write_sel_q] <= buffer_wdata;
+  // Load slots from the bypass or a landing read
+  for (genvar s = 0; s < Slots; s++) begin : gen_slot
+    logic bypass_here;
+    logic land_here;
+    assign bypass_here = bypass && (tail_q == 1'(s));
+    assign land_here   = land && (pending_slot_q == 1'(s));
+
+    always_ff @(posedge clk_i) begin
+      if (bypass_here) begin
+        slot_q[s] <= in_data_i;
+      end else if (land_here) begin
+        slot_q[s] <= ram_rdata;
+      end
     end
   end
 
@@ -149,8 +166,8 @@ module trm_fifo_ram #(
   );
 
   // Checks
-  logic [CountWidth-1:0] ram_count;
-  assign ram_count = CountWidth'(ram_write_ptr_q - ram_read_ptr_q);
+  logic [AddrWidth:0] ram_count;
+  assign ram_count = ram_write_ptr_q - ram_read_ptr_q;
 
   `TRM_ASSERT(DepthPowerOfTwo_A, (Depth & (Depth - 1)) == 0)
   `TRM_ASSERT(NoPushWhenFull_A, push |-> (count_q != FullCount))
@@ -158,10 +175,11 @@ module trm_fifo_ram #(
   // verilator lint_off CMPCONST
   `TRM_ASSERT(CountInRange_A, count_q <= FullCount)
   // verilator lint_on CMPCONST
-  `TRM_ASSERT(CountAddsUp_A,
-              32'(count_q) == 32'(ram_count) + 32'(read_pending_q) + 32'(buffer_count_q))
-  `TRM_ASSERT(BufferInRange_A, buffer_count_q <= 2'(BufferDepth))
-  `TRM_ASSERT(NoBufferOverflow_A, (buffer_write && !pop) |-> (buffer_count_q != 2'(BufferDepth)))
+  `TRM_ASSERT(CountAddsUp_A, 32'(count_q) == 32'(ram_count) + 32'(allocated_q))
+  `TRM_ASSERT(ValidMatchesCount_A, out_valid_o == (count_q != '0))
+  `TRM_ASSERT(SlotsInRange_A, allocated_q <= SlotsFull)
+  `TRM_ASSERT(RamOnlyBehindSlots_A, !ram_empty |-> (allocated_q != '0))
+  `TRM_ASSERT(NoBypassAroundRam_A, bypass |-> (ram_empty && !ram_read))
   `TRM_ASSERT(OutputHeld_A, (out_valid_o && !out_ready_i && !flush_i) |=> (out_valid_o && $stable
                             (out_data_o)))
   `TRM_ASSERT_KNOWN(InValidKnown_A, in_valid_i)

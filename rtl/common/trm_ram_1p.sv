@@ -20,10 +20,11 @@ module trm_ram_1p #(
   localparam int unsigned NumShapes = 15;
 
 `ifdef TRM_ASAP7_MACROS
-  localparam bit UseMacros = (Width * Depth) > MaxFlopBits;
+  localparam bit MacrosEnabled = 1'b1;
 `else
-  localparam bit UseMacros = 1'b0;
+  localparam bit MacrosEnabled = 1'b0;
 `endif
+  localparam bit UseMacros = MacrosEnabled && ((Width * Depth) > MaxFlopBits);
 
   // Macro shapes
   function automatic int unsigned shape_words(int unsigned index);
@@ -66,19 +67,40 @@ module trm_ram_1p #(
     endcase
   endfunction
 
-  // Choose the shape with the fewest macro bits, then the fewest tiles
+  // Footprint of each macro with its placement halo, in square microns
+  function automatic int unsigned shape_area(int unsigned index);
+    case (index)
+      0: return 3278;
+      1: return 1823;
+      2: return 953;
+      3: return 595;
+      4: return 569;
+      5: return 4151;
+      6: return 530;
+      7: return 1892;
+      8: return 186;
+      9: return 171;
+      10: return 150;
+      11: return 145;
+      12: return 142;
+      13: return 153;
+      default: return 376;
+    endcase
+  endfunction
+
+  // Choose the shape of the least area, then of the fewest tiles
   function automatic int unsigned pick_shape(int unsigned width, int unsigned depth);
-    int unsigned best_bits = 0;
+    int unsigned best_area = 0;
     int unsigned best_tiles = 0;
     int unsigned best = 0;
     for (int unsigned i = 0; i < NumShapes; i++) begin
       int unsigned columns = (width + shape_bits(i) - 1) / shape_bits(i);
       int unsigned rows = (depth + shape_words(i) - 1) / shape_words(i);
       int unsigned tiles = columns * rows;
-      int unsigned bits = tiles * shape_words(i) * shape_bits(i);
-      if (i == 0 || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
+      int unsigned area = tiles * shape_area(i);
+      if (i == 0 || area < best_area || (area == best_area && tiles < best_tiles)) begin
         best = i;
-        best_bits = bits;
+        best_area = area;
         best_tiles = tiles;
       end
     end
@@ -109,10 +131,11 @@ module trm_ram_1p #(
     assign row = (Rows > 1) ? full_addr[FullAddrWidth-1:MacroAddrWidth] : '0;
     assign padded_wdata = PaddedWidth'(wdata_i);
 
+    logic [Rows-1:0] row_ce;
+
     // Select only the macros of the addressed row
     for (genvar r = 0; r < Rows; r++) begin : gen_row
-      logic row_ce;
-      assign row_ce = cs_i && (row == RowWidth'(r));
+      assign row_ce[r] = cs_i && (row == RowWidth'(r));
 
       for (genvar c = 0; c < Columns; c++) begin : gen_column
         trm_ram_1p_macro #(
@@ -120,7 +143,7 @@ module trm_ram_1p #(
             .Bits (MacroBits)
         ) u_tile (
             .clk_i  (clk_i),
-            .ce_i   (row_ce),
+            .ce_i   (row_ce[r]),
             .we_i   (we_i),
             .addr_i (macro_addr),
             .wdata_i(padded_wdata[c*MacroBits+:MacroBits]),
@@ -142,6 +165,8 @@ module trm_ram_1p #(
     // verilator lint_on UNUSEDSIGNAL
     assign selected_rdata = row_rdata[read_row_q];
     assign rdata_o = selected_rdata[Width-1:0];
+
+    `TRM_ASSERT_CLK(OneRowSelected_A, $onehot0(row_ce) && ((row_ce != '0) == cs_i), clk_i, 1'b1)
 
   end else begin : gen_flops
     logic [Width-1:0] storage_q[Depth];

@@ -24,10 +24,11 @@ module trm_ram_1r1w #(
   localparam int unsigned NumShapes = 3;
 
 `ifdef TRM_ASAP7_MACROS
-  localparam bit UseMacros = (Width * Depth) > MaxFlopBits;
+  localparam bit MacrosEnabled = 1'b1;
 `else
-  localparam bit UseMacros = 1'b0;
+  localparam bit MacrosEnabled = 1'b0;
 `endif
+  localparam bit UseMacros = MacrosEnabled && ((Width * Depth) > MaxFlopBits);
 
   // Macro shapes
   function automatic int unsigned shape_words(int unsigned index);
@@ -46,19 +47,28 @@ module trm_ram_1r1w #(
     endcase
   endfunction
 
-  // Choose the shape with the fewest macro bits, then the fewest tiles
+  // Footprint of each macro with its placement halo, in square microns
+  function automatic int unsigned shape_area(int unsigned index);
+    case (index)
+      0: return 465;
+      1: return 396;
+      default: return 210;
+    endcase
+  endfunction
+
+  // Choose the shape of the least area, then of the fewest tiles
   function automatic int unsigned pick_shape(int unsigned width, int unsigned depth);
-    int unsigned best_bits = 0;
+    int unsigned best_area = 0;
     int unsigned best_tiles = 0;
     int unsigned best = 0;
     for (int unsigned i = 0; i < NumShapes; i++) begin
       int unsigned columns = (width + shape_bits(i) - 1) / shape_bits(i);
       int unsigned rows = (depth + shape_words(i) - 1) / shape_words(i);
       int unsigned tiles = columns * rows;
-      int unsigned bits = tiles * shape_words(i) * shape_bits(i);
-      if (i == 0 || bits < best_bits || (bits == best_bits && tiles < best_tiles)) begin
+      int unsigned area = tiles * shape_area(i);
+      if (i == 0 || area < best_area || (area == best_area && tiles < best_tiles)) begin
         best = i;
-        best_bits = bits;
+        best_area = area;
         best_tiles = tiles;
       end
     end
@@ -91,12 +101,13 @@ module trm_ram_1r1w #(
     assign read_row = (Rows > 1) ? full_raddr[FullAddrWidth-1:MacroAddrWidth] : '0;
     assign padded_wdata = PaddedWidth'(wdata_i);
 
+    logic [Rows-1:0] row_we;
+    logic [Rows-1:0] row_re;
+
     // Enable only the macros of the addressed rows
     for (genvar r = 0; r < Rows; r++) begin : gen_row
-      logic row_we;
-      logic row_re;
-      assign row_we = we_i && (write_row == RowWidth'(r));
-      assign row_re = re_i && (read_row == RowWidth'(r));
+      assign row_we[r] = we_i && (write_row == RowWidth'(r));
+      assign row_re[r] = re_i && (read_row == RowWidth'(r));
 
       for (genvar c = 0; c < Columns; c++) begin : gen_column
         trm_ram_1r1w_macro #(
@@ -104,10 +115,10 @@ module trm_ram_1r1w #(
             .Bits (MacroBits)
         ) u_tile (
             .clk_i  (clk_i),
-            .we_i   (row_we),
+            .we_i   (row_we[r]),
             .waddr_i(full_waddr[MacroAddrWidth-1:0]),
             .wdata_i(padded_wdata[c*MacroBits+:MacroBits]),
-            .re_i   (row_re),
+            .re_i   (row_re[r]),
             .raddr_i(full_raddr[MacroAddrWidth-1:0]),
             .rdata_o(row_rdata[r][c*MacroBits+:MacroBits])
         );
@@ -127,6 +138,9 @@ module trm_ram_1r1w #(
     // verilator lint_on UNUSEDSIGNAL
     assign selected_rdata = row_rdata[read_row_q];
     assign rdata_o = selected_rdata[Width-1:0];
+
+    `TRM_ASSERT_CLK(OneRowWritten_A, $onehot0(row_we) && ((row_we != '0) == we_i), clk_i, 1'b1)
+    `TRM_ASSERT_CLK(OneRowRead_A, $onehot0(row_re) && ((row_re != '0) == re_i), clk_i, 1'b1)
 
   end else begin : gen_flops
     logic [Width-1:0] storage_q[Depth];

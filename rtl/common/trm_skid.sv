@@ -20,10 +20,11 @@ module trm_skid #(
   logic [Width-1:0] main_data_q;
   logic [Width-1:0] skid_data_q;
   logic push, main_free, main_load, skid_load;
+  logic ready_q;
 
-  // Accept while the skid register is empty
-  assign in_ready_o = !skid_valid_q;
-  assign push = in_valid_i && !skid_valid_q;
+  // Accept while the skid register is empty, from the first edge after reset
+  assign in_ready_o = ready_q;
+  assign push = in_valid_i && ready_q;
   assign main_free = !main_valid_q || out_ready_i;
 
   // Refill the output from the skid register first
@@ -46,9 +47,11 @@ module trm_skid #(
     if (!rst_ni) begin
       main_valid_q <= 1'b0;
       skid_valid_q <= 1'b0;
+      ready_q <= 1'b0;
     end else begin
       main_valid_q <= main_valid_d;
       skid_valid_q <= skid_valid_d;
+      ready_q <= !skid_valid_d;
     end
   end
 
@@ -71,7 +74,7 @@ module trm_skid #(
   // Checks
   `TRM_ASSERT(SkidOnlyBehindMain_A, skid_valid_q |-> main_valid_q)
   `TRM_ASSERT(OutputHeld_A, (out_valid_o && !out_ready_i) |=> (out_valid_o && $stable(out_data_o)))
-  `TRM_ASSERT(NoPushWhenFull_A, skid_valid_q |-> !in_ready_o)
+  `TRM_ASSERT(NoPushWhenFull_A, push |-> !skid_valid_q)
   `TRM_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
   `TRM_ASSERT_KNOWN(OutReadyKnown_A, out_ready_i)
 

@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+dv/unit/common/tb_trm_fifo.sv
+dv/unit/common/tb_trm_rr_arb.sv
+dv/unit/common/tb_trm_ram.sv
