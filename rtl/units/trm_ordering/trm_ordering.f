@@ -1,0 +1,3 @@
+rtl/units/trm_ordering/trm_ordering_pkg.sv
+rtl/units/trm_ordering/trm_ordering_park.sv
+rtl/units/trm_ordering/trm_ordering.sv

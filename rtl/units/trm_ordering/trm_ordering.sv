@@ -1,0 +1,698 @@
+// Ordering unit
+
+`include "trm_assert.svh"
+
+module trm_ordering
+  import trm_pkg::*;
+  import trm_ordering_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     clk_en_i,
+    output logic     idle_o,
+    output trm_err_t err_o,
+
+    // register window
+    input  logic         reg_req_valid_i,
+    output logic         reg_req_ready_o,
+    input  trm_reg_req_t reg_req_i,
+    output logic         reg_rsp_valid_o,
+    output trm_reg_rsp_t reg_rsp_o,
+
+    // operations from the front end
+    input  logic    op_valid_i,
+    output logic    op_ready_o,
+    input  trm_op_t op_i,
+
+    // free tags and issue to the tracker
+    input  logic       tag_valid_i,
+    output logic       tag_ready_o,
+    input  trm_tag_t   tag_i,
+    output logic       issue_valid_o,
+    input  logic       issue_ready_i,
+    output trm_issue_t issue_o,
+
+    // tracker completions in, merged completions out
+    input  logic     trk_cpl_valid_i,
+    output logic     trk_cpl_ready_o,
+    input  trm_cpl_t trk_cpl_i,
+    output logic     ctr_cpl_valid_o,
+    input  logic     ctr_cpl_ready_i,
+    output trm_cpl_t ctr_cpl_o,
+    output logic     evt_cpl_valid_o,
+    input  logic     evt_cpl_ready_i,
+    output trm_cpl_t evt_cpl_o,
+
+    output logic park_busy_o
+);
+
+  localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
+  localparam logic [UnitRegAddrW-1:0] OrdRegParked = 20'h00000;
+
+  typedef enum logic [2:0] {
+    DecideTurn,
+    DecideIssue,
+    DecideParkEntry,
+    DecideParkQueue,
+    DecideParkFence,
+    DecideComplete
+  } decide_e;
+
+  // ---------------------------------------------------------------------------
+  // Inputs
+  // ---------------------------------------------------------------------------
+
+  logic a_valid;
+  logic a_ready;
+  trm_op_t a_op;
+  logic op_in_ready;
+
+  trm_skid #(
+      .Width($bits(trm_op_t))
+  ) u_op_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (op_valid_i && clk_en_i),
+      .in_ready_o (op_in_ready),
+      .in_data_i  (op_i),
+      .out_valid_o(a_valid),
+      .out_ready_i(a_ready),
+      .out_data_o (a_op)
+  );
+
+  assign op_ready_o = op_in_ready && clk_en_i;
+
+  logic tag_avail;
+  logic tag_take;
+  logic tag_in_ready;
+  trm_tag_t tag_head;
+  logic [1:0] tag_count;
+
+  // Two tags on hand keep one operation per cycle going
+  trm_fifo #(
+      .Width($bits(trm_tag_t)),
+      .Depth(2)
+  ) u_tags (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (tag_valid_i && clk_en_i),
+      .in_ready_o (tag_in_ready),
+      .in_data_i  (tag_i),
+      .out_valid_o(tag_avail),
+      .out_ready_i(tag_take),
+      .out_data_o (tag_head),
+      .count_o    (tag_count)
+  );
+
+  assign tag_ready_o = tag_in_ready && clk_en_i;
+
+  // ---------------------------------------------------------------------------
+  // Parking slots
+  // ---------------------------------------------------------------------------
+
+  logic reserve_avail;
+  logic [SlotW-1:0] reserve_slot;
+  logic replay_valid;
+  logic [SlotW-1:0] replay_slot;
+  trm_op_t replay_op;
+  logic queue_waiting;
+  logic fence_waiting;
+  logic release_valid;
+  logic release_go;
+  trm_issue_t release_issue;
+  logic release_unfence;
+  logic done_valid;
+  logic done_go;
+  trm_op_t done_op;
+  logic [SlotW:0] park_used;
+
+  logic b_valid_q;
+  logic b_go;
+  logic b_replay_q;
+  logic [SlotW-1:0] b_slot_q;
+  trm_op_t b_op_q;
+  decide_e decide;
+  logic park;
+  park_kind_e park_kind;
+  logic [DestSlotW-1:0] sel_index;
+  count_t park_count;
+  logic free_slot;
+  logic counts_op;
+  logic advance;
+  logic take_replay;
+  logic take_new;
+  logic cpl_accept;
+
+  trm_ordering_park u_park (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .reserve_avail_o  (reserve_avail),
+      .reserve_slot_o   (reserve_slot),
+      .reserve_i        (take_new),
+      .replay_valid_o   (replay_valid),
+      .replay_slot_o    (replay_slot),
+      .replay_op_o      (replay_op),
+      .replay_take_i    (take_replay),
+      .decide_queue_i   (b_op_q.queue),
+      .queue_waiting_o  (queue_waiting),
+      .fence_waiting_o  (fence_waiting),
+      .park_i           (park),
+      .park_slot_i      (b_slot_q),
+      .park_kind_i      (park_kind),
+      .replay_i         (b_replay_q),
+      .park_op_i        (b_op_q),
+      .park_tag_i       (tag_head),
+      .park_entry_i     (sel_index),
+      .park_count_i     (park_count),
+      .free_i           (free_slot),
+      .free_slot_i      (b_slot_q),
+      .count_i          (counts_op),
+      .count_queue_i    (b_op_q.queue),
+      .retire_i         (cpl_accept),
+      .retire_queue_i   (trk_cpl_i.queue),
+      .retire_tracked_i (trk_cpl_i.tracked),
+      .retire_entry_i   (trk_cpl_i.dest_slot),
+      .release_valid_o  (release_valid),
+      .release_ready_i  (release_go),
+      .release_o        (release_issue),
+      .release_unfence_o(release_unfence),
+      .done_valid_o     (done_valid),
+      .done_ready_i     (done_go),
+      .done_op_o        (done_op),
+      .busy_o           (park_busy_o),
+      .used_o           (park_used)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Table read
+  // ---------------------------------------------------------------------------
+
+  // Heads of waiting queues go before new operations, which need a slot in hand
+  assign advance = (!b_valid_q || b_go) && (replay_valid || (a_valid && reserve_avail));
+  assign take_replay = advance && replay_valid;
+  assign take_new = advance && !replay_valid;
+  assign a_ready = take_new;
+
+  logic table_re;
+  logic [QueueW-1:0] table_raddr;
+  logic table_we;
+  table_t table_wdata;
+  table_t table_rdata;
+  numbers_t retired_rdata;
+
+  logic c1_valid_q;
+  logic [QueueW-1:0] c1_queue_q;
+  numbers_t c1_wdata;
+
+  // Read again while the decision stage waits, so retirements are never missed
+  assign table_re = advance || (b_valid_q && !b_go);
+  always_comb begin
+    if (take_replay) begin
+      table_raddr = replay_op.queue;
+    end else if (take_new) begin
+      table_raddr = a_op.queue;
+    end else begin
+      table_raddr = b_op_q.queue;
+    end
+  end
+
+  trm_ram_1r1w #(
+      .Width($bits(table_t)),
+      .Depth(NumQueues)
+  ) u_table (
+      .clk_i  (clk_i),
+      .we_i   (table_we),
+      .waddr_i(b_op_q.queue),
+      .wdata_i(table_wdata),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
+      .rdata_o(table_rdata)
+  );
+
+  trm_ram_1r1w #(
+      .Width($bits(numbers_t)),
+      .Depth(NumQueues)
+  ) u_retired_issue (
+      .clk_i  (clk_i),
+      .we_i   (c1_valid_q),
+      .waddr_i(c1_queue_q),
+      .wdata_i(c1_wdata),
+      .re_i   (table_re),
+      .raddr_i(table_raddr),
+      .rdata_o(retired_rdata)
+  );
+
+  // Forward the writes that land in the cycle of the read
+  logic table_fwd_q;
+  table_t table_fwd_data_q;
+  logic retired_fwd_q;
+  numbers_t retired_fwd_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_fwd_q   <= 1'b0;
+      retired_fwd_q <= 1'b0;
+    end else if (table_re) begin
+      table_fwd_q   <= table_we && (b_op_q.queue == table_raddr);
+      retired_fwd_q <= c1_valid_q && (c1_queue_q == table_raddr);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (table_re && table_we && (b_op_q.queue == table_raddr)) begin
+      table_fwd_data_q <= table_wdata;
+    end
+    if (table_re && c1_valid_q && (c1_queue_q == table_raddr)) begin
+      retired_fwd_data_q <= c1_wdata;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Decision
+  // ---------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+    end else if (advance || b_go) begin
+      b_valid_q <= advance;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      b_op_q <= take_replay ? replay_op : a_op;
+      b_replay_q <= take_replay;
+      b_slot_q <= take_replay ? replay_slot : reserve_slot;
+    end
+  end
+
+  table_t table_now;
+  numbers_t retired_now;
+  logic c1_same_queue;
+  logic c1_tracked_q;
+  logic [DestSlotW-1:0] c1_entry_q;
+  logic cpl_same_queue;
+  count_t total;
+  count_t [DestEntries-1:0] count;
+  logic [DestEntries-1:0] busy;
+  logic [DestEntries-1:0] match;
+  logic [DestEntries-1:0] free_entry;
+  logic [DestEntries-1:0] free_pick;
+  logic [DestEntries-1:0] fenced_row;
+  logic hit;
+  logic hit_fenced;
+  logic any_free;
+
+  logic [NumQueues-1:0][DestEntries-1:0] fenced_q;
+  logic [NumQueues-1:0] overflow_q;
+
+  assign table_now = table_fwd_q ? table_fwd_data_q : table_rdata;
+  assign retired_now = retired_fwd_q ? retired_fwd_data_q : retired_rdata;
+
+  // Take off retirements not yet in the copy, including this cycle's
+  assign c1_same_queue = c1_valid_q && (c1_queue_q == b_op_q.queue);
+  assign cpl_same_queue = cpl_accept && (trk_cpl_i.queue == b_op_q.queue);
+  assign total = table_now.issued.total - retired_now.total - count_t'(c1_same_queue)
+                 - count_t'(cpl_same_queue);
+
+  for (genvar e = 0; e < DestEntries; e++) begin : g_entry
+    logic c1_here;
+    logic cpl_here;
+    assign c1_here = c1_same_queue && c1_tracked_q && (c1_entry_q == DestSlotW'(e));
+    assign cpl_here = cpl_same_queue && trk_cpl_i.tracked && (trk_cpl_i.dest_slot == DestSlotW'(e));
+    assign count[e] = table_now.issued.entry[e] - retired_now.entry[e] - count_t'(c1_here)
+                      - count_t'(cpl_here);
+    assign busy[e] = (count[e] != '0);
+    assign match[e] = busy[e] && (table_now.node[e] == b_op_q.cmd.dest);
+    assign free_entry[e] = !busy[e];
+  end
+
+  assign fenced_row = fenced_q[b_op_q.queue];
+  assign hit = |match;
+  assign hit_fenced = |(match & fenced_row);
+  assign any_free = |free_entry;
+  assign free_pick = free_entry & (~free_entry + 1'b1);
+
+  // Operation kinds
+  logic is_op;
+  logic needs_tag;
+  logic is_counted;
+  logic is_fence;
+  logic is_quiet;
+  logic held;
+  logic [DestEntries-1:0] sel;
+
+  assign is_op = (b_op_q.status == ST_OK) && (b_op_q.event_type == EV_COMPLETION);
+  assign needs_tag = is_op && ((b_op_q.cmd.opcode == OP_PUT)
+                               || (b_op_q.cmd.opcode == OP_PUT_INLINE)
+                               || (b_op_q.cmd.opcode == OP_PUT_SIGNAL)
+                               || (b_op_q.cmd.opcode == OP_GET)
+                               || (b_op_q.cmd.opcode == OP_ATOMIC));
+  assign is_counted = needs_tag && (b_op_q.cmd.opcode != OP_GET);
+  assign is_fence = is_op && (b_op_q.cmd.opcode == OP_FENCE);
+  assign is_quiet = is_op && (b_op_q.cmd.opcode == OP_QUIET);
+
+  // A released operation passes its queue, except a put or atomic behind a
+  // fence that waits for the whole queue
+  assign held = !b_replay_q && (b_op_q.released ? (is_counted && fence_waiting) : queue_waiting);
+
+  always_comb begin
+    decide = DecideComplete;
+    sel = '0;
+    if (held) begin
+      decide = DecideTurn;
+    end else if (is_counted && hit) begin
+      decide = hit_fenced ? DecideParkEntry : DecideIssue;
+      sel = match;
+    end else if (is_counted && any_free) begin
+      decide = DecideIssue;
+      sel = free_pick;
+    end else if (needs_tag) begin
+      decide = DecideIssue;
+    end else if (is_fence && overflow_q[b_op_q.queue] && (total != '0)) begin
+      decide = DecideParkFence;
+    end else if (is_quiet && (total != '0)) begin
+      decide = DecideParkQueue;
+    end
+  end
+
+  always_comb begin
+    sel_index = '0;
+    for (int unsigned e = 0; e < DestEntries; e++) begin
+      if (sel[e]) begin
+        sel_index = sel_index | DestSlotW'(e);
+      end
+    end
+  end
+
+  // Move on once every outlet the kind can use is free
+  logic issue_in_ready;
+  logic merge_ready;
+  logic b_cpl_ok;
+  logic b_issue;
+  logic b_complete;
+
+  assign b_cpl_ok = clk_en_i && merge_ready && !trk_cpl_valid_i && !done_valid;
+  assign b_go = b_valid_q && (!needs_tag || (tag_avail && issue_in_ready && !release_valid))
+                && (needs_tag || b_cpl_ok);
+
+  assign b_issue = b_go && (decide == DecideIssue);
+  assign b_complete = b_go && (decide == DecideComplete);
+  assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
+  assign tag_take = counts_op;
+  assign free_slot = b_go && ((decide == DecideIssue) || (decide == DecideComplete));
+  assign park = b_go && !free_slot;
+
+  always_comb begin
+    case (decide)
+      DecideTurn: park_kind = ParkTurn;
+      DecideParkEntry: park_kind = ParkEntry;
+      DecideParkFence: park_kind = ParkFence;
+      default: park_kind = ParkQueue;
+    endcase
+  end
+
+  assign park_count = (decide == DecideParkEntry) ? count[sel_index] : total;
+
+  // Count the operation in its queue and entry
+  always_comb begin
+    table_wdata = table_now;
+    table_wdata.issued.total = table_now.issued.total + 1'b1;
+    for (int unsigned e = 0; e < DestEntries; e++) begin
+      if (sel[e]) begin
+        table_wdata.issued.entry[e] = table_now.issued.entry[e] + 1'b1;
+        table_wdata.node[e] = b_op_q.cmd.dest;
+      end
+    end
+  end
+
+  assign table_we = counts_op;
+
+  // Fenced bits and overflow marks
+  logic [NumQueues-1:0][DestEntries-1:0] fenced_d;
+  logic [NumQueues-1:0] overflow_d;
+
+  always_comb begin
+    fenced_d   = fenced_q;
+    overflow_d = overflow_q;
+    if (release_go && release_unfence) begin
+      fenced_d[release_issue.op.queue][release_issue.dest_slot] = 1'b0;
+    end
+    if (b_go && !held && is_fence) begin
+      fenced_d[b_op_q.queue]   = fenced_d[b_op_q.queue] | busy;
+      overflow_d[b_op_q.queue] = 1'b0;
+    end
+    if (counts_op && is_counted && !hit) begin
+      if (any_free) begin
+        fenced_d[b_op_q.queue] = fenced_d[b_op_q.queue] & ~free_pick;
+      end else begin
+        overflow_d[b_op_q.queue] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fenced_q   <= '0;
+      overflow_q <= '0;
+    end else begin
+      fenced_q   <= fenced_d;
+      overflow_q <= overflow_d;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Issue
+  // ---------------------------------------------------------------------------
+
+  trm_issue_t b_issue_data;
+  trm_issue_t issue_in;
+  logic issue_out_valid;
+
+  assign b_issue_data.op = b_op_q;
+  assign b_issue_data.tag = tag_head;
+  assign b_issue_data.dest_slot = sel_index;
+  assign b_issue_data.tracked = |sel;
+
+  // A released operation goes ahead of the decision stage
+  assign release_go = release_valid && issue_in_ready;
+  assign issue_in = release_go ? release_issue : b_issue_data;
+
+  trm_skid #(
+      .Width($bits(trm_issue_t))
+  ) u_issue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (release_go || b_issue),
+      .in_ready_o (issue_in_ready),
+      .in_data_i  (issue_in),
+      .out_valid_o(issue_out_valid),
+      .out_ready_i(issue_ready_i && clk_en_i),
+      .out_data_o (issue_o)
+  );
+
+  assign issue_valid_o = issue_out_valid && clk_en_i;
+
+  // ---------------------------------------------------------------------------
+  // Retirement
+  // ---------------------------------------------------------------------------
+
+  numbers_t retired_cpl_rdata;
+  numbers_t c1_fwd_data_q;
+  numbers_t c1_base;
+  logic c1_fwd_q;
+
+  assign trk_cpl_ready_o = clk_en_i && merge_ready;
+  assign cpl_accept = trk_cpl_valid_i && trk_cpl_ready_o;
+
+  trm_ram_1r1w #(
+      .Width($bits(numbers_t)),
+      .Depth(NumQueues)
+  ) u_retired_cpl (
+      .clk_i  (clk_i),
+      .we_i   (c1_valid_q),
+      .waddr_i(c1_queue_q),
+      .wdata_i(c1_wdata),
+      .re_i   (cpl_accept),
+      .raddr_i(trk_cpl_i.queue),
+      .rdata_o(retired_cpl_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c1_valid_q <= 1'b0;
+      c1_fwd_q   <= 1'b0;
+    end else begin
+      c1_valid_q <= cpl_accept;
+      if (cpl_accept) begin
+        c1_fwd_q <= c1_valid_q && (c1_queue_q == trk_cpl_i.queue);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cpl_accept) begin
+      c1_queue_q   <= trk_cpl_i.queue;
+      c1_tracked_q <= trk_cpl_i.tracked;
+      c1_entry_q   <= trk_cpl_i.dest_slot;
+      if (c1_valid_q && (c1_queue_q == trk_cpl_i.queue)) begin
+        c1_fwd_data_q <= c1_wdata;
+      end
+    end
+  end
+
+  // Retire one operation of the queue and of its entry
+  assign c1_base = c1_fwd_q ? c1_fwd_data_q : retired_cpl_rdata;
+  always_comb begin
+    c1_wdata = c1_base;
+    c1_wdata.total = c1_base.total + 1'b1;
+    if (c1_tracked_q) begin
+      c1_wdata.entry[c1_entry_q] = c1_base.entry[c1_entry_q] + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Completion merge
+  // ---------------------------------------------------------------------------
+
+  trm_cpl_t merge_cpl;
+  logic merge_push;
+  logic merge_ctr;
+  logic merge_evt;
+  logic ctr_in_ready;
+  logic evt_in_ready;
+  logic ctr_out_valid;
+  logic evt_out_valid;
+
+  trm_op_t own_op;
+  trm_cpl_t own_cpl;
+
+  // Completions built here, for drained quiets and fences or at once
+  assign own_op = done_go ? done_op : b_op_q;
+  always_comb begin
+    own_cpl.event_type = own_op.event_type;
+    own_cpl.opcode = own_op.cmd.opcode;
+    own_cpl.status = own_op.status;
+    own_cpl.queue = own_op.queue;
+    own_cpl.ring_index = own_op.ring_index;
+    own_cpl.dest_slot = '0;
+    own_cpl.tracked = 1'b0;
+    own_cpl.event_on_success = own_op.cmd.flags.event_on_success;
+    own_cpl.counter = own_op.cmd.counter;
+    own_cpl.event_queue = own_op.cmd.event_queue;
+    own_cpl.dest = own_op.cmd.dest;
+    own_cpl.length = own_op.cmd.length;
+    own_cpl.local_addr = own_op.cmd.local_addr;
+    own_cpl.remote_addr = own_op.cmd.remote_addr;
+  end
+
+  // Tracker completions first, then drained quiets and fences, then the rest
+  assign merge_ready = ctr_in_ready && evt_in_ready;
+  assign done_go = clk_en_i && merge_ready && !trk_cpl_valid_i && done_valid;
+  assign merge_push = cpl_accept || done_go || b_complete;
+
+  assign merge_cpl = cpl_accept ? trk_cpl_i : own_cpl;
+
+  // Counter updates for operations only, events for failures and requests
+  assign merge_ctr = merge_push && (merge_cpl.event_type == EV_COMPLETION)
+                     && merge_cpl.counter.enable;
+  assign merge_evt = merge_push && ((merge_cpl.status != ST_OK) || merge_cpl.event_on_success
+                                    || (merge_cpl.event_type != EV_COMPLETION));
+
+  trm_skid #(
+      .Width($bits(trm_cpl_t))
+  ) u_ctr_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (merge_ctr),
+      .in_ready_o (ctr_in_ready),
+      .in_data_i  (merge_cpl),
+      .out_valid_o(ctr_out_valid),
+      .out_ready_i(ctr_cpl_ready_i && clk_en_i),
+      .out_data_o (ctr_cpl_o)
+  );
+
+  trm_skid #(
+      .Width($bits(trm_cpl_t))
+  ) u_evt_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (merge_evt),
+      .in_ready_o (evt_in_ready),
+      .in_data_i  (merge_cpl),
+      .out_valid_o(evt_out_valid),
+      .out_ready_i(evt_cpl_ready_i && clk_en_i),
+      .out_data_o (evt_cpl_o)
+  );
+
+  assign ctr_cpl_valid_o = ctr_out_valid && clk_en_i;
+  assign evt_cpl_valid_o = evt_out_valid && clk_en_i;
+
+  // ---------------------------------------------------------------------------
+  // Registers
+  // ---------------------------------------------------------------------------
+
+  logic rsp_valid_q;
+  trm_reg_rsp_t rsp_q;
+  logic reg_accept;
+
+  assign reg_req_ready_o = clk_en_i && !rsp_valid_q;
+  assign reg_accept = reg_req_valid_i && reg_req_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= reg_accept;
+    end
+  end
+
+  // Parked operations, the only register of the window
+  always_ff @(posedge clk_i) begin
+    if (reg_accept) begin
+      rsp_q.error <= (reg_req_i.addr != OrdRegParked);
+      rsp_q.rdata <= ((reg_req_i.addr == OrdRegParked) && !reg_req_i.write)
+                     ? RegDataW'(park_used) : '0;
+    end
+  end
+
+  assign reg_rsp_valid_o = rsp_valid_q && clk_en_i;
+  assign reg_rsp_o = rsp_q;
+
+  // The control unit decodes the window, the only register is read-only, and
+  // a completion does not say whether its operation was released
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_bits;
+  assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
+                         own_op.released};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // ---------------------------------------------------------------------------
+  // Idle and errors
+  // ---------------------------------------------------------------------------
+
+  assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && !issue_out_valid
+                  && !ctr_out_valid && !evt_out_valid && !rsp_valid_q;
+  assign err_o = '0;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `TRM_ASSERT_STABLE_VALID(IssueHeld_A, issue_valid_o, issue_ready_i, issue_o)
+  `TRM_ASSERT_STABLE_VALID(CtrHeld_A, ctr_cpl_valid_o, ctr_cpl_ready_i, ctr_cpl_o)
+  `TRM_ASSERT_STABLE_VALID(EvtHeld_A, evt_cpl_valid_o, evt_cpl_ready_i, evt_cpl_o)
+  `TRM_ASSERT(OneMergeSource_A, $onehot0({cpl_accept, done_go, b_complete}))
+  `TRM_ASSERT(OneIssueSource_A, !(release_go && b_issue))
+  `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
+  `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
+  `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))
+  `TRM_ASSERT(ReplayNeverHeld_A, (b_valid_q && b_replay_q) |-> (decide != DecideTurn))
+  `TRM_ASSERT(OneResponse_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
+  `TRM_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)
+  `TRM_ASSERT_KNOWN(CplValidKnown_A, trk_cpl_valid_i)
+  `TRM_ASSERT_KNOWN(IssueReadyKnown_A, issue_ready_i)
+
+endmodule

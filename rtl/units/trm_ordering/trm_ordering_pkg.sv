@@ -1,0 +1,32 @@
+// Ordering unit types
+
+package trm_ordering_pkg;
+
+  import trm_pkg::*;
+
+  // how a parked operation waits
+  typedef enum logic [1:0] {
+    ParkTurn,   // behind an earlier operation of its queue
+    ParkEntry,  // for its destination entry to drain
+    ParkQueue,  // quiet, for the whole queue to drain
+    ParkFence   // fence on an overflowed table, for the whole queue to drain
+  } park_kind_e;
+
+  // count of incomplete operations, modulo 2^11
+  localparam int unsigned CountW = 11;
+
+  typedef logic [CountW-1:0] count_t;
+
+  // issued or retired numbers of one queue
+  typedef struct packed {
+    count_t total;
+    count_t [DestEntries-1:0] entry;
+  } numbers_t;
+
+  // destination table of one queue, with its issued numbers
+  typedef struct packed {
+    logic [DestEntries-1:0][NodeW-1:0] node;
+    numbers_t issued;
+  } table_t;
+
+endpackage
