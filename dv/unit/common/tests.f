@@ -2,3 +2,4 @@
 dv/unit/common/tb_trm_fifo.sv
 dv/unit/common/tb_trm_rr_arb.sv
 dv/unit/common/tb_trm_ram.sv
+dv/unit/common/tb_trm_clocking.sv
