@@ -1,0 +1,527 @@
+// Command front end
+
+`include "trm_assert.svh"
+
+module trm_frontend
+  import trm_pkg::*;
+  import trm_frontend_pkg::*;
+(
+    input  logic     clk_i,
+    input  logic     rst_ni,
+    input  logic     clk_en_i,
+    output logic     idle_o,
+    output trm_err_t err_o,
+
+    input  logic         reg_req_valid_i,
+    output logic         reg_req_ready_o,
+    input  trm_reg_req_t reg_req_i,
+    output logic         reg_rsp_valid_o,
+    output trm_reg_rsp_t reg_rsp_o,
+
+    output logic        fetch_req_valid_o,
+    input  logic        fetch_req_ready_i,
+    output trm_rd_req_t fetch_req_o,
+
+    input  logic         fetch_data_valid_i,
+    output logic         fetch_data_ready_o,
+    input  trm_rd_data_t fetch_data_i,
+
+    output logic    op_valid_o,
+    input  logic    op_ready_i,
+    output trm_op_t op_o,
+
+    output logic         ctr_cmd_valid_o,
+    input  logic         ctr_cmd_ready_i,
+    output trm_ctr_cmd_t ctr_cmd_o,
+
+    input  logic              post_done_valid_i,
+    output logic              post_done_ready_o,
+    input  logic [QueueW-1:0] post_done_queue_i,
+
+    input  logic         release_valid_i,
+    output logic         release_ready_o,
+    input  trm_release_t release_i
+);
+
+  localparam logic [CreditW-1:0] AllCredits = CreditW'(CmdSlots);
+  localparam logic [CmdCountW-1:0] MaxHeld = CmdCountW'(CmdPerQueue);
+  localparam int unsigned DoorbellShift = 12;
+  localparam int unsigned QueueRegShift = 6;
+
+  typedef enum logic [2:0] {
+    RegIdle,
+    RegExecute,
+    RegBaseRead,
+    RegBaseData,
+    RegRespond
+  } reg_state_e;
+
+  // Per-queue state
+  trm_queue_state_e state_q[NumQueues];
+  logic [7:0] event_queue_q[NumQueues];
+  logic [NumQueues-1:0] discard_q;
+  logic [NumQueues-1:0] error_pending_q;
+  logic [CmdCountW-1:0] held_q[NumQueues];
+  logic [RingIndexW-1:0] consumer_q[NumQueues];
+  logic [CreditW-1:0] credits_q;
+
+  // Per-queue views for the pipelines
+  logic [NumQueues-1:0] queue_active;
+  logic [NumQueues-1:0] queue_draining;
+  logic [NumQueues-1:0] event_ready;
+  logic [NumQueues-1:0][CmdCountW-1:0] queue_held;
+  logic [NumQueues-1:0][7:0] queue_event_queue;
+  logic [NumQueues-1:0][RingIndexW-1:0] queue_consumer;
+
+  // Fetch
+  logic commit_valid;
+  logic [QueueW-1:0] commit_queue;
+  logic [FetchCountW-1:0] commit_count;
+  logic read_valid;
+  logic read_pop;
+  trm_fe_read_t read_head;
+  logic fetch_idle;
+
+  // Landing
+  logic [1:0] beat_q;
+  logic land_accept;
+  logic l1_valid_q;
+  logic [DataW-1:0] l1_data_q;
+  logic l1_error_q;
+  logic [QueueW-1:0] l1_queue_q;
+  logic [RingIndexW-1:0] l1_index_q;
+  logic l1_drop;
+  logic l1_fail;
+  logic append_valid;
+  trm_fe_entry_t append_entry;
+  logic append_fence;
+  trm_cmd_t l1_cmd;
+
+  // Issue
+  logic event_take;
+  logic [QueueW-1:0] event_queue;
+  logic event_error;
+  logic pop_valid;
+  logic [QueueW-1:0] pop_queue;
+  logic issue_idle;
+
+  // Register bus
+  reg_state_e reg_state_q, reg_state_d;
+  // Byte strobes are ignored, which the register map allows
+  // verilator lint_off UNUSEDSIGNAL
+  trm_reg_req_t reg_q;
+  // verilator lint_on UNUSEDSIGNAL
+  trm_reg_rsp_t rsp_q, rsp_d;
+  logic rsp_load;
+  logic [QueueW-1:0] reg_queue;
+  logic reg_queue_ok;
+  logic [5:0] reg_offset;
+  logic reg_doorbell;
+  logic reg_queue_window;
+  logic cfg_enable;
+  logic cfg_disable;
+  logic cfg_doorbell;
+  logic cfg_base_lo_we;
+  logic cfg_base_hi_we;
+  logic cfg_size_we;
+  logic cfg_control_we;
+  logic [RingIndexW-1:0] cfg_producer;
+  logic [3:0] cfg_size;
+  logic cfg_busy;
+  logic base_read;
+  logic base_read_grant;
+  logic [AddrW-1:0] base_value;
+
+  // ---------------------------------------------------------------------------
+  // Queue views
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int queue = 0; queue < NumQueues; queue++) begin
+      queue_active[queue] = (state_q[queue] == QST_ACTIVE);
+      queue_draining[queue] = (state_q[queue] == QST_DRAINING);
+      queue_held[queue] = held_q[queue];
+      queue_event_queue[queue] = event_queue_q[queue];
+      queue_consumer[queue] = consumer_q[queue];
+      // A queue reports its error, then its disable, once nothing of it is left
+      event_ready[queue] = (held_q[queue] == '0) &&
+          (error_pending_q[queue] || state_q[queue] == QST_DRAINING);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ring fetch
+  // ---------------------------------------------------------------------------
+
+  trm_frontend_fetch u_fetch (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clk_en_i         (clk_en_i),
+      .queue_active_i   (queue_active),
+      .queue_held_i     (queue_held),
+      .free_credits_i   (credits_q),
+      .commit_valid_o   (commit_valid),
+      .commit_queue_o   (commit_queue),
+      .commit_count_o   (commit_count),
+      .read_done_valid_i(read_pop),
+      .read_done_queue_i(read_head.queue),
+      .cfg_enable_i     (cfg_enable),
+      .cfg_doorbell_i   (cfg_doorbell),
+      .cfg_base_lo_we_i (cfg_base_lo_we),
+      .cfg_base_hi_we_i (cfg_base_hi_we),
+      .cfg_size_we_i    (cfg_size_we),
+      .cfg_queue_i      (reg_queue),
+      .cfg_wdata_i      (reg_q.wdata),
+      .cfg_producer_o   (cfg_producer),
+      .cfg_size_o       (cfg_size),
+      .cfg_busy_o       (cfg_busy),
+      .base_read_i      (base_read),
+      .base_read_grant_o(base_read_grant),
+      .base_o           (base_value),
+      .fetch_req_valid_o(fetch_req_valid_o),
+      .fetch_req_ready_i(fetch_req_ready_i),
+      .fetch_req_o      (fetch_req_o),
+      .read_valid_o     (read_valid),
+      .read_pop_i       (read_pop),
+      .read_o           (read_head),
+      .idle_o           (fetch_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Landing
+  // ---------------------------------------------------------------------------
+
+  // Every beat has a slot reserved, so landing never stalls
+  assign fetch_data_ready_o = clk_en_i;
+  assign land_accept = fetch_data_valid_i && clk_en_i;
+  assign read_pop = land_accept && (beat_q == 2'(read_head.count - 1'b1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q <= '0;
+      l1_valid_q <= 1'b0;
+      l1_error_q <= 1'b0;
+      l1_queue_q <= '0;
+      l1_index_q <= '0;
+    end else begin
+      l1_valid_q <= land_accept;
+      if (land_accept) begin
+        beat_q <= read_pop ? '0 : beat_q + 1'b1;
+        l1_error_q <= fetch_data_i.resp[1];
+        l1_queue_q <= read_head.queue;
+        l1_index_q <= read_head.index + RingIndexW'(beat_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (land_accept) begin
+      l1_data_q <= fetch_data_i.data;
+    end
+  end
+
+  assign l1_cmd = trm_cmd_t'(l1_data_q);
+
+  trm_frontend_decode u_decode (
+      .cmd_i      (l1_cmd),
+      .malformed_o(append_entry.malformed),
+      .kind_o     (append_entry.kind),
+      .fence_o    (append_fence)
+  );
+
+  // A failed beat stops its queue, and later beats of the queue are dropped
+  assign l1_fail = l1_valid_q && l1_error_q && !discard_q[l1_queue_q];
+  assign l1_drop = l1_valid_q && (l1_error_q || discard_q[l1_queue_q]);
+  assign append_valid = l1_valid_q && !l1_drop;
+  assign append_entry.cmd = l1_cmd;
+  assign append_entry.ring_index = l1_index_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= '0;
+    end else begin
+      err_o.valid <= l1_fail;
+      if (l1_fail) begin
+        err_o.unit <= UNIT_FRONTEND;
+        err_o.code <= ST_FETCH;
+        err_o.info <= 32'(l1_queue_q);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Command buffer and issue
+  // ---------------------------------------------------------------------------
+
+  trm_frontend_issue u_issue (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clk_en_i           (clk_en_i),
+      .append_valid_i     (append_valid),
+      .append_queue_i     (l1_queue_q),
+      .append_entry_i     (append_entry),
+      .append_fence_i     (append_fence),
+      .queue_draining_i   (queue_draining),
+      .event_ready_i      (event_ready),
+      .event_error_i      (error_pending_q),
+      .queue_event_queue_i(queue_event_queue),
+      .queue_consumer_i   (queue_consumer),
+      .event_take_o       (event_take),
+      .event_queue_o      (event_queue),
+      .event_error_o      (event_error),
+      .pop_valid_o        (pop_valid),
+      .pop_queue_o        (pop_queue),
+      .release_valid_i    (release_valid_i),
+      .release_ready_o    (release_ready_o),
+      .release_i          (release_i),
+      .op_valid_o         (op_valid_o),
+      .op_ready_i         (op_ready_i),
+      .op_o               (op_o),
+      .ctr_cmd_valid_o    (ctr_cmd_valid_o),
+      .ctr_cmd_ready_i    (ctr_cmd_ready_i),
+      .ctr_cmd_o          (ctr_cmd_o),
+      .post_done_valid_i  (post_done_valid_i),
+      .post_done_ready_o  (post_done_ready_o),
+      .post_done_queue_i  (post_done_queue_i),
+      .idle_o             (issue_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Queue state
+  // ---------------------------------------------------------------------------
+
+  // Slots are reserved when a read is sent and returned when a command
+  // leaves the buffer or its beat is dropped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= AllCredits;
+    end else begin
+      credits_q <= credits_q - (commit_valid ? CreditW'(commit_count) : '0) + CreditW'(pop_valid) +
+          CreditW'(l1_drop);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        state_q[queue] <= QST_DISABLED;
+        event_queue_q[queue] <= '0;
+        held_q[queue] <= '0;
+        consumer_q[queue] <= '0;
+      end
+      discard_q <= '0;
+      error_pending_q <= '0;
+    end else begin
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        logic selected;
+        logic landed;
+        selected = (reg_queue == QueueW'(queue));
+        landed   = l1_valid_q && (l1_queue_q == QueueW'(queue));
+
+        // Commands requested or buffered
+        held_q[queue] <= held_q[queue] +
+            ((commit_valid && commit_queue == QueueW'(queue)) ? CmdCountW'(commit_count) : '0) -
+            CmdCountW'(pop_valid && pop_queue == QueueW'(queue)) - CmdCountW'(landed && l1_drop);
+
+        // Landing
+        if (landed && append_valid) begin
+          consumer_q[queue] <= l1_index_q + 1'b1;
+        end
+        if (landed && l1_fail) begin
+          discard_q[queue] <= 1'b1;
+          error_pending_q[queue] <= 1'b1;
+          if (state_q[queue] == QST_ACTIVE) begin
+            state_q[queue] <= QST_ERROR;
+          end
+        end
+
+        // Queue events leave the issue stage
+        if (event_take && event_queue == QueueW'(queue)) begin
+          if (event_error) begin
+            error_pending_q[queue] <= 1'b0;
+          end else begin
+            state_q[queue] <= QST_DISABLED;
+          end
+        end
+
+        // Register writes
+        if (selected && cfg_control_we) begin
+          event_queue_q[queue] <= reg_q.wdata[15:8];
+        end
+        if (selected && cfg_enable) begin
+          state_q[queue] <= QST_ACTIVE;
+          consumer_q[queue] <= '0;
+          discard_q[queue] <= 1'b0;
+          error_pending_q[queue] <= 1'b0;
+        end
+        if (selected && cfg_disable) begin
+          state_q[queue] <= QST_DRAINING;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------
+
+  assign reg_req_ready_o = clk_en_i && (reg_state_q == RegIdle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_q <= '0;
+    end else if (reg_req_valid_i && reg_req_ready_o) begin
+      reg_q <= reg_req_i;
+    end
+  end
+
+  // Doorbells at Q x 4 KB, queue registers at Q x 64 bytes
+  assign reg_doorbell = (reg_q.window == WIN_DOORBELL);
+  assign reg_queue_window = (reg_q.window == WIN_QUEUE);
+  assign reg_offset = reg_q.addr[5:0];
+  always_comb begin
+    if (reg_doorbell) begin
+      reg_queue = reg_q.addr[DoorbellShift+:QueueW];
+      reg_queue_ok = (reg_q.addr[DoorbellShift-1:0] == '0) &&
+          (32'(reg_q.addr >> DoorbellShift) < NumQueues);
+    end else begin
+      reg_queue = reg_q.addr[QueueRegShift+:QueueW];
+      reg_queue_ok = reg_queue_window && (32'(reg_q.addr >> QueueRegShift) < NumQueues);
+    end
+  end
+
+  always_comb begin
+    reg_state_d = reg_state_q;
+    rsp_load = 1'b0;
+    rsp_d = '0;
+    base_read = 1'b0;
+    cfg_doorbell = 1'b0;
+    cfg_base_lo_we = 1'b0;
+    cfg_base_hi_we = 1'b0;
+    cfg_size_we = 1'b0;
+    cfg_control_we = 1'b0;
+    cfg_enable = 1'b0;
+    cfg_disable = 1'b0;
+
+    unique case (reg_state_q)
+      RegIdle: begin
+        if (reg_req_valid_i && reg_req_ready_o) begin
+          reg_state_d = RegExecute;
+        end
+      end
+
+      RegExecute: begin
+        reg_state_d = RegRespond;
+        rsp_load = 1'b1;
+        if (!reg_queue_ok || (reg_doorbell && !reg_q.write)) begin
+          // Doorbells read as zero
+          rsp_d.error = !reg_queue_ok;
+        end else if (reg_doorbell) begin
+          cfg_doorbell = (state_q[reg_queue] == QST_ACTIVE);
+        end else begin
+          unique case (reg_offset)
+            QRegRingBaseLo, QRegRingBaseHi: begin
+              if (reg_q.write) begin
+                cfg_base_lo_we = (reg_offset == QRegRingBaseLo) &&
+                    (state_q[reg_queue] == QST_DISABLED);
+                cfg_base_hi_we = (reg_offset == QRegRingBaseHi) &&
+                    (state_q[reg_queue] == QST_DISABLED);
+              end else begin
+                rsp_load = 1'b0;
+                reg_state_d = RegBaseRead;
+              end
+            end
+            QRegRingSize: begin
+              cfg_size_we = reg_q.write && (state_q[reg_queue] == QST_DISABLED);
+              rsp_d.rdata = RegDataW'(cfg_size);
+            end
+            QRegControl: begin
+              // Wait until the fetch pipeline has let go of the queue
+              if (reg_q.write && cfg_busy) begin
+                rsp_load = 1'b0;
+                reg_state_d = RegExecute;
+              end else if (reg_q.write) begin
+                cfg_control_we = 1'b1;
+                cfg_enable = reg_q.wdata[0] && (state_q[reg_queue] == QST_DISABLED);
+                cfg_disable = !reg_q.wdata[0] &&
+                    (state_q[reg_queue] == QST_ACTIVE || state_q[reg_queue] == QST_ERROR);
+              end
+              rsp_d.rdata[15:8] = event_queue_q[reg_queue];
+              rsp_d.rdata[0] = (state_q[reg_queue] == QST_ACTIVE) ||
+                  (state_q[reg_queue] == QST_ERROR);
+            end
+            QRegProducer: rsp_d.rdata = RegDataW'(cfg_producer);
+            QRegConsumer: rsp_d.rdata = RegDataW'(consumer_q[reg_queue]);
+            QRegStatus: begin
+              rsp_d.rdata[1:0] = state_q[reg_queue];
+              rsp_d.rdata[8]   = (held_q[reg_queue] != '0);
+            end
+            default: rsp_d.error = 1'b1;
+          endcase
+        end
+        if (reg_q.write || rsp_d.error) begin
+          rsp_d.rdata = '0;
+        end
+      end
+
+      RegBaseRead: begin
+        base_read = 1'b1;
+        if (base_read_grant) begin
+          reg_state_d = RegBaseData;
+        end
+      end
+
+      RegBaseData: begin
+        rsp_load = 1'b1;
+        rsp_d.rdata = (reg_offset == QRegRingBaseLo) ? base_value[31:0] : base_value[63:32];
+        reg_state_d = RegRespond;
+      end
+
+      RegRespond: begin
+        if (clk_en_i) begin
+          reg_state_d = RegIdle;
+        end
+      end
+
+      default: reg_state_d = RegIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reg_state_q <= RegIdle;
+      rsp_q <= '0;
+    end else begin
+      reg_state_q <= reg_state_d;
+      if (rsp_load) begin
+        rsp_q <= rsp_d;
+      end
+    end
+  end
+
+  assign reg_rsp_valid_o = clk_en_i && (reg_state_q == RegRespond);
+  assign reg_rsp_o = rsp_q;
+
+  // ---------------------------------------------------------------------------
+  // Idle
+  // ---------------------------------------------------------------------------
+
+  assign idle_o = (credits_q == AllCredits) && fetch_idle && issue_idle && !l1_valid_q &&
+      (reg_state_q == RegIdle) && !err_o.valid;
+
+  // ---------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------
+
+  `TRM_ASSERT(RegRspOnce_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
+  `TRM_ASSERT(BeatExpected_A, land_accept |-> read_valid)
+  `TRM_ASSERT(BeatLastMatches_A, land_accept |-> (fetch_data_i.last == read_pop))
+  `TRM_ASSERT(CreditsInRange_A, credits_q <= AllCredits)
+  `TRM_ASSERT(CommitHasCredits_A, commit_valid |-> (credits_q >= CreditW'(commit_count)))
+  `TRM_ASSERT(ErrorOnePulse_A, err_o.valid |=> !err_o.valid || $past(l1_fail))
+  for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
+    `TRM_ASSERT(HeldInRange_A, held_q[queue] <= MaxHeld)
+    `TRM_ASSERT(DisabledHoldsNothing_A, (state_q[queue] == QST_DISABLED) |-> (held_q[queue] == '0))
+  end
+
+endmodule
