@@ -777,6 +777,9 @@ module trm_rma
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // the initiator has no register window
+  `TRM_ASSERT(a_no_initiator_window, !reg_req_valid[UNIT_INITIATOR])
+
   // a gated unit offers and accepts nothing
   `TRM_ASSERT(a_idle_before_gate, $fell(clk_en[UNIT_TRACKER]) |-> $past(unit_idle[UNIT_TRACKER]))
   `TRM_ASSERT(a_fail_stable, fail_valid_i && !fail_ready_o |=> fail_valid_i && $stable(fail_node_i))
