@@ -51,13 +51,26 @@ module trm_initiator
   logic build_err_valid;
   trm_pkt_tag_t build_err_tag;
   trm_err_t err_q;
+  logic running_q;
+  logic enabled;
+
+  // Offer no ready before the first edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign enabled = clk_en_i && running_q;
 
   // Cut operations into segments
   trm_initiator_segment u_segment (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .node_id_i    (node_id_i),
-      .work_valid_i (work_valid_i && clk_en_i),
+      .work_valid_i (work_valid_i && enabled),
       .work_ready_o (segment_work_ready),
       .work_i       (work_i),
       .put_valid_o  (seg_valid),
@@ -69,7 +82,7 @@ module trm_initiator
       .busy_o       (segment_busy)
   );
 
-  assign work_ready_o = segment_work_ready && clk_en_i;
+  assign work_ready_o = segment_work_ready && enabled;
 
   // Issue source reads ahead of packet build
   trm_initiator_read u_read (
@@ -133,7 +146,7 @@ module trm_initiator
       .short_valid_i   (short_out_valid),
       .short_ready_o   (short_out_ready),
       .short_i         (short_out),
-      .src_data_valid_i(src_data_valid_i && clk_en_i),
+      .src_data_valid_i(src_data_valid_i && enabled),
       .src_data_ready_o(build_src_ready),
       .src_data_i      (src_data_i),
       .beat_valid_o    (beat_valid),
@@ -144,7 +157,7 @@ module trm_initiator
       .busy_o          (build_busy)
   );
 
-  assign src_data_ready_o = build_src_ready && clk_en_i;
+  assign src_data_ready_o = build_src_ready && enabled;
 
   // Cut the ready path from the request channel
   trm_skid #(
