@@ -1,0 +1,73 @@
+# Tahiti-RMA
+
+Tahiti-RMA is the remote memory access engine of a 200 Gb/s network
+interface. Software posts 64-byte commands to host rings, and the engine moves
+data between the host memories of network nodes with one-sided puts, gets and
+atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
+
+```
+ AXI4-Lite --> ctrl --(register bus, clock enables to ten gated units)
+ host rings -> frontend -> ordering -> tracker -> initiator ------> request TX
+                 ^    |       ^   |        ^                |
+        releases |    v       |   v        | response RX    v source reads
+               counter <--- completions    |          host port <--> AXI4 master
+                 event <---'              tracker           ^
+ request RX -> target frontend -> target memory -----------> response TX
+                                        |  ^
+                                        v  | atomics, interlock
+                                      atomic unit
+```
+
+## Features
+
+| Feature | State |
+| --- | --- |
+| 256 command queues with doorbells, ring fetch and round-robin issue | in RTL |
+| Puts and inline puts, segmented at 4 KB, with protection checks at the target | in RTL |
+| Acknowledgement after the write responses of every byte | in RTL |
+| 1,024-entry request tracker with generations | in RTL |
+| Per-queue destination tables, fence and quiet | in RTL, see the known issues |
+| 2,048 success and failure counters | in RTL, triggered operations not built |
+| 256 event rings with interrupt moderation | in RTL |
+| AXI4 master with 256 read IDs and a 1,024-beat reorder buffer | in RTL |
+| Per-unit idle detection and clock enables | in RTL |
+| Gets, atomics, put-with-signal, destination failure sweep | not built |
+
+What is not built yet, and every test that fails, is listed in
+[doc/known_issues.rst](doc/known_issues.rst).
+
+## Using it
+
+| Command | What it runs |
+| --- | --- |
+| `make lint test elab` | the checks run on every change (CI runs this command) |
+| `make lint` | Verilator `-Wall` and slang on the full and the reduced configuration |
+| `make test` | every unit and top-level test in the simulator |
+| `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
+| `make model` | the Murphi models of the ordering protocol and the atomic pipeline (not in CI) |
+
+The tools that run each step, and their versions, are listed in
+[tools/README.rst](tools/README.rst). The reduced configuration is selected by
+the define `TRM_SMALL`.
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | not yet measured | |
+| Request beats filled, 4 KB puts, 400-cycle host reads | 95% | not yet measured | |
+| Fetch-add to one word, four initiators | one per 2 cycles | not measured, atomics not built | |
+| FP64 add to one word | one per 6 cycles | not measured, atomics not built | |
+| Fence release after the last pre-fence acknowledgement | 6 cycles | not yet measured | |
+| Idle power against full load | at most 5% | not measured | |
+
+## Layout
+
+| Folder | Contents |
+| --- | --- |
+| `rtl/` | package, common primitives, units and top, with `.f` file lists (`rtl/trm_rma.f` is the whole block) |
+| `dv/` | unit testbenches, the four-engine top-level testbench and its reference model |
+| `doc/` | interface specification, microarchitecture, design review, models, known issues |
+| `model/` | Murphi models |
+| `sw/` | C register header |
+| `tools/` | everything that names the team's tools |
