@@ -30,8 +30,7 @@ module trm_fifo #(
   logic push, pop;
   logic ready_q;
 
-  // Handshakes
-  // Hold ready low until the first clock edge after reset
+  // Handshakes, with ready low until the first edge after reset
   assign in_ready_o = ready_q;
   assign out_valid_o = (count_q != '0);
   assign push = in_valid_i && ready_q;
@@ -85,6 +84,11 @@ module trm_fifo #(
   end
 
   // Checks
+`ifndef SYNTHESIS
+  logic output_stalled;
+  assign output_stalled = out_valid_o && !out_ready_i && !flush_i;
+`endif
+
   `TRM_ASSERT(NoPushWhenFull_A, push |-> (count_q != FullCount))
   `TRM_ASSERT(NoPopWhenEmpty_A, pop |-> (count_q != '0))
   // verilator lint_off CMPCONST
@@ -92,8 +96,7 @@ module trm_fifo #(
   // verilator lint_on CMPCONST
   `TRM_ASSERT(PointersMatchCount_A,
               ((count_q == '0) || (count_q == FullCount)) == (write_ptr_q == read_ptr_q))
-  `TRM_ASSERT(OutputHeld_A, (out_valid_o && !out_ready_i && !flush_i) |=> (out_valid_o && $stable
-                            (out_data_o)))
+  `TRM_ASSERT(OutputHeld_A, output_stalled |=> (out_valid_o && $stable(out_data_o)))
   `TRM_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
   `TRM_ASSERT_KNOWN(OutReadyKnown_A, out_ready_i)
   `TRM_ASSERT_KNOWN(FlushKnown_A, flush_i)

@@ -58,9 +58,10 @@ module trm_fifo_ram #(
 
   // Bypass the RAM while it is empty, else prefetch from it
   assign ram_empty = (ram_write_ptr_q == ram_read_ptr_q);
-  // Leave the pop out of the room check so that out_ready_i does not reach the
-  // RAM read enable. A read's word is shown the next cycle, so one slot keeps
-  // a stream at one word per cycle.
+
+  // The pop is left out of the room check so that out_ready_i does not reach
+  // the RAM read enable. A read's word is shown the next cycle, so one slot
+  // still keeps a stream at one word per cycle.
   assign room = (allocated_q != SlotsFull);
   assign bypass = push && ram_empty && room && !flush_i;
   assign ram_write = push && !bypass && !flush_i;
@@ -166,8 +167,13 @@ module trm_fifo_ram #(
   );
 
   // Checks
+`ifndef SYNTHESIS
+  logic output_stalled;
+  assign output_stalled = out_valid_o && !out_ready_i && !flush_i;
+
   logic [AddrWidth:0] ram_count;
   assign ram_count = ram_write_ptr_q - ram_read_ptr_q;
+`endif
 
   `TRM_ASSERT(DepthPowerOfTwo_A, (Depth & (Depth - 1)) == 0)
   `TRM_ASSERT(NoPushWhenFull_A, push |-> (count_q != FullCount))
@@ -180,8 +186,7 @@ module trm_fifo_ram #(
   `TRM_ASSERT(SlotsInRange_A, allocated_q <= SlotsFull)
   `TRM_ASSERT(RamOnlyBehindSlots_A, !ram_empty |-> (allocated_q != '0))
   `TRM_ASSERT(NoBypassAroundRam_A, bypass |-> (ram_empty && !ram_read))
-  `TRM_ASSERT(OutputHeld_A, (out_valid_o && !out_ready_i && !flush_i) |=> (out_valid_o && $stable
-                            (out_data_o)))
+  `TRM_ASSERT(OutputHeld_A, output_stalled |=> (out_valid_o && $stable(out_data_o)))
   `TRM_ASSERT_KNOWN(InValidKnown_A, in_valid_i)
   `TRM_ASSERT_KNOWN(OutReadyKnown_A, out_ready_i)
   `TRM_ASSERT_KNOWN(FlushKnown_A, flush_i)

@@ -15,6 +15,9 @@ module trm_ram_1p #(
     output logic [    Width-1:0] rdata_o
 );
 
+  // Read data is undefined after a write, because the macro output is not
+  // specified then. It holds while cs_i is low.
+
   // Arrays above this size go to macros when they are enabled
   localparam int unsigned MaxFlopBits = 4096;
   localparam int unsigned NumShapes = 15;
