@@ -33,6 +33,7 @@ class Test:
     seed: int
     wall_seconds: int = DEFAULT_WALL_SECONDS
     defines: list = field(default_factory=list)
+    params: list = field(default_factory=list)
     random_init: str = ""
     plusargs: list = field(default_factory=list)
 
@@ -103,6 +104,12 @@ def parse_test_list(path, shown, seen=None):
                     problems.append(f"{where}: '{word}' needs a module name")
             elif word.startswith("+define+"):
                 test.defines.append(word)
+            elif word.startswith("+param+"):
+                setting = word[len("+param+"):]
+                if "=" not in setting:
+                    problems.append(f"{where}: '{word}' needs NAME=VALUE")
+                else:
+                    test.params.append("-G" + setting)
             elif word.startswith("+"):
                 test.plusargs.append(word)
             else:
@@ -186,7 +193,7 @@ class Poppy:
         log.unlink(missing_ok=True)
         command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
         command += ["--seed", str(test.seed), "--threads", str(self.threads)]
-        command += test.defines
+        command += test.defines + test.params
         if test.random_init:
             command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
         command += [f"+testname={test.name}"] + test.plusargs
@@ -209,7 +216,7 @@ class Verilator:
         build = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
         build += ["--top-module", test.top, "-f", test.file_list]
         build += ["-Mdir", str(build_dir), "-o", "sim", "--build-jobs", str(self.threads)]
-        build += test.defines + self.build_flags
+        build += test.defines + test.params + self.build_flags
         if test.random_init:
             build += ["--x-initial", "unique"]
 
