@@ -862,19 +862,21 @@ module tb_trm_host_port;
   endfunction
 
   always @(posedge clk_i) begin
-    now++;
     if (rst_ni && !resetting) begin
       if (err_o.valid) begin
         fail("the port reported an error of its own");
       end
       if (work_left() && now - last_progress > longint'(WatchdogCycles)) begin
-        $fatal(1, "FAIL %s no progress for %0d cycles", testname, WatchdogCycles);
+        $display("FAIL %s no progress for %0d cycles", testname, WatchdogCycles);
+        $fatal(1);
       end
     end
   end
 
   // Compare idle with the model between clock edges
+  // Count cycles between edges, so that every check at an edge sees one value
   always @(negedge clk_i) begin
+    now++;
     if (rst_ni && !resetting && unit_busy() && idle_o) begin
       fail("idle with work outstanding");
     end
@@ -1089,7 +1091,8 @@ module tb_trm_host_port;
       $display("PASS %s", testname);
       $finish;
     end else begin
-      $fatal(1, "FAIL %s %0d errors", testname, errors);
+      $display("FAIL %s %0d errors", testname, errors);
+      $fatal(1);
     end
   end
 
