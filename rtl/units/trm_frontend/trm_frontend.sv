@@ -56,6 +56,10 @@ module trm_frontend
     RegRespond
   } reg_state_e;
 
+  // Readies and valids stay low in reset and in the cycle it ends
+  logic running_q;
+  logic enable;
+
   // Per-queue state
   trm_queue_state_e state_q[NumQueues];
   logic [7:0] event_queue_q[NumQueues];
@@ -132,6 +136,16 @@ module trm_frontend
   logic base_read_grant;
   logic [AddrW-1:0] base_value;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign enable = clk_en_i && running_q;
+
   // ---------------------------------------------------------------------------
   // Queue views
   // ---------------------------------------------------------------------------
@@ -156,7 +170,7 @@ module trm_frontend
   trm_frontend_fetch u_fetch (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .clk_en_i         (clk_en_i),
+      .clk_en_i         (enable),
       .queue_active_i   (queue_active),
       .queue_held_i     (queue_held),
       .free_credits_i   (credits_q),
@@ -192,8 +206,8 @@ module trm_frontend
   // ---------------------------------------------------------------------------
 
   // Every beat has a slot reserved, so landing never stalls
-  assign fetch_data_ready_o = clk_en_i;
-  assign land_accept = fetch_data_valid_i && clk_en_i;
+  assign fetch_data_ready_o = enable;
+  assign land_accept = fetch_data_valid_i && enable;
   assign read_pop = land_accept && (beat_q == 2'(read_head.count - 1'b1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -256,7 +270,7 @@ module trm_frontend
   trm_frontend_issue u_issue (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
-      .clk_en_i           (clk_en_i),
+      .clk_en_i           (enable),
       .append_valid_i     (append_valid),
       .append_queue_i     (l1_queue_q),
       .append_entry_i     (append_entry),
@@ -365,7 +379,7 @@ module trm_frontend
   // Register bus
   // ---------------------------------------------------------------------------
 
-  assign reg_req_ready_o = clk_en_i && (reg_state_q == RegIdle);
+  assign reg_req_ready_o = enable && (reg_state_q == RegIdle);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -478,7 +492,7 @@ module trm_frontend
       end
 
       RegRespond: begin
-        if (clk_en_i) begin
+        if (enable) begin
           reg_state_d = RegIdle;
         end
       end
@@ -499,7 +513,7 @@ module trm_frontend
     end
   end
 
-  assign reg_rsp_valid_o = clk_en_i && (reg_state_q == RegRespond);
+  assign reg_rsp_valid_o = enable && (reg_state_q == RegRespond);
   assign reg_rsp_o = rsp_q;
 
   // ---------------------------------------------------------------------------

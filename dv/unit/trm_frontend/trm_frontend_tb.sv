@@ -1,0 +1,1315 @@
+// Command front end testbench
+
+`include "trm_assert.svh"
+
+module trm_frontend_tb;
+  import trm_pkg::*;
+
+  localparam int unsigned Queues = NumQueues;
+  localparam int unsigned PerQueueCap = 16;
+  localparam int unsigned ReadsCap = 4;
+  localparam int unsigned WatchdogCycles = 20000;
+
+  // Commands that can sit between the buffer and the output handshake
+  localparam int unsigned OutputSlack = 10;
+
+  // Opcodes and kinds as the testbench sees them
+  localparam int KindOp = 0;
+  localparam int KindAdd = 1;
+  localparam int KindSet = 2;
+  localparam int KindPost = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic clk_en = 1'b1;
+  always #5 clk = ~clk;
+
+  // The enable changes only while the clock is low, as behind a clock gate
+  wire dut_clk = clk & clk_en;
+
+  // DUT ports
+  logic idle;
+  trm_err_t err;
+  logic reg_req_valid;
+  logic reg_req_ready;
+  trm_reg_req_t reg_req;
+  logic reg_rsp_valid;
+  trm_reg_rsp_t reg_rsp;
+  logic fetch_req_valid;
+  logic fetch_req_ready;
+  trm_rd_req_t fetch_req;
+  logic fetch_data_valid;
+  logic fetch_data_ready;
+  trm_rd_data_t fetch_data;
+  logic op_valid;
+  logic op_ready;
+  trm_op_t op;
+  logic ctr_valid;
+  logic ctr_ready;
+  trm_ctr_cmd_t ctr;
+  logic post_done_valid;
+  logic post_done_ready;
+  logic [QueueW-1:0] post_done_queue;
+  logic release_valid;
+  logic release_ready;
+  trm_release_t release_op;
+
+  trm_frontend u_dut (
+      .clk_i             (dut_clk),
+      .rst_ni            (rst_n),
+      .clk_en_i          (clk_en),
+      .idle_o            (idle),
+      .err_o             (err),
+      .reg_req_valid_i   (reg_req_valid),
+      .reg_req_ready_o   (reg_req_ready),
+      .reg_req_i         (reg_req),
+      .reg_rsp_valid_o   (reg_rsp_valid),
+      .reg_rsp_o         (reg_rsp),
+      .fetch_req_valid_o (fetch_req_valid),
+      .fetch_req_ready_i (fetch_req_ready),
+      .fetch_req_o       (fetch_req),
+      .fetch_data_valid_i(fetch_data_valid),
+      .fetch_data_ready_o(fetch_data_ready),
+      .fetch_data_i      (fetch_data),
+      .op_valid_o        (op_valid),
+      .op_ready_i        (op_ready),
+      .op_o              (op),
+      .ctr_cmd_valid_o   (ctr_valid),
+      .ctr_cmd_ready_i   (ctr_ready),
+      .ctr_cmd_o         (ctr),
+      .post_done_valid_i (post_done_valid),
+      .post_done_ready_o (post_done_ready),
+      .post_done_queue_i (post_done_queue),
+      .release_valid_i   (release_valid),
+      .release_ready_o   (release_ready),
+      .release_i         (release_op)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Model state
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [511:0] cmd;
+    int kind;
+    bit malformed;
+    bit consumed;
+  } entry_t;
+
+  typedef struct {
+    int queue;
+    longint first;
+    int beats;
+    logic [3:0][511:0] data;
+    logic [3:0][1:0] resp;
+    longint due;
+  } host_read_t;
+
+  // Queue model
+  bit q_enabled[Queues];
+  bit q_draining[Queues];
+  bit q_error[Queues];
+  bit q_error_pending[Queues];
+  bit q_discard[Queues];
+  longint q_error_index[Queues];
+  logic [63:0] q_base[Queues];
+  int q_size[Queues];
+  logic [7:0] q_eq[Queues];
+  longint q_producer[Queues];
+  longint q_fetch[Queues];
+  longint q_landed[Queues];
+  longint q_emitted[Queues];
+  longint q_min_open[Queues];
+  longint q_last_op[Queues];
+  longint q_last_ctr[Queues];
+  longint q_first_cancel[Queues];
+  int q_reads[Queues];
+  int q_posts_open[Queues];
+  bit q_hold_posts[Queues];
+  bit fetch_data_ready_seen;
+  bit post_done_taken;
+  bit release_taken;
+  int unsigned reg_accepted = 0;
+  int unsigned reg_answered = 0;
+
+  logic [511:0] ring_mem[longint];
+  entry_t entries[longint];
+  host_read_t host_reads[$];
+  trm_release_t releases_sent[$];
+  int errors_expected[$];
+  longint post_due[$];
+  int post_queue[$];
+  longint post_index[$];
+  longint done_index;
+  bit open_posts[longint];
+
+  // Knobs
+  int unsigned op_ready_pct = 80;
+  int unsigned ctr_ready_pct = 80;
+  int unsigned req_ready_pct = 80;
+  int unsigned data_valid_pct = 85;
+  int unsigned min_latency = 4;
+  int unsigned max_latency = 40;
+  int unsigned error_per_mille = 0;
+  int unsigned release_pct = 0;
+  int unsigned post_delay_max = 30;
+
+  // Statistics
+  string test_name;
+  longint cycle = 0;
+  longint last_progress = 0;
+  int unsigned ops_seen = 0;
+  int unsigned ctrs_seen = 0;
+  int unsigned cancels_seen = 0;
+  int unsigned malformed_seen = 0;
+  int unsigned released_seen = 0;
+  int unsigned queue_events_seen = 0;
+  int unsigned fences_seen = 0;
+  int unsigned beats_sent = 0;
+  int unsigned reads_seen = 0;
+  int unsigned fetch_errors_seen = 0;
+
+  function automatic longint key(int queue, longint index);
+    return (longint'(queue) << 40) | (index & 64'hff_ffff_ffff);
+  endfunction
+
+  task automatic fail(string reason);
+    $error("FAIL %s %s", test_name, reason);
+    $fatal(1, "stopping at the first failure");
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Reference decode, written from the command table
+  // ---------------------------------------------------------------------------
+
+  function automatic void ref_decode(logic [511:0] c, output int kind, output bit malformed);
+    logic [7:0] opcode;
+    logic [7:0] flags;
+    logic [31:0] length;
+    logic [63:0] local_addr;
+    logic [63:0] remote;
+    logic [15:0] counter;
+    logic [7:0] aop;
+    bit trig;
+    bit bad;
+    int align;
+    opcode = c[7:0];
+    flags = c[15:8];
+    length = c[63:32];
+    local_addr = c[127:64];
+    remote = c[191:128];
+    counter = c[239:224];
+    aop = c[255:248];
+    trig = flags[1];
+    bad = (flags[7:3] != 0) || (counter[14:11] != 0);
+    kind = KindOp;
+    case (opcode)
+      8'h00: if (trig) bad = 1;
+      8'h01, 8'h03, 8'h04: if (length == 0) bad = 1;
+      8'h02: if (length == 0 || length > 32 || (trig && length > 16)) bad = 1;
+      8'h05: begin
+        align = aop[4] ? 8 : 4;
+        if (aop[7:6] != 0 || aop[3:0] > 10) bad = 1;
+        if (remote % align != 0) bad = 1;
+        if (aop[5] && local_addr % align != 0) bad = 1;
+      end
+      8'h06, 8'h07: if (trig) bad = 1;
+      8'h08: begin
+        if (trig) bad = 1;
+        kind = KindAdd;
+      end
+      8'h09: begin
+        if (trig) bad = 1;
+        kind = KindSet;
+      end
+      default: bad = 1;
+    endcase
+    if (!bad && trig) begin
+      if (c[511:464] != 0 || c[463:459] != 0) bad = 1;
+      else kind = KindPost;
+    end
+    if (bad) kind = KindOp;
+    malformed = bad;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Command generator
+  // ---------------------------------------------------------------------------
+
+  int unsigned malformed_pct = 6;
+  int unsigned fence_pct = 6;
+  int unsigned trigger_pct = 10;
+  int unsigned counter_pct = 6;
+  bit puts_only = 1'b0;
+
+  function automatic logic [511:0] random_wide();
+    logic [511:0] value;
+    for (int i = 0; i < 16; i++) value[i*32+:32] = $urandom();
+    return value;
+  endfunction
+
+  function automatic logic [511:0] gen_cmd();
+    logic [511:0] c;
+    int pick;
+    int choice;
+    bit wide;
+    c = random_wide();
+    // Clear the reserved bits, and let the malformed draw set some again
+    c[15:11] = 0;
+    c[9] = 0;
+    c[238:235] = 0;
+    c[255:254] = 0;
+    c[511:464] = 0;
+    c[463:459] = 0;
+    pick = $urandom_range(99);
+    if (puts_only) begin
+      c[7:0]   = 8'h01;
+      c[63:32] = $urandom_range(1, 8192);
+      return c;
+    end
+    if (pick < fence_pct) begin
+      c[7:0] = $urandom_range(1) ? 8'h06 : 8'h07;
+    end else if (pick < fence_pct + counter_pct) begin
+      c[7:0] = $urandom_range(8, 9);
+    end else begin
+      choice = $urandom_range(9);
+      case (choice)
+        0, 1, 2: begin
+          c[7:0]   = 8'h01;
+          c[63:32] = $urandom_range(1, 16384);
+        end
+        3, 4: begin
+          c[7:0]   = 8'h02;
+          c[63:32] = $urandom_range(1) ? 32 : $urandom_range(1, 32);
+        end
+        5: begin
+          c[7:0]   = 8'h03;
+          c[63:32] = $urandom_range(1, 9000);
+        end
+        6, 7: begin
+          c[7:0]   = 8'h04;
+          c[63:32] = $urandom_range(1, 9000);
+        end
+        8: begin
+          c[7:0] = 8'h05;
+          wide = $urandom_range(1);
+          c[252] = wide;
+          c[251:248] = $urandom_range(10);
+          c[130:128] = 0;
+          c[66:64] = 0;
+        end
+        default: c[7:0] = 8'h00;
+      endcase
+      if (c[7:0] != 8'h00 && $urandom_range(99) < trigger_pct) begin
+        c[9] = 1'b1;
+        if (c[7:0] == 8'h02) c[63:32] = $urandom_range(1) ? 16 : $urandom_range(1, 16);
+      end
+    end
+    // Malformed draws
+    if ($urandom_range(99) < malformed_pct) begin
+      case ($urandom_range(
+          11
+      ))
+        0: c[7:0] = $urandom_range(10, 255);
+        10: begin
+          c[7:0] = 8'h05;
+          c[253] = 1'b1;
+          c[251:248] = 0;
+          c[130:128] = 0;
+          c[66:64] = $urandom_range(1, 3);
+        end
+        11: begin
+          c[7:0] = 8'h04;
+          c[63:32] = 64;
+          c[9] = 1'b1;
+          c[463:459] = $urandom_range(1, 31);
+        end
+        1: c[15:11] = $urandom_range(1, 31);
+        2: begin
+          c[7:0]   = $urandom_range(1) ? 8'h01 : 8'h04;
+          c[63:32] = 0;
+        end
+        3: begin
+          c[7:0]   = 8'h02;
+          c[63:32] = $urandom_range(1) ? 33 : $urandom_range(33, 100);
+        end
+        4: begin
+          c[7:0] = 8'h02;
+          c[9] = 1'b1;
+          c[63:32] = $urandom_range(1) ? 17 : $urandom_range(17, 32);
+        end
+        5: begin
+          c[7:0] = 8'h05;
+          c[252] = 1'b1;
+          c[251:248] = 0;
+          c[130:128] = $urandom_range(1, 7);
+        end
+        6: begin
+          c[7:0] = 8'h05;
+          c[251:248] = $urandom_range(11, 15);
+        end
+        7: begin
+          c[7:0] = $urandom_range(6, 9);
+          c[9]   = 1'b1;
+        end
+        8: c[238:235] = $urandom_range(1, 15);
+        default: begin
+          c[7:0] = 8'h01;
+          c[63:32] = 8;
+          c[9] = 1'b1;
+          c[511:464] = 48'h1;
+        end
+      endcase
+    end
+    return c;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Register bus
+  // ---------------------------------------------------------------------------
+
+  task automatic reg_access(bit write, trm_reg_window_e window, logic [19:0] addr,
+                            logic [31:0] wdata, output logic [31:0] rdata, output bit error);
+    int unsigned waited = 0;
+    @(negedge clk);
+    reg_req.write  = write;
+    reg_req.window = window;
+    reg_req.addr   = addr;
+    reg_req.wdata  = wdata;
+    reg_req.wstrb  = 4'hf;
+    reg_req_valid  = 1'b1;
+    do begin
+      @(posedge clk);
+      if (++waited > 2000) fail("register request never accepted");
+    end while (!reg_req_ready);
+    @(negedge clk);
+    reg_req_valid = 1'b0;
+    reg_req = '0;
+    do begin
+      @(posedge clk);
+      if (++waited > 2000) fail("register response never came");
+    end while (!reg_rsp_valid);
+    rdata = reg_rsp.rdata;
+    error = reg_rsp.error;
+  endtask
+
+  task automatic reg_write(trm_reg_window_e window, logic [19:0] addr, logic [31:0] wdata,
+                           bit expect_error = 1'b0);
+    logic [31:0] rdata;
+    bit error;
+    reg_access(1'b1, window, addr, wdata, rdata, error);
+    if (error !== expect_error) begin
+      fail($sformatf("write of %0h in window %0d gave error %0d", addr, window, error));
+    end
+  endtask
+
+  task automatic reg_expect(trm_reg_window_e window, logic [19:0] addr, logic [31:0] expected,
+                            bit expect_error = 1'b0, string what = "");
+    logic [31:0] rdata;
+    bit error;
+    reg_access(1'b0, window, addr, 0, rdata, error);
+    if (error !== expect_error || rdata !== expected) begin
+      fail($sformatf(
+           "%s: read of %0h in window %0d gave %08h/%0d, expected %08h/%0d",
+           what,
+           addr,
+           window,
+           rdata,
+           error,
+           expected,
+           expect_error
+           ));
+    end
+  endtask
+
+  function automatic logic [19:0] queue_reg(int queue, int offset);
+    return 20'(queue * 64 + offset);
+  endfunction
+
+  // Exactly one response per request
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reg_accepted = 0;
+      reg_answered = 0;
+    end else begin
+      if (reg_req_valid && reg_req_ready) reg_accepted++;
+      if (reg_rsp_valid) begin
+        reg_answered++;
+        if (reg_answered > reg_accepted) fail("register response without a request");
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Host memory model of the fetch client
+  // ---------------------------------------------------------------------------
+
+  int beat_index = 0;
+
+  function automatic int find_queue(logic [63:0] addr);
+    for (int queue = 0; queue < Queues; queue++) begin
+      if ((q_enabled[queue] || q_draining[queue]) && addr >= q_base[queue] &&
+          addr < q_base[queue] + (64'd64 << q_size[queue])) begin
+        return queue;
+      end
+    end
+    return -1;
+  endfunction
+
+  always @(negedge clk) begin
+    fetch_req_ready <= rst_n && ($urandom_range(99) < req_ready_pct);
+  end
+
+  // Requests
+  always @(posedge clk) begin
+    if (rst_n && fetch_req_valid && fetch_req_ready) begin
+      host_read_t read;
+      int queue;
+      longint pos;
+      last_progress = cycle;
+      reads_seen++;
+      queue = find_queue(fetch_req.addr);
+      if (queue < 0) fail($sformatf("fetch of %h outside every ring", fetch_req.addr));
+      pos = (fetch_req.addr - q_base[queue]) >> 6;
+      if (fetch_req.beats < 1 || fetch_req.beats > 4) fail("fetch of more than four beats");
+      if (fetch_req.addr[7:6] + fetch_req.beats > 4) fail("fetch crosses a 256-byte block");
+      if (pos + fetch_req.beats > (1 << q_size[queue])) fail("fetch runs past the ring end");
+      if (pos != (q_fetch[queue] & ((1 << q_size[queue]) - 1))) begin
+        fail($sformatf(
+             "queue %0d fetch at ring slot %0d, expected index %0d", queue, pos, q_fetch[queue]));
+      end
+      if (q_fetch[queue] + fetch_req.beats > q_producer[queue]) begin
+        fail($sformatf("queue %0d fetch past its producer index", queue));
+      end
+      q_reads[queue]++;
+      if (q_reads[queue] > ReadsCap) fail($sformatf("queue %0d has five reads out", queue));
+      if (q_fetch[queue] + fetch_req.beats - q_emitted[queue] > PerQueueCap + OutputSlack) begin
+        fail($sformatf("queue %0d holds too many commands", queue));
+      end
+      read.queue = queue;
+      read.first = q_fetch[queue];
+      read.beats = fetch_req.beats;
+      for (int beat = 0; beat < 4; beat++) begin
+        read.data[beat] = '0;
+        if (beat < fetch_req.beats) begin
+          read.data[beat] = ring_mem[key(queue, (q_fetch[queue]+beat)%(1<<q_size[queue]))];
+        end
+        read.resp[beat] = AxiOkay;
+        if (error_per_mille != 0 && $urandom_range(999) < error_per_mille) begin
+          read.resp[beat] = $urandom_range(1) ? AxiSlvErr : AxiDecErr;
+        end
+      end
+      read.due = cycle + $urandom_range(min_latency, max_latency);
+      if (host_reads.size() != 0 && host_reads[$].due > read.due) read.due = host_reads[$].due;
+      host_reads.push_back(read);
+      q_fetch[queue] += fetch_req.beats;
+    end
+  end
+
+  // Data in request order, with gaps
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      fetch_data_valid <= 1'b0;
+    end else if (!fetch_data_valid || fetch_data_ready_seen) begin
+      if (host_reads.size() != 0 && host_reads[0].due <= cycle && $urandom_range(
+              99
+          ) < data_valid_pct) begin
+        fetch_data_valid <= 1'b1;
+        fetch_data.data  <= host_reads[0].data[beat_index];
+        fetch_data.resp  <= host_reads[0].resp[beat_index];
+        fetch_data.last  <= (beat_index == host_reads[0].beats - 1);
+      end else begin
+        fetch_data_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    fetch_data_ready_seen = 1'b0;
+    if (rst_n && fetch_data_valid && fetch_data_ready) begin
+      host_read_t read;
+      int queue;
+      longint index;
+      fetch_data_ready_seen = 1'b1;
+      last_progress = cycle;
+      beats_sent++;
+      read  = host_reads[0];
+      queue = read.queue;
+      index = read.first + beat_index;
+      if (!q_discard[queue]) begin
+        if (read.resp[beat_index] != AxiOkay) begin
+          q_discard[queue] = 1'b1;
+          q_error_pending[queue] = 1'b1;
+          q_error_index[queue] = index;
+          if (!q_draining[queue]) q_error[queue] = 1'b1;
+          errors_expected.push_back(queue);
+        end else begin
+          entry_t entry;
+          entry.cmd = read.data[beat_index];
+          ref_decode(entry.cmd, entry.kind, entry.malformed);
+          entry.consumed = 1'b0;
+          entries[key(queue, index)] = entry;
+          q_landed[queue] = index + 1;
+        end
+      end
+      if (beat_index == read.beats - 1) begin
+        beat_index = 0;
+        void'(host_reads.pop_front());
+        q_reads[queue]--;
+      end else begin
+        beat_index++;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output checks
+  // ---------------------------------------------------------------------------
+
+  function automatic longint unwrap(int queue, logic [15:0] ring_index);
+    return q_min_open[queue] + longint'(16'(ring_index - 16'(q_min_open[queue])));
+  endfunction
+
+  function automatic void advance_open(int queue);
+    while (q_min_open[queue] < q_landed[queue] && entries.exists(key(queue, q_min_open[queue])) &&
+           entries[key(queue, q_min_open[queue])].consumed) begin q_min_open[queue]++;
+        end
+  endfunction
+
+  function automatic bit earlier_posts_open(int queue, longint index);
+    for (longint i = q_min_open[queue]; i < index; i++) begin
+      if (entries.exists(
+              key(queue, i)
+          ) && entries[key(
+              queue, i
+          )].kind == KindPost && !entries[key(
+              queue, i
+          )].consumed) begin
+        return 1'b1;
+      end
+    end
+    foreach (open_posts[k]) begin
+      if ((k >> 40) == queue && (k & 64'hff_ffff_ffff) < index) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Op-stream commands of the queue that are still to come
+  function automatic bit ops_left(int queue, longint below);
+    for (longint i = q_min_open[queue]; i < below; i++) begin
+      if (entries.exists(
+              key(queue, i)
+          ) && !entries[key(
+              queue, i
+          )].consumed && entries[key(
+              queue, i
+          )].kind == KindOp) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_command(int queue, logic [15:0] ring_index, logic [511:0] cmd, bit on_ctr,
+                               int kind, trm_status_e status);
+    longint index;
+    entry_t entry;
+    index = unwrap(queue, ring_index);
+    if (!entries.exists(key(queue, index))) begin
+      fail($sformatf("queue %0d index %0d came out but was never fetched", queue, index));
+    end
+    entry = entries[key(queue, index)];
+    if (entry.consumed) fail($sformatf("queue %0d index %0d came out twice", queue, index));
+    if (entry.cmd !== cmd)
+      fail($sformatf("queue %0d index %0d carries the wrong command", queue, index));
+    if (on_ctr) begin
+      if (index <= q_last_ctr[queue])
+        fail($sformatf("queue %0d counter stream out of order", queue));
+      q_last_ctr[queue] = index;
+      if (kind != entry.kind)
+        fail($sformatf("queue %0d index %0d kind %0d, expected %0d", queue, index, kind, entry.kind
+             ));
+      if (index >= q_first_cancel[queue]) fail("command issued after a later one was cancelled");
+    end else begin
+      if (index <= q_last_op[queue]) fail($sformatf("queue %0d op stream out of order", queue));
+      q_last_op[queue] = index;
+      if (status == ST_CANCELLED) begin
+        if (!q_draining[queue]) fail($sformatf("queue %0d cancelled while enabled", queue));
+        if (index < q_first_cancel[queue]) q_first_cancel[queue] = index;
+        cancels_seen++;
+      end else begin
+        if (entry.kind != KindOp)
+          fail($sformatf("queue %0d index %0d should go to the counter", queue, index));
+        if (status != (entry.malformed ? ST_MALFORMED : ST_OK)) begin
+          fail(
+              $sformatf(
+              "queue %0d index %0d status %0d, malformed %0d", queue, index, status, entry.malformed
+              ));
+        end
+        if (index >= q_first_cancel[queue]) fail("command issued after a later one was cancelled");
+        if (entry.malformed) malformed_seen++;
+        if (!entry.malformed && (cmd[7:0] == 8'h06 || cmd[7:0] == 8'h07)) begin
+          fences_seen++;
+          if (earlier_posts_open(queue, index)) begin
+            fail($sformatf(
+                 "queue %0d fence at %0d passed an open post (%0d open, oldest %0d)",
+                 queue,
+                 index,
+                 q_posts_open[queue],
+                 q_min_open[queue]
+                 ));
+          end
+        end
+      end
+    end
+    entries[key(queue, index)].consumed = 1'b1;
+    q_emitted[queue]++;
+    advance_open(queue);
+  endtask
+
+  always @(negedge clk) begin
+    op_ready  <= $urandom_range(99) < op_ready_pct;
+    ctr_ready <= $urandom_range(99) < ctr_ready_pct;
+  end
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      if (reg_req_ready || reg_rsp_valid || fetch_req_valid || fetch_data_ready || op_valid ||
+          ctr_valid || post_done_ready || release_ready || err.valid) begin
+        fail("a valid or ready is high in reset");
+      end
+    end else if (!clk_en) begin
+      if (reg_req_ready || reg_rsp_valid || fetch_req_valid || fetch_data_ready || op_valid ||
+          ctr_valid || post_done_ready || release_ready) begin
+        fail("a valid or ready is high with the clock enable low");
+      end
+    end else begin
+      // Nothing is outstanding while the unit says it is idle
+      if (idle && (host_reads.size() != 0 || op_valid || ctr_valid || fetch_req_valid)) begin
+        fail("idle with work outstanding");
+      end
+
+      if (op_valid && op_ready) begin
+        int queue;
+        last_progress = cycle;
+        ops_seen++;
+        queue = int'(op.queue);
+        if (op.released) begin
+          trm_release_t expected;
+          if (releases_sent.size() == 0) fail("released operation that was never sent");
+          expected = releases_sent.pop_front();
+          if (op.cmd !== expected.cmd || op.queue !== expected.queue ||
+              op.ring_index !== expected.ring_index || op.status != ST_OK ||
+              op.event_type != EV_COMPLETION) begin
+            fail("released operation differs from the release");
+          end
+          released_seen++;
+        end else if (op.event_type == EV_QUEUE_ERROR) begin
+          queue_events_seen++;
+          if (!q_error_pending[queue]) fail($sformatf("queue %0d error event unexpected", queue));
+          if (longint'(op.ring_index) != (q_error_index[queue] & 16'hffff) ||
+              op.status != ST_FETCH || op.cmd.event_queue != q_eq[queue] ||
+              op.cmd.counter.enable) begin
+            fail($sformatf("queue %0d error event fields %p", queue, op));
+          end
+          if (ops_left(queue, q_error_index[queue])) fail("error event ahead of earlier commands");
+          q_error_pending[queue] = 1'b0;
+        end else if (op.event_type == EV_QUEUE_DISABLED) begin
+          queue_events_seen++;
+          if (!q_draining[queue]) fail($sformatf("queue %0d disabled event unexpected", queue));
+          if (q_error_pending[queue]) fail("disabled event before the error event");
+          if (op.status != ST_OK || op.cmd.event_queue != q_eq[queue] ||
+              longint'(op.ring_index) != (q_landed[queue] & 16'hffff)) begin
+            fail($sformatf("queue %0d disabled event fields %p", queue, op));
+          end
+          if (ops_left(queue, q_landed[queue])) fail("disabled event ahead of buffered commands");
+          if (host_reads_for(queue)) fail("disabled event with reads outstanding");
+          q_draining[queue] = 1'b0;
+          q_enabled[queue]  = 1'b0;
+        end else if (op.event_type == EV_COMPLETION) begin
+          check_command(queue, op.ring_index, op.cmd, 1'b0, KindOp, op.status);
+        end else begin
+          fail("unknown event type on the op stream");
+        end
+      end
+
+      if (ctr_valid && ctr_ready) begin
+        int kind;
+        last_progress = cycle;
+        ctrs_seen++;
+        kind = (ctr.kind == CTR_CMD_ADD) ? KindAdd : (ctr.kind == CTR_CMD_SET) ? KindSet : KindPost;
+        check_command(int'(ctr.queue), ctr.ring_index, ctr.cmd, 1'b1, kind, ST_OK);
+        if (kind == KindPost) begin
+          q_posts_open[ctr.queue]++;
+          open_posts[key(int'(ctr.queue), unwrap(int'(ctr.queue), ctr.ring_index))] = 1'b1;
+          post_index.push_back(unwrap(int'(ctr.queue), ctr.ring_index));
+          post_queue.push_back(int'(ctr.queue));
+          post_due.push_back(cycle + $urandom_range(post_delay_max));
+        end
+      end
+
+      if (err.valid) begin
+        int queue;
+        if (errors_expected.size() == 0) fail("error report without a fetch error");
+        queue = errors_expected.pop_front();
+        fetch_errors_seen++;
+        if (err.code != ST_FETCH || err.unit != UNIT_FRONTEND || err.info != queue) begin
+          fail($sformatf("error report %p, expected queue %0d", err, queue));
+        end
+      end
+
+      if (cycle - last_progress > WatchdogCycles) fail("no progress");
+    end
+  end
+
+  function automatic bit host_reads_for(int queue);
+    foreach (host_reads[i]) if (host_reads[i].queue == queue) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Counter unit model: post credits and releases
+  // ---------------------------------------------------------------------------
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      post_done_valid <= 1'b0;
+    end else if (!post_done_valid || post_done_taken) begin
+      post_done_valid <= 1'b0;
+      for (int i = 0; i < post_queue.size(); i++) begin
+        if (post_due[i] <= cycle && !q_hold_posts[post_queue[i]]) begin
+          post_done_valid <= 1'b1;
+          post_done_queue <= QueueW'(post_queue[i]);
+          done_index = post_index[i];
+          post_queue.delete(i);
+          post_index.delete(i);
+          post_due.delete(i);
+          break;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    post_done_taken = rst_n && post_done_valid && post_done_ready;
+    if (post_done_taken) begin
+      q_posts_open[post_done_queue]--;
+      open_posts.delete(key(int'(post_done_queue), done_index));
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      release_valid <= 1'b0;
+    end else if (!release_valid || release_taken) begin
+      if ($urandom_range(99) < release_pct) begin
+        release_valid <= 1'b1;
+        release_op.cmd <= random_wide();
+        release_op.queue <= QueueW'($urandom());
+        release_op.ring_index <= RingIndexW'($urandom());
+      end else begin
+        release_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    release_taken = rst_n && release_valid && release_ready;
+    if (release_taken) releases_sent.push_back(release_op);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Software
+  // ---------------------------------------------------------------------------
+
+  task automatic enable_queue(int queue, int size);
+    logic [63:0] base;
+    base = {24'h0, 8'(queue), 32'h0} + (64'($urandom_range(0, 255)) << 6);
+    q_base[queue] = base;
+    q_size[queue] = size;
+    q_eq[queue] = 8'($urandom());
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h00), base[31:0]);
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h04), base[63:32]);
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h08), size);
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h00), {base[31:6], 6'b0}, 0, "RING_BASE_LO");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h04), base[63:32], 0, "RING_BASE_HI");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h08), size, 0, "RING_SIZE");
+    q_producer[queue] = 0;
+    q_fetch[queue] = 0;
+    q_landed[queue] = 0;
+    q_emitted[queue] = 0;
+    q_min_open[queue] = 0;
+    q_last_op[queue] = -1;
+    q_last_ctr[queue] = -1;
+    q_first_cancel[queue] = 64'h7fff_ffff_ffff_ffff;
+    q_reads[queue] = 0;
+    q_error[queue] = 1'b0;
+    q_error_pending[queue] = 1'b0;
+    q_discard[queue] = 1'b0;
+    begin
+      longint stale[$];
+      foreach (entries[k]) if ((k >> 40) == queue) stale.push_back(k);
+      foreach (stale[i]) entries.delete(stale[i]);
+    end
+    q_enabled[queue] = 1'b1;
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h0c), {16'h0, q_eq[queue], 8'h01});
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h0c), {16'h0, q_eq[queue], 8'h01}, 0, "CONTROL");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h1, 0, "STATUS active");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'h0, 0, "PRODUCER after enable");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h14), 32'h0, 0, "CONSUMER after enable");
+
+    // Configuration is locked while the queue is enabled
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h08), size ^ 1);
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h08), size, 0, "RING_SIZE locked");
+  endtask
+
+  task automatic post_commands(int queue, int count);
+    int space;
+    space = (1 << q_size[queue]) - int'(q_producer[queue] - q_landed[queue]);
+    if (count > space) count = space;
+    if (count <= 0) return;
+    for (int i = 0; i < count; i++) begin
+      ring_mem[key(queue, (q_producer[queue]+i)%(1<<q_size[queue]))] = gen_cmd();
+    end
+    q_producer[queue] += count;
+    reg_write(WIN_DOORBELL, 20'(queue << 12), 32'(q_producer[queue] & 16'hffff));
+  endtask
+
+  task automatic disable_queue(int queue);
+    q_draining[queue] = 1'b1;
+    q_error[queue] = 1'b0;
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h0c), {16'h0, q_eq[queue], 8'h00});
+  endtask
+
+  function automatic bit queue_quiet(int queue);
+    if (q_draining[queue] || q_error_pending[queue] || q_posts_open[queue] != 0) return 1'b0;
+    if (q_enabled[queue] && !q_error[queue] && q_fetch[queue] != q_producer[queue]) return 1'b0;
+    if (ops_left(queue, q_landed[queue])) return 1'b0;
+    for (longint i = q_min_open[queue]; i < q_landed[queue]; i++) begin
+      if (entries.exists(key(queue, i)) && !entries[key(queue, i)].consumed) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  task automatic wait_quiet(string what);
+    longint start = cycle;
+    bit quiet;
+    int unsigned saved_release_pct = release_pct;
+    release_pct = 0;
+    do begin
+      @(posedge clk);
+      quiet = (host_reads.size() == 0) && (releases_sent.size() == 0) && !release_valid &&
+          (post_queue.size() == 0) && !post_done_valid;
+      for (int queue = 0; queue < Queues && quiet; queue++) quiet = queue_quiet(queue);
+      if (cycle - start > 200000) fail($sformatf("%s never went quiet", what));
+    end while (!quiet);
+    repeat (4) @(posedge clk);
+    if (!idle) begin
+      $display("credits %0d fetch idle %0d issue idle %0d l1 %0d reg %0d", u_dut.credits_q,
+               u_dut.fetch_idle, u_dut.issue_idle, u_dut.l1_valid_q, u_dut.reg_state_q);
+      $display("pending %b active %b en %b tr %b tq %b rv %b", u_dut.u_fetch.pending_q,
+               u_dut.queue_active, clk_en, u_dut.u_issue.take_release, u_dut.u_issue.take_queue,
+               release_valid);
+      $display("ready %b b %0d c %0d op %0d ctr %0d", u_dut.u_issue.ready, u_dut.u_issue.b_valid_q,
+               u_dut.u_issue.c_valid_q, u_dut.u_issue.op_count, u_dut.u_issue.ctr_count);
+      fail($sformatf("%s: not idle once quiet", what));
+    end
+    if (reg_accepted != reg_answered) fail("a register request went unanswered");
+    release_pct = saved_release_pct;
+    $display("[%0d] %s quiet: %0d ops, %0d counter commands, %0d cancelled, %0d malformed", cycle,
+             what, ops_seen, ctrs_seen, cancels_seen, malformed_seen);
+  endtask
+
+  task automatic check_consumers();
+    for (int queue = 0; queue < Queues; queue++) begin
+      if (q_enabled[queue] && !q_error[queue]) begin
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'(q_producer[queue] & 16'hffff), 0,
+                   "PRODUCER");
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h14), 32'(q_landed[queue] & 16'hffff), 0,
+                   "CONSUMER");
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h1, 0, "STATUS drained");
+      end
+    end
+  endtask
+
+  function automatic int random_queue();
+    return $urandom_range(Queues - 1);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  task automatic reset_models();
+    for (int queue = 0; queue < Queues; queue++) begin
+      q_enabled[queue] = 0;
+      q_draining[queue] = 0;
+      q_error[queue] = 0;
+      q_error_pending[queue] = 0;
+      q_discard[queue] = 0;
+      q_reads[queue] = 0;
+      q_posts_open[queue] = 0;
+      q_hold_posts[queue] = 0;
+    end
+    host_reads.delete();
+    releases_sent.delete();
+    errors_expected.delete();
+    post_queue.delete();
+    post_index.delete();
+    post_due.delete();
+    open_posts.delete();
+    entries.delete();
+    beat_index = 0;
+  endtask
+
+  task automatic do_reset(int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    reg_req_valid = 1'b0;
+    reset_models();
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic test_registers();
+    int queue;
+    $display("[%0d] register map", cycle);
+    queue = random_queue();
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h0, 0, "STATUS after reset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h0c), 32'h0, 0, "CONTROL after reset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h1c), 32'h0, 1, "unmapped queue offset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h3c), 32'h0, 1, "unmapped queue offset");
+    reg_expect(WIN_QUEUE, 20'(Queues * 64), 32'h0, 1, "queue past the last");
+    reg_expect(WIN_DOORBELL, 20'(queue << 12), 32'h0, 0, "doorbell read");
+    reg_write(WIN_DOORBELL, 20'(queue << 12) | 20'h4, 32'h5, 1'b1);
+    reg_write(WIN_DOORBELL, 20'(queue << 12), 32'h5);
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'h0, 0, "doorbell to a disabled queue");
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h1c), 32'h5, 1'b1);
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h08), 32'h3);
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h08), 32'h3, 0, "RING_SIZE");
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h00), 32'hffff_ffff);
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h00), 32'hffff_ffc0, 0, "RING_BASE_LO low bits");
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h0c), 32'h0000_ab00);
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h0c), 32'h0000_ab00, 0, "CONTROL event queue");
+    reg_write(WIN_QUEUE, queue_reg(queue, 'h10), 32'h7);
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'h0, 0, "PRODUCER is read-only");
+  endtask
+
+  // Random doorbells over many queues with every kind of command
+  task automatic test_traffic(int queues, int rounds, string what);
+    int chosen[$];
+    int queue;
+    $display("[%0d] %s: %0d queues, %0d doorbells", cycle, what, queues, rounds);
+    for (int i = 0; i < queues; i++) begin
+      queue = (i == 0) ? 0 : (i == 1) ? Queues - 1 : random_queue();
+      while (q_enabled[queue]) queue = random_queue();
+      chosen.push_back(queue);
+      enable_queue(queue, (i == 2) ? 15 : $urandom_range(1, 6));
+    end
+    for (int round = 0; round < rounds; round++) begin
+      queue = chosen[$urandom_range(chosen.size()-1)];
+      post_commands(queue, $urandom_range(1, 12));
+      if ($urandom_range(9) == 0) begin
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'(q_producer[queue] & 16'hffff), 0,
+                   "PRODUCER");
+      end
+      repeat ($urandom_range(6)) @(negedge clk);
+    end
+    wait_quiet(what);
+    check_consumers();
+  endtask
+
+  // A fence waits for an earlier post while its queue stops at 16 commands
+  task automatic test_fence_cap();
+    int queue;
+    int other;
+    logic [511:0] c;
+    $display("[%0d] fence behind an open post, per-queue cap", cycle);
+    do queue = random_queue(); while (q_enabled[queue]);
+    enable_queue(queue, 7);
+    do other = random_queue(); while (other == queue);
+    if (!q_enabled[other]) enable_queue(other, 5);
+    q_hold_posts[queue] = 1'b1;
+
+    // A triggered put, a fence, then plain puts
+    c = '0;
+    c[7:0] = 8'h01;
+    c[9] = 1'b1;
+    c[63:32] = 64;
+    ring_mem[key(queue, q_producer[queue]%(1<<q_size[queue]))] = c;
+    c = '0;
+    c[7:0] = 8'h06;
+    ring_mem[key(queue, (q_producer[queue]+1)%(1<<q_size[queue]))] = c;
+    for (int i = 2; i < 60; i++) begin
+      c = random_wide();
+      c[15:8] = 0;
+      c[238:235] = 0;
+      c[7:0] = 8'h01;
+      c[63:32] = 100;
+      ring_mem[key(queue, (q_producer[queue]+i)%(1<<q_size[queue]))] = c;
+    end
+    q_producer[queue] += 60;
+    reg_write(WIN_DOORBELL, 20'(queue << 12), 32'(q_producer[queue] & 16'hffff));
+
+    // Other queues keep flowing while the fence waits
+    for (int i = 0; i < 10; i++) begin
+      post_commands(other, 4);
+      repeat (40) @(negedge clk);
+    end
+    repeat (300) @(negedge clk);
+    if (q_posts_open[queue] != 1) fail("the post did not reach the counter stream");
+    if (q_fetch[queue] - q_emitted[queue] != PerQueueCap) begin
+      fail($sformatf(
+           "blocked queue holds %0d commands, expected the cap of %0d",
+           q_fetch[queue] - q_emitted[queue],
+           PerQueueCap
+           ));
+    end
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h101, 0, "STATUS with commands buffered");
+    q_hold_posts[queue] = 1'b0;
+    wait_quiet("fence");
+  endtask
+
+  // Fetch errors stop a queue until it is disabled and enabled again
+  task automatic test_errors(int queues);
+    int chosen[$];
+    int queue;
+    $display("[%0d] fetch errors on %0d queues", cycle, queues);
+    error_per_mille = 40;
+    for (int i = 0; i < queues; i++) begin
+      do queue = random_queue(); while (q_enabled[queue]);
+      chosen.push_back(queue);
+      enable_queue(queue, $urandom_range(2, 5));
+    end
+    for (int round = 0; round < 20 * queues; round++) begin
+      queue = chosen[$urandom_range(chosen.size()-1)];
+      if (!q_error[queue] && !q_discard[queue]) post_commands(queue, $urandom_range(1, 8));
+      repeat ($urandom_range(8)) @(negedge clk);
+    end
+    error_per_mille = 0;
+    wait_quiet("errors");
+    foreach (chosen[i]) begin
+      queue = chosen[i];
+      if (q_discard[queue]) begin
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h3, 0, "STATUS error");
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h14), 32'(q_error_index[queue] & 16'hffff), 0,
+                   "CONSUMER at the failed command");
+        disable_queue(queue);
+      end
+    end
+    wait_quiet("errors disabled");
+    foreach (chosen[i]) begin
+      queue = chosen[i];
+      if (!q_enabled[queue]) begin
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h0, 0, "STATUS disabled");
+        enable_queue(queue, 4);
+        post_commands(queue, 10);
+      end
+    end
+    wait_quiet("errors recovered");
+  endtask
+
+  // Disable queues with commands buffered and in flight
+  task automatic test_disable(int queues);
+    int chosen[$];
+    int queue;
+    $display("[%0d] disable under traffic on %0d queues", cycle, queues);
+    foreach (q_enabled[i]) if (q_enabled[i]) chosen.push_back(i);
+    op_ready_pct  = 5;
+    ctr_ready_pct = 5;
+    foreach (chosen[i]) post_commands(chosen[i], $urandom_range(4, 20));
+    repeat (60) @(negedge clk);
+    for (int i = 0; i < queues && i < chosen.size(); i++) begin
+      disable_queue(chosen[i]);
+      repeat ($urandom_range(20)) @(negedge clk);
+    end
+    op_ready_pct  = 80;
+    ctr_ready_pct = 80;
+    wait_quiet("disable");
+    foreach (chosen[i]) begin
+      queue = chosen[i];
+      if (!q_enabled[queue]) begin
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h0, 0, "STATUS after drain");
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h0c), {16'h0, q_eq[queue], 8'h00}, 0,
+                   "CONTROL after drain");
+      end
+    end
+  endtask
+
+  task automatic disable_all();
+    foreach (q_enabled[i]) begin
+      if (q_enabled[i] && !q_draining[i]) disable_queue(i);
+    end
+    wait_quiet("all disabled");
+  endtask
+
+  // One command a cycle from the buffer, and close to it from the rings
+  task automatic test_rate();
+    int queues;
+    int burst;
+    int count;
+    longint start;
+    longint last;
+    queues = (Queues >= 32) ? 32 : Queues;
+    $display("[%0d] issue rate over %0d queues", cycle, queues);
+    puts_only = 1'b1;
+    min_latency = 2;
+    max_latency = 6;
+    data_valid_pct = 100;
+    req_ready_pct = 100;
+    release_pct = 0;
+    op_ready_pct = 0;
+    for (int queue = 0; queue < queues; queue++) begin
+      enable_queue(queue, 8);
+      post_commands(queue, 200);
+    end
+
+    // Fill the buffer, then open the output
+    do begin
+      last = last_progress;
+      repeat (100) @(negedge clk);
+    end while (last_progress != last || fetch_req_valid);
+    @(negedge clk);
+    op_ready_pct = 100;
+    op_ready = 1'b1;
+    burst = 0;
+    start = 0;
+    while (burst < 150) begin
+      @(posedge clk);
+      if (op_valid && op_ready) begin
+        if (start == 0) start = cycle;
+        burst++;
+      end else if (start != 0) begin
+        fail($sformatf("gap in issue from a full buffer after %0d commands", burst));
+      end
+    end
+    $display("[%0d] %0d commands on consecutive cycles", cycle, burst);
+
+    // Steady state with the rings feeding the buffer
+    count = 0;
+    start = cycle;
+    repeat (2000) begin
+      @(posedge clk);
+      if (op_valid && op_ready) count++;
+    end
+    $display("[%0d] %0d commands in 2000 cycles", cycle, count);
+    if (count < 1800) fail($sformatf("issue rate %0d in 2000 cycles", count));
+    puts_only = 1'b0;
+    min_latency = 4;
+    max_latency = 40;
+    data_valid_pct = 85;
+    req_ready_pct = 80;
+    op_ready_pct = 80;
+    wait_quiet("rate");
+    disable_all();
+  endtask
+
+  // Reset in mid-traffic, then a register access in the first cycle out of reset
+  task automatic test_reset();
+    int queue;
+    logic [31:0] rdata;
+    bit error;
+    $display("[%0d] reset in mid-traffic", cycle);
+    for (int i = 0; i < 6; i++) begin
+      do queue = random_queue(); while (q_enabled[queue]);
+      enable_queue(queue, 5);
+      post_commands(queue, 20);
+    end
+    repeat ($urandom_range(5, 40)) @(negedge clk);
+    release_pct = 0;
+    do_reset(3);
+    reg_req.write  = 1'b0;
+    reg_req.window = WIN_QUEUE;
+    reg_req.addr   = queue_reg(queue, 'h18);
+    reg_req.wdata  = 0;
+    reg_req.wstrb  = 4'hf;
+    reg_req_valid  = 1'b1;
+    // The request is held from the first cycle until the unit takes it
+    begin
+      int waited = 0;
+      do begin
+        @(posedge clk);
+        if (++waited > 3) fail("register request held from reset not taken");
+      end while (!reg_req_ready);
+    end
+    @(negedge clk);
+    reg_req_valid = 1'b0;
+    do @(posedge clk); while (!reg_rsp_valid);
+    if (reg_rsp.rdata !== 32'h0 || reg_rsp.error) fail("STATUS after reset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'h0, 0, "PRODUCER after reset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h08), 32'h0, 0, "RING_SIZE after reset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h0c), 32'h0, 0, "CONTROL after reset");
+    repeat (4) @(negedge clk);
+    if (!idle) fail("not idle after reset");
+    release_pct = 5;
+  endtask
+
+  // Clock enable low in mid-traffic
+  task automatic test_clock_gate();
+    $display("[%0d] clock enable low in mid-traffic", cycle);
+    for (int i = 0; i < 10; i++) begin
+      repeat ($urandom_range(3, 30)) @(negedge clk);
+      clk_en = 1'b0;
+      repeat ($urandom_range(1, 10)) @(negedge clk);
+      clk_en = 1'b1;
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int traffic_queues;
+    if (!$value$plusargs("testname=%s", test_name)) test_name = "trm_frontend";
+    reg_req_valid = 1'b0;
+    reg_req = '0;
+    fetch_data = '0;
+    post_done_queue = '0;
+    release_op = '0;
+    reset_models();
+    do_reset(4);
+    traffic_queues = (Queues >= 64) ? 40 : Queues - 4;
+    $display("[%0d] %s: %0d queues, %0d command slots", cycle, test_name, Queues, CmdSlots);
+
+    test_registers();
+    release_pct = 5;
+    test_traffic(traffic_queues, 300, "traffic");
+    test_fence_cap();
+    fork
+      test_clock_gate();
+      begin
+        int queue;
+        for (int i = 0; i < 100; i++) begin
+          do queue = random_queue(); while (!q_enabled[queue]);
+          post_commands(queue, $urandom_range(1, 6));
+        end
+      end
+    join
+    wait_quiet("clock gating");
+    test_disable(6);
+    disable_all();
+    test_errors(4);
+    disable_all();
+    release_pct = 0;
+    test_rate();
+    release_pct = 5;
+    test_reset();
+    test_traffic(8, 100, "after reset");
+    disable_all();
+
+    $display("[%0d] %0d ops, %0d counter commands, %0d released, %0d queue events", cycle,
+             ops_seen, ctrs_seen, released_seen, queue_events_seen);
+    $display("[%0d] %0d fences, %0d cancelled, %0d malformed, %0d reads, %0d beats", cycle,
+             fences_seen, cancels_seen, malformed_seen, reads_seen, beats_sent);
+    $display("[%0d] %0d fetch errors", cycle, fetch_errors_seen);
+    if (cancels_seen == 0 || malformed_seen == 0 || released_seen == 0 || fences_seen == 0 ||
+        fetch_errors_seen == 0) begin
+      fail("a class of commands was never seen");
+    end
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule
