@@ -60,10 +60,15 @@ module trm_tracker_map
   logic [MapAddrW-1:0] word_q;
   logic [BitW-1:0] bit_q;
   logic [BitW-1:0] lookup_bit_q;
+  logic lookup_cleared_q;
+  logic [MapAddrW:0] clear_ptr_q;
+  logic clearing;
+  logic clear_we;
 
   logic ram_we;
   logic ram_re;
   logic [MapAddrW-1:0] ram_raddr;
+  logic [MapAddrW-1:0] ram_waddr;
   logic [MapWordW-1:0] ram_wdata;
   logic [MapWordW-1:0] ram_rdata;
 
@@ -119,7 +124,7 @@ module trm_tracker_map
         end
       end
       MapDrain: begin
-        if (!issue_busy_i) begin
+        if (!issue_busy_i && !clearing) begin
           state_d = MapRead;
         end
       end
@@ -163,11 +168,29 @@ module trm_tracker_map
   // Share the read port between the issue lookup and the update
   assign ram_re = (state_q == MapRead) || lookup_valid_i;
   assign ram_raddr = (state_q == MapRead) ? word_q : lookup_index[MapIndexW-1:BitW];
-  assign ram_we = (state_q == MapWrite) && (kind_q != MapFetch);
+  assign ram_we = ((state_q == MapWrite) && (kind_q != MapFetch)) || clear_we;
+
+  // Clear the map after reset one word per cycle, so words not yet cleared
+  // read as zero and updates wait until the sweep is done
+  assign clearing = (clear_ptr_q != (MapAddrW + 1)'(MapWords));
+  assign clear_we = clearing && (state_q != MapWrite);
+  assign ram_waddr = clear_we ? clear_ptr_q[MapAddrW-1:0] : word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_ptr_q <= '0;
+    end else if (clear_we) begin
+      clear_ptr_q <= clear_ptr_q + 1'b1;
+    end
+  end
 
   always_comb begin
-    ram_wdata = ram_rdata;
-    ram_wdata[bit_q] = (kind_q == MapSet);
+    if (clear_we) begin
+      ram_wdata = '0;
+    end else begin
+      ram_wdata = ram_rdata;
+      ram_wdata[bit_q] = (kind_q == MapSet);
+    end
   end
 
   trm_ram_1r1w #(
@@ -176,20 +199,24 @@ module trm_tracker_map
   ) u_map (
       .clk_i  (clk_i),
       .we_i   (ram_we),
-      .waddr_i(word_q),
+      .waddr_i(ram_waddr),
       .wdata_i(ram_wdata),
       .re_i   (ram_re),
       .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
 
-  always_ff @(posedge clk_i) begin
-    if (lookup_valid_i) begin
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_bit_q <= '0;
+      lookup_cleared_q <= 1'b0;
+    end else if (lookup_valid_i) begin
       lookup_bit_q <= lookup_index[BitW-1:0];
+      lookup_cleared_q <= ((MapAddrW + 1)'(lookup_index[MapIndexW-1:BitW]) < clear_ptr_q);
     end
   end
 
-  assign lookup_failed_o = ram_rdata[lookup_bit_q];
+  assign lookup_failed_o = lookup_cleared_q && ram_rdata[lookup_bit_q];
 
   // Take the notice once its bit is written
   assign fail_ready_o = clk_en_i && (state_q == MapWrite) && from_notice_q;
@@ -236,6 +263,7 @@ module trm_tracker_map
   assign idle_o = (state_q == MapIdle) && !rsp_valid_q;
 
   // Checks
+  `TRM_ASSERT(ClearBeforeUpdate_A, (state_q == MapRead) |-> !clearing)
   `TRM_ASSERT(ReadPortFree_A, (state_q == MapRead) |-> !lookup_valid_i)
   `TRM_ASSERT(WriteAfterRead_A, (state_q == MapWrite) |-> ($past(state_q) == MapRead))
   `TRM_ASSERT(DrainedBeforeRead_A, (state_q == MapRead) |-> !issue_busy_i)
