@@ -13,7 +13,8 @@ module tb_trm_target_memory;
     KIND_PUT,
     KIND_INLINE,
     KIND_ATOMIC,
-    KIND_FAILED
+    KIND_FAILED,
+    KIND_GET
   } kind_e;
 
   typedef struct {
@@ -54,6 +55,12 @@ module tb_trm_target_memory;
     trm_arsp_t rsp;
     longint    due;
   } arsp_entry_t;
+
+  typedef struct {
+    trm_rd_req_t req;
+    int unsigned beat;
+    longint      due;
+  } read_t;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -192,26 +199,36 @@ module tb_trm_target_memory;
   int unsigned             max_grant_delay;
   bit                      in_reset;
 
-  req_t                    reqs              [int];
-  int                      byte_owner        [logic          [     63:0]];
-  logic        [      7:0] byte_value        [logic          [     63:0]];
-  int unsigned             byte_writes       [logic          [     63:0]];
-  bit                      slot_busy         [int unsigned];
-  int unsigned             held_slots        [$];
+  req_t                    reqs               [int];
+  int                      byte_owner         [logic          [     63:0]];
+  logic        [      7:0] byte_value         [logic          [     63:0]];
+  int unsigned             byte_writes        [logic          [     63:0]];
+  bit                      slot_busy          [int unsigned];
+  int unsigned             held_slots         [$];
   logic        [     63:0] next_addr;
   int unsigned             next_tag;
 
-  trm_beat_t               beat_q            [$];
-  trm_areq_t               areq_expected     [$];
-  burst_t                  bursts            [$];
-  bresp_t                  bresps            [$];
-  grant_t                  grants            [$];
-  bit                      lock_held         [int unsigned];
-  logic        [AddrW-1:8] lock_block        [int unsigned];
-  int unsigned             block_held        [logic          [AddrW-1:8]];
-  int unsigned             block_writing     [logic          [AddrW-1:8]];
-  int unsigned             block_written     [logic          [AddrW-1:8]];
-  arsp_entry_t             arsps             [$];
+  trm_beat_t               beat_q             [$];
+  trm_areq_t               areq_expected      [$];
+  burst_t                  bursts             [$];
+  bresp_t                  bresps             [$];
+  grant_t                  grants             [$];
+  bit                      lock_held          [int unsigned];
+  logic        [AddrW-1:8] lock_block         [int unsigned];
+  int unsigned             block_held         [logic          [AddrW-1:8]];
+  int unsigned             block_writing      [logic          [AddrW-1:8]];
+  int unsigned             block_written      [logic          [AddrW-1:8]];
+  arsp_entry_t             arsps              [$];
+  read_t                   reads              [$];
+  bit                      read_pending;
+  int                      payload_tag;
+  int unsigned             payload_beat;
+  int unsigned             read_errors_rsp;
+  int unsigned             stat_gets;
+  int unsigned             stat_read_beats;
+  int unsigned             get_percent;
+  int unsigned             read_error_percent;
+  logic        [     63:0] memory_seed;
 
   bit                      treq_pending;
   bit                      beat_pending;
@@ -243,6 +260,22 @@ module tb_trm_target_memory;
       $fatal(1, "FAIL %s too many errors", name);
     end
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Host memory read by gets: contents and read errors follow from the address
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [7:0] memory_byte(logic [63:0] addr);
+    logic [63:0] mixed;
+    mixed = (addr ^ memory_seed) * 64'h9e37_79b9_7f4a_7c15;
+    return mixed[63:56];
+  endfunction
+
+  function automatic bit read_fails(logic [63:0] beat_addr);
+    logic [63:0] mixed;
+    mixed = ((beat_addr >> 6) ^ ~memory_seed) * 64'hc2b2_ae3d_27d4_eb4f;
+    return (int'(mixed[63:57]) % 100) < int'(read_error_percent);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Request generation
@@ -314,6 +347,14 @@ module tb_trm_target_memory;
       endcase
       r.hdr.remote_addr = random64();
       r.hdr.length = 16'($urandom_range(4096, 1));
+    end else if (chance(get_percent)) begin
+      r.kind = KIND_GET;
+      r.hdr.pkt_type = PKT_GET;
+      r.hdr.flags.last_segment = 1'($urandom());
+      length = random_length();
+      r.hdr.remote_addr = {random64() >> 12, 12'($urandom_range(MaxSegBytes - length))};
+      r.hdr.length = 16'(length);
+      stat_gets++;
     end else if (chance(atomic_percent)) begin
       trm_pkt_atomic_t fields;
       r.kind = KIND_ATOMIC;
@@ -597,6 +638,73 @@ module tb_trm_target_memory;
     block_written[e.block]++;
   endtask
 
+  task automatic on_rd_req();
+    logic [63:0] a;
+    a = rd_req_o.addr;
+    if (a[5:0] != 0 || rd_req_o.beats == 0 || int'(rd_req_o.beats) > MaxBurstBeats
+        || int'(a[7:6]) + int'(rd_req_o.beats) > MaxBurstBeats) begin
+      report_error($sformatf("bad read at %h of %0d beats", a, rd_req_o.beats));
+    end
+    reads.push_back('{req: rd_req_o, beat: 0,
+                    due: cycle + longint'($urandom_range(max_b_latency))});
+  endtask
+
+  // Check one payload beat of a get response against host memory
+  task automatic on_payload();
+    req_t             r;
+    logic [     63:0] local_base;
+    logic [     63:0] local_addr;
+    logic [     63:0] remote;
+    logic [KeepW-1:0] keep;
+    bit               poison;
+    r = reqs[payload_tag];
+    local_base = {r.hdr.local_addr[63:6], 6'd0} + 64'(64 * payload_beat);
+    keep = '0;
+    poison = 1'b0;
+    for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+      local_addr = local_base + 64'(lane);
+      if (local_addr >= r.hdr.local_addr && local_addr < r.hdr.local_addr + 64'(r.hdr.length)) begin
+        keep[lane] = 1'b1;
+        remote = r.hdr.remote_addr + (local_addr - r.hdr.local_addr);
+        poison |= read_fails({remote[63:6], 6'd0});
+        if (rsp_tx_o.data[8*lane+:8] !== memory_byte(remote)) begin
+          report_error($sformatf(
+                       "get byte at %h is %h, expected %h",
+                       remote,
+                       rsp_tx_o.data[8*lane+:8],
+                       memory_byte(
+                           remote
+                       )
+                       ));
+        end
+      end
+    end
+    if (keep == '0) begin
+      report_error("get payload beat beyond the segment");
+    end
+    if (rsp_tx_o.keep != keep || rsp_tx_o.poison != poison || rsp_tx_o.dest != r.hdr.src_node) begin
+      report_error($sformatf(
+                   "get payload beat %0d keep %h poison %b, expected %h %b",
+                   payload_beat,
+                   rsp_tx_o.keep,
+                   rsp_tx_o.poison,
+                   keep,
+                   poison
+                   ));
+    end
+    payload_beat++;
+    if (rsp_tx_o.last != ((local_base + 64) >= r.hdr.local_addr + 64'(r.hdr.length))) begin
+      report_error("get payload last flag misplaced");
+    end
+    if (rsp_tx_o.last) begin
+      slot_busy[r.slot] = 1'b0;
+      reqs.delete(payload_tag);
+      payload_tag = -1;
+      answered++;
+      last_progress = cycle;
+    end
+  endtask
+
   // Compare a response with the model of its request
   task automatic on_rsp();
     trm_pkt_hdr_t           h;
@@ -620,6 +728,17 @@ module tb_trm_target_memory;
     endcase
     case (r.kind)
       KIND_FAILED: expected_status = r.check;
+      KIND_GET: begin
+        logic [63:0] first;
+        logic [63:0] last;
+        expected_status = ST_OK;
+        first = {r.hdr.remote_addr[63:6], 6'd0};
+        last = r.hdr.remote_addr + 64'(r.hdr.length) - 1;
+        for (logic [63:0] b = first; b <= last; b += 64) begin
+          if (read_fails(b)) expected_status = ST_TARGET_READ;
+        end
+        if (expected_status == ST_TARGET_READ) read_errors_rsp++;
+      end
       KIND_ATOMIC: begin
         if (!r.arsp_seen) begin
           report_error("atomic response before its result");
@@ -665,14 +784,19 @@ module tb_trm_target_memory;
     if (u.operand != expected_value || u.compare != '0 || u.reserved != '0) begin
       report_error($sformatf("response upper half %h", u));
     end
-    if (rsp_tx_o.keep != '1 || rsp_tx_o.last != 1'b1 || rsp_tx_o.dest != r.hdr.src_node
-        || rsp_tx_o.poison != 1'b0) begin
+    if (rsp_tx_o.keep != '1 || rsp_tx_o.last != (r.kind != KIND_GET)
+        || rsp_tx_o.dest != r.hdr.src_node || rsp_tx_o.poison != 1'b0) begin
       report_error("response sideband wrong");
     end
-    slot_busy[r.slot] = 1'b0;
-    reqs.delete(int'(h.tag));
-    answered++;
-    last_progress = cycle;
+    if (r.kind == KIND_GET) begin
+      payload_tag  = int'(h.tag);
+      payload_beat = 0;
+    end else begin
+      slot_busy[r.slot] = 1'b0;
+      reqs.delete(int'(h.tag));
+      answered++;
+      last_progress = cycle;
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -708,7 +832,7 @@ module tb_trm_target_memory;
       end
       if (err_o.valid) begin
         err_reports++;
-        if (err_o.unit != UNIT_TARGET_MEMORY || err_o.code != ST_TARGET_WRITE) begin
+        if (err_o.unit != UNIT_TARGET_MEMORY || !(err_o.code inside {ST_TARGET_WRITE, ST_TARGET_READ})) begin
           report_error($sformatf("error report %p", err_o));
         end
       end
@@ -741,9 +865,16 @@ module tb_trm_target_memory;
       end
       if (wr_req_valid_o && wr_req_ready_i) on_wr_req();
       if (wr_data_valid_o && wr_data_ready_i) on_wr_data();
-      if (rsp_tx_valid_o && rsp_tx_ready_i) on_rsp();
-      if (rd_req_valid_o) begin
-        report_error("read request without a get");
+      if (rsp_tx_valid_o && rsp_tx_ready_i) begin
+        if (payload_tag >= 0) on_payload();
+        else on_rsp();
+      end
+      if (rd_req_valid_o && rd_req_ready_i) on_rd_req();
+      if (rd_data_valid_i && rd_data_ready_o) begin
+        stat_read_beats++;
+        reads[0].beat++;
+        if (reads[0].beat == int'(reads[0].req.beats)) void'(reads.pop_front());
+        read_pending = 1'b0;
       end
     end
   end
@@ -760,6 +891,20 @@ module tb_trm_target_memory;
     lock_req_ready_i = chance(ready_percent);
     lock_rel_ready_i = chance(ready_percent);
     rsp_tx_ready_i = chance(ready_percent);
+    rd_req_ready_i = chance(ready_percent);
+
+    // Read data in request order once due
+    if (!read_pending && reads.size() != 0 && reads[0].due <= cycle && chance(valid_percent)) begin
+      logic [63:0] a;
+      a = reads[0].req.addr + 64'(64 * reads[0].beat);
+      for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+        rd_data_i.data[8*lane+:8] = memory_byte(a + 64'(lane));
+      end
+      rd_data_i.resp = read_fails(a) ? (chance(50) ? AxiSlvErr : AxiDecErr) : AxiOkay;
+      rd_data_i.last = (reads[0].beat == int'(reads[0].req.beats) - 1);
+      read_pending   = 1'b1;
+    end
+    rd_data_valid_i = read_pending;
 
     // Next request once a slot is held
     if (!treq_pending && held_slots.size() != 0 && (issued + 1 <= num_requests) && chance(
@@ -861,6 +1006,11 @@ module tb_trm_target_memory;
     block_writing.delete();
     block_written.delete();
     arsps.delete();
+    reads.delete();
+    read_pending = 1'b0;
+    payload_tag = -1;
+    read_errors_rsp = 0;
+    rd_data_valid_i = 1'b0;
     issued = 0;
     answered = 0;
     write_errors_sent = 0;
@@ -889,15 +1039,20 @@ module tb_trm_target_memory;
     end
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = 600;
     if (!$value$plusargs("mid_reset=%d", mid_reset_at)) mid_reset_at = 0;
-    poison_percent  = 8;
-    error_percent   = 4;
-    failed_percent  = 8;
-    atomic_percent  = 12;
-    inline_percent  = 30;
-    ready_percent   = 40 + $urandom_range(60);
-    valid_percent   = 50 + $urandom_range(50);
-    max_b_latency   = 20 + $urandom_range(200);
+    poison_percent = 8;
+    error_percent = 4;
+    failed_percent = 8;
+    atomic_percent = 12;
+    inline_percent = 30;
+    ready_percent = 40 + $urandom_range(60);
+    valid_percent = 50 + $urandom_range(50);
+    max_b_latency = 20 + $urandom_range(200);
     max_grant_delay = $urandom_range(30);
+    get_percent = 20;
+    read_error_percent = 2;
+    memory_seed = random64();
+    stat_gets = 0;
+    stat_read_beats = 0;
     $display(
         "%s: %0d requests, ready %0d%%, valid %0d%%, write latency up to %0d, grant delay up to %0d",
         name, num_requests, ready_percent, valid_percent, max_b_latency, max_grant_delay);
@@ -984,13 +1139,17 @@ module tb_trm_target_memory;
     if (grants.size() != 0 || bursts.size() != 0 || bresps.size() != 0) begin
       report_error("locks or writes left over");
     end
-    if (err_reports != write_error_acks) begin
-      report_error($sformatf(
-                   "%0d error reports for %0d failed writes", err_reports, write_error_acks));
+    if (err_reports != write_error_acks + read_errors_rsp) begin
+      report_error(
+          $sformatf(
+          "%0d error reports for %0d failed writes", err_reports, write_error_acks + read_errors_rsp
+          ));
     end
-    if (stat_bursts == 0 || stat_poisoned == 0 || write_errors_sent == 0) begin
+    if (stat_bursts == 0 || stat_poisoned == 0 || write_errors_sent == 0 || stat_gets == 0) begin
       report_error("too little traffic");
     end
+    $display("%s: %0d gets, %0d read beats, %0d read errors", name, stat_gets, stat_read_beats,
+             read_errors_rsp);
     $display("%s: %0d requests, %0d bursts, %0d beats, %0d locks, %0d poisoned, %0d write errors",
              name, num_requests, stat_bursts, stat_beats, stat_locks, stat_poisoned,
              write_errors_sent);

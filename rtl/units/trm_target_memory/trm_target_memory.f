@@ -1,4 +1,5 @@
 rtl/units/trm_target_memory/trm_target_memory_pkg.sv
 rtl/units/trm_target_memory/trm_target_memory_put.sv
+rtl/units/trm_target_memory/trm_target_memory_get.sv
 rtl/units/trm_target_memory/trm_target_memory_rsp.sv
 rtl/units/trm_target_memory/trm_target_memory.sv

@@ -146,6 +146,10 @@ module trm_target_memory
   logic                          treq_fire;
   logic                          is_put;
   logic                          is_atomic;
+  logic                          is_get;
+  logic                          get_push;
+  logic                          get_ready;
+  trm_tm_get_t                   get_new;
   logic                          passed;
   logic                          check_push;
   logic                          check_ready;
@@ -162,11 +166,12 @@ module trm_target_memory
   logic            [PageLsb-1:0] seg_start;
   logic            [PageLsb-1:0] seg_last;
 
-  assign treq_ready_o = clk_en_i && check_ready && put_ready && areq_fifo_ready;
+  assign treq_ready_o = clk_en_i && check_ready && put_ready && get_ready && areq_fifo_ready;
   assign treq_fire = treq_valid_i && treq_ready_o;
   assign passed = (treq_i.check == ST_OK);
   assign is_put = (treq_i.hdr.pkt_type == PKT_PUT);
   assign is_atomic = (treq_i.hdr.pkt_type == PKT_ATOMIC);
+  assign is_get = (treq_i.hdr.pkt_type == PKT_GET);
 
   // Keep what the response copies
   always_comb begin
@@ -183,11 +188,10 @@ module trm_target_memory
     hdr_new.local_addr = treq_i.hdr.local_addr;
   end
 
-  // Answer failed checks at once. Gets are answered with a read error until the
-  // read path exists, so that no requester waits forever.
-  assign check_push = treq_fire && !(passed && (is_put || is_atomic));
+  // Answer failed checks at once
+  assign check_push = treq_fire && !passed;
   assign check_new.slot = treq_i.slot;
-  assign check_new.status = passed ? ST_TARGET_READ : treq_i.check;
+  assign check_new.status = treq_i.check;
 
   // Split the put segment by beats within its page
   assign seg_start = treq_i.hdr.remote_addr[PageLsb-1:0];
@@ -203,6 +207,25 @@ module trm_target_memory
     put_new.last_lane = seg_last[LaneW-1:0];
     put_new.inline_data = treq_i.hdr.flags.inline_data;
     put_new.inline_bytes = treq_i.upper;
+  end
+
+  // Place the get's data by the initiator's address
+  logic [LaneW-1:0] local_lane;
+  logic [PageLsb:0] local_last;
+  assign local_lane = treq_i.hdr.local_addr[LaneW-1:0];
+  assign local_last = (PageLsb + 1)'(local_lane) + (PageLsb + 1)'(treq_i.hdr.length) - 1'b1;
+  assign get_push   = treq_fire && passed && is_get;
+
+  always_comb begin
+    get_new.slot = treq_i.slot;
+    get_new.page = treq_i.hdr.remote_addr[AddrW-1:PageLsb];
+    get_new.first_beat = seg_start[PageLsb-1:LaneW];
+    get_new.last_beat = seg_last[PageLsb-1:LaneW];
+    get_new.shift = seg_start[LaneW-1:0] - local_lane;
+    get_new.lead = (seg_start[LaneW-1:0] < local_lane);
+    get_new.out_beats = SegBeatsW'(local_last[PageLsb:LaneW]) + 1'b1;
+    get_new.first_lane = local_lane;
+    get_new.last_lane = local_last[LaneW-1:0];
   end
 
   // Forward atomics in arrival order
@@ -242,16 +265,10 @@ module trm_target_memory
   assign areq_o = areq_head;
   assign areq_fire = areq_valid_o && areq_ready_i;
 
-  // Read path is not built yet
-  assign rd_req_valid_o = 1'b0;
-  assign rd_req_o = '0;
-  assign rd_data_ready_o = 1'b0;
-
   // The compare field and the register request are not needed, the latter
   // because the window holds no registers
   logic unused_inputs;
-  assign unused_inputs = ^{atomic_fields.reserved, reg_req_i, rd_req_ready_i, rd_data_valid_i,
-                           rd_data_i, areq_count};
+  assign unused_inputs = ^{atomic_fields.reserved, reg_req_i, areq_count};
 
   // ---------------------------------------------------------------------------
   // Put writes and responses
@@ -265,6 +282,35 @@ module trm_target_memory
   trm_tm_done_t poison;
   logic         put_busy;
   logic         rsp_busy;
+  logic         get_busy;
+  logic         get_done_valid;
+  logic         get_done_ready;
+  trm_tm_done_t get_done;
+  logic         payload_valid;
+  logic         payload_ready;
+  trm_beat_t    payload;
+
+  trm_target_memory_get u_get (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .get_valid_i    (get_push),
+      .get_ready_o    (get_ready),
+      .get_i          (get_new),
+      .rd_req_valid_o (rd_req_valid_o),
+      .rd_req_ready_i (rd_req_ready_i),
+      .rd_req_o       (rd_req_o),
+      .rd_data_valid_i(rd_data_valid_i),
+      .rd_data_ready_o(rd_data_ready_o),
+      .rd_data_i      (rd_data_i),
+      .done_valid_o   (get_done_valid),
+      .done_ready_i   (get_done_ready),
+      .done_o         (get_done),
+      .payload_valid_o(payload_valid),
+      .payload_ready_i(payload_ready),
+      .payload_o      (payload),
+      .busy_o         (get_busy)
+  );
 
   trm_target_memory_put u_put (
       .clk_i           (clk_i),
@@ -304,32 +350,38 @@ module trm_target_memory
   );
 
   trm_target_memory_rsp u_rsp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clk_en_i      (clk_en_i),
-      .node_id_i     (node_id_i),
-      .hdr_write_i   (treq_fire),
-      .hdr_slot_i    (treq_i.slot),
-      .hdr_i         (hdr_new),
-      .check_valid_i (check_push),
-      .check_ready_o (check_ready),
-      .check_i       (check_new),
-      .done_valid_i  (done_valid),
-      .done_ready_o  (done_ready),
-      .done_i        (done),
-      .poison_valid_i(poison_valid),
-      .poison_ready_o(poison_ready),
-      .poison_i      (poison),
-      .arsp_valid_i  (arsp_valid_i),
-      .arsp_ready_o  (arsp_ready_o),
-      .arsp_i        (arsp_i),
-      .rsp_tx_valid_o(rsp_tx_valid_o),
-      .rsp_tx_ready_i(rsp_tx_ready_i),
-      .rsp_tx_o      (rsp_tx_o),
-      .slot_free_o   (slot_free),
-      .slot_free_id_o(slot_free_id),
-      .err_o         (err_o),
-      .busy_o        (rsp_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .node_id_i      (node_id_i),
+      .hdr_write_i    (treq_fire),
+      .hdr_slot_i     (treq_i.slot),
+      .hdr_i          (hdr_new),
+      .check_valid_i  (check_push),
+      .check_ready_o  (check_ready),
+      .check_i        (check_new),
+      .done_valid_i   (done_valid),
+      .done_ready_o   (done_ready),
+      .done_i         (done),
+      .poison_valid_i (poison_valid),
+      .poison_ready_o (poison_ready),
+      .poison_i       (poison),
+      .arsp_valid_i   (arsp_valid_i),
+      .arsp_ready_o   (arsp_ready_o),
+      .arsp_i         (arsp_i),
+      .get_valid_i    (get_done_valid),
+      .get_ready_o    (get_done_ready),
+      .get_i          (get_done),
+      .payload_valid_i(payload_valid),
+      .payload_ready_o(payload_ready),
+      .payload_i      (payload),
+      .rsp_tx_valid_o (rsp_tx_valid_o),
+      .rsp_tx_ready_i (rsp_tx_ready_i),
+      .rsp_tx_o       (rsp_tx_o),
+      .slot_free_o    (slot_free),
+      .slot_free_id_o (slot_free_id),
+      .err_o          (err_o),
+      .busy_o         (rsp_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -381,7 +433,7 @@ module trm_target_memory
     end
   end
 
-  assign idle_o = (in_flight_q == '0) && !put_busy && !rsp_busy && !areq_valid && !reg_rsp_valid_q
+  assign idle_o = (in_flight_q == '0) && !put_busy && !get_busy && !rsp_busy && !areq_valid && !reg_rsp_valid_q
                   && !slot_valid_o;
 
   // ---------------------------------------------------------------------------
@@ -400,6 +452,9 @@ module trm_target_memory
       put_push |-> ((treq_i.hdr.length != '0) && ((32'(seg_start) + 32'(treq_i.hdr.length)) <= MaxSegBytes)))
   `TRM_ASSERT(InlineLength_A,
               (put_push && put_new.inline_data) |-> (32'(treq_i.hdr.length) <= InlineBytes))
+  `TRM_ASSERT(
+      GetLengthInPage_A,
+      get_push |-> ((treq_i.hdr.length != '0) && ((32'(seg_start) + 32'(treq_i.hdr.length)) <= MaxSegBytes)))
   `TRM_ASSERT(InlineHasNoPayload_A, (put_push && put_new.inline_data) |-> !treq_i.has_payload)
   `TRM_ASSERT_KNOWN(TreqValidKnown_A, treq_valid_i)
   `TRM_ASSERT_KNOWN(SlotReadyKnown_A, slot_ready_i)

@@ -12,6 +12,10 @@ package trm_target_memory_pkg;
 `endif
   localparam int unsigned BufIdxW = $clog2(BufBeats);
 
+  // Get data buffer, one whole segment in the initiator's lanes and more
+  localparam int unsigned GetBufBeats = 128;
+  localparam int unsigned GetBufIdxW = $clog2(GetBufBeats);
+
   // Address split of a segment, which never crosses a 4 KB page
   localparam int unsigned PageLsb = $clog2(MaxSegBytes);
   localparam int unsigned LaneW = $clog2(BeatBytes);
@@ -74,6 +78,27 @@ package trm_target_memory_pkg;
     logic [BlockIdxW-1:0]   first_block;
     logic [BlockIdxW-1:0]   last_block;
   } trm_tm_lock_seg_t;
+
+  // Get segment as it leaves the request stage. Output beat j takes the
+  // source bytes from shift onwards of source beats j - lead and j - lead + 1.
+  typedef struct packed {
+    logic [RspSlotW-1:0]    slot;
+    logic [AddrW-1:PageLsb] page;
+    logic [BeatIdxW-1:0]    first_beat;
+    logic [BeatIdxW-1:0]    last_beat;
+    logic [LaneW-1:0]       shift;
+    logic                   lead;
+    logic [SegBeatsW-1:0]   out_beats;
+    logic [LaneW-1:0]       first_lane;
+    logic [LaneW-1:0]       last_lane;
+  } trm_tm_get_t;
+
+  // Get segment whose data is buffered
+  typedef struct packed {
+    logic [SegBeatsW-1:0] out_beats;
+    logic [LaneW-1:0]     first_lane;
+    logic [LaneW-1:0]     last_lane;
+  } trm_tm_get_seg_t;
 
   // Work for the data streamer: one burst, or buffer beats to drop
   typedef struct packed {

@@ -30,6 +30,14 @@ module trm_target_memory_rsp
     input  logic         arsp_valid_i,
     output logic         arsp_ready_o,
     input  trm_arsp_t    arsp_i,
+    input  logic         get_valid_i,
+    output logic         get_ready_o,
+    input  trm_tm_done_t get_i,
+
+    // Get payload, in the order of the get responses
+    input  logic      payload_valid_i,
+    output logic      payload_ready_o,
+    input  trm_beat_t payload_i,
 
     // Response channel
     output logic      rsp_tx_valid_o,
@@ -44,11 +52,12 @@ module trm_target_memory_rsp
     output logic     busy_o
 );
 
-  localparam int unsigned NumSources = 4;
+  localparam int unsigned NumSources = 5;
   localparam int unsigned SrcCheck = 0;
   localparam int unsigned SrcDone = 1;
   localparam int unsigned SrcPoison = 2;
   localparam int unsigned SrcAtomic = 3;
+  localparam int unsigned SrcGet = 4;
   localparam int unsigned SourceW = $clog2(NumSources);
   localparam int unsigned InFifoDepth = 2;
   localparam int unsigned OutFifoDepth = 3;
@@ -58,12 +67,14 @@ module trm_target_memory_rsp
     logic [RspSlotW-1:0] slot;
     trm_status_e         status;
     logic [63:0]         value;
+    logic                payload;
   } ready_t;
 
   typedef struct packed {
     logic [RspSlotW-1:0] slot;
     trm_pkt_hdr_t        hdr;
     logic [63:0]         value;
+    logic                payload;
   } out_t;
 
   // ---------------------------------------------------------------------------
@@ -124,20 +135,37 @@ module trm_target_memory_rsp
       .count_o    (arsp_count)
   );
 
-  assign src_valid[SrcCheck] = check_valid;
-  assign src_data[SrcCheck] = '{slot: check_head.slot, status: check_head.status, value: '0};
-  assign src_valid[SrcDone] = done_valid_i;
-  assign src_data[SrcDone] = '{slot: done_i.slot, status: done_i.status, value: '0};
-  assign src_valid[SrcPoison] = poison_valid_i;
-  assign src_data[SrcPoison] = '{slot: poison_i.slot, status: poison_i.status, value: '0};
-  assign src_valid[SrcAtomic] = arsp_valid;
-  assign src_data[SrcAtomic] = '{
-          slot: arsp_head.slot,
-          status: arsp_head.status,
-          value: arsp_head.value
-      };
+  always_comb begin
+    src_valid[SrcCheck] = check_valid;
+    src_data[SrcCheck] = '{
+        slot: check_head.slot,
+        status: check_head.status,
+        value: '0,
+        payload: 1'b0
+    };
+    src_valid[SrcDone] = done_valid_i;
+    src_data[SrcDone] = '{slot: done_i.slot, status: done_i.status, value: '0, payload: 1'b0};
+    src_valid[SrcPoison] = poison_valid_i;
+    src_data[SrcPoison] = '{
+        slot: poison_i.slot,
+        status: poison_i.status,
+        value: '0,
+        payload: 1'b0
+    };
+    src_valid[SrcAtomic] = arsp_valid;
+    src_data[SrcAtomic] = '{
+        slot: arsp_head.slot,
+        status: arsp_head.status,
+        value: arsp_head.value,
+        payload: 1'b0
+    };
+    src_valid[SrcGet] = get_valid_i;
+    src_data[SrcGet] = '{slot: get_i.slot, status: get_i.status, value: '0, payload: 1'b1};
+  end
+
   assign done_ready_o = src_pop[SrcDone];
   assign poison_ready_o = src_pop[SrcPoison];
+  assign get_ready_o = src_pop[SrcGet];
 
   // ---------------------------------------------------------------------------
   // Pick one response a cycle and read its header
@@ -209,9 +237,10 @@ module trm_target_memory_rsp
   logic out_pop;
 
   always_comb begin
-    out_in.slot  = read_ctx_q.slot;
+    out_in.slot = read_ctx_q.slot;
+    out_in.payload = read_ctx_q.payload;
     out_in.value = (hdr_rdata.kind == RSP_ATOMIC) ? read_ctx_q.value : '0;
-    out_in.hdr   = '0;
+    out_in.hdr = '0;
     unique case (hdr_rdata.kind)
       RSP_GET: out_in.hdr.pkt_type = PKT_GET_RSP;
       RSP_ATOMIC: out_in.hdr.pkt_type = PKT_ATOMIC_RSP;
@@ -243,28 +272,71 @@ module trm_target_memory_rsp
       .count_o    (out_count)
   );
 
-  trm_pkt_atomic_t upper;
+  // ---------------------------------------------------------------------------
+  // Send the header, then a get's payload behind it
+  // ---------------------------------------------------------------------------
+
+  trm_pkt_atomic_t                upper;
+  logic                           payload_mode_q;
+  logic            [   NodeW-1:0] payload_dest_q;
+  logic            [RspSlotW-1:0] payload_slot_q;
+  logic                           header_fire;
+  logic                           payload_fire;
+  logic                           packet_end;
+
   always_comb begin
     upper = '0;
     upper.operand = out_head.value;
   end
 
-  assign rsp_tx_valid_o = clk_en_i && out_valid;
-  assign rsp_tx_o.data = {upper, out_head.hdr};
-  assign rsp_tx_o.keep = '1;
-  assign rsp_tx_o.last = 1'b1;
-  assign rsp_tx_o.dest = out_head.hdr.dst_node;
-  assign rsp_tx_o.poison = 1'b0;
-  assign out_pop = rsp_tx_valid_o && rsp_tx_ready_i;
+  always_comb begin
+    if (payload_mode_q) begin
+      rsp_tx_o.data   = payload_i.data;
+      rsp_tx_o.keep   = payload_i.keep;
+      rsp_tx_o.last   = payload_i.last;
+      rsp_tx_o.dest   = payload_dest_q;
+      rsp_tx_o.poison = payload_i.poison;
+    end else begin
+      rsp_tx_o.data   = {upper, out_head.hdr};
+      rsp_tx_o.keep   = '1;
+      rsp_tx_o.last   = !out_head.payload;
+      rsp_tx_o.dest   = out_head.hdr.dst_node;
+      rsp_tx_o.poison = 1'b0;
+    end
+  end
 
-  assign slot_free_o = out_pop;
-  assign slot_free_id_o = out_head.slot;
+  assign rsp_tx_valid_o = clk_en_i && (payload_mode_q ? payload_valid_i : out_valid);
+  assign payload_ready_o = clk_en_i && payload_mode_q && rsp_tx_ready_i;
+  assign header_fire = rsp_tx_valid_o && rsp_tx_ready_i && !payload_mode_q;
+  assign payload_fire = payload_valid_i && payload_ready_o;
+  assign out_pop = header_fire;
+  assign packet_end = (header_fire && !out_head.payload) || (payload_fire && payload_i.last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_mode_q <= 1'b0;
+    end else if (header_fire && out_head.payload) begin
+      payload_mode_q <= 1'b1;
+    end else if (payload_fire && payload_i.last) begin
+      payload_mode_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (header_fire && out_head.payload) begin
+      payload_dest_q <= out_head.hdr.dst_node;
+      payload_slot_q <= out_head.slot;
+    end
+  end
+
+  assign slot_free_o = packet_end;
+  assign slot_free_id_o = payload_mode_q ? payload_slot_q : out_head.slot;
 
   // Report host errors of this unit as their responses leave
   trm_err_t err_q, err_d;
   always_comb begin
     err_d = '0;
-    if (out_pop && (out_head.hdr.status inside {ST_TARGET_WRITE, ST_TARGET_READ})) begin
+    if (header_fire && (out_head.hdr.status inside {ST_TARGET_WRITE, ST_TARGET_READ})) begin
       err_d.valid = 1'b1;
       err_d.unit  = UNIT_TARGET_MEMORY;
       err_d.code  = out_head.hdr.status;
@@ -284,13 +356,15 @@ module trm_target_memory_rsp
 
   logic unused_counts;
   assign unused_counts = ^{check_count, arsp_count};
-  assign busy_o = check_valid || arsp_valid || read_pending_q || out_valid;
+  assign busy_o = check_valid || arsp_valid || read_pending_q || out_valid || payload_mode_q;
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(RspTxHeld_A, rsp_tx_valid_o, rsp_tx_ready_i, rsp_tx_o)
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> out_fifo_ready)
   `TRM_ASSERT(KnownKind_A,
               read_pending_q |-> (hdr_rdata.kind inside {RSP_ACK, RSP_GET, RSP_ATOMIC}))
+  `TRM_ASSERT(PayloadOnlyForGets_A,
+              (header_fire && out_head.payload) |-> (out_head.hdr.pkt_type == PKT_GET_RSP))
   `TRM_ASSERT_KNOWN(ArspValidKnown_A, arsp_valid_i)
   `TRM_ASSERT_KNOWN(RspTxReadyKnown_A, rsp_tx_ready_i)
 
