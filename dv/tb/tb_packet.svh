@@ -1,0 +1,230 @@
+// Packets on the fabric and their format rules
+
+class tb_packet;
+  int unsigned serial;
+  int unsigned source;
+  int destination;
+  int unsigned traffic_class;
+  int unsigned source_session;
+  int unsigned destination_session;
+  int request_session;
+  longint unsigned due;
+  line_t data[$];
+  strobe_t keep[$];
+  bit poison[$];
+  bit [NodeW-1:0] dest[$];
+
+  function automatic trm_pkt_hdr_t header();
+    return trm_pkt_hdr_t'(data[0][HdrW-1:0]);
+  endfunction
+
+  function automatic string describe();
+    trm_pkt_hdr_t hdr = header();
+    return $sformatf(
+        "%s from node%0d to node%0d tag %0d.%0d remote 0x%0h length %0d status %0d",
+        hdr.pkt_type.name(),
+        hdr.src_node,
+        hdr.dst_node,
+        hdr.tag.tag,
+        hdr.tag.gen,
+        hdr.remote_addr,
+        hdr.length,
+        hdr.status
+    );
+  endfunction
+endclass
+
+// Checks every packet that leaves an engine, and pairs requests with responses
+class tb_packet_monitor;
+  trm_pkt_hdr_t open_requests[bit [95:0]];
+  int open_targets[bit [95:0]];
+  int unsigned open_sessions[bit [95:0]];
+  addr_t next_segment[bit [31:0]];
+  int unsigned requests_seen;
+  int unsigned responses_seen;
+  int unsigned poisoned_beats;
+
+  function automatic bit [95:0] request_key(bit [15:0] initiator, trm_pkt_tag_t tag, addr_t remote);
+    return {initiator, 16'(tag), remote};
+  endfunction
+
+  function automatic void packet_error(tb_packet packet, string message);
+    tb_error($sformatf("packet %s: %s", packet.describe(), message));
+  endfunction
+
+  // Payload beats and byte lanes of a block placed by the address of its bytes
+  function automatic void check_payload(tb_packet packet, addr_t addr, addr_t count, string what);
+    int unsigned beats = lines_spanned(addr, count);
+    if (packet.data.size() != beats + 1) begin
+      packet_error(packet, $sformatf(
+                   "%0d beats, %s needs %0d payload beats", packet.data.size(), what, beats));
+      return;
+    end
+    for (int unsigned k = 0; k < beats; k++) begin
+      strobe_t expected_keep = range_strobe((addr >> LineShift) + k, addr, count);
+      if (packet.keep[k+1] != expected_keep) begin
+        packet_error(
+            packet, $sformatf(
+            "payload beat %0d has tkeep %h, expected %h", k, packet.keep[k+1], expected_keep));
+      end
+    end
+  endfunction
+
+  function automatic void check_segment(tb_packet packet, trm_pkt_hdr_t hdr);
+    if (hdr.length == 0 || hdr.length > MaxSegBytes) begin
+      packet_error(packet, "segment length outside 1 to 4096");
+    end else if ((hdr.remote_addr % PageBytes) + hdr.length > PageBytes) begin
+      packet_error(packet, "segment crosses a 4 KB boundary of the remote address");
+    end
+  endfunction
+
+  function automatic void on_sent(tb_packet packet);
+    trm_pkt_hdr_t hdr = packet.header();
+    bit request = packet.traffic_class == ClassRequest;
+
+    // Common rules of every packet
+    if (packet.keep[0] != '1 || packet.poison[0]) begin
+      packet_error(packet, "header beat needs tkeep all ones and tuser zero");
+    end
+    foreach (packet.dest[k]) begin
+      if (packet.dest[k] != packet.dest[0]) packet_error(packet, "tdest changes inside the packet");
+      if (k > 0 && packet.poison[k]) poisoned_beats++;
+    end
+    if (hdr.dst_node != packet.dest[0]) packet_error(packet, "dst_node differs from tdest");
+    if (hdr.src_node != node_of(packet.source)) packet_error(packet, "src_node is not the sender");
+    if (hdr.flags.reserved != 0) packet_error(packet, "reserved flag bits set");
+    if (request && !(hdr.pkt_type inside {PKT_PUT, PKT_GET, PKT_ATOMIC})) begin
+      packet_error(packet, "not a request type on the request class");
+      return;
+    end
+    if (!request && !(hdr.pkt_type inside {PKT_ACK, PKT_GET_RSP, PKT_ATOMIC_RSP})) begin
+      packet_error(packet, "not a response type on the response class");
+      return;
+    end
+
+    case (hdr.pkt_type)
+      PKT_PUT: begin
+        check_segment(packet, hdr);
+        if (hdr.flags.inline_data) begin
+          if (packet.data.size() != 1 || hdr.length > InlineBytes) begin
+            packet_error(packet, "inline put must be one beat of at most 32 bytes");
+          end
+        end else begin
+          check_payload(packet, hdr.remote_addr, hdr.length, "the segment");
+        end
+        check_segment_order(packet, hdr);
+      end
+      PKT_GET: begin
+        check_segment(packet, hdr);
+        if (packet.data.size() != 1) packet_error(packet, "get request has payload");
+      end
+      PKT_ATOMIC: begin
+        if (packet.data.size() != 1) packet_error(packet, "atomic request has payload");
+        if (hdr.length != (hdr.atomic_op.wide ? 8 : 4)) begin
+          packet_error(packet, "atomic length does not match its width");
+        end
+      end
+      PKT_GET_RSP: begin
+        if (hdr.status == ST_OK) check_payload(packet, hdr.local_addr, hdr.length, "the get data");
+      end
+      default: begin
+        if (packet.data.size() != 1) packet_error(packet, "response has payload");
+      end
+    endcase
+
+    if (request) requests_seen++;
+    else begin
+      responses_seen++;
+      match_response(packet, hdr);
+    end
+  endfunction
+
+  // Segments of one put leave in address order
+  function automatic void check_segment_order(tb_packet packet, trm_pkt_hdr_t hdr);
+    bit [31:0] key = {16'(packet.source), 16'(hdr.tag)};
+    if (next_segment.exists(key) && next_segment[key] != hdr.remote_addr) begin
+      packet_error(packet, $sformatf(
+                   "segment out of address order, expected remote 0x%0h", next_segment[key]));
+    end
+    if (hdr.flags.last_segment) next_segment.delete(key);
+    else next_segment[key] = hdr.remote_addr + hdr.length;
+  endfunction
+
+  // A request that reached its target is answered exactly once, with its fields copied
+  function automatic void on_delivered(tb_packet packet);
+    trm_pkt_hdr_t hdr = packet.header();
+    bit [95:0] key;
+    if (packet.traffic_class != ClassRequest) return;
+    key = request_key(hdr.src_node, hdr.tag, hdr.remote_addr);
+    if (open_requests.exists(key)) begin
+      packet_error(packet, "a request with this tag and address is already open at the target");
+    end
+    open_requests[key] = hdr;
+    open_targets[key]  = packet.destination;
+    open_sessions[key] = packet.source_session;
+  endfunction
+
+  function automatic void match_response(tb_packet packet, trm_pkt_hdr_t hdr);
+    bit [95:0] key = request_key(hdr.dst_node, hdr.tag, hdr.remote_addr);
+    trm_pkt_hdr_t request;
+    trm_pkt_type_e answer;
+    if (!open_requests.exists(key)) begin
+      packet_error(packet, "response to no open request");
+      return;
+    end
+    request = open_requests[key];
+    packet.request_session = open_sessions[key];
+    open_requests.delete(key);
+    open_targets.delete(key);
+    open_sessions.delete(key);
+    case (request.pkt_type)
+      PKT_PUT: answer = PKT_ACK;
+      PKT_GET: answer = PKT_GET_RSP;
+      default: answer = PKT_ATOMIC_RSP;
+    endcase
+    if (hdr.pkt_type != answer || hdr.length != request.length ||
+        hdr.atomic_op != request.atomic_op || hdr.local_addr != request.local_addr ||
+        hdr.src_node != request.dst_node) begin
+      packet_error(packet,
+                   "response does not copy its request's type, length, atomic_op or local_addr");
+    end
+    if (!(hdr.status inside {ST_OK, ST_KEY, ST_BOUNDS, ST_RIGHTS, ST_POISON, ST_TARGET_WRITE,
+                             ST_TARGET_READ, ST_ATOMIC_HOST})) begin
+      packet_error(packet, "response status is not one a target gives");
+    end
+  endfunction
+
+  // Requests held by a reset or failed target will never be answered
+  function automatic void forget_target(int unsigned engine);
+    bit [95:0] keys[$];
+    foreach (open_targets[key]) begin
+      if (open_targets[key] == int'(engine)) keys.push_back(key);
+    end
+    foreach (keys[k]) begin
+      open_requests.delete(keys[k]);
+      open_targets.delete(keys[k]);
+      open_sessions.delete(keys[k]);
+    end
+  endfunction
+
+  function automatic void forget_initiator(int unsigned engine);
+    bit [31:0] keys[$];
+    foreach (next_segment[key]) begin
+      if (key[31:16] == engine) keys.push_back(key);
+    end
+    foreach (keys[k]) next_segment.delete(keys[k]);
+  endfunction
+
+  function automatic void report_open(int unsigned limit);
+    int unsigned shown = 0;
+    foreach (open_requests[key]) begin
+      if (shown < limit) begin
+        trm_pkt_hdr_t hdr = open_requests[key];
+        $display("  unanswered: %s from node%0d to node%0d tag %0d.%0d remote 0x%0h length %0d",
+                 hdr.pkt_type.name(), hdr.src_node, hdr.dst_node, hdr.tag.tag, hdr.tag.gen,
+                 hdr.remote_addr, hdr.length);
+      end
+      shown++;
+    end
+  endfunction
+endclass

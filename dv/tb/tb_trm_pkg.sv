@@ -1,0 +1,182 @@
+// Top-level testbench package
+
+package tb_trm_pkg;
+  import trm_pkg::*;
+
+  // Engines and nodes
+  localparam int unsigned NumEngines = 4;
+  localparam int unsigned FirstNode = 1;
+  localparam int unsigned LineBytes = 64;
+  localparam int unsigned LineShift = 6;
+  localparam int unsigned PageBytes = 4096;
+  localparam int unsigned NumClasses = 2;
+  localparam int unsigned ClassRequest = 0;
+  localparam int unsigned ClassResponse = 1;
+
+  typedef longint unsigned addr_t;
+  typedef bit [DataW-1:0] line_t;
+  typedef bit [KeepW-1:0] strobe_t;
+  typedef bit [1:0] axi_resp_t;
+  typedef byte unsigned byte_array_t[];
+
+  typedef struct {
+    addr_t     base;
+    addr_t     limit;
+    axi_resp_t resp;
+    bit        on_read;
+    bit        on_write;
+  } tb_error_range_t;
+
+  typedef struct {
+    addr_t           line;
+    strobe_t         strobe;
+    longint unsigned cycle;
+  } tb_landing_t;
+
+  // Random delays and backpressure, set by each test before reset ends
+  typedef struct {
+    int unsigned     aw_ready_percent;
+    int unsigned     w_ready_percent;
+    int unsigned     ar_ready_percent;
+    int unsigned     b_valid_percent;
+    int unsigned     r_valid_percent;
+    int unsigned     read_latency_min;
+    int unsigned     read_latency_max;
+    int unsigned     write_latency_min;
+    int unsigned     write_latency_max;
+    int unsigned     read_interleave_percent;
+    int unsigned     fabric_ready_percent;
+    int unsigned     fabric_valid_percent;
+    int unsigned     fabric_delay_min;
+    int unsigned     fabric_delay_max;
+    int unsigned     axil_gap_max;
+    int unsigned     poll_interval;
+    longint unsigned watchdog_cycles;
+    longint unsigned max_cycles;
+  } tb_knobs_t;
+
+  tb_knobs_t knobs;
+
+  // Time and progress, kept by the testbench top
+  longint unsigned cycle;
+  longint unsigned progress_cycle;
+  string test_name;
+  int unsigned error_count;
+  localparam int unsigned MaxErrors = 20;
+
+  // Fabric requests from the test: nodes to fail, by engine index
+  int fabric_fail_requests[$];
+  bit engine_failed[NumEngines];
+  int unsigned fail_notices_accepted[NumEngines];
+
+  // MSI-X model: interrupt pulses by engine and event queue
+  int unsigned irq_count[NumEngines][NumEventQueues];
+
+  // Open work in the outside models, for the watchdog report
+  int unsigned host_open_writes[NumEngines];
+  int unsigned host_open_reads[NumEngines];
+  int unsigned fabric_queued;
+
+  function automatic void set_default_knobs();
+    knobs.aw_ready_percent = 70;
+    knobs.w_ready_percent = 80;
+    knobs.ar_ready_percent = 70;
+    knobs.b_valid_percent = 70;
+    knobs.r_valid_percent = 80;
+    knobs.read_latency_min = 10;
+    knobs.read_latency_max = 60;
+    knobs.write_latency_min = 10;
+    knobs.write_latency_max = 60;
+    knobs.read_interleave_percent = 0;
+    knobs.fabric_ready_percent = 80;
+    knobs.fabric_valid_percent = 85;
+    knobs.fabric_delay_min = 5;
+    knobs.fabric_delay_max = 80;
+    knobs.axil_gap_max = 4;
+    knobs.poll_interval = 64;
+    knobs.watchdog_cycles = 20000;
+    knobs.max_cycles = 2000000;
+    void'($value$plusargs("read_latency_max=%d", knobs.read_latency_max));
+    void'($value$plusargs("write_latency_max=%d", knobs.write_latency_max));
+    void'($value$plusargs("fabric_delay_max=%d", knobs.fabric_delay_max));
+    void'($value$plusargs("read_interleave_percent=%d", knobs.read_interleave_percent));
+    void'($value$plusargs("watchdog_cycles=%d", knobs.watchdog_cycles));
+    void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
+  endfunction
+
+  function automatic void note_progress();
+    progress_cycle = cycle;
+  endfunction
+
+  function automatic int unsigned random_range(int unsigned low, int unsigned high);
+    if (high <= low) begin
+      return low;
+    end
+    return $urandom_range(high, low);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return $urandom_range(99, 0) < percent;
+  endfunction
+
+  function automatic int unsigned node_of(int unsigned engine);
+    return engine + FirstNode;
+  endfunction
+
+  function automatic int engine_of(int unsigned node);
+    if (node < FirstNode || node >= FirstNode + NumEngines) begin
+      return -1;
+    end
+    return node - FirstNode;
+  endfunction
+
+  // Strobe of the bytes of a line that fall in a byte range
+  function automatic strobe_t range_strobe(addr_t line, addr_t addr, addr_t count);
+    strobe_t strobe = '0;
+    addr_t   line_base = line << LineShift;
+    for (int k = 0; k < LineBytes; k++) begin
+      if (line_base + k >= addr && line_base + k < addr + count) begin
+        strobe[k] = 1'b1;
+      end
+    end
+    return strobe;
+  endfunction
+
+  function automatic addr_t lines_spanned(addr_t addr, addr_t count);
+    return ((addr + count - 1) >> LineShift) - (addr >> LineShift) + 1;
+  endfunction
+
+  // Report an error and stop after too many
+  function automatic void tb_error(string message);
+    error_count++;
+    $display("ERROR [%0d] %s", cycle, message);
+    if (error_count >= MaxErrors) begin
+      $display("FAIL %s %0d errors, the first ones above", test_name, error_count);
+      $fatal(1, "too many errors");
+    end
+  endfunction
+
+  function automatic void tb_info(string message);
+    $display("[%0d] %s", cycle, message);
+  endfunction
+
+  `include "tb_memory.svh"
+
+  // Host memories by engine, shared by the AXI models, software and reference model
+  tb_memory host_memory[NumEngines];
+
+  `include "tb_model.svh"
+  `include "tb_packet.svh"
+
+tb_model model;
+  tb_packet_monitor monitor;
+
+  `include "tb_software.svh"
+  `include "tb_test.svh"
+
+  function automatic void create_memories();
+    foreach (host_memory[engine]) begin
+      host_memory[engine] = new($sformatf("node%0d", node_of(engine)));
+    end
+  endfunction
+endpackage
