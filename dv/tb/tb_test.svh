@@ -1,0 +1,591 @@
+// Top-level test scenarios
+
+class tb_test;
+  virtual tb_ctrl_if ctrl;
+  tb_software sw[NumEngines];
+  tb_model model;
+  string name;
+  string scenario;
+  bit check_active;
+  bit allow_open_requests;
+  int avoid_target;
+  int running;
+  int traffic_running;
+
+  // Address plan of every node's host memory
+  localparam addr_t RingArea = 64'h0000_0001_0000_0000;
+  localparam addr_t EventArea = 64'h0000_0002_0000_0000;
+  localparam addr_t SourceArea = 64'h0000_0010_0000_0000;
+  localparam addr_t TargetArea = 64'h0000_0020_0000_0000;
+  localparam addr_t ReadOnlyArea = 64'h0000_0028_0000_0000;
+  localparam addr_t SmallArea = 64'h0000_002C_0000_0000;
+  localparam addr_t LocalArea = 64'h0000_0030_0000_0000;
+  localparam addr_t AtomicArea = 64'h0000_0040_0000_0000;
+  localparam addr_t AreaStride = 64'h0000_0000_0010_0000;
+  localparam addr_t TargetLength = 64'h0000_0001_0000_0000;
+  localparam addr_t SmallLength = 64'd4608;
+
+  // Standard set-up of every engine
+  localparam int unsigned TestQueues = 4;
+  localparam int unsigned TestEventQueues = 4;
+  localparam int unsigned TestCounters = 16;
+  localparam int unsigned RingLog2 = 6;
+  localparam int unsigned EventRingLog2 = 8;
+  localparam int unsigned RegionMain = 1;
+  localparam int unsigned RegionReadOnly = 2;
+  localparam int unsigned RegionSmall = 3;
+  localparam int unsigned RegionNoAtomic = 4;
+  localparam int unsigned RegionWriteOnly = 5;
+  localparam int unsigned RegionInvalid = 6;
+  localparam int unsigned ResetCycles = 10;
+
+  // Next free address by area and engine
+  localparam int unsigned AreaSource = 0;
+  localparam int unsigned AreaTarget = 1;
+  localparam int unsigned AreaLocal = 2;
+  localparam int unsigned AreaAtomic = 3;
+  localparam int unsigned AreaReadOnly = 4;
+  addr_t next_free[5][NumEngines];
+
+  function new(virtual tb_ctrl_if ctrl, tb_model model);
+    this.ctrl = ctrl;
+    this.model = model;
+    check_active = 1'b1;
+    allow_open_requests = 1'b0;
+    avoid_target = -1;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      next_free[AreaSource][engine] = SourceArea;
+      next_free[AreaTarget][engine] = TargetArea;
+      next_free[AreaLocal][engine] = LocalArea;
+      next_free[AreaAtomic][engine] = AtomicArea;
+      next_free[AreaReadOnly][engine] = ReadOnlyArea;
+    end
+  endfunction
+
+  // Buffers at random alignment, never shared between operations
+  function automatic addr_t allocate(int unsigned area, int unsigned engine, addr_t bytes,
+                                     int unsigned skew);
+    addr_t addr = next_free[area][engine] + random_range(0, skew);
+    next_free[area][engine] = ((addr + bytes + LineBytes - 1) & ~addr_t'(LineBytes - 1)) +
+                              LineBytes * random_range(0, 2);
+    return addr;
+  endfunction
+
+  function automatic trm_cmd_t command(trm_opcode_e opcode, int unsigned dest_node,
+                                       int unsigned event_queue, int counter, bit want_event);
+    trm_cmd_t cmd = '0;
+    cmd.opcode = opcode;
+    cmd.dest = 16'(dest_node);
+    cmd.event_queue = 8'(event_queue);
+    cmd.flags.event_on_success = want_event;
+    if (counter >= 0) begin
+      cmd.counter.enable = 1'b1;
+      cmd.counter.index  = 11'(counter);
+    end
+    return cmd;
+  endfunction
+
+  task automatic wait_cycles(int unsigned count);
+    repeat (count) @(posedge ctrl.clk_i);
+  endtask
+
+  // Reset engines, then make an access in the first cycle after reset ends
+  task automatic reset_engines(bit [NumEngines-1:0] which);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (which[engine]) sw[engine].bus_idle();
+    end
+    @(posedge ctrl.clk_i);
+    ctrl.rst_n <= ctrl.rst_n & ~which;
+    wait_cycles(ResetCycles);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (which[engine]) sw[engine].forget();
+    end
+    ctrl.rst_n <= ctrl.rst_n | which;
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (which[engine]) begin
+        automatic int index = engine;
+        running++;
+        fork
+          begin
+            first_access(index);
+            running--;
+          end
+        join_none
+      end
+    end
+    wait_all();
+  endtask
+
+  // Wait for the tasks started above; pollers outlive them, so wait fork would hang
+  task automatic wait_all();
+    while (running != 0) @(posedge ctrl.clk_i);
+  endtask
+
+  task automatic first_access(int unsigned engine);
+    bit [31:0] data;
+    axi_resp_t resp;
+    sw[engine].axil_read(sw[engine].window_addr(WIN_GLOBAL, RegId), data, resp, 1'b1);
+    if (resp != AxiOkay || data != IdValue) begin
+      tb_error($sformatf(
+               "node%0d: ID read in the first cycle after reset returned 0x%08h, response %0d",
+               node_of(
+                   engine
+               ),
+               data,
+               resp
+               ));
+    end
+    sw[engine].axil_write(sw[engine].window_addr(WIN_GLOBAL, RegIdleLimit), 32'd40, resp, 1'b1);
+    if (resp != AxiOkay) begin
+      tb_error($sformatf(
+               "node%0d: IDLE_LIMIT write after reset got response %0d", node_of(engine), resp));
+    end
+    sw[engine].expect_reg(sw[engine].window_addr(WIN_GLOBAL, RegIdleLimit), 32'd40, "IDLE_LIMIT");
+    tb_info($sformatf("node%0d: first access after reset done", node_of(engine)));
+  endtask
+
+  // Identity, regions, counters, event queues and command queues of one engine
+  task automatic bring_up(int unsigned engine);
+    tb_software  software = sw[engine];
+    trm_rights_t rights;
+    software.check_identity();
+    software.clear_regions();
+    rights = '{valid: 1'b1, atomic: 1'b1, write: 1'b1, read: 1'b1};
+    software.setup_region(RegionMain, 20'($urandom), rights, TargetArea, TargetLength);
+    rights = '{valid: 1'b1, atomic: 1'b0, write: 1'b0, read: 1'b1};
+    software.setup_region(RegionReadOnly, 20'($urandom), rights, ReadOnlyArea, TargetLength);
+    rights = '{valid: 1'b1, atomic: 1'b1, write: 1'b1, read: 1'b1};
+    software.setup_region(RegionSmall, 20'($urandom), rights, SmallArea, SmallLength);
+    rights = '{valid: 1'b1, atomic: 1'b0, write: 1'b1, read: 1'b1};
+    software.setup_region(RegionNoAtomic, 20'($urandom), rights, TargetArea, TargetLength);
+    rights = '{valid: 1'b1, atomic: 1'b0, write: 1'b1, read: 1'b0};
+    software.setup_region(RegionWriteOnly, 20'($urandom), rights, TargetArea, TargetLength);
+    rights = '{valid: 1'b0, atomic: 1'b1, write: 1'b1, read: 1'b1};
+    software.setup_region(RegionInvalid, 20'($urandom), rights, TargetArea, TargetLength);
+    for (int unsigned index = 0; index < TestCounters; index++) begin
+      software.set_counter(index, {$urandom, $urandom}, {$urandom, $urandom});
+    end
+    for (int unsigned event_queue = 0; event_queue < TestEventQueues; event_queue++) begin
+      software.setup_event_queue(event_queue, EventArea + event_queue * AreaStride, EventRingLog2,
+                                 1, 0, 1'b1);
+    end
+    for (int unsigned queue = 0; queue < TestQueues; queue++) begin
+      software.setup_queue(queue, RingArea + queue * AreaStride, RingLog2, 0);
+    end
+    software.start_poller();
+    tb_info($sformatf("node%0d: set up", node_of(engine)));
+  endtask
+
+  task automatic bring_up_all();
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          bring_up(index);
+          running--;
+        end
+      join_none
+    end
+    wait_all();
+  endtask
+
+  // Put from one engine's source buffer to a fresh target buffer
+  function automatic trm_cmd_t prepare_put(
+      int unsigned engine, int unsigned queue, int unsigned target, int unsigned length,
+      int counter = -1, bit want_event = 1'b1, int unsigned region = RegionMain);
+    trm_cmd_t cmd = command(OP_PUT, node_of(target), queue % TestEventQueues, counter, want_event);
+    addr_t source = allocate(AreaSource, engine, length, 255);
+    addr_t remote = allocate(
+        (region == RegionReadOnly) ? AreaReadOnly : AreaTarget, target, length, 4095
+    );
+    model.fill_random(engine, source, length);
+    model.fill_random(target, remote, length);
+    cmd.length = length;
+    cmd.local_addr = source;
+    cmd.remote_addr = remote;
+    cmd.rkey = sw[target].rkey(region);
+    return cmd;
+  endfunction
+
+  task automatic put(int unsigned engine, int unsigned queue, int unsigned target,
+                     int unsigned length, output tb_op op, input int counter = -1,
+                     input bit want_event = 1'b1, input int unsigned region = RegionMain,
+                     input bit optional = 1'b0);
+    trm_cmd_t cmd = prepare_put(engine, queue, target, length, counter, want_event, region);
+    sw[engine].post(queue, cmd, op, optional);
+  endtask
+
+  task automatic inline_put(int unsigned engine, int unsigned queue, int unsigned target,
+                            int unsigned length, output tb_op op, input int counter = -1);
+    trm_cmd_t cmd = command(OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter, 1'b1);
+    addr_t remote = allocate(AreaTarget, target, length, 255);
+    model.fill_random(target, remote, length);
+    cmd.length = length;
+    cmd.remote_addr = remote;
+    cmd.rkey = sw[target].rkey(RegionMain);
+    for (int unsigned k = 0; k < length; k++) cmd.payload[8*k+:8] = 8'($urandom);
+    sw[engine].post(queue, cmd, op);
+  endtask
+
+  // Wait until every operation that must complete has completed
+  task automatic wait_done(string what);
+    tb_info($sformatf("waiting for %0d operations: %s", model.open_required(), what));
+    while (model.open_required() != 0) wait_cycles(50);
+    tb_info($sformatf("done: %s", what));
+  endtask
+
+  // Counters, including completions that wrote no event
+  task automatic check_counters(int unsigned engine);
+    localparam int unsigned Attempts = 40;
+    bit matched = 1'b0;
+    for (int unsigned attempt = 0; attempt < Attempts && !matched; attempt++) begin
+      longint unsigned expected_success[TestCounters];
+      longint unsigned expected_failure[TestCounters];
+      matched = 1'b1;
+      for (int unsigned index = 0; index < TestCounters; index++) begin
+        expected_success[index] = model.success[engine][index];
+        expected_failure[index] = model.failure[engine][index];
+      end
+      foreach (model.ops[key]) begin
+        tb_op op = model.ops[key];
+        if (op.engine == engine && op.silent && !op.optional && op.cmd.counter.enable &&
+            op.cmd.counter.index < TestCounters) begin
+          expected_success[op.cmd.counter.index]++;
+        end
+      end
+      for (int unsigned index = 0; index < TestCounters; index++) begin
+        longint unsigned success_value;
+        longint unsigned failure_value;
+        if (!model.counter_known[engine][index]) continue;
+        sw[engine].read_counter(index, success_value, failure_value);
+        if (success_value != expected_success[index] || failure_value != expected_failure[index]) begin
+          matched = 1'b0;
+          if (attempt == Attempts - 1) begin
+            tb_error($sformatf(
+                     "node%0d counter %0d: success %0d failure %0d, expected %0d and %0d",
+                     node_of(
+                         engine
+                     ),
+                     index,
+                     success_value,
+                     failure_value,
+                     expected_success[index],
+                     expected_failure[index]
+                     ));
+          end
+        end
+      end
+      if (!matched) wait_cycles(500);
+    end
+
+    // Operations that wrote no event have now completed
+    if (matched) begin
+      tb_op silent_ops[$];
+      foreach (model.ops[key]) begin
+        if (model.ops[key].engine == engine && model.ops[key].silent && !model.ops[key].optional) begin
+          silent_ops.push_back(model.ops[key]);
+        end
+      end
+      foreach (silent_ops[k]) model.complete(silent_ops[k], ST_OK);
+      tb_info($sformatf("node%0d: counters match the model", node_of(engine)));
+    end
+  endtask
+
+  // Final checks of every invariant, then the verdict
+  task automatic finish();
+    wait_cycles(300);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (!sw[engine].halted) sw[engine].poll_once();
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (!sw[engine].halted) check_counters(engine);
+    end
+    if (model.open_required() != 0) begin
+      tb_error($sformatf("%0d operations never completed", model.open_required()));
+      model.report_open(20);
+    end
+    model.check_memories();
+    model.check_fences();
+    model.check_atomics();
+    if (!allow_open_requests && monitor.open_requests.size() != 0) begin
+      tb_error($sformatf(
+               "fabric: %0d delivered requests were never answered", monitor.open_requests.size()));
+      monitor.report_open(10);
+    end
+    if (check_active) begin
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        sw[engine].expect_reg(sw[engine].window_addr(WIN_TRACKER, TrkRegActive), 0,
+                              "tracker ACTIVE after all completions");
+      end
+    end
+    tb_info($sformatf(
+            "%0d operations completed, %0d failed as expected, %0d requests and %0d responses on the fabric",
+            model.completions,
+            model.failures_seen,
+            monitor.requests_seen,
+            monitor.responses_seen
+            ));
+    if (error_count != 0) begin
+      $display("FAIL %s %0d errors, the first one above", name, error_count);
+      $fatal(1, "test failed");
+    end
+    $display("PASS %s", name);
+    $finish;
+  endtask
+
+  task automatic run();
+    if (!$value$plusargs("testname=%s", name)) name = "";
+    if (!$value$plusargs("test=%s", scenario)) scenario = name;
+    if (name == "") name = scenario;
+    test_name = name;
+    tb_info($sformatf("test %s, scenario %s", name, scenario));
+    ctrl.rst_n <= '0;
+    reset_engines('1);
+    bring_up_all();
+    case (scenario)
+      "put_single": put_single();
+      "put_inline": put_inline_sizes();
+      "put_random": put_random(8, 65536);
+      "random_init_put": put_random(3, 16384);
+      "protection": protection();
+      "poison_source": poison_source();
+      "target_write_error": target_write_error();
+      "reset_mid_traffic": reset_mid_traffic();
+      default: begin
+        $display("FAIL %s unknown scenario '%s'", name, scenario);
+        $fatal(1, "unknown scenario");
+      end
+    endcase
+    finish();
+  endtask
+
+  // One put from doorbell to acknowledgement, counter, event and interrupt
+  task automatic put_single();
+    tb_op op;
+    longint unsigned success_before = model.success[0][3];
+    put(0, 0, 1, 200, op, 3);
+    sw[0].ring(0);
+    wait_done("one put");
+    if (op.status != ST_OK) tb_error("the put did not succeed");
+    if (model.success[0][3] != success_before + 1) tb_error("model counter did not move");
+    wait_cycles(200);
+    if (sw[0].irq_pulses(0) != 1) begin
+      tb_error($sformatf(
+               "node1 event queue 0: %0d interrupt pulses for one event with threshold 1",
+               sw[0].irq_pulses(
+                   0
+               )
+               ));
+    end
+  endtask
+
+  // Inline puts of every length from 1 to 32 bytes
+  task automatic put_inline_sizes();
+    for (int unsigned length = 1; length <= InlineBytes; length++) begin
+      tb_op op;
+      int unsigned queue = length % TestQueues;
+      inline_put(0, queue, 1 + length % 3, length, op, queue);
+    end
+    for (int unsigned queue = 0; queue < TestQueues; queue++) sw[0].ring(queue);
+    wait_done("inline puts of 1 to 32 bytes");
+  endtask
+
+  // Puts of random size and alignment from several queues on every engine at once
+  task automatic put_random(int unsigned per_queue, int unsigned max_length);
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          random_puts(index, per_queue, max_length);
+          running--;
+        end
+      join_none
+    end
+    wait_all();
+    wait_done("random puts on every engine");
+  endtask
+
+  function automatic int unsigned random_length(int unsigned max_length);
+    int unsigned pick = random_range(0, 99);
+    int unsigned length;
+    if (pick < 35) length = random_range(1, 64);
+    else if (pick < 65) length = random_range(65, 1024);
+    else if (pick < 90) length = random_range(1025, 8192);
+    else length = random_range(8193, max_length);
+    return (length > max_length) ? max_length : length;
+  endfunction
+
+  task automatic random_puts(int unsigned engine, int unsigned per_queue, int unsigned max_length);
+    for (int unsigned round = 0; round < per_queue; round++) begin
+      for (int unsigned queue = 0; queue < 3; queue++) begin
+        tb_op op;
+        int unsigned target = random_range(0, NumEngines - 1);
+        int counter = int'(random_range(0, 7));
+        bit want_event = chance(80);
+        put(engine, queue, target, random_length(max_length), op, counter, want_event);
+        if (chance(50)) sw[engine].ring(queue);
+      end
+      wait_cycles(random_range(0, 200));
+    end
+    for (int unsigned queue = 0; queue < 3; queue++) sw[engine].ring(queue);
+  endtask
+
+  // Protection failures at the target leave its memory unchanged
+  task automatic protection();
+    tb_op op;
+    trm_cmd_t cmd;
+    addr_t remote;
+    addr_t source;
+
+    // Control put and the failing cases, each with a counter and an error event
+    put(0, 0, 1, 100, op, 4);
+    put(0, 0, 1, 300, op, 4, 1'b0, RegionInvalid);
+    put(0, 1, 2, 64, op, 5, 1'b0, RegionReadOnly);
+
+    // Check value that does not match the entry
+    cmd = command(OP_PUT, node_of(1), 1, 5, 1'b0);
+    source = allocate(AreaSource, 0, 128, 63);
+    remote = allocate(AreaTarget, 1, 128, 63);
+    model.fill_random(0, source, 128);
+    model.fill_random(1, remote, 128);
+    cmd.length = 128;
+    cmd.local_addr = source;
+    cmd.remote_addr = remote;
+    cmd.rkey = sw[1].rkey(RegionMain);
+    cmd.rkey.check ^= 20'h00010;
+    sw[0].post(1, cmd, op);
+
+    // Segments past the end of a small region, and one starting before it
+    cmd = command(OP_PUT, node_of(3), 2, 6, 1'b1);
+    source = allocate(AreaSource, 0, 6000, 63);
+    model.fill_random(0, source, 6000);
+    model.fill_random(3, SmallArea, SmallLength + 4096);
+    cmd.length = 6000;
+    cmd.local_addr = source;
+    cmd.remote_addr = SmallArea + 100;
+    cmd.rkey = sw[3].rkey(RegionSmall);
+    sw[0].post(2, cmd, op);
+    model.fill_random(3, SmallArea - 64, 64);
+    cmd.length = 40;
+    cmd.remote_addr = SmallArea - 8;
+    sw[0].post(2, cmd, op);
+
+    // Rights of a read-only region, and a valid put beside it
+    put(0, 3, 2, 2000, op, 6, 1'b1, RegionReadOnly);
+    put(0, 3, 2, 2000, op, 6, 1'b1, RegionWriteOnly);
+    for (int unsigned queue = 0; queue < TestQueues; queue++) sw[0].ring(queue);
+    wait_done("protection failures");
+  endtask
+
+  // Offset of a line well inside the second segment of a put
+  function automatic addr_t second_segment_offset(trm_cmd_t cmd, addr_t into);
+    return (PageBytes - cmd.remote_addr % PageBytes) + into;
+  endfunction
+
+  // Poisoned source beats fail their segment only
+  task automatic poison_source();
+    tb_op op;
+    trm_cmd_t cmd;
+
+    // SLVERR on one beat inside the second of three segments
+    cmd = prepare_put(1, 0, 2, 9000, 2);
+    host_memory[1].add_error((cmd.local_addr + second_segment_offset(cmd, 640
+                             )) & ~addr_t'(LineBytes - 1), LineBytes, AxiSlvErr, 1'b1, 1'b0);
+    sw[1].post(0, cmd, op);
+
+    // DECERR on one beat of a single-segment put
+    cmd = prepare_put(1, 1, 3, 1000, 2);
+    host_memory[1].add_error((cmd.local_addr + 500) & ~addr_t'(LineBytes - 1), LineBytes, AxiDecErr,
+                             1'b1, 1'b0);
+    sw[1].post(1, cmd, op);
+
+    // Clean put beside them
+    put(1, 2, 0, 3000, op, 2);
+    for (int unsigned queue = 0; queue < 3; queue++) sw[1].ring(queue);
+    wait_done("puts with poisoned source beats");
+  endtask
+
+  // A faulting target write fails its segment
+  task automatic target_write_error();
+    tb_op op;
+    trm_cmd_t cmd;
+
+    // SLVERR on one line inside the second of three segments
+    cmd = prepare_put(2, 0, 3, 9000, 1);
+    host_memory[3].add_error((cmd.remote_addr + second_segment_offset(cmd, 1024
+                             )) & ~addr_t'(LineBytes - 1), LineBytes, AxiSlvErr, 1'b0, 1'b1);
+    sw[2].post(0, cmd, op);
+
+    // DECERR on a single-segment put
+    cmd = prepare_put(2, 1, 0, 700, 1);
+    host_memory[0].add_error((cmd.remote_addr + 300) & ~addr_t'(LineBytes - 1), LineBytes,
+                             AxiDecErr, 1'b0, 1'b1);
+    sw[2].post(1, cmd, op);
+
+    // Clean put beside them
+    put(2, 2, 1, 5000, op, 1);
+    for (int unsigned queue = 0; queue < 3; queue++) sw[2].ring(queue);
+    wait_done("puts with faulting target writes");
+  endtask
+
+  // Reset one engine under traffic; the others keep working
+  task automatic reset_mid_traffic();
+    localparam int unsigned Victim = 3;
+    check_active = 1'b0;
+
+    // The victim posts its work first, then is reset with it in flight
+    traffic_round(Victim, Victim, 2);
+    traffic_running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      if (engine != Victim) begin
+        traffic_running++;
+        fork
+          begin
+            traffic_round(index, Victim, 6);
+            traffic_running--;
+          end
+        join_none
+      end
+    end
+    wait_cycles(800);
+    avoid_target = Victim;
+    tb_info($sformatf("resetting node%0d under traffic", node_of(Victim)));
+    sw[Victim].halt();
+    reset_engines(1 << Victim);
+    bring_up(Victim);
+
+    // The reset engine works again, while the others finish their traffic
+    traffic_round(Victim, Victim, 3);
+    while (traffic_running != 0) wait_cycles(1);
+    wait_done("traffic around the reset engine");
+    tb_info($sformatf(
+            "failure notices accepted by node1 to node3: %0d %0d %0d",
+            fail_notices_accepted[0],
+            fail_notices_accepted[1],
+            fail_notices_accepted[2]
+            ));
+  endtask
+
+  // Puts to random engines; those to the victim carry no counter and may never complete
+  task automatic traffic_round(int unsigned engine, int unsigned victim, int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned queue = 0; queue < 3; queue++) begin
+        tb_op op;
+        int unsigned target = random_range(0, NumEngines - 1);
+        bit towards_victim;
+        if (int'(target) == avoid_target && engine != victim) target = (target + 1) % NumEngines;
+        towards_victim = (target == victim && engine != victim);
+        put(engine, queue, target, random_length(12000), op, towards_victim ? -1 : int'(queue),
+            1'b1, RegionMain, towards_victim);
+        sw[engine].ring(queue);
+      end
+      wait_cycles(random_range(50, 300));
+    end
+  endtask
+endclass
