@@ -112,6 +112,7 @@ module trm_host_port_read
   logic [RobAddrW-1:0] head_slot[NumRdClients];
   logic [OutCountW-1:0] inflight_q[NumRdClients];
   logic [NumRdClients-1:0] deliver_eligible;
+  logic [NumRdClients-1:0] head_last;
   logic [NumRdClients-1:0] deliver_grant;
   logic [$clog2(NumRdClients)-1:0] deliver_index;
   logic deliver_any;
@@ -139,12 +140,14 @@ module trm_host_port_read
   end
 
   // Offer requests that find a free tag
+  // The clock enable qualifies only the ports. The unit clock stops whenever
+  // the enable is low, and the enable arrives late in the cycle.
   assign ar_free = !ar_valid_q || m_axi_arready_i;
 
   always_comb begin
     for (int unsigned c = 0; c < NumRdClients; c++) begin
       request_eligible[c] = rd_req_valid_i[c] && (32'(count_q[c]) != share(c)) && ar_free &&
-          active_q && clk_en_i;
+          active_q;
     end
   end
 
@@ -160,7 +163,7 @@ module trm_host_port_read
       .gnt_valid_o(request_any)
   );
 
-  assign rd_req_ready_o = request_grant;
+  assign rd_req_ready_o = request_grant & {NumRdClients{clk_en_i}};
 
   // Issue the granted request on AR
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -253,7 +256,8 @@ module trm_host_port_read
     for (int unsigned c = 0; c < NumRdClients; c++) begin
       head_slot[c] = {head_id_q[c], head_beat_q[c]};
       deliver_eligible[c] = filled_q[head_slot[c]] && (inflight_q[c] != OutCountW'(OutDepth))
-                            && active_q && clk_en_i;
+                            && active_q;
+      head_last[c] = (head_beat_q[c] == last_beat_q[head_id_q[c]]);
     end
   end
 
@@ -270,7 +274,7 @@ module trm_host_port_read
   );
 
   assign deliver_slot = head_slot[deliver_index];
-  assign deliver_last = (head_beat_q[deliver_index] == last_beat_q[head_id_q[deliver_index]]);
+  assign deliver_last = head_last[deliver_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

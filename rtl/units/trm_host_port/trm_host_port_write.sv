@@ -156,12 +156,14 @@ module trm_host_port_write
   assign pool_id = fresh_left ? fresh_q : free_head;
 
   // Grant whole bursts
+  // The clock enable qualifies only the ports. The unit clock stops whenever
+  // the enable is low, and the enable arrives late in the cycle.
   assign aw_free = !aw_valid_q || m_axi_awready_i;
 
   always_comb begin
     for (int unsigned c = 0; c < NumWrClients; c++) begin
       burst_eligible[c] = wr_req_valid_i[c] && ((c == WrAtomic) ? ordered_ready : pool_available)
-                          && aw_free && queue_ready && active_q && clk_en_i;
+                          && aw_free && queue_ready && active_q;
     end
   end
 
@@ -177,7 +179,7 @@ module trm_host_port_write
       .gnt_valid_o(burst_any)
   );
 
-  assign wr_req_ready_o = burst_grant;
+  assign wr_req_ready_o = burst_grant & {NumWrClients{clk_en_i}};
   assign grant_ordered = (burst_index == client_t'(WrAtomic));
   assign grant_id = grant_ordered ? OrderedId : pool_id;
   assign free_pop = burst_any && !grant_ordered && !fresh_left;
@@ -286,8 +288,7 @@ module trm_host_port_write
 
   // Move the head burst's beats to W
   assign w_free = !w_valid_q || m_axi_wready_i;
-  assign w_take = queue_valid && w_free && wr_data_valid_i[queue_head.client] && active_q
-                  && clk_en_i;
+  assign w_take = queue_valid && w_free && wr_data_valid_i[queue_head.client] && active_q;
   assign w_take_last = (w_beat_q == queue_head.last_beat);
   assign queue_pop = w_take && w_take_last;
 
