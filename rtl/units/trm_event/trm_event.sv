@@ -93,6 +93,18 @@ module trm_event
     logic [RegDataW-1:0]   wdata;
   } reg_op_t;
 
+  // Add the slot to the ring base as a low add and a selected increment,
+  // because a plain ripple over the 58 bits does not fit the cycle
+  localparam int unsigned LowW = 16;
+
+  function automatic logic [BaseW-1:0] add_line(logic [BaseW-1:0] base, logic [SlotW-1:0] slot);
+    logic [LowW:0] low_sum;
+    logic [BaseW-LowW-1:0] high;
+    low_sum = {1'b0, base[LowW-1:0]} + (LowW + 1)'(slot);
+    high = low_sum[LowW] ? base[BaseW-1:LowW] + 1'b1 : base[BaseW-1:LowW];
+    return {high, low_sum[LowW-1:0]};
+  endfunction
+
   localparam moderation_t ModerationReset = '{threshold: 16'd1, holdoff: 16'd0};
 
   logic active_q;
@@ -111,6 +123,7 @@ module trm_event
   // Pipeline entry
   logic cpl_in_range;
   logic cpl_needs_event;
+  logic cpl_open;
   logic cpl_take;
   logic event_issue;
   logic reg_issue;
@@ -128,13 +141,14 @@ module trm_event
   ring_t ring_row;
   ring_t ring_next;
   logic ring_write;
-  logic fwd_valid_q;
-  queue_t fwd_queue_q;
   ring_t fwd_row_q;
   logic [NumEventQueues-1:0] row_valid_q;
   logic [NumEventQueues-1:0] enable_q;
   logic [NumEventQueues-1:0] irq_enable_q;
-  logic s1_enabled;
+  logic s1_enabled_q;
+  logic s1_forward_q;
+  logic s1_row_known_q;
+  logic control_write;
   logic [IndexW-1:0] capacity;
   logic [IndexW-1:0] occupancy;
   logic ring_full;
@@ -228,10 +242,12 @@ module trm_event
   assign cpl_in_range = (32'(cpl_i.event_queue) < NumEventQueues);
   assign cpl_needs_event = cpl_in_range && ((cpl_i.event_type != EV_COMPLETION)
                                             || (cpl_i.status != ST_OK) || cpl_i.event_on_success);
-  assign reg_issue = reg_pending_q && active_q && clk_en_i;
-  assign cpl_ready_o = !reg_pending_q && (credits_used_q != CreditW'(OutDepth)) && active_q
-                       && clk_en_i;
-  assign cpl_take = cpl_valid_i && cpl_ready_o;
+  // The clock enable qualifies only the ports. The unit clock stops whenever
+  // the enable is low, and the enable arrives late in the cycle.
+  assign reg_issue = reg_pending_q && active_q;
+  assign cpl_open = !reg_pending_q && (credits_used_q != CreditW'(OutDepth)) && active_q;
+  assign cpl_ready_o = cpl_open && clk_en_i;
+  assign cpl_take = cpl_valid_i && cpl_open;
   assign event_issue = cpl_take && cpl_needs_event;
   assign ring_read = reg_issue || event_issue;
   assign ring_raddr = reg_issue ? reg_queue_q : queue_t'(cpl_i.event_queue);
@@ -241,6 +257,23 @@ module trm_event
       s1_valid_q <= 1'b0;
     end else begin
       s1_valid_q <= ring_read;
+    end
+  end
+
+  // Look up the queue's flags and the forwarding match with the read, so
+  // that the ring update starts from registers
+  assign control_write = s1_valid_q && s1_reg_q && s1_op_q.write
+                         && (s1_op_q.offset == EqRegControl);
+
+  always_ff @(posedge clk_i) begin
+    if (ring_read) begin
+      s1_forward_q   <= ring_write && (s1_queue_q == ring_raddr);
+      s1_row_known_q <= row_valid_q[ring_raddr];
+      if (control_write && (s1_queue_q == ring_raddr)) begin
+        s1_enabled_q <= s1_op_q.wdata[0];
+      end else begin
+        s1_enabled_q <= enable_q[ring_raddr];
+      end
     end
   end
 
@@ -310,9 +343,9 @@ module trm_event
   // Forward the row written in the last cycle, and show reset values until
   // a queue's row is first written
   always_comb begin
-    if (fwd_valid_q && (fwd_queue_q == s1_queue_q)) begin
+    if (s1_forward_q) begin
       ring_row = fwd_row_q;
-    end else if (row_valid_q[s1_queue_q]) begin
+    end else if (s1_row_known_q) begin
       ring_row = ring_rdata;
     end else begin
       ring_row = '0;
@@ -322,11 +355,10 @@ module trm_event
 
   // Place the event or drop it on a full ring
   assign s1_event = s1_valid_q && !s1_reg_q;
-  assign s1_enabled = enable_q[s1_queue_q];
   assign capacity = IndexW'(1) << ring_row.size;
   assign occupancy = ring_row.producer - ring_row.consumer;
   assign ring_full = (occupancy >= capacity);
-  assign event_write = s1_event && s1_enabled && !ring_full;
+  assign event_write = s1_event && s1_enabled_q && !ring_full;
   assign event_drop = s1_event && !event_write;
   assign slot = SlotW'(ring_row.producer & (capacity - 1'b1));
   assign phase = !ring_row.producer[ring_row.size];
@@ -338,7 +370,7 @@ module trm_event
     moderation_write = 1'b0;
     irq_clear = 1'b0;
     rsp_d = '0;
-    if (s1_event && s1_enabled) begin
+    if (s1_event && s1_enabled_q) begin
       ring_write = 1'b1;
       if (ring_full) begin
         ring_next.overflow = 1'b1;
@@ -358,7 +390,7 @@ module trm_event
         EqRegProducer: rsp_d.rdata = RegDataW'(ring_row.producer);
         EqRegThreshold: rsp_d.rdata = RegDataW'(s1_moderation.threshold);
         EqRegHoldoff: rsp_d.rdata = RegDataW'(s1_moderation.holdoff);
-        EqRegControl: rsp_d.rdata = RegDataW'({irq_enable_q[s1_queue_q], s1_enabled});
+        EqRegControl: rsp_d.rdata = RegDataW'({irq_enable_q[s1_queue_q], s1_enabled_q});
         EqRegOverflowCount: rsp_d.rdata = ring_row.overflow_count;
         EqRegStatus: rsp_d.rdata = RegDataW'(ring_row.overflow);
         default: ;
@@ -392,7 +424,7 @@ module trm_event
           end
           EqRegControl: begin
             // Enabling restarts the ring at index zero with phase 1
-            if (s1_op_q.wdata[0] && !s1_enabled) begin
+            if (s1_op_q.wdata[0] && !s1_enabled_q) begin
               ring_next.producer = '0;
               ring_write = 1'b1;
             end
@@ -417,16 +449,14 @@ module trm_event
       moderation_valid_q <= '0;
       enable_q <= '0;
       irq_enable_q <= '0;
-      fwd_valid_q <= 1'b0;
     end else begin
-      fwd_valid_q <= ring_write;
       if (ring_write) begin
         row_valid_q[s1_queue_q] <= 1'b1;
       end
       if (moderation_write) begin
         moderation_valid_q[s1_queue_q] <= 1'b1;
       end
-      if (s1_valid_q && s1_reg_q && s1_op_q.write && (s1_op_q.offset == EqRegControl)) begin
+      if (control_write) begin
         enable_q[s1_queue_q] <= s1_op_q.wdata[0];
         irq_enable_q[s1_queue_q] <= s1_op_q.wdata[1];
       end
@@ -435,8 +465,7 @@ module trm_event
 
   always_ff @(posedge clk_i) begin
     if (ring_write) begin
-      fwd_queue_q <= s1_queue_q;
-      fwd_row_q   <= ring_next;
+      fwd_row_q <= ring_next;
     end
   end
 
@@ -469,7 +498,7 @@ module trm_event
     end
   end
 
-  assign s2_out.line   = s2_base_q + BaseW'(s2_slot_q);
+  assign s2_out.line   = add_line(s2_base_q, s2_slot_q);
   assign s2_out.queue  = s2_queue_q;
   assign s2_out.phase  = s2_phase_q;
   assign s2_out.fields = s2_fields_q;
