@@ -51,6 +51,9 @@ module trm_counter
   localparam int unsigned PostDepth = 2;
   localparam int unsigned CounterIndexW = $bits(cpl_i.counter.index);
 
+  localparam int unsigned AddBlockW = 16;
+  localparam int unsigned AddBlocks = CountW / AddBlockW;
+
   typedef logic [CounterW-1:0] index_t;
 
   typedef enum logic {
@@ -74,6 +77,24 @@ module trm_counter
     field_e index_field;
     index_t index;
   } address_t;
+
+  // Add in carry-select blocks, because a dependent update needs the sum and
+  // the forwarding mux within one cycle
+  function automatic logic [CountW-1:0] add_count(logic [CountW-1:0] a, logic [CountW-1:0] b);
+    logic [CountW-1:0] sum;
+    logic carry;
+    carry = 1'b0;
+    for (int unsigned i = 0; i < AddBlocks; i++) begin
+      logic [AddBlockW:0] low_sum;
+      logic [AddBlockW:0] high_sum;
+      low_sum = {1'b0, a[i*AddBlockW+:AddBlockW]} + {1'b0, b[i*AddBlockW+:AddBlockW]};
+      high_sum = {1'b0, a[i*AddBlockW+:AddBlockW]} + {1'b0, b[i*AddBlockW+:AddBlockW]}
+                 + {{AddBlockW{1'b0}}, 1'b1};
+      sum[i*AddBlockW+:AddBlockW] = carry ? high_sum[AddBlockW-1:0] : low_sum[AddBlockW-1:0];
+      carry = carry ? high_sum[AddBlockW] : low_sum[AddBlockW];
+    end
+    return sum;
+  endfunction
 
   logic active_q;
 
@@ -114,7 +135,10 @@ module trm_counter
   update_t issue_update;
   update_t cpl_update;
   update_t cmd_update_word;
-  logic issue_read;
+  logic s0_valid_q;
+  logic s0_reg_q;
+  update_t s0_q;
+  logic s0_read;
 
   // Read stage
   logic s1_valid_q;
@@ -134,6 +158,9 @@ module trm_counter
   logic last_valid_q;
   address_t last_address_q;
   logic [CountW-1:0] last_value_q;
+  logic prev_valid_q;
+  address_t prev_address_q;
+  logic [CountW-1:0] prev_value_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,8 +171,8 @@ module trm_counter
   end
 
   // Decode a register access
-  assign reg_req_ready_o = !reg_pending_q && !s1_reg_q && !s2_reg_q && !rsp_valid_q && active_q
-                           && clk_en_i;
+  assign reg_req_ready_o = !reg_pending_q && !s0_reg_q && !s1_reg_q && !s2_reg_q && !rsp_valid_q
+                           && active_q && clk_en_i;
   assign reg_take = reg_req_valid_i && reg_req_ready_o;
   assign reg_in_range = (32'(reg_req_i.addr) < NumCounters * CounterStride);
   assign reg_aligned = (reg_req_i.addr[1:0] == 2'b00);
@@ -201,9 +228,10 @@ module trm_counter
   assign cmd_update = ((ctr_cmd_i.kind == CTR_CMD_ADD) || (ctr_cmd_i.kind == CTR_CMD_SET))
                       && (32'(ctr_cmd_i.cmd.counter.index) < NumCounters);
 
-  assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && active_q && clk_en_i;
-  assign source_request[1] = ctr_cmd_valid_i && cmd_update && !reg_pending_q && active_q
-                             && clk_en_i;
+  // The clock enable qualifies only the ports. The unit clock stops whenever
+  // the enable is low, and the enable arrives late in the cycle.
+  assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && active_q;
+  assign source_request[1] = ctr_cmd_valid_i && cmd_update && !reg_pending_q && active_q;
 
   trm_rr_arb #(
       .N(2)
@@ -238,10 +266,27 @@ module trm_counter
     cmd_update_word.value = ctr_cmd_i.cmd.payload[PayOperandLsb+:CountW];
   end
 
-  assign issue = (reg_pending_q && active_q && clk_en_i) || source_any;
+  assign issue = (reg_pending_q && active_q) || source_any;
   assign issue_update = reg_pending_q ? reg_update_q : (source_index ? cmd_update_word : cpl_update);
-  assign issue_read = issue && (issue_update.add || issue_update.reg_read
-                                || issue_update.upper_only);
+
+  // Register the access before the RAM, so that no input reaches its address
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
+      s0_reg_q   <= 1'b0;
+    end else begin
+      s0_valid_q <= issue;
+      s0_reg_q   <= reg_pending_q && issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      s0_q <= issue_update;
+    end
+  end
+
+  assign s0_read = s0_valid_q && (s0_q.add || s0_q.reg_read || s0_q.upper_only);
 
   // Read the counter half that the access touches
   trm_ram_1r1w #(
@@ -249,11 +294,11 @@ module trm_counter
       .Depth(NumCounters)
   ) u_success (
       .clk_i  (clk_i),
-      .we_i   (s2_write && (s2_q.field == FIELD_SUCCESS)),
-      .waddr_i(s2_q.index),
-      .wdata_i(s2_new),
-      .re_i   (issue_read && (issue_update.field == FIELD_SUCCESS)),
-      .raddr_i(issue_update.index),
+      .we_i   (last_valid_q && (last_address_q.index_field == FIELD_SUCCESS)),
+      .waddr_i(last_address_q.index),
+      .wdata_i(last_value_q),
+      .re_i   (s0_read && (s0_q.field == FIELD_SUCCESS)),
+      .raddr_i(s0_q.index),
       .rdata_o(success_rdata)
   );
 
@@ -262,11 +307,11 @@ module trm_counter
       .Depth(NumCounters)
   ) u_failure (
       .clk_i  (clk_i),
-      .we_i   (s2_write && (s2_q.field == FIELD_FAILURE)),
-      .waddr_i(s2_q.index),
-      .wdata_i(s2_new),
-      .re_i   (issue_read && (issue_update.field == FIELD_FAILURE)),
-      .raddr_i(issue_update.index),
+      .we_i   (last_valid_q && (last_address_q.index_field == FIELD_FAILURE)),
+      .waddr_i(last_address_q.index),
+      .wdata_i(last_value_q),
+      .re_i   (s0_read && (s0_q.field == FIELD_FAILURE)),
+      .raddr_i(s0_q.index),
       .rdata_o(failure_rdata)
   );
 
@@ -277,26 +322,29 @@ module trm_counter
       s1_reg_q   <= 1'b0;
       s2_reg_q   <= 1'b0;
     end else begin
-      s1_valid_q <= issue;
+      s1_valid_q <= s0_valid_q;
       s2_valid_q <= s1_valid_q;
-      s1_reg_q   <= reg_pending_q && issue;
+      s1_reg_q   <= s0_valid_q && s0_reg_q;
       s2_reg_q   <= s1_valid_q && s1_reg_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue) begin
-      s1_q <= issue_update;
+    if (s0_valid_q) begin
+      s1_q <= s0_q;
     end
   end
 
-  // Forward the update in the last stage, then the one written a cycle ago,
-  // because the RAM returns old data for a read in the cycle of the write
+  // Forward the update in the last stage, the one being written and the one
+  // written a cycle ago, because the RAM returns old data for a read in the
+  // cycle of the write
   always_comb begin
     if (s2_write && (s2_q.field == s1_q.field) && (s2_q.index == s1_q.index)) begin
       s1_old = s2_new;
     end else if (last_valid_q && (last_address_q == {s1_q.field, s1_q.index})) begin
       s1_old = last_value_q;
+    end else if (prev_valid_q && (prev_address_q == {s1_q.field, s1_q.index})) begin
+      s1_old = prev_value_q;
     end else if (s1_q.field == FIELD_FAILURE) begin
       s1_old = failure_rdata;
     end else begin
@@ -319,7 +367,7 @@ module trm_counter
   // Apply the update
   always_comb begin
     if (s2_q.add) begin
-      s2_new = s2_old_q + s2_q.value;
+      s2_new = add_count(s2_old_q, s2_q.value);
     end else if (s2_q.upper_only) begin
       s2_new = {s2_q.value[CountW-1:HalfW], s2_old_q[HalfW-1:0]};
     end else begin
@@ -329,11 +377,14 @@ module trm_counter
 
   assign s2_write = s2_valid_q && s2_q.write;
 
+  // Write the RAM from a register, one cycle after the update
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       last_valid_q <= 1'b0;
+      prev_valid_q <= 1'b0;
     end else begin
       last_valid_q <= s2_write;
+      prev_valid_q <= last_valid_q;
     end
   end
 
@@ -341,6 +392,13 @@ module trm_counter
     if (s2_write) begin
       last_address_q <= {s2_q.field, s2_q.index};
       last_value_q   <= s2_new;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (last_valid_q) begin
+      prev_address_q <= last_address_q;
+      prev_value_q   <= last_value_q;
     end
   end
 
@@ -419,7 +477,8 @@ module trm_counter
   assign release_o = '0;
   assign err_o = '0;
 
-  assign idle_o = !reg_pending_q && !rsp_valid_q && !s1_valid_q && !s2_valid_q && !post_valid;
+  assign idle_o = !reg_pending_q && !rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q
+                  && !last_valid_q && !post_valid;
 
   // Checks
   `TRM_ASSERT(CounterFieldFits_A, CounterIndexW >= CounterW)
