@@ -284,8 +284,11 @@ module tb_trm_event;
         if (op.wdata[0] && !rings[queue].enable) rings[queue].producer = '0;
         rings[queue].enable = op.wdata[0];
         rings[queue].irq_enable = op.wdata[1];
-        rings[queue].pending = 0;
-        rings[queue].timer_running = 1'b0;
+        // Turning interrupts off drops the pending count and the timer
+        if (!(op.wdata[0] && op.wdata[1])) begin
+          rings[queue].pending = 0;
+          rings[queue].timer_running = 1'b0;
+        end
       end
       OffStatus: begin
         if (op.wdata[0]) begin
