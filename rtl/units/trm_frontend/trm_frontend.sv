@@ -309,7 +309,7 @@ module trm_frontend
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q <= AllCredits;
-    end else begin
+    end else if (commit_valid || pop_valid || l1_drop) begin
       credits_q <= credits_q - (commit_valid ? CreditW'(commit_count) : '0) + CreditW'(pop_valid) +
           CreditW'(l1_drop);
     end
@@ -329,13 +329,18 @@ module trm_frontend
       for (int queue = 0; queue < NumQueues; queue++) begin
         logic selected;
         logic landed;
+        logic fetched;
+        logic issued;
         selected = (reg_queue == QueueW'(queue));
         landed   = l1_valid_q && (l1_queue_q == QueueW'(queue));
+        fetched  = commit_valid && (commit_queue == QueueW'(queue));
+        issued   = pop_valid && (pop_queue == QueueW'(queue));
 
         // Commands requested or buffered
-        held_q[queue] <= held_q[queue] +
-            ((commit_valid && commit_queue == QueueW'(queue)) ? CmdCountW'(commit_count) : '0) -
-            CmdCountW'(pop_valid && pop_queue == QueueW'(queue)) - CmdCountW'(landed && l1_drop);
+        if (fetched || issued || (landed && l1_drop)) begin
+          held_q[queue] <= held_q[queue] + (fetched ? CmdCountW'(commit_count) : '0) -
+              CmdCountW'(issued) - CmdCountW'(landed && l1_drop);
+        end
 
         // Landing
         if (landed && append_valid) begin

@@ -426,13 +426,20 @@ module trm_frontend_issue
           end
         end
 
-        // Counts
-        linked_q[queue] <= linked_q[queue] + CmdCountW'(append) - CmdCountW'(pop);
-        issuable_q[queue] <= issuable_q[queue] + CmdCountW'(append) + CmdCountW'(restore) -
-            CmdCountW'(grant);
-        posts_q[queue] <= posts_q[queue] + PostCountW'(post_up) - PostCountW'(post_down);
-        fence_wait_q[queue] <= restore ||
-            (fence_wait_q[queue] && !posts_zero[queue] && !queue_draining_i[queue]);
+        // Counts, loaded only when they change
+        if (append || pop) begin
+          linked_q[queue] <= linked_q[queue] + CmdCountW'(append) - CmdCountW'(pop);
+        end
+        if (append || restore || grant) begin
+          issuable_q[queue] <= issuable_q[queue] + CmdCountW'(append) + CmdCountW'(restore) -
+              CmdCountW'(grant);
+        end
+        if (post_up != post_down) begin
+          posts_q[queue] <= post_up ? posts_q[queue] + 1'b1 : posts_q[queue] - 1'b1;
+        end
+        if (restore || fence_wait_q[queue]) begin
+          fence_wait_q[queue] <= restore || (!posts_zero[queue] && !queue_draining_i[queue]);
+        end
       end
     end
   end
