@@ -143,6 +143,7 @@ module trm_tracker
   logic map_idle;
   logic s1_valid_q;
   logic [ActiveW-1:0] active_q;
+  logic rsp_running_q;
 
   trm_tracker_map u_map (
       .clk_i          (clk_i),
@@ -378,7 +379,16 @@ module trm_tracker
   // Hold responses while a completion cannot leave
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
-  assign rsp_ready_o = clk_en_i && !r1_stall;
+  // Hold the response channel until the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_running_q <= 1'b0;
+    end else begin
+      rsp_running_q <= 1'b1;
+    end
+  end
+
+  assign rsp_ready_o = clk_en_i && rsp_running_q && !r1_stall;
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
 
