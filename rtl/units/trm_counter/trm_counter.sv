@@ -245,9 +245,11 @@ module trm_counter
       .gnt_valid_o(source_any)
   );
 
-  assign cpl_ready_o = active_q && clk_en_i && (!cpl_counted || source_grant[0]);
-  assign ctr_cmd_ready_o = active_q && clk_en_i && (cmd_post ? post_ready
-                                                             : (!cmd_update || source_grant[1]));
+  // Keep the readies off the payloads while nothing is offered
+  assign cpl_ready_o = active_q && clk_en_i && (!cpl_valid_i || !cpl_counted || source_grant[0]);
+  assign ctr_cmd_ready_o = active_q && clk_en_i
+                           && (!ctr_cmd_valid_i
+                               || (cmd_post ? post_ready : (!cmd_update || source_grant[1])));
 
   // Build the access of each source
   always_comb begin
