@@ -1,0 +1,43 @@
+Known issues
+============
+
+Each line gives a feature not yet built, a target not yet met or a test that
+fails, with the reason. A test named in an ``expected-fail`` line still runs in
+``make test`` and is reported as an expected failure.
+
+Features not built
+------------------
+
+* Gets complete only at the target. The tracker consumes get responses but
+  does not write their data to local memory, so a get never completes at the
+  initiator.
+* Atomics are not executed. The atomic unit has its cache tags, interlock and
+  invalidate register but no arithmetic pipeline, so an atomic is never
+  answered.
+* Put-with-signal sends its signal in the last segment without waiting for the
+  earlier segments' acknowledgements, and the target does not write the
+  signal.
+* Triggered operations are accepted by the counter unit and reported stored,
+  but never released.
+* Destination failure marks the failed-node map, so later operations to the
+  node fail at once, but the sweep that fails operations already in flight is
+  not built. Their completions wait for responses that never come.
+* The tracker does not take the coherence interlock, because it makes no local
+  writes yet.
+
+Targets not yet measured
+------------------------
+
+* The inline-put rate, the 4 KB put beat fill, the atomic rates, the fence
+  latency and the idle power ratio have no measurement run yet.
+
+Failing tests
+-------------
+
+.. expected-fail: random_init_put
+
+* ``random_init_put`` starts every register of the block from a random value
+  with reset low from the first cycle. Without a falling edge on the reset,
+  the simulator never applies the asynchronous reset to units whose clock
+  enable starts low, so outputs stay high during reset. The testbench must
+  raise the reset before it lowers it, as a power-on reset does.
