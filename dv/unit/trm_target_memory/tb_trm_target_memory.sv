@@ -27,6 +27,8 @@ module tb_trm_target_memory;
     int unsigned  bursts_expected;
     int unsigned  bursts_done;
     bit           write_error;
+    bit           signal;
+    bit           signal_sent;
     bit           arsp_seen;
     trm_status_e  arsp_status;
     logic [63:0]  arsp_value;
@@ -224,6 +226,9 @@ module tb_trm_target_memory;
   int                      payload_tag;
   int unsigned             payload_beat;
   int unsigned             read_errors_rsp;
+  int unsigned             signal_percent;
+  int unsigned             stat_signals;
+  int unsigned             stat_signals_sent;
   int unsigned             stat_gets;
   int unsigned             stat_read_beats;
   int unsigned             get_percent;
@@ -388,6 +393,16 @@ module tb_trm_target_memory;
       r.kind = KIND_PUT;
       r.hdr.pkt_type = PKT_PUT;
       r.hdr.flags.last_segment = 1'($urandom());
+
+      // The last segment of a put with signal carries the signal
+      if (chance(signal_percent)) begin
+        r.signal = 1'b1;
+        r.hdr.flags.last_segment = 1'b1;
+        r.hdr.flags.signal = 1'b1;
+        r.hdr.flags.signal_add = 1'($urandom());
+        r.upper[255:128] = '0;
+        stat_signals++;
+      end
       length = random_length();
       start = place_segment(length);
       r.hdr.remote_addr = start;
@@ -454,13 +469,45 @@ module tb_trm_target_memory;
     last_progress = cycle;
   endtask
 
+  // Atomics leave in arrival order, and a signal only after its data is written
   task automatic on_areq();
     trm_areq_t expected;
-    if (areq_expected.size() == 0) begin
-      report_error("atomic request without an atomic");
+    int        owner;
+    owner = -1;
+    foreach (reqs[t]) begin
+      if (reqs[t].slot == int'(areq_o.slot) && slot_busy[reqs[t].slot]) owner = t;
+    end
+    if (owner < 0) begin
+      report_error($sformatf("atomic request for slot %0d without a request", areq_o.slot));
       return;
     end
-    expected = areq_expected.pop_front();
+    if (reqs[owner].kind == KIND_ATOMIC) begin
+      if (areq_expected.size() == 0) begin
+        report_error("atomic request without an atomic");
+        return;
+      end
+      expected = areq_expected.pop_front();
+    end else begin
+      trm_pkt_signal_t fields;
+      req_t r;
+      r = reqs[owner];
+      fields = trm_pkt_signal_t'(r.upper);
+      expected = '0;
+      expected.slot = RspSlotW'(r.slot);
+      expected.atomic_op.wide = 1'b1;
+      expected.atomic_op.op = r.hdr.flags.signal_add ? AOP_SIGNAL_ADD : AOP_SIGNAL_SET;
+      expected.addr = fields.addr;
+      expected.operand = fields.value;
+      if (!r.signal || r.signal_sent || r.poisoned || r.write_error) begin
+        report_error($sformatf("signal request for slot %0d that must not signal", r.slot));
+      end
+      if (r.bursts_done != r.bursts_expected) begin
+        report_error($sformatf(
+                     "signal after %0d of %0d write responses", r.bursts_done, r.bursts_expected));
+      end
+      reqs[owner].signal_sent = 1'b1;
+      stat_signals_sent++;
+    end
     if (areq_o !== expected) begin
       report_error($sformatf("atomic request %p, expected %p", areq_o, expected));
     end
@@ -475,7 +522,8 @@ module tb_trm_target_memory;
 
   task automatic on_arsp();
     foreach (reqs[t]) begin
-      if (reqs[t].kind == KIND_ATOMIC && reqs[t].slot == int'(arsp_i.slot)) begin
+      if ((reqs[t].kind == KIND_ATOMIC || reqs[t].signal_sent)
+          && reqs[t].slot == int'(arsp_i.slot) && slot_busy[reqs[t].slot]) begin
         reqs[t].arsp_seen   = 1'b1;
         reqs[t].arsp_status = arsp_i.status;
         reqs[t].arsp_value  = arsp_i.value;
@@ -754,6 +802,14 @@ module tb_trm_target_memory;
           end
         end else begin
           expected_status = r.write_error ? ST_TARGET_WRITE : ST_OK;
+          if (r.signal && !r.write_error) begin
+            if (!r.signal_sent || !r.arsp_seen) begin
+              report_error("acknowledgement before the signal's write");
+            end
+            expected_status = r.arsp_status;
+          end else if (r.signal_sent) begin
+            report_error("signal sent for a failed segment");
+          end
           if (r.bursts_done != r.bursts_expected) begin
             report_error($sformatf(
                          "ack after %0d of %0d write responses", r.bursts_done, r.bursts_expected));
@@ -1049,6 +1105,9 @@ module tb_trm_target_memory;
     max_b_latency = 20 + $urandom_range(200);
     max_grant_delay = $urandom_range(30);
     get_percent = 20;
+    signal_percent = 15;
+    stat_signals = 0;
+    stat_signals_sent = 0;
     read_error_percent = 2;
     memory_seed = random64();
     stat_gets = 0;
@@ -1145,9 +1204,12 @@ module tb_trm_target_memory;
           "%0d error reports for %0d failed writes", err_reports, write_error_acks + read_errors_rsp
           ));
     end
-    if (stat_bursts == 0 || stat_poisoned == 0 || write_errors_sent == 0 || stat_gets == 0) begin
+    if (stat_bursts == 0 || stat_poisoned == 0 || write_errors_sent == 0 || stat_gets == 0
+        || stat_signals_sent == 0) begin
       report_error("too little traffic");
     end
+    $display("%s: %0d puts with signal, %0d signals written", name, stat_signals,
+             stat_signals_sent);
     $display("%s: %0d gets, %0d read beats, %0d read errors", name, stat_gets, stat_read_beats,
              read_errors_rsp);
     $display("%s: %0d requests, %0d bursts, %0d beats, %0d locks, %0d poisoned, %0d write errors",

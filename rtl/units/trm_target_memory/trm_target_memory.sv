@@ -78,7 +78,6 @@ module trm_target_memory
     output trm_axis_t rsp_tx_o
 );
 
-  localparam int unsigned AreqFifoDepth = 2;
   localparam int unsigned SlotCountW = RspSlotW + 1;
   localparam logic [SlotCountW-1:0] AllSlots = SlotCountW'(RspSlots);
 
@@ -206,6 +205,7 @@ module trm_target_memory
     put_new.first_lane = seg_start[LaneW-1:0];
     put_new.last_lane = seg_last[LaneW-1:0];
     put_new.inline_data = treq_i.hdr.flags.inline_data;
+    put_new.signal = treq_i.hdr.flags.signal;
     put_new.inline_bytes = treq_i.upper;
   end
 
@@ -240,43 +240,55 @@ module trm_target_memory
     areq_new.compare = atomic_fields.compare;
   end
 
-  logic                                    areq_valid;
-  trm_areq_t                               areq_head;
-  logic      [$clog2(AreqFifoDepth+1)-1:0] areq_count;
-  logic                                    areq_fire;
+  logic            done_valid;
+  logic            done_signal;
+  logic            signal_due;
+  logic            ack_valid;
+  logic            ack_ready;
+  logic            done_ready;
+  trm_tm_done_t    done;
+  logic            signal_write;
+  trm_tm_signal_t  signal_new;
+  trm_pkt_signal_t signal_fields;
+  logic            written_valid;
+  logic            written_ready;
+  logic            areq_busy;
 
-  trm_fifo #(
-      .Width($bits(trm_areq_t)),
-      .Depth(AreqFifoDepth)
-  ) u_areq_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (areq_push),
-      .in_ready_o (areq_fifo_ready),
-      .in_data_i  (areq_new),
-      .out_valid_o(areq_valid),
-      .out_ready_i(areq_fire),
-      .out_data_o (areq_head),
-      .count_o    (areq_count)
+  // Keep the signal of a put with signal until its data is written
+  assign signal_fields = trm_pkt_signal_t'(treq_i.upper);
+  assign signal_write = put_push && treq_i.hdr.flags.signal;
+  assign signal_new.add = treq_i.hdr.flags.signal_add;
+  assign signal_new.value = signal_fields.value;
+  assign signal_new.addr = signal_fields.addr;
+
+  trm_target_memory_areq u_areq (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .atomic_valid_i (areq_push),
+      .atomic_ready_o (areq_fifo_ready),
+      .atomic_i       (areq_new),
+      .signal_write_i (signal_write),
+      .signal_slot_i  (treq_i.slot),
+      .signal_i       (signal_new),
+      .written_valid_i(written_valid),
+      .written_ready_o(written_ready),
+      .written_slot_i (done.slot),
+      .areq_valid_o   (areq_valid_o),
+      .areq_ready_i   (areq_ready_i),
+      .areq_o         (areq_o),
+      .busy_o         (areq_busy)
   );
-
-  assign areq_valid_o = clk_en_i && areq_valid;
-  assign areq_o = areq_head;
-  assign areq_fire = areq_valid_o && areq_ready_i;
 
   // The compare field and the register request are not needed, the latter
   // because the window holds no registers
   logic unused_inputs;
-  assign unused_inputs = ^{atomic_fields.reserved, reg_req_i, areq_count};
+  assign unused_inputs = ^{atomic_fields.reserved, signal_fields.reserved, reg_req_i};
 
   // ---------------------------------------------------------------------------
   // Put writes and responses
   // ---------------------------------------------------------------------------
 
-  logic         done_valid;
-  logic         done_ready;
-  trm_tm_done_t done;
   logic         poison_valid;
   logic         poison_ready;
   trm_tm_done_t poison;
@@ -343,11 +355,18 @@ module trm_target_memory
       .done_valid_o    (done_valid),
       .done_ready_i    (done_ready),
       .done_o          (done),
+      .done_signal_o   (done_signal),
       .poison_valid_o  (poison_valid),
       .poison_ready_i  (poison_ready),
       .poison_o        (poison),
       .busy_o          (put_busy)
   );
+
+  // A written segment with a signal acknowledges once the signal is written
+  assign signal_due = done_signal && (done.status == ST_OK);
+  assign written_valid = done_valid && signal_due;
+  assign ack_valid = done_valid && !signal_due;
+  assign done_ready = signal_due ? written_ready : ack_ready;
 
   trm_target_memory_rsp u_rsp (
       .clk_i          (clk_i),
@@ -360,8 +379,8 @@ module trm_target_memory
       .check_valid_i  (check_push),
       .check_ready_o  (check_ready),
       .check_i        (check_new),
-      .done_valid_i   (done_valid),
-      .done_ready_o   (done_ready),
+      .done_valid_i   (ack_valid),
+      .done_ready_o   (ack_ready),
       .done_i         (done),
       .poison_valid_i (poison_valid),
       .poison_ready_o (poison_ready),
@@ -433,7 +452,7 @@ module trm_target_memory
     end
   end
 
-  assign idle_o = (in_flight_q == '0) && !put_busy && !get_busy && !rsp_busy && !areq_valid && !reg_rsp_valid_q
+  assign idle_o = (in_flight_q == '0) && !put_busy && !get_busy && !rsp_busy && !areq_busy && !reg_rsp_valid_q
                   && !slot_valid_o;
 
   // ---------------------------------------------------------------------------
@@ -441,7 +460,7 @@ module trm_target_memory
   // ---------------------------------------------------------------------------
 
   `TRM_ASSERT_STABLE_VALID(SlotHeld_A, slot_valid_o, slot_ready_i, slot_o)
-  `TRM_ASSERT_STABLE_VALID(AreqHeld_A, areq_valid_o, areq_ready_i, areq_o)
+  `TRM_ASSERT(SignalNotInline_A, signal_write |-> !treq_i.hdr.flags.inline_data)
   `TRM_ASSERT(InFlightInRange_A, in_flight_q <= AllSlots)
   `TRM_ASSERT(FreeListNeverOverflows_A, slot_free |-> free_fifo_ready)
   `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(in_flight_q) <= RspSlots)

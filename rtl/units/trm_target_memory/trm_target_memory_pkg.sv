@@ -58,6 +58,7 @@ package trm_target_memory_pkg;
     logic [LaneW-1:0]         first_lane;
     logic [LaneW-1:0]         last_lane;
     logic                     inline_data;
+    logic                     signal;
     logic [InlineBytes*8-1:0] inline_bytes;
   } trm_tm_put_t;
 
@@ -69,6 +70,7 @@ package trm_target_memory_pkg;
     logic [BeatIdxW-1:0]    last_beat;
     logic [LaneW-1:0]       first_lane;
     logic [LaneW-1:0]       last_lane;
+    logic                   signal;
     logic                   poisoned;
   } trm_tm_seg_t;
 
@@ -117,6 +119,13 @@ package trm_target_memory_pkg;
     logic [WriteSegW-1:0]                    seg;
     logic [LockIdW-1:0]                      lock;
   } trm_tm_wr_tag_t;
+
+  // Signal of a put with signal, kept by slot until its data is written
+  typedef struct packed {
+    logic        add;
+    logic [63:0] value;
+    logic [63:0] addr;
+  } trm_tm_signal_t;
 
   // Response ready to send
   typedef struct packed {

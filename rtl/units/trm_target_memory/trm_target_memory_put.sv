@@ -46,6 +46,7 @@ module trm_target_memory_put
     output logic         done_valid_o,
     input  logic         done_ready_i,
     output trm_tm_done_t done_o,
+    output logic         done_signal_o,
     output logic         poison_valid_o,
     input  logic         poison_ready_i,
     output trm_tm_done_t poison_o,
@@ -205,6 +206,7 @@ module trm_target_memory_put
     seg_new.first_lane = cur.first_lane;
     seg_new.last_lane = cur.last_lane;
     seg_new.poisoned = seg_poisoned;
+    seg_new.signal = cur.signal;
     lock_seg_new.page = cur.page;
     lock_seg_new.first_block = cur.first_beat[BeatIdxW-1-:BlockIdxW];
     lock_seg_new.last_block = cur.last_beat[BeatIdxW-1-:BlockIdxW];
@@ -597,6 +599,7 @@ module trm_target_memory_put
   // ---------------------------------------------------------------------------
 
   logic           [  RspSlotW-1:0] seg_slot_q      [WriteSegs];
+  logic                            seg_signal_q    [WriteSegs];
   logic           [SegBurstsW-1:0] seg_total_q     [WriteSegs];
   logic           [SegBurstsW-1:0] seg_done_q      [WriteSegs];
   logic                            seg_error_q     [WriteSegs];
@@ -653,8 +656,9 @@ module trm_target_memory_put
 
     always_ff @(posedge clk_i) begin
       if (alloc_here) begin
-        seg_slot_q[s]  <= wseg.slot;
-        seg_total_q[s] <= seg_bursts;
+        seg_slot_q[s]   <= wseg.slot;
+        seg_signal_q[s] <= wseg.signal;
+        seg_total_q[s]  <= seg_bursts;
       end
     end
 
@@ -692,7 +696,7 @@ module trm_target_memory_put
   assign lock_rel_fire = lock_rel_valid_o && lock_rel_ready_i;
 
   trm_fifo #(
-      .Width($bits(trm_tm_done_t)),
+      .Width($bits(trm_tm_done_t) + 1),
       .Depth(DoneFifoDepth)
   ) u_done_fifo (
       .clk_i      (clk_i),
@@ -700,10 +704,10 @@ module trm_target_memory_put
       .flush_i    (1'b0),
       .in_valid_i (seg_free),
       .in_ready_o (done_fifo_ready),
-      .in_data_i  (done_new),
+      .in_data_i  ({seg_signal_q[rsp_tag.seg], done_new}),
       .out_valid_o(done_valid_o),
       .out_ready_i(done_ready_i),
-      .out_data_o (done_o),
+      .out_data_o ({done_signal_o, done_o}),
       .count_o    (done_count)
   );
 
