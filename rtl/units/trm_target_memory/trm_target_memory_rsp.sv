@@ -198,7 +198,15 @@ module trm_target_memory_rsp
 
   assign pick = grant_valid;
   assign src_pop = grant;
-  assign picked = src_data[grant_idx];
+  // Select the granted source by its one-hot grant
+  always_comb begin
+    picked = '0;
+    for (int unsigned i = 0; i < NumSources; i++) begin
+      if (grant[i]) begin
+        picked = picked | src_data[i];
+      end
+    end
+  end
 
   trm_ram_1r1w #(
       .Width($bits(trm_tm_rsp_hdr_t)),
@@ -355,7 +363,7 @@ module trm_target_memory_rsp
   assign err_o = err_q;
 
   logic unused_counts;
-  assign unused_counts = ^{check_count, arsp_count};
+  assign unused_counts = ^{check_count, arsp_count, grant_idx};
   assign busy_o = check_valid || arsp_valid || read_pending_q || out_valid || payload_mode_q;
 
   // Checks
