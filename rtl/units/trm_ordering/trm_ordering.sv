@@ -143,6 +143,7 @@ module trm_ordering
   logic take_replay;
   logic take_new;
   logic cpl_accept;
+  logic fence_applied;
 
   trm_ordering_park u_park (
       .clk_i            (clk_i),
@@ -169,6 +170,8 @@ module trm_ordering
       .free_slot_i      (b_slot_q),
       .count_i          (counts_op),
       .count_queue_i    (b_op_q.queue),
+      .fence_i          (fence_applied),
+      .fence_queue_i    (b_op_q.queue),
       .retire_i         (cpl_accept),
       .retire_queue_i   (trk_cpl_i.queue),
       .retire_tracked_i (trk_cpl_i.tracked),
@@ -243,19 +246,44 @@ module trm_ordering
       .rdata_o(retired_rdata)
   );
 
-  // Forward the writes that land in the cycle of the read
-  logic table_fwd_q;
-  table_t table_fwd_data_q;
-  logic retired_fwd_q;
-  numbers_t retired_fwd_data_q;
+  // Queues never written since reset read as zero, because the RAMs are not
+  // cleared
+  logic [NumQueues-1:0] table_written_q;
+  logic [NumQueues-1:0] retired_written_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      table_fwd_q   <= 1'b0;
+      table_written_q   <= '0;
+      retired_written_q <= '0;
+    end else begin
+      if (table_we) begin
+        table_written_q[b_op_q.queue] <= 1'b1;
+      end
+      if (c1_valid_q) begin
+        retired_written_q[c1_queue_q] <= 1'b1;
+      end
+    end
+  end
+
+  // Forward the writes that land in the cycle of the read
+  logic table_fwd_q;
+  table_t table_fwd_data_q;
+  logic table_known_q;
+  logic retired_fwd_q;
+  numbers_t retired_fwd_data_q;
+  logic retired_known_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_fwd_q <= 1'b0;
+      table_known_q <= 1'b0;
       retired_fwd_q <= 1'b0;
+      retired_known_q <= 1'b0;
     end else if (table_re) begin
-      table_fwd_q   <= table_we && (b_op_q.queue == table_raddr);
+      table_fwd_q <= table_we && (b_op_q.queue == table_raddr);
+      table_known_q <= table_written_q[table_raddr];
       retired_fwd_q <= c1_valid_q && (c1_queue_q == table_raddr);
+      retired_known_q <= retired_written_q[table_raddr];
     end
   end
 
@@ -308,8 +336,22 @@ module trm_ordering
   logic [NumQueues-1:0][DestEntries-1:0] fenced_q;
   logic [NumQueues-1:0] overflow_q;
 
-  assign table_now = table_fwd_q ? table_fwd_data_q : table_rdata;
-  assign retired_now = retired_fwd_q ? retired_fwd_data_q : retired_rdata;
+  always_comb begin
+    if (table_fwd_q) begin
+      table_now = table_fwd_data_q;
+    end else if (table_known_q) begin
+      table_now = table_rdata;
+    end else begin
+      table_now = '0;
+    end
+    if (retired_fwd_q) begin
+      retired_now = retired_fwd_data_q;
+    end else if (retired_known_q) begin
+      retired_now = retired_rdata;
+    end else begin
+      retired_now = '0;
+    end
+  end
 
   // Take off retirements not yet in the copy, including this cycle's
   assign c1_same_queue = c1_valid_q && (c1_queue_q == b_op_q.queue);
@@ -399,6 +441,7 @@ module trm_ordering
                 && (needs_tag || b_cpl_ok);
 
   assign b_issue = b_go && (decide == DecideIssue);
+  assign fence_applied = b_go && !held && is_fence;
   assign b_complete = b_go && (decide == DecideComplete);
   assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
   assign tag_take = counts_op;
@@ -440,7 +483,7 @@ module trm_ordering
     if (release_go && release_unfence) begin
       fenced_d[release_issue.op.queue][release_issue.dest_slot] = 1'b0;
     end
-    if (b_go && !held && is_fence) begin
+    if (fence_applied) begin
       fenced_d[b_op_q.queue]   = fenced_d[b_op_q.queue] | busy;
       overflow_d[b_op_q.queue] = 1'b0;
     end
@@ -503,6 +546,7 @@ module trm_ordering
   numbers_t c1_fwd_data_q;
   numbers_t c1_base;
   logic c1_fwd_q;
+  logic c1_known_q;
 
   assign trk_cpl_ready_o = clk_en_i && merge_ready;
   assign cpl_accept = trk_cpl_valid_i && trk_cpl_ready_o;
@@ -524,10 +568,12 @@ module trm_ordering
     if (!rst_ni) begin
       c1_valid_q <= 1'b0;
       c1_fwd_q   <= 1'b0;
+      c1_known_q <= 1'b0;
     end else begin
       c1_valid_q <= cpl_accept;
       if (cpl_accept) begin
-        c1_fwd_q <= c1_valid_q && (c1_queue_q == trk_cpl_i.queue);
+        c1_fwd_q   <= c1_valid_q && (c1_queue_q == trk_cpl_i.queue);
+        c1_known_q <= retired_written_q[trk_cpl_i.queue];
       end
     end
   end
@@ -544,7 +590,15 @@ module trm_ordering
   end
 
   // Retire one operation of the queue and of its entry
-  assign c1_base = c1_fwd_q ? c1_fwd_data_q : retired_cpl_rdata;
+  always_comb begin
+    if (c1_fwd_q) begin
+      c1_base = c1_fwd_data_q;
+    end else if (c1_known_q) begin
+      c1_base = retired_cpl_rdata;
+    end else begin
+      c1_base = '0;
+    end
+  end
   always_comb begin
     c1_wdata = c1_base;
     c1_wdata.total = c1_base.total + 1'b1;

@@ -41,6 +41,10 @@ module trm_ordering_park
     input logic                       count_i,
     input logic       [   QueueW-1:0] count_queue_i,
 
+    // a fence of a queue covers every operation already counted
+    input logic              fence_i,
+    input logic [QueueW-1:0] fence_queue_i,
+
     // completions retired this cycle
     input logic                 retire_i,
     input logic [   QueueW-1:0] retire_queue_i,
@@ -80,6 +84,7 @@ module trm_ordering_park
   logic [NumParking-1:0] succ_q, succ_d;
   logic [NumParking-1:0] chain_q, chain_d;
   logic [NumParking-1:0] fence_q;
+  logic [NumParking-1:0] refenced_q, refenced_d;
   logic [NumParking-1:0][DestSlotW-1:0] entry_q;
   trm_op_t [NumParking-1:0] op_q;
   trm_tag_t [NumParking-1:0] tag_q;
@@ -192,7 +197,7 @@ module trm_ordering_park
     end
   end
 
-  assign release_unfence_o = !shared[release_slot]
+  assign release_unfence_o = !shared[release_slot] && !refenced_q[release_slot]
                              && !(park_i && (park_kind_i == ParkEntry)
                                   && (park_op_i.queue == op_q[release_slot].queue)
                                   && (park_entry_i == entry_q[release_slot]));
@@ -221,7 +226,14 @@ module trm_ordering_park
     succ_d = succ_q;
     chain_d = chain_q;
 
+    refenced_d = refenced_q;
+
     for (int unsigned s = 0; s < NumParking; s++) begin
+      // a later fence keeps the entry fenced past this release
+      if (fence_i && (state_q[s] == SlotWaitEntry) && (op_q[s].queue == fence_queue_i)) begin
+        refenced_d[s] = 1'b1;
+      end
+
       // count retirements and new operations of the queue
       if ((state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitQueue)) begin
         count_d[s] = count_q[s] - CountW'(hit[s]) + CountW'(add[s]);
@@ -258,6 +270,7 @@ module trm_ordering_park
 
     if (park_i) begin
       count_d[park_slot_i] = park_count_i;
+      refenced_d[park_slot_i] = 1'b0;
       case (park_kind_i)
         ParkTurn: begin
           state_d[park_slot_i] = tail_freed ? SlotReplay : SlotWaitTurn;
@@ -292,7 +305,9 @@ module trm_ordering_park
       pred_valid_q <= '0;
       succ_q <= '0;
       chain_q <= '0;
+      refenced_q <= '0;
     end else begin
+      refenced_q <= refenced_d;
       state_q <= state_d;
       count_q <= count_d;
       pred_valid_q <= pred_valid_d;

@@ -1,0 +1,920 @@
+// Ordering unit testbench
+
+`include "trm_assert.svh"
+
+module tb_trm_ordering;
+
+  import trm_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 4000;
+  localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned MaxDests = 32;
+  localparam int unsigned TestTags = (NumTags < 256) ? NumTags : 256;
+
+  // An operation as the model follows it
+  typedef struct {
+    trm_op_t     op;
+    int unsigned seq;
+    int unsigned epoch;
+    int unsigned after;
+    bit          takes_tag;
+    bit          ordered;
+    bit          issued;
+    bit          completed;
+    bit          want_ctr;
+    bit          want_evt;
+    bit          seen_ctr;
+    bit          seen_evt;
+    int unsigned passed;
+    trm_cpl_t    cpl;
+  } op_t;
+
+  // An issued operation waiting for the tracker model
+  typedef struct {
+    trm_issue_t  issue;
+    int unsigned due;
+  } flight_t;
+
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  logic clk_en;
+  logic dut_clk;
+  logic idle;
+  trm_err_t err;
+  logic reg_req_valid;
+  logic reg_req_ready;
+  trm_reg_req_t reg_req;
+  logic reg_rsp_valid;
+  trm_reg_rsp_t reg_rsp;
+  logic op_valid;
+  logic op_ready;
+  trm_op_t op;
+  logic tag_valid;
+  logic tag_ready;
+  trm_tag_t tag;
+  logic issue_valid;
+  logic issue_ready;
+  trm_issue_t issue;
+  logic trk_cpl_valid;
+  logic trk_cpl_ready;
+  trm_cpl_t trk_cpl;
+  logic ctr_cpl_valid;
+  logic ctr_cpl_ready;
+  trm_cpl_t ctr_cpl;
+  logic evt_cpl_valid;
+  logic evt_cpl_ready;
+  trm_cpl_t evt_cpl;
+  logic park_busy;
+
+  trm_clk_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (clk_en),
+      .test_en_i(1'b0),
+      .clk_o    (dut_clk)
+  );
+
+  trm_ordering u_dut (
+      .clk_i          (dut_clk),
+      .rst_ni         (rst_n),
+      .clk_en_i       (clk_en),
+      .idle_o         (idle),
+      .err_o          (err),
+      .reg_req_valid_i(reg_req_valid),
+      .reg_req_ready_o(reg_req_ready),
+      .reg_req_i      (reg_req),
+      .reg_rsp_valid_o(reg_rsp_valid),
+      .reg_rsp_o      (reg_rsp),
+      .op_valid_i     (op_valid),
+      .op_ready_o     (op_ready),
+      .op_i           (op),
+      .tag_valid_i    (tag_valid),
+      .tag_ready_o    (tag_ready),
+      .tag_i          (tag),
+      .issue_valid_o  (issue_valid),
+      .issue_ready_i  (issue_ready),
+      .issue_o        (issue),
+      .trk_cpl_valid_i(trk_cpl_valid),
+      .trk_cpl_ready_o(trk_cpl_ready),
+      .trk_cpl_i      (trk_cpl),
+      .ctr_cpl_valid_o(ctr_cpl_valid),
+      .ctr_cpl_ready_i(ctr_cpl_ready),
+      .ctr_cpl_o      (ctr_cpl),
+      .evt_cpl_valid_o(evt_cpl_valid),
+      .evt_cpl_ready_i(evt_cpl_ready),
+      .evt_cpl_o      (evt_cpl),
+      .park_busy_o    (park_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Settings
+  // ---------------------------------------------------------------------------
+
+  string name;
+  int unsigned num_ops;
+  int unsigned num_queues;
+  int unsigned num_dests;
+  int unsigned reset_at;
+  int unsigned fence_percent;
+  int unsigned quiet_percent;
+  int unsigned released_percent;
+  int unsigned ready_percent;
+  int unsigned max_delay;
+  int unsigned min_delay;
+  bit gating;
+  bit throughput;
+  bit latency;
+
+  initial begin
+    if (!$value$plusargs("testname=%s", name)) name = "ordering";
+    if (!$value$plusargs("ops=%d", num_ops)) num_ops = 3000;
+    if (!$value$plusargs("queues=%d", num_queues)) num_queues = 4;
+    if (!$value$plusargs("dests=%d", num_dests)) num_dests = 3;
+    if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("fence=%d", fence_percent)) fence_percent = 10;
+    if (!$value$plusargs("quiet=%d", quiet_percent)) quiet_percent = 5;
+    if (!$value$plusargs("released=%d", released_percent)) released_percent = 3;
+    if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 75;
+    if (!$value$plusargs("delay=%d", max_delay)) max_delay = 40;
+    if (!$value$plusargs("min_delay=%d", min_delay)) min_delay = 1;
+    gating = $test$plusargs("gating");
+    throughput = $test$plusargs("throughput");
+    latency = $test$plusargs("latency");
+    if (num_queues > NumQueues) num_queues = NumQueues;
+    if (num_dests > MaxDests) num_dests = MaxDests;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reference model
+  // ---------------------------------------------------------------------------
+
+  op_t ops[int unsigned];
+  int unsigned queue_seq[NumQueues];
+  int unsigned queue_epoch[NumQueues];
+  int unsigned fences_done[NumQueues];
+  int unsigned queue_ring[NumQueues];
+  int unsigned last_issued_seq[NumQueues];
+  bit tag_busy[NumTags];
+  int unsigned tag_gen[NumTags];
+  trm_tag_t free_tags[$];
+  flight_t flight[$];
+  int unsigned errors;
+  int unsigned cycle;
+  int unsigned accepted;
+  int unsigned issued;
+  int unsigned completed;
+  int unsigned outputs;
+  int unsigned untracked;
+  int unsigned fences_waited;
+  int unsigned stuck;
+  int unsigned resets_done;
+  int unsigned same_cycle;
+  int unsigned worst_release;
+  int unsigned releases_timed;
+  bit finished;
+  bit draining;
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  function automatic int unsigned key_of(logic [QueueW-1:0] queue, logic [RingIndexW-1:0] ring);
+    return (int'(queue) << RingIndexW) | int'(ring);
+  endfunction
+
+  function automatic bit is_tag_op(trm_op_t value);
+    return (value.status == ST_OK) && (value.event_type == EV_COMPLETION)
+           && ((value.cmd.opcode == OP_PUT) || (value.cmd.opcode == OP_PUT_INLINE)
+               || (value.cmd.opcode == OP_PUT_SIGNAL) || (value.cmd.opcode == OP_GET)
+               || (value.cmd.opcode == OP_ATOMIC));
+  endfunction
+
+  function automatic bit is_fenced_kind(trm_op_t value);
+    return is_tag_op(value) && (value.cmd.opcode != OP_GET);
+  endfunction
+
+  function automatic bit is_kind(trm_op_t value, trm_opcode_e opcode);
+    return (value.status == ST_OK) && (value.event_type == EV_COMPLETION)
+           && (value.cmd.opcode == opcode);
+  endfunction
+
+  task automatic report(string message);
+    errors++;
+    $error("%s: %s", name, message);
+    if (errors > 20) begin
+      $fatal(1, "FAIL %s too many errors", name);
+    end
+  endtask
+
+  // Completion that the unit builds itself
+  function automatic trm_cpl_t own_cpl(trm_op_t value);
+    trm_cpl_t expected;
+    expected.event_type = value.event_type;
+    expected.opcode = value.cmd.opcode;
+    expected.status = value.status;
+    expected.queue = value.queue;
+    expected.ring_index = value.ring_index;
+    expected.dest_slot = '0;
+    expected.tracked = 1'b0;
+    expected.event_on_success = value.cmd.flags.event_on_success;
+    expected.counter = value.cmd.counter;
+    expected.event_queue = value.cmd.event_queue;
+    expected.dest = value.cmd.dest;
+    expected.length = value.cmd.length;
+    expected.local_addr = value.cmd.local_addr;
+    expected.remote_addr = value.cmd.remote_addr;
+    return expected;
+  endfunction
+
+  // Which merged streams carry a completion
+  function automatic bit wants_ctr(trm_cpl_t value);
+    return (value.event_type == EV_COMPLETION) && value.counter.enable;
+  endfunction
+
+  function automatic bit wants_evt(trm_cpl_t value);
+    return (value.status != ST_OK) || value.event_on_success || (value.event_type != EV_COMPLETION);
+  endfunction
+
+  // Random operation of one queue
+  function automatic trm_op_t random_op(int unsigned queue);
+    trm_op_t value;
+    int unsigned kind;
+    value = '0;
+    value.queue = QueueW'(queue);
+    value.ring_index = RingIndexW'(queue_ring[queue]);
+    value.status = ST_OK;
+    value.event_type = EV_COMPLETION;
+    value.cmd.dest = NodeW'(16'h0200 + $urandom_range(num_dests - 1));
+    value.cmd.length = $urandom_range(1, 5000);
+    value.cmd.local_addr = {$urandom, $urandom};
+    value.cmd.remote_addr = {$urandom, $urandom};
+    value.cmd.counter = trm_ctr_ref_t'($urandom);
+    value.cmd.event_queue = 8'($urandom);
+    value.cmd.flags.event_on_success = chance(30);
+    kind = $urandom_range(99);
+    if (throughput) begin
+      kind = 0;
+    end
+    if (kind < 40) begin
+      value.cmd.opcode = OP_PUT;
+    end else if (kind < 47) begin
+      value.cmd.opcode = OP_PUT_INLINE;
+    end else if (kind < 57) begin
+      value.cmd.opcode = OP_ATOMIC;
+    end else if (kind < 67) begin
+      value.cmd.opcode = OP_GET;
+    end else if (kind < 67 + fence_percent) begin
+      value.cmd.opcode = OP_FENCE;
+    end else if (kind < 67 + fence_percent + quiet_percent) begin
+      value.cmd.opcode = OP_QUIET;
+    end else if (kind < 90 - released_percent) begin
+      value.cmd.opcode = OP_NOP;
+    end else if (kind < 90) begin
+      value.cmd.opcode = chance(50) ? OP_PUT : OP_ATOMIC;
+      value.released   = !latency;
+    end else if (kind < 95) begin
+      value.cmd.opcode = OP_PUT;
+      value.status = chance(50) ? ST_MALFORMED : ST_CANCELLED;
+    end else if (kind < 97) begin
+      value.event_type = chance(50) ? EV_QUEUE_ERROR : EV_QUEUE_DISABLED;
+      value.status = (value.event_type == EV_QUEUE_ERROR) ? ST_FETCH : ST_OK;
+    end else begin
+      value.cmd.opcode = chance(50) ? OP_PUT : OP_ATOMIC;
+      value.released   = !latency;
+    end
+    // keep most completions visible on an output, and every fence
+    if ((!is_tag_op(value) && (latency || chance(85))) || is_kind(value, OP_FENCE)) begin
+      value.cmd.counter.enable = 1'b1;
+    end
+    return value;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Clock, reset and gating
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClockPeriod / 2) clk = ~clk;
+  end
+
+  int unsigned idle_run;
+  int unsigned gated_cycles;
+
+  // Gate like the control unit, and wake on any input valid
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clk_en <= 1'b1;
+      idle_run <= 0;
+      gated_cycles <= 0;
+    end else begin
+      idle_run <= idle ? idle_run + 1 : 0;
+      gated_cycles <= gated_cycles + int'(!clk_en);
+      if (op_valid || tag_valid || trk_cpl_valid || reg_req_valid) begin
+        clk_en <= 1'b1;
+      end else if (gating && idle && (idle_run > 4) && chance(30)) begin
+        clk_en <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Checks at issue and completion
+  // ---------------------------------------------------------------------------
+
+  // A put or atomic may leave only once every earlier one of its queue to the
+  // same destination before the last fence has completed
+  task automatic check_fence(op_t item);
+    foreach (ops[key]) begin
+      if (!ops[key].completed && is_fenced_kind(
+              ops[key].op
+          ) && (ops[key].op.queue == item.op.queue) && (ops[key].op.cmd.dest == item.op.cmd.dest) &&
+              (ops[key].epoch < item.after)) begin
+        report($sformatf(
+               "queue %0d ring %0d to node %h issued before ring %0d behind a fence",
+               item.op.queue,
+               item.op.ring_index,
+               item.op.cmd.dest,
+               ops[key].op.ring_index
+               ));
+      end
+    end
+  endtask
+
+  // An entry holds one destination while it counts operations
+  task automatic check_entry(trm_issue_t value);
+    foreach (ops[key]) begin
+      if (ops[key].issued && !ops[key].completed && is_fenced_kind(
+              ops[key].op
+          ) && ops[key].cpl.tracked && (ops[key].op.queue == value.op.queue)) begin
+        if ((ops[key].cpl.dest_slot == value.dest_slot) != (ops[key].op.cmd.dest == value.op.cmd.dest)
+            && value.tracked) begin
+          report($sformatf(
+                 "queue %0d entry %0d counts nodes %h and %h",
+                 value.op.queue,
+                 value.dest_slot,
+                 ops[key].op.cmd.dest,
+                 value.op.cmd.dest
+                 ));
+        end
+      end
+    end
+  endtask
+
+  // A quiet completes after every earlier operation of its queue, and after
+  // their completions on the same stream
+  task automatic check_quiet(op_t item, bit on_ctr);
+    foreach (ops[key]) begin
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && ops[key].takes_tag) begin
+        if (!ops[key].completed) begin
+          report($sformatf(
+                 "quiet ring %0d of queue %0d completed before ring %0d",
+                 item.op.ring_index,
+                 item.op.queue,
+                 ops[key].op.ring_index
+                 ));
+        end else if (on_ctr ? (ops[key].want_ctr && !ops[key].seen_ctr)
+                            : (ops[key].want_evt && !ops[key].seen_evt)) begin
+          report($sformatf(
+                 "quiet ring %0d of queue %0d reported before ring %0d",
+                 item.op.ring_index,
+                 item.op.queue,
+                 ops[key].op.ring_index
+                 ));
+        end
+      end
+    end
+  endtask
+
+  // Take a merged completion off the expectations
+  task automatic check_output(trm_cpl_t value, bit on_ctr);
+    int unsigned key;
+    key = key_of(value.queue, value.ring_index);
+    outputs++;
+    if (!ops.exists(key)) begin
+      report($sformatf(
+             "%s completion for queue %0d ring %0d that the model does not expect",
+             on_ctr ? "counter" : "event",
+             value.queue,
+             value.ring_index
+             ));
+      return;
+    end
+    if (!ops[key].completed) begin
+      report($sformatf(
+             "queue %0d ring %0d reported before it completed", value.queue, value.ring_index));
+      return;
+    end
+    if (value !== ops[key].cpl) begin
+      report($sformatf(
+             "queue %0d ring %0d reported with different fields", value.queue, value.ring_index));
+    end
+    if (on_ctr ? (!ops[key].want_ctr || ops[key].seen_ctr) : (!ops[key].want_evt || ops[key].seen_evt)) begin
+      report($sformatf(
+             "queue %0d ring %0d reported on the %s stream unexpectedly",
+             value.queue,
+             value.ring_index,
+             on_ctr ? "counter" : "event"
+             ));
+    end
+    if (is_kind(ops[key].op, OP_QUIET)) begin
+      check_quiet(ops[key], on_ctr);
+    end
+    if (is_kind(ops[key].op, OP_FENCE) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
+      fences_done[value.queue]++;
+    end
+    if (on_ctr) ops[key].seen_ctr = 1;
+    else ops[key].seen_evt = 1;
+  endtask
+
+  // Retire an operation of the model once nothing more is expected of it
+  task automatic retire_done();
+    int unsigned keys[$];
+    foreach (ops[key]) begin
+      if (ops[key].completed && (ops[key].seen_ctr == ops[key].want_ctr)
+          && (ops[key].seen_evt == ops[key].want_evt)) begin
+        keys.push_back(key);
+      end
+    end
+    // keep those that a later check may still need
+    foreach (keys[i]) begin
+      bit needed;
+      needed = 0;
+      foreach (ops[other]) begin
+        if (!ops[other].completed && (ops[other].op.queue == ops[keys[i]].op.queue)
+            && (ops[other].seq > ops[keys[i]].seq) && is_kind(
+                ops[other].op, OP_QUIET
+            )) begin
+          needed = 1;
+        end
+      end
+      if (!needed) ops.delete(keys[i]);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Stimulus and checks
+  // ---------------------------------------------------------------------------
+
+  bit reg_waiting;
+  bit reg_expect_error;
+  int unsigned release_wait_start;
+  int unsigned release_key;
+  bit release_timing;
+  int unsigned next_queue;
+  int unsigned accept_cycle[int unsigned];
+  int unsigned tracker_sleep;
+
+  // Find the parked head that the completion of done should release
+  task automatic predict_release(op_t done);
+    int head;
+    int unsigned head_seq;
+    bit blocked;
+    if (!is_fenced_kind(done.op)) return;
+    head = -1;
+    head_seq = '1;
+    foreach (ops[key]) begin
+      if (ops[key].ordered && !ops[key].issued && (ops[key].op.queue == done.op.queue)
+          && (ops[key].seq < head_seq)) begin
+        head = key;
+        head_seq = ops[key].seq;
+      end
+    end
+    if (head < 0) return;
+    if (!is_fenced_kind(
+            ops[head].op
+        ) || (ops[head].op.cmd.dest != done.op.cmd.dest) || (ops[head].after <= done.epoch) ||
+            (cycle < accept_cycle[head] + 8)) begin
+      return;
+    end
+    // only a head parked on its entry, behind nothing that still has to pass
+    foreach (ops[key]) begin
+      if ((ops[key].op.queue == done.op.queue) && (ops[key].seq < head_seq)) begin
+        if (!(ops[key].takes_tag ? ops[key].issued : ops[key].completed)
+            || (cycle < ops[key].passed + 6)) begin
+          return;
+        end
+      end
+    end
+    blocked = 0;
+    foreach (ops[key]) begin
+      if (!ops[key].completed && is_fenced_kind(
+              ops[key].op
+          ) && (ops[key].op.queue == done.op.queue) && (ops[key].op.cmd.dest == done.op.cmd.dest) &&
+              (ops[key].epoch < ops[head].after)) begin
+        blocked = 1;
+      end
+    end
+    if (!blocked && !release_timing) begin
+      release_timing = 1;
+      release_key = head;
+      release_wait_start = cycle;
+    end
+  endtask
+
+  task automatic reset_model();
+    ops.delete();
+    accept_cycle.delete();
+    flight.delete();
+    free_tags.delete();
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      queue_seq[q] = 0;
+      queue_epoch[q] = 0;
+      fences_done[q] = 0;
+      queue_ring[q] = 0;
+      last_issued_seq[q] = 0;
+    end
+    for (int unsigned t = 0; t < TestTags; t++) begin
+      tag_busy[t] = 0;
+      tag_gen[t]  = $urandom_range(63);
+      free_tags.push_back('{gen: GenW'(tag_gen[t]), tag: TagW'(t)});
+    end
+    reg_waiting = 0;
+    release_timing = 0;
+    tracker_sleep = 0;
+  endtask
+
+  task automatic drive_idle();
+    op_valid <= 1'b0;
+    tag_valid <= 1'b0;
+    trk_cpl_valid <= 1'b0;
+    reg_req_valid <= 1'b0;
+    issue_ready <= 1'b0;
+    ctr_cpl_ready <= 1'b0;
+    evt_cpl_ready <= 1'b0;
+    op <= '0;
+    tag <= '0;
+    trk_cpl <= '0;
+    reg_req <= '0;
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (!rst_n) begin
+      drive_idle();
+    end else if (!finished) begin
+      bit progress;
+      progress = 0;
+
+      if (!clk_en && (op_ready || tag_ready || issue_valid || trk_cpl_ready || ctr_cpl_valid
+                      || evt_cpl_valid || reg_req_ready || reg_rsp_valid)) begin
+        report("an output is high while the clock enable is low");
+      end
+      if (err.valid) begin
+        report("the ordering unit reported an error");
+      end
+
+      // register window
+      if (reg_rsp_valid) begin
+        if (!reg_waiting) report("register response without a request");
+        if (reg_rsp.error != reg_expect_error) report("register response error bit is wrong");
+        if (!reg_expect_error && (reg_rsp.rdata > NumParking)) begin
+          report($sformatf("%0d parked operations read back", reg_rsp.rdata));
+        end
+        reg_waiting = 0;
+      end
+      if (reg_req_valid && reg_req_ready) begin
+        reg_waiting = 1;
+      end
+
+      // operations in
+      if (op_valid && op_ready) begin
+        op_t item;
+        int unsigned key;
+        progress = 1;
+        accepted++;
+        item.op = op;
+        item.seq = queue_seq[op.queue]++;
+        item.takes_tag = is_tag_op(op);
+        item.ordered = is_tag_op(op) && !op.released;
+        item.issued = 0;
+        item.completed = 0;
+        item.seen_ctr = 0;
+        item.seen_evt = 0;
+        item.passed = cycle;
+        if (is_kind(op, OP_FENCE)) begin
+          queue_epoch[op.queue]++;
+        end
+        item.epoch = queue_epoch[op.queue];
+        // a released operation meets the table as it stands, so it is held
+        // only by fences already seen to complete
+        item.after = op.released ? fences_done[op.queue] : item.epoch;
+        if (!item.takes_tag) begin
+          item.cpl = own_cpl(op);
+          item.want_ctr = wants_ctr(item.cpl);
+          item.want_evt = wants_evt(item.cpl);
+          // a completion that neither stream carries cannot be seen
+          item.completed = !item.want_ctr && !item.want_evt;
+        end
+        key = key_of(op.queue, op.ring_index);
+        if (ops.exists(key)) report("ring index used twice");
+        ops[key] = item;
+        accept_cycle[key] = cycle;
+      end
+
+      // tags handed over
+      if (tag_valid && tag_ready) begin
+        void'(free_tags.pop_front());
+      end
+
+      // issue
+      if (issue_valid && issue_ready) begin
+        int unsigned key;
+        progress = 1;
+        issued++;
+        key = key_of(issue.op.queue, issue.op.ring_index);
+        if (!ops.exists(key) || !ops[key].takes_tag || ops[key].issued) begin
+          report($sformatf(
+                 "issue of queue %0d ring %0d that the model does not expect",
+                 issue.op.queue,
+                 issue.op.ring_index
+                 ));
+        end else begin
+          if (issue.op !== ops[key].op) report("issued operation differs from the one sent");
+          if ((issue.tag.tag >= TestTags) || tag_busy[issue.tag.tag]) begin
+            report($sformatf("tag %0d issued while in use", issue.tag.tag));
+          end else begin
+            tag_busy[issue.tag.tag] = 1;
+          end
+          if (issue.tracked && (issue.op.cmd.opcode == OP_GET)) report("a get was counted");
+          if (!issue.tracked && is_fenced_kind(issue.op)) untracked++;
+          if (ops[key].ordered) begin
+            if ((ops[key].seq < last_issued_seq[issue.op.queue])) begin
+              report($sformatf(
+                     "queue %0d ring %0d issued out of order", issue.op.queue, issue.op.ring_index
+                     ));
+            end
+            last_issued_seq[issue.op.queue] = ops[key].seq;
+          end
+          if (is_fenced_kind(issue.op)) begin
+            check_fence(ops[key]);
+            check_entry(issue);
+          end
+          ops[key].issued = 1;
+          ops[key].passed = cycle;
+          ops[key].cpl.tracked = issue.tracked;
+          ops[key].cpl.dest_slot = issue.dest_slot;
+          flight.push_back('{issue: issue, due: cycle + $urandom_range(min_delay, max_delay)});
+        end
+        if (release_timing && (key == release_key)) begin
+          if (cycle - release_wait_start > worst_release)
+            worst_release = cycle - release_wait_start;
+          releases_timed++;
+          release_timing = 0;
+        end
+      end
+
+      // completions from the tracker model
+      if (trk_cpl_valid && trk_cpl_ready) begin
+        int unsigned key;
+        progress = 1;
+        completed++;
+        key = key_of(trk_cpl.queue, trk_cpl.ring_index);
+        ops[key].completed = 1;
+        ops[key].cpl = trk_cpl;
+        ops[key].want_ctr = wants_ctr(trk_cpl);
+        ops[key].want_evt = wants_evt(trk_cpl);
+        if (issue_valid && (issue.op.queue == trk_cpl.queue) && issue.tracked && trk_cpl.tracked
+            && (issue.dest_slot == trk_cpl.dest_slot)) begin
+          same_cycle++;
+        end
+        if (latency) begin
+          predict_release(ops[key]);
+        end
+      end
+
+      if (ctr_cpl_valid && ctr_cpl_ready) begin
+        int unsigned key;
+        progress = 1;
+        key = key_of(ctr_cpl.queue, ctr_cpl.ring_index);
+        if (ops.exists(key) && !ops[key].takes_tag) begin
+          ops[key].completed = 1;
+          ops[key].passed = cycle;
+        end
+        check_output(ctr_cpl, 1'b1);
+      end
+      if (evt_cpl_valid && evt_cpl_ready) begin
+        int unsigned key;
+        progress = 1;
+        key = key_of(evt_cpl.queue, evt_cpl.ring_index);
+        if (ops.exists(key) && !ops[key].takes_tag) begin
+          ops[key].completed = 1;
+          ops[key].passed = cycle;
+        end
+        check_output(evt_cpl, 1'b0);
+      end
+
+      if ((cycle % 64) == 0) begin
+        retire_done();
+      end
+
+      if (release_timing && (cycle > release_wait_start + 4)) begin
+        report($sformatf(
+               "queue %0d ring %0d not released within 4 cycles of its last completion",
+               ops[release_key].op.queue,
+               ops[release_key].op.ring_index
+               ));
+        release_timing = 0;
+      end
+
+      stuck = progress ? 0 : stuck + 1;
+      if (stuck > WatchdogCycles) begin
+        $fatal(1, "FAIL %s no progress for %0d cycles (%0d operations open, %0d in flight)", name,
+               WatchdogCycles, ops.size(), flight.size());
+      end
+
+      // ---- drive the next cycle
+
+      if (!(op_valid && !op_ready)) begin
+        op_valid <= 1'b0;
+        if (!draining && (accepted < num_ops) && chance(throughput ? 100 : 60)) begin
+          trm_op_t next_op;
+          int unsigned queue;
+          if (throughput) begin
+            queue = next_queue % num_queues;
+            next_queue++;
+          end else begin
+            queue = $urandom_range(num_queues - 1);
+          end
+          next_op = random_op(queue);
+          queue_ring[queue]++;
+          op <= next_op;
+          op_valid <= 1'b1;
+        end
+      end
+
+      // the tracker model sleeps now and then, as a gated tracker does, and
+      // wakes on an issue
+      if (gating) begin
+        if (issue_valid) begin
+          tracker_sleep = 0;
+        end else if ((tracker_sleep == 0) && (flight.size() == 0) && !trk_cpl_valid && chance(
+                5
+            )) begin
+          tracker_sleep = $urandom_range(20, 60);
+        end else if (tracker_sleep > 0) begin
+          tracker_sleep--;
+        end
+      end
+
+      if (tracker_sleep > 0) begin
+        tag_valid <= 1'b0;
+      end else if (!(tag_valid && !tag_ready)) begin
+        tag_valid <= 1'b0;
+        if ((free_tags.size() > 0) && (throughput || chance(80))) begin
+          tag <= free_tags[0];
+          tag_valid <= 1'b1;
+        end
+      end
+
+      issue_ready   <= (tracker_sleep == 0) && (throughput || latency || chance(ready_percent));
+      ctr_cpl_ready <= throughput || latency || chance(ready_percent);
+      evt_cpl_ready <= throughput || latency || chance(ready_percent);
+
+      // the tracker model completes issued operations after a random delay
+      if (!(trk_cpl_valid && !trk_cpl_ready)) begin
+        trk_cpl_valid <= 1'b0;
+        if (flight.size() > 0) begin
+          int unsigned pick;
+          pick = $urandom_range(flight.size() - 1);
+          if (chance(50)) pick = 0;
+          if ((flight[pick].due <= cycle) && (throughput || chance(70))) begin
+            trm_cpl_t   value;
+            trm_issue_t done;
+            done = flight[pick].issue;
+            flight.delete(pick);
+            value = own_cpl(done.op);
+            value.dest_slot = done.dest_slot;
+            value.tracked = done.tracked;
+            value.status = chance(10) ? ST_TARGET_WRITE : ST_OK;
+            trk_cpl <= value;
+            trk_cpl_valid <= 1'b1;
+            tag_busy[done.tag.tag] = 0;
+            free_tags.push_back('{gen: GenW'(done.tag.gen + 1'b1), tag: done.tag.tag});
+          end
+        end
+      end
+
+      // status reads and an unmapped offset
+      if (!reg_waiting && !(reg_req_valid && !reg_req_ready)) begin
+        reg_req_valid <= 1'b0;
+        if (!(reg_req_valid && reg_req_ready) && chance(2)) begin
+          trm_reg_req_t request;
+          request = '0;
+          request.window = WIN_ORDERING;
+          request.wstrb = 4'hF;
+          request.addr = chance(70) ? 20'h00000 : 20'h00010;
+          reg_expect_error = (request.addr != 20'h00000);
+          reg_req <= request;
+          reg_req_valid <= 1'b1;
+        end
+      end else if (reg_waiting) begin
+        reg_req_valid <= 1'b0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequence
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    int unsigned start_cycle;
+    int unsigned start_issued;
+    errors = 0;
+    cycle = 0;
+    accepted = 0;
+    issued = 0;
+    completed = 0;
+    outputs = 0;
+    untracked = 0;
+    stuck = 0;
+    resets_done = 0;
+    same_cycle = 0;
+    worst_release = 0;
+    releases_timed = 0;
+    finished = 0;
+    draining = 0;
+    next_queue = 0;
+    reset_model();
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    $display("%s: %0d operations on %0d queues to %0d nodes, %0d table entries, %0d slots", name,
+             num_ops, num_queues, num_dests, DestEntries, NumParking);
+
+    if (reset_at != 0) begin
+      wait (accepted >= reset_at);
+      @(negedge clk);
+      $display("%s: reset with %0d operations open at cycle %0d", name, ops.size(), cycle);
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      reset_model();
+      accepted = 0;
+      resets_done++;
+      rst_n = 1'b1;
+    end
+
+    // measure the issue rate between a tenth and nine tenths of the operations
+    if (throughput) begin
+      real rate;
+      wait (accepted >= num_ops / 10);
+      start_cycle  = cycle;
+      start_issued = issued;
+      wait (accepted >= num_ops * 9 / 10);
+      rate = real'(issued - start_issued) / real'(cycle - start_cycle);
+      $display("%s: %0.3f operations issued per cycle", name, rate);
+      if (rate < 0.95) report($sformatf("issue rate %0.3f is below 0.95 per cycle", rate));
+    end
+    while (accepted < num_ops) begin
+      repeat (500) @(posedge clk);
+      $display("%s: cycle %0d, %0d accepted, %0d issued, %0d completed, %0d untracked", name,
+               cycle, accepted, issued, completed, untracked);
+    end
+
+    draining = 1;
+    begin
+      int unsigned waited;
+      bit open;
+      waited = 0;
+      open   = 1;
+      while (open && (waited < 50000)) begin
+        @(posedge clk);
+        waited++;
+        open = op_valid || (flight.size() != 0) || trk_cpl_valid || park_busy || !idle;
+        foreach (ops[key]) begin
+          if ((ops[key].takes_tag && !ops[key].completed) || (ops[key].seen_ctr != ops[key].want_ctr)
+              || (ops[key].seen_evt != ops[key].want_evt)) begin
+            open = 1;
+          end
+        end
+      end
+      if (open) begin
+        $fatal(1, "FAIL %s did not drain, %0d operations open", name, ops.size());
+      end
+    end
+    repeat (10) @(posedge clk);
+    finished = 1;
+    $display("%s: %0d issued, %0d completions out, %0d untracked, %0d same-entry cycles", name,
+             issued, outputs, untracked, same_cycle);
+    if (latency) begin
+      $display("%s: longest completion to issue %0d cycles over %0d releases", name, worst_release,
+               releases_timed);
+      if ((releases_timed == 0) || (worst_release > 1)) begin
+        report("a parked operation took more than one cycle to leave after its last completion");
+      end
+    end
+    $display("%s: %0d cycles gated", name, gated_cycles);
+    if (gating && (gated_cycles == 0)) report("the clock was never gated");
+    if (errors != 0) begin
+      $fatal(1, "FAIL %s %0d errors", name, errors);
+    end
+    $display("PASS %s", name);
+    $finish;
+  end
+
+endmodule
