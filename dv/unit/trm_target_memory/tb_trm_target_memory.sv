@@ -69,6 +69,8 @@ module tb_trm_target_memory;
   // ---------------------------------------------------------------------------
 
   logic                         clk_i;
+  logic                         unit_clk;
+  bit                           gating;
   logic                         rst_ni;
   logic                         clk_en_i;
   logic                         idle_o;
@@ -122,7 +124,7 @@ module tb_trm_target_memory;
   trm_axis_t                    rsp_tx_o;
 
   trm_target_memory u_dut (
-      .clk_i           (clk_i),
+      .clk_i           (unit_clk),
       .rst_ni          (rst_ni),
       .clk_en_i        (clk_en_i),
       .idle_o          (idle_o),
@@ -939,7 +941,14 @@ module tb_trm_target_memory;
   // Drivers: change inputs away from the clock edge
   // ---------------------------------------------------------------------------
 
+  // Gate the unit's clock as the control unit would, changing the enable while
+  // the clock is low
+  assign unit_clk = clk_i && clk_en_i;
+
   task automatic drive_inputs();
+    if (gating) begin
+      clk_en_i = clk_en_i ? !chance(5) : chance(30);
+    end
     slot_ready_i = (held_slots.size() < MaxHeldSlots) && chance(ready_percent);
     wr_req_ready_i = chance(ready_percent);
     wr_data_ready_i = chance(ready_percent);
@@ -1095,6 +1104,7 @@ module tb_trm_target_memory;
     end
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = 600;
     if (!$value$plusargs("mid_reset=%d", mid_reset_at)) mid_reset_at = 0;
+    gating = $test$plusargs("gating");
     poison_percent = 8;
     error_percent = 4;
     failed_percent = 8;
@@ -1177,6 +1187,8 @@ module tb_trm_target_memory;
     end
 
     // Drain, take every free slot, and check the unit goes idle only then
+    gating   = 1'b0;
+    clk_en_i = 1'b1;
     repeat (RspSlots + 300) begin
       @(negedge clk_i);
       if (idle_o && slot_valid_o) report_error("idle while a slot is offered");

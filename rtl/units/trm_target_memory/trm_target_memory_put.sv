@@ -615,10 +615,34 @@ module trm_target_memory_put
   trm_tm_done_t                    done_new;
   logic                            rel_valid;
 
-  assign rsp_tag = trm_tm_wr_tag_t'(wr_rsp_i.tag);
-  assign wr_rsp_ready_o = clk_en_i && rel_fifo_ready && done_fifo_ready;
-  assign rsp_fire = wr_rsp_valid_i && wr_rsp_ready_o;
-  assign rsp_error = wr_rsp_i.resp[1];
+  // Register each response before the table update, which is too long a path
+  // behind the port
+  logic                            rsp_valid_q;
+  trm_wr_rsp_t                     rsp_q;
+  logic                            rsp_take;
+
+  assign rsp_fire = rsp_valid_q && rel_fifo_ready && done_fifo_ready;
+  assign wr_rsp_ready_o = clk_en_i && rel_fifo_ready && (!rsp_valid_q || done_fifo_ready);
+  assign rsp_take = wr_rsp_valid_i && wr_rsp_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else if (rsp_take) begin
+      rsp_valid_q <= 1'b1;
+    end else if (rsp_fire) begin
+      rsp_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_take) begin
+      rsp_q <= wr_rsp_i;
+    end
+  end
+
+  assign rsp_tag = trm_tm_wr_tag_t'(rsp_q.tag);
+  assign rsp_error = rsp_q.resp[1];
   assign rsp_done = seg_done_q[rsp_tag.seg] + 1'b1;
   assign rsp_complete = (rsp_done == seg_total_q[rsp_tag.seg]);
   assign seg_free = rsp_fire && rsp_complete;
@@ -724,7 +748,7 @@ module trm_target_memory_put
 
   assign busy_o = cur_valid || lseg_valid || wseg_valid || gnt_valid || wr_req_valid_q
                   || stream_valid || read_pending_q || out_valid || (seg_busy_q != '0)
-                  || rel_valid || done_valid_o || poison_valid_o || (locks_out_q != '0)
+                  || rel_valid || done_valid_o || poison_valid_o || (locks_out_q != '0) || rsp_valid_q
                   || (buf_used != '0);
 
   // ---------------------------------------------------------------------------
@@ -744,6 +768,7 @@ module trm_target_memory_put
   `TRM_ASSERT(SegmentInPage_A, cur_valid |-> (cur.last_beat >= cur.first_beat))
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> (32'(out_count) < OutFifoDepth))
   `TRM_ASSERT(StreamNeverOverflows_A, stream_push |-> stream_fifo_ready)
+  `TRM_ASSERT(ResponseTakenWhenFree_A, rsp_take |-> (!rsp_valid_q || rsp_fire))
   `TRM_ASSERT(ResponseForBusySegment_A, rsp_fire |-> seg_busy_q[rsp_tag.seg])
   `TRM_ASSERT(ResponseWithinBursts_A,
               rsp_fire |-> (seg_done_q[rsp_tag.seg] < seg_total_q[rsp_tag.seg]))

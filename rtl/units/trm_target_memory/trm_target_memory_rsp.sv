@@ -360,7 +360,11 @@ module trm_target_memory_rsp
     end
   end
 
-  assign err_o = err_q;
+  // A gated unit holds its report until the clock runs again, so it is seen once
+  always_comb begin
+    err_o = err_q;
+    err_o.valid = clk_en_i && err_q.valid;
+  end
 
   logic unused_counts;
   assign unused_counts = ^{check_count, arsp_count, grant_idx};
