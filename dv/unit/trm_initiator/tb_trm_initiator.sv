@@ -696,12 +696,15 @@ module tb_trm_initiator;
 
       // Emulate the control unit's clock gating
       if (gate) begin
-        idle_run = idle_o ? idle_run + 1 : 0;
         gated_cycles += !clk_en_i;
-        if (clk_en_i && idle_run >= IdleLimit) begin
-          clk_en_i <= 1'b0;
-        end else if (!clk_en_i && (work_valid_i || src_data_valid_i)) begin
+        if (work_valid_i || src_data_valid_i || !idle_o) begin
+          idle_run = 0;
           clk_en_i <= 1'b1;
+        end else begin
+          idle_run++;
+          if (idle_run >= IdleLimit) begin
+            clk_en_i <= 1'b0;
+          end
         end
       end
 

@@ -75,14 +75,27 @@ module trm_target_frontend
   logic check_busy, table_busy, reg_req_ready, reg_rsp_valid;
   trm_region_t region;
   trm_err_t err_q;
+  logic running_q;
+  logic enabled;
+
+  // Offer no ready before the first edge after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign enabled = clk_en_i && running_q;
 
   // Take a header only with a response slot and room behind the check
-  assign header_take = clk_en_i && expect_header_q && req_rx_valid_i && slot_valid_i
+  assign header_take = enabled && expect_header_q && req_rx_valid_i && slot_valid_i
       && header_room && lookup_allowed;
-  assign beat_take = clk_en_i && !expect_header_q && req_rx_valid_i && beat_room;
-  assign req_rx_ready_o = clk_en_i && (expect_header_q ? (slot_valid_i && header_room
+  assign beat_take = enabled && !expect_header_q && req_rx_valid_i && beat_room;
+  assign req_rx_ready_o = enabled && (expect_header_q ? (slot_valid_i && header_room
       && lookup_allowed) : beat_room);
-  assign slot_ready_o = clk_en_i && expect_header_q && req_rx_valid_i && header_room
+  assign slot_ready_o = enabled && expect_header_q && req_rx_valid_i && header_room
       && lookup_allowed;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,7 +116,7 @@ module trm_target_frontend
       .lookup_i        (header_take),
       .lookup_allowed_o(lookup_allowed),
       .region_o        (region),
-      .reg_req_valid_i (reg_req_valid_i && clk_en_i),
+      .reg_req_valid_i (reg_req_valid_i && enabled),
       .reg_req_ready_o (reg_req_ready),
       .reg_req_i       (reg_req_i),
       .reg_rsp_valid_o (reg_rsp_valid),
@@ -111,7 +124,7 @@ module trm_target_frontend
       .busy_o          (table_busy)
   );
 
-  assign reg_req_ready_o = reg_req_ready && clk_en_i;
+  assign reg_req_ready_o = reg_req_ready && enabled;
   assign reg_rsp_valid_o = reg_rsp_valid && clk_en_i;
 
   // Check key, bounds and rights

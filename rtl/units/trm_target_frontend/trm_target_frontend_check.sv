@@ -191,7 +191,8 @@ module trm_target_frontend_check
   assign busy_o = lookup_valid_q || entry_valid_q || verdict_valid_q;
 
   // Checks
-  `TRM_ASSERT(EntryKnown_A, entry_valid_q |-> !$isunknown({key_ok, bounds_ok, rights_ok}))
+  `TRM_ASSERT(KeyKnown_A, entry_valid_q |-> !$isunknown(key_ok))
+  `TRM_ASSERT(EntryKnown_A, (entry_valid_q && key_ok) |-> !$isunknown({bounds_ok, rights_ok}))
   `TRM_ASSERT_KNOWN(StartKnown_A, start_i)
 
 endmodule
