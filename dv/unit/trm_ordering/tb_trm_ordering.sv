@@ -555,6 +555,10 @@ module tb_trm_ordering;
     cycle++;
     if (!rst_n) begin
       drive_idle();
+      if (op_ready || tag_ready || issue_valid || trk_cpl_ready || ctr_cpl_valid || evt_cpl_valid
+          || reg_req_ready || reg_rsp_valid || park_busy) begin
+        report("an output is high during reset");
+      end
     end else if (!finished) begin
       bit progress;
       progress = 0;

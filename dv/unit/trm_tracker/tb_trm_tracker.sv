@@ -528,6 +528,10 @@ module tb_trm_tracker;
     cycle++;
     if (!rst_n) begin
       drive_idle();
+      if (tag_valid || work_valid || cpl_valid || issue_ready || rsp_ready || fail_ready
+          || reg_req_ready || reg_rsp_valid) begin
+        report("an output is high during reset");
+      end
     end else if (finished) begin
       // nothing to sample
     end else begin

@@ -691,8 +691,18 @@ module trm_ordering
   logic rsp_valid_q;
   trm_reg_rsp_t rsp_q;
   logic reg_accept;
+  logic running_q;
 
-  assign reg_req_ready_o = clk_en_i && !rsp_valid_q;
+  // Take no request until the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  assign reg_req_ready_o = clk_en_i && running_q && !rsp_valid_q;
   assign reg_accept = reg_req_valid_i && reg_req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -143,12 +143,21 @@ module trm_tracker
   logic map_idle;
   logic s1_valid_q;
   logic [ActiveW-1:0] active_q;
-  logic rsp_running_q;
+  logic running_q;
+
+  // Take no transfer until the first cycle after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
 
   trm_tracker_map u_map (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clk_en_i       (clk_en_i),
+      .clk_en_i       (clk_en_i && running_q),
       .reg_req_valid_i(reg_req_valid_i),
       .reg_req_ready_o(reg_req_ready_o),
       .reg_req_i      (reg_req_i),
@@ -189,7 +198,7 @@ module trm_tracker
 
   // Move on only when both possible outlets have room
   assign s1_go = s1_valid_q && work_in_ready && failed_in_ready;
-  assign issue_ready_o = clk_en_i && !map_block && (!s1_valid_q || s1_go);
+  assign issue_ready_o = clk_en_i && running_q && !map_block && (!s1_valid_q || s1_go);
   assign issue_accept = issue_valid_i && issue_ready_o;
   assign s1_commit = s1_go && !lookup_failed;
   assign s1_fail = s1_go && lookup_failed;
@@ -379,16 +388,7 @@ module trm_tracker
   // Hold responses while a completion cannot leave
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
-  // Hold the response channel until the first cycle after reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rsp_running_q <= 1'b0;
-    end else begin
-      rsp_running_q <= 1'b1;
-    end
-  end
-
-  assign rsp_ready_o = clk_en_i && rsp_running_q && !r1_stall;
+  assign rsp_ready_o = clk_en_i && running_q && !r1_stall;
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
 
