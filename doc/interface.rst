@@ -245,8 +245,10 @@ offsets of the page are reserved. A doorbell write to a disabled queue is
 ignored.
 
 The engine fetches commands from the consumer index up to the producer index.
-A slot may be rewritten once the consumer index has passed it. The producer
-index must never run ahead of the consumer index by more than 2^SIZE.
+The consumer index counts the commands whose data has arrived in the engine, so
+a slot may be rewritten once the consumer index has passed it. The producer
+index must never run ahead of the consumer index by more than 2^SIZE. Reading a
+doorbell returns zero.
 
 .. list-table::
    :header-rows: 1
@@ -296,8 +298,9 @@ index must never run ahead of the consumer index by more than 2^SIZE.
 Enable a queue by writing ``RING_BASE_*`` and ``RING_SIZE`` while it is
 disabled, then setting ``CONTROL`` bit 0. Enabling a queue sets its producer
 and consumer indexes to zero. Configuration writes to an enabled queue are
-ignored, except to ``CONTROL``. Clearing the enable bit starts a drain, which
-is described under Queue disable.
+ignored, except to ``CONTROL``, and so is setting the enable bit of a queue
+that is still draining. Clearing the enable bit starts a drain, which is
+described under Queue disable.
 
 Memory-region table
 ~~~~~~~~~~~~~~~~~~~
@@ -380,9 +383,12 @@ Counters
 
 Reading a ``_LO`` register returns the low half and captures the high half of
 the same 64-bit value, which the next read of the matching ``_HI`` register
-returns. Writing a ``_LO`` register holds the value, and writing the matching
+returns once. A ``_HI`` read without a preceding ``_LO`` read returns the
+current high half. A register access is ordered after every counter update
+that the counter unit accepted before it. Writing a ``_LO`` register holds the value, and writing the matching
 ``_HI`` register then stores the 64-bit value through the counter pipeline, as
-a counter set would. Triggered operations are not released by a register
+a counter set would. A ``_HI`` write with no ``_LO`` write before it changes
+only the high half. Triggered operations are not released by a register
 write. Counter values are not reset. Software must set every counter it uses
 after each reset.
 
@@ -450,6 +456,10 @@ Event queues
      - bit 0: overflow flag. Write 1 to clear the flag and the count.
 
 Setting the enable bit sets the producer index to zero and the phase to 1.
+``BASE`` and ``SIZE`` should only be changed while the queue is disabled. A
+``CONTROL`` write that leaves both bits clear also clears the interrupt's
+pending count and timer. An event for a disabled event queue is dropped and
+not counted.
 
 Request tracker
 ~~~~~~~~~~~~~~~
@@ -481,6 +491,35 @@ Request tracker
 Marking a node failed through ``FAIL_SET`` has the same effect as a failure
 notice on ``fail_*``. The map is cleared by reset, so after a reset you must
 mark again the nodes that you know to be failed.
+
+Host memory port
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (``0x800000 +``)
+     - Name
+     - Access
+     - Contents
+   * - ``0x00``
+     - ``READS_OUTSTANDING``
+     - RO
+     - AXI reads issued and not yet returned whole
+   * - ``0x04``
+     - ``WRITES_OUTSTANDING``
+     - RO
+     - AXI writes issued and not yet answered
+   * - ``0x08``
+     - ``READ_ERRORS``
+     - RO
+     - read beats returned with SLVERR or DECERR, saturating
+   * - ``0x0C``
+     - ``WRITE_ERRORS``
+     - RO
+     - write bursts answered with SLVERR or DECERR, saturating
+
+Writes to these registers are ignored.
 
 Atomic unit
 ~~~~~~~~~~~
@@ -855,11 +894,14 @@ Interrupts
 ~~~~~~~~~~
 
 With interrupts enabled, event queue V pulses ``irq_o[V]`` for one cycle when
-the events written since its last pulse reach ``THRESHOLD``, or when
-``HOLDOFF`` x 256 cycles (within one prescaler period of 256 cycles) have
-passed since the first such event and at least one is pending. A pulse clears
-the pending count and stops the timer. With ``HOLDOFF`` = 0 only the threshold
-raises an interrupt.
+the events written since its last pulse reach ``THRESHOLD``, or when the
+holdoff time has passed since the first such event and at least one is
+pending. The holdoff interrupt comes between H x 256 + 1 and (H + 1) x 256
+cycles after the first counted event, for ``HOLDOFF`` = H. An event counts
+once its write has returned OKAY. A pulse clears the pending count and stops
+the timer. With ``HOLDOFF`` = 0 only the threshold raises an interrupt. A
+pulse lasts one cycle, and pulses of one queue may come in consecutive cycles,
+each a separate request.
 
 Operation
 ---------
@@ -891,6 +933,9 @@ Every operation that takes part in issue completes exactly once, with status
 
 Counter add and counter set change the success count of the counter in their
 counter field. They complete without an event or counter update of their own.
+They are issued in ring order with the queue's other commands, but they reach
+the counters on a path of their own, so their order against the completions of
+earlier operations of the queue is free.
 
 Fence and quiet
 ~~~~~~~~~~~~~~~
@@ -978,8 +1023,11 @@ Errors
        not affected: the line is refilled only after every write-through of
        it has finished.
    * - SLVERR or DECERR on a command fetch
-     - the queue enters the error state, a queue error event with ``FETCH`` is
-       written to its error event queue
+     - commands before the failed one still issue. The failed command and
+       every later one are dropped, the queue enters the error state, and once
+       nothing of the queue is in flight a queue error event with ``FETCH`` is
+       written to its error event queue, with the consumer index as its ring
+       index
    * - malformed command
      - the command fails with ``MALFORMED``, the queue goes on
    * - failed destination
