@@ -44,7 +44,9 @@ module trm_target_frontend
   // Headers and payload beats wait here for the check, which takes four cycles
   localparam int unsigned HeaderDepth = 5;
   localparam int unsigned BeatDepth = 5;
-  localparam int unsigned DecisionDepth = HeaderDepth + BeatDepth + 1;
+  // A decision waits behind at most every queued header and beat and the packet
+  // being received, so 16 entries never fill
+  localparam int unsigned DecisionDepth = 16;
   localparam int unsigned HalfW = DataW / 2;
 
   typedef struct packed {
