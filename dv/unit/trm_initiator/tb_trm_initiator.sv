@@ -856,16 +856,19 @@ module tb_trm_initiator;
     req_tx_ready_i = 1'b0;
     cycle = 0;
     repeat (4) @(negedge clk_i);
-    rst_ni   = 1'b1;
+    rst_ni = 1'b1;
 
     // Present work in the first cycle after reset
+    drive_inputs(1'b1, 1'b1);
+    if (!work_valid_i) begin
+      fail("no work presented in the first cycle after reset");
+    end
     reset_at = (resets_wanted != 0) ? $urandom_range(2000, 6000) : 0;
     while (ops_done + ops_abandoned < num_ops) begin
       @(negedge clk_i);
       if (resets_done < resets_wanted && cycle >= reset_at) begin
         reset_in_traffic();
         reset_at = cycle + $urandom_range(3000, 8000);
-        @(negedge clk_i);
         drive_inputs(1'b1, 1'b1);
         if (!work_valid_i && ops_made < num_ops) begin
           fail("no work presented in the first cycle after reset");

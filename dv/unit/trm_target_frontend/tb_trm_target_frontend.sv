@@ -834,6 +834,8 @@ module tb_trm_target_frontend;
     reg_field = field;
     reg_value = value;
     reg_presented = 1'b1;
+    reg_req_valid_i = 1'b1;
+    reg_req_i = reg_request;
     while (reg_presented || reg_open) begin
       @(negedge clk_i);
       drive_inputs(1'b0);
