@@ -106,7 +106,7 @@ module tb_fabric
   bit trace;
 
   initial begin
-    trace = $test$plusargs("fabric_trace");
+    trace   = $test$plusargs("fabric_trace");
     monitor = new();
     for (int engine = 0; engine < NumEngines; engine++) begin
       in_reset[engine] = 1'b1;
@@ -166,7 +166,8 @@ module tb_fabric
       return;
     end
     packet.request_session = -1;
-    if (trace) tb_info($sformatf("fabric: sent %s, %0d beats", packet.describe(), packet.data.size()));
+    if (trace)
+      tb_info($sformatf("fabric: sent %s, %0d beats", packet.describe(), packet.data.size()));
     monitor.on_sent(packet);
     packet.source_session = session[packet.source];
     packet.destination_session = session[destination];
@@ -276,6 +277,9 @@ module tb_fabric
         tb_info($sformatf("fabric: node%0d failed", node_of(engine)));
         notify_failed(engine);
         purge(engine);
+        for (int other = 0; other < NumEngines; other++) begin
+          if (other != engine && model != null) model.declare_failed(other, engine, 1'b0);
+        end
       end
     end
 
@@ -346,6 +350,8 @@ module tb_fabric
       if (fail_valid_o[engine] && fail_ready_i[engine] && fail_notices[engine].size() > 0) begin
         automatic int unsigned node = fail_notices[engine].pop_front();
         fail_notices_accepted[engine]++;
+        tb_info($sformatf(
+                "fabric: node%0d accepted the failure notice of node %0d", node_of(engine), node));
         if (model != null) model.declare_failed(engine, engine_of(node), 1'b1);
         note_progress();
       end

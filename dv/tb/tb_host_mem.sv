@@ -85,8 +85,6 @@ module tb_host_mem
   // Statistics
   int unsigned write_bursts;
   int unsigned read_bursts;
-  int unsigned write_errors;
-  int unsigned read_error_beats;
 
   // Burst rules of the master
   function automatic void check_burst(string channel, bit [AxiIdW-1:0] id, addr_t addr,
@@ -187,10 +185,7 @@ module tb_host_mem
 
   // A write lands when its response is offered, and a faulting burst writes nothing
   function automatic void land(const ref write_t write);
-    if (write.resp != AxiOkay) begin
-      write_errors++;
-      return;
-    end
+    if (write.resp != AxiOkay) return;
     for (int unsigned k = 0; k < write.beats; k++) begin
       host_memory[Engine].write_line(write.addr + k * LineBytes, write.data[k], write.strobe[k]);
       host_memory[Engine].record_landing(write.addr + k * LineBytes, write.strobe[k], cycle);
@@ -199,6 +194,8 @@ module tb_host_mem
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      host_read_error_beats[Engine] = 0;
+      host_write_error_bursts[Engine] = 0;
       address_queue.delete();
       data_queue.delete();
       strobe_queue.delete();
@@ -269,6 +266,7 @@ module tb_host_mem
 
       // Write response, one ID's responses in issue order
       if (bvalid_o && bready_i) begin
+        if (bresp_o != AxiOkay) host_write_error_bursts[Engine]++;
         response_busy = 1'b0;
       end
       if (!response_busy && chance(knobs.b_valid_percent)) begin
@@ -312,6 +310,7 @@ module tb_host_mem
       // Read data, bursts of different IDs interleaved when allowed
       if (rvalid_o && rready_i) begin
         automatic int index = find_read(active_read);
+        if (rresp_o != AxiOkay) host_read_error_beats[Engine]++;
         read_beat_busy = 1'b0;
         reads[index].sent++;
         if (reads[index].sent == reads[index].beats) begin
@@ -332,7 +331,6 @@ module tb_host_mem
         if (index >= 0) begin
           automatic addr_t addr = reads[index].addr + reads[index].sent * LineBytes;
           automatic axi_resp_t resp = host_memory[Engine].access_error(addr, LineBytes, 1'b0);
-          if (resp != AxiOkay) read_error_beats++;
           read_beat_busy = 1'b1;
           rid_o   <= reads[index].id;
           rdata_o <= host_memory[Engine].read_line(addr);

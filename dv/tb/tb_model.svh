@@ -667,6 +667,16 @@ class tb_model;
     failed_certain[engine][target] = 1'b0;
   endfunction
 
+  // A node cut off from the fabric: its own work may never complete
+  function automatic void isolate(int unsigned engine);
+    foreach (ops[key]) begin
+      if (ops[key].engine == engine) begin
+        ops[key].optional = 1'b1;
+        forget_effects(ops[key]);
+      end
+    end
+  endfunction
+
   // Results of an operation that may be cut short can no longer be told
   function automatic void forget_effects(tb_op op);
     foreach (op.check_engine[k]) begin

@@ -40,6 +40,7 @@ class tb_packet_monitor;
   int open_targets[bit [95:0]];
   int unsigned open_sessions[bit [95:0]];
   addr_t next_segment[bit [31:0]];
+  int unsigned requests_between[bit [31:0]];
   int unsigned requests_seen;
   int unsigned responses_seen;
   int unsigned poisoned_beats;
@@ -132,8 +133,14 @@ class tb_packet_monitor;
       end
     endcase
 
-    if (request) requests_seen++;
-    else begin
+    if (request) begin
+      requests_seen++;
+      if (requests_between.exists({hdr.src_node, hdr.dst_node})) begin
+        requests_between[{hdr.src_node, hdr.dst_node}]++;
+      end else begin
+        requests_between[{hdr.src_node, hdr.dst_node}] = 1;
+      end
+    end else begin
       responses_seen++;
       match_response(packet, hdr);
     end
@@ -213,6 +220,11 @@ class tb_packet_monitor;
       if (key[31:16] == engine) keys.push_back(key);
     end
     foreach (keys[k]) next_segment.delete(keys[k]);
+  endfunction
+
+  function automatic int unsigned requests_sent(int unsigned source, int unsigned destination);
+    bit [31:0] key = {16'(source), 16'(destination)};
+    return requests_between.exists(key) ? requests_between[key] : 0;
   endfunction
 
   function automatic void report_open(int unsigned limit);

@@ -20,7 +20,7 @@ class tb_test;
   localparam addr_t ReadOnlyArea = 64'h0000_0028_0000_0000;
   localparam addr_t SmallArea = 64'h0000_002C_0000_0000;
   localparam addr_t LocalArea = 64'h0000_0030_0000_0000;
-  localparam addr_t AtomicArea = 64'h0000_0040_0000_0000;
+  localparam addr_t AtomicArea = 64'h0000_0020_8000_0000;
   localparam addr_t AreaStride = 64'h0000_0000_0010_0000;
   localparam addr_t TargetLength = 64'h0000_0001_0000_0000;
   localparam addr_t SmallLength = 64'd4608;
@@ -230,6 +230,80 @@ class tb_test;
     sw[engine].post(queue, cmd, op);
   endtask
 
+  // Get from a fresh source buffer of the target into a fresh local buffer
+  function automatic trm_cmd_t prepare_get(
+      int unsigned engine, int unsigned queue, int unsigned target, int unsigned length,
+      int counter = -1, bit want_event = 1'b1, int unsigned region = RegionMain);
+    trm_cmd_t cmd = command(OP_GET, node_of(target), queue % TestEventQueues, counter, want_event);
+    addr_t remote = allocate(
+        (region == RegionReadOnly) ? AreaReadOnly : AreaTarget, target, length, 4095
+    );
+    addr_t local_addr = allocate(AreaLocal, engine, length, 255);
+    model.fill_random(target, remote, length);
+    model.fill_random(engine, local_addr, length);
+    cmd.length = length;
+    cmd.local_addr = local_addr;
+    cmd.remote_addr = remote;
+    cmd.rkey = sw[target].rkey(region);
+    return cmd;
+  endfunction
+
+  task automatic get(int unsigned engine, int unsigned queue, int unsigned target,
+                     int unsigned length, output tb_op op, input int counter = -1,
+                     input bit want_event = 1'b1, input int unsigned region = RegionMain);
+    trm_cmd_t cmd = prepare_get(engine, queue, target, length, counter, want_event, region);
+    sw[engine].post(queue, cmd, op);
+  endtask
+
+  // Atomic on a word of the target, with the fetched value in a fresh local word
+  task automatic atomic(int unsigned engine, int unsigned queue, int unsigned target, addr_t word,
+                        trm_aop_e operation, bit wide, bit fetch, longint unsigned operand,
+                        longint unsigned compare, output tb_op op, input int counter = -1);
+    trm_cmd_t cmd = command(OP_ATOMIC, node_of(target), queue % TestEventQueues, counter, 1'b1);
+    cmd.remote_addr = word;
+    cmd.rkey = sw[target].rkey(RegionMain);
+    cmd.atomic_op.op = operation;
+    cmd.atomic_op.wide = wide;
+    cmd.atomic_op.fetch = fetch;
+    cmd.payload[63:0] = operand;
+    cmd.payload[127:64] = compare;
+    if (fetch) begin
+      cmd.local_addr = allocate(AreaLocal, engine, 8, 0);
+      model.fill_random(engine, cmd.local_addr, 8);
+    end
+    sw[engine].post(queue, cmd, op);
+  endtask
+
+  // Words that remote atomics use, stored by the host, then the cache invalidated
+  function automatic addr_t atomic_word(int unsigned target, longint unsigned value);
+    addr_t word = allocate(AreaAtomic, target, 8, 0);
+    byte unsigned data[];
+    data = new[8];
+    foreach (data[k]) data[k] = byte'(value >> (8 * k));
+    model.host_store(target, word, data);
+    return word;
+  endfunction
+
+  task automatic invalidate_atomic_cache(int unsigned engine);
+    bit [31:0] value;
+    int unsigned polls = 0;
+    sw[engine].write_reg(sw[engine].window_addr(WIN_ATOMIC, AtoRegInvalidate), 32'd1);
+    do begin
+      sw[engine].read_reg(sw[engine].window_addr(WIN_ATOMIC, AtoRegInvalidate), value);
+      polls++;
+    end while (value[0] && polls < 100);
+    if (value[0])
+      tb_error($sformatf("node%0d: atomic cache invalidation never finished", node_of(engine)));
+  endtask
+
+  task automatic fence(int unsigned engine, int unsigned queue, output tb_op op);
+    sw[engine].post(queue, command(OP_FENCE, 0, queue % TestEventQueues, -1, 1'b1), op);
+  endtask
+
+  task automatic quiet(int unsigned engine, int unsigned queue, output tb_op op);
+    sw[engine].post(queue, command(OP_QUIET, 0, queue % TestEventQueues, -1, 1'b1), op);
+  endtask
+
   // Wait until every operation that must complete has completed
   task automatic wait_done(string what);
     tb_info($sformatf("waiting for %0d operations: %s", model.open_required(), what));
@@ -294,6 +368,17 @@ class tb_test;
     end
   endtask
 
+  // Host port status: nothing outstanding, and every error response counted
+  task automatic check_host_port(int unsigned engine);
+    tb_software software = sw[engine];
+    software.expect_reg(software.window_addr(WIN_HOST, 'h0), 0, "READS_OUTSTANDING");
+    software.expect_reg(software.window_addr(WIN_HOST, 'h4), 0, "WRITES_OUTSTANDING");
+    software.expect_reg(software.window_addr(WIN_HOST, 'h8), host_read_error_beats[engine],
+                        "READ_ERRORS");
+    software.expect_reg(software.window_addr(WIN_HOST, 'hC), host_write_error_bursts[engine],
+                        "WRITE_ERRORS");
+  endtask
+
   // Final checks of every invariant, then the verdict
   task automatic finish();
     wait_cycles(300);
@@ -317,9 +402,13 @@ class tb_test;
     end
     if (check_active) begin
       for (int engine = 0; engine < NumEngines; engine++) begin
+        if (sw[engine].halted) continue;
         sw[engine].expect_reg(sw[engine].window_addr(WIN_TRACKER, TrkRegActive), 0,
                               "tracker ACTIVE after all completions");
       end
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (!sw[engine].halted) check_host_port(engine);
     end
     tb_info($sformatf(
             "%0d operations completed, %0d failed as expected, %0d requests and %0d responses on the fabric",
@@ -354,6 +443,13 @@ class tb_test;
       "poison_source": poison_source();
       "target_write_error": target_write_error();
       "reset_mid_traffic": reset_mid_traffic();
+      "get_single": get_single();
+      "atomic_single": atomic_single();
+      "get_basic": get_basic();
+      "atomic_serial": atomic_serial();
+      "fence_order": fence_order();
+      "quiet_order": quiet_order();
+      "dest_failure": dest_failure();
       default: begin
         $display("FAIL %s unknown scenario '%s'", name, scenario);
         $fatal(1, "unknown scenario");
@@ -583,6 +679,240 @@ class tb_test;
         towards_victim = (target == victim && engine != victim);
         put(engine, queue, target, random_length(12000), op, towards_victim ? -1 : int'(queue),
             1'b1, RegionMain, towards_victim);
+        sw[engine].ring(queue);
+      end
+      wait_cycles(random_range(50, 300));
+    end
+  endtask
+  // One get from doorbell to landed data
+  task automatic get_single();
+    tb_op op;
+    get(0, 0, 1, 200, op, 3);
+    sw[0].ring(0);
+    wait_done("one get");
+  endtask
+
+  // One fetching add, then a quiet behind it
+  task automatic atomic_single();
+    localparam int unsigned Target = 2;
+    addr_t word = atomic_word(Target, {$urandom, $urandom});
+    tb_op  op;
+    invalidate_atomic_cache(Target);
+    atomic(0, 0, Target, word, AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom}, 0, op, 3);
+    quiet(0, 0, op);
+    sw[0].ring(0);
+    wait_done("one fetching add and a quiet");
+  endtask
+
+  // Gets of random size on every engine, then protection and host errors
+  task automatic get_basic();
+    tb_op op;
+    trm_cmd_t cmd;
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          random_gets(index, 4);
+          running--;
+        end
+      join_none
+    end
+    wait_all();
+
+    // Rights and key failures
+    get(0, 3, 1, 100, op, 9, 1'b1, RegionWriteOnly);
+    get(0, 3, 2, 300, op, 9, 1'b1, RegionInvalid);
+
+    // SLVERR on a target read inside the second segment
+    cmd = prepare_get(0, 3, 2, 6000, 9);
+    host_memory[2].add_error((cmd.remote_addr + second_segment_offset(cmd, 700
+                             )) & ~addr_t'(LineBytes - 1), LineBytes, AxiSlvErr, 1'b1, 1'b0);
+    sw[0].post(3, cmd, op);
+
+    // DECERR on a local get-data write
+    cmd = prepare_get(0, 3, 3, 2000, 9);
+    host_memory[0].add_error((cmd.local_addr + 1000) & ~addr_t'(LineBytes - 1), LineBytes,
+                             AxiDecErr, 1'b0, 1'b1);
+    sw[0].post(3, cmd, op);
+    sw[0].ring(3);
+    wait_done("gets on every engine, with protection and host errors");
+  endtask
+
+  task automatic random_gets(int unsigned engine, int unsigned rounds);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned queue = 0; queue < 3; queue++) begin
+        tb_op op;
+        int unsigned target = random_range(0, NumEngines - 1);
+        get(engine, queue, target, random_length(20000), op, int'(queue), chance(80));
+        if (chance(50)) sw[engine].ring(queue);
+      end
+      wait_cycles(random_range(0, 200));
+    end
+    for (int unsigned queue = 0; queue < 3; queue++) sw[engine].ring(queue);
+  endtask
+
+  // Atomics from every engine on shared words fit one serial order
+  task automatic atomic_serial();
+    localparam int unsigned Target = 1;
+    addr_t add_word = atomic_word(Target, {$urandom, $urandom});
+    addr_t narrow_word = atomic_word(Target, {$urandom, $urandom}) + 4;
+    addr_t swap_word = atomic_word(Target, 0);
+    addr_t order_word = atomic_word(Target, {$urandom, $urandom});
+    addr_t float_word = atomic_word(Target, $realtobits(1.5));
+    invalidate_atomic_cache(Target);
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          tb_op op;
+          for (int unsigned k = 0; k < 6; k++) begin
+            atomic(index, k % 3, Target, add_word, AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom}, 0, op,
+                   11);
+          end
+          atomic(index, 0, Target, narrow_word, AOP_ADD, 1'b0, 1'b1, $urandom, 0, op, 11);
+          atomic(index, 1, Target, narrow_word, AOP_XOR, 1'b0, 1'b1, $urandom, 0, op, 11);
+          atomic(index, 2, Target, swap_word, AOP_CSWAP, 1'b1, 1'b1, index + 1, 0, op, 11);
+          atomic(index, 0, Target, order_word, AOP_MAX_S, 1'b1, 1'b1, {$urandom, $urandom}, 0, op);
+          atomic(index, 1, Target, order_word, AOP_MIN_U, 1'b1, 1'b1, {$urandom, $urandom}, 0, op);
+          atomic(index, 2, Target, float_word, AOP_FADD, 1'b1, 1'b1, $realtobits(
+                 real'($urandom_range(1000, 1)) / 7.0), 0, op);
+          for (int unsigned queue = 0; queue < 3; queue++) sw[index].ring(queue);
+          running--;
+        end
+      join_none
+    end
+    wait_all();
+    wait_done("atomics from every engine on five words");
+  endtask
+
+  // No put after a fence lands before the puts ahead of it to that destination
+  task automatic fence_order();
+    for (int unsigned group = 0; group < 4; group++) begin
+      tb_op op;
+      for (int unsigned k = 0; k < 4; k++) begin
+        put(0, 0, 1 + k % 2, random_length(6000), op, 10);
+        put(2, 1, 3 - k % 2, random_length(3000), op, 10);
+      end
+      fence(0, 0, op);
+      fence(2, 1, op);
+    end
+    sw[0].ring(0);
+    sw[2].ring(1);
+    wait_done("puts separated by fences");
+  endtask
+
+  // A quiet completes after every earlier operation of its queue
+  task automatic quiet_order();
+    for (int unsigned group = 0; group < 3; group++) begin
+      tb_op op;
+      for (int unsigned k = 0; k < 4; k++) begin
+        put(1, 0, random_range(0, NumEngines - 1), random_length(8000), op, 12);
+        get(1, 0, random_range(0, NumEngines - 1), random_length(8000), op, 12);
+      end
+      quiet(1, 0, op);
+    end
+    sw[1].ring(0);
+    wait_done("operations followed by quiets");
+  endtask
+
+  // A failed destination fails its operations, and later ones send no packet
+  task automatic dest_failure();
+    localparam int unsigned Failed = 3;
+    localparam int unsigned NoticeCycles = 5000;
+    int unsigned sent_before[NumEngines];
+    tb_op op;
+    bit failed;
+
+    // Traffic among all engines, then the fabric fails one node
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          mixed_traffic(index, 2, 1'b0);
+          running--;
+        end
+      join_none
+    end
+    wait_all();
+    wait_cycles(300);
+    tb_info($sformatf("failing node%0d", node_of(Failed)));
+    sw[Failed].halt();
+    model.isolate(Failed);
+    fabric_fail_requests.push_back(Failed);
+
+    // Every live engine accepts the notice and marks the node
+    for (int unsigned waited = 0; waited < NoticeCycles; waited++) begin
+      if (fail_notices_accepted[0] != 0 && fail_notices_accepted[1] != 0 &&
+          fail_notices_accepted[2] != 0) begin
+        break;
+      end
+      wait_cycles(1);
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (engine == Failed) continue;
+      if (fail_notices_accepted[engine] == 0) begin
+        tb_error($sformatf(
+                 "node%0d did not accept the failure notice within %0d cycles",
+                 node_of(
+                     engine
+                 ),
+                 NoticeCycles
+                 ));
+      end
+      sw[engine].read_fail_bit(node_of(Failed), failed);
+      if (!failed)
+        tb_error($sformatf(
+                 "node%0d: FAIL_MAP does not mark node%0d", node_of(engine), node_of(Failed)));
+    end
+    wait_done("operations around the failed node");
+
+    // Later operations to the failed node complete at once without a packet
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (engine == Failed) continue;
+      sent_before[engine] = monitor.requests_sent(node_of(engine), node_of(Failed));
+      put(engine, 3, Failed, 100, op, 13);
+      get(engine, 3, Failed, 100, op, 13);
+      sw[engine].ring(3);
+    end
+    wait_done("operations to the failed node");
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (engine == Failed) continue;
+      if (monitor.requests_sent(node_of(engine), node_of(Failed)) != sent_before[engine]) begin
+        tb_error($sformatf(
+                 "node%0d sent a request to the failed node%0d", node_of(engine), node_of(Failed)));
+      end
+    end
+
+    // Software marks a live node failed, then live again
+    sw[0].fail_set(node_of(1));
+    put(0, 3, 1, 64, op, 13);
+    sw[0].ring(3);
+    wait_done("put to a node marked failed by software");
+    sw[0].read_fail_bit(node_of(1), failed);
+    if (!failed) tb_error("node1: FAIL_SET did not mark node2");
+    sw[0].fail_clear(node_of(1));
+    sw[0].read_fail_bit(node_of(1), failed);
+    if (failed) tb_error("node1: FAIL_CLEAR did not clear node2");
+    put(0, 3, 1, 64, op, 13);
+    sw[0].ring(3);
+    wait_done("put to a node marked live again");
+  endtask
+
+  // Puts, and gets if asked, to random engines, with counters and events
+  task automatic mixed_traffic(int unsigned engine, int unsigned rounds, bit with_gets);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      for (int unsigned queue = 0; queue < 3; queue++) begin
+        tb_op op;
+        int unsigned target = random_range(0, NumEngines - 1);
+        if (!with_gets || chance(50))
+          put(engine, queue, target, random_length(12000), op, int'(queue));
+        else get(engine, queue, target, random_length(12000), op, int'(queue));
         sw[engine].ring(queue);
       end
       wait_cycles(random_range(50, 300));

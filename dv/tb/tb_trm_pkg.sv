@@ -75,6 +75,10 @@ package tb_trm_pkg;
   // Open work in the outside models, for the watchdog report
   int unsigned host_open_writes[NumEngines];
   int unsigned host_open_reads[NumEngines];
+
+  // Error responses each host memory gave since its engine's reset
+  int unsigned host_read_error_beats[NumEngines];
+  int unsigned host_write_error_bursts[NumEngines];
   int unsigned fabric_queued;
 
   function automatic void set_default_knobs();
