@@ -191,14 +191,24 @@ class Poppy:
     def run(self, test):
         log = self.out_dir / f"{test.name}.log"
         log.unlink(missing_ok=True)
+        status_file = self.out_dir / f"{test.name}.status"
+        status_file.unlink(missing_ok=True)
         command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
         command += ["--seed", str(test.seed), "--threads", str(self.threads)]
+        command += ["--status", str(status_file)]
         command += test.defines + test.params
         if test.random_init:
             command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
         command += [f"+testname={test.name}"] + test.plusargs
         status, timed_out = run_logged(command, log, test.wall_seconds)
-        return log, status, f"no finish within {test.wall_seconds} s" if timed_out else ""
+        if timed_out:
+            return log, status, f"no finish within {test.wall_seconds} s"
+
+        # Tell a design that does not compile from a failing run
+        words = status_file.read_text().split() if status_file.is_file() else []
+        if words[:1] == ["refused"]:
+            return log, status, "no build"
+        return log, status, ""
 
 
 class Verilator:
@@ -227,7 +237,7 @@ class Verilator:
         if timed_out:
             return log, status, f"no build within {build_seconds} s"
         if status != 0:
-            return log, status, ""
+            return log, status, "no build"
 
         command = [str(build_dir / "sim"), f"+verilator+seed+{test.seed}"]
         if test.random_init:
