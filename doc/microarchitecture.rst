@@ -131,3 +131,9 @@ a unit is qualified by ``clk_en_i``. A unit raises ``idle_o`` only when none of
 its outputs is valid, nothing is buffered or outstanding and no timer runs.
 ``err_o`` is valid for one cycle per error, and the control unit captures the
 first one.
+
+Free tags and free response slots are the exception. The tracker and the
+target memory engine offer them while idle, and a gated unit's offer drops
+with its enable. An operation arriving at the ordering unit wakes the tracker,
+and a request arriving at the target front end wakes the target memory engine,
+so the offer returns in the cycle after the consumer needs it.

@@ -302,14 +302,19 @@ module trm_rma
   // Wake-up on held input valids
   // ---------------------------------------------------------------------------
 
+  // Free tags and free response slots are offered while their owner is idle,
+  // so they wake nobody. An operation reaching the ordering unit wakes the
+  // tracker for its tag, and a request reaching the target front end wakes the
+  // target memory engine for its slot.
+
   assign unit_wake[UNIT_FRONTEND]        = rd_data_valid[RdFetch] | post_done_valid
                                            | release_valid;
-  assign unit_wake[UNIT_ORDERING]        = op_valid | tag_valid | trk_cpl_valid;
-  assign unit_wake[UNIT_TRACKER]         = issue_valid | rsp_rx_valid | fail_valid_i
+  assign unit_wake[UNIT_ORDERING]        = op_valid | trk_cpl_valid;
+  assign unit_wake[UNIT_TRACKER]         = op_valid | issue_valid | rsp_rx_valid | fail_valid_i
                                            | wr_rsp_valid[WrLocal] | trk_lock_gnt_valid;
   assign unit_wake[UNIT_INITIATOR]       = work_valid | rd_data_valid[RdPutData] | park_busy;
-  assign unit_wake[UNIT_TARGET_FRONTEND] = req_rx_valid | slot_valid;
-  assign unit_wake[UNIT_TARGET_MEMORY]   = treq_valid | beat_valid | arsp_valid
+  assign unit_wake[UNIT_TARGET_FRONTEND] = req_rx_valid;
+  assign unit_wake[UNIT_TARGET_MEMORY]   = req_rx_valid | treq_valid | beat_valid | arsp_valid
                                            | rd_data_valid[RdGetData] | wr_rsp_valid[WrTarget]
                                            | tm_lock_gnt_valid;
   assign unit_wake[UNIT_ATOMIC]          = areq_valid | rd_data_valid[RdFill]
