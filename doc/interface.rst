@@ -755,18 +755,21 @@ A request carries the initiator's node in ``src_node`` and the target's in
 Segmentation and payload
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-A put or get is cut into segments at every 4 KB boundary of the remote
-address, so that a segment never crosses one. Segments of one operation may
+A put is cut into segments at every 4 KB boundary of the remote address, so
+that a segment never crosses one. A get is cut at every 4 KB boundary of the
+remote address and of the local address. Segments of one operation may
 leave in any order relative to other operations, but the segments of one put
 leave in address order. The last segment has flag bit 0 set.
 
 A put segment's data follows the header in payload beats. Payload beat k holds
 the 64-byte aligned block that starts at (segment address rounded down to 64)
 + 64k, with each data byte in the lane of its remote address modulo 64.
-``tkeep`` marks the bytes of the segment. A beat whose source data came with
-SLVERR or DECERR has ``tuser`` set. An inline put has no payload beats. Its
-data is in the upper half of the header beat, with the byte for address A in
-byte 32 + (A mod 32), and flag bit 1 set.
+``tkeep`` marks the bytes of the segment, and lanes outside it are zero. A
+beat that carries a byte whose source data came with SLVERR or DECERR has
+``tuser`` set. An inline put has no payload beats. Its data is in the upper
+half of the header beat, with the byte for address A in byte 32 + (A mod 32),
+flag bit 1 set and the other upper-half bytes zero. An atomic request, like
+an inline put, has flag bit 0 (last segment) set.
 
 A get request has no payload. Its get response carries the data in payload
 beats placed by the initiator's address of the segment (``local_addr``), in
@@ -827,7 +830,8 @@ Status codes
      - reserved for a source read error seen at the initiator
 
 The checks at the target are made in the order key, bounds, rights, and the
-first that fails gives the status. A segment is inside the region when
+first that fails gives the status. A request of an unknown packet type fails
+with ``RIGHTS``. A segment is inside the region when
 ``base <= remote_addr`` and ``remote_addr + length <= base + length of
 region``, computed without wrap-around. Puts need the write right, gets the
 read right and atomics the atomic right. A put-with-signal's signal address
