@@ -194,7 +194,7 @@ module tb_host_mem
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      host_read_error_beats[Engine] = 0;
+      host_read_error_beats[Engine]   = 0;
       host_write_error_bursts[Engine] = 0;
       address_queue.delete();
       data_queue.delete();

@@ -23,6 +23,7 @@ class tb_software;
   bit [15:0] event_consumer[NumEventQueues];
   bit event_phase[NumEventQueues];
   bit event_enabled[NumEventQueues];
+  bit event_consumed[NumEventQueues];
 
   // Region check values, by entry
   bit [19:0] region_check[NumRegions];
@@ -290,6 +291,7 @@ class tb_software;
     event_consumer[event_queue] = 0;
     event_phase[event_queue] = 1'b1;
     event_enabled[event_queue] = 1'b1;
+    event_consumed[event_queue] = 1'b1;
     write_reg(event_reg(event_queue, EqRegControl), {30'd0, interrupts, 1'b1});
   endtask
 
@@ -338,7 +340,7 @@ class tb_software;
   task automatic poll_once();
     for (int unsigned event_queue = 0; event_queue < NumEventQueues; event_queue++) begin
       int unsigned consumed = 0;
-      if (!event_enabled[event_queue]) continue;
+      if (!event_enabled[event_queue] || !event_consumed[event_queue]) continue;
       forever begin
         bit [15:0] size = 16'(1 << event_log2[event_queue]);
         addr_t slot = event_base[event_queue] + addr_t'(event_consumer[event_queue] % size) * LineBytes;

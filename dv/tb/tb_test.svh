@@ -326,7 +326,8 @@ class tb_test;
       foreach (model.ops[key]) begin
         tb_op op = model.ops[key];
         if (op.engine == engine && op.silent && !op.optional && op.cmd.counter.enable &&
-            op.cmd.counter.index < TestCounters) begin
+            op.cmd.counter.index < TestCounters &&
+            !(op.cmd.opcode inside {OP_CTR_ADD, OP_CTR_SET})) begin
           expected_success[op.cmd.counter.index]++;
         end
       end
@@ -450,6 +451,8 @@ class tb_test;
       "fence_order": fence_order();
       "quiet_order": quiet_order();
       "dest_failure": dest_failure();
+      "command_checks": command_checks();
+      "event_queues": event_queues();
       default: begin
         $display("FAIL %s unknown scenario '%s'", name, scenario);
         $fatal(1, "unknown scenario");
@@ -917,5 +920,153 @@ class tb_test;
       end
       wait_cycles(random_range(50, 300));
     end
+  endtask
+  // No-operations, malformed commands and counter commands
+  task automatic command_checks();
+    localparam int unsigned Counter = 14;
+    localparam int unsigned AddCounter = 15;
+    int unsigned sent_before = monitor.requests_sent(node_of(0), node_of(1));
+    longint unsigned added = {$urandom, $urandom};
+    longint unsigned stored = {$urandom, $urandom};
+    trm_cmd_t cmd;
+    tb_op op;
+
+    // A no-operation completes at once, with its event
+    sw[0].post(0, command(OP_NOP, 0, 0, Counter, 1'b1), op);
+
+    // Unknown opcode, reserved flag, zero lengths, long inline data, misaligned atomic
+    cmd = command(trm_opcode_e'(8'h0F), node_of(1), 0, Counter, 1'b0);
+    sw[0].post(0, cmd, op);
+    cmd = prepare_put(0, 0, 1, 64, Counter, 1'b0);
+    cmd.flags.reserved = 5'h04;
+    sw[0].post(0, cmd, op);
+    cmd = prepare_put(0, 0, 1, 64, Counter, 1'b0);
+    cmd.length = 0;
+    sw[0].post(0, cmd, op);
+    cmd = prepare_get(0, 0, 1, 64, Counter, 1'b0);
+    cmd.length = 0;
+    sw[0].post(0, cmd, op);
+    cmd = command(OP_PUT_INLINE, node_of(1), 0, Counter, 1'b0);
+    cmd.length = 33;
+    cmd.remote_addr = allocate(AreaTarget, 1, 64, 0);
+    cmd.rkey = sw[1].rkey(RegionMain);
+    sw[0].post(0, cmd, op);
+    cmd = command(OP_ATOMIC, node_of(1), 0, Counter, 1'b0);
+    cmd.remote_addr = allocate(AreaAtomic, 1, 8, 0) + 4;
+    cmd.rkey = sw[1].rkey(RegionMain);
+    cmd.atomic_op.wide = 1'b1;
+    sw[0].post(0, cmd, op);
+    cmd = command(OP_ATOMIC, node_of(1), 0, Counter, 1'b0);
+    cmd.remote_addr = allocate(AreaAtomic, 1, 8, 0);
+    cmd.rkey = sw[1].rkey(RegionMain);
+    cmd.atomic_op.op = trm_aop_e'(4'd12);
+    sw[0].post(0, cmd, op);
+    cmd = command(OP_FENCE, 0, 0, Counter, 1'b0);
+    cmd.flags.triggered = 1'b1;
+    sw[0].post(0, cmd, op);
+
+    // The queue goes on after them
+    put(0, 0, 1, 300, op, Counter);
+
+    // Counter add and set change only the success count, on a path of their own
+    cmd = command(OP_CTR_ADD, 0, 1, AddCounter, 1'b0);
+    cmd.payload[63:0] = added;
+    sw[0].post(1, cmd, op);
+    cmd = command(OP_CTR_SET, 0, 2, Counter - 1, 1'b0);
+    cmd.payload[63:0] = stored;
+    sw[0].post(2, cmd, op);
+    for (int unsigned queue = 0; queue < 3; queue++) sw[0].ring(queue);
+    wait_done("no-operation, malformed and counter commands");
+    if (monitor.requests_sent(node_of(0), node_of(1)) != sent_before + 1) begin
+      tb_error($sformatf(
+               "node1 sent %0d requests to node2, expected one for the valid put",
+               monitor.requests_sent(
+                   node_of(0), node_of(1)
+               ) - sent_before
+               ));
+    end
+  endtask
+
+  // Event ring overflow, interrupt threshold and holdoff
+  task automatic event_queues();
+    localparam int unsigned Overflowing = 5;
+    localparam int unsigned Holdoff = 6;
+    localparam int unsigned Threshold = 7;
+    localparam int unsigned HoldoffUnits = 1;
+    tb_software software = sw[0];
+    tb_op op;
+    trm_event_t entry;
+
+    // A ring of two events that software does not read
+    software.setup_event_queue(Overflowing, EventArea + Overflowing * AreaStride, 1, 1, 0, 1'b1);
+    software.event_consumed[Overflowing] = 1'b0;
+    software.setup_event_queue(Holdoff, EventArea + Holdoff * AreaStride, 4, 4, HoldoffUnits, 1'b1);
+    software.setup_event_queue(Threshold, EventArea + Threshold * AreaStride, 4, 2, 0, 1'b1);
+    for (int unsigned k = 0; k < 5; k++) begin
+      software.post(0, command(OP_NOP, 0, Overflowing, -1, 1'b1), op, 1'b1);
+      software.post(1, command(OP_NOP, 0, Threshold, -1, 1'b1), op);
+    end
+    for (int unsigned k = 0; k < 3; k++)
+      software.post(2, command(OP_NOP, 0, Holdoff, -1, 1'b1), op);
+    software.ring(0);
+    software.ring(1);
+    software.ring(2);
+    wait_done("no-operations with events");
+    wait_cycles((HoldoffUnits + 1) * 256 + 200);
+
+    // Two events landed, three were dropped and counted
+    software.expect_reg(software.event_reg(Overflowing, EqRegProducer), 2,
+                        "PRODUCER of a full ring");
+    software.expect_reg(software.event_reg(Overflowing, EqRegOverflowCount), 3, "OVERFLOW_COUNT");
+    software.expect_reg(software.event_reg(Overflowing, EqRegStatus), 1, "overflow flag");
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      entry = trm_event_t
+          '(host_memory[0].read_line(EventArea + Overflowing * AreaStride + slot * LineBytes));
+      if (entry.phase != 1'b1 || entry.event_type != EV_COMPLETION || entry.opcode != OP_NOP ||
+          entry.queue != 0) begin
+        tb_error(
+            $sformatf(
+            "node1 event queue %0d slot %0d does not hold a no-operation event", Overflowing, slot
+            ));
+      end
+    end
+    software.write_reg(software.event_reg(Overflowing, EqRegStatus), 32'd1);
+    software.expect_reg(software.event_reg(Overflowing, EqRegOverflowCount), 0,
+                        "OVERFLOW_COUNT after clearing");
+    software.expect_reg(software.event_reg(Overflowing, EqRegStatus), 0,
+                        "overflow flag after clearing");
+
+    // Interrupts: one per two events, and one holdoff pulse for three events under a threshold of four
+    if (software.irq_pulses(Overflowing) != 2) begin
+      tb_error($sformatf(
+               "event queue %0d: %0d interrupts for two events",
+               Overflowing,
+               software.irq_pulses(
+                   Overflowing
+               )
+               ));
+    end
+    if (software.irq_pulses(Threshold) != 2) begin
+      tb_error($sformatf(
+               "event queue %0d: %0d interrupts for five events with threshold two",
+               Threshold,
+               software.irq_pulses(
+                   Threshold
+               )
+               ));
+    end
+    if (software.irq_pulses(Holdoff) != 1) begin
+      tb_error($sformatf(
+               "event queue %0d: %0d interrupts for three events under the holdoff",
+               Holdoff,
+               software.irq_pulses(
+                   Holdoff
+               )
+               ));
+    end
+
+    // Software reads the two events it kept
+    software.event_consumed[Overflowing] = 1'b1;
+    software.poll_once();
   endtask
 endclass
