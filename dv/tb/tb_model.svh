@@ -410,6 +410,10 @@ class tb_model;
     while (remaining > 0) begin
       addr_t count = PageBytes - (remote % PageBytes);
       trm_status_e status;
+
+      // Gets are cut at the 4 KB boundaries of both addresses
+      if (count > PageBytes - (local_addr % PageBytes))
+        count = PageBytes - (local_addr % PageBytes);
       if (count > remaining) count = remaining;
       status = check_region(op.target, op.cmd.rkey, remote, count, RIGHT_READ);
       if (status == ST_OK && line_error(op.target, remote, count, 1'b0) != AxiOkay) begin

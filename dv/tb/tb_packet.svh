@@ -68,6 +68,13 @@ class tb_packet_monitor;
             packet, $sformatf(
             "payload beat %0d has tkeep %h, expected %h", k, packet.keep[k+1], expected_keep));
       end
+      for (int lane = 0; lane < LineBytes; lane++) begin
+        if (!expected_keep[lane] && packet.data[k+1][8*lane+:8] != 0) begin
+          packet_error(packet, $sformatf(
+                       "payload beat %0d lane %0d outside tkeep is not zero", k, lane));
+          break;
+        end
+      end
     end
   endfunction
 
@@ -110,6 +117,14 @@ class tb_packet_monitor;
           if (packet.data.size() != 1 || hdr.length > InlineBytes) begin
             packet_error(packet, "inline put must be one beat of at most 32 bytes");
           end
+          if (!hdr.flags.last_segment) packet_error(packet, "inline put without the last flag");
+          for (int k = 0; k < InlineBytes; k++) begin
+            addr_t lane_offset = (k - hdr.remote_addr % InlineBytes + InlineBytes) % InlineBytes;
+            if (lane_offset >= hdr.length && packet.data[0][HdrW+8*k+:8] != 0) begin
+              packet_error(packet, $sformatf("inline byte %0d outside the data is not zero", k));
+              break;
+            end
+          end
         end else begin
           check_payload(packet, hdr.remote_addr, hdr.length, "the segment");
         end
@@ -117,10 +132,14 @@ class tb_packet_monitor;
       end
       PKT_GET: begin
         check_segment(packet, hdr);
+        if ((hdr.local_addr % PageBytes) + hdr.length > PageBytes) begin
+          packet_error(packet, "get segment crosses a 4 KB boundary of the local address");
+        end
         if (packet.data.size() != 1) packet_error(packet, "get request has payload");
       end
       PKT_ATOMIC: begin
         if (packet.data.size() != 1) packet_error(packet, "atomic request has payload");
+        if (!hdr.flags.last_segment) packet_error(packet, "atomic request without the last flag");
         if (hdr.length != (hdr.atomic_op.wide ? 8 : 4)) begin
           packet_error(packet, "atomic length does not match its width");
         end
