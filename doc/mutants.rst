@@ -1,0 +1,456 @@
+Mutation check
+==============
+
+The mutation check measures whether the tests notice a fault in the RTL. Each
+row of the table below is a deliberate test bug: one line of a unit's RTL with
+one small change. The change is applied to a copy of the repository, never to
+the design itself, and the row's test is run on that copy. A row is killed when
+its test fails, an assertion fires or the testbench's cycle watchdog stops the
+run. A row survives when its test still passes.
+
+Running the check
+-----------------
+
+Run ``make mutants``. It first runs every unit's own tests on an unchanged
+copy. The rows of a unit whose own tests do not all pass yet are skipped, so a
+unit's rows join the check in the change where its tests first pass. Every
+other row is then copied to ``build/mutants/<ID>``, changed and run, up to
+``JOBS`` at a time, and one line is printed per row as it finishes.
+
+=================  ==========================================================
+Result             Meaning
+=================  ==========================================================
+killed             The test failed on the mutant
+survived           The test passed on the mutant
+no build           The mutant did not compile, so the row must be replaced
+time-out           The run hit its wall-clock limit, which is no kill
+line gone          The old text is no longer in the file
+skipped            The unit's own tests do not all pass yet
+=================  ==========================================================
+
+The target fails when a row of a joined unit survives, unless it is waived or
+proved equivalent below, and when a row cannot be decided (no build, time-out,
+line gone, or a test that fails on the unchanged design). A run of
+``python3 dv/mutants/run.py --record`` also writes each result into the
+Result column of this document.
+
+Where a row has moved, the check finds the one line in the same file that
+holds the old text. A row whose line is gone or whose change does not build is
+moved to the removed rows with its reason, and a new row is drawn for it with
+``--unit`` and ``--kind``. A row that survives gets a new test, or a proof that
+the mutant is equivalent, kept as a script and listed under the equivalent
+rows. At most two rows may be waived, each with its reason.
+
+Drawing rows
+------------
+
+``dv/mutants/draw.py`` takes the candidate lines from the units' RTL at a
+commit. A candidate is an executable line of ``rtl/units/<unit>/*.sv``:
+an assignment, the first line of a statement that spans several lines, an
+``if`` or ``case`` condition, or a ``return``. Package files, comments,
+declarations, port lists, instance connections, assertion macros, regions of
+``ifndef SYNTHESIS``, the heads of ``always`` blocks and loops, and the reset
+test of each flop are left out. A line is control when it is a condition or
+when the name of its target holds a word such as valid, ready, state, count,
+enable, busy or error, and data otherwise.
+
+The rows are shared out over the units in proportion to their candidate lines,
+with at least one row a unit, and half of them are control lines. ``shuf``
+orders the candidates with the committed random source
+``dv/mutants/random_source.bin``, and the first lines that fit the shares are
+taken. Each line's operator, and its site where it applies more than once, is
+picked from a hash of the random source and the line, so the draw gives the
+same rows whenever it is run on the same commit. Run ``draw.py`` alone to see
+the candidates and the next draw, ``draw.py --add N`` to append N rows, and
+``draw.py --check`` to redraw every recorded draw and compare it with the
+table. Existing rows are never rewritten.
+
+.. list-table:: Operators
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Operator
+     - Change
+   * - eq-to-ne
+     - ``==`` becomes ``!=``
+   * - ne-to-eq
+     - ``!=`` becomes ``==``
+   * - and-to-or
+     - ``&&`` becomes ``||``
+   * - or-to-and
+     - ``||`` becomes ``&&``
+   * - lt-to-le
+     - ``<`` becomes ``<=``
+   * - le-to-lt
+     - ``<=`` as a comparison becomes ``<``
+   * - gt-to-ge
+     - ``>`` becomes ``>=``
+   * - ge-to-gt
+     - ``>=`` becomes ``>``
+   * - add-to-sub
+     - binary ``+`` becomes ``-``
+   * - sub-to-add
+     - binary ``-`` becomes ``+``
+   * - bitand-to-bitor
+     - binary ``&`` becomes ``|``
+   * - bitor-to-bitand
+     - binary ``|`` becomes ``&``
+   * - drop-not
+     - a logical ``!`` is removed
+   * - drop-invert
+     - a bitwise ``~`` is removed
+   * - flip-constant
+     - ``1'b0``, ``1'b1``, ``'0`` or ``'1`` takes the other value
+   * - off-by-one
+     - a number other than a width or a bit index is one higher, or one lower at its maximum
+   * - swap-arms
+     - the two arms of a ``?:`` change places
+   * - negate-if
+     - the condition of an ``if`` is inverted
+   * - hold-value
+     - a nonblocking assignment keeps the register's old value
+
+Draws
+-----
+
+.. list-table:: Draws
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Rows
+     - Commit
+   * - M01 to M30
+     - 076a7875ea54a960ca76da0dca39b636f53b4aa0
+
+Rows
+----
+
+.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54
+   :header-rows: 1
+   :widths: 4 10 22 4 6 10 40 40 14 12
+
+   * - ID
+     - Unit
+     - File
+     - Line
+     - Class
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+   * - M01
+     - trm_atomic
+     - ``rtl/units/trm_atomic/trm_atomic.sv``
+     - 96
+     - data
+     - flip-constant
+     - ``assign line_addr[i] = '0;``
+     - ``assign line_addr[i] = '1;``
+     - trm_atomic_lock_race
+     -
+   * - M02
+     - trm_counter
+     - ``rtl/units/trm_counter/trm_counter.sv``
+     - 233
+     - control
+     - drop-not
+     - ``assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && active_q;``
+     - ``assign source_request[0] = cpl_valid_i && cpl_counted && reg_pending_q && active_q;``
+     - trm_counter_random
+     -
+   * - M03
+     - trm_counter
+     - ``rtl/units/trm_counter/trm_counter.sv``
+     - 479
+     - data
+     - flip-constant
+     - ``assign release_o = '0;``
+     - ``assign release_o = '1;``
+     - trm_counter_random
+     -
+   * - M04
+     - trm_ctrl
+     - ``rtl/units/trm_ctrl/trm_ctrl.sv``
+     - 136
+     - data
+     - hold-value
+     - ``access_q.wdata  <= '0;``
+     - ``access_q.wdata  <= access_q.wdata;``
+     - trm_ctrl_regs
+     -
+   * - M05
+     - trm_ctrl
+     - ``rtl/units/trm_ctrl/trm_ctrl.sv``
+     - 440
+     - control
+     - add-to-sub
+     - ``if (idle_count_q[unit] + 1'b1 >= idle_limit_q) begin``
+     - ``if (idle_count_q[unit] - 1'b1 >= idle_limit_q) begin``
+     - trm_ctrl_regs
+     -
+   * - M06
+     - trm_event
+     - ``rtl/units/trm_event/trm_event.sv``
+     - 295
+     - data
+     - hold-value
+     - ``s1_fields_q.dest <= cpl_i.dest;``
+     - ``s1_fields_q.dest <= s1_fields_q.dest;``
+     - trm_event_random
+     -
+   * - M07
+     - trm_event
+     - ``rtl/units/trm_event/trm_event.sv``
+     - 399
+     - data
+     - flip-constant
+     - ``rsp_d.rdata = '0;``
+     - ``rsp_d.rdata = '1;``
+     - trm_event_random
+     -
+   * - M08
+     - trm_event
+     - ``rtl/units/trm_event/trm_event.sv``
+     - 427
+     - control
+     - drop-not
+     - ``if (s1_op_q.wdata[0] && !s1_enabled_q) begin``
+     - ``if (s1_op_q.wdata[0] && s1_enabled_q) begin``
+     - trm_event_random
+     -
+   * - M09
+     - trm_frontend
+     - ``rtl/units/trm_frontend/trm_frontend_decode.sv``
+     - 91
+     - control
+     - drop-not
+     - ``if (triggered && !bad) begin``
+     - ``if (triggered && bad) begin``
+     - trm_frontend_small
+     -
+   * - M10
+     - trm_frontend
+     - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
+     - 183
+     - data
+     - sub-to-add
+     - ``assign f1_to_end = f1_ring_commands - (RingIndexW + 1)'(f1_pos);``
+     - ``assign f1_to_end = f1_ring_commands + (RingIndexW + 1)'(f1_pos);``
+     - trm_frontend_small
+     -
+   * - M11
+     - trm_frontend
+     - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
+     - 198
+     - control
+     - flip-constant
+     - ``f2_valid_q <= 1'b0;``
+     - ``f2_valid_q <= 1'b1;``
+     - trm_frontend_small
+     -
+   * - M12
+     - trm_frontend
+     - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
+     - 251
+     - control
+     - hold-value
+     - ``f3_count_q <= f2_count_q;``
+     - ``f3_count_q <= f3_count_q;``
+     - trm_frontend_small
+     -
+   * - M13
+     - trm_frontend
+     - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
+     - 270
+     - data
+     - hold-value
+     - ``reads_q[queue] <= '0;``
+     - ``reads_q[queue] <= reads_q[queue];``
+     - trm_frontend_small
+     -
+   * - M14
+     - trm_host_port
+     - ``rtl/units/trm_host_port/trm_host_port.sv``
+     - 99
+     - control
+     - flip-constant
+     - ``active_q <= 1'b0;``
+     - ``active_q <= 1'b1;``
+     - trm_host_port_random
+     -
+   * - M15
+     - trm_host_port
+     - ``rtl/units/trm_host_port/trm_host_port_write.sv``
+     - 304
+     - data
+     - hold-value
+     - ``w_beat_q  <= '0;``
+     - ``w_beat_q  <= w_beat_q;``
+     - trm_host_port_random
+     -
+   * - M16
+     - trm_initiator
+     - ``rtl/units/trm_initiator/trm_initiator_build.sv``
+     - 209
+     - data
+     - hold-value
+     - ``prev_q <= src_data_i.data;``
+     - ``prev_q <= prev_q;``
+     - trm_initiator_random
+     -
+   * - M17
+     - trm_initiator
+     - ``rtl/units/trm_initiator/trm_initiator_read.sv``
+     - 76
+     - control
+     - and-to-or
+     - ``assign reads_left = seg_valid_q && (issued_q != src_beats);``
+     - ``assign reads_left = seg_valid_q || (issued_q != src_beats);``
+     - trm_initiator_random
+     -
+   * - M18
+     - trm_ordering
+     - ``rtl/units/trm_ordering/trm_ordering.sv``
+     - 216
+     - control
+     - negate-if
+     - ``end else if (take_new) begin``
+     - ``end else if (!(take_new)) begin``
+     - ord_random_small
+     -
+   * - M19
+     - trm_ordering
+     - ``rtl/units/trm_ordering/trm_ordering.sv``
+     - 585
+     - data
+     - hold-value
+     - ``c1_entry_q   <= trk_cpl_i.dest_slot;``
+     - ``c1_entry_q   <= c1_entry_q;``
+     - ord_random_small
+     -
+   * - M20
+     - trm_ordering
+     - ``rtl/units/trm_ordering/trm_ordering_park.sv``
+     - 306
+     - data
+     - hold-value
+     - ``succ_q <= '0;``
+     - ``succ_q <= succ_q;``
+     - ord_random_small
+     -
+   * - M21
+     - trm_target_frontend
+     - ``rtl/units/trm_target_frontend/trm_target_frontend.sv``
+     - 106
+     - control
+     - negate-if
+     - ``end else if (header_take) begin``
+     - ``end else if (!(header_take)) begin``
+     - trm_target_frontend_random
+     -
+   * - M22
+     - trm_target_frontend
+     - ``rtl/units/trm_target_frontend/trm_target_frontend_check.sv``
+     - 135
+     - data
+     - hold-value
+     - ``entry_info_q <= lookup_info_q;``
+     - ``entry_info_q <= entry_info_q;``
+     - trm_target_frontend_random
+     -
+   * - M23
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory.sv``
+     - 451
+     - control
+     - hold-value
+     - ``in_flight_q <= in_flight_d;``
+     - ``in_flight_q <= in_flight_q;``
+     - trm_target_memory_random
+     -
+   * - M24
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory_get.sv``
+     - 202
+     - data
+     - flip-constant
+     - ``assign hi_data = data_fire ? rd_data_i.data : '0;``
+     - ``assign hi_data = data_fire ? rd_data_i.data : '1;``
+     - trm_target_memory_random
+     -
+   * - M25
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
+     - 272
+     - control
+     - flip-constant
+     - ``locks_out_q <= '0;``
+     - ``locks_out_q <= '1;``
+     - trm_target_memory_random
+     -
+   * - M26
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
+     - 547
+     - control
+     - negate-if
+     - ``end else if (stream_skip) begin``
+     - ``end else if (!(stream_skip)) begin``
+     - trm_target_memory_random
+     -
+   * - M27
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
+     - 684
+     - data
+     - hold-value
+     - ``seg_signal_q[s] <= wseg.signal;``
+     - ``seg_signal_q[s] <= seg_signal_q[s];``
+     - trm_target_memory_random
+     -
+   * - M28
+     - trm_tracker
+     - ``rtl/units/trm_tracker/trm_tracker.sv``
+     - 465
+     - data
+     - hold-value
+     - ``bypass_q <= progress_wdata;``
+     - ``bypass_q <= bypass_q;``
+     - trk_random_small
+     -
+   * - M29
+     - trm_tracker
+     - ``rtl/units/trm_tracker/trm_tracker_map.sv``
+     - 219
+     - control
+     - and-to-or
+     - ``assign lookup_failed_o = lookup_cleared_q && ram_rdata[lookup_bit_q];``
+     - ``assign lookup_failed_o = lookup_cleared_q || ram_rdata[lookup_bit_q];``
+     - trk_random_small
+     -
+   * - M30
+     - trm_tracker
+     - ``rtl/units/trm_tracker/trm_tracker_tags.sv``
+     - 66
+     - control
+     - add-to-sub
+     - ``fresh_d = fresh_q + 1'b1;``
+     - ``fresh_d = fresh_q - 1'b1;``
+     - trk_random_small
+     -
+
+Waived rows
+-----------
+
+No row is waived.
+
+Equivalent rows
+---------------
+
+No row has been proved equivalent.
+
+Removed rows
+------------
+
+No row has been removed.
