@@ -311,6 +311,15 @@ class tb_test;
     tb_info($sformatf("done: %s", what));
   endtask
 
+  // Wait until the given operations have completed
+  task automatic wait_ops(tb_op list[$], string what);
+    tb_info($sformatf("waiting for %0d operations: %s", list.size(), what));
+    foreach (list[k]) begin
+      while (!list[k].completed) wait_cycles(50);
+    end
+    tb_info($sformatf("done: %s", what));
+  endtask
+
   // Counters, including completions that wrote no event
   task automatic check_counters(int unsigned engine);
     localparam int unsigned Attempts = 40;
@@ -827,6 +836,7 @@ class tb_test;
     localparam int unsigned Failed = 3;
     localparam int unsigned NoticeCycles = 5000;
     int unsigned sent_before[NumEngines];
+    tb_op later[$];
     tb_op op;
     bit failed;
 
@@ -873,17 +883,17 @@ class tb_test;
         tb_error($sformatf(
                  "node%0d: FAIL_MAP does not mark node%0d", node_of(engine), node_of(Failed)));
     end
-    wait_done("operations around the failed node");
-
     // Later operations to the failed node complete at once without a packet
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (engine == Failed) continue;
       sent_before[engine] = monitor.requests_sent(node_of(engine), node_of(Failed));
       put(engine, 3, Failed, 100, op, 13);
+      later.push_back(op);
       get(engine, 3, Failed, 100, op, 13);
+      later.push_back(op);
       sw[engine].ring(3);
     end
-    wait_done("operations to the failed node");
+    wait_ops(later, "operations to the failed node");
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (engine == Failed) continue;
       if (monitor.requests_sent(node_of(engine), node_of(Failed)) != sent_before[engine]) begin
@@ -896,7 +906,8 @@ class tb_test;
     sw[0].fail_set(node_of(1));
     put(0, 3, 1, 64, op, 13);
     sw[0].ring(3);
-    wait_done("put to a node marked failed by software");
+    later = '{op};
+    wait_ops(later, "put to a node marked failed by software");
     sw[0].read_fail_bit(node_of(1), failed);
     if (!failed) tb_error("node1: FAIL_SET did not mark node2");
     sw[0].fail_clear(node_of(1));
@@ -904,7 +915,11 @@ class tb_test;
     if (failed) tb_error("node1: FAIL_CLEAR did not clear node2");
     put(0, 3, 1, 64, op, 13);
     sw[0].ring(3);
-    wait_done("put to a node marked live again");
+    later = '{op};
+    wait_ops(later, "put to a node marked live again");
+
+    // Operations that were in flight to the failed node
+    wait_done("operations around the failed node");
   endtask
 
   // Puts, and gets if asked, to random engines, with counters and events
