@@ -101,8 +101,6 @@ module tb_fabric
   bit in_reset[NumEngines];
   int unsigned fail_notices[NumEngines][$];
   int unsigned next_serial;
-  int unsigned delivered;
-  int unsigned dropped;
   bit trace;
 
   initial begin
@@ -130,7 +128,7 @@ module tb_fabric
         tb_packet kept[$];
         for (int k = 0; k < pending[traffic_class][target].size(); k++) begin
           tb_packet packet = pending[traffic_class][target][k];
-          if (packet.source == engine || packet.destination == int'(engine)) dropped++;
+          if (packet.source == engine || packet.destination == int'(engine)) fabric_dropped++;
           else kept.push_back(packet);
         end
         pending[traffic_class][target] = kept;
@@ -162,7 +160,7 @@ module tb_fabric
     end
     packet.destination = destination;
     if (engine_failed[packet.source]) begin
-      dropped++;
+      fabric_dropped++;
       return;
     end
     packet.request_session = -1;
@@ -178,7 +176,7 @@ module tb_fabric
     end
     packet.due = cycle + random_range(knobs.fabric_delay_min, knobs.fabric_delay_max);
     if (stale(packet)) begin
-      dropped++;
+      fabric_dropped++;
       return;
     end
     pending[packet.traffic_class][destination].push_back(packet);
@@ -192,7 +190,7 @@ module tb_fabric
     for (int k = 0; k < pending[traffic_class][engine].size(); k++) begin
       if (!stale(pending[traffic_class][engine][k]))
         kept.push_back(pending[traffic_class][engine][k]);
-      else dropped++;
+      else fabric_dropped++;
     end
     pending[traffic_class][engine] = kept;
     foreach (kept[k]) begin
@@ -316,7 +314,7 @@ module tb_fabric
           end
           if (outgoing_beat[traffic_class][engine] == outgoing[traffic_class][engine].data.size()) begin
             outgoing[traffic_class][engine] = null;
-            delivered++;
+            fabric_delivered++;
             note_progress();
           end
         end

@@ -82,10 +82,6 @@ module tb_host_mem
   bit response_busy;
   bit read_beat_busy;
 
-  // Statistics
-  int unsigned write_bursts;
-  int unsigned read_bursts;
-
   // Burst rules of the master
   function automatic void check_burst(string channel, bit [AxiIdW-1:0] id, addr_t addr,
                                       int unsigned len, int unsigned size, int unsigned burst);
@@ -228,7 +224,7 @@ module tb_host_mem
         burst.addr = awaddr_i;
         burst.beats = int'(awlen_i) + 1;
         address_queue.push_back(burst);
-        write_bursts++;
+        host_write_bursts[Engine]++;
         note_progress();
       end
 
@@ -303,7 +299,7 @@ module tb_host_mem
         read.sent = 0;
         read.due = due;
         reads.push_back(read);
-        read_bursts++;
+        host_read_bursts[Engine]++;
         note_progress();
       end
 

@@ -20,7 +20,6 @@ class tb_op;
   bit any_status;
   bit silent;
   bit completed;
-  bit lost;
   trm_status_e status;
   longint unsigned posted_cycle;
   longint unsigned completed_cycle;
@@ -169,7 +168,6 @@ class tb_model;
   bit counter_known[NumEngines][NumCounters];
 
   // Destination failure, by initiator engine and target node
-  longint unsigned failed_declared[NumEngines][NumEngines];
   bit failed_certain[NumEngines][NumEngines];
   bit failed_any[NumEngines][NumEngines];
 
@@ -653,9 +651,6 @@ class tb_model;
 
   // The transport declared a node failed to an engine, or software marked it
   function automatic void declare_failed(int unsigned engine, int unsigned target, bit certain);
-    if (!failed_any[engine][target]) begin
-      failed_declared[engine][target] = cycle;
-    end
     failed_any[engine][target] = 1'b1;
     if (certain) failed_certain[engine][target] = 1'b1;
     foreach (ops[key]) begin
@@ -697,7 +692,6 @@ class tb_model;
     foreach (ops[key]) begin
       tb_op op = ops[key];
       if (op.engine == engine) begin
-        op.lost = 1'b1;
         forget_effects(op);
         lost_keys.push_back(key);
       end else if (op.target == int'(engine)) begin

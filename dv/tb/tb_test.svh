@@ -7,7 +7,6 @@ class tb_test;
   string name;
   string scenario;
   bit check_active;
-  bit allow_open_requests;
   int avoid_target;
   int running;
   int traffic_running;
@@ -51,7 +50,6 @@ class tb_test;
     this.ctrl = ctrl;
     this.model = model;
     check_active = 1'b1;
-    allow_open_requests = 1'b0;
     avoid_target = -1;
     for (int engine = 0; engine < NumEngines; engine++) begin
       next_free[AreaSource][engine] = SourceArea;
@@ -405,7 +403,7 @@ class tb_test;
     model.check_memories();
     model.check_fences();
     model.check_atomics();
-    if (!allow_open_requests && monitor.open_requests.size() != 0) begin
+    if (monitor.open_requests.size() != 0) begin
       tb_error($sformatf(
                "fabric: %0d delivered requests were never answered", monitor.open_requests.size()));
       monitor.report_open(10);
@@ -421,12 +419,29 @@ class tb_test;
       if (!sw[engine].halted) check_host_port(engine);
     end
     tb_info($sformatf(
-            "%0d operations completed, %0d failed as expected, %0d requests and %0d responses on the fabric",
+            "%0d operations completed and %0d of them failed as expected",
             model.completions,
-            model.failures_seen,
-            monitor.requests_seen,
-            monitor.responses_seen
+            model.failures_seen
             ));
+    tb_info($sformatf(
+            "fabric: %0d requests and %0d responses sent, %0d delivered, %0d dropped",
+            monitor.requests_seen,
+            monitor.responses_seen,
+            fabric_delivered,
+            fabric_dropped
+            ));
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      tb_info($sformatf(
+              "node%0d host memory: %0d read and %0d write bursts, %0d read error beats and %0d write error bursts since reset",
+              node_of(
+                  engine
+              ),
+              host_read_bursts[engine],
+              host_write_bursts[engine],
+              host_read_error_beats[engine],
+              host_write_error_bursts[engine]
+              ));
+    end
     if (error_count != 0) begin
       $display("FAIL %s %0d errors, the first one above", name, error_count);
       $fatal(1, "test failed");

@@ -80,6 +80,10 @@ package tb_trm_pkg;
   int unsigned host_read_error_beats[NumEngines];
   int unsigned host_write_error_bursts[NumEngines];
   int unsigned fabric_queued;
+  int unsigned fabric_delivered;
+  int unsigned fabric_dropped;
+  int unsigned host_read_bursts[NumEngines];
+  int unsigned host_write_bursts[NumEngines];
 
   function automatic void set_default_knobs();
     knobs.aw_ready_percent = 70;
