@@ -73,6 +73,7 @@ module trm_tracker
   localparam int unsigned ActiveW = TagW + 1;
   localparam int unsigned LengthW = 32;
   localparam int unsigned HalfW = 16;
+  localparam int unsigned BlockW = 8;
   localparam int unsigned AtomicBytesNarrow = 4;
   localparam int unsigned AtomicBytesWide = 8;
 
@@ -362,6 +363,8 @@ module trm_tracker
 
   progress_t progress;
   logic [LengthW-1:0] rem_eff;
+  logic [LengthW-1:0] seg_length;
+  logic [LengthW-1:0] rem_new;
   trm_status_e status_eff;
   trm_status_e status_new;
   logic r1_match;
@@ -486,7 +489,24 @@ module trm_tracker
 
   assign progress_we = r1_go && r1_retire;
   assign progress_waddr = r1_tag_q;
-  assign progress_wdata.remaining = rem_eff - LengthW'(r1_hdr_q.length);
+
+  // Subtract in carry-select blocks, because a ripple chain from the entry
+  // RAM misses the clock
+  always_comb begin
+    logic borrow;
+    logic [BlockW:0] plain;
+    logic [BlockW:0] less;
+    borrow = 1'b0;
+    for (int unsigned block = 0; block < LengthW / BlockW; block++) begin
+      plain = {1'b0, rem_eff[block*BlockW+:BlockW]} - {1'b0, seg_length[block*BlockW+:BlockW]};
+      less = plain - 1'b1;
+      rem_new[block*BlockW+:BlockW] = borrow ? less[BlockW-1:0] : plain[BlockW-1:0];
+      borrow = borrow ? less[BlockW] : plain[BlockW];
+    end
+  end
+
+  assign seg_length = LengthW'(r1_hdr_q.length);
+  assign progress_wdata.remaining = rem_new;
   assign progress_wdata.status = status_new;
 
   always_comb begin
