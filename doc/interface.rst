@@ -74,7 +74,8 @@ synchronous to the rising edge of ``clk_i``.
      - per-unit clock enables, for the chip's clock controller
 
 AXI signals not listed (lock, cache, prot, qos, region, user) are absent. The
-master always issues INCR bursts (``awburst``/``arburst`` = 1) of full 64-byte
+master accepts read data of different IDs interleaved beat by beat. It always
+issues INCR bursts (``awburst``/``arburst`` = 1) of full 64-byte
 beats (``awsize``/``arsize`` = 6) with ``awlen``/``arlen`` of 0 to 3, and a
 burst never crosses a 256-byte boundary. Write strobes select the bytes that
 are written. The master accepts read data and write responses for different
@@ -97,7 +98,11 @@ fabric.
   channel never blocks responses.
 * After the transport declares node N failed (``fail_valid_i`` with
   ``fail_node_i`` = N, held until ``fail_ready_o``), it discards every packet
-  to N and delivers none from N.
+  to N and delivers none from N. An engine may still send packets to N for
+  operations issued before it accepted the notice, and the transport discards
+  them. When N is reset and comes back, the declaration covers only N's
+  previous session. The other engines keep N marked failed until software
+  clears it with ``FAIL_CLEAR``.
 * When the engine is reset, the transport's engine-side streams are reset with
   it. The transport drops any packet that was partly transferred on them and
   every packet that belongs to the engine's previous session, in both
@@ -307,7 +312,8 @@ Memory-region table
 
 A remote key is a 32-bit value. Its bits 11:0 select an entry of the
 4,096-entry memory-region table of the target, and its bits 31:12 must match
-the entry's check value.
+the entry's check value. In a build with fewer entries, a key index beyond the
+table fails the key check.
 
 .. list-table::
    :header-rows: 1
@@ -629,10 +635,10 @@ A command is 64 bytes. Reserved fields and flags must be zero.
      - none
    * - ``0x08``
      - counter add
-     - counter bits 10:0, value in payload bytes 0..7
+     - counter bits 10:0 (bit 15 is ignored), value in payload bytes 0..7
    * - ``0x09``
      - counter set
-     - counter bits 10:0, value in payload bytes 0..7
+     - counter bits 10:0 (bit 15 is ignored), value in payload bytes 0..7
 
 A command with the triggered flag is not issued when it is fetched. It is
 posted to the trigger counter named in command bytes 56..57 (bits 10:0), with
@@ -750,7 +756,9 @@ The header beat has ``tkeep`` all ones and ``tuser`` zero.
 A request carries the initiator's node in ``src_node`` and the target's in
 ``dst_node``. A response copies ``tag``, ``remote_addr``, ``length``,
 ``atomic_op`` and ``local_addr`` from its request, swaps the two nodes and sets
-``status``. Fields that a packet type does not use are zero.
+``status``. Fields that a packet type does not use are zero. A target may
+answer a request that fails its checks before it has taken the request's
+payload beats.
 
 Segmentation and payload
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1039,7 +1047,9 @@ Errors
 
 Each failed operation completes exactly once, with its failure count and an
 error event. A target that receives a poisoned beat writes none of the
-segment's bytes.
+segment's bytes. After a target write error the other bytes of that segment
+may or may not have been written. After a failed get the contents of its local
+buffer are unspecified.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
