@@ -111,8 +111,11 @@ module trm_ordering
   // Parking slots
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned HeldW = $clog2(HeldOps);
+
   logic reserve_avail;
   logic [SlotW-1:0] reserve_slot;
+  logic [HeldW-1:0] reserve_held;
   logic replay_valid;
   logic [SlotW-1:0] replay_slot;
   trm_op_t replay_op;
@@ -131,25 +134,30 @@ module trm_ordering
   logic b_go;
   logic b_replay_q;
   logic [SlotW-1:0] b_slot_q;
+  logic [HeldW-1:0] b_held_q;
   trm_op_t b_op_q;
   decide_e decide;
   logic park;
   park_kind_e park_kind;
   logic [DestSlotW-1:0] sel_index;
   count_t park_count;
-  logic free_slot;
   logic counts_op;
   logic advance;
   logic take_replay;
   logic take_new;
   logic cpl_accept;
   logic fence_applied;
+  logic unfence_q;
+  logic [QueueW-1:0] unfence_queue_q;
+  logic [DestSlotW-1:0] unfence_entry_q;
+  logic unfence_waited;
 
   trm_ordering_park u_park (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .reserve_avail_o  (reserve_avail),
       .reserve_slot_o   (reserve_slot),
+      .reserve_held_o   (reserve_held),
       .reserve_i        (take_new),
       .replay_valid_o   (replay_valid),
       .replay_slot_o    (replay_slot),
@@ -158,16 +166,16 @@ module trm_ordering
       .decide_queue_i   (b_op_q.queue),
       .queue_waiting_o  (queue_waiting),
       .fence_waiting_o  (fence_waiting),
-      .park_i           (park),
-      .park_slot_i      (b_slot_q),
-      .park_kind_i      (park_kind),
+      .decide_i         (b_go),
       .replay_i         (b_replay_q),
+      .decide_slot_i    (b_slot_q),
+      .decide_held_i    (b_held_q),
+      .park_i           (park),
+      .park_kind_i      (park_kind),
       .park_op_i        (b_op_q),
       .park_tag_i       (tag_head),
       .park_entry_i     (sel_index),
       .park_count_i     (park_count),
-      .free_i           (free_slot),
-      .free_slot_i      (b_slot_q),
       .count_i          (counts_op),
       .count_queue_i    (b_op_q.queue),
       .fence_i          (fence_applied),
@@ -180,6 +188,9 @@ module trm_ordering
       .release_ready_i  (release_go),
       .release_o        (release_issue),
       .release_unfence_o(release_unfence),
+      .unfence_queue_i  (unfence_queue_q),
+      .unfence_entry_i  (unfence_entry_q),
+      .unfence_waited_o (unfence_waited),
       .done_valid_o     (done_valid),
       .done_ready_i     (done_go),
       .done_op_o        (done_op),
@@ -313,6 +324,7 @@ module trm_ordering
       b_op_q <= take_replay ? replay_op : a_op;
       b_replay_q <= take_replay;
       b_slot_q <= take_replay ? replay_slot : reserve_slot;
+      b_held_q <= reserve_held;
     end
   end
 
@@ -321,7 +333,6 @@ module trm_ordering
   logic c1_same_queue;
   logic c1_tracked_q;
   logic [DestSlotW-1:0] c1_entry_q;
-  logic cpl_same_queue;
   count_t total;
   count_t [DestEntries-1:0] count;
   logic [DestEntries-1:0] busy;
@@ -353,19 +364,15 @@ module trm_ordering
     end
   end
 
-  // Take off retirements not yet in the copy, including this cycle's
+  // Take off the retirement not yet in the copy, and leave this cycle's to the
+  // parking slot, off this path
   assign c1_same_queue = c1_valid_q && (c1_queue_q == b_op_q.queue);
-  assign cpl_same_queue = cpl_accept && (trk_cpl_i.queue == b_op_q.queue);
-  assign total = table_now.issued.total - retired_now.total - count_t'(c1_same_queue)
-                 - count_t'(cpl_same_queue);
+  assign total = table_now.issued.total - retired_now.total - count_t'(c1_same_queue);
 
   for (genvar e = 0; e < DestEntries; e++) begin : g_entry
     logic c1_here;
-    logic cpl_here;
     assign c1_here = c1_same_queue && c1_tracked_q && (c1_entry_q == DestSlotW'(e));
-    assign cpl_here = cpl_same_queue && trk_cpl_i.tracked && (trk_cpl_i.dest_slot == DestSlotW'(e));
-    assign count[e] = table_now.issued.entry[e] - retired_now.entry[e] - count_t'(c1_here)
-                      - count_t'(cpl_here);
+    assign count[e] = table_now.issued.entry[e] - retired_now.entry[e] - count_t'(c1_here);
     assign busy[e] = (count[e] != '0);
     assign match[e] = busy[e] && (table_now.node[e] == b_op_q.cmd.dest);
     assign free_entry[e] = !busy[e];
@@ -429,24 +436,23 @@ module trm_ordering
     end
   end
 
-  // Move on once every outlet the kind can use is free
-  logic issue_in_ready;
+  // Move on once every outlet the kind can use is free, with no term of this
+  // cycle's retirement so that the tracker's completion stays off this path
+  logic b_issue_ready;
   logic merge_ready;
-  logic b_cpl_ok;
+  logic b_cpl_ready;
   logic b_issue;
   logic b_complete;
 
-  assign b_cpl_ok = clk_en_i && merge_ready && !trk_cpl_valid_i && !done_valid;
-  assign b_go = b_valid_q && (!needs_tag || (tag_avail && issue_in_ready && !release_valid))
-                && (needs_tag || b_cpl_ok);
+  assign b_go = b_valid_q && (!needs_tag || (tag_avail && b_issue_ready))
+                && (needs_tag || b_cpl_ready);
 
   assign b_issue = b_go && (decide == DecideIssue);
   assign fence_applied = b_go && !held && is_fence;
   assign b_complete = b_go && (decide == DecideComplete);
   assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
   assign tag_take = counts_op;
-  assign free_slot = b_go && ((decide == DecideIssue) || (decide == DecideComplete));
-  assign park = b_go && !free_slot;
+  assign park = b_go && (decide != DecideIssue) && (decide != DecideComplete);
 
   always_comb begin
     case (decide)
@@ -473,6 +479,26 @@ module trm_ordering
 
   assign table_we = counts_op;
 
+  // Clear the fenced bit of a released entry one cycle later, to keep the
+  // completion that released it off the fenced bits. A decision in between
+  // sees the entry still fenced and at worst parks behind the released one,
+  // and the bit stays while such an operation waits.
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unfence_q <= 1'b0;
+    end else begin
+      unfence_q <= release_go && release_unfence;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_go && release_unfence) begin
+      unfence_queue_q <= release_issue.op.queue;
+      unfence_entry_q <= release_issue.dest_slot;
+    end
+  end
+
   // Fenced bits and overflow marks
   logic [NumQueues-1:0][DestEntries-1:0] fenced_d;
   logic [NumQueues-1:0] overflow_d;
@@ -480,8 +506,11 @@ module trm_ordering
   always_comb begin
     fenced_d   = fenced_q;
     overflow_d = overflow_q;
-    if (release_go && release_unfence) begin
-      fenced_d[release_issue.op.queue][release_issue.dest_slot] = 1'b0;
+    if (unfence_q && !unfence_waited) begin
+      fenced_d[unfence_queue_q][unfence_entry_q] = 1'b0;
+    end
+    if (park && (decide == DecideParkEntry)) begin
+      fenced_d[b_op_q.queue][sel_index] = 1'b1;
     end
     if (fence_applied) begin
       fenced_d[b_op_q.queue]   = fenced_d[b_op_q.queue] | busy;
@@ -511,32 +540,68 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   trm_issue_t b_issue_data;
-  trm_issue_t issue_in;
-  logic issue_out_valid;
+  trm_issue_t b_out;
+  logic b_out_valid;
+  logic b_out_ready;
+  logic release_valid_q;
+  trm_issue_t release_q;
+  logic show_release;
+  logic release_taken;
+  logic hold_q;
+  logic hold_release_q;
 
   assign b_issue_data.op = b_op_q;
   assign b_issue_data.tag = tag_head;
   assign b_issue_data.dest_slot = sel_index;
   assign b_issue_data.tracked = |sel;
 
-  // A released operation goes ahead of the decision stage
-  assign release_go = release_valid && issue_in_ready;
-  assign issue_in = release_go ? release_issue : b_issue_data;
-
   trm_skid #(
       .Width($bits(trm_issue_t))
   ) u_issue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (release_go || b_issue),
-      .in_ready_o (issue_in_ready),
-      .in_data_i  (issue_in),
-      .out_valid_o(issue_out_valid),
-      .out_ready_i(issue_ready_i && clk_en_i),
-      .out_data_o (issue_o)
+      .in_valid_i (b_issue),
+      .in_ready_o (b_issue_ready),
+      .in_data_i  (b_issue_data),
+      .out_valid_o(b_out_valid),
+      .out_ready_i(b_out_ready),
+      .out_data_o (b_out)
   );
 
-  assign issue_valid_o = issue_out_valid && clk_en_i;
+  // Released operations have their own register, so that the completion that
+  // releases one touches nothing of the decision stage
+  assign release_taken = issue_valid_o && issue_ready_i && show_release;
+  assign release_go = release_valid && (!release_valid_q || release_taken);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_q <= 1'b0;
+    end else if (release_go || release_taken) begin
+      release_valid_q <= release_go;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (release_go) begin
+      release_q <= release_issue;
+    end
+  end
+
+  // Show a release first, but keep showing whatever waits for the tracker
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= 1'b0;
+      hold_release_q <= 1'b0;
+    end else begin
+      hold_q <= issue_valid_o && !issue_ready_i;
+      hold_release_q <= show_release;
+    end
+  end
+
+  assign show_release = hold_q ? hold_release_q : release_valid_q;
+  assign issue_valid_o = clk_en_i && (show_release ? release_valid_q : b_out_valid);
+  assign issue_o = show_release ? release_q : b_out;
+  assign b_out_ready = clk_en_i && issue_ready_i && !show_release;
 
   // ---------------------------------------------------------------------------
   // Retirement
@@ -620,34 +685,69 @@ module trm_ordering
   logic ctr_out_valid;
   logic evt_out_valid;
 
-  trm_op_t own_op;
-  trm_cpl_t own_cpl;
+  trm_op_t [1:0] own_op;
+  trm_cpl_t [1:0] own_cpl;
+  trm_cpl_t b_cpl_head;
+  logic b_cpl_valid;
+  logic b_cpl_pop;
+  logic [1:0] b_cpl_count;
 
-  // Completions built here, for drained quiets and fences or at once
-  assign own_op = done_go ? done_op : b_op_q;
-  always_comb begin
-    own_cpl.event_type = own_op.event_type;
-    own_cpl.opcode = own_op.cmd.opcode;
-    own_cpl.status = own_op.status;
-    own_cpl.queue = own_op.queue;
-    own_cpl.ring_index = own_op.ring_index;
-    own_cpl.dest_slot = '0;
-    own_cpl.tracked = 1'b0;
-    own_cpl.event_on_success = own_op.cmd.flags.event_on_success;
-    own_cpl.counter = own_op.cmd.counter;
-    own_cpl.event_queue = own_op.cmd.event_queue;
-    own_cpl.dest = own_op.cmd.dest;
-    own_cpl.length = own_op.cmd.length;
-    own_cpl.local_addr = own_op.cmd.local_addr;
-    own_cpl.remote_addr = own_op.cmd.remote_addr;
+  // Completions built here, at once or for drained quiets and fences
+  assign own_op[0] = b_op_q;
+  assign own_op[1] = done_op;
+
+  for (genvar i = 0; i < 2; i++) begin : g_own_cpl
+    always_comb begin
+      own_cpl[i].event_type = own_op[i].event_type;
+      own_cpl[i].opcode = own_op[i].cmd.opcode;
+      own_cpl[i].status = own_op[i].status;
+      own_cpl[i].queue = own_op[i].queue;
+      own_cpl[i].ring_index = own_op[i].ring_index;
+      own_cpl[i].dest_slot = '0;
+      own_cpl[i].tracked = 1'b0;
+      own_cpl[i].event_on_success = own_op[i].cmd.flags.event_on_success;
+      own_cpl[i].counter = own_op[i].cmd.counter;
+      own_cpl[i].event_queue = own_op[i].cmd.event_queue;
+      own_cpl[i].dest = own_op[i].cmd.dest;
+      own_cpl[i].length = own_op[i].cmd.length;
+      own_cpl[i].local_addr = own_op[i].cmd.local_addr;
+      own_cpl[i].remote_addr = own_op[i].cmd.remote_addr;
+    end
   end
+
+  // The decision stage completes into a FIFO of its own, so that it never
+  // waits on this cycle's tracker completion
+  trm_fifo #(
+      .Width($bits(trm_cpl_t)),
+      .Depth(2)
+  ) u_b_cpl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (b_complete),
+      .in_ready_o (b_cpl_ready),
+      .in_data_i  (own_cpl[0]),
+      .out_valid_o(b_cpl_valid),
+      .out_ready_i(b_cpl_pop),
+      .out_data_o (b_cpl_head),
+      .count_o    (b_cpl_count)
+  );
 
   // Tracker completions first, then drained quiets and fences, then the rest
   assign merge_ready = ctr_in_ready && evt_in_ready;
   assign done_go = clk_en_i && merge_ready && !trk_cpl_valid_i && done_valid;
-  assign merge_push = cpl_accept || done_go || b_complete;
+  assign b_cpl_pop = clk_en_i && merge_ready && !trk_cpl_valid_i && !done_valid && b_cpl_valid;
+  assign merge_push = cpl_accept || done_go || b_cpl_pop;
 
-  assign merge_cpl = cpl_accept ? trk_cpl_i : own_cpl;
+  always_comb begin
+    if (cpl_accept) begin
+      merge_cpl = trk_cpl_i;
+    end else if (done_go) begin
+      merge_cpl = own_cpl[1];
+    end else begin
+      merge_cpl = b_cpl_head;
+    end
+  end
 
   // Counter updates for operations only, events for failures and requests
   assign merge_ctr = merge_push && (merge_cpl.event_type == EV_COMPLETION)
@@ -730,14 +830,15 @@ module trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
-                         own_op.released};
+                         own_op[0].released, own_op[1].released, b_cpl_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Idle and errors
   // ---------------------------------------------------------------------------
 
-  assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && !issue_out_valid
+  assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && !b_out_valid
+                  && !release_valid_q && !b_cpl_valid
                   && !ctr_out_valid && !evt_out_valid && !rsp_valid_q;
   assign err_o = '0;
 
@@ -748,8 +849,8 @@ module trm_ordering
   `TRM_ASSERT_STABLE_VALID(IssueHeld_A, issue_valid_o, issue_ready_i, issue_o)
   `TRM_ASSERT_STABLE_VALID(CtrHeld_A, ctr_cpl_valid_o, ctr_cpl_ready_i, ctr_cpl_o)
   `TRM_ASSERT_STABLE_VALID(EvtHeld_A, evt_cpl_valid_o, evt_cpl_ready_i, evt_cpl_o)
-  `TRM_ASSERT(OneMergeSource_A, $onehot0({cpl_accept, done_go, b_complete}))
-  `TRM_ASSERT(OneIssueSource_A, !(release_go && b_issue))
+  `TRM_ASSERT(OneMergeSource_A, $onehot0({cpl_accept, done_go, b_cpl_pop}))
+  `TRM_ASSERT(ReleaseShownHeld_A, (hold_q && hold_release_q) |-> release_valid_q)
   `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
   `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))

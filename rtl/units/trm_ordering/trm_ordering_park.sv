@@ -6,14 +6,16 @@ module trm_ordering_park
   import trm_pkg::*;
   import trm_ordering_pkg::*;
 #(
-    localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1
+    localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1,
+    localparam int unsigned HeldW = $clog2(HeldOps)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // a free slot for the next new operation
+    // a free slot and held entry for the next new operation
     output logic             reserve_avail_o,
     output logic [SlotW-1:0] reserve_slot_o,
+    output logic [HeldW-1:0] reserve_held_o,
     input  logic             reserve_i,
 
     // the head of a queue asks to pass the decision stage again
@@ -28,16 +30,16 @@ module trm_ordering_park
     output logic              fence_waiting_o,
 
     // decision stage results
-    input logic                       park_i,
-    input logic       [    SlotW-1:0] park_slot_i,
-    input park_kind_e                 park_kind_i,
+    input logic                       decide_i,
     input logic                       replay_i,
+    input logic       [    SlotW-1:0] decide_slot_i,
+    input logic       [    HeldW-1:0] decide_held_i,
+    input logic                       park_i,
+    input park_kind_e                 park_kind_i,
     input trm_op_t                    park_op_i,
     input trm_tag_t                   park_tag_i,
     input logic       [DestSlotW-1:0] park_entry_i,
-    input logic       [   CountW-1:0] park_count_i,
-    input logic                       free_i,
-    input logic       [    SlotW-1:0] free_slot_i,
+    input count_t                     park_count_i,
     input logic                       count_i,
     input logic       [   QueueW-1:0] count_queue_i,
 
@@ -57,6 +59,11 @@ module trm_ordering_park
     output trm_issue_t release_o,
     output logic       release_unfence_o,
 
+    // whether an operation waits on an entry whose fenced bit is to be cleared
+    input  logic [   QueueW-1:0] unfence_queue_i,
+    input  logic [DestSlotW-1:0] unfence_entry_i,
+    output logic                 unfence_waited_o,
+
     // quiets and fences that found the queue drained
     output logic    done_valid_o,
     input  logic    done_ready_i,
@@ -66,47 +73,61 @@ module trm_ordering_park
     output logic [SlotW:0] used_o
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     SlotFree,
     SlotReserved,
-    SlotWaitTurn,
     SlotReplay,
     SlotReplaying,
     SlotWaitEntry,
     SlotWaitQueue,
-    SlotQueueDone
+    SlotQueueDone,
+    SlotLoad,
+    SlotLoading
   } slot_state_e;
 
+  // Slots
   slot_state_e [NumParking-1:0] state_q, state_d;
-  logic [NumParking-1:0][CountW-1:0] count_q, count_d;
-  logic [NumParking-1:0][SlotW-1:0] pred_q;
-  logic [NumParking-1:0] pred_valid_q, pred_valid_d;
-  logic [NumParking-1:0] succ_q, succ_d;
+  count_t [NumParking-1:0] count_q, count_d;
   logic [NumParking-1:0] chain_q, chain_d;
-  logic [NumParking-1:0] fence_q;
   logic [NumParking-1:0] refenced_q, refenced_d;
+  logic [NumParking-1:0] list_valid_q, list_valid_d;
+  logic [NumParking-1:0][HeldW-1:0] list_head_q, list_head_d;
+  logic [NumParking-1:0][HeldW-1:0] list_tail_q, list_tail_d;
+  logic [NumParking-1:0] fence_q;
   logic [NumParking-1:0][DestSlotW-1:0] entry_q;
   trm_op_t [NumParking-1:0] op_q;
   trm_tag_t [NumParking-1:0] tag_q;
 
+  // Held operations, in a list per waiting queue
+  logic [HeldOps-1:0] held_used_q, held_used_d;
+  logic [HeldOps-1:0] held_resv_q, held_resv_d;
+  logic [HeldOps-1:0][HeldW-1:0] next_q;
+
   logic [NumParking-1:0] free_slot;
+  logic [NumParking-1:0] occupied;
   logic [NumParking-1:0] replay_slot;
-  logic [NumParking-1:0] in_chain;
-  logic [NumParking-1:0] same_queue;
-  logic [NumParking-1:0] tail;
+  logic [NumParking-1:0] head;
   logic [NumParking-1:0] hit;
   logic [NumParking-1:0] add;
   logic [NumParking-1:0] release_cand;
   logic [NumParking-1:0] release_grant;
   logic [NumParking-1:0] done_cand;
   logic [NumParking-1:0] done_grant;
-  logic [NumParking-1:0] freed;
+  logic [NumParking-1:0] leaving;
+  logic [NumParking-1:0] load_req;
+  logic [NumParking-1:0] load_grant;
   logic [NumParking-1:0] shared;
-  logic [SlotW-1:0] tail_slot;
-  logic tail_valid;
-  logic tail_freed;
+  logic [HeldOps-1:0] held_free;
+  logic [SlotW-1:0] head_slot;
   logic [SlotW-1:0] release_slot;
   logic [SlotW-1:0] done_slot;
+  logic [SlotW-1:0] load_slot;
+  logic append;
+  logic held_write;
+  logic held_read;
+  logic arm_hit;
+  count_t arm_count;
+  trm_op_t held_rdata;
 
   // Lowest set bit and its index
   function automatic logic [NumParking-1:0] lowest(input logic [NumParking-1:0] bits);
@@ -127,14 +148,24 @@ module trm_ordering_park
   // Classify the slots
   for (genvar s = 0; s < NumParking; s++) begin : g_class
     assign free_slot[s] = (state_q[s] == SlotFree);
+    assign occupied[s] = (state_q[s] != SlotFree) && (state_q[s] != SlotReserved);
     assign replay_slot[s] = (state_q[s] == SlotReplay);
-    assign in_chain[s] = chain_q[s] && (state_q[s] != SlotFree) && (state_q[s] != SlotReserved);
-    assign same_queue[s] = (op_q[s].queue == decide_queue_i);
-    assign tail[s] = in_chain[s] && same_queue[s] && !succ_q[s];
+    assign load_req[s] = (state_q[s] == SlotLoad);
+    assign head[s] = chain_q[s] && occupied[s] && (op_q[s].queue == decide_queue_i);
   end
 
-  // Reserve the lowest free slot
-  assign reserve_avail_o = |free_slot;
+  // Reserve the lowest free slot and held entry
+  assign held_free = ~(held_used_q | held_resv_q);
+  always_comb begin
+    reserve_held_o = '0;
+    for (int i = HeldOps - 1; i >= 0; i--) begin
+      if (held_free[i]) begin
+        reserve_held_o = HeldW'(i);
+      end
+    end
+  end
+
+  assign reserve_avail_o = (|free_slot) && (|held_free);
   assign reserve_slot_o = index_of(lowest(free_slot));
 
   // Replay the lowest head that is ready
@@ -142,23 +173,19 @@ module trm_ordering_park
   assign replay_slot_o = index_of(lowest(replay_slot));
   assign replay_op_o = op_q[replay_slot_o];
 
-  // Queue order for the decision stage
+  // Queue order for the decision stage, one head slot per waiting queue
   always_comb begin
-    queue_waiting_o = 1'b0;
     fence_waiting_o = 1'b0;
     for (int unsigned s = 0; s < NumParking; s++) begin
-      if (in_chain[s] && same_queue[s]) begin
-        queue_waiting_o = 1'b1;
-      end
-      if (fence_q[s] && same_queue[s]
+      if (head[s] && fence_q[s]
           && ((state_q[s] == SlotWaitQueue) || (state_q[s] == SlotQueueDone))) begin
         fence_waiting_o = 1'b1;
       end
     end
   end
 
-  assign tail_valid = |tail;
-  assign tail_slot  = index_of(tail);
+  assign queue_waiting_o = |head;
+  assign head_slot = index_of(head);
 
   // Retirements and new counts that move the waiting counts
   for (genvar s = 0; s < NumParking; s++) begin : g_match
@@ -171,7 +198,7 @@ module trm_ordering_park
                         || (state_q[s] == SlotWaitQueue));
     assign add[s] = count_i && (op_q[s].queue == count_queue_i) && (state_q[s] == SlotWaitQueue);
     assign release_cand[s] = (state_q[s] == SlotWaitEntry)
-                             && ((count_q[s] == '0) || ((count_q[s] == CountW'(1)) && hit[s]));
+                             && ((count_q[s] == '0) || ((count_q[s] == count_t'(1)) && hit[s]));
     assign done_cand[s] = (state_q[s] == SlotQueueDone);
   end
 
@@ -184,7 +211,8 @@ module trm_ordering_park
   assign release_o.dest_slot = entry_q[release_slot];
   assign release_o.tracked = 1'b1;
 
-  // Keep the fenced bit while another operation still waits on the entry
+  // Keep the fenced bit while another operation still waits on the entry, or
+  // when a later fence covered the released one
   for (genvar s = 0; s < NumParking; s++) begin : g_shared
     always_comb begin
       shared[s] = 1'b0;
@@ -197,10 +225,17 @@ module trm_ordering_park
     end
   end
 
-  assign release_unfence_o = !shared[release_slot] && !refenced_q[release_slot]
-                             && !(park_i && (park_kind_i == ParkEntry)
-                                  && (park_op_i.queue == op_q[release_slot].queue)
-                                  && (park_entry_i == entry_q[release_slot]));
+  assign release_unfence_o = !shared[release_slot] && !refenced_q[release_slot];
+
+  always_comb begin
+    unfence_waited_o = 1'b0;
+    for (int unsigned s = 0; s < NumParking; s++) begin
+      if ((state_q[s] == SlotWaitEntry) && (op_q[s].queue == unfence_queue_i)
+          && (entry_q[s] == unfence_entry_i)) begin
+        unfence_waited_o = 1'b1;
+      end
+    end
+  end
 
   // Complete the lowest drained quiet or fence
   assign done_grant = done_ready_i ? lowest(done_cand) : '0;
@@ -208,25 +243,53 @@ module trm_ordering_park
   assign done_slot = index_of(lowest(done_cand));
   assign done_op_o = op_q[done_slot];
 
-  // Slots that leave this cycle let their successors replay
+  // Heads that leave this cycle hand over to the next held operation
   always_comb begin
-    freed = release_grant | done_grant;
-    if (free_i && replay_i) begin
-      freed[free_slot_i] = 1'b1;
+    leaving = release_grant | done_grant;
+    if (decide_i && replay_i && !park_i) begin
+      leaving[decide_slot_i] = 1'b1;
     end
   end
 
-  assign tail_freed = tail_valid && freed[tail_slot];
+  // An operation held behind its queue goes to the list of the queue's head
+  assign append = decide_i && park_i && (park_kind_i == ParkTurn);
+  assign held_write = append;
+
+  // Load one head per cycle from the held operations
+  assign load_grant = lowest(load_req);
+  assign held_read = |load_req;
+  assign load_slot = index_of(load_grant);
+
+  trm_ram_1r1w #(
+      .Width($bits(trm_op_t)),
+      .Depth(HeldOps)
+  ) u_held (
+      .clk_i  (clk_i),
+      .we_i   (held_write),
+      .waddr_i(decide_held_i),
+      .wdata_i(park_op_i),
+      .re_i   (held_read),
+      .raddr_i(list_head_q[load_slot]),
+      .rdata_o(held_rdata)
+  );
+
+  // A retirement in the arming cycle is counted here, off the decision path
+  assign arm_hit = retire_i && (retire_queue_i == park_op_i.queue)
+                   && ((park_kind_i != ParkEntry)
+                       || (retire_tracked_i && (retire_entry_i == park_entry_i)));
+  assign arm_count = park_count_i - count_t'(arm_hit);
 
   // Next state of every slot
   always_comb begin
     state_d = state_q;
     count_d = count_q;
-    pred_valid_d = pred_valid_q;
-    succ_d = succ_q;
     chain_d = chain_q;
-
     refenced_d = refenced_q;
+    list_valid_d = list_valid_q;
+    list_head_d = list_head_q;
+    list_tail_d = list_tail_q;
+    held_used_d = held_used_q;
+    held_resv_d = held_resv_q;
 
     for (int unsigned s = 0; s < NumParking; s++) begin
       // a later fence keeps the entry fenced past this release
@@ -236,62 +299,79 @@ module trm_ordering_park
 
       // count retirements and new operations of the queue
       if ((state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitQueue)) begin
-        count_d[s] = count_q[s] - CountW'(hit[s]) + CountW'(add[s]);
+        count_d[s] = count_q[s] - count_t'(hit[s]) + count_t'(add[s]);
       end
       if ((state_q[s] == SlotWaitQueue) && (count_d[s] == '0)) begin
         state_d[s] = SlotQueueDone;
       end
 
-      // follow the head of the queue
-      if (pred_valid_q[s] && freed[pred_q[s]]) begin
-        pred_valid_d[s] = 1'b0;
-        if (state_q[s] == SlotWaitTurn) begin
-          state_d[s] = SlotReplay;
+      // the loaded operation is the new head
+      if (state_q[s] == SlotLoading) begin
+        state_d[s] = SlotReplay;
+      end
+
+      // take the next held operation off the list
+      if (load_grant[s]) begin
+        state_d[s] = SlotLoading;
+        held_used_d[list_head_q[s]] = 1'b0;
+        if (list_head_q[s] == list_tail_q[s]) begin
+          list_valid_d[s] = 1'b0;
+        end else begin
+          list_head_d[s] = next_q[list_head_q[s]];
         end
       end
 
-      if (freed[s]) begin
-        state_d[s] = SlotFree;
+      // a head that leaves as an operation joins its list loads that one
+      if (leaving[s]) begin
+        if (chain_q[s] && (list_valid_q[s] || (append && (head_slot == SlotW'(s))))) begin
+          state_d[s] = SlotLoad;
+        end else begin
+          state_d[s] = SlotFree;
+        end
       end
     end
 
     if (reserve_i) begin
       state_d[reserve_slot_o] = SlotReserved;
+      held_resv_d[reserve_held_o] = 1'b1;
     end
 
     if (replay_take_i) begin
       state_d[replay_slot_o] = SlotReplaying;
     end
 
-    // the decision stage frees or fills its own slot
-    if (free_i && !replay_i) begin
-      state_d[free_slot_i] = SlotFree;
+    // a new operation gives back what it reserved and does not use
+    if (decide_i && !replay_i) begin
+      held_resv_d[decide_held_i] = 1'b0;
+      if (!park_i || (park_kind_i == ParkTurn)) begin
+        state_d[decide_slot_i] = SlotFree;
+      end
     end
 
-    if (park_i) begin
-      count_d[park_slot_i] = park_count_i;
-      refenced_d[park_slot_i] = 1'b0;
-      case (park_kind_i)
-        ParkTurn: begin
-          state_d[park_slot_i] = tail_freed ? SlotReplay : SlotWaitTurn;
-          pred_valid_d[park_slot_i] = tail_valid && !tail_freed;
-          chain_d[park_slot_i] = 1'b1;
-          succ_d[park_slot_i] = 1'b0;
-          if (tail_valid) begin
-            succ_d[tail_slot] = 1'b1;
-          end
-        end
-        ParkEntry: begin
-          state_d[park_slot_i] = SlotWaitEntry;
-        end
-        default: begin
-          state_d[park_slot_i] = SlotWaitQueue;
-        end
-      endcase
-      if ((park_kind_i != ParkTurn) && !replay_i) begin
-        pred_valid_d[park_slot_i] = 1'b0;
-        succ_d[park_slot_i] = 1'b0;
-        chain_d[park_slot_i] = !park_op_i.released;
+    // hold behind the queue's head
+    if (held_write) begin
+      held_used_d[decide_held_i] = 1'b1;
+      if (list_valid_d[head_slot]) begin
+        list_tail_d[head_slot] = decide_held_i;
+      end else begin
+        list_valid_d[head_slot] = 1'b1;
+        list_head_d[head_slot]  = decide_held_i;
+        list_tail_d[head_slot]  = decide_held_i;
+      end
+    end
+
+    // park in the decision stage's own slot
+    if (park_i && (park_kind_i != ParkTurn)) begin
+      count_d[decide_slot_i] = arm_count;
+      refenced_d[decide_slot_i] = 1'b0;
+      if (park_kind_i == ParkEntry) begin
+        state_d[decide_slot_i] = SlotWaitEntry;
+      end else begin
+        state_d[decide_slot_i] = (arm_count == '0) ? SlotQueueDone : SlotWaitQueue;
+      end
+      if (!replay_i) begin
+        chain_d[decide_slot_i] = !park_op_i.released;
+        list_valid_d[decide_slot_i] = 1'b0;
       end
     end
   end
@@ -302,29 +382,45 @@ module trm_ordering_park
         state_q[s] <= SlotFree;
       end
       count_q <= '0;
-      pred_valid_q <= '0;
-      succ_q <= '0;
       chain_q <= '0;
       refenced_q <= '0;
+      list_valid_q <= '0;
+      list_head_q <= '0;
+      list_tail_q <= '0;
+      held_used_q <= '0;
+      held_resv_q <= '0;
     end else begin
-      refenced_q <= refenced_d;
       state_q <= state_d;
       count_q <= count_d;
-      pred_valid_q <= pred_valid_d;
-      succ_q <= succ_d;
       chain_q <= chain_d;
+      refenced_q <= refenced_d;
+      list_valid_q <= list_valid_d;
+      list_head_q <= list_head_d;
+      list_tail_q <= list_tail_d;
+      held_used_q <= held_used_d;
+      held_resv_q <= held_resv_d;
     end
   end
 
-  // Slot contents load only when an operation parks
+  // Link a held operation behind the tail of a list that stays
   always_ff @(posedge clk_i) begin
-    if (park_i) begin
-      op_q[park_slot_i] <= park_op_i;
-      tag_q[park_slot_i] <= park_tag_i;
-      entry_q[park_slot_i] <= park_entry_i;
-      fence_q[park_slot_i] <= (park_kind_i == ParkFence);
-      if (park_kind_i == ParkTurn) begin
-        pred_q[park_slot_i] <= tail_slot;
+    if (held_write && list_valid_q[head_slot]
+        && !(load_grant[head_slot] && (list_head_q[head_slot] == list_tail_q[head_slot]))) begin
+      next_q[list_tail_q[head_slot]] <= decide_held_i;
+    end
+  end
+
+  // Slot contents load only when an operation parks or becomes a head
+  for (genvar s = 0; s < NumParking; s++) begin : g_contents
+    always_ff @(posedge clk_i) begin
+      if (park_i && (park_kind_i != ParkTurn) && (decide_slot_i == SlotW'(s))) begin
+        op_q[s] <= park_op_i;
+        tag_q[s] <= park_tag_i;
+        entry_q[s] <= park_entry_i;
+        fence_q[s] <= (park_kind_i == ParkFence);
+      end else if (state_q[s] == SlotLoading) begin
+        op_q[s] <= held_rdata;
+        fence_q[s] <= 1'b0;
       end
     end
   end
@@ -333,23 +429,28 @@ module trm_ordering_park
   always_comb begin
     used_o = '0;
     for (int unsigned s = 0; s < NumParking; s++) begin
-      used_o = used_o + (SlotW + 1)'((state_q[s] != SlotFree) && (state_q[s] != SlotReserved));
+      used_o = used_o + (SlotW + 1)'(occupied[s]);
     end
   end
 
-  assign busy_o = (used_o != '0);
+  assign busy_o = (|occupied) || (|held_used_q);
 
   // Checks
   for (genvar s = 0; s < NumParking; s++) begin : g_checks
     `TRM_ASSERT(NoLostRetire_A, hit[s] |-> (count_q[s] != '0))
     `TRM_ASSERT(WaitingCountsNonzero_A, (state_q[s] == SlotWaitQueue) |-> (count_q[s] != '0))
-    `TRM_ASSERT(TurnHasPredecessor_A, (state_q[s] == SlotWaitTurn) |-> pred_valid_q[s])
+    `TRM_ASSERT(ListOnlyOnHeads_A, list_valid_q[s] |-> (chain_q[s] && occupied[s]))
+    `TRM_ASSERT(LoadNeedsList_A, (state_q[s] == SlotLoad) |-> list_valid_q[s])
   end
+  `TRM_ASSERT(OneHeadPerQueue_A, $onehot0(head))
   `TRM_ASSERT(ReserveOnlyFree_A, reserve_i |-> reserve_avail_o)
   `TRM_ASSERT(ReplayOnlyReady_A, replay_take_i |-> replay_valid_o)
-  `TRM_ASSERT(ParkOwnSlot_A, (park_i && replay_i) |-> (state_q[park_slot_i] == SlotReplaying))
-  `TRM_ASSERT(ParkReservedSlot_A, (park_i && !replay_i) |-> (state_q[park_slot_i] == SlotReserved))
+  `TRM_ASSERT(HoldNeedsHead_A, append |-> queue_waiting_o)
+  `TRM_ASSERT(ReplayOwnSlot_A, (decide_i && replay_i) |-> (state_q[decide_slot_i] == SlotReplaying))
+  `TRM_ASSERT(NewOwnSlot_A, (decide_i && !replay_i) |-> (state_q[decide_slot_i] == SlotReserved))
+  `TRM_ASSERT(NewOwnHeld_A, (decide_i && !replay_i) |-> held_resv_q[decide_held_i])
   `TRM_ASSERT(ParkCountNonzero_A, (park_i && (park_kind_i != ParkTurn)) |-> (park_count_i != '0))
   `TRM_ASSERT(ReplayNeverWaitsTurn_A, (park_i && replay_i) |-> (park_kind_i != ParkTurn))
+  `TRM_ASSERT(HeldWriteFree_A, held_write |-> !held_used_q[decide_held_i])
 
 endmodule

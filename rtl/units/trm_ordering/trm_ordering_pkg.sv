@@ -12,6 +12,9 @@ package trm_ordering_pkg;
     ParkFence   // fence on an overflowed table, for the whole queue to drain
   } park_kind_e;
 
+  // operations held behind the waiting head of their queue
+  localparam int unsigned HeldOps = 4 * NumParking;
+
   // count of incomplete operations, modulo 2^11
   localparam int unsigned CountW = 11;
 
