@@ -1,0 +1,382 @@
+Synthesis and timing
+====================
+
+The block is synthesized for the ASAP7 slow corner at the clock of the
+requirements, 2.5 ns (400 MHz) on ``clk_i``, and the netlist is timed
+statically. Every unit is also synthesized alone from its own file list with
+the package and the common primitives, so that you can find a late path in a
+small netlist and in the unit that owns it. All runs use the full
+configuration with the SRAM macros (``TRM_ASAP7_MACROS``) and the clock gate
+cell (``TRM_ASAP7_CELLS``). Assertions are left out because ``SYNTHESIS`` is
+defined. No layout has been run yet.
+
+Running synthesis
+-----------------
+
+You run every unit and the block with ``make synth``. Until the top Makefile
+includes ``syn/syn.mk``, call it as ``make -f syn/syn.mk synth``. A single
+unit runs as ``make -f syn/syn.mk synth-trm_counter``. The libraries are taken
+from the platform in ``$FLOW_HOME``, which must be set. On 8 cores the whole
+set takes about 6 minutes, half of it for the block.
+
+The target prints one line per run as it ends and a table at the end. It
+fails if a run fails, if a run leaves no summary, or if any netlist has
+negative slack. Each run writes its log to ``build/syn/<top>.log`` and the
+files below to ``build/syn/<top>/``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``summary.txt``
+     - cells, registers, area, worst and total negative slack, failing
+       endpoints, and the slack of the layout estimate
+   * - ``paths.txt``
+     - the 100 worst endpoints, each with its full path
+   * - ``failing.txt``
+     - every endpoint with negative slack and its start point
+   * - ``estimate.txt``
+     - the latest paths under the layout estimate, and the largest operators
+   * - ``cells.txt``, ``area.txt``
+     - cell usage and area
+   * - ``memories.txt``
+     - arrays that were built from flip-flops
+   * - ``design_rules.txt``
+     - nets over the slew, capacitance and fan-out limits
+   * - ``<top>.v``
+     - the netlist
+
+The synthesis tool and its version are named in the tools README. The script
+that this target runs lies beside it.
+
+Libraries
+---------
+
+The standard cells are the regular threshold voltage libraries of the ASAP7
+platform at the slow corner (``SS``): ``SIMPLE``, ``AO``, ``OA``, ``INVBUF``
+and ``SEQ``. The SRAM macros (``fakeram`` and ``fakeregfile``) have a single
+typical corner, so paths that start at a macro read are timed with its typical
+clock-to-output delay of 218 ps.
+
+The cells that the platform keeps out of layout are barred in synthesis too:
+fractional drive strengths, scan flip-flops and integrated clock gates. The
+ten clock gates of the block are placed by hand inside the clock gate wrapper,
+so they stay, and synthesis notes them as barred cells in use.
+
+Constraints
+-----------
+
+``syn/trm_rma.sdc`` holds the constraints of the block, and the same file is
+used for every unit. All times are in picoseconds, the unit of the ASAP7
+libraries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+     - Reason
+   * - clock ``clk`` on ``clk_i``
+     - 2500
+     - the clock of the requirements
+   * - input delay, maximum
+     - 750 (30%)
+     - a neighbor launches from a register and may add output logic and a wire
+   * - input delay, minimum
+     - 20
+     - a neighbor's register with no logic behind it, at the fast corner
+   * - output delay, maximum
+     - 750 (30%)
+     - the neighbor's input logic and setup
+   * - output delay, minimum
+     - -20
+     - a neighbor register's hold time at the fast corner
+   * - driving cell, output load
+     - ``BUFx2``, 2 fF
+     - a small buffer at each end of a port
+   * - ``rst_ni``
+     - false path
+     - asserts without a clock, and its release is synchronized inside
+   * - reset pins of registers
+     - false path before placement
+     - the synchronized reset is one unbuffered net until its tree is built
+
+Synthesis times setup only, so the minimum delays serve hold checks in layout.
+Layout must set the environment variable ``RESET_TREE_BUILT`` from placement
+on, so that recovery and removal at the reset pins are timed once the reset
+tree exists. A unit's ``rst_ni`` comes from the block's synchronizer and
+reaches only reset pins, so the false path from the port hides nothing there
+before placement.
+
+How slack is measured
+---------------------
+
+Two figures are given for every run. The static slack is the timing of the
+written netlist with an ideal clock, wires estimated from fan-out and area,
+and the buffer trees that synthesis builds. It is the figure of record, and a
+path fails when it is negative. The estimate slack comes from a rough
+placement with a clock tree. Synthesis sizes the cells until this estimate
+just meets the clock and spends the rest on area, so it sits near zero on
+every unit that meets it and says little about margin.
+
+A unit synthesized alone sees the 30% budgets at every port. A path that
+starts at a unit input is therefore stricter there than in the block, where
+the neighbor's register launches it with the full period ahead.
+
+Results
+-------
+
+Commit ``82db37c``, ``make synth``. Area is in square microns and includes the
+macros. Slack is in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top
+     - Cells
+     - Area
+     - Macro area
+     - Static slack
+     - Failing endpoints
+     - Estimate slack
+   * - ``trm_ctrl``
+     - 1,696
+     - 246
+     - 0
+     - 861.8
+     - 0
+     - 944.1
+   * - ``trm_frontend``
+     - 198,872
+     - 36,437
+     - 6,054
+     - 46.1
+     - 0
+     - 20.2
+   * - ``trm_ordering``
+     - 97,847
+     - 21,434
+     - 7,155
+     - -193.8
+     - 4,103
+     - 7.6
+   * - ``trm_tracker``
+     - 21,793
+     - 23,032
+     - 19,814
+     - -5.8
+     - 1
+     - 37.3
+   * - ``trm_initiator``
+     - 21,933
+     - 3,729
+     - 577
+     - 102.8
+     - 0
+     - 124.1
+   * - ``trm_target_frontend``
+     - 23,769
+     - 38,353
+     - 34,915
+     - 130.1
+     - 0
+     - 118.3
+   * - ``trm_target_memory``
+     - 47,827
+     - 14,700
+     - 7,705
+     - 159.8
+     - 0
+     - 16.4
+   * - ``trm_atomic``
+     - 2,879
+     - 340
+     - 0
+     - 897.7
+     - 0
+     - 828.7
+   * - ``trm_counter``
+     - 4,299
+     - 9,395
+     - 8,806
+     - -90.4
+     - 4
+     - 6.4
+   * - ``trm_event``
+     - 67,782
+     - 11,059
+     - 1,651
+     - 37.4
+     - 0
+     - 95.1
+   * - ``trm_host_port``
+     - 64,508
+     - 29,906
+     - 20,364
+     - 77.0
+     - 0
+     - 72.2
+   * - ``trm_rma``
+     - 504,254
+     - 180,543
+     - 105,389
+     - -89.3
+     - 72
+     - 72.5
+
+The atomic unit holds only its interlock and register window at this commit.
+Its operation pipeline, with the integer and FP64 adders, is not in the RTL
+yet, so the path that matters most there has not been timed.
+
+Failing paths
+-------------
+
+These paths miss 2.5 ns in the static timing, worst first within each unit.
+Levels count the gates between the launching and the capturing register.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Start
+     - End
+     - Slack
+     - Levels
+     - Diagnosis
+   * - ``trm_ordering``
+     - ``trk_cpl_i.queue``
+     - ``fenced_q`` (4,095 bits)
+     - -193.8
+     - 41
+     - The completion's queue compare and count correction (issued less
+       retired less this cycle's completion, zero test per entry) decide the
+       fence's busy mask and the update of 4,096 fenced bits in the cycle the
+       completion arrives. Apply the completion to the count a cycle later
+       from its registered copy, or register it at the unit input.
+   * - ``trm_ordering``
+     - ``trk_cpl_i.queue``
+     - ``u_park.state_q``
+     - -64.2
+     - 30
+     - The completion is compared with the queue and entry of all 16 parking
+       slots and moves their state in the same cycle. Register the
+       retirement before the slots compare it.
+   * - ``trm_rma``
+     - ``u_ordering.u_park.op_q``
+     - ``u_ordering.fenced_q`` (70 bits)
+     - -89.3
+     - 43
+     - The release of a parked operation compares its queue and entry with
+       the other parked slots and with the operation being parked, then
+       clears one of 4,096 fenced bits together with the fence and new-entry
+       updates. Keep the shared test as a flag per slot, set when a slot is
+       parked, and register the clear.
+   * - ``trm_rma``
+     - ``u_frontend.u_fetch.f1_queue_q``
+     - ``u_frontend.u_fetch.f2_count_q``
+     - -0.3
+     - 37
+     - Producer, fetch index and ring size are read out of 256 queues by
+       ``f1_queue_q``, then the ring distance is subtracted and limited by
+       room and credits in one cycle. Register the selected pointers before
+       the count.
+   * - ``trm_counter``
+     - ``s2_q``
+     - ``s2_old_q``, ``last_value_q``
+     - -90.4
+     - 42
+     - The 64-bit count add and the three-way forwarding select into
+       ``s2_old_q`` share one cycle. The hand-written carry select is built as
+       rippled full adders in 16-bit blocks, because synthesis does not read
+       an adder back from its parts. Write the add as one ``+``. A trial
+       synthesis of this commit with that change met the clock by 8.4 ps,
+       which is still too close for layout, so a second stage may be needed.
+   * - ``trm_tracker``
+     - ``u_entries`` row select (``read_row_q``)
+     - ``bypass_q``
+     - -5.8
+     - 40
+     - The entry RAM read passes the macro row select, the generation and
+       source node compare and the remaining-bytes subtract into the bypass
+       register in one cycle. Register the match before the subtract.
+
+The block's ordering path replaces the unit's failing input paths, because the
+completion input comes from a tracker register there and has the full period.
+That path (``u_tracker.u_cpl.main_data_q`` to ``u_ordering.fenced_q``) still
+runs through 55 levels and meets the clock by 32.7 ps only.
+
+Paths at the edge
+-----------------
+
+These paths meet the clock by less than 100 ps, or fail when the written
+netlist is timed as it stands, with its widest nets unbuffered. Each is a
+candidate for layout to push past 2.5 ns.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Start
+     - End
+     - Slack
+     - Levels
+   * - ``trm_rma``
+     - ``u_frontend.u_issue.issuable_q``
+     - ``u_frontend.state_q``
+     - -60.7 with wide nets unbuffered
+     - 33
+   * - ``trm_ordering``
+     - ``trk_cpl_i``
+     - ``table_fwd_data_q``, ``retired_fwd_data_q``
+     - -70.2 with wide nets unbuffered
+     - 24
+   * - ``trm_frontend``
+     - ``u_fetch.f1_queue_q``
+     - ``u_fetch.f2_count_q``
+     - 9.0
+     - 42
+   * - ``trm_frontend``
+     - ``u_issue.b_queue_q``
+     - ``u_issue.posts_q``
+     - 40.6
+     - 40
+   * - ``trm_event``
+     - ``s2_slot_q``
+     - ``u_out.storage_q``
+     - 36.2
+     - 44
+   * - ``trm_event``
+     - ``u_ring`` row select
+     - ``fwd_row_q``
+     - 64.5
+     - 45
+   * - ``trm_tracker``
+     - ``u_entries`` row select
+     - ``u_progress`` write data
+     - 53.4
+     - 39
+   * - ``trm_host_port``
+     - ``u_read.head_id_q``
+     - ``u_read.count_q``
+     - 77.0
+     - 42
+
+The issue pick of the front end feeds the queue state update through the
+queue events that leave the issue stage (``event_take``, ``event_queue``).
+Registering these two before the state update takes the path out.
+
+Notes from synthesis
+--------------------
+
+Three reads can pass the end of an array whose depth is not a power of two:
+``trm_fifo`` at depths 3 and 5, and the row select of a one-row
+``trm_ram_1r1w``. Simulation gives x there, and the netlist any value, so a
+test never sees what the netlist does at those addresses.
+
+Not run
+-------
+
+Hold, the fast corner, layout and the equivalence check of the netlist have
+not been run. The static slack uses an ideal clock, so clock skew and the
+clock gates' insertion delay are not in it.
