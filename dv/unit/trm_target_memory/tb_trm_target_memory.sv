@@ -339,11 +339,12 @@ module tb_trm_target_memory;
     if (chance(failed_percent)) begin
       r.kind = KIND_FAILED;
       case ($urandom_range(
-          2
+          3
       ))
         0: r.hdr.pkt_type = PKT_PUT;
         1: r.hdr.pkt_type = PKT_GET;
-        default: r.hdr.pkt_type = PKT_ATOMIC;
+        2: r.hdr.pkt_type = PKT_ATOMIC;
+        default: r.hdr.pkt_type = trm_pkt_type_e'(8'h40 + 8'($urandom_range(15)));
       endcase
       case ($urandom_range(
           2
@@ -732,6 +733,12 @@ module tb_trm_target_memory;
     if (keep == '0) begin
       report_error("get payload beat beyond the segment");
     end
+    for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
+      if (!keep[lane] && rsp_tx_o.data[8*lane+:8] != 8'h00) begin
+        report_error($sformatf("get payload lane %0d outside the segment is not zero", lane));
+        break;
+      end
+    end
     if (rsp_tx_o.keep != keep || rsp_tx_o.poison != poison || rsp_tx_o.dest != r.hdr.src_node) begin
       report_error($sformatf(
                    "get payload beat %0d keep %h poison %b, expected %h %b",
@@ -774,7 +781,8 @@ module tb_trm_target_memory;
     case (r.hdr.pkt_type)
       PKT_PUT: expected_type = PKT_ACK;
       PKT_GET: expected_type = PKT_GET_RSP;
-      default: expected_type = PKT_ATOMIC_RSP;
+      PKT_ATOMIC: expected_type = PKT_ATOMIC_RSP;
+      default: expected_type = PKT_ACK;
     endcase
     case (r.kind)
       KIND_FAILED: expected_status = r.check;
@@ -1050,6 +1058,17 @@ module tb_trm_target_memory;
     reg_req_valid_i = reg_pending;
   endtask
 
+  // Offer a register access in the first cycle after reset
+  task automatic present_register_access();
+    reg_req_i.write = 1'($urandom());
+    reg_req_i.window = WIN_TARGET;
+    reg_req_i.addr = UnitRegAddrW'($urandom_range(255) * 4);
+    reg_req_i.wdata = $urandom();
+    reg_req_i.wstrb = 4'hf;
+    reg_pending = 1'b1;
+    reg_req_valid_i = 1'b1;
+  endtask
+
   task automatic clear_model();
     treq_pending = 1'b0;
     beat_pending = 1'b0;
@@ -1155,6 +1174,7 @@ module tb_trm_target_memory;
     rst_ni = 1'b1;
     in_reset = 1'b0;
     last_progress = cycle;
+    present_register_access();
 
     // Random traffic until every request is answered
     while (answered < num_requests || issued < num_requests) begin
@@ -1174,6 +1194,9 @@ module tb_trm_target_memory;
         rst_ni = 1'b1;
         in_reset = 1'b0;
         last_progress = cycle;
+        drive_inputs();
+        present_register_access();
+        continue;
       end
       drive_inputs();
       if (cycle - last_progress > longint'(WatchdogCycles)) begin
@@ -1186,16 +1209,15 @@ module tb_trm_target_memory;
       end
     end
 
-    // Drain, take every free slot, and check the unit goes idle only then
+    // Drain, take back every free slot, and check the unit goes idle
     gating   = 1'b0;
     clk_en_i = 1'b1;
     repeat (RspSlots + 300) begin
       @(negedge clk_i);
-      if (idle_o && slot_valid_o) report_error("idle while a slot is offered");
       drive_inputs();
       slot_ready_i = 1'b1;
       treq_valid_i = 1'b0;
-      if (idle_o && reg_outstanding == 0 && !reg_pending) break;
+      if (idle_o && !slot_valid_o && reg_outstanding == 0 && !reg_pending) break;
     end
     slot_ready_i = 1'b0;
     if (held_slots.size() != RspSlots) begin

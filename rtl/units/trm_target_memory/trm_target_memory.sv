@@ -174,6 +174,7 @@ module trm_target_memory
 
   // Keep what the response copies
   always_comb begin
+    // A request of an unknown type fails its check and gets an acknowledgement
     unique case (treq_i.hdr.pkt_type)
       PKT_GET: hdr_new.kind = RSP_GET;
       PKT_ATOMIC: hdr_new.kind = RSP_ATOMIC;
@@ -430,9 +431,8 @@ module trm_target_memory
   // Activity
   // ---------------------------------------------------------------------------
 
-  // Requests hold their slot until the response leaves. The unit also stays
-  // awake while it offers a slot, because the target front end waits for one
-  // before it takes a header and nothing else would wake this unit then.
+  // Requests hold their slot until the response leaves. A free slot on offer is
+  // not work, because a request reaching the target front end wakes this unit.
   logic [SlotCountW-1:0] in_flight_q, in_flight_d;
 
   always_comb begin
@@ -452,8 +452,8 @@ module trm_target_memory
     end
   end
 
-  assign idle_o = (in_flight_q == '0) && !put_busy && !get_busy && !rsp_busy && !areq_busy && !reg_rsp_valid_q
-                  && !slot_valid_o;
+  assign idle_o = (in_flight_q == '0) && !put_busy && !get_busy && !rsp_busy && !areq_busy
+                  && !reg_rsp_valid_q;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -464,8 +464,8 @@ module trm_target_memory
   `TRM_ASSERT(InFlightInRange_A, in_flight_q <= AllSlots)
   `TRM_ASSERT(FreeListNeverOverflows_A, slot_free |-> free_fifo_ready)
   `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(in_flight_q) <= RspSlots)
-  `TRM_ASSERT(KnownRequestType_A,
-              treq_fire |-> (treq_i.hdr.pkt_type inside {PKT_PUT, PKT_GET, PKT_ATOMIC}))
+  `TRM_ASSERT(KnownTypePassed_A,
+              (treq_fire && passed) |-> (treq_i.hdr.pkt_type inside {PKT_PUT, PKT_GET, PKT_ATOMIC}))
   `TRM_ASSERT(
       PutLengthInPage_A,
       put_push |-> ((treq_i.hdr.length != '0) && ((32'(seg_start) + 32'(treq_i.hdr.length)) <= MaxSegBytes)))

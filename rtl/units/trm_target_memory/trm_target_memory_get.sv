@@ -363,7 +363,10 @@ module trm_target_memory_get
     end
   end
 
-  assign out_in.data   = ram_rdata;
+  // Lanes outside the segment carry zero, never neighboring host memory
+  for (genvar lane = 0; lane < KeepW; lane++) begin : g_lane
+    assign out_in.data[8*lane+:8] = read_keep_q[lane] ? ram_rdata[8*lane+:8] : 8'h00;
+  end
   assign out_in.keep   = read_keep_q;
   assign out_in.poison = read_poison_q;
   assign out_in.last   = read_last_q;
