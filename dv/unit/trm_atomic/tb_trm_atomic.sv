@@ -157,13 +157,24 @@ module tb_trm_atomic;
     end
   end
 
+  // Present a register request in the current cycle
+  task automatic start_access(input bit write, input logic [UnitRegAddrW-1:0] addr,
+                              input logic [RegDataW-1:0] wdata);
+    reg_req_i = '{write: write, window: WIN_ATOMIC, addr: addr, wdata: wdata, wstrb: 4'hf};
+    reg_req_valid_i = 1'b1;
+  endtask
+
   // Make one register access and return its response
   task automatic access (input bit write, input logic [UnitRegAddrW-1:0] addr,
                          input logic [RegDataW-1:0] wdata, output trm_reg_rsp_t rsp);
-    int unsigned waited;
     @(negedge clk_i);
-    reg_req_i = '{write: write, window: WIN_ATOMIC, addr: addr, wdata: wdata, wstrb: 4'hf};
-    reg_req_valid_i = 1'b1;
+    start_access(write, addr, wdata);
+    finish_access(addr, rsp);
+  endtask
+
+  // Wait for the request to be taken and for its one response
+  task automatic finish_access(input logic [UnitRegAddrW-1:0] addr, output trm_reg_rsp_t rsp);
+    int unsigned waited;
     waited = 0;
     do begin
       @(posedge clk_i);
@@ -227,9 +238,10 @@ module tb_trm_atomic;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
 
-    // Registers of an empty cache
+    // Registers of an empty cache, the first read offered in the first cycle after reset
     $display("%s: registers", name);
-    access (1'b0, AtoRegStatus, '0, rsp);
+    start_access(1'b0, AtoRegStatus, '0);
+    finish_access(AtoRegStatus, rsp);
     if (rsp.error || rsp.rdata != '0) report_error($sformatf("STATUS read %p", rsp));
     access (1'b0, AtoRegInvalidate, '0, rsp);
     if (rsp.error || rsp.rdata != '0) report_error($sformatf("INVALIDATE read %p", rsp));

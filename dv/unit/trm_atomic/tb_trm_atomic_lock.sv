@@ -86,6 +86,8 @@ module tb_trm_atomic_lock;
   int unsigned busy_percent;
   int unsigned hold_cycles;
   bit lines_frozen;
+  bit mid_reset;
+  int unsigned resets;
   bit fast_phase;
   int unsigned slow_grants;
 
@@ -271,10 +273,43 @@ module tb_trm_atomic_lock;
     rel_valid_i = rel_valid;
   endtask
 
+  // Reset in traffic: every lock and line is dropped, and both writers ask
+  // for a lock in the first cycle after reset
+  task automatic reset_in_traffic();
+    $display("%s: reset in traffic at cycle %0d", name, cycle);
+    rst_ni = 1'b0;
+    for (int unsigned w = 0; w < NumWriters; w++) begin
+      pending_blocks[w].delete();
+      pending_since[w].delete();
+      req_pending[w] = 1'b0;
+      rel_pending[w] = 1'b0;
+      for (int unsigned id = 0; id < LocksPerWriter; id++) held[w][id] = 1'b0;
+      requested[w] = granted[w];
+      released[w]  = granted[w];
+    end
+    line_valid_i = '0;
+    line_busy_i  = '0;
+    prev_inval   = '0;
+    repeat (2) @(negedge clk_i);
+    rst_ni = 1'b1;
+    resets++;
+    for (int unsigned w = 0; w < NumWriters; w++) begin
+      req_i[w].block = pool[$urandom_range(NumBlocks-1)];
+      req_pending[w] = 1'b1;
+    end
+    req_valid_i   = '1;
+    rel_valid_i   = '0;
+    last_progress = cycle;
+  endtask
+
   task automatic run_until_done();
     while ((requested[0] < num_locks) || (requested[1] < num_locks) || (released[0] < num_locks)
            || (released[1] < num_locks)) begin
       @(negedge clk_i);
+      if (mid_reset && resets == 0 && granted[0] > num_locks / 2) begin
+        reset_in_traffic();
+        continue;
+      end
       drive_lines();
       drive_writers();
       if (cycle - last_progress > longint'(WatchdogCycles)) begin
@@ -301,6 +336,8 @@ module tb_trm_atomic_lock;
       name = "trm_atomic_lock";
     end
     if (!$value$plusargs("locks=%d", num_locks)) num_locks = 2000;
+    mid_reset = $test$plusargs("mid_reset");
+    resets = 0;
     errors = 0;
     cycle = 0;
     slow_grants = 0;
