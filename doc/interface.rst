@@ -155,7 +155,7 @@ time and returns its response before it accepts the next.
      - host memory port status
    * - 9
      - ``0x900000``
-     - target memory engine status
+     - reserved for target memory engine status (no registers yet)
    * - 10
      - ``0xA00000``
      - ordering unit status
@@ -839,7 +839,7 @@ Status codes
 
 The checks at the target are made in the order key, bounds, rights, and the
 first that fails gives the status. A request of an unknown packet type fails
-with ``RIGHTS``. A segment is inside the region when
+with ``RIGHTS`` and is answered with an acknowledgement. A segment is inside the region when
 ``base <= remote_addr`` and ``remote_addr + length <= base + length of
 region``, computed without wrap-around. Puts need the write right, gets the
 read right and atomics the atomic right. A put-with-signal's signal address

@@ -11,12 +11,14 @@ Features not built
 * Gets complete only at the target. The tracker consumes get responses but
   does not write their data to local memory, so a get never completes at the
   initiator.
-* Atomics are not executed. The atomic unit has its cache tags, interlock and
-  invalidate register but no arithmetic pipeline, so an atomic is never
-  answered.
-* Put-with-signal sends its signal in the last segment without waiting for the
-  earlier segments' acknowledgements, and the target does not write the
-  signal.
+* Atomics are not executed. The atomic unit has its coherence interlock and
+  invalidate register but no cache tags and no arithmetic pipeline, so it
+  never accepts an atomic. An atomic or a put-with-signal that reaches a
+  target stalls that target's atomic and signal path, and with it the
+  target's responses.
+* Put-with-signal sends its last segment, which carries the signal, without
+  waiting for the earlier segments' acknowledgements. The target hands the
+  signal to the atomic unit, which does not execute it yet.
 * Triggered operations are accepted by the counter unit and reported stored,
   but never released.
 * Destination failure marks the failed-node map, so later operations to the
