@@ -6,7 +6,7 @@ module tb_trm_tracker;
 
   import trm_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 3000;
+  localparam int unsigned WatchdogCycles = 3000 + 4 * NumTags;
   localparam int unsigned MaxHeldTags = 4;
   localparam int unsigned NumDests = 8;
   localparam int unsigned MapWords = FailMapBits / 32;
@@ -183,6 +183,7 @@ module tb_trm_tracker;
   live_t live[int unsigned];
   trm_tag_t held[$];
   bit map[FailMapBits];
+  bit failing[FailMapBits];
   logic [NodeW-1:0] dests[NumDests];
   trm_work_t expect_work[$];
   trm_cpl_t expect_cpl[int unsigned];
@@ -198,6 +199,7 @@ module tb_trm_tracker;
   int unsigned stuck;
   int unsigned cycle;
   int unsigned never_complete;
+  int unsigned swept;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -437,6 +439,7 @@ module tb_trm_tracker;
   packet_t rsp_packet;
   int unsigned rsp_beat;
   bit reg_pending;
+  bit last_counted;
   trm_reg_req_t reg_next;
   bit reg_waiting;
   reg_kind_e reg_kind;
@@ -454,6 +457,7 @@ module tb_trm_tracker;
     end
     for (int unsigned n = 0; n < FailMapBits; n++) begin
       map[n] = 1'b0;
+      failing[n] = 1'b0;
     end
     live.delete();
     held.delete();
@@ -462,6 +466,7 @@ module tb_trm_tracker;
     expect_err.delete();
     pool.delete();
     rsp_beats_left = 0;
+    last_counted = 0;
     reg_pending = 0;
     reg_waiting = 0;
     never_complete = 0;
@@ -480,6 +485,48 @@ module tb_trm_tracker;
     work_ready <= 1'b0;
     cpl_ready <= 1'b0;
   endtask
+
+  // A node marked failed fails every live operation to it, keeping an earlier
+  // error, and the fabric drops every packet from it
+  task automatic fail_node_model(int unsigned index);
+    int unsigned tags[$];
+    map[index] = 1'b1;
+    foreach (live[t]) begin
+      if (map_index(live[t].issue.op.cmd.dest) == index) begin
+        tags.push_back(t);
+      end
+    end
+    foreach (tags[i]) begin
+      live_t entry;
+      entry = live[tags[i]];
+      expect_cpl[int'(entry.issue.op.ring_index)] =
+          predict_cpl(entry.issue, (entry.status != ST_OK) ? entry.status : ST_DEST_FAILED);
+      if (!completes_by_response(entry.issue.op.cmd)) begin
+        never_complete--;
+      end
+      live.delete(tags[i]);
+      tag_state[tags[i]] = TagFree;
+      tag_gen[tags[i]]   = (tag_gen[tags[i]] + 1) % (1 << GenW);
+      swept++;
+    end
+    for (int i = pool.size() - 1; i >= 0; i--) begin
+      if (map_index(pool[i].hdr.src_node) == index) begin
+        pool.delete(i);
+      end
+    end
+    failing[index] = 1'b0;
+  endtask
+
+  // Whether a header from the node is offered but not yet taken
+  function automatic bit header_waiting_from(logic [NodeW-1:0] node);
+    return (rsp_beats_left > 0) && (rsp_beat == 0) &&
+        (map_index(rsp_packet.hdr.src_node) == map_index(node));
+  endfunction
+
+  // Whether a packet may start, which it may not from a node about to fail
+  function automatic bit may_start(packet_t packet);
+    return !failing[map_index(packet.hdr.src_node)];
+  endfunction
 
   // Check a response packet at the moment the tracker takes its header
   task automatic check_response(trm_pkt_hdr_t hdr);
@@ -563,7 +610,11 @@ module tb_trm_tracker;
         end else begin
           case (reg_kind)
             RegFailSet, RegFailClear: begin
-              map[map_index(NodeW'(reg_value))] = (reg_kind == RegFailSet);
+              if (reg_kind == RegFailSet) begin
+                fail_node_model(map_index(NodeW'(reg_value)));
+              end else begin
+                map[map_index(NodeW'(reg_value))] = 1'b0;
+              end
               if (reg_rsp.error) report("map write answered with an error");
             end
             RegActive: begin
@@ -588,6 +639,7 @@ module tb_trm_tracker;
             end
           endcase
           reg_waiting = 0;
+          progress = 1;
         end
       end
       if (reg_req_valid && reg_req_ready) begin
@@ -597,7 +649,7 @@ module tb_trm_tracker;
 
       // failure notice, written before any later issue
       if (fail_valid && fail_ready) begin
-        map[map_index(fail_node)] = 1'b1;
+        fail_node_model(map_index(fail_node));
         expect_err.push_back('{code: ST_DEST_FAILED, info: 32'(fail_node)});
       end
 
@@ -650,7 +702,10 @@ module tb_trm_tracker;
           expected = expect_work.pop_front();
           if (work !== expected) begin
             report($sformatf("work for tag %0d differs from the issued operation", work.tag.tag));
-          end else begin
+          end else if (live.exists(
+                  int'(work.tag.tag)
+              ) && (live[int'(work.tag.tag)].issue.tag == work.tag)) begin
+            // an operation that a failure already completed sends nothing back
             send_responses(live[int'(work.tag.tag)].issue);
           end
         end
@@ -736,21 +791,38 @@ module tb_trm_tracker;
             rsp_packet = stray_packet();
             rsp_beats_left = rsp_packet.beats;
             strays++;
+          end else if (!draining && last_counted && may_start(
+                  rsp_packet
+              ) && chance(
+                  stray_percent
+              )) begin
+            // the same segment again, right behind the one that may have
+            // completed its operation
+            rsp_beats_left = rsp_packet.beats;
+            strays++;
           end else if ((pool.size() > 0) && chance(80)) begin
             int unsigned pick;
             pick = $urandom_range(pool.size() - 1);
+            // a node about to fail sends nothing more
+            for (int i = 0; (i < pool.size()) && !may_start(pool[pick]); i++) begin
+              pick = i;
+            end
             // often follow a segment with another of the same operation
             if (chance(50)) begin
               for (int i = 0; i < pool.size(); i++) begin
-                if (pool[i].hdr.tag == rsp_packet.hdr.tag) begin
+                if ((pool[i].hdr.tag == rsp_packet.hdr.tag) && may_start(pool[i])) begin
                   pick = i;
                 end
               end
             end
-            rsp_packet = pool[pick];
-            pool.delete(pick);
-            rsp_beats_left = rsp_packet.beats;
+            if (may_start(pool[pick])) begin
+              rsp_packet = pool[pick];
+              pool.delete(pick);
+              rsp_beats_left = rsp_packet.beats;
+            end
           end
+          last_counted = (rsp_beats_left > 0) && ((rsp_packet.hdr.pkt_type == PKT_ACK)
+                                                  || (rsp_packet.hdr.pkt_type == PKT_ATOMIC_RSP));
         end
         if (rsp_beats_left > 0) begin
           trm_axis_t beat;
@@ -788,8 +860,13 @@ module tb_trm_tracker;
       if (!(fail_valid && !fail_ready)) begin
         fail_valid <= 1'b0;
         if (!draining && chance_permille(fail_permille)) begin
-          fail_node  <= dests[$urandom_range(NumDests-1)];
-          fail_valid <= 1'b1;
+          logic [NodeW-1:0] node;
+          node = dests[$urandom_range(NumDests-1)];
+          if (!header_waiting_from(node)) begin
+            failing[map_index(node)] = 1'b1;
+            fail_node  <= node;
+            fail_valid <= 1'b1;
+          end
         end
       end
 
@@ -812,8 +889,14 @@ module tb_trm_tracker;
           case (reg_kind)
             RegFailSet, RegFailClear: begin
               reg_value = int'(dests[$urandom_range(NumDests-1)]);
+              if ((reg_kind == RegFailSet) && header_waiting_from(NodeW'(reg_value))) begin
+                reg_kind = RegFailClear;
+              end
+              if (reg_kind == RegFailSet) begin
+                failing[map_index(NodeW'(reg_value))] = 1'b1;
+              end
               request.write = 1'b1;
-              request.addr = (reg_kind == RegFailSet) ? TrkRegFailSet : TrkRegFailClear;
+              request.addr  = (reg_kind == RegFailSet) ? TrkRegFailSet : TrkRegFailClear;
               request.wdata = 32'(reg_value);
             end
             RegMapRead: begin
@@ -876,6 +959,7 @@ module tb_trm_tracker;
 
   initial begin
     errors = 0;
+    swept = 0;
     next_ring = 0;
     issued = 0;
     completed = 0;
@@ -924,8 +1008,9 @@ module tb_trm_tracker;
 
     draining = 1;
     wait_drained(20000);
-    $display("%s: drained after %0d completions, %0d acknowledged segments, %0d cycles gated",
-             name, completed, segments, gated_cycles);
+    $display(
+        "%s: drained after %0d completions, %0d acknowledged segments, %0d failed by a sweep, %0d cycles gated",
+        name, completed, segments, swept, gated_cycles);
     for (int unsigned d = 0; d < NumDests; d++) begin
       read_register(RegMapRead, map_index(dests[d]) / 32);
     end

@@ -74,6 +74,8 @@ module trm_tracker
   localparam int unsigned LengthW = 32;
   localparam int unsigned HalfW = 16;
   localparam int unsigned BlockW = 8;
+  localparam int unsigned MapIndexW = $clog2(FailMapBits);
+  localparam logic [TagW-1:0] LastTag = TagW'(NumTags - 1);
   localparam int unsigned AtomicBytesNarrow = 4;
   localparam int unsigned AtomicBytesWide = 8;
 
@@ -145,6 +147,9 @@ module trm_tracker
   logic s1_valid_q;
   logic [ActiveW-1:0] active_q;
   logic running_q;
+  logic sweep_start;
+  logic [MapIndexW-1:0] sweep_index;
+  logic sweep_active_q;
 
   // Take no transfer until the first cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -172,6 +177,9 @@ module trm_tracker
       .lookup_failed_o(lookup_failed),
       .issue_busy_i   (s1_valid_q),
       .issue_block_o  (map_block),
+      .sweep_start_o  (sweep_start),
+      .sweep_index_o  (sweep_index),
+      .sweep_busy_i   (sweep_active_q),
       .active_i       (active_q),
       .idle_o         (map_idle)
   );
@@ -346,9 +354,19 @@ module trm_tracker
   logic rsp_checked;
   logic rsp_tag_ok;
   logic [TagW-1:0] rsp_tag;
+  logic [TagW-1:0] r0_tag;
+  logic r0_load;
+  logic sweep_odd_q;
+  logic sweep_turn;
+  logic sweep_read;
+  logic [TagW-1:0] sweep_ptr_q;
+  logic [MapIndexW-1:0] sweep_node_q;
   logic in_packet_q;
 
   logic r1_valid_q;
+  logic r1_sweep_q;
+  logic r1_swept;
+  trm_status_e status_failed;
   logic r1_go;
   logic r1_stall;
   logic r1_counted_q;
@@ -388,18 +406,49 @@ module trm_tracker
     assign rsp_tag_ok = 1'b1;
   end
 
-  // Hold responses while a completion cannot leave
+  // Hold responses while a completion cannot leave, and every other cycle of a
+  // sweep, which then reads an entry in their place
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
-  assign rsp_ready_o = clk_en_i && running_q && !r1_stall;
+  assign rsp_ready_o = clk_en_i && running_q && !r1_stall && !sweep_turn;
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
+  assign sweep_turn = sweep_active_q && sweep_odd_q;
+  assign sweep_read = sweep_turn && !r1_stall;
+
+  // Sweep every entry once for the failed node
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_active_q <= 1'b0;
+      sweep_odd_q <= 1'b0;
+      sweep_ptr_q <= '0;
+      sweep_node_q <= '0;
+    end else begin
+      if (sweep_start) begin
+        sweep_active_q <= 1'b1;
+        sweep_odd_q <= 1'b0;
+        sweep_ptr_q <= '0;
+        sweep_node_q <= sweep_index;
+      end else if (sweep_active_q) begin
+        sweep_odd_q <= !sweep_odd_q;
+        if (sweep_read) begin
+          sweep_ptr_q <= sweep_ptr_q + 1'b1;
+          if (sweep_ptr_q == LastTag) begin
+            sweep_active_q <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   // Get data is consumed whole, everything else but acknowledgements is checked
   assign rsp_counted = (rsp_hdr.pkt_type == PKT_ACK) || (rsp_hdr.pkt_type == PKT_ATOMIC_RSP);
   assign rsp_checked = rsp_header && (rsp_hdr.pkt_type != PKT_GET_RSP);
-  assign entry_re = rsp_header && rsp_counted && rsp_tag_ok;
-  assign entry_raddr = rsp_tag;
+  assign entry_re = (rsp_header && rsp_counted && rsp_tag_ok) || sweep_read;
+  assign entry_raddr = r0_tag;
+  assign r0_tag = sweep_read ? sweep_ptr_q : rsp_tag;
+  assign r0_load = rsp_checked || sweep_read;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -414,7 +463,7 @@ module trm_tracker
   logic [NumTags-1:0] first_q, first_d;
   logic r1_same_tag;
 
-  assign r1_same_tag = r1_go && (r1_tag_q == rsp_tag);
+  assign r1_same_tag = r1_go && (r1_tag_q == r0_tag);
 
   always_comb begin
     live_d  = live_q;
@@ -445,24 +494,25 @@ module trm_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r1_valid_q <= 1'b0;
-    end else if (rsp_accept || r1_go) begin
-      r1_valid_q <= rsp_checked;
+    end else if (r0_load || r1_go) begin
+      r1_valid_q <= r0_load;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rsp_checked) begin
+    if (r0_load) begin
+      r1_sweep_q <= sweep_read;
       r1_hdr_q.pkt_type <= rsp_hdr.pkt_type;
       r1_hdr_q.src_node <= rsp_hdr.src_node;
       r1_hdr_q.tag <= rsp_hdr.tag;
       r1_hdr_q.length <= rsp_hdr.length;
       r1_hdr_q.status <= rsp_hdr.status;
-      r1_tag_q <= rsp_tag;
-      r1_counted_q <= rsp_counted;
+      r1_tag_q <= r0_tag;
+      r1_counted_q <= rsp_counted && !sweep_read;
       r1_tag_ok_q <= rsp_tag_ok;
       r1_dst_ok_q <= (rsp_hdr.dst_node == node_id_i);
-      r1_live_q <= live_q[rsp_tag] && !(r1_same_tag && r1_complete);
-      r1_first_q <= first_q[rsp_tag] && !(r1_same_tag && r1_retire);
+      r1_live_q <= live_q[r0_tag] && !(r1_same_tag && r1_complete);
+      r1_first_q <= first_q[r0_tag] && !(r1_same_tag && r1_retire);
       bypass_valid_q <= r1_same_tag && r1_retire;
       if (r1_same_tag && r1_retire) begin
         bypass_q <= progress_wdata;
@@ -478,14 +528,19 @@ module trm_tracker
 
   // A fetching atomic retires its bytes on the local write instead
   assign r1_retire = r1_match && !((r1_hdr_q.pkt_type == PKT_ATOMIC_RSP) && entry_rdata.fetch);
-  assign r1_error = !r1_match;
+  assign r1_error = !r1_match && !r1_sweep_q;
+
+  // The sweep completes every live entry of the failed node, keeping an
+  // earlier error
+  assign r1_swept = r1_sweep_q && r1_live_q && (entry_rdata.dest[MapIndexW-1:0] == sweep_node_q);
+  assign status_failed = (status_eff != ST_OK) ? status_eff : ST_DEST_FAILED;
 
   // Count down the bytes and keep the first error
   assign rem_eff = r1_first_q ? entry_rdata.remaining : progress.remaining;
   assign status_eff = r1_first_q ? ST_OK : progress.status;
   assign status_new = (status_eff != ST_OK) ? status_eff : r1_hdr_q.status;
   assign r1_done = (rem_eff[LengthW-1:HalfW] == '0) && (rem_eff[HalfW-1:0] <= r1_hdr_q.length);
-  assign r1_complete = r1_retire && r1_done;
+  assign r1_complete = (r1_retire && r1_done) || r1_swept;
 
   assign progress_we = r1_go && r1_retire;
   assign progress_waddr = r1_tag_q;
@@ -512,7 +567,7 @@ module trm_tracker
   always_comb begin
     r1_cpl.event_type = EV_COMPLETION;
     r1_cpl.opcode = entry_rdata.opcode;
-    r1_cpl.status = status_new;
+    r1_cpl.status = r1_sweep_q ? status_failed : status_new;
     r1_cpl.queue = entry_rdata.queue;
     r1_cpl.ring_index = entry_rdata.ring_index;
     r1_cpl.dest_slot = entry_rdata.dest_slot;
@@ -645,7 +700,7 @@ module trm_tracker
   // Idle
   // ---------------------------------------------------------------------------
 
-  assign idle_o = !s1_valid_q && !r1_valid_q && !in_packet_q && (active_q == '0)
+  assign idle_o = !s1_valid_q && !r1_valid_q && !sweep_active_q && !in_packet_q && (active_q == '0)
                   && !work_out_valid && !cpl_out_valid && !failed_out_valid && map_idle
                   && !notice_err_q && !err_q.valid;
 

@@ -4,7 +4,9 @@
 
 module trm_tracker_map
   import trm_pkg::*;
-(
+#(
+    localparam int unsigned MapIndexW = $clog2(FailMapBits)
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clk_en_i,
@@ -30,6 +32,12 @@ module trm_tracker_map
     input  logic issue_busy_i,
     output logic issue_block_o,
 
+    // a node marked failed starts a sweep of the entries, and no update
+    // starts while one runs
+    output logic                 sweep_start_o,
+    output logic [MapIndexW-1:0] sweep_index_o,
+    input  logic                 sweep_busy_i,
+
     input  logic [TagW:0] active_i,
     output logic          idle_o
 );
@@ -38,7 +46,6 @@ module trm_tracker_map
   localparam int unsigned MapWords = FailMapBits / MapWordW;
   localparam int unsigned MapAddrW = $clog2(MapWords);
   localparam int unsigned BitW = $clog2(MapWordW);
-  localparam int unsigned MapIndexW = MapAddrW + BitW;
   localparam logic [UnitRegAddrW-1:0] MapBytes = UnitRegAddrW'(MapWords * 4);
 
   typedef enum logic [1:0] {
@@ -108,9 +115,10 @@ module trm_tracker_map
   assign lookup_index = lookup_node_i[MapIndexW-1:0];
 
   // Accept one request at a time, registers before notices
-  assign reg_req_ready_o = clk_en_i && (state_q == MapIdle) && !rsp_valid_q;
+  assign reg_req_ready_o = clk_en_i && (state_q == MapIdle) && !rsp_valid_q && !sweep_busy_i;
   assign reg_accept = reg_req_valid_i && reg_req_ready_o;
-  assign notice_start = clk_en_i && (state_q == MapIdle) && !rsp_valid_q && !reg_req_valid_i
+  assign notice_start = clk_en_i && (state_q == MapIdle) && !rsp_valid_q && !sweep_busy_i
+                        && !reg_req_valid_i
                         && fail_valid_i;
 
   // Sequence a read-modify-write once the issue pipeline is empty
@@ -164,6 +172,10 @@ module trm_tracker_map
   end
 
   assign issue_block_o = (state_q != MapIdle);
+
+  // Sweep for the node just marked failed
+  assign sweep_start_o = (state_q == MapWrite) && (kind_q == MapSet);
+  assign sweep_index_o = {word_q, bit_q};
 
   // Share the read port between the issue lookup and the update
   assign ram_re = (state_q == MapRead) || lookup_valid_i;
