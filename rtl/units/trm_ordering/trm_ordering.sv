@@ -838,6 +838,7 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && !b_out_valid
+                  && !unfence_q
                   && !release_valid_q && !b_cpl_valid
                   && !ctr_out_valid && !evt_out_valid && !rsp_valid_q;
   assign err_o = '0;
@@ -856,6 +857,10 @@ module trm_ordering
   `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))
   `TRM_ASSERT(ReplayNeverHeld_A, (b_valid_q && b_replay_q) |-> (decide != DecideTurn))
   `TRM_ASSERT(OneResponse_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
+  `TRM_COVER(CountBesideRetire_C,
+             counts_op && c1_same_queue && c1_tracked_q && (c1_entry_q == sel_index) && (|sel))
+  `TRM_COVER(ReleaseOnRetire_C, release_go && cpl_accept)
+  `TRM_COVER(TableFull_C, counts_op && is_counted && !hit && !any_free)
   `TRM_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)
   `TRM_ASSERT_KNOWN(CplValidKnown_A, trk_cpl_valid_i)
   `TRM_ASSERT_KNOWN(IssueReadyKnown_A, issue_ready_i)

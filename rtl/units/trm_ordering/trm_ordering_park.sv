@@ -452,5 +452,8 @@ module trm_ordering_park
   `TRM_ASSERT(ParkCountNonzero_A, (park_i && (park_kind_i != ParkTurn)) |-> (park_count_i != '0))
   `TRM_ASSERT(ReplayNeverWaitsTurn_A, (park_i && replay_i) |-> (park_kind_i != ParkTurn))
   `TRM_ASSERT(HeldWriteFree_A, held_write |-> !held_used_q[decide_held_i])
+  `TRM_COVER(ArmOnRetire_C, park_i && (park_kind_i == ParkEntry) && arm_hit)
+  `TRM_COVER(HeldFull_C, held_used_q == '1)
+  `TRM_COVER(HoldBehindLeavingHead_C, append && leaving[head_slot])
 
 endmodule
