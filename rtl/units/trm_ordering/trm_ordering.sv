@@ -676,113 +676,30 @@ module trm_ordering
   // Completion merge
   // ---------------------------------------------------------------------------
 
-  trm_cpl_t merge_cpl;
-  logic merge_push;
-  logic merge_ctr;
-  logic merge_evt;
-  logic ctr_in_ready;
-  logic evt_in_ready;
-  logic ctr_out_valid;
-  logic evt_out_valid;
+  logic merge_idle;
 
-  trm_op_t [1:0] own_op;
-  trm_cpl_t [1:0] own_cpl;
-  trm_cpl_t b_cpl_head;
-  logic b_cpl_valid;
-  logic b_cpl_pop;
-  logic [1:0] b_cpl_count;
-
-  // Completions built here, at once or for drained quiets and fences
-  assign own_op[0] = b_op_q;
-  assign own_op[1] = done_op;
-
-  for (genvar i = 0; i < 2; i++) begin : g_own_cpl
-    always_comb begin
-      own_cpl[i].event_type = own_op[i].event_type;
-      own_cpl[i].opcode = own_op[i].cmd.opcode;
-      own_cpl[i].status = own_op[i].status;
-      own_cpl[i].queue = own_op[i].queue;
-      own_cpl[i].ring_index = own_op[i].ring_index;
-      own_cpl[i].dest_slot = '0;
-      own_cpl[i].tracked = 1'b0;
-      own_cpl[i].event_on_success = own_op[i].cmd.flags.event_on_success;
-      own_cpl[i].counter = own_op[i].cmd.counter;
-      own_cpl[i].event_queue = own_op[i].cmd.event_queue;
-      own_cpl[i].dest = own_op[i].cmd.dest;
-      own_cpl[i].length = own_op[i].cmd.length;
-      own_cpl[i].local_addr = own_op[i].cmd.local_addr;
-      own_cpl[i].remote_addr = own_op[i].cmd.remote_addr;
-    end
-  end
-
-  // The decision stage completes into a FIFO of its own, so that it never
-  // waits on this cycle's tracker completion
-  trm_fifo #(
-      .Width($bits(trm_cpl_t)),
-      .Depth(2)
-  ) u_b_cpl (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (b_complete),
-      .in_ready_o (b_cpl_ready),
-      .in_data_i  (own_cpl[0]),
-      .out_valid_o(b_cpl_valid),
-      .out_ready_i(b_cpl_pop),
-      .out_data_o (b_cpl_head),
-      .count_o    (b_cpl_count)
+  trm_ordering_merge u_merge (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .trk_cpl_valid_i(trk_cpl_valid_i),
+      .trk_cpl_i      (trk_cpl_i),
+      .cpl_accept_i   (cpl_accept),
+      .merge_ready_o  (merge_ready),
+      .done_valid_i   (done_valid),
+      .done_op_i      (done_op),
+      .done_go_o      (done_go),
+      .own_valid_i    (b_complete),
+      .own_ready_o    (b_cpl_ready),
+      .own_op_i       (b_op_q),
+      .ctr_cpl_valid_o(ctr_cpl_valid_o),
+      .ctr_cpl_ready_i(ctr_cpl_ready_i),
+      .ctr_cpl_o      (ctr_cpl_o),
+      .evt_cpl_valid_o(evt_cpl_valid_o),
+      .evt_cpl_ready_i(evt_cpl_ready_i),
+      .evt_cpl_o      (evt_cpl_o),
+      .idle_o         (merge_idle)
   );
-
-  // Tracker completions first, then drained quiets and fences, then the rest
-  assign merge_ready = ctr_in_ready && evt_in_ready;
-  assign done_go = clk_en_i && merge_ready && !trk_cpl_valid_i && done_valid;
-  assign b_cpl_pop = clk_en_i && merge_ready && !trk_cpl_valid_i && !done_valid && b_cpl_valid;
-  assign merge_push = cpl_accept || done_go || b_cpl_pop;
-
-  always_comb begin
-    if (cpl_accept) begin
-      merge_cpl = trk_cpl_i;
-    end else if (done_go) begin
-      merge_cpl = own_cpl[1];
-    end else begin
-      merge_cpl = b_cpl_head;
-    end
-  end
-
-  // Counter updates for operations only, events for failures and requests
-  assign merge_ctr = merge_push && (merge_cpl.event_type == EV_COMPLETION)
-                     && merge_cpl.counter.enable;
-  assign merge_evt = merge_push && ((merge_cpl.status != ST_OK) || merge_cpl.event_on_success
-                                    || (merge_cpl.event_type != EV_COMPLETION));
-
-  trm_skid #(
-      .Width($bits(trm_cpl_t))
-  ) u_ctr_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (merge_ctr),
-      .in_ready_o (ctr_in_ready),
-      .in_data_i  (merge_cpl),
-      .out_valid_o(ctr_out_valid),
-      .out_ready_i(ctr_cpl_ready_i && clk_en_i),
-      .out_data_o (ctr_cpl_o)
-  );
-
-  trm_skid #(
-      .Width($bits(trm_cpl_t))
-  ) u_evt_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (merge_evt),
-      .in_ready_o (evt_in_ready),
-      .in_data_i  (merge_cpl),
-      .out_valid_o(evt_out_valid),
-      .out_ready_i(evt_cpl_ready_i && clk_en_i),
-      .out_data_o (evt_cpl_o)
-  );
-
-  assign ctr_cpl_valid_o = ctr_out_valid && clk_en_i;
-  assign evt_cpl_valid_o = evt_out_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
   // Registers
@@ -830,7 +747,7 @@ module trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
-                         own_op[0].released, own_op[1].released, b_cpl_count};
+                         done_op.released};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -839,8 +756,7 @@ module trm_ordering
 
   assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && !b_out_valid
                   && !unfence_q
-                  && !release_valid_q && !b_cpl_valid
-                  && !ctr_out_valid && !evt_out_valid && !rsp_valid_q;
+                  && !release_valid_q && merge_idle && !rsp_valid_q;
   assign err_o = '0;
 
   // ---------------------------------------------------------------------------
@@ -848,9 +764,6 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   `TRM_ASSERT_STABLE_VALID(IssueHeld_A, issue_valid_o, issue_ready_i, issue_o)
-  `TRM_ASSERT_STABLE_VALID(CtrHeld_A, ctr_cpl_valid_o, ctr_cpl_ready_i, ctr_cpl_o)
-  `TRM_ASSERT_STABLE_VALID(EvtHeld_A, evt_cpl_valid_o, evt_cpl_ready_i, evt_cpl_o)
-  `TRM_ASSERT(OneMergeSource_A, $onehot0({cpl_accept, done_go, b_cpl_pop}))
   `TRM_ASSERT(ReleaseShownHeld_A, (hold_q && hold_release_q) |-> release_valid_q)
   `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))

@@ -1,0 +1,162 @@
+// Ordering unit completion merge
+
+`include "trm_assert.svh"
+
+module trm_ordering_merge
+  import trm_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_en_i,
+
+    // tracker completions, taken whenever both outputs have room
+    input  logic     trk_cpl_valid_i,
+    input  trm_cpl_t trk_cpl_i,
+    input  logic     cpl_accept_i,
+    output logic     merge_ready_o,
+
+    // drained quiets and fences
+    input  logic    done_valid_i,
+    input  trm_op_t done_op_i,
+    output logic    done_go_o,
+
+    // operations that complete at once
+    input  logic    own_valid_i,
+    output logic    own_ready_o,
+    input  trm_op_t own_op_i,
+
+    // merged completions
+    output logic     ctr_cpl_valid_o,
+    input  logic     ctr_cpl_ready_i,
+    output trm_cpl_t ctr_cpl_o,
+    output logic     evt_cpl_valid_o,
+    input  logic     evt_cpl_ready_i,
+    output trm_cpl_t evt_cpl_o,
+
+    output logic idle_o
+);
+
+
+  trm_cpl_t merge_cpl;
+  logic merge_push;
+  logic merge_ctr;
+  logic merge_evt;
+  logic ctr_in_ready;
+  logic evt_in_ready;
+  logic ctr_out_valid;
+  logic evt_out_valid;
+
+  trm_op_t [1:0] own_op;
+  trm_cpl_t [1:0] own_cpl;
+  trm_cpl_t b_cpl_head;
+  logic b_cpl_valid;
+  logic b_cpl_pop;
+  logic [1:0] b_cpl_count;
+
+  // Completions built here, at once or for drained quiets and fences
+  assign own_op[0] = own_op_i;
+  assign own_op[1] = done_op_i;
+
+  for (genvar i = 0; i < 2; i++) begin : g_own_cpl
+    always_comb begin
+      own_cpl[i].event_type = own_op[i].event_type;
+      own_cpl[i].opcode = own_op[i].cmd.opcode;
+      own_cpl[i].status = own_op[i].status;
+      own_cpl[i].queue = own_op[i].queue;
+      own_cpl[i].ring_index = own_op[i].ring_index;
+      own_cpl[i].dest_slot = '0;
+      own_cpl[i].tracked = 1'b0;
+      own_cpl[i].event_on_success = own_op[i].cmd.flags.event_on_success;
+      own_cpl[i].counter = own_op[i].cmd.counter;
+      own_cpl[i].event_queue = own_op[i].cmd.event_queue;
+      own_cpl[i].dest = own_op[i].cmd.dest;
+      own_cpl[i].length = own_op[i].cmd.length;
+      own_cpl[i].local_addr = own_op[i].cmd.local_addr;
+      own_cpl[i].remote_addr = own_op[i].cmd.remote_addr;
+    end
+  end
+
+  // The decision stage completes into a FIFO of its own, so that it never
+  // waits on this cycle's tracker completion
+  trm_fifo #(
+      .Width($bits(trm_cpl_t)),
+      .Depth(2)
+  ) u_b_cpl (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (own_valid_i),
+      .in_ready_o (own_ready_o),
+      .in_data_i  (own_cpl[0]),
+      .out_valid_o(b_cpl_valid),
+      .out_ready_i(b_cpl_pop),
+      .out_data_o (b_cpl_head),
+      .count_o    (b_cpl_count)
+  );
+
+  // Tracker completions first, then drained quiets and fences, then the rest
+  assign merge_ready_o = ctr_in_ready && evt_in_ready;
+  assign done_go_o = clk_en_i && merge_ready_o && !trk_cpl_valid_i && done_valid_i;
+  assign b_cpl_pop = clk_en_i && merge_ready_o && !trk_cpl_valid_i && !done_valid_i && b_cpl_valid;
+  assign merge_push = cpl_accept_i || done_go_o || b_cpl_pop;
+
+  always_comb begin
+    if (cpl_accept_i) begin
+      merge_cpl = trk_cpl_i;
+    end else if (done_go_o) begin
+      merge_cpl = own_cpl[1];
+    end else begin
+      merge_cpl = b_cpl_head;
+    end
+  end
+
+  // Counter updates for operations only, events for failures and requests
+  assign merge_ctr = merge_push && (merge_cpl.event_type == EV_COMPLETION)
+                     && merge_cpl.counter.enable;
+  assign merge_evt = merge_push && ((merge_cpl.status != ST_OK) || merge_cpl.event_on_success
+                                    || (merge_cpl.event_type != EV_COMPLETION));
+
+  trm_skid #(
+      .Width($bits(trm_cpl_t))
+  ) u_ctr_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (merge_ctr),
+      .in_ready_o (ctr_in_ready),
+      .in_data_i  (merge_cpl),
+      .out_valid_o(ctr_out_valid),
+      .out_ready_i(ctr_cpl_ready_i && clk_en_i),
+      .out_data_o (ctr_cpl_o)
+  );
+
+  trm_skid #(
+      .Width($bits(trm_cpl_t))
+  ) u_evt_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (merge_evt),
+      .in_ready_o (evt_in_ready),
+      .in_data_i  (merge_cpl),
+      .out_valid_o(evt_out_valid),
+      .out_ready_i(evt_cpl_ready_i && clk_en_i),
+      .out_data_o (evt_cpl_o)
+  );
+
+  assign ctr_cpl_valid_o = ctr_out_valid && clk_en_i;
+  assign evt_cpl_valid_o = evt_out_valid && clk_en_i;
+
+  assign idle_o = !b_cpl_valid && !ctr_out_valid && !evt_out_valid;
+
+  // A completion does not say whether its operation was released
+  // verilator lint_off UNUSEDSIGNAL
+  logic unused_bits;
+  assign unused_bits = ^{own_op[0].released, own_op[1].released, b_cpl_count};
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Checks
+  `TRM_ASSERT(OneMergeSource_A, $onehot0({cpl_accept_i, done_go_o, b_cpl_pop}))
+  `TRM_ASSERT(AcceptOnlyOffered_A, cpl_accept_i |-> (trk_cpl_valid_i && merge_ready_o))
+  `TRM_ASSERT_STABLE_VALID(CtrHeld_A, ctr_cpl_valid_o, ctr_cpl_ready_i, ctr_cpl_o)
+  `TRM_ASSERT_STABLE_VALID(EvtHeld_A, evt_cpl_valid_o, evt_cpl_ready_i, evt_cpl_o)
+
+endmodule
