@@ -127,7 +127,7 @@ the neighbor's register launches it with the full period ahead.
 Results
 -------
 
-Commit ``82db37c``, ``make synth``. Area is in square microns and includes the
+Commit ``458e785``, ``make synth``. Area is in square microns and includes the
 macros. Slack is in picoseconds.
 
 .. list-table::
@@ -155,19 +155,19 @@ macros. Slack is in picoseconds.
      - 0
      - 20.2
    * - ``trm_ordering``
-     - 97,847
-     - 21,434
-     - 7,155
-     - -193.8
-     - 4,103
-     - 7.6
+     - 109,066
+     - 25,502
+     - 9,219
+     - 82.3
+     - 0
+     - 80.9
    * - ``trm_tracker``
-     - 21,793
-     - 23,032
+     - 21,422
+     - 23,016
      - 19,814
-     - -5.8
-     - 1
-     - 37.3
+     - 13.4
+     - 0
+     - 28.1
    * - ``trm_initiator``
      - 21,933
      - 3,729
@@ -218,22 +218,23 @@ macros. Slack is in picoseconds.
      - 0
      - 72.2
    * - ``trm_rma``
-     - 504,254
-     - 180,543
-     - 105,389
-     - -89.3
-     - 72
-     - 72.5
+     - 514,136
+     - 184,429
+     - 107,453
+     - 39.6
+     - 0
+     - 115.7
 
-The atomic unit holds only its interlock and register window at this commit.
-Its operation pipeline, with the integer and FP64 adders, is not in the RTL
-yet, so the path that matters most there has not been timed.
+The block meets 2.5 ns in the static timing, and only the counter unit misses
+it alone. The atomic unit holds only its interlock and register window at this
+commit. Its operation pipeline, with the integer and FP64 adders, is not in
+the RTL yet, so the path that matters most there has not been timed.
 
 Failing paths
 -------------
 
-These paths miss 2.5 ns in the static timing, worst first within each unit.
-Levels count the gates between the launching and the capturing register.
+This path misses 2.5 ns in the static timing. Levels count the gates between
+the launching and the capturing register.
 
 .. list-table::
    :header-rows: 1
@@ -244,43 +245,6 @@ Levels count the gates between the launching and the capturing register.
      - Slack
      - Levels
      - Diagnosis
-   * - ``trm_ordering``
-     - ``trk_cpl_i.queue``
-     - ``fenced_q`` (4,095 bits)
-     - -193.8
-     - 41
-     - The completion's queue compare and count correction (issued less
-       retired less this cycle's completion, zero test per entry) decide the
-       fence's busy mask and the update of 4,096 fenced bits in the cycle the
-       completion arrives. Apply the completion to the count a cycle later
-       from its registered copy, or register it at the unit input.
-   * - ``trm_ordering``
-     - ``trk_cpl_i.queue``
-     - ``u_park.state_q``
-     - -64.2
-     - 30
-     - The completion is compared with the queue and entry of all 16 parking
-       slots and moves their state in the same cycle. Register the
-       retirement before the slots compare it.
-   * - ``trm_rma``
-     - ``u_ordering.u_park.op_q``
-     - ``u_ordering.fenced_q`` (70 bits)
-     - -89.3
-     - 43
-     - The release of a parked operation compares its queue and entry with
-       the other parked slots and with the operation being parked, then
-       clears one of 4,096 fenced bits together with the fence and new-entry
-       updates. Keep the shared test as a flag per slot, set when a slot is
-       parked, and register the clear.
-   * - ``trm_rma``
-     - ``u_frontend.u_fetch.f1_queue_q``
-     - ``u_frontend.u_fetch.f2_count_q``
-     - -0.3
-     - 37
-     - Producer, fetch index and ring size are read out of 256 queues by
-       ``f1_queue_q``, then the ring distance is subtracted and limited by
-       room and credits in one cycle. Register the selected pointers before
-       the count.
    * - ``trm_counter``
      - ``s2_q``
      - ``s2_old_q``, ``last_value_q``
@@ -292,26 +256,16 @@ Levels count the gates between the launching and the capturing register.
        an adder back from its parts. Write the add as one ``+``. A trial
        synthesis of this commit with that change met the clock by 8.4 ps,
        which is still too close for layout, so a second stage may be needed.
-   * - ``trm_tracker``
-     - ``u_entries`` row select (``read_row_q``)
-     - ``bypass_q``
-     - -5.8
-     - 40
-     - The entry RAM read passes the macro row select, the generation and
-       source node compare and the remaining-bytes subtract into the bypass
-       register in one cycle. Register the match before the subtract.
-
-The block's ordering path replaces the unit's failing input paths, because the
-completion input comes from a tracker register there and has the full period.
-That path (``u_tracker.u_cpl.main_data_q`` to ``u_ordering.fenced_q``) still
-runs through 55 levels and meets the clock by 32.7 ps only.
 
 Paths at the edge
 -----------------
 
-These paths meet the clock by less than 100 ps, or fail when the written
-netlist is timed as it stands, with its widest nets unbuffered. Each is a
-candidate for layout to push past 2.5 ns.
+These paths meet the clock by less than 100 ps. Each is a candidate for
+layout to push past 2.5 ns. A slack marked as written comes from timing the
+written netlist as it stands, with its widest nets unbuffered, because the
+run's own report lists its 100 worst endpoints only. Most slacks move by a few
+picoseconds there, but the front end's issue pick moves by about 50 ps and
+misses.
 
 .. list-table::
    :header-rows: 1
@@ -321,50 +275,92 @@ candidate for layout to push past 2.5 ns.
      - End
      - Slack
      - Levels
+     - Diagnosis
+   * - ``trm_tracker``
+     - ``u_entries`` row select
+     - ``u_tags.u_returned.ready_q``, ``bypass_q``
+     - 13.4
+     - 37
+     - The entry RAM read passes the macro row select, the generation and
+       source node compare and the remaining-bytes subtract into the bypass
+       register and the tag return in one cycle. Register the match before
+       the subtract.
    * - ``trm_rma``
-     - ``u_frontend.u_issue.issuable_q``
-     - ``u_frontend.state_q``
-     - -60.7 with wide nets unbuffered
-     - 33
-   * - ``trm_ordering``
-     - ``trk_cpl_i``
-     - ``table_fwd_data_q``, ``retired_fwd_data_q``
-     - -70.2 with wide nets unbuffered
-     - 24
+     - ``u_ordering.unfence_queue_q``
+     - ``u_ordering.fenced_q``
+     - 39.6
+     - 35
+     - The registered release clears one of 4,096 fenced bits in the same
+       cycle as the fence and new-entry updates of the decision stage, so the
+       decode of ``unfence_queue_q`` meets the rest of the fenced update.
+   * - ``trm_rma``
+     - ``u_frontend.u_fetch.f1_queue_q``
+     - ``u_frontend.u_fetch.f2_count_q``
+     - 38.5 as written
+     - 37
+     - Producer, fetch index and ring size are read out of 256 queues by
+       ``f1_queue_q``, then the ring distance is subtracted and limited by
+       room and credits in one cycle. Register the selected pointers before
+       the count.
+   * - ``trm_rma``
+     - ``u_initiator.u_segment.local_q``
+     - ``u_initiator.u_segment.remote_q``
+     - 96.7 as written
+     - 45
+     - The segment length (room to the next 4 KB boundary of either address,
+       or the remaining bytes) feeds the 64-bit address advance in one
+       cycle.
    * - ``trm_frontend``
-     - ``u_fetch.f1_queue_q``
-     - ``u_fetch.f2_count_q``
-     - 9.0
-     - 42
+     - ``u_issue.issuable_q``
+     - ``state_q``
+     - -2.2 as written
+     - 37
+     - The queue events that leave the 256-queue issue pick (``event_take``,
+       ``event_queue``) update the queue state in the same cycle. Register
+       them before the state update.
    * - ``trm_frontend``
      - ``u_issue.b_queue_q``
      - ``u_issue.posts_q``
-     - 40.6
+     - 46.1
      - 40
+     - Each of the 256 post counts compares its queue with ``b_queue_q`` and
+       steps up or down in the same cycle.
    * - ``trm_event``
      - ``s2_slot_q``
      - ``u_out.storage_q``
      - 36.2
      - 44
+     - The host line address is added from the ring base and the slot and
+       written into the output queue in the same cycle.
    * - ``trm_event``
      - ``u_ring`` row select
      - ``fwd_row_q``
      - 64.5
      - 45
-   * - ``trm_tracker``
-     - ``u_entries`` row select
-     - ``u_progress`` write data
-     - 53.4
-     - 39
+     - The ring RAM read and its row select compute the next ring state for
+       the forwarding register in one cycle.
+   * - ``trm_ordering``
+     - ``trk_cpl_i``
+     - ``release_q``
+     - 57.5 as written
+     - 17
+     - The completion input reaches the release register through the
+       parking slots. It has the 30% input budget only when the unit is run
+       alone, and is not near the clock in the block.
+   * - ``trm_ordering``
+     - ``table_known_q``
+     - ``fenced_q``
+     - 82.3
+     - 50
+     - The choice of table data (forwarded, read or zero) steers the count
+       subtract and busy test into the 4,096 fenced bits.
    * - ``trm_host_port``
      - ``u_read.head_id_q``
      - ``u_read.count_q``
      - 77.0
      - 42
-
-The issue pick of the front end feeds the queue state update through the
-queue events that leave the issue stage (``event_take``, ``event_queue``).
-Registering these two before the state update takes the path out.
+     - Each client's last-beat flag is read by its head ID out of 256 entries
+       and decides the count update in the same cycle.
 
 Notes from synthesis
 --------------------
