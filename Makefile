@@ -27,6 +27,7 @@ DEFINES_small := +define+TRM_SMALL
 
 include tools/tools.mk
 -include model/model.mk
+-include syn/syn.mk
 
 LINT_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
@@ -99,4 +100,4 @@ model:
 endif
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/syn

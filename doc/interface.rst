@@ -495,7 +495,9 @@ Request tracker
      - failed-node map, nodes 32W to 32W+31 in bits 0 to 31
 
 Marking a node failed through ``FAIL_SET`` has the same effect as a failure
-notice on ``fail_*``. The map is cleared by reset, so after a reset you must
+notice on ``fail_*``. Reading ``FAIL_SET`` or ``FAIL_CLEAR`` returns zero.
+While a failure sweep runs, tracker register accesses wait until it ends
+(about 2,048 cycles in the full configuration). The map is cleared by reset, so after a reset you must
 mark again the nodes that you know to be failed.
 
 Host memory port
@@ -526,6 +528,21 @@ Host memory port
      - write bursts answered with SLVERR or DECERR, saturating
 
 Writes to these registers are ignored.
+
+Ordering unit
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset (``0xA00000 +``)
+     - Name
+     - Access
+     - Contents
+   * - ``0x0``
+     - ``PARKED``
+     - RO
+     - parking slots in use
 
 Atomic unit
 ~~~~~~~~~~~

@@ -21,9 +21,14 @@ Features not built
   signal to the atomic unit, which does not execute it yet.
 * Triggered operations are accepted by the counter unit and reported stored,
   but never released.
-* Destination failure marks the failed-node map, so later operations to the
-  node fail at once, but the sweep that fails operations already in flight is
-  not built. Their completions wait for responses that never come.
+* Operations that wait for a fence are held inside the ordering unit, in
+  parking slots and a list of 64 behind them (16 in the reduced
+  configuration). When that list is full, or every parking slot holds a
+  waiting queue, every queue stalls until a fence clears. The plan has a
+  blocked queue replay its operations from the front end, which needs a path
+  from the ordering unit back to the front end that the top does not have yet.
+* A fence or quiet cannot see a released triggered operation that is still on
+  its way from the counter unit to the ordering unit.
 * The tracker does not take the coherence interlock, because it makes no local
   writes yet.
 
@@ -42,7 +47,6 @@ Failing tests
 .. expected-fail: quiet_order
 .. expected-fail: atomic_single
 .. expected-fail: atomic_serial
-.. expected-fail: dest_failure
 
 * ``random_init_put`` starts every register of the block from a random value
   with reset low from the first cycle. Without a falling edge on the reset,
@@ -52,5 +56,3 @@ Failing tests
   side of gets is not built (see above).
 * ``atomic_single`` and ``atomic_serial`` fail because atomics are not
   executed.
-* ``dest_failure`` fails because the sweep is not built: a put issued before
-  its destination failed is never completed.

@@ -402,6 +402,9 @@ package trm_pkg;
   localparam logic [UnitRegAddrW-1:0] TrkRegActive = 20'h00008;
   localparam logic [UnitRegAddrW-1:0] TrkRegFailMap = 20'h02000;
 
+  // ordering unit (window 10)
+  localparam logic [UnitRegAddrW-1:0] OrdRegParked = 20'h00000;
+
   // atomic unit (window 7)
   localparam logic [UnitRegAddrW-1:0] AtoRegInvalidate = 20'h00000;
   localparam logic [UnitRegAddrW-1:0] AtoRegStatus = 20'h00004;

@@ -47,7 +47,6 @@ module trm_ordering
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
-  localparam logic [UnitRegAddrW-1:0] OrdRegParked = 20'h00000;
 
   typedef enum logic [2:0] {
     DecideTurn,
