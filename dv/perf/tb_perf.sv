@@ -5,6 +5,8 @@ module tb_perf;
   import tb_trm_pkg::*;
   import tb_perf_pkg::*;
 
+  timeunit 1ns; timeprecision 100ps;
+
   // Targets of the requirements
   localparam real InlinePutRateTarget = 0.48;
   localparam real BeatFillTarget = 0.95;
@@ -311,7 +313,7 @@ module tb_perf;
   addr_t next_remote;
   int unsigned total_posted;
 
-  // Power-on reset: high at time zero, then low for a few cycles
+  // Power-on reset: high at time zero, then low before the first clock edge
   task automatic power_on_reset();
     rst_n = 1'b1;
     sw.bus_idle();

@@ -4,6 +4,8 @@ module tb_trm_rma;
   import trm_pkg::*;
   import tb_trm_pkg::*;
 
+  timeunit 1ns; timeprecision 100ps;
+
   logic clk;
   logic [NumEngines-1:0] rst_n;
 
@@ -41,6 +43,14 @@ module tb_trm_rma;
   logic [NodeW-1:0] fail_node[NumEngines];
 
   tb_ctrl_if #(.Engines(NumEngines)) u_ctrl (.clk_i(clk));
+
+  // Clock edges of each reset before the outputs must read low. A test whose registers start
+  // from random values takes 2. Its registers that hold the internal reset can start deasserted
+  // and then fall without an edge, so the simulator applies the asynchronous resets only at the
+  // first clock edges, which real flops would not wait for.
+  int unsigned reset_check_delay = 1;
+
+  initial void'($value$plusargs("reset_check_delay=%d", reset_check_delay));
 
   assign rst_n = u_ctrl.rst_n;
 
@@ -232,7 +242,7 @@ module tb_trm_rma;
     logic [1:0] axil_held_bresp;
     logic [RegDataW+1:0] axil_held_read;
     logic [14:0] handshakes;
-    logic held_in_reset;
+    int unsigned reset_edges;
     bit reset_fault_reported;
 
     always @(posedge clk) begin
@@ -282,7 +292,9 @@ module tb_trm_rma;
         rsp_rx_ready[engine],
         fail_ready[engine]
       };
-      if (held_in_reset && !rst_n[engine] && handshakes !== '0 && !reset_fault_reported) begin
+      if (!rst_n[engine]) reset_edges++;
+      else reset_edges = 0;
+      if (reset_edges > reset_check_delay && handshakes !== '0 && !reset_fault_reported) begin
         tb_error($sformatf(
                  {
                    "node%0d: valid or ready outputs %b while in reset (awready wready ",
@@ -297,7 +309,6 @@ module tb_trm_rma;
         reset_fault_reported = 1'b1;
       end
       if (rst_n[engine]) reset_fault_reported = 1'b0;
-      held_in_reset = !rst_n[engine];
 
       axil_write_waiting = rst_n[engine] && axil_bvalid && !axil_bready;
       axil_read_waiting = rst_n[engine] && axil_rvalid && !axil_rready;
@@ -374,7 +385,10 @@ module tb_trm_rma;
   // Test
   initial begin
     tb_test test;
-    u_ctrl.rst_n = '0;
+
+    // Power-on reset: high at time zero and low before the first clock edge, so that the
+    // asynchronous resets see an edge even from a random start
+    u_ctrl.rst_n = '1;
     set_default_knobs();
     create_memories();
     model = new();
@@ -386,6 +400,7 @@ module tb_trm_rma;
     for (int engine = 0; engine < NumEngines; engine++) test.sw[engine].bus_idle();
     progress_cycle = 0;
     watchdog_armed = 1'b1;
+    #0.5 u_ctrl.rst_n = '0;
     test.run();
   end
 endmodule
