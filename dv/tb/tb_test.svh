@@ -869,6 +869,31 @@ class tb_test;
     end
     wait_all();
     wait_cycles(300);
+
+    // One-segment puts to the node, each sent and not yet answered when the node fails
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      trm_cmd_t cmd;
+      if (engine == Failed) continue;
+      sent_before[engine] = monitor.requests_sent(node_of(engine), node_of(Failed));
+      cmd = prepare_put(engine, 3, Failed, 2 * PageBytes, 13);
+      cmd.remote_addr = (cmd.remote_addr + PageBytes - 1) & ~addr_t'(PageBytes - 1);
+      cmd.length = PageBytes / 2;
+      sw[engine].post(3, cmd, op);
+      sw[engine].ring(3);
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      int unsigned waited = 0;
+      if (engine == Failed) continue;
+      while (monitor.requests_sent(node_of(engine), node_of(Failed)) == sent_before[engine] &&
+             waited < NoticeCycles) begin
+        wait_cycles(1);
+        waited++;
+      end
+      if (waited == NoticeCycles) begin
+        tb_error($sformatf("node%0d sent no request to node%0d within %0d cycles", node_of(engine),
+                           node_of(Failed), NoticeCycles));
+      end
+    end
     tb_info($sformatf("failing node%0d", node_of(Failed)));
     sw[Failed].halt();
     model.isolate(Failed);
