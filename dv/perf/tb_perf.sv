@@ -5,8 +5,6 @@ module tb_perf;
   import tb_trm_pkg::*;
   import tb_perf_pkg::*;
 
-  timeunit 1ns; timeprecision 100ps;
-
   // Targets of the requirements
   localparam real InlinePutRateTarget = 0.48;
   localparam real BeatFillTarget = 0.95;
@@ -255,9 +253,10 @@ module tb_perf;
       .rsp_tx_poison_i(rsp_tx_poison)
   );
 
-  // Clock
+  // Clock, with its first rising edge after the power-on reset has fallen
   initial begin
     clk = 1'b0;
+    #1;
     forever #1 clk = ~clk;
   end
 
@@ -317,7 +316,7 @@ module tb_perf;
   task automatic power_on_reset();
     rst_n = 1'b1;
     sw.bus_idle();
-    #0.5 rst_n = 1'b0;
+    #1 rst_n = 1'b0;
     repeat (ResetCycles) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
