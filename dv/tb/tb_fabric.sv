@@ -361,6 +361,9 @@ module tb_fabric
     for (int traffic_class = 0; traffic_class < NumClasses; traffic_class++) begin
       for (int engine = 0; engine < NumEngines; engine++) begin
         fabric_queued += pending[traffic_class][engine].size();
+        delivering_beat[traffic_class][engine] = outgoing_beat[traffic_class][engine];
+        delivering_length[traffic_class][engine] = (outgoing[traffic_class][engine] == null) ?
+            0 : outgoing[traffic_class][engine].data.size();
       end
     end
   end

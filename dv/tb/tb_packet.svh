@@ -34,6 +34,14 @@ class tb_packet;
   endfunction
 endclass
 
+// When a packet between two nodes for a remote address was sent or delivered
+typedef struct {
+  bit [15:0]       initiator;
+  bit [15:0]       target;
+  addr_t           remote;
+  longint unsigned cycle;
+} tb_packet_time_t;
+
 // Checks every packet that leaves an engine, and pairs requests with responses
 class tb_packet_monitor;
   trm_pkt_hdr_t open_requests[bit [95:0]];
@@ -44,6 +52,8 @@ class tb_packet_monitor;
   int unsigned requests_seen;
   int unsigned responses_seen;
   int unsigned poisoned_beats;
+  tb_packet_time_t requests_sent_at[$];
+  tb_packet_time_t responses_delivered_at[$];
 
   function automatic bit [95:0] request_key(bit [15:0] initiator, trm_pkt_tag_t tag, addr_t remote);
     return {initiator, 16'(tag), remote};
@@ -154,6 +164,7 @@ class tb_packet_monitor;
 
     if (request) begin
       requests_seen++;
+      requests_sent_at.push_back('{hdr.src_node, hdr.dst_node, hdr.remote_addr, cycle});
       if (requests_between.exists({hdr.src_node, hdr.dst_node})) begin
         requests_between[{hdr.src_node, hdr.dst_node}]++;
       end else begin
@@ -180,7 +191,10 @@ class tb_packet_monitor;
   function automatic void on_delivered(tb_packet packet);
     trm_pkt_hdr_t hdr = packet.header();
     bit [95:0] key;
-    if (packet.traffic_class != ClassRequest) return;
+    if (packet.traffic_class != ClassRequest) begin
+      responses_delivered_at.push_back('{hdr.dst_node, hdr.src_node, hdr.remote_addr, cycle});
+      return;
+    end
     key = request_key(hdr.src_node, hdr.tag, hdr.remote_addr);
     if (open_requests.exists(key)) begin
       packet_error(packet, "a request with this tag and address is already open at the target");
@@ -239,6 +253,34 @@ class tb_packet_monitor;
       if (key[31:16] == engine) keys.push_back(key);
     end
     foreach (keys[k]) next_segment.delete(keys[k]);
+  endfunction
+
+  // First request sent, or last response delivered, between two nodes within a remote range
+  function automatic longint first_request(int unsigned initiator, int unsigned target,
+                                           addr_t addr, addr_t count);
+    longint first = -1;
+    foreach (requests_sent_at[k]) begin
+      if (requests_sent_at[k].initiator == initiator && requests_sent_at[k].target == target &&
+          requests_sent_at[k].remote >= addr && requests_sent_at[k].remote < addr + count &&
+          (first < 0 || requests_sent_at[k].cycle < first)) begin
+        first = requests_sent_at[k].cycle;
+      end
+    end
+    return first;
+  endfunction
+
+  function automatic longint last_response(int unsigned initiator, int unsigned target,
+                                           addr_t addr, addr_t count);
+    longint last = -1;
+    foreach (responses_delivered_at[k]) begin
+      if (responses_delivered_at[k].initiator == initiator &&
+          responses_delivered_at[k].target == target && responses_delivered_at[k].remote >= addr &&
+          responses_delivered_at[k].remote < addr + count &&
+          longint'(responses_delivered_at[k].cycle) > last) begin
+        last = responses_delivered_at[k].cycle;
+      end
+    end
+    return last;
   endfunction
 
   function automatic int unsigned requests_sent(int unsigned source, int unsigned destination);

@@ -1,7 +1,7 @@
 // Top-level test scenarios
 
 class tb_test;
-  virtual tb_ctrl_if ctrl;
+  virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl;
   tb_software sw[NumEngines];
   tb_model model;
   string name;
@@ -46,7 +46,7 @@ class tb_test;
   localparam int unsigned AreaReadOnly = 4;
   addr_t next_free[5][NumEngines];
 
-  function new(virtual tb_ctrl_if ctrl, tb_model model);
+  function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
     this.ctrl = ctrl;
     this.model = model;
     check_active = 1'b1;
@@ -477,6 +477,11 @@ class tb_test;
       "dest_failure": dest_failure();
       "command_checks": command_checks();
       "event_queues": event_queues();
+      "fail_notice_gated": fail_notice_gated();
+      "holdoff_idle": holdoff_idle();
+      "reset_mid_packet": reset_mid_packet();
+      "fence_table_full": fence_table_full();
+      "triggered_quiet": triggered_quiet();
       default: begin
         $display("FAIL %s unknown scenario '%s'", name, scenario);
         $fatal(1, "unknown scenario");
@@ -1123,5 +1128,295 @@ class tb_test;
     // Software reads the two events it kept
     software.event_consumed[Overflowing] = 1'b1;
     software.poll_once();
+  endtask
+  // Wait until a unit of an engine has dropped its clock enable
+  task automatic wait_gated(int unsigned engine, trm_unit_e unit, int unsigned limit);
+    int unsigned waited = 0;
+    while (clock_enables[engine][unit] !== 1'b0 && waited < limit) begin
+      wait_cycles(1);
+      waited++;
+    end
+    if (clock_enables[engine][unit] !== 1'b0) begin
+      tb_error($sformatf("node%0d: the %s enable did not drop within %0d cycles", node_of(engine),
+                         unit.name(), limit));
+    end
+  endtask
+
+  // A failure notice reaches an idle, gated engine, and software marks the node again after reset
+  task automatic fail_notice_gated();
+    localparam int unsigned Failed = 3;
+    localparam int unsigned Watched = 0;
+    localparam int unsigned NoticeCycles = 2000;
+    int unsigned accepted_before;
+    int unsigned sent_before;
+    tb_op later[$];
+    tb_op op;
+    bit failed;
+
+    // The engine is idle and its tracker gated before the notice
+    put(Watched, 0, 1, 500, op, 3);
+    sw[Watched].ring(0);
+    wait_done("a put before the engine goes idle");
+    wait_gated(Watched, UNIT_TRACKER, 5000);
+    tb_info($sformatf("node%0d enables %b before the notice", node_of(Watched),
+                      clock_enables[Watched]));
+    accepted_before = fail_notices_accepted[Watched];
+    sw[Failed].halt();
+    model.isolate(Failed);
+    fabric_fail_requests.push_back(Failed);
+    for (int unsigned waited = 0; waited < NoticeCycles; waited++) begin
+      if (fail_notices_accepted[Watched] != accepted_before) break;
+      wait_cycles(1);
+    end
+    if (fail_notices_accepted[Watched] == accepted_before) begin
+      tb_error($sformatf("node%0d: the gated engine did not take the failure notice in %0d cycles",
+                         node_of(Watched), NoticeCycles));
+    end
+    sw[Watched].read_fail_bit(node_of(Failed), failed);
+    if (!failed) begin
+      tb_error($sformatf("node%0d: FAIL_MAP does not mark node%0d after the notice",
+                         node_of(Watched), node_of(Failed)));
+    end
+
+    // A put to the failed node and a quiet behind it complete without a packet
+    sent_before = monitor.requests_sent(node_of(Watched), node_of(Failed));
+    put(Watched, 1, Failed, 300, op, 4);
+    later.push_back(op);
+    quiet(Watched, 1, op);
+    later.push_back(op);
+    sw[Watched].ring(1);
+    wait_ops(later, "put to the failed node and a quiet");
+
+    // Reset clears the map, and FAIL_SET marks the node again
+    tb_info($sformatf("resetting node%0d", node_of(Watched)));
+    sw[Watched].halt();
+    reset_engines(1 << Watched);
+    bring_up(Watched);
+    sw[Watched].read_fail_bit(node_of(Failed), failed);
+    if (failed) begin
+      tb_error($sformatf("node%0d: FAIL_MAP still marks node%0d after reset", node_of(Watched),
+                         node_of(Failed)));
+    end
+    sw[Watched].fail_set(node_of(Failed));
+    sw[Watched].read_fail_bit(node_of(Failed), failed);
+    if (!failed) begin
+      tb_error($sformatf("node%0d: FAIL_SET did not mark node%0d", node_of(Watched),
+                         node_of(Failed)));
+    end
+    put(Watched, 2, Failed, 300, op, 5);
+    later = '{op};
+    sw[Watched].ring(2);
+    wait_ops(later, "put to the node marked failed again");
+    if (monitor.requests_sent(node_of(Watched), node_of(Failed)) != sent_before) begin
+      tb_error($sformatf("node%0d sent a request to the failed node%0d", node_of(Watched),
+                         node_of(Failed)));
+    end
+    check_active = 1'b0;
+  endtask
+
+  // Events below the threshold, then silence: the holdoff interrupt comes while the engine idles
+  task automatic holdoff_idle();
+    localparam int unsigned EventQueue = 9;
+    localparam int unsigned Threshold = 4;
+    localparam int unsigned HoldoffUnits = 2;
+    localparam int unsigned Events = 2;
+
+    // The event counts at its write response, which can follow the landing by a few cycles
+    localparam int unsigned ResponseSlack = 8;
+    localparam int unsigned Earliest = HoldoffUnits * 256 + 1;
+    localparam int unsigned Latest = (HoldoffUnits + 1) * 256 + ResponseSlack;
+    tb_software software = sw[0];
+    addr_t base = EventArea + EventQueue * AreaStride;
+    longint unsigned first_landing;
+    longint unsigned last_landing;
+    longint unsigned delay;
+    logic [NumGatedUnits-1:0] dropped = '0;
+    bit event_unit_dropped = 1'b0;
+    tb_op op;
+
+    software.setup_event_queue(EventQueue, base, 4, Threshold, HoldoffUnits, 1'b1);
+    for (int unsigned k = 0; k < Events; k++) begin
+      software.post(0, command(OP_NOP, 0, EventQueue, -1, 1'b1), op);
+    end
+    software.ring(0);
+
+    // Watch the enables from the first event until well past the holdoff
+    while (!host_memory[0].landing_span(base, LineBytes, first_landing, last_landing)) begin
+      wait_cycles(1);
+    end
+    tb_info($sformatf("first event landed in cycle %0d", first_landing));
+    while (cycle < first_landing + 2 * Latest) begin
+      wait_cycles(1);
+      if (software.irq_pulses(EventQueue) == 0) begin
+        dropped |= ~clock_enables[0];
+        if (clock_enables[0][UNIT_EVENT] !== 1'b1) event_unit_dropped = 1'b1;
+      end
+    end
+    if (software.irq_pulses(EventQueue) != 1) begin
+      tb_error($sformatf("event queue %0d: %0d interrupts for %0d events under a threshold of %0d",
+                         EventQueue, software.irq_pulses(EventQueue), Events, Threshold));
+    end else begin
+      delay = irq_last_cycle[0][EventQueue] - first_landing;
+      tb_info($sformatf("holdoff interrupt %0d cycles after the first event, allowed %0d to %0d",
+                        delay, Earliest, Latest));
+      if (delay < Earliest || delay > Latest) begin
+        tb_error($sformatf("event queue %0d: holdoff interrupt %0d cycles after the first event",
+                           EventQueue, delay));
+      end
+    end
+    if (event_unit_dropped) begin
+      tb_error("the event unit dropped its enable while its holdoff timer ran");
+    end
+    if (dropped == '0) begin
+      tb_error("no unit dropped its enable during the silence, so gating was not exercised");
+    end
+    tb_info($sformatf("enables dropped during the holdoff: %b", dropped));
+  endtask
+
+  // Reset one engine while the fabric is part way through delivering it a request
+  task automatic reset_mid_packet();
+    localparam int unsigned Victim = 2;
+    localparam int unsigned SearchCycles = 20000;
+    int unsigned waited = 0;
+    bit found = 1'b0;
+    check_active = 1'b0;
+
+    // The victim's own puts, then long puts to it from every other engine
+    traffic_round(Victim, Victim, 2);
+    traffic_running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      if (engine != Victim) begin
+        traffic_running++;
+        fork
+          begin
+            for (int unsigned round = 0; round < 4 && avoid_target != Victim; round++) begin
+              tb_op op;
+              for (int unsigned queue = 0; queue < 3; queue++) begin
+                put(index, queue, Victim, random_range(5000, 12000), op, -1, 1'b1, RegionMain,
+                    1'b1);
+                sw[index].ring(queue);
+              end
+              wait_cycles(random_range(50, 300));
+            end
+            traffic_running--;
+          end
+        join_none
+      end
+    end
+
+    // A request beat past the header, with more to come, is in the victim's port
+    while (!found && waited < SearchCycles) begin
+      wait_cycles(1);
+      waited++;
+      found = delivering_length[ClassRequest][Victim] >= 6 &&
+          delivering_beat[ClassRequest][Victim] >= 2 &&
+          delivering_beat[ClassRequest][Victim] + 3 <= delivering_length[ClassRequest][Victim];
+    end
+    if (!found) begin
+      tb_error($sformatf("node%0d never received a request of six beats or more", node_of(Victim)));
+      return;
+    end
+    tb_info($sformatf("resetting node%0d after beat %0d of a %0d-beat request", node_of(Victim),
+                      delivering_beat[ClassRequest][Victim],
+                      delivering_length[ClassRequest][Victim]));
+    avoid_target = Victim;
+    sw[Victim].halt();
+    reset_engines(1 << Victim);
+    bring_up(Victim);
+
+    // The new session works both ways while the others finish
+    traffic_round(Victim, Victim, 3);
+    while (traffic_running != 0) wait_cycles(1);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      tb_op op;
+      if (engine == Victim) continue;
+      sw[engine].fail_clear(node_of(Victim));
+      put(engine, 3, Victim, random_range(5000, 12000), op, 7);
+      sw[engine].ring(3);
+    end
+    wait_done("traffic after the reset in mid-packet");
+  endtask
+
+  // A fence on a queue with more destinations in use than its table holds waits for the queue
+  task automatic fence_table_full();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Queue = 0;
+    localparam int unsigned Rounds = 3;
+    int unsigned destinations = NumEngines;
+    if (destinations <= DestEntries) begin
+      tb_error($sformatf("%0d destinations do not overflow a table of %0d entries", destinations,
+                         DestEntries));
+      return;
+    end
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      tb_op earlier[$];
+      tb_op later[$];
+      tb_op op;
+      longint last_ack = -1;
+      longint first_after = -1;
+
+      // Puts to every node, a long one to the last, then the fence and a put to each again
+      for (int unsigned target = 0; target < destinations; target++) begin
+        put(Initiator, Queue, target, (target == destinations - 1) ? 20000 : random_length(3000),
+            op, 10);
+        earlier.push_back(op);
+      end
+      fence(Initiator, Queue, op);
+      for (int unsigned target = 0; target < destinations; target++) begin
+        put(Initiator, Queue, target, random_length(3000), op, 10);
+        later.push_back(op);
+      end
+      sw[Initiator].ring(Queue);
+      wait_ops(later, "puts after a fence on a full destination table");
+
+      // Every post-fence request left after the last pre-fence acknowledgement
+      foreach (earlier[k]) begin
+        longint ack = monitor.last_response(node_of(Initiator), earlier[k].cmd.dest,
+                                            earlier[k].cmd.remote_addr, earlier[k].cmd.length);
+        if (ack > last_ack) last_ack = ack;
+      end
+      foreach (later[k]) begin
+        longint sent = monitor.first_request(node_of(Initiator), later[k].cmd.dest,
+                                             later[k].cmd.remote_addr, later[k].cmd.length);
+        if (sent >= 0 && (first_after < 0 || sent < first_after)) first_after = sent;
+      end
+      tb_info($sformatf({"round %0d: last pre-fence acknowledgement in cycle %0d, ",
+                         "first post-fence request in cycle %0d"}, round, last_ack, first_after));
+      if (last_ack < 0 || first_after < 0) begin
+        tb_error($sformatf("round %0d: packets of the fenced puts were not seen", round));
+      end else if (first_after <= last_ack) begin
+        tb_error($sformatf("round %0d: a post-fence request left before the whole queue completed",
+                           round));
+      end
+    end
+    wait_done("fences on a full destination table");
+  endtask
+
+  // Triggered puts whose threshold has passed, then a quiet and a fence behind them
+  task automatic triggered_quiet();
+    localparam int unsigned TriggerCounter = 12;
+    trm_cmd_t cmd;
+    tb_op op;
+
+    // Released at once, then a quiet that must complete after it
+    cmd = prepare_put(0, 0, 1, 3000, 3);
+    cmd.flags.triggered = 1'b1;
+    cmd.payload[PayThresholdLsb+:64] = model.success[0][TriggerCounter];
+    cmd.payload[PayTriggerCounterLsb+:16] = 16'(TriggerCounter);
+    sw[0].post(0, cmd, op);
+    quiet(0, 0, op);
+
+    // Released at once, then a fence and a put to the same node
+    cmd = prepare_put(0, 1, 2, 5000, 3);
+    cmd.flags.triggered = 1'b1;
+    cmd.payload[PayThresholdLsb+:64] = model.success[0][TriggerCounter] - 1;
+    cmd.payload[PayTriggerCounterLsb+:16] = 16'(TriggerCounter);
+    sw[0].post(1, cmd, op);
+    fence(0, 1, op);
+    put(0, 1, 2, 2000, op, 3);
+    sw[0].ring(0);
+    sw[0].ring(1);
+    wait_done("triggered puts followed by a quiet and a fence");
   endtask
 endclass

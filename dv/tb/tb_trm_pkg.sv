@@ -3,8 +3,12 @@
 package tb_trm_pkg;
   import trm_pkg::*;
 
-  // Engines and nodes
+  // Engines and nodes; one test needs a fifth node to overflow a destination table
+`ifdef TB_FIVE_ENGINES
+  localparam int unsigned NumEngines = 5;
+`else
   localparam int unsigned NumEngines = 4;
+`endif
   localparam int unsigned FirstNode = 1;
   localparam int unsigned LineBytes = 64;
   localparam int unsigned LineShift = 6;
@@ -69,8 +73,16 @@ package tb_trm_pkg;
   bit engine_failed[NumEngines];
   int unsigned fail_notices_accepted[NumEngines];
 
-  // MSI-X model: interrupt pulses by engine and event queue
+  // MSI-X model: interrupt pulses by engine and event queue, and the cycle of the last one
   int unsigned irq_count[NumEngines][NumEventQueues];
+  longint unsigned irq_last_cycle[NumEngines][NumEventQueues];
+
+  // Clock enables of every engine as seen on its port in the last cycle
+  logic [NumGatedUnits-1:0] clock_enables[NumEngines];
+
+  // Packet that the fabric is delivering to each engine: beats accepted and beats in all
+  int unsigned delivering_beat[NumClasses][NumEngines];
+  int unsigned delivering_length[NumClasses][NumEngines];
 
   // Open work in the outside models, for the watchdog report
   int unsigned host_open_writes[NumEngines];

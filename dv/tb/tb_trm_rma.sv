@@ -4,8 +4,6 @@ module tb_trm_rma;
   import trm_pkg::*;
   import tb_trm_pkg::*;
 
-  timeunit 1ns; timeprecision 100ps;
-
   logic clk;
   logic [NumEngines-1:0] rst_n;
 
@@ -54,9 +52,10 @@ module tb_trm_rma;
 
   assign rst_n = u_ctrl.rst_n;
 
-  // Clock
+  // Clock, with its first rising edge after the power-on reset has fallen
   initial begin
     clk = 1'b0;
+    #1;
     forever #1 clk = ~clk;
   end
 
@@ -222,9 +221,13 @@ module tb_trm_rma;
     always @(posedge clk) begin
       if (rst_n[engine]) begin
         for (int event_queue = 0; event_queue < NumEventQueues; event_queue++) begin
-          if (irq[event_queue] === 1'b1) irq_count[engine][event_queue]++;
+          if (irq[event_queue] === 1'b1) begin
+            irq_count[engine][event_queue]++;
+            irq_last_cycle[engine][event_queue] = cycle;
+          end
         end
       end
+      clock_enables[engine] = clk_en;
     end
 
     // Slave side of the AXI4-Lite port, sampled at the clock edge
@@ -397,10 +400,13 @@ module tb_trm_rma;
     test.sw[1] = new(1, gen_engine[1].u_axil, model);
     test.sw[2] = new(2, gen_engine[2].u_axil, model);
     test.sw[3] = new(3, gen_engine[3].u_axil, model);
+`ifdef TB_FIVE_ENGINES
+    test.sw[4] = new(4, gen_engine[4].u_axil, model);
+`endif
     for (int engine = 0; engine < NumEngines; engine++) test.sw[engine].bus_idle();
     progress_cycle = 0;
     watchdog_armed = 1'b1;
-    #0.5 u_ctrl.rst_n = '0;
+    #1 u_ctrl.rst_n = '0;
     test.run();
   end
 endmodule
