@@ -2,18 +2,29 @@
 
 module tb_trm_counter;
   import trm_pkg::*;
+  import tb_trm_counter_pkg::*;
 
   localparam int unsigned PhaseCycles = 1000;
-  localparam int unsigned WatchdogCycles = 2000;
+  localparam int unsigned WatchdogCycles = 4000;
   localparam int unsigned UsedCounters = 12;
   localparam int unsigned StreamCycles = 400;
   localparam int unsigned PipelineCycles = 2;
+  localparam int unsigned QuietCycles = 20000;
+
+  // A post released at once reaches the release port within this many cycles
+  localparam int unsigned ReleaseLatency = 16;
+
+  // A walk adds at most this many cycles for every list node it passes
+  localparam int unsigned WalkCyclesPerNode = 2;
 
   // Register offsets of a counter, as the specification lists them
   localparam logic [3:0] OffSuccessLo = 4'h0;
   localparam logic [3:0] OffSuccessHi = 4'h4;
   localparam logic [3:0] OffFailureLo = 4'h8;
   localparam logic [3:0] OffFailureHi = 4'hC;
+
+  localparam count_t FarAhead = 64'h0000_0100_0000_0000;
+  localparam count_t AllOnes = '1;
 
   logic clk_i;
   logic unit_clk;
@@ -72,17 +83,15 @@ module tb_trm_counter;
   );
 
   // ---------------------------------------------------------------------------
-  // Model of the counters and of the register halves
+  // Test state
   // ---------------------------------------------------------------------------
 
-  typedef struct packed {
-    logic        write;
-    logic [19:0] addr;
-    logic [31:0] wdata;
-    logic        check;
-    logic [31:0] expect_rdata;
-    logic        expect_error;
-  } reg_op_t;
+  typedef struct {
+    int unsigned       id;
+    logic [QueueW-1:0] queue;
+  } open_post_t;
+
+  counter_model model;
 
   string testname;
   int unsigned cycles;
@@ -95,23 +104,20 @@ module tb_trm_counter;
   bit software_running;
   bit stream_cpl;
   bit stream_cmd;
+  bit holding_releases;
 
-  logic [63:0] success[NumCounters];
-  logic [63:0] failure[NumCounters];
   int unsigned used_counter[UsedCounters];
-  bit held_valid;
-  logic [19:0] held_addr;
-  logic [31:0] held_low;
-  bit capture_valid;
-  logic [19:0] capture_addr;
-  logic [31:0] capture_high;
   reg_op_t reg_ops[$];
   reg_op_t reg_inflight[$];
-  logic [QueueW-1:0] posts_open[$];
+  open_post_t posts_open[$];
+  trm_ctr_cmd_t cmd_script[$];
+  trm_cpl_t cpl_script[$];
+  int unsigned next_id;
 
   int unsigned cpl_rate;
   int unsigned cmd_rate;
   int unsigned post_ready_rate;
+  int unsigned release_rate;
   int unsigned same_counter_rate;
 
   int unsigned completions;
@@ -121,6 +127,11 @@ module tb_trm_counter;
   int unsigned back_to_back;
   int unsigned last_index;
   longint unsigned last_update;
+  longint unsigned post_waits;
+  longint unsigned first_release_at;
+  longint unsigned accepted_at[int unsigned];
+  longint unsigned released_at[int unsigned];
+  longint unsigned done_at[int unsigned];
 
   task automatic fail(string message);
     errors++;
@@ -143,98 +154,8 @@ module tb_trm_counter;
     busy_until  = now + PipelineCycles;
   endfunction
 
-  task automatic model_completion(trm_cpl_t cpl);
-    int unsigned index;
-    completions++;
-    if (!cpl.counter.enable) return;
-    index = int'(cpl.counter.index);
-    if (index >= NumCounters) return;
-    note_update(index);
-    if (cpl.status == ST_OK) begin
-      success[index] = success[index] + 64'd1;
-    end else begin
-      failure[index] = failure[index] + 64'd1;
-    end
-  endtask
-
-  task automatic model_command(trm_ctr_cmd_t cmd);
-    int unsigned index;
-    logic [63:0] value;
-    index = int'(cmd.cmd.counter.index);
-    value = cmd.cmd.payload[63:0];
-    case (cmd.kind)
-      CTR_CMD_POST: begin
-        posts++;
-        posts_open.push_back(cmd.queue);
-      end
-      CTR_CMD_ADD: begin
-        commands++;
-        if (index < NumCounters) begin
-          note_update(index);
-          success[index] = success[index] + value;
-        end
-      end
-      CTR_CMD_SET: begin
-        commands++;
-        if (index < NumCounters) begin
-          note_update(index);
-          success[index] = value;
-        end
-      end
-      default: ;
-    endcase
-  endtask
-
-  function automatic logic [63:0] counter_value(int unsigned index, bit is_failure);
-    return is_failure ? failure[index] : success[index];
-  endfunction
-
-  // Apply one accepted register access and work out its read value
-  task automatic model_register(inout reg_op_t op);
-    int unsigned index;
-    bit is_failure;
-    bit high;
-    logic [19:0] low_addr;
-    index = int'(op.addr) / 16;
-    is_failure = op.addr[3];
-    high = op.addr[2];
-    low_addr = op.addr & ~20'h4;
-    op.expect_error = (index >= NumCounters) || (op.addr[1:0] != 2'b00);
-    op.expect_rdata = '0;
-    if (op.expect_error) return;
-    if (!op.write) begin
-      if (!high) begin
-        op.expect_rdata = counter_value(index, is_failure) [31:0];
-        capture_valid = 1'b1;
-        capture_addr = low_addr;
-        capture_high = counter_value(index, is_failure) [63:32];
-      end else if (capture_valid && capture_addr == low_addr) begin
-        op.expect_rdata = capture_high;
-        capture_valid   = 1'b0;
-      end else begin
-        op.expect_rdata = counter_value(index, is_failure) [63:32];
-      end
-      return;
-    end
-    if (!high) begin
-      held_valid = 1'b1;
-      held_addr  = low_addr;
-      held_low   = op.wdata;
-      return;
-    end
-    begin
-      logic [63:0] value;
-      value = counter_value(index, is_failure);
-      value[63:32] = op.wdata;
-      if (held_valid && held_addr == low_addr) value[31:0] = held_low;
-      held_valid = 1'b0;
-      if (is_failure) failure[index] = value;
-      else success[index] = value;
-    end
-  endtask
-
   // ---------------------------------------------------------------------------
-  // Stimulus and checks, in the order of the unit's acceptance
+  // Stimulus
   // ---------------------------------------------------------------------------
 
   function automatic int unsigned pick_counter();
@@ -242,7 +163,7 @@ module tb_trm_counter;
     return used_counter[$urandom_range(UsedCounters-1)];
   endfunction
 
-  function automatic logic [63:0] random_value();
+  function automatic count_t random_value();
     case ($urandom_range(
         3
     ))
@@ -253,57 +174,180 @@ module tb_trm_counter;
     endcase
   endfunction
 
-  function automatic trm_cpl_t random_cpl();
+  function automatic trm_cpl_t make_cpl(int unsigned index, bit ok);
     trm_cpl_t cpl;
     cpl = '0;
     cpl.event_type = EV_COMPLETION;
     cpl.opcode = trm_opcode_e'($urandom_range(1, 5));
-    cpl.status = chance(70) ? ST_OK : trm_status_e'($urandom_range(1, 13));
+    cpl.status = ok ? ST_OK : trm_status_e'($urandom_range(1, 13));
     cpl.queue = QueueW'($urandom());
     cpl.ring_index = 16'($urandom());
-    cpl.counter.enable = chance(90);
-    cpl.counter.index = 11'(pick_counter());
+    cpl.counter.enable = 1'b1;
+    cpl.counter.index = 11'(index);
     cpl.event_queue = 8'($urandom());
     cpl.length = $urandom();
     return cpl;
   endfunction
 
-  function automatic trm_ctr_cmd_t random_cmd();
+  function automatic trm_cpl_t random_cpl();
+    trm_cpl_t cpl;
+    cpl = make_cpl(pick_counter(), chance(70));
+    cpl.counter.enable = chance(90);
+    return cpl;
+  endfunction
+
+  function automatic trm_ctr_cmd_t make_update(int unsigned index, bit set, count_t value);
     trm_ctr_cmd_t cmd;
     cmd = '0;
-    case ($urandom_range(
-        9
-    ))
-      0, 1: cmd.kind = CTR_CMD_POST;
-      2: cmd.kind = CTR_CMD_SET;
-      default: cmd.kind = CTR_CMD_ADD;
-    endcase
-    cmd.cmd.opcode = (cmd.kind == CTR_CMD_SET) ? OP_CTR_SET : OP_CTR_ADD;
-    cmd.cmd.counter.enable = 1'b0;
-    cmd.cmd.counter.index = 11'(pick_counter());
-    cmd.cmd.payload[63:0] = random_value();
-    cmd.cmd.payload[PayThresholdLsb+:64] = random_value();
+    cmd.kind = set ? CTR_CMD_SET : CTR_CMD_ADD;
+    cmd.cmd.opcode = set ? OP_CTR_SET : OP_CTR_ADD;
+    cmd.cmd.counter.index = 11'(index);
+    cmd.cmd.payload[63:0] = value;
+    cmd.cmd.payload[PayThresholdLsb+:64] = {$urandom(), $urandom()};
     cmd.queue = QueueW'($urandom());
     cmd.ring_index = 16'($urandom());
     return cmd;
   endfunction
 
+  // A triggered command carries its post number in the low local address
+  function automatic trm_ctr_cmd_t make_post(int unsigned index, count_t threshold,
+                                             logic [QueueW-1:0] queue);
+    trm_ctr_cmd_t cmd;
+    cmd = '0;
+    cmd.kind = CTR_CMD_POST;
+    cmd.cmd.opcode = trm_opcode_e'($urandom_range(1, 5));
+    cmd.cmd.flags.triggered = 1'b1;
+    cmd.cmd.dest = 16'($urandom());
+    cmd.cmd.length = $urandom();
+    cmd.cmd.local_addr = {$urandom(), 32'(next_id)};
+    cmd.cmd.remote_addr = {$urandom(), $urandom()};
+    cmd.cmd.rkey = $urandom();
+    cmd.cmd.counter.enable = chance(50);
+    cmd.cmd.counter.index = 11'($urandom());
+    cmd.cmd.event_queue = 8'($urandom());
+    cmd.cmd.payload[127:0] = {$urandom(), $urandom(), $urandom(), $urandom()};
+    cmd.cmd.payload[PayThresholdLsb+:64] = threshold;
+    cmd.cmd.payload[PayTriggerCounterLsb+:16] = 16'(index);
+    cmd.queue = queue;
+    cmd.ring_index = 16'($urandom());
+    next_id++;
+    return cmd;
+  endfunction
+
+  // Thresholds near the count, on the list ends and between them
+  function automatic count_t random_threshold(int unsigned index);
+    count_t base;
+    int unsigned listed;
+    base   = model.success[index];
+    listed = model.lists[index].size();
+    case ($urandom_range(
+        19
+    ))
+      0, 1: return base - 64'($urandom_range(3));
+      2: return base;
+      3: return base + FarAhead;
+      4, 5, 6: begin
+        if (listed == 0) return base + 64'd1;
+        return model.posts[model.lists[index][$urandom_range(listed-1)]].threshold;
+      end
+      default: return base + 64'($urandom_range(1, 12));
+    endcase
+  endfunction
+
+  // Release a counter's whole list when most slots are in use, because a post
+  // that waits for a slot holds back every command behind it
+  function automatic trm_ctr_cmd_t relieve_slots();
+    int unsigned fullest;
+    fullest = used_counter[0];
+    foreach (used_counter[i]) begin
+      if (model.lists[used_counter[i]].size() > model.lists[fullest].size()) begin
+        fullest = used_counter[i];
+      end
+    end
+    return make_update(fullest, 1'b1, AllOnes);
+  endfunction
+
+  function automatic trm_ctr_cmd_t random_cmd();
+    int unsigned index;
+    int unsigned in_use;
+    index  = pick_counter();
+    in_use = model.listed_total() + model.owed_total_count() + posts_open.size();
+    case ($urandom_range(
+        9
+    ))
+      0, 1, 2: begin
+        if (in_use >= NumTriggered * 3 / 4) return relieve_slots();
+        return make_post(index, random_threshold(index), QueueW'($urandom()));
+      end
+      3: return make_update(index, 1'b1, chance(50) ? random_value() : model.success[index] - 2);
+      default:
+      return make_update(index, 1'b0, chance(80) ? 64'($urandom_range(3)) : random_value());
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Driver and checks, in the order of the unit's acceptance
+  // ---------------------------------------------------------------------------
+
+  task automatic take_command(trm_ctr_cmd_t cmd);
+    post_kind_e  kind;
+    int unsigned index;
+    index = int'(cmd.cmd.counter.index);
+    if (cmd.kind == CTR_CMD_POST) begin
+      posts++;
+      posts_open.push_back('{id: cmd.cmd.local_addr[31:0], queue: cmd.queue});
+      accepted_at[cmd.cmd.local_addr[31:0]] = now;
+    end else begin
+      commands++;
+      if (index < NumCounters) note_update(index);
+    end
+    model.command(cmd, kind);
+  endtask
+
+  task automatic take_post_done(logic [QueueW-1:0] queue);
+    int found;
+    found = -1;
+    foreach (posts_open[i]) begin
+      if (found < 0 && posts_open[i].queue == queue) found = i;
+    end
+    if (found < 0) begin
+      fail($sformatf("post done for queue %0d with no post open", queue));
+    end else begin
+      done_at[posts_open[found].id] = now;
+      posts_open.delete(found);
+    end
+  endtask
+
+  task automatic take_release(trm_release_t command);
+    string problem;
+    problem = model.take_release(command);
+    if (problem != "") fail(problem);
+    released_at[command.cmd.local_addr[31:0]] = now;
+    if (first_release_at == 0) first_release_at = now;
+  endtask
+
   always @(posedge clk_i) begin
     if (rst_ni && !resetting) begin
       if (cpl_valid_i && cpl_ready_o) begin
-        model_completion(cpl_i);
+        completions++;
+        if (cpl_i.counter.enable && int'(cpl_i.counter.index) < NumCounters) begin
+          note_update(int'(cpl_i.counter.index));
+        end
+        model.completion(cpl_i);
         last_progress = now;
       end
       if (ctr_cmd_valid_i && ctr_cmd_ready_o) begin
-        model_command(ctr_cmd_i);
+        take_command(ctr_cmd_i);
         last_progress = now;
+      end else if (ctr_cmd_valid_i && ctr_cmd_i.kind == CTR_CMD_POST) begin
+        post_waits++;
       end
 
       // Register accesses, ordered after updates of the same cycle
       if (reg_req_valid_i && reg_req_ready_o) begin
         reg_op_t op;
         op = reg_ops.pop_front();
-        model_register(op);
+        model.register_access(op);
         reg_inflight.push_back(op);
       end
       if (reg_rsp_valid_o) begin
@@ -324,35 +368,37 @@ module tb_trm_counter;
         end
       end
 
-      // Every post is answered once, in order, and nothing is released
+      // Every post is reported once, and every release is owed
       if (post_done_valid_o && post_done_ready_i) begin
         last_progress = now;
-        if (posts_open.size() == 0) begin
-          fail("post done with no post");
-        end else begin
-          logic [QueueW-1:0] queue;
-          queue = posts_open.pop_front();
-          if (post_done_queue_o !== queue) begin
-            fail($sformatf("post done for queue %0d, expected %0d", post_done_queue_o, queue));
-          end
-        end
+        take_post_done(post_done_queue_o);
       end
-      if (release_valid_o !== 1'b0) fail("a release appeared");
+      if (release_valid_o && release_ready_i) begin
+        last_progress = now;
+        take_release(release_o);
+      end
       if (err_o !== '0) fail("unexpected error report");
 
       // Drive the next cycle
       if (!cpl_valid_i || cpl_ready_o) begin
-        cpl_valid_i <= generating && (stream_cpl || chance(cpl_rate));
-        cpl_i <= random_cpl();
+        if (cpl_script.size() != 0) begin
+          cpl_valid_i <= 1'b1;
+          cpl_i <= cpl_script.pop_front();
+        end else begin
+          cpl_valid_i <= generating && (stream_cpl || chance(cpl_rate));
+          cpl_i <= random_cpl();
+        end
       end
       if (!ctr_cmd_valid_i || ctr_cmd_ready_o) begin
-        ctr_cmd_valid_i <= generating && (stream_cmd || chance(cmd_rate));
-        ctr_cmd_i <= random_cmd();
-        if (stream_cmd) begin
-          trm_ctr_cmd_t cmd;
-          cmd = random_cmd();
-          cmd.kind = CTR_CMD_ADD;
-          ctr_cmd_i <= cmd;
+        if (cmd_script.size() != 0) begin
+          ctr_cmd_valid_i <= 1'b1;
+          ctr_cmd_i <= cmd_script.pop_front();
+        end else if (stream_cmd) begin
+          ctr_cmd_valid_i <= generating;
+          ctr_cmd_i <= make_update(pick_counter(), 1'b0, random_value());
+        end else begin
+          ctr_cmd_valid_i <= generating && chance(cmd_rate);
+          ctr_cmd_i <= random_cmd();
         end
       end
       if (!reg_req_valid_i || reg_req_ready_o) begin
@@ -370,7 +416,7 @@ module tb_trm_counter;
         end
       end
       post_done_ready_i <= chance(post_ready_rate);
-      release_ready_i   <= chance(50);
+      release_ready_i   <= chance(release_rate);
     end
   end
 
@@ -423,10 +469,15 @@ module tb_trm_counter;
     now++;
     if (rst_ni && !resetting) begin
       bit busy;
-      busy = (posts_open.size() != 0) || (reg_inflight.size() != 0) || (busy_until >= now);
-      if (busy && idle_o) fail("idle with work in the pipeline");
-      if ((posts_open.size() != 0 || reg_inflight.size() != 0)
-          && now - last_progress > longint'(WatchdogCycles)) begin
+      bit waiting;
+      busy = (posts_open.size() != 0) || (reg_inflight.size() != 0) || (busy_until >= now)
+             || (model.owed_total_count() != 0);
+      if (busy && idle_o) fail("idle with work outstanding");
+      if (release_valid_o && idle_o) fail("idle with a release offered");
+      waiting = (posts_open.size() != 0) || (reg_inflight.size() != 0)
+                || (!holding_releases && model.owed_total_count() != 0);
+      if (!waiting || holding_releases) last_progress = now;
+      if (now - last_progress > longint'(WatchdogCycles)) begin
         $display("FAIL %s no progress for %0d cycles", testname, WatchdogCycles);
         $fatal(1);
       end
@@ -434,7 +485,7 @@ module tb_trm_counter;
   end
 
   // ---------------------------------------------------------------------------
-  // Sequences
+  // Common sequences
   // ---------------------------------------------------------------------------
 
   initial begin
@@ -458,6 +509,53 @@ module tb_trm_counter;
     if (waited == 2000) fail("register accesses did not finish");
   endtask
 
+  // Wait until the scripts are taken
+  task automatic settle_scripts();
+    int unsigned waited;
+    waited = 0;
+    while ((cmd_script.size() != 0 || cpl_script.size() != 0 || ctr_cmd_valid_i || cpl_valid_i)
+           && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (waited == QuietCycles) fail("scripted inputs were not taken");
+  endtask
+
+  // Wait until every post taken is reported
+  task automatic settle_posts();
+    int unsigned waited;
+    settle_scripts();
+    waited = 0;
+    while (posts_open.size() != 0 && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (posts_open.size() != 0) fail($sformatf("%0d posts not reported", posts_open.size()));
+  endtask
+
+  // Wait until every post is reported, every owed release taken and the
+  // unit idle
+  task automatic settle(string when);
+    int unsigned waited;
+    settle_scripts();
+    settle_registers();
+    waited = 0;
+    while ((posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o)
+           && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o) begin
+      fail($sformatf(
+           "%s: %0d posts open, %0d releases owed, idle %b",
+           when,
+           posts_open.size(),
+           model.owed_total_count(),
+           idle_o
+           ));
+    end
+  endtask
+
   // Set every counter in use, as software must after a reset
   task automatic set_counters();
     for (int unsigned i = 0; i < UsedCounters; i++) begin
@@ -479,18 +577,22 @@ module tb_trm_counter;
     settle_registers();
   endtask
 
+  // Release everything listed with a set to the largest count
+  task automatic flush_lists();
+    for (int unsigned i = 0; i < UsedCounters; i++) begin
+      cmd_script.push_back(make_update(used_counter[i], 1'b1, AllOnes));
+    end
+    settle("flushing the lists");
+    if (model.listed_total() != 0) fail("operations still listed after the flush");
+  endtask
+
   task automatic drain();
-    int unsigned waited;
     generating = 1'b0;
     software_running = 1'b0;
     post_ready_rate = 100;
-    settle_registers();
-    waited = 0;
-    while ((posts_open.size() != 0 || !idle_o) && waited < 1000) begin
-      @(negedge clk_i);
-      waited++;
-    end
-    if (posts_open.size() != 0 || !idle_o) fail("posts outstanding or busy after draining");
+    if (release_rate == 0) release_rate = 50;
+    holding_releases = 1'b0;
+    flush_lists();
   endtask
 
   task automatic check_quiet(string when);
@@ -510,8 +612,9 @@ module tb_trm_counter;
     reg_ops.delete();
     reg_inflight.delete();
     posts_open.delete();
-    held_valid = 1'b0;
-    capture_valid = 1'b0;
+    cmd_script.delete();
+    cpl_script.delete();
+    model.reset();
     repeat (length) begin
       @(negedge clk_i);
       check_quiet("in reset");
@@ -524,6 +627,7 @@ module tb_trm_counter;
     cpl_rate = 10 + 30 * $urandom_range(3);
     cmd_rate = 10 + 30 * $urandom_range(3);
     post_ready_rate = 20 + 25 * $urandom_range(3);
+    release_rate = 10 + 30 * $urandom_range(3);
     same_counter_rate = 20 * $urandom_range(4);
   endtask
 
@@ -551,56 +655,36 @@ module tb_trm_counter;
 
   function automatic string progress();
     return $sformatf(
-        "%0d completions, %0d commands, %0d posts, %0d back to back, %0d registers",
+        "%0d completions, %0d commands, %0d posts, %0d released, %0d back to back, %0d registers",
         completions,
         commands,
         posts,
+        model.released,
         back_to_back,
         reg_done
     );
   endfunction
 
-  initial begin
-    if (!$value$plusargs("testname=%s", testname)) testname = "tb_trm_counter";
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
-    $display("%s: %0d cycles, %0d counters", testname, cycles, NumCounters);
-    errors = 0;
-    now = 0;
-    last_progress = 0;
-    busy_until = 0;
-    generating = 1'b0;
-    software_running = 1'b0;
-    stream_cpl = 1'b0;
-    stream_cmd = 1'b0;
-    resetting = 1'b0;
-    clk_en_i = 1'b1;
-    cpl_valid_i = 1'b0;
-    cpl_i = '0;
-    ctr_cmd_valid_i = 1'b0;
-    ctr_cmd_i = '0;
-    reg_req_valid_i = 1'b0;
-    reg_req_i = '0;
-    post_done_ready_i = 1'b0;
-    release_ready_i = 1'b0;
-    held_valid = 1'b0;
-    capture_valid = 1'b0;
-    completions = 0;
-    commands = 0;
-    posts = 0;
-    reg_done = 0;
-    back_to_back = 0;
-    last_update = 0;
-    for (int unsigned i = 0; i < UsedCounters; i++) begin
-      used_counter[i] = (i == 0) ? NumCounters - 1 : $urandom_range(NumCounters - 2);
+  // Every way of storing a post is taken
+  task automatic check_post_kinds();
+    string names[POST_KINDS] = '{"at once", "first", "append", "prepend", "walk"};
+    $display("%s: posts released at once %0d, first %0d, appended %0d, prepended %0d, walked %0d",
+             testname, model.post_kinds[POST_AT_ONCE], model.post_kinds[POST_FIRST],
+             model.post_kinds[POST_APPEND], model.post_kinds[POST_PREPEND],
+             model.post_kinds[POST_MIDDLE]);
+    $display("%s: %0d released by runs, longest run %0d", testname, model.run_releases,
+             model.longest_run);
+    for (int unsigned k = 0; k < POST_KINDS; k++) begin
+      if (model.post_kinds[k] == 0) fail($sformatf("no post stored %s", names[k]));
     end
-    last_index = used_counter[0];
-    new_phase();
-    rst_ni = 1'b0;
-    repeat (4) @(negedge clk_i);
-    check_quiet("in reset");
-    rst_ni = 1'b1;
-    set_counters();
+  endtask
 
+  // ---------------------------------------------------------------------------
+  // Random traffic
+  // ---------------------------------------------------------------------------
+
+  task automatic run_random();
+    set_counters();
     for (int unsigned round = 0; round < 2; round++) begin
       generating = 1'b1;
       software_running = 1'b1;
@@ -644,9 +728,457 @@ module tb_trm_counter;
         set_counters();
       end
     end
+    if (back_to_back == 0) fail("no back-to-back updates of one counter");
+    check_post_kinds();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed cases of triggered operations
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [QueueW-1:0] any_queue();
+    return QueueW'($urandom());
+  endfunction
+
+  function automatic int unsigned post_on_queue(int unsigned index, count_t threshold,
+                                                logic [QueueW-1:0] queue);
+    trm_ctr_cmd_t cmd;
+    cmd = make_post(index, threshold, queue);
+    cmd_script.push_back(cmd);
+    return cmd.cmd.local_addr[31:0];
+  endfunction
+
+  function automatic int unsigned post_to(int unsigned index, count_t threshold);
+    return post_on_queue(index, threshold, any_queue());
+  endfunction
+
+  task automatic add_to(int unsigned index, count_t value);
+    cmd_script.push_back(make_update(index, 1'b0, value));
+  endtask
+
+  task automatic set_to(int unsigned index, count_t value);
+    cmd_script.push_back(make_update(index, 1'b1, value));
+  endtask
+
+  task automatic write_success(int unsigned index, count_t value);
+    access (1'b1, reg_addr(index, OffSuccessLo), value[31:0]);
+    access (1'b1, reg_addr(index, OffSuccessHi), value[63:32]);
+    settle_registers();
+  endtask
+
+  // Posts out of threshold order racing adds and completions on one counter
+  task automatic case_race();
+    int unsigned rounds;
+    rounds = 8;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      int unsigned index;
+      index = used_counter[round%UsedCounters];
+      release_rate = 20 + 20 * (round % 5);
+      set_to(index, 64'd0);
+      settle("before the race");
+      for (int unsigned step = 0; step < 60; step++) begin
+        int unsigned pick;
+        pick = $urandom_range(9);
+        if (pick < 5) begin
+          void'(post_to(index, model.success[index] + 64'($urandom_range(0, 24))));
+        end else if (pick < 7) begin
+          add_to(index, 64'($urandom_range(0, 2)));
+        end else if (pick < 8) begin
+          void'(post_to(index, 64'($urandom_range(0, 24))));
+        end else begin
+          cpl_script.push_back(make_cpl(index, 1'b1));
+        end
+        if (chance(30)) settle_scripts();
+      end
+      settle_scripts();
+      flush_lists();
+    end
+    $display("%s: race done: %s", testname, progress());
+  endtask
+
+  // Equal thresholds posted before and during a release run keep posting order
+  task automatic case_equal();
+    int unsigned index;
+    index = used_counter[1];
+    release_rate = 30;
+    set_to(index, 64'd0);
+    settle("before equal thresholds");
+    for (int unsigned i = 0; i < 12; i++) void'(post_to(index, 64'd5));
+    for (int unsigned i = 0; i < 4; i++) void'(post_to(index, 64'd9));
+    for (int unsigned i = 0; i < 3; i++) void'(post_to(index, 64'd3));
+    settle_scripts();
+
+    // Post during the run that the add starts
+    add_to(index, 64'd5);
+    for (int unsigned i = 0; i < 5; i++) void'(post_to(index, 64'd5));
+    for (int unsigned i = 0; i < 3; i++) void'(post_to(index, 64'd9));
+    settle_scripts();
+    add_to(index, 64'd4);
+    settle("after equal thresholds");
+  endtask
+
+  // One update crossing many thresholds releases them in threshold order
+  task automatic case_cross();
+    int unsigned index;
+    int unsigned count;
+    int unsigned order[$];
+    longint unsigned longest_before;
+    index = used_counter[2];
+    count = (NumTriggered / 2 < 48) ? NumTriggered / 2 : 48;
+    release_rate = 60;
+    set_to(index, 64'd0);
+    for (int unsigned i = 1; i <= count; i++) order.push_back(i);
+    order.shuffle();
+    foreach (order[i]) void'(post_to(index, 64'(order[i])));
+    for (int unsigned i = 0; i < count / 2; i++)
+      void'(post_to(index, 64'($urandom_range(1, count))));
+    settle("before the crossing update");
+    longest_before = model.longest_run;
+    add_to(index, 64'(count));
+    settle("after the crossing update");
+    if (model.longest_run < count) fail("the crossing update released too few");
+    if (longest_before >= model.longest_run) fail("no run was longer than the crossing update");
+  endtask
+
+  // A set right after an add does not cancel what the add made due
+  task automatic case_add_set();
+    int unsigned index;
+    index = used_counter[3];
+    release_rate = 50;
+    set_to(index, 64'd0);
+    for (int unsigned i = 1; i <= 4; i++) void'(post_to(index, 64'(i)));
+    settle("before add and set");
+    add_to(index, 64'd4);
+    set_to(index, 64'd0);
+    settle("after add and set");
+
+    // Again with completions, a set in between and a register write
+    for (int unsigned i = 1; i <= 6; i++) void'(post_to(index, 64'(i)));
+    settle_scripts();
+    add_to(index, 64'd2);
+    set_to(index, 64'd0);
+    add_to(index, 64'd4);
+    settle_scripts();
+    repeat (3) cpl_script.push_back(make_cpl(index, 1'b1));
+    set_to(index, 64'd1);
+    settle("after completions and set");
+    for (int unsigned i = 2; i <= 5; i++) void'(post_to(index, 64'(i)));
+    settle_scripts();
+    add_to(index, 64'd4);
+    write_success(index, 64'd0);
+    settle("after add and register write");
+  endtask
+
+  // A passed threshold releases at once only while nothing listed is due
+  task automatic case_passed();
+    int unsigned index;
+    int unsigned id;
+    int unsigned owed_before;
+    index = used_counter[4];
+    release_rate = 100;
+    set_to(index, 64'd100);
+    settle("before a passed threshold");
+    id = post_to(index, 64'd50);
+    settle("after a passed threshold");
+    if (!released_at.exists(id)) begin
+      fail("a post with a passed threshold was not released");
+    end else if (released_at[id] - accepted_at[id] > ReleaseLatency) begin
+      fail($sformatf("release at once took %0d cycles", released_at[id] - accepted_at[id]));
+    end else begin
+      $display("%s: released at once in %0d cycles", testname, released_at[id] - accepted_at[id]);
+    end
+
+    // A register write makes the head due without releasing it
+    set_to(index, 64'd0);
+    void'(post_to(index, 64'd5));
+    settle("before the register write");
+    write_success(index, 64'd10);
+    void'(post_to(index, 64'd7));
+    void'(post_to(index, 64'd3));
+    owed_before = model.released;
+    repeat (200) @(negedge clk_i);
+    if (model.released != owed_before) fail("a post overtook a due head");
+    if (model.lists[index].size() != 3) fail("the due head and the posts are not all listed");
+    add_to(index, 64'd0);
+    settle("after releasing the due head");
+
+    // A post during a release run waits for the run
+    set_to(index, 64'd0);
+    for (int unsigned i = 1; i <= 16; i++) void'(post_to(index, 64'(i)));
+    settle_scripts();
+    add_to(index, 64'd16);
+    void'(post_to(index, 64'd1));
+    void'(post_to(index, 64'd2));
+    settle("after posts during a run");
+  endtask
+
+  // A post waits for a free slot while updates go on
+  task automatic case_exhaust();
+    int unsigned taken;
+    int unsigned start;
+    longint unsigned waits_before;
+    int unsigned id;
+    flush_lists();
+    for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
+    settle("before filling the slots");
+    holding_releases = 1'b1;
+    release_rate = 0;
+    for (int unsigned i = 0; i < NumTriggered; i++) begin
+      void'(post_to(used_counter[i%UsedCounters], (i % UsedCounters == 1) ? 64'd5 : FarAhead));
+    end
+    settle_posts();
+    if (model.listed_total() != NumTriggered) fail("the slots are not all listed");
+
+    // One more post waits, and completions still go at one a cycle
+    waits_before = post_waits;
+    id = post_to(used_counter[0], FarAhead);
+    repeat (5) @(negedge clk_i);
+    start = completions;
+    for (int unsigned i = 0; i < 200; i++) cpl_script.push_back(make_cpl(used_counter[5], 1'b1));
+    repeat (200) @(negedge clk_i);
+    taken = completions - start;
+    if (taken < 198)
+      fail($sformatf("only %0d completions in 200 cycles with the slots full", taken));
+    if (accepted_at.exists(id)) fail("a post was taken with every slot in use");
+    if (post_waits - waits_before < 150) fail("the post did not wait for a slot");
+
+    // Releases owed but not taken keep their slots
+    for (int unsigned i = 0; i < 5; i++) cpl_script.push_back(make_cpl(used_counter[1], 1'b1));
+    repeat (100) @(negedge clk_i);
+    if (model.owed_total_count() == 0) fail("nothing owed after the completions");
+    if (accepted_at.exists(id)) fail("a post was taken before a slot was freed");
+
+    // Taking a release frees a slot for the waiting post
+    first_release_at = 0;
+    holding_releases = 1'b0;
+    release_rate = 100;
+    settle_scripts();
+    if (!accepted_at.exists(id) || accepted_at[id] <= first_release_at) begin
+      fail("the waiting post was not taken after the first release");
+    end
+    $display("%s: a post waited %0d cycles for a slot", testname, post_waits - waits_before);
+    flush_lists();
+  endtask
+
+  // Every slot waits in the release queue while the front end holds off
+  task automatic case_backpressure();
+    int unsigned start;
+    int unsigned taken;
+    int unsigned id;
+    for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
+    settle("before filling the release queue");
+    holding_releases = 1'b1;
+    release_rate = 0;
+    for (int unsigned i = 0; i < NumTriggered; i++) begin
+      void'(post_to(used_counter[i%UsedCounters], 64'd0));
+    end
+    settle_posts();
+    if (model.owed_total_count() != NumTriggered) fail("the slots are not all owed");
+    if (!release_valid_o) fail("no release offered");
+    $display("%s: %0d releases outstanding", testname, model.owed_total_count());
+
+    // Updates still go while every slot waits
+    id = post_to(used_counter[2], 64'd0);
+    start = completions;
+    for (int unsigned i = 0; i < 200; i++) cpl_script.push_back(make_cpl(used_counter[7], 1'b1));
+    repeat (205) @(negedge clk_i);
+    taken = completions - start;
+    if (taken < 198) fail($sformatf("only %0d completions with the release queue full", taken));
+    if (accepted_at.exists(id)) fail("a post was taken with the release queue full");
+
+    // Drain with a slow front end
+    holding_releases = 1'b0;
+    release_rate = 30;
+    settle("after the full release queue");
+  endtask
+
+  // A walk costs a fixed number of cycles for each node it passes, and other
+  // posts and updates go on meanwhile
+  task automatic case_walk();
+    int unsigned index;
+    int unsigned other;
+    int unsigned nodes;
+    int unsigned near_id;
+    int unsigned far_id;
+    int unsigned other_id;
+    int unsigned start;
+    int unsigned taken;
+    longint unsigned near_cost;
+    longint unsigned far_cost;
+    longint unsigned per_node;
+    index = used_counter[5];
+    other = used_counter[6];
+    nodes = (NumTriggered < 256) ? NumTriggered - 16 : 240;
+    release_rate = 100;
+    post_ready_rate = 100;
+    set_to(index, 64'd0);
+    set_to(other, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) void'(post_to(index, 64'(10 * i)));
+    settle("building the walked list");
+
+    // Time a short and a long walk alone
+    near_id = post_to(index, 64'd15);
+    settle("after a short walk");
+    far_id = post_to(index, 64'(10 * (nodes - 1) + 5));
+    settle("after a long walk");
+    near_cost = done_at[near_id] - accepted_at[near_id];
+    far_cost  = done_at[far_id] - accepted_at[far_id];
+    // The long walk also passes the node of the short one
+    per_node  = (far_cost - near_cost) / longint'(nodes - 1);
+    $display("%s: walk past 1 node %0d cycles, past %0d nodes %0d cycles, %0d cycles a node",
+             testname, near_cost, nodes, far_cost, per_node);
+    if (far_cost <= near_cost) fail("a long walk was not slower than a short one");
+    if (far_cost - near_cost > longint'(WalkCyclesPerNode * (nodes - 1))) begin
+      fail($sformatf("a walk took more than %0d cycles a node", WalkCyclesPerNode));
+    end
+
+    // Walk again while completions stream and another counter takes a post.
+    // Reports carry only the queue, so the two posts take different queues.
+    far_id   = post_on_queue(index, 64'(10 * (nodes - 2) + 5), QueueW'(0));
+    other_id = post_on_queue(other, 64'd1000, QueueW'(1));
+    settle_scripts();
+    start = completions;
+    for (int unsigned i = 0; i < 40; i++) begin
+      cpl_script.push_back(make_cpl((i % 2 == 0) ? index : other, 1'b1));
+    end
+    repeat (41) @(negedge clk_i);
+    taken = completions - start;
+    if (done_at.exists(far_id)) fail("the walk ended before the traffic");
+    if (taken < 40) fail($sformatf("only %0d completions in 40 cycles during a walk", taken));
+    settle("after a walk in traffic");
+    if (!done_at.exists(other_id) || done_at[other_id] >= done_at[far_id]) begin
+      fail("a post of another counter waited for a walk");
+    end
+    flush_lists();
+  endtask
+
+  // Reset with lists, a walk, a run and releases outstanding
+  task automatic case_reset();
+    int unsigned walked;
+    int unsigned ran;
+    int unsigned id;
+    walked = used_counter[8];
+    ran = used_counter[9];
+    set_to(walked, 64'd0);
+    set_to(ran, 64'd0);
+    settle("before the reset case");
+    release_rate = 0;
+    holding_releases = 1'b1;
+    for (int unsigned i = 1; i <= NumTriggered / 4; i++) begin
+      void'(post_to(walked, 64'(2 * i)));
+      void'(post_to(ran, 64'(i)));
+    end
+    settle_posts();
+    void'(post_to(walked, 64'(NumTriggered / 2 - 1)));
+    add_to(ran, AllOnes);
+    repeat (8) @(negedge clk_i);
+    $display("%s: reset with %0d listed and %0d owed", testname, model.listed_total(),
+             model.owed_total_count());
+    reset_unit(2);
+
+    // Set the counters in the first cycle, then use the emptied lists
+    holding_releases = 1'b0;
+    release_rate = 70;
+    set_counters();
+    set_to(walked, 64'd10);
+    id = post_to(walked, 64'd0);
+    void'(post_to(ran, model.success[ran] + 64'd1));
+    settle("after the reset");
+    if (!released_at.exists(id)) fail("a post after reset was not released at once");
+    add_to(ran, 64'd1);
+    settle("releasing after the reset");
+  endtask
+
+  task automatic run_directed();
+    release_rate = 100;
+    post_ready_rate = 100;
+    same_counter_rate = 0;
+    set_counters();
+    for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
+    settle("at the start");
+    $display("%s: posts out of threshold order racing updates", testname);
+    case_race();
+    $display("%s: equal thresholds during a release run", testname);
+    case_equal();
+    $display("%s: one update crossing many thresholds", testname);
+    case_cross();
+    $display("%s: add then set", testname);
+    case_add_set();
+    $display("%s: passed thresholds", testname);
+    case_passed();
+    $display("%s: slot exhaustion", testname);
+    case_exhaust();
+    $display("%s: every slot in the release queue", testname);
+    case_backpressure();
+    $display("%s: walk cost and traffic during a walk", testname);
+    case_walk();
+    $display("%s: reset with lists, a walk and a run", testname);
+    case_reset();
+    check_counters();
+    check_post_kinds();
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("testname=%s", testname)) testname = "tb_trm_counter";
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
+    $display("%s: %0d cycles, %0d counters, %0d trigger slots", testname, cycles, NumCounters,
+             NumTriggered);
+    model = new();
+    errors = 0;
+    now = 0;
+    last_progress = 0;
+    busy_until = 0;
+    generating = 1'b0;
+    software_running = 1'b0;
+    stream_cpl = 1'b0;
+    stream_cmd = 1'b0;
+    resetting = 1'b0;
+    holding_releases = 1'b0;
+    clk_en_i = 1'b1;
+    cpl_valid_i = 1'b0;
+    cpl_i = '0;
+    ctr_cmd_valid_i = 1'b0;
+    ctr_cmd_i = '0;
+    reg_req_valid_i = 1'b0;
+    reg_req_i = '0;
+    post_done_ready_i = 1'b0;
+    release_ready_i = 1'b0;
+    completions = 0;
+    commands = 0;
+    posts = 0;
+    reg_done = 0;
+    back_to_back = 0;
+    last_update = 0;
+    post_waits = 0;
+    first_release_at = 0;
+    next_id = 1;
+    // Pick distinct counters, the last one among them
+    for (int unsigned i = 0; i < UsedCounters; i++) begin
+      bit taken;
+      do begin
+        used_counter[i] = (i == 0) ? NumCounters - 1 : $urandom_range(NumCounters - 2);
+        taken = 1'b0;
+        for (int unsigned j = 0; j < i; j++) if (used_counter[j] == used_counter[i]) taken = 1'b1;
+      end while (taken);
+    end
+    last_index = used_counter[0];
+    new_phase();
+    rst_ni = 1'b0;
+    repeat (4) @(negedge clk_i);
+    check_quiet("in reset");
+    rst_ni = 1'b1;
+
+    if ($test$plusargs("directed")) begin
+      run_directed();
+    end else begin
+      run_random();
+    end
 
     $display("%s: done: %s", testname, progress());
-    if (back_to_back == 0) fail("no back-to-back updates of one counter");
     if (errors == 0) begin
       $display("PASS %s", testname);
       $finish;

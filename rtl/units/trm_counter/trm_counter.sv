@@ -4,6 +4,7 @@
 
 module trm_counter
   import trm_pkg::*;
+  import trm_counter_pkg::*;
 (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -36,60 +37,52 @@ module trm_counter
     input  logic              post_done_ready_i,
     output logic [QueueW-1:0] post_done_queue_o,
 
-    // Released triggered commands are not produced yet, so the ready of
-    // this stream is not used
+    // Released triggered commands
     output logic         release_valid_o,
-    // verilator lint_off UNUSEDSIGNAL
     input  logic         release_ready_i,
-    // verilator lint_on UNUSEDSIGNAL
     output trm_release_t release_o
 );
 
-  localparam int unsigned CountW = 64;
   localparam int unsigned HalfW = 32;
   localparam int unsigned RegOffsetW = 4;
-  localparam int unsigned PostDepth = 2;
   localparam int unsigned CounterIndexW = $bits(cpl_i.counter.index);
+  localparam int unsigned PostCountW = $clog2(PostCredits + 1);
 
-  localparam int unsigned AddBlockW = 16;
+  localparam int unsigned AddBlockW = 8;
   localparam int unsigned AddBlocks = CountW / AddBlockW;
 
-  typedef logic [CounterW-1:0] index_t;
-
-  typedef enum logic {
-    FIELD_SUCCESS = 1'b0,
-    FIELD_FAILURE = 1'b1
-  } field_e;
-
-  // One access of the read-modify-write pipeline
+  // Count fields of an access, as the count stages keep them
   typedef struct packed {
-    logic              add;         // new = old + value
-    logic              write;       // store the new value
-    logic              upper_only;  // store only bits 63:32 of value
-    logic              reg_read;    // answer a register read
-    logic              high;        // the _HI half is read
-    field_e            field;
-    index_t            index;
-    logic [CountW-1:0] value;
+    logic     add;
+    logic     write;
+    logic     upper_only;
+    logic     reg_read;
+    logic     high;
+    logic     read;        // the old count is needed
+    field_e   field;
+    counter_t index;
+    count_t   value;
   } update_t;
 
   typedef struct packed {
-    field_e index_field;
-    index_t index;
+    field_e   index_field;
+    counter_t index;
   } address_t;
 
   // Add in carry-select blocks, because a dependent update needs the sum and
   // the forwarding mux within one cycle
-  function automatic logic [CountW-1:0] add_count(logic [CountW-1:0] a, logic [CountW-1:0] b);
-    logic [CountW-1:0] sum;
-    logic carry;
+  function automatic count_t add_count(count_t a, count_t b);
+    count_t sum;
+    logic   carry;
     carry = 1'b0;
     for (int unsigned i = 0; i < AddBlocks; i++) begin
       logic [AddBlockW:0] low_sum;
       logic [AddBlockW:0] high_sum;
       low_sum = {1'b0, a[i*AddBlockW+:AddBlockW]} + {1'b0, b[i*AddBlockW+:AddBlockW]};
-      high_sum = {1'b0, a[i*AddBlockW+:AddBlockW]} + {1'b0, b[i*AddBlockW+:AddBlockW]}
-                 + {{AddBlockW{1'b0}}, 1'b1};
+
+      // Add the carry in through a set low bit, so that it takes one adder
+      high_sum = (AddBlockW + 1)'(({1'b0, a[i*AddBlockW+:AddBlockW], 1'b1}
+                                   + {1'b0, b[i*AddBlockW+:AddBlockW], 1'b1}) >> 1);
       sum[i*AddBlockW+:AddBlockW] = carry ? high_sum[AddBlockW-1:0] : low_sum[AddBlockW-1:0];
       carry = carry ? high_sum[AddBlockW] : low_sum[AddBlockW];
     end
@@ -106,7 +99,7 @@ module trm_counter
   logic reg_write_lo;
   logic reg_immediate;
   logic reg_pending_q;
-  update_t reg_update_q;
+  access_t reg_update_q;
   logic held_valid_q;
   address_t held_address_q;
   logic [HalfW-1:0] held_low_q;
@@ -124,43 +117,93 @@ module trm_counter
   logic cpl_counted;
   logic cmd_update;
   logic cmd_post;
-  logic post_ready;
-  logic post_valid;
-  logic [$clog2(PostDepth+1)-1:0] post_count;
+  counter_t post_index;
+  logic post_blocked;
+  logic post_seen_q;
+  logic post_clear_q;
+  counter_t post_index_q;
+  logic s0_list;
+  logic post_ok;
+  logic [PostCountW-1:0] post_open_q;
+  logic alloc_valid;
+  slot_t alloc_slot;
+  logic engine_valid;
+  logic engine_ready;
+  access_t engine_access;
+  logic hold_posts;
   logic [1:0] source_request;
   logic [1:0] source_grant;
   logic source_index;
   logic source_any;
   logic issue;
-  update_t issue_update;
-  update_t cpl_update;
-  update_t cmd_update_word;
+  logic issue_post;
+  access_t issue_access;
+  access_t cpl_access;
+  access_t cmd_access;
   logic s0_valid_q;
   logic s0_reg_q;
-  update_t s0_q;
-  logic s0_read;
+  access_t s0_q;
+  update_t s0_update;
+  trm_release_t post_command_q;
 
   // Read stage
   logic s1_valid_q;
   update_t s1_q;
-  logic [CountW-1:0] success_rdata;
-  logic [CountW-1:0] failure_rdata;
-  logic [CountW-1:0] s1_old;
+  count_t success_rdata;
+  count_t failure_rdata;
+  count_t s1_old;
 
   // Update stage
   logic s2_valid_q;
+  // The read flag is used a stage earlier
+  // verilator lint_off UNUSEDSIGNAL
   update_t s2_q;
-  logic [CountW-1:0] s2_old_q;
-  logic [CountW-1:0] s2_new;
+  // verilator lint_on UNUSEDSIGNAL
+  count_t s2_old_q;
+  count_t s2_new;
   logic s2_write;
   logic s1_reg_q;
   logic s2_reg_q;
   logic last_valid_q;
   address_t last_address_q;
-  logic [CountW-1:0] last_value_q;
+  count_t last_value_q;
   logic prev_valid_q;
   address_t prev_address_q;
-  logic [CountW-1:0] prev_value_q;
+  count_t prev_value_q;
+
+  // List state, runs and walks
+  logic list_active;
+  logic run_push;
+  counter_t run_index;
+  logic walk_push;
+  walk_t walk_job;
+  logic link_write;
+  slot_t link_addr;
+  link_t link_data;
+  logic list_release;
+  slot_t list_release_slot;
+  logic list_post_done;
+  logic [QueueW-1:0] list_post_done_queue;
+  logic start;
+  run_t start_run;
+  logic raise;
+  counter_t raise_index;
+  count_t raise_count;
+  logic engine_release_valid;
+  slot_t engine_release_slot;
+  logic engine_post_done_valid;
+  logic [QueueW-1:0] engine_post_done_queue;
+  logic engine_active;
+
+  // Reports and releases
+  logic post_done_push;
+  logic [QueueW-1:0] post_done_push_queue;
+  logic post_done_in_ready;
+  logic post_valid;
+  logic post_done_pop;
+  logic [PostCountW-1:0] post_count;
+  logic release_valid;
+  logic release_active;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,6 +213,10 @@ module trm_counter
     end
   end
 
+  // ---------------------------------------------------------------------------
+  // Register accesses
+  // ---------------------------------------------------------------------------
+
   // Decode a register access
   assign reg_req_ready_o = !reg_pending_q && !s0_reg_q && !s1_reg_q && !s2_reg_q && !rsp_valid_q
                            && active_q && clk_en_i;
@@ -178,7 +225,7 @@ module trm_counter
   assign reg_aligned = (reg_req_i.addr[1:0] == 2'b00);
   assign reg_hi = reg_req_i.addr[2];
   assign reg_address.index_field = field_e'(reg_req_i.addr[3]);
-  assign reg_address.index = index_t'(reg_req_i.addr >> RegOffsetW);
+  assign reg_address.index = counter_t'(reg_req_i.addr >> RegOffsetW);
   assign reg_write_lo = reg_req_i.write && !reg_hi;
   assign reg_immediate = !reg_in_range || !reg_aligned || reg_write_lo;
 
@@ -193,10 +240,11 @@ module trm_counter
   end
 
   // A _HI write that follows the _LO write of the same counter stores both
-  // halves, otherwise only the high half
+  // halves, otherwise only the high half. A register write releases nothing.
   always_ff @(posedge clk_i) begin
     if (reg_take && !reg_immediate) begin
-      reg_update_q.add <= 1'b0;
+      reg_update_q <= '0;
+      reg_update_q.kind <= ACCESS_COUNT;
       reg_update_q.write <= reg_req_i.write;
       reg_update_q.upper_only <= !(held_valid_q && (held_address_q == reg_address));
       reg_update_q.reg_read <= !reg_req_i.write;
@@ -222,16 +270,48 @@ module trm_counter
     end
   end
 
-  // Sort the inputs: posts and unused completions need no counter access
+  // ---------------------------------------------------------------------------
+  // Pipeline entry
+  // ---------------------------------------------------------------------------
+
+  // Sort the inputs: unused completions need no counter access. The reduced
+  // configuration keeps the low bits of a post's trigger counter.
   assign cpl_counted = cpl_i.counter.enable && (32'(cpl_i.counter.index) < NumCounters);
   assign cmd_post = (ctr_cmd_i.kind == CTR_CMD_POST);
   assign cmd_update = ((ctr_cmd_i.kind == CTR_CMD_ADD) || (ctr_cmd_i.kind == CTR_CMD_SET))
                       && (32'(ctr_cmd_i.cmd.counter.index) < NumCounters);
+  assign post_index = counter_t'(ctr_cmd_i.cmd.payload[PayTriggerCounterLsb+:CounterIndexW]);
+
+  // A post needs a free slot and a report credit, and waits while its counter
+  // is busy or has an access in flight. The counter is checked a cycle ahead,
+  // while the post waits at the input, to keep its flag lookup off the input
+  // path. The access issued in that cycle is compared from the first stage.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_seen_q  <= 1'b0;
+      post_clear_q <= 1'b0;
+    end else begin
+      post_seen_q  <= ctr_cmd_valid_i && cmd_post && !ctr_cmd_ready_o && active_q;
+      post_clear_q <= !post_blocked;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ctr_cmd_valid_i && cmd_post) begin
+      post_index_q <= post_index;
+    end
+  end
+
+  assign s0_list = s0_valid_q && ((s0_q.kind != ACCESS_COUNT) || s0_q.releases);
+  assign post_ok = post_seen_q && post_clear_q && !(s0_list && (s0_q.index == post_index_q))
+                   && alloc_valid && (post_open_q != PostCountW'(PostCredits)) && !hold_posts;
 
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
-  assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && active_q;
-  assign source_request[1] = ctr_cmd_valid_i && cmd_update && !reg_pending_q && active_q;
+  assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && !engine_valid
+                             && active_q;
+  assign source_request[1] = ctr_cmd_valid_i && (cmd_update || (cmd_post && post_ok))
+                             && !reg_pending_q && !engine_valid && active_q;
 
   trm_rr_arb #(
       .N(2)
@@ -248,28 +328,65 @@ module trm_counter
   // Keep the readies off the payloads while nothing is offered
   assign cpl_ready_o = active_q && clk_en_i && (!cpl_valid_i || !cpl_counted || source_grant[0]);
   assign ctr_cmd_ready_o = active_q && clk_en_i
-                           && (!ctr_cmd_valid_i
-                               || (cmd_post ? post_ready : (!cmd_update || source_grant[1])));
+                           && (!ctr_cmd_valid_i || (!cmd_update && !cmd_post) || source_grant[1]);
 
   // Build the access of each source
   always_comb begin
-    cpl_update = '0;
-    cpl_update.add = 1'b1;
-    cpl_update.write = 1'b1;
-    cpl_update.field = (cpl_i.status == ST_OK) ? FIELD_SUCCESS : FIELD_FAILURE;
-    cpl_update.index = index_t'(cpl_i.counter.index);
-    cpl_update.value = CountW'(1);
+    cpl_access = '0;
+    cpl_access.kind = ACCESS_COUNT;
+    cpl_access.add = 1'b1;
+    cpl_access.write = 1'b1;
+    cpl_access.releases = (cpl_i.status == ST_OK);
+    cpl_access.field = (cpl_i.status == ST_OK) ? FIELD_SUCCESS : FIELD_FAILURE;
+    cpl_access.index = counter_t'(cpl_i.counter.index);
+    cpl_access.value = CountW'(1);
 
-    cmd_update_word = '0;
-    cmd_update_word.add = (ctr_cmd_i.kind == CTR_CMD_ADD);
-    cmd_update_word.write = 1'b1;
-    cmd_update_word.field = FIELD_SUCCESS;
-    cmd_update_word.index = index_t'(ctr_cmd_i.cmd.counter.index);
-    cmd_update_word.value = ctr_cmd_i.cmd.payload[PayOperandLsb+:CountW];
+    cmd_access = '0;
+    cmd_access.field = FIELD_SUCCESS;
+    if (cmd_post) begin
+      cmd_access.kind  = ACCESS_POST;
+      cmd_access.index = post_index;
+      cmd_access.value = ctr_cmd_i.cmd.payload[PayThresholdLsb+:CountW];
+      cmd_access.slot  = alloc_slot;
+      cmd_access.queue = ctr_cmd_i.queue;
+    end else begin
+      cmd_access.kind = ACCESS_COUNT;
+      cmd_access.add = (ctr_cmd_i.kind == CTR_CMD_ADD);
+      cmd_access.write = 1'b1;
+      cmd_access.releases = 1'b1;
+      cmd_access.index = counter_t'(ctr_cmd_i.cmd.counter.index);
+      cmd_access.value = ctr_cmd_i.cmd.payload[PayOperandLsb+:CountW];
+    end
   end
 
-  assign issue = (reg_pending_q && active_q) || source_any;
-  assign issue_update = reg_pending_q ? reg_update_q : (source_index ? cmd_update_word : cpl_update);
+  // Register accesses come first, then those of runs and walks, so that
+  // neither waits behind a stream of updates
+  assign engine_ready = !reg_pending_q && active_q;
+  assign issue = (reg_pending_q && active_q) || (engine_valid && engine_ready) || source_any;
+  assign issue_post = source_any && source_index && cmd_post;
+
+  always_comb begin
+    if (reg_pending_q) begin
+      issue_access = reg_update_q;
+    end else if (engine_valid) begin
+      issue_access = engine_access;
+    end else if (source_index) begin
+      issue_access = cmd_access;
+    end else begin
+      issue_access = cpl_access;
+    end
+  end
+
+  // Count the posts that are not yet reported
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      post_open_q <= '0;
+    end else if (issue_post && !post_done_pop) begin
+      post_open_q <= post_open_q + 1'b1;
+    end else if (post_done_pop && !issue_post) begin
+      post_open_q <= post_open_q - 1'b1;
+    end
+  end
 
   // Register the access before the RAM, so that no input reaches its address
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -284,11 +401,35 @@ module trm_counter
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      s0_q <= issue_update;
+      s0_q <= issue_access;
     end
   end
 
-  assign s0_read = s0_valid_q && (s0_q.add || s0_q.reg_read || s0_q.upper_only);
+  always_ff @(posedge clk_i) begin
+    if (issue_post) begin
+      post_command_q <= '{
+          cmd: ctr_cmd_i.cmd,
+          queue: ctr_cmd_i.queue,
+          ring_index: ctr_cmd_i.ring_index
+      };
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Count stages
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    s0_update.add = s0_q.add;
+    s0_update.write = s0_q.write;
+    s0_update.upper_only = s0_q.upper_only;
+    s0_update.reg_read = s0_q.reg_read;
+    s0_update.high = s0_q.high;
+    s0_update.read = s0_q.add || s0_q.reg_read || s0_q.upper_only || (s0_q.kind == ACCESS_POST);
+    s0_update.field = s0_q.field;
+    s0_update.index = s0_q.index;
+    s0_update.value = s0_q.value;
+  end
 
   // Read the counter half that the access touches
   trm_ram_1r1w #(
@@ -299,7 +440,7 @@ module trm_counter
       .we_i   (last_valid_q && (last_address_q.index_field == FIELD_SUCCESS)),
       .waddr_i(last_address_q.index),
       .wdata_i(last_value_q),
-      .re_i   (s0_read && (s0_q.field == FIELD_SUCCESS)),
+      .re_i   (s0_valid_q && s0_update.read && (s0_q.field == FIELD_SUCCESS)),
       .raddr_i(s0_q.index),
       .rdata_o(success_rdata)
   );
@@ -312,7 +453,7 @@ module trm_counter
       .we_i   (last_valid_q && (last_address_q.index_field == FIELD_FAILURE)),
       .waddr_i(last_address_q.index),
       .wdata_i(last_value_q),
-      .re_i   (s0_read && (s0_q.field == FIELD_FAILURE)),
+      .re_i   (s0_valid_q && s0_update.read && (s0_q.field == FIELD_FAILURE)),
       .raddr_i(s0_q.index),
       .rdata_o(failure_rdata)
   );
@@ -333,7 +474,7 @@ module trm_counter
 
   always_ff @(posedge clk_i) begin
     if (s0_valid_q) begin
-      s1_q <= s0_q;
+      s1_q <= s0_update;
     end
   end
 
@@ -361,7 +502,7 @@ module trm_counter
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q && (s1_q.add || s1_q.reg_read || s1_q.upper_only)) begin
+    if (s1_valid_q && s1_q.read) begin
       s2_old_q <= s1_old;
     end
   end
@@ -456,41 +597,134 @@ module trm_counter
   assign reg_rsp_valid_o = rsp_valid_q && clk_en_i;
   assign reg_rsp_o = rsp_q;
 
-  // Triggered operations are not built: every post is acknowledged at once
-  // and nothing is released
+  // ---------------------------------------------------------------------------
+  // Triggered lists
+  // ---------------------------------------------------------------------------
+
+  // Keep list state beside the counts, a stage longer
+  trm_counter_list u_list (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .s0_valid_i       (s0_valid_q),
+      .s0_i             (s0_q),
+      .s2_count_i       (s2_old_q),
+      .s3_count_i       (last_value_q),
+      .post_index_i     (post_index),
+      .post_blocked_o   (post_blocked),
+      .run_push_o       (run_push),
+      .run_index_o      (run_index),
+      .walk_push_o      (walk_push),
+      .walk_o           (walk_job),
+      .link_write_o     (link_write),
+      .link_addr_o      (link_addr),
+      .link_data_o      (link_data),
+      .release_o        (list_release),
+      .release_slot_o   (list_release_slot),
+      .post_done_o      (list_post_done),
+      .post_done_queue_o(list_post_done_queue),
+      .start_o          (start),
+      .start_run_o      (start_run),
+      .raise_o          (raise),
+      .raise_index_o    (raise_index),
+      .raise_count_o    (raise_count),
+      .active_o         (list_active)
+  );
+
+  // Release due lists and walk posts into place
+  trm_counter_engine u_engine (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .run_push_i          (run_push),
+      .run_index_i         (run_index),
+      .walk_push_i         (walk_push),
+      .walk_i              (walk_job),
+      .link_write_i        (link_write),
+      .link_addr_i         (link_addr),
+      .link_data_i         (link_data),
+      .start_i             (start),
+      .start_run_i         (start_run),
+      .raise_i             (raise),
+      .raise_index_i       (raise_index),
+      .raise_count_i       (raise_count),
+      .pipeline_release_i  (list_release),
+      .pipeline_post_done_i(list_post_done),
+      .access_valid_o      (engine_valid),
+      .access_ready_i      (engine_ready),
+      .access_o            (engine_access),
+      .release_valid_o     (engine_release_valid),
+      .release_slot_o      (engine_release_slot),
+      .post_done_valid_o   (engine_post_done_valid),
+      .post_done_queue_o   (engine_post_done_queue),
+      .hold_posts_o        (hold_posts),
+      .active_o            (engine_active)
+  );
+
+  // Hold posted commands and hand out released ones
+  trm_counter_release u_release (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_slot_o    (alloc_slot),
+      .alloc_take_i    (issue_post),
+      .store_i         (s0_valid_q && (s0_q.kind == ACCESS_POST)),
+      .store_slot_i    (s0_q.slot),
+      .store_data_i    (post_command_q),
+      .pipeline_valid_i(list_release),
+      .pipeline_slot_i (list_release_slot),
+      .engine_valid_i  (engine_release_valid && !list_release),
+      .engine_slot_i   (engine_release_slot),
+      .release_valid_o (release_valid),
+      .release_ready_i (release_ready_i && clk_en_i),
+      .release_o       (release_o),
+      .active_o        (release_active)
+  );
+
+  assign release_valid_o = release_valid && clk_en_i;
+
+  // Report stored and released posts, from the pipeline first
+  assign post_done_push = list_post_done || engine_post_done_valid;
+  assign post_done_push_queue = list_post_done ? list_post_done_queue : engine_post_done_queue;
+  assign post_done_pop = post_done_valid_o && post_done_ready_i;
+
   trm_fifo #(
       .Width(QueueW),
-      .Depth(PostDepth)
+      .Depth(PostCredits)
   ) u_post_done (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ctr_cmd_valid_i && cmd_post && ctr_cmd_ready_o),
-      .in_ready_o (post_ready),
-      .in_data_i  (ctr_cmd_i.queue),
+      .in_valid_i (post_done_push),
+      .in_ready_o (post_done_in_ready),
+      .in_data_i  (post_done_push_queue),
       .out_valid_o(post_valid),
-      .out_ready_i(post_done_valid_o && post_done_ready_i),
+      .out_ready_i(post_done_pop),
       .out_data_o (post_done_queue_o),
       .count_o    (post_count)
   );
 
   assign post_done_valid_o = post_valid && clk_en_i;
-  assign release_valid_o = 1'b0;
-  assign release_o = '0;
   assign err_o = '0;
 
   assign idle_o = !reg_pending_q && !rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q
-                  && !last_valid_q && !post_valid;
+                  && !last_valid_q && !post_valid && !list_active && !engine_active
+                  && !release_active;
 
   // Checks
   `TRM_ASSERT(CounterFieldFits_A, CounterIndexW >= CounterW)
   `TRM_ASSERT(RegResponseOneCycle_A, rsp_valid_q |=> !rsp_valid_q)
   `TRM_ASSERT(PostCountMatches_A, post_valid == (post_count != '0))
+  `TRM_ASSERT(PostReportRoom_A, post_done_push |-> post_done_in_ready)
+  `TRM_ASSERT(PostCreditsCoverReports_A, post_count <= post_open_q)
+  `TRM_ASSERT(PostIssueHasSlot_A, issue_post |-> alloc_valid)
+  `TRM_ASSERT(PostCheckedAhead_A, issue_post |-> post_seen_q && (post_index_q == post_index))
+  `TRM_ASSERT(IdleWithNothingOpen_A, idle_o |-> (post_open_q == '0))
   `TRM_ASSERT_STABLE_VALID(PostDoneHeld_A, post_done_valid_o, post_done_ready_i, post_done_queue_o)
+  `TRM_ASSERT_STABLE_VALID(ReleaseHeld_A, release_valid_o, release_ready_i, release_o)
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_i, cpl_ready_o, cpl_i)
   `TRM_ASSERT_STABLE_VALID(CmdHeld_A, ctr_cmd_valid_i, ctr_cmd_ready_o, ctr_cmd_i)
   `TRM_ASSERT_KNOWN(CplValidKnown_A, cpl_valid_i)
   `TRM_ASSERT_KNOWN(CmdValidKnown_A, ctr_cmd_valid_i)
   `TRM_ASSERT_KNOWN(RegValidKnown_A, reg_req_valid_i)
+  `TRM_ASSERT_KNOWN(ReleaseReadyKnown_A, release_ready_i)
 
 endmodule

@@ -1,0 +1,104 @@
+// Counter unit types
+
+package trm_counter_pkg;
+
+  import trm_pkg::*;
+
+  localparam int unsigned CountW = 64;
+
+  // Posts between acceptance and their done report
+  localparam int unsigned PostCredits = 8;
+
+  localparam int unsigned CompareBlockW = 8;
+  localparam int unsigned CompareBlocks = CountW / CompareBlockW;
+
+  typedef logic [CounterW-1:0] counter_t;
+  typedef logic [TrigSlotW-1:0] slot_t;
+  typedef logic [CountW-1:0] count_t;
+
+  typedef enum logic {
+    FIELD_SUCCESS = 1'b0,
+    FIELD_FAILURE = 1'b1
+  } field_e;
+
+  typedef enum logic [2:0] {
+    ACCESS_COUNT  = 3'd0,  // count update or register access
+    ACCESS_POST   = 3'd1,  // store or release a triggered command
+    ACCESS_START  = 3'd2,  // hand a due list to the release run
+    ACCESS_RESUME = 3'd3,  // take a list back after a release run
+    ACCESS_CHECK  = 3'd4   // look for due operations after a walk
+  } access_e;
+
+  // Compare a < b from byte compares joined in a tree, because synthesis builds
+  // a 64-bit compare as a ripple chain that misses the clock
+  function automatic logic count_less(count_t a, count_t b);
+    logic [CompareBlocks-1:0] less;
+    logic [CompareBlocks-1:0] equal;
+    for (int unsigned i = 0; i < CompareBlocks; i++) begin
+      less[i]  = (a[i*CompareBlockW+:CompareBlockW] < b[i*CompareBlockW+:CompareBlockW]);
+      equal[i] = (a[i*CompareBlockW+:CompareBlockW] == b[i*CompareBlockW+:CompareBlockW]);
+    end
+
+    // Join adjacent groups, the upper one deciding unless it is equal
+    for (int unsigned span = 1; span < CompareBlocks; span = span * 2) begin
+      for (int unsigned i = 0; i + span < CompareBlocks; i = i + 2 * span) begin
+        less[i]  = less[i+span] || (equal[i+span] && less[i]);
+        equal[i] = equal[i+span] && equal[i];
+      end
+    end
+    return less[0];
+  endfunction
+
+  // One access of the counter pipeline
+  typedef struct packed {
+    access_e           kind;
+    logic              add;         // new = old + value
+    logic              write;       // store the new value
+    logic              upper_only;  // store only bits 63:32 of value
+    logic              reg_read;    // answer a register read
+    logic              high;        // the _HI half is read
+    logic              releases;    // a success update that releases due operations
+    field_e            field;
+    counter_t          index;
+    count_t            value;       // count operand, or threshold of a post or new head
+    slot_t             slot;        // slot of a post, or new head after a run
+    logic              listed;      // the list still holds operations after a run
+    logic [QueueW-1:0] queue;       // queue of a post
+  } access_t;
+
+  // List state of one counter, valid while the counter's listed flag is set.
+  // The due count is the highest success count written by an update since the
+  // counter became busy, and it is valid while the due flag is set.
+  typedef struct packed {
+    slot_t  head;
+    slot_t  tail;
+    count_t head_threshold;
+    count_t tail_threshold;
+    logic   due;
+    count_t due_count;
+  } list_t;
+
+  // Link of one slot: the next node of the list and that node's threshold
+  typedef struct packed {
+    slot_t  next;
+    count_t threshold;
+  } link_t;
+
+  // Post that must be linked between the head and the tail
+  typedef struct packed {
+    slot_t             slot;
+    counter_t          index;
+    count_t            threshold;
+    slot_t             head;
+    logic [QueueW-1:0] queue;
+  } walk_t;
+
+  // Due list handed to the release run
+  typedef struct packed {
+    counter_t index;
+    slot_t    head;
+    slot_t    tail;
+    count_t   due_count;
+  } run_t;
+
+endpackage

@@ -1,0 +1,228 @@
+// Counter trigger slots and releases
+
+`include "trm_assert.svh"
+
+module trm_counter_release
+  import trm_pkg::*;
+  import trm_counter_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Free slots
+    output logic  alloc_valid_o,
+    output slot_t alloc_slot_o,
+    input  logic  alloc_take_i,
+
+    // Command of a post, written into its slot
+    input logic         store_i,
+    input slot_t        store_slot_i,
+    input trm_release_t store_data_i,
+
+    // Released slots. The pipeline's push always goes, and the engine's only
+    // in cycles without one.
+    input logic  pipeline_valid_i,
+    input slot_t pipeline_slot_i,
+    input logic  engine_valid_i,
+    input slot_t engine_slot_i,
+
+    // Released commands
+    output logic         release_valid_o,
+    input  logic         release_ready_i,
+    output trm_release_t release_o,
+
+    output logic active_o
+);
+
+  localparam int unsigned FreshW = $clog2(NumTriggered + 1);
+  localparam int unsigned QueueCountW = $clog2(NumTriggered + 1);
+  localparam int unsigned OutDepth = 2;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam logic [FreshW-1:0] AllFresh = FreshW'(NumTriggered);
+
+  typedef struct packed {
+    slot_t        slot;
+    trm_release_t command;
+  } out_t;
+
+  // Free slots
+  logic [FreshW-1:0] fresh_q;
+  logic fresh_left;
+  logic recycle_ready;
+  logic recycle_valid;
+  slot_t recycle_slot;
+  logic [QueueCountW-1:0] recycle_count;
+
+  // Release queue and read
+  logic queue_push;
+  slot_t queue_push_slot;
+  logic queue_ready;
+  logic queue_valid;
+  slot_t queue_slot;
+  logic [QueueCountW-1:0] queue_count;
+  logic read;
+  logic read_q;
+  slot_t read_slot_q;
+  trm_release_t command_rdata;
+  logic [OutCountW:0] occupancy;
+
+  // Output
+  out_t out_in;
+  logic out_ready;
+  logic out_valid;
+  out_t out_data;
+  logic [OutCountW-1:0] out_count;
+  logic out_pop;
+
+  // ---------------------------------------------------------------------------
+  // Free slots
+  // ---------------------------------------------------------------------------
+
+  // Hand out never-used slots first, so that reset needs no sweep
+  assign fresh_left = (fresh_q != AllFresh);
+  assign alloc_valid_o = fresh_left || recycle_valid;
+  assign alloc_slot_o = fresh_left ? slot_t'(fresh_q) : recycle_slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (alloc_take_i && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  trm_fifo_ram #(
+      .Width(TrigSlotW),
+      .Depth(NumTriggered)
+  ) u_recycle (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_pop),
+      .in_ready_o (recycle_ready),
+      .in_data_i  (out_data.slot),
+      .out_valid_o(recycle_valid),
+      .out_ready_i(alloc_take_i && !fresh_left),
+      .out_data_o (recycle_slot),
+      .count_o    (recycle_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Stored commands and the release queue
+  // ---------------------------------------------------------------------------
+
+  trm_ram_1r1w #(
+      .Width($bits(trm_release_t)),
+      .Depth(NumTriggered)
+  ) u_commands (
+      .clk_i  (clk_i),
+      .we_i   (store_i),
+      .waddr_i(store_slot_i),
+      .wdata_i(store_data_i),
+      .re_i   (read),
+      .raddr_i(queue_slot),
+      .rdata_o(command_rdata)
+  );
+
+  // The queue holds every slot at most once, so it never fills
+  assign queue_push = pipeline_valid_i || engine_valid_i;
+  assign queue_push_slot = pipeline_valid_i ? pipeline_slot_i : engine_slot_i;
+
+  trm_fifo_ram #(
+      .Width(TrigSlotW),
+      .Depth(NumTriggered)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (queue_push),
+      .in_ready_o (queue_ready),
+      .in_data_i  (queue_push_slot),
+      .out_valid_o(queue_valid),
+      .out_ready_i(read),
+      .out_data_o (queue_slot),
+      .count_o    (queue_count)
+  );
+
+  // Read a command when its data will find room in the output buffer
+  assign occupancy = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_q);
+  assign read = queue_valid
+                && ((occupancy < (OutCountW + 1)'(OutDepth))
+                    || ((occupancy == (OutCountW + 1)'(OutDepth)) && out_pop));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_q <= 1'b0;
+    end else begin
+      read_q <= read;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (read) begin
+      read_slot_q <= queue_slot;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Output
+  // ---------------------------------------------------------------------------
+
+  assign out_in = '{slot: read_slot_q, command: command_rdata};
+
+  trm_fifo #(
+      .Width($bits(out_t)),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (read_q),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_in),
+      .out_valid_o(out_valid),
+      .out_ready_i(release_ready_i),
+      .out_data_o (out_data),
+      .count_o    (out_count)
+  );
+
+  assign out_pop = out_valid && release_ready_i;
+  assign release_valid_o = out_valid;
+  assign release_o = out_data.command;
+
+  assign active_o = queue_valid || read_q || out_valid;
+
+  // Checks
+`ifndef SYNTHESIS
+  // Track every slot from its allocation to its release
+  logic [NumTriggered-1:0] in_use_q;
+  logic [NumTriggered-1:0] queued_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_use_q <= '0;
+      queued_q <= '0;
+    end else begin
+      if (alloc_take_i) in_use_q[alloc_slot_o] <= 1'b1;
+      if (out_pop) in_use_q[out_data.slot] <= 1'b0;
+      if (queue_push) queued_q[queue_push_slot] <= 1'b1;
+      if (out_pop) queued_q[out_data.slot] <= 1'b0;
+    end
+  end
+`endif
+
+  `TRM_ASSERT(AllocOnlyFree_A, alloc_take_i |-> alloc_valid_o && !in_use_q[alloc_slot_o])
+  `TRM_ASSERT(StoreOnlyInUse_A, store_i |-> in_use_q[store_slot_i])
+  `TRM_ASSERT(ReleaseOnlyInUse_A,
+              queue_push |-> in_use_q[queue_push_slot] && !queued_q[queue_push_slot])
+  `TRM_ASSERT(OneReleasePush_A, !(pipeline_valid_i && engine_valid_i))
+  `TRM_ASSERT(QueueRoom_A, queue_push |-> queue_ready)
+  `TRM_ASSERT(RecycleRoom_A, out_pop |-> recycle_ready)
+  `TRM_ASSERT(OutputRoom_A, read_q |-> out_ready)
+  `TRM_ASSERT(SlotsAddUp_A, 32'($countones(in_use_q)) + 32'(recycle_count) == 32'(fresh_q))
+  `TRM_ASSERT(QueuedAddUp_A, 32'($countones(queued_q)
+              ) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
+  `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
+  `TRM_ASSERT_KNOWN(ReleaseReadyKnown_A, release_ready_i)
+
+endmodule
