@@ -27,6 +27,7 @@ DEFINES_small := +define+TRM_SMALL
 
 include tools/tools.mk
 -include model/model.mk
+include dv/mutants/mutants.mk
 -include syn/syn.mk
 
 LINT_WAIVERS := rtl/lint/verilator.vlt

@@ -13,12 +13,15 @@ from table import (
     DOCUMENT,
     DRAW_COLUMNS,
     DRAWS_TITLE,
+    REMOVED_COLUMNS,
+    REMOVED_TITLE,
     ROOT,
     ROW_COLUMNS,
     ROWS_TITLE,
     Row,
     TableError,
     format_table,
+    literal,
     read_document,
     row_cells,
     section_span,
@@ -880,10 +883,11 @@ def check(document):
     earlier += [(int(ident[1:]), file, old) for ident, file, old, _, _ in document.removed]
     failures = 0
     for rows_text, commit in document.draws:
-        match = re.fullmatch(r"M(\d+) to M(\d+)(?: \(([\w, ]+)\))?", rows_text)
+        match = re.fullmatch(r"M(\d+)(?: to M(\d+))?(?: \(([\w, ]+)\))?", rows_text)
         if not match:
             raise DrawError(f"cannot read the draw '{rows_text}'")
-        first, last = int(match.group(1)), int(match.group(2))
+        first = int(match.group(1))
+        last = int(match.group(2) or first)
         qualifiers = [q.strip() for q in (match.group(3) or "").split(",") if q.strip()]
         kind = next((q for q in qualifiers if q in ("control", "data")), None)
         unit = next((q for q in qualifiers if q not in ("control", "data")), None)
@@ -907,6 +911,42 @@ def check(document):
     return failures
 
 
+def remove_row(document, ident, reason, commit):
+    """Move a row whose line is gone or whose change does not build to the removed rows."""
+    rows = {row.ident: row for row in document.rows}
+    if ident not in rows:
+        raise DrawError(f"{ident} is not a row of the table")
+    if ident in document.waivers or ident in document.proofs:
+        raise DrawError(f"{ident} is waived or proved; take that entry out first")
+    row = rows[ident]
+    if reason == "line gone":
+        try:
+            text = git("show", f"{commit}:{row.file}")
+        except DrawError:
+            text = ""
+        if sum(1 for line in text.splitlines() if line.strip() == row.old) == 1:
+            raise DrawError(f"the line of {ident} still stands in {row.file} at {commit[:12]}")
+    lines = list(document.lines)
+
+    # Cut the row out of the rows table
+    start = document.row_lines[ident][0]
+    end = start + 1
+    while end < len(lines) and lines[end].startswith("     "):
+        end += 1
+    del lines[start:end]
+
+    # Add it to the removed rows, starting their table if there is none
+    record = [ident, literal(row.file), literal(row.old), literal(row.new), f"{reason} at commit {commit[:12]}"]
+    removed_start, removed_end = section_span(lines, REMOVED_TITLE)
+    if document.removed:
+        last = max(i for i in range(removed_start, removed_end) if lines[i].startswith("   "))
+        lines[last + 1:last + 1] = format_table("", REMOVED_COLUMNS, [record])[3 + len(REMOVED_COLUMNS):]
+    else:
+        table_lines = format_table("Removed rows", REMOVED_COLUMNS, [record], [6, 24, 28, 28, 14])
+        lines[removed_start:removed_end] = [""] + table_lines + [""]
+    return "\n".join(lines).rstrip("\n") + "\n"
+
+
 def main():
     parser = argparse.ArgumentParser(description="Draw mutant lines from the units' RTL.")
     parser.add_argument("--commit", default="HEAD", help="commit to draw from")
@@ -914,6 +954,8 @@ def main():
     parser.add_argument("--unit", help="draw only from this unit")
     parser.add_argument("--kind", choices=["control", "data"], help="draw only lines of this class")
     parser.add_argument("--check", action="store_true", help="redraw the recorded draws and compare")
+    parser.add_argument("--remove", metavar="ID", help="move a row to the removed rows")
+    parser.add_argument("--reason", choices=["line gone", "no build"], help="why the row leaves the table")
     args = parser.parse_args()
 
     try:
@@ -922,6 +964,16 @@ def main():
             failures = check(read_document())
             print("All rows match their draw" if not failures else f"{failures} rows do not match their draw")
             return 1 if failures else 0
+        if args.remove:
+            if not args.reason:
+                raise DrawError("--remove needs --reason")
+            document = read_document()
+            DOCUMENT.write_text(remove_row(document, args.remove, args.reason, commit))
+            written = read_document()
+            if [r for r in document.rows if r.ident != args.remove] != written.rows:
+                raise DrawError("the other rows changed while removing")
+            print(f"Moved {args.remove} to the removed rows ({args.reason})")
+            return 0
 
         # Show the candidates and the draw, or append it
         summary(commit)
@@ -944,7 +996,7 @@ def main():
         if args.add is None:
             print("Nothing written; give --add N to append the rows")
             return 0
-        label = f"M{next_number:02d} to M{next_number + count - 1:02d}"
+        label = f"M{next_number:02d}" if count == 1 else f"M{next_number:02d} to M{next_number + count - 1:02d}"
         qualifiers = [q for q in (args.unit, args.kind) if q]
         if qualifiers:
             label += f" ({', '.join(qualifiers)})"

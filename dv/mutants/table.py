@@ -10,7 +10,7 @@ DOCUMENT = ROOT / "doc" / "mutants.rst"
 ROW_COLUMNS = ["ID", "Unit", "File", "Line", "Class", "Operator", "Old text", "New text", "Test", "Result"]
 DRAW_COLUMNS = ["Rows", "Commit"]
 WAIVER_COLUMNS = ["ID", "Reason"]
-PROOF_COLUMNS = ["ID", "Proof script"]
+PROOF_COLUMNS = ["ID", "Proof", "Reason"]
 REMOVED_COLUMNS = ["ID", "File", "Old text", "New text", "Reason"]
 
 # Sections of the document, each holding one list-table
@@ -119,6 +119,10 @@ def parse_list_table(lines, start, end, columns, title, optional=False):
             if current is None:
                 raise TableError(f"line {index + 1}: cell outside a row")
             current.append((text[6:].strip(), index))
+        elif text.startswith("       ") and current is not None and text.strip():
+            # Join the continuation lines of a cell
+            cell, first = current[-1]
+            current[-1] = ((cell + " " + text.strip()).strip(), first)
         elif text.startswith("   :") or not text.strip():
             continue
         elif not text.startswith("   "):
@@ -195,8 +199,10 @@ def read_document(path=DOCUMENT):
     proofs = {}
     start, end = section_span(lines, PROOFS_TITLE)
     for record in parse_list_table(lines, start, end, PROOF_COLUMNS, PROOFS_TITLE, optional=True):
-        ident, script = (cell for cell, _ in record)
-        proofs[ident] = unliteral(script, f"line {record[0][1] + 1}")
+        ident, command, reason = (cell for cell, _ in record)
+        if not reason:
+            raise TableError(f"proof of {ident} has no reason")
+        proofs[ident] = unliteral(command, f"line {record[0][1] + 1}")
     start, end = section_span(lines, REMOVED_TITLE)
     removed = []
     for record in parse_list_table(lines, start, end, REMOVED_COLUMNS, REMOVED_TITLE, optional=True):
