@@ -22,17 +22,23 @@ Result             Meaning
 =================  ==========================================================
 killed             The test failed on the mutant
 survived           The test passed on the mutant
+equivalent         The test passed, and the row's committed proof passed
+waived             The test passed, and the row is waived below
 no build           The mutant did not compile, so the row must be replaced
 time-out           The run hit its wall-clock limit, which is no kill
 line gone          The old text is no longer in the file
+not run            The test fails on the unchanged design or is in no list
 skipped            The unit's own tests do not all pass yet
 =================  ==========================================================
 
-The target fails when a row of a joined unit survives, unless it is waived or
-proved equivalent below, and when a row cannot be decided (no build, time-out,
-line gone, or a test that fails on the unchanged design). A run of
-``python3 dv/mutants/run.py --record`` also writes each result into the
-Result column of this document.
+A test fails when it reports a line that begins with ``FAIL``, when an
+assertion fires, when the simulator exits with an error at run time, or when
+the testbench's cycle watchdog stops it. Each mutant run is limited to 300
+seconds of wall-clock time. The target fails when a row of a joined unit
+survives, and when a row cannot be decided (no build, time-out, line gone or
+not run). A run of ``python3 dv/mutants/run.py --record`` also writes each
+result into the Result column of this document, and you can name rows to run
+only those.
 
 Where a row has moved, the check finds the one line in the same file that
 holds the old text. A row whose line is gone or whose change does not build is
@@ -121,11 +127,15 @@ Draws
      - Commit
    * - M01 to M30
      - 076a7875ea54a960ca76da0dca39b636f53b4aa0
+   * - M31 (trm_ordering, data)
+     - e4894c93ec2b79fde1113e2c39040be3ffc55257
 
 Rows
 ----
 
-.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54
+The Result column was last written by a run at commit e4894c9.
+
+.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b
    :header-rows: 1
    :widths: 4 10 22 4 6 10 40 40 14 12
 
@@ -148,7 +158,7 @@ Rows
      - ``assign line_addr[i] = '0;``
      - ``assign line_addr[i] = '1;``
      - trm_atomic_lock_race
-     -
+     - equivalent
    * - M02
      - trm_counter
      - ``rtl/units/trm_counter/trm_counter.sv``
@@ -158,7 +168,7 @@ Rows
      - ``assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && active_q;``
      - ``assign source_request[0] = cpl_valid_i && cpl_counted && reg_pending_q && active_q;``
      - trm_counter_random
-     -
+     - killed
    * - M03
      - trm_counter
      - ``rtl/units/trm_counter/trm_counter.sv``
@@ -168,7 +178,7 @@ Rows
      - ``assign release_o = '0;``
      - ``assign release_o = '1;``
      - trm_counter_random
-     -
+     - waived
    * - M04
      - trm_ctrl
      - ``rtl/units/trm_ctrl/trm_ctrl.sv``
@@ -178,7 +188,7 @@ Rows
      - ``access_q.wdata  <= '0;``
      - ``access_q.wdata  <= access_q.wdata;``
      - trm_ctrl_regs
-     -
+     - survived
    * - M05
      - trm_ctrl
      - ``rtl/units/trm_ctrl/trm_ctrl.sv``
@@ -188,7 +198,7 @@ Rows
      - ``if (idle_count_q[unit] + 1'b1 >= idle_limit_q) begin``
      - ``if (idle_count_q[unit] - 1'b1 >= idle_limit_q) begin``
      - trm_ctrl_regs
-     -
+     - killed
    * - M06
      - trm_event
      - ``rtl/units/trm_event/trm_event.sv``
@@ -198,7 +208,7 @@ Rows
      - ``s1_fields_q.dest <= cpl_i.dest;``
      - ``s1_fields_q.dest <= s1_fields_q.dest;``
      - trm_event_random
-     -
+     - killed
    * - M07
      - trm_event
      - ``rtl/units/trm_event/trm_event.sv``
@@ -208,7 +218,7 @@ Rows
      - ``rsp_d.rdata = '0;``
      - ``rsp_d.rdata = '1;``
      - trm_event_random
-     -
+     - survived
    * - M08
      - trm_event
      - ``rtl/units/trm_event/trm_event.sv``
@@ -218,7 +228,7 @@ Rows
      - ``if (s1_op_q.wdata[0] && !s1_enabled_q) begin``
      - ``if (s1_op_q.wdata[0] && s1_enabled_q) begin``
      - trm_event_random
-     -
+     - survived
    * - M09
      - trm_frontend
      - ``rtl/units/trm_frontend/trm_frontend_decode.sv``
@@ -228,7 +238,7 @@ Rows
      - ``if (triggered && !bad) begin``
      - ``if (triggered && bad) begin``
      - trm_frontend_small
-     -
+     - killed
    * - M10
      - trm_frontend
      - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
@@ -238,7 +248,7 @@ Rows
      - ``assign f1_to_end = f1_ring_commands - (RingIndexW + 1)'(f1_pos);``
      - ``assign f1_to_end = f1_ring_commands + (RingIndexW + 1)'(f1_pos);``
      - trm_frontend_small
-     -
+     - killed
    * - M11
      - trm_frontend
      - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
@@ -248,7 +258,7 @@ Rows
      - ``f2_valid_q <= 1'b0;``
      - ``f2_valid_q <= 1'b1;``
      - trm_frontend_small
-     -
+     - survived
    * - M12
      - trm_frontend
      - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
@@ -258,7 +268,7 @@ Rows
      - ``f3_count_q <= f2_count_q;``
      - ``f3_count_q <= f3_count_q;``
      - trm_frontend_small
-     -
+     - killed
    * - M13
      - trm_frontend
      - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
@@ -268,7 +278,7 @@ Rows
      - ``reads_q[queue] <= '0;``
      - ``reads_q[queue] <= reads_q[queue];``
      - trm_frontend_small
-     -
+     - killed
    * - M14
      - trm_host_port
      - ``rtl/units/trm_host_port/trm_host_port.sv``
@@ -278,7 +288,7 @@ Rows
      - ``active_q <= 1'b0;``
      - ``active_q <= 1'b1;``
      - trm_host_port_random
-     -
+     - killed
    * - M15
      - trm_host_port
      - ``rtl/units/trm_host_port/trm_host_port_write.sv``
@@ -288,7 +298,7 @@ Rows
      - ``w_beat_q  <= '0;``
      - ``w_beat_q  <= w_beat_q;``
      - trm_host_port_random
-     -
+     - killed
    * - M16
      - trm_initiator
      - ``rtl/units/trm_initiator/trm_initiator_build.sv``
@@ -298,7 +308,7 @@ Rows
      - ``prev_q <= src_data_i.data;``
      - ``prev_q <= prev_q;``
      - trm_initiator_random
-     -
+     - killed
    * - M17
      - trm_initiator
      - ``rtl/units/trm_initiator/trm_initiator_read.sv``
@@ -308,7 +318,7 @@ Rows
      - ``assign reads_left = seg_valid_q && (issued_q != src_beats);``
      - ``assign reads_left = seg_valid_q || (issued_q != src_beats);``
      - trm_initiator_random
-     -
+     - killed
    * - M18
      - trm_ordering
      - ``rtl/units/trm_ordering/trm_ordering.sv``
@@ -318,7 +328,7 @@ Rows
      - ``end else if (take_new) begin``
      - ``end else if (!(take_new)) begin``
      - ord_random_small
-     -
+     - killed
    * - M19
      - trm_ordering
      - ``rtl/units/trm_ordering/trm_ordering.sv``
@@ -328,17 +338,7 @@ Rows
      - ``c1_entry_q   <= trk_cpl_i.dest_slot;``
      - ``c1_entry_q   <= c1_entry_q;``
      - ord_random_small
-     -
-   * - M20
-     - trm_ordering
-     - ``rtl/units/trm_ordering/trm_ordering_park.sv``
-     - 306
-     - data
-     - hold-value
-     - ``succ_q <= '0;``
-     - ``succ_q <= succ_q;``
-     - ord_random_small
-     -
+     - killed
    * - M21
      - trm_target_frontend
      - ``rtl/units/trm_target_frontend/trm_target_frontend.sv``
@@ -347,8 +347,8 @@ Rows
      - negate-if
      - ``end else if (header_take) begin``
      - ``end else if (!(header_take)) begin``
-     - trm_target_frontend_random
-     -
+     - trm_target_frontend_rate
+     - killed
    * - M22
      - trm_target_frontend
      - ``rtl/units/trm_target_frontend/trm_target_frontend_check.sv``
@@ -358,7 +358,7 @@ Rows
      - ``entry_info_q <= lookup_info_q;``
      - ``entry_info_q <= entry_info_q;``
      - trm_target_frontend_random
-     -
+     - killed
    * - M23
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory.sv``
@@ -368,7 +368,7 @@ Rows
      - ``in_flight_q <= in_flight_d;``
      - ``in_flight_q <= in_flight_q;``
      - trm_target_memory_random
-     -
+     - survived
    * - M24
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_get.sv``
@@ -378,7 +378,7 @@ Rows
      - ``assign hi_data = data_fire ? rd_data_i.data : '0;``
      - ``assign hi_data = data_fire ? rd_data_i.data : '1;``
      - trm_target_memory_random
-     -
+     - survived
    * - M25
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
@@ -388,7 +388,7 @@ Rows
      - ``locks_out_q <= '0;``
      - ``locks_out_q <= '1;``
      - trm_target_memory_random
-     -
+     - killed
    * - M26
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
@@ -398,7 +398,7 @@ Rows
      - ``end else if (stream_skip) begin``
      - ``end else if (!(stream_skip)) begin``
      - trm_target_memory_random
-     -
+     - killed
    * - M27
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
@@ -408,7 +408,7 @@ Rows
      - ``seg_signal_q[s] <= wseg.signal;``
      - ``seg_signal_q[s] <= seg_signal_q[s];``
      - trm_target_memory_random
-     -
+     - killed
    * - M28
      - trm_tracker
      - ``rtl/units/trm_tracker/trm_tracker.sv``
@@ -418,7 +418,7 @@ Rows
      - ``bypass_q <= progress_wdata;``
      - ``bypass_q <= bypass_q;``
      - trk_random_small
-     -
+     - killed
    * - M29
      - trm_tracker
      - ``rtl/units/trm_tracker/trm_tracker_map.sv``
@@ -428,7 +428,7 @@ Rows
      - ``assign lookup_failed_o = lookup_cleared_q && ram_rdata[lookup_bit_q];``
      - ``assign lookup_failed_o = lookup_cleared_q || ram_rdata[lookup_bit_q];``
      - trk_random_small
-     -
+     - killed
    * - M30
      - trm_tracker
      - ``rtl/units/trm_tracker/trm_tracker_tags.sv``
@@ -438,19 +438,68 @@ Rows
      - ``fresh_d = fresh_q + 1'b1;``
      - ``fresh_d = fresh_q - 1'b1;``
      - trk_random_small
-     -
+     - killed
+   * - M31
+     - trm_ordering
+     - ``rtl/units/trm_ordering/trm_ordering.sv``
+     - 640
+     - data
+     - hold-value
+     - ``c1_known_q <= retired_written_q[trk_cpl_i.queue];``
+     - ``c1_known_q <= c1_known_q;``
+     - ord_random_small
+     - killed
 
 Waived rows
 -----------
 
-No row is waived.
+.. list-table:: Waived rows
+   :header-rows: 1
+   :widths: 6 94
+
+   * - ID
+     - Reason
+   * - M03
+     - ``release_o`` belongs to the release of triggered operations, which is
+       not built yet. ``release_valid_o`` is tied low beside it, so the front
+       end never takes the payload and no test can see the change. The row
+       leaves the table when the release path replaces the tie-off.
 
 Equivalent rows
 ---------------
 
-No row has been proved equivalent.
+Each proof is a committed command that ``make mutants`` runs when its row
+survives. ``dv/mutants/prove.py`` applies the row to a copy of its file and
+compares the two designs with eqy at the ports of the named module, after
+flattening and constant propagation. It passes only when eqy proves every
+partition equivalent.
+
+.. list-table:: Equivalent rows
+   :header-rows: 1
+   :widths: 6 40 54
+
+   * - ID
+     - Proof
+     - Reason
+   * - M01
+     - ``dv/mutants/prove.py M01 --top trm_atomic``
+     - The cache lines are not built, so ``line_valid`` is tied to zero and
+       every use of ``line_addr`` is masked by it.
 
 Removed rows
 ------------
 
-No row has been removed.
+.. list-table:: Removed rows
+   :header-rows: 1
+   :widths: 6 24 28 28 14
+
+   * - ID
+     - File
+     - Old text
+     - New text
+     - Reason
+   * - M20
+     - ``rtl/units/trm_ordering/trm_ordering_park.sv``
+     - ``succ_q <= '0;``
+     - ``succ_q <= succ_q;``
+     - line gone at commit e4894c93ec2b
