@@ -46,8 +46,8 @@ known issues until it exists.
      - One walk per counter, whose releases wait during it, and the head is
        checked again after linking. A post is released at once only if
        nothing listed is at or below the count.
-     - not yet covered (counter-unit test with out-of-order posts racing
-       updates, equal thresholds during a release run)
+     - ``trm_counter_triggered``, ``trm_counter_triggered_small`` (posts out
+       of order racing updates, equal thresholds during a release run)
    * - R4
      - Released operations fill the release queue and their queue's command
        buffer share while that queue's head is a post that the full release
@@ -158,7 +158,8 @@ known issues until it exists.
      - The release queue holds as many entries as there are trigger slots, so
        moving due heads never waits. A set, and later updates to that counter,
        apply only after its due heads have moved.
-     - not yet covered (add crossing four thresholds followed by a set)
+     - ``trm_counter_triggered``, ``trm_counter_triggered_small`` (one add
+       crossing 48 thresholds, add then set)
    * - R16
      - A short reset in mid-packet leaves the transport holding beat 20 of a
        put, which the target then parses as a header. Acknowledgements of

@@ -1002,9 +1002,16 @@ count. A counter set that follows an update is applied only after every
 operation that the update made due has been released.
 
 A post that must be linked between the head and the tail walks the list from
-the head, one list node per cycle. The walk adds a cycle for every node passed
-before the post is stored. Posts of other counters and all counter updates go
-on during a walk. Releases of the walked counter wait until the walk ends.
+the head, one list node every two cycles. The walk adds two cycles for every
+node passed before the post is stored. Completions and posts of other counters
+go on during a walk. Releases of the walked counter wait until the walk ends.
+A post to a counter whose walk or release run is in progress waits until it
+ends, and the counter commands behind it on its path wait too.
+
+A counter set changes the count at once, while the operations that earlier
+updates made due are still being released. Those releases compare thresholds
+with the highest count written since the counter became due, so a set never
+cancels them.
 
 Up to 1,024 triggered operations can be stored. A post that finds no free slot
 waits, and its queue waits behind it.

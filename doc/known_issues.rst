@@ -19,8 +19,10 @@ Features not built
 * Put-with-signal sends its last segment, which carries the signal, without
   waiting for the earlier segments' acknowledgements. The target hands the
   signal to the atomic unit, which does not execute it yet.
-* Triggered operations are accepted by the counter unit and reported stored,
-  but never released.
+* A triggered post that walks its counter's list takes two cycles per node
+  passed, where the plan allows one RAM access per node. The counter unit
+  registers its RAM outputs to meet the clock, so each step of the walk is a
+  read and a compare in separate cycles.
 * Operations that wait for a fence are held inside the ordering unit, in
   parking slots and a list of 64 behind them (16 in the reduced
   configuration). When that list is full, or every parking slot holds a

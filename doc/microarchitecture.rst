@@ -77,7 +77,8 @@ Unit streams
      - front end, counter unit
      - ``trm_ctr_cmd_t``
      - Counter add, counter set and triggered posts. A post is accepted only
-       when a trigger slot is free.
+       when a trigger slot is free and its counter has no walk or release run
+       in progress.
    * - ``post_done``
      - counter unit, front end
      - queue number
