@@ -129,13 +129,17 @@ Draws
      - 076a7875ea54a960ca76da0dca39b636f53b4aa0
    * - M31 (trm_ordering, data)
      - e4894c93ec2b79fde1113e2c39040be3ffc55257
+   * - M32 (trm_counter, control)
+     - 82259555368fd447ee569d6b6bfbd80d5546af4a
+   * - M33 (trm_counter, data)
+     - 82259555368fd447ee569d6b6bfbd80d5546af4a
 
 Rows
 ----
 
-The Result column was last written by a run at commit e4894c9.
+The Result column was last written by a run at commit 8225955.
 
-.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b
+.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f
    :header-rows: 1
    :widths: 4 10 22 4 6 10 40 40 14 12
 
@@ -159,26 +163,6 @@ The Result column was last written by a run at commit e4894c9.
      - ``assign line_addr[i] = '1;``
      - trm_atomic_lock_race
      - equivalent
-   * - M02
-     - trm_counter
-     - ``rtl/units/trm_counter/trm_counter.sv``
-     - 233
-     - control
-     - drop-not
-     - ``assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && active_q;``
-     - ``assign source_request[0] = cpl_valid_i && cpl_counted && reg_pending_q && active_q;``
-     - trm_counter_random
-     - killed
-   * - M03
-     - trm_counter
-     - ``rtl/units/trm_counter/trm_counter.sv``
-     - 479
-     - data
-     - flip-constant
-     - ``assign release_o = '0;``
-     - ``assign release_o = '1;``
-     - trm_counter_random
-     - waived
    * - M04
      - trm_ctrl
      - ``rtl/units/trm_ctrl/trm_ctrl.sv``
@@ -449,21 +433,31 @@ The Result column was last written by a run at commit e4894c9.
      - ``c1_known_q <= c1_known_q;``
      - ord_random_small
      - killed
+   * - M32
+     - trm_counter
+     - ``rtl/units/trm_counter/trm_counter_release.sv``
+     - 90
+     - control
+     - flip-constant
+     - ``fresh_q <= fresh_q + 1'b1;``
+     - ``fresh_q <= fresh_q + 1'b0;``
+     - trm_counter_random
+     - killed
+   * - M33
+     - trm_counter
+     - ``rtl/units/trm_counter/trm_counter_engine.sv``
+     - 280
+     - data
+     - hold-value
+     - ``run_index_q <= run_queue_index;``
+     - ``run_index_q <= run_index_q;``
+     - trm_counter_random
+     - killed
 
 Waived rows
 -----------
 
-.. list-table:: Waived rows
-   :header-rows: 1
-   :widths: 6 94
-
-   * - ID
-     - Reason
-   * - M03
-     - ``release_o`` belongs to the release of triggered operations, which is
-       not built yet. ``release_valid_o`` is tied low beside it, so the front
-       end never takes the payload and no test can see the change. The row
-       leaves the table when the release path replaces the tie-off.
+No row is waived.
 
 Equivalent rows
 ---------------
@@ -503,3 +497,13 @@ Removed rows
      - ``succ_q <= '0;``
      - ``succ_q <= succ_q;``
      - line gone at commit e4894c93ec2b
+   * - M02
+     - ``rtl/units/trm_counter/trm_counter.sv``
+     - ``assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && active_q;``
+     - ``assign source_request[0] = cpl_valid_i && cpl_counted && reg_pending_q && active_q;``
+     - line gone at commit 82259555368f
+   * - M03
+     - ``rtl/units/trm_counter/trm_counter.sv``
+     - ``assign release_o = '0;``
+     - ``assign release_o = '1;``
+     - line gone at commit 82259555368f
