@@ -42,8 +42,8 @@ only those.
 
 Where a row has moved, the check finds the one line in the same file that
 holds the old text. A row whose line is gone or whose change does not build is
-moved to the removed rows with its reason, and a new row is drawn for it with
-``--unit`` and ``--kind``. A row that survives gets a new test, or a proof that
+moved to the removed rows with ``draw.py --remove ID --reason``, and a new row
+is drawn for it with ``--unit`` and ``--kind``. A row that survives gets a new test, or a proof that
 the mutant is equivalent, kept as a script and listed under the equivalent
 rows. At most two rows may be waived, each with its reason.
 
@@ -56,9 +56,12 @@ an assignment, the first line of a statement that spans several lines, an
 ``if`` or ``case`` condition, or a ``return``. Package files, comments,
 declarations, port lists, instance connections, assertion macros, regions of
 ``ifndef SYNTHESIS``, the heads of ``always`` blocks and loops, and the reset
-test of each flop are left out. A line is control when it is a condition or
-when the name of its target holds a word such as valid, ready, state, count,
-enable, busy or error, and data otherwise.
+test of each flop are left out, and so is a line whose text appears more than
+once in its file, because the check could not find it again after an edit. A
+line is control when it is a condition, when the name of its target holds a
+word such as valid, ready, state, count, enable, busy or error, or when it
+assigns a comparison, a one-bit constant or a step of one. Every other line is
+data.
 
 The rows are shared out over the units in proportion to their candidate lines,
 with at least one row a unit, and half of them are control lines. ``shuf``
