@@ -1041,22 +1041,28 @@ Result             Meaning
 =================  ==========================================================
 killed             The test failed on the mutant
 survived           The test passed on the mutant
+equivalent         The test passed, and the row's committed proof passed
+waived             The test passed, and the row is waived below
 no build           The mutant did not compile, so the row must be replaced
 time-out           The run hit its wall-clock limit, which is no kill
 line gone          The old text is no longer in the file
+not run            The test fails on the unchanged design or is in no list
 skipped            The unit's own tests do not all pass yet
 =================  ==========================================================
 
-The target fails when a row of a joined unit survives, unless it is waived or
-proved equivalent below, and when a row cannot be decided (no build, time-out,
-line gone, or a test that fails on the unchanged design). A run of
-``python3 dv/mutants/run.py --record`` also writes each result into the
-Result column of this document.
+A test fails when it reports a line that begins with ``FAIL``, when an
+assertion fires, when the simulator exits with an error at run time, or when
+the testbench's cycle watchdog stops it. Each mutant run is limited to 300
+seconds of wall-clock time. The target fails when a row of a joined unit
+survives, and when a row cannot be decided (no build, time-out, line gone or
+not run). A run of ``python3 dv/mutants/run.py --record`` also writes each
+result into the Result column of this document, and you can name rows to run
+only those.
 
 Where a row has moved, the check finds the one line in the same file that
 holds the old text. A row whose line is gone or whose change does not build is
-moved to the removed rows with its reason, and a new row is drawn for it with
-``--unit`` and ``--kind``. A row that survives gets a new test, or a proof that
+moved to the removed rows with ``draw.py --remove ID --reason``, and a new row
+is drawn for it with ``--unit`` and ``--kind``. A row that survives gets a new test, or a proof that
 the mutant is equivalent, kept as a script and listed under the equivalent
 rows. At most two rows may be waived, each with its reason.
 
@@ -1069,9 +1075,12 @@ an assignment, the first line of a statement that spans several lines, an
 ``if`` or ``case`` condition, or a ``return``. Package files, comments,
 declarations, port lists, instance connections, assertion macros, regions of
 ``ifndef SYNTHESIS``, the heads of ``always`` blocks and loops, and the reset
-test of each flop are left out. A line is control when it is a condition or
-when the name of its target holds a word such as valid, ready, state, count,
-enable, busy or error, and data otherwise.
+test of each flop are left out, and so is a line whose text appears more than
+once in its file, because the check could not find it again after an edit. A
+line is control when it is a condition, when the name of its target holds a
+word such as valid, ready, state, count, enable, busy or error, or when it
+assigns a comparison, a one-bit constant or a step of one. Every other line is
+data.
 
 The rows are shared out over the units in proportion to their candidate lines,
 with at least one row a unit, and half of them are control lines. ``shuf``
@@ -1103,6 +1112,12 @@ No row is waived.
 
 Equivalent rows
 ---------------
+
+Each proof is a committed command that ``make mutants`` runs when its row
+survives. ``dv/mutants/prove.py`` applies the row to a copy of its file and
+compares the two designs with eqy at the ports of the named module, after
+flattening and constant propagation. It passes only when eqy proves every
+partition equivalent.
 
 No row has been proved equivalent.
 
