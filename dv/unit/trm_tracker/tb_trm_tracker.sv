@@ -11,25 +11,19 @@ module tb_trm_tracker;
   localparam int unsigned NumDests = 8;
   localparam int unsigned MapWords = FailMapBits / 32;
   localparam int unsigned ClockPeriod = 10;
+  localparam int unsigned PageBytes = MaxSegBytes;
+  localparam int unsigned NumLocks = 2 ** LockIdW;
+  localparam longint unsigned LocalBase = 64'h0000_7a00_0000_0000;
+  localparam longint unsigned RegionBytes = 64'h1_0000;
+  localparam int unsigned MaxGetBytes = 12000;
+  localparam int unsigned StallLimit = 4;
+  localparam int unsigned SweepCycles = 4 * NumTags + 200;
 
   typedef enum int {
     TagFree,
     TagHeld,
     TagLive
   } tag_state_e;
-
-  // An operation that the tracker holds, as the model sees it
-  typedef struct {
-    trm_issue_t  issue;
-    int unsigned remaining;
-    trm_status_e status;
-  } live_t;
-
-  // A response packet on its way through the fabric
-  typedef struct {
-    trm_pkt_hdr_t hdr;
-    int unsigned  beats;
-  } packet_t;
 
   typedef struct {
     trm_status_e code;
@@ -43,6 +37,67 @@ module tb_trm_tracker;
     RegMapRead,
     RegUnmapped
   } reg_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // Records of the model
+  // ---------------------------------------------------------------------------
+
+  typedef class local_c;
+
+  // A response packet on its way through the fabric
+  class packet_c;
+    trm_pkt_hdr_t hdr;
+    logic [255:0] upper;
+    logic [DataW-1:0] payload[$];
+    bit poison[$];
+    int unsigned extra;  // payload beats of a stray request
+
+    function new();
+      upper = '0;
+    endfunction
+
+    function automatic int unsigned beats();
+      return 1 + payload.size() + extra;
+    endfunction
+  endclass
+
+  // One local write burst that the tracker must make
+  class burst_c;
+    local_c op;
+    longint unsigned first_beat;
+    int unsigned beats;
+    int unsigned bytes;
+    bit poisoned;
+    logic [KeepW-1:0] strb[$];
+    logic [DataW-1:0] data[$];
+    logic [ClientTagW-1:0] tag;
+    logic [1:0] resp;
+    longint unsigned due;
+    int lock;
+    bit answered;
+  endclass
+
+  // A get or fetching atomic, which completes once its data is written
+  class local_c;
+    trm_issue_t issue;
+    longint unsigned region;
+    int unsigned fabric_left;
+    bit statuses[trm_status_e];
+    burst_c bursts[$];
+    int unsigned in_flight;
+    bit finished;
+    bit swept;
+    int unsigned swept_at;
+    bit late_fail;
+  endclass
+
+  // An operation that the tracker holds, as the model sees it
+  typedef struct {
+    trm_issue_t  issue;
+    int unsigned remaining;
+    trm_status_e status;
+    local_c      local_op;
+  } live_t;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -81,14 +136,22 @@ module tb_trm_tracker;
   logic [NodeW-1:0] fail_node;
 
   logic lw_req_valid;
+  logic lw_req_ready;
   trm_wr_req_t lw_req;
   logic lw_data_valid;
+  logic lw_data_ready;
   trm_wr_data_t lw_data;
+  logic lw_rsp_valid;
   logic lw_rsp_ready;
+  trm_wr_rsp_t lw_rsp;
   logic lock_req_valid;
+  logic lock_req_ready;
   trm_lock_req_t lock_req;
+  logic lock_gnt_valid;
   logic lock_gnt_ready;
+  logic [LockIdW-1:0] lock_gnt_id;
   logic lock_rel_valid;
+  logic lock_rel_ready;
   logic [LockIdW-1:0] lock_rel_id;
 
   trm_clk_gate u_gate (
@@ -129,22 +192,22 @@ module tb_trm_tracker;
       .fail_ready_o    (fail_ready),
       .fail_node_i     (fail_node),
       .lw_req_valid_o  (lw_req_valid),
-      .lw_req_ready_i  (1'b1),
+      .lw_req_ready_i  (lw_req_ready),
       .lw_req_o        (lw_req),
       .lw_data_valid_o (lw_data_valid),
-      .lw_data_ready_i (1'b1),
+      .lw_data_ready_i (lw_data_ready),
       .lw_data_o       (lw_data),
-      .lw_rsp_valid_i  (1'b0),
+      .lw_rsp_valid_i  (lw_rsp_valid),
       .lw_rsp_ready_o  (lw_rsp_ready),
-      .lw_rsp_i        ('0),
+      .lw_rsp_i        (lw_rsp),
       .lock_req_valid_o(lock_req_valid),
-      .lock_req_ready_i(1'b1),
+      .lock_req_ready_i(lock_req_ready),
       .lock_req_o      (lock_req),
-      .lock_gnt_valid_i(1'b0),
+      .lock_gnt_valid_i(lock_gnt_valid),
       .lock_gnt_ready_o(lock_gnt_ready),
-      .lock_gnt_id_i   ('0),
+      .lock_gnt_id_i   (lock_gnt_id),
       .lock_rel_valid_o(lock_rel_valid),
-      .lock_rel_ready_i(1'b1),
+      .lock_rel_ready_i(lock_rel_ready),
       .lock_rel_id_o   (lock_rel_id)
   );
 
@@ -159,8 +222,17 @@ module tb_trm_tracker;
   int unsigned fail_permille;
   int unsigned error_percent;
   int unsigned ready_percent;
+  int unsigned get_percent;
+  int unsigned fetch_percent;
+  int unsigned signal_percent;
+  int unsigned poison_permille;
+  int unsigned write_error_percent;
+  int unsigned write_latency_max;
+  int unsigned write_ready_percent;
+  int unsigned lock_delay_max;
+  int unsigned work_stall;
+  int unsigned rsp_rate;
   bit gating;
-  bit pending;
 
   initial begin
     if (!$value$plusargs("testname=%s", name)) name = "tracker";
@@ -170,8 +242,21 @@ module tb_trm_tracker;
     if (!$value$plusargs("fail_permille=%d", fail_permille)) fail_permille = 1;
     if (!$value$plusargs("status_errors=%d", error_percent)) error_percent = 5;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
-    gating  = $test$plusargs("gating");
-    pending = $test$plusargs("pending");
+    if (!$value$plusargs("gets=%d", get_percent)) get_percent = 12;
+    if (!$value$plusargs("fetches=%d", fetch_percent)) fetch_percent = 6;
+    if (!$value$plusargs("signals=%d", signal_percent)) signal_percent = 15;
+    if (!$value$plusargs("poison_permille=%d", poison_permille)) poison_permille = 20;
+    if (!$value$plusargs("write_errors=%d", write_error_percent)) write_error_percent = 3;
+    if (!$value$plusargs("write_latency=%d", write_latency_max)) write_latency_max = 60;
+    if (!$value$plusargs("write_ready=%d", write_ready_percent)) write_ready_percent = 70;
+    if (!$value$plusargs("lock_delay=%d", lock_delay_max)) lock_delay_max = 20;
+    if (!$value$plusargs("work_stall=%d", work_stall)) work_stall = 0;
+    if (!$value$plusargs("rsp_rate=%d", rsp_rate)) rsp_rate = 80;
+    gating = $test$plusargs("gating");
+    if ($test$plusargs("pending")) begin
+      get_percent   = 30;
+      fetch_percent = 15;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -184,11 +269,14 @@ module tb_trm_tracker;
   trm_tag_t held[$];
   bit map[FailMapBits];
   bit failing[FailMapBits];
+  bit settling[NumTags];
   logic [NodeW-1:0] dests[NumDests];
   trm_work_t expect_work[$];
   trm_cpl_t expect_cpl[int unsigned];
+  local_c expect_local[int unsigned];
+  local_c local_ops[longint unsigned];
   error_t expect_err[$];
-  packet_t pool[$];
+  packet_c pool[$];
   int unsigned errors;
   int unsigned next_ring;
   int unsigned issued;
@@ -198,8 +286,29 @@ module tb_trm_tracker;
   int unsigned segments;
   int unsigned stuck;
   int unsigned cycle;
-  int unsigned never_complete;
   int unsigned swept;
+  int unsigned bursts_written;
+  int unsigned write_errors;
+  int unsigned local_done;
+
+  // Host writes and interlock
+  burst_c data_queue[$];
+  int unsigned data_beat;
+  burst_c answer_queue[$];
+  burst_c rsp_burst;
+  bit rsp_offered;
+  bit tag_in_flight[logic [ClientTagW-1:0]];
+  longint unsigned lock_wait_block[$];
+  longint unsigned lock_wait_due[$];
+  bit lock_busy[NumLocks];
+  bit lock_granted[NumLocks];
+  bit lock_used[NumLocks];
+  longint unsigned lock_block[NumLocks];
+  longint unsigned lock_order[NumLocks];
+  burst_c lock_burst[NumLocks];
+  longint unsigned grants;
+  bit lock_offered;
+  int unsigned lock_offer_id;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -211,6 +320,14 @@ module tb_trm_tracker;
 
   function automatic int unsigned map_index(logic [NodeW-1:0] node);
     return int'(node) % FailMapBits;
+  endfunction
+
+  function automatic logic [DataW-1:0] random_beat();
+    logic [DataW-1:0] value;
+    for (int unsigned i = 0; i < DataW / 32; i++) begin
+      value[i*32+:32] = $urandom;
+    end
+    return value;
   endfunction
 
   task automatic report(string message);
@@ -241,7 +358,7 @@ module tb_trm_tracker;
     return expected;
   endfunction
 
-  // Bytes that the acknowledgements must cover
+  // Bytes that the fabric must answer
   function automatic int unsigned op_bytes(trm_cmd_t cmd);
     if (cmd.opcode == OP_ATOMIC) begin
       return cmd.atomic_op.wide ? 8 : 4;
@@ -249,14 +366,16 @@ module tb_trm_tracker;
     return cmd.length;
   endfunction
 
-  function automatic bit completes_by_response(trm_cmd_t cmd);
-    return !((cmd.opcode == OP_GET) || ((cmd.opcode == OP_ATOMIC) && cmd.atomic_op.fetch));
+  // Gets and fetching atomics finish with local writes
+  function automatic bit writes_locally(trm_cmd_t cmd);
+    return (cmd.opcode == OP_GET) || ((cmd.opcode == OP_ATOMIC) && cmd.atomic_op.fetch);
   endfunction
 
   // Random operation on one of the test destinations
-  function automatic trm_issue_t random_issue(trm_tag_t with_tag, bit allow_pending);
-    trm_issue_t  op;
-    int unsigned kind;
+  function automatic trm_issue_t random_issue(trm_tag_t with_tag);
+    trm_issue_t op;
+    int unsigned pick;
+    longint unsigned region;
     op = '0;
     op.tag = with_tag;
     op.op.queue = QueueW'($urandom);
@@ -272,37 +391,50 @@ module tb_trm_tracker;
     op.op.cmd.rkey = trm_rkey_t'($urandom);
     op.dest_slot = DestSlotW'($urandom);
     op.tracked = 1'($urandom);
-    kind = (allow_pending && chance(3)) ? $urandom_range(10, 11) : $urandom_range(9);
-    case (kind)
-      0, 1, 2: begin
-        op.op.cmd.opcode = OP_PUT;
-        op.op.cmd.length = chance(20) ? $urandom_range(4097, 20000) : $urandom_range(1, 4096);
+    region = LocalBase + longint'(with_tag.tag) * RegionBytes;
+    pick = $urandom_range(99);
+    if (pick < get_percent) begin
+      op.op.cmd.opcode = OP_GET;
+      op.op.cmd.length = chance(70) ? $urandom_range(1, 600) : $urandom_range(601, MaxGetBytes);
+      op.op.cmd.local_addr = region + $urandom_range(0, int'(RegionBytes) - op.op.cmd.length);
+      if (chance(20)) begin
+        op.op.cmd.remote_addr[11:0] = 12'(PageBytes - $urandom_range(1, 300));
       end
-      3, 4: begin
-        op.op.cmd.opcode = OP_PUT_INLINE;
-        op.op.cmd.length = $urandom_range(1, InlineBytes);
+    end else if (pick < get_percent + fetch_percent) begin
+      op.op.cmd.opcode = OP_ATOMIC;
+      op.op.cmd.atomic_op.op = AOP_SWAP;
+      op.op.cmd.atomic_op.wide = 1'($urandom);
+      op.op.cmd.atomic_op.fetch = 1'b1;
+      op.op.cmd.local_addr = region + 64'($urandom_range(0, int'(RegionBytes) / 8 - 1) * 8);
+      op.op.cmd.local_addr[2] = op.op.cmd.atomic_op.wide ? 1'b0 : 1'($urandom);
+    end else if (pick < get_percent + fetch_percent + signal_percent) begin
+      op.op.cmd.opcode = OP_PUT_SIGNAL;
+      op.op.cmd.length = $urandom_range(1, 9000);
+      op.op.cmd.flags.signal_add = 1'($urandom);
+      op.op.cmd.payload[127:0] = {$urandom, $urandom, $urandom, $urandom};
+      if (chance(30)) begin
+        op.op.cmd.remote_addr[11:0] = 12'(PageBytes - $urandom_range(1, 64));
       end
-      5, 6: begin
-        op.op.cmd.opcode = OP_PUT_SIGNAL;
-        op.op.cmd.length = $urandom_range(1, 9000);
-      end
-      7, 8, 9: begin
-        op.op.cmd.opcode = OP_ATOMIC;
-        op.op.cmd.atomic_op.op = AOP_ADD;
-        op.op.cmd.atomic_op.wide = 1'($urandom);
-        op.op.cmd.length = $urandom_range(0, 64);
-      end
-      10: begin
-        op.op.cmd.opcode = OP_GET;
-        op.op.cmd.length = $urandom_range(1, 300);
-      end
-      default: begin
-        op.op.cmd.opcode = OP_ATOMIC;
-        op.op.cmd.atomic_op.op = AOP_SWAP;
-        op.op.cmd.atomic_op.wide = 1'b1;
-        op.op.cmd.atomic_op.fetch = 1'b1;
-      end
-    endcase
+    end else begin
+      case ($urandom_range(
+          3
+      ))
+        0, 1: begin
+          op.op.cmd.opcode = OP_PUT;
+          op.op.cmd.length = chance(20) ? $urandom_range(4097, 20000) : $urandom_range(1, 4096);
+        end
+        2: begin
+          op.op.cmd.opcode = OP_PUT_INLINE;
+          op.op.cmd.length = $urandom_range(1, InlineBytes);
+        end
+        default: begin
+          op.op.cmd.opcode = OP_ATOMIC;
+          op.op.cmd.atomic_op.op = AOP_ADD;
+          op.op.cmd.atomic_op.wide = 1'($urandom);
+          op.op.cmd.length = $urandom_range(0, 64);
+        end
+      endcase
+    end
     next_ring++;
     return op;
   endfunction
@@ -320,48 +452,98 @@ module tb_trm_tracker;
     hdr.length = 16'(bytes);
     hdr.status = status;
     hdr.remote_addr = op.op.cmd.remote_addr;
-    hdr.local_addr = op.op.cmd.local_addr;
+    if (kind == PKT_ATOMIC_RSP) begin
+      hdr.atomic_op = op.op.cmd.atomic_op;
+    end
     return hdr;
   endfunction
 
-  // Cut the operation into acknowledged segments and hand them to the fabric
+  // Payload beats of a get segment, in the lanes of its local address
+  function automatic void fill_payload(packet_c packet, longint unsigned local_addr,
+                                       int unsigned bytes, int unsigned poison_permille_now);
+    int unsigned beats;
+    beats = int'(((local_addr % BeatBytes) + bytes - 1) / BeatBytes) + 1;
+    for (int unsigned k = 0; k < beats; k++) begin
+      packet.payload.push_back(random_beat());
+      packet.poison.push_back(chance_permille(poison_permille_now));
+    end
+  endfunction
+
+  // Cut the operation into answered segments and hand them to the fabric
   task automatic send_responses(trm_issue_t op);
     int unsigned left;
     int unsigned piece;
-    packet_t packet;
+    packet_c packet;
     trm_status_e status;
     if (op.op.cmd.opcode == OP_GET) begin
-      packet.hdr   = response_hdr(op, PKT_GET_RSP, op.op.cmd.length, ST_OK);
-      packet.beats = 1 + (op.op.cmd.length + 63) / 64;
-      pool.push_back(packet);
+      longint unsigned remote;
+      longint unsigned local_addr;
+      remote = op.op.cmd.remote_addr;
+      local_addr = op.op.cmd.local_addr;
+      left = op.op.cmd.length;
+      while (left > 0) begin
+        longint unsigned room;
+        room = PageBytes - (remote % PageBytes);
+        if (PageBytes - (local_addr % PageBytes) < room) begin
+          room = PageBytes - (local_addr % PageBytes);
+        end
+        if (room > left) begin
+          room = left;
+        end
+        packet = new();
+        status = ST_OK;
+        if (chance(error_percent)) begin
+          case ($urandom_range(
+              2
+          ))
+            0: status = ST_KEY;
+            1: status = ST_BOUNDS;
+            default: status = ST_TARGET_READ;
+          endcase
+        end
+        packet.hdr = response_hdr(op, PKT_GET_RSP, int'(room), status);
+        packet.hdr.local_addr = local_addr;
+        packet.hdr.remote_addr = remote;
+        if (status inside {ST_OK, ST_TARGET_READ}) begin
+          fill_payload(packet, local_addr, int'(room), (status == ST_OK) ? poison_permille : 300);
+        end
+        pool.push_back(packet);
+        remote += room;
+        local_addr += room;
+        left -= int'(room);
+      end
       return;
     end
     if (op.op.cmd.opcode == OP_ATOMIC) begin
-      status = chance(error_percent) ? ST_TARGET_WRITE : ST_OK;
+      packet = new();
+      status = chance(error_percent) ? (chance(50) ? ST_TARGET_WRITE : ST_ATOMIC_HOST) : ST_OK;
       packet.hdr = response_hdr(op, PKT_ATOMIC_RSP, op_bytes(op.op.cmd), status);
-      packet.beats = 1;
+      packet.upper = {
+        $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom
+      };
       pool.push_back(packet);
       return;
     end
+
     left = op_bytes(op.op.cmd);
     while (left > 0) begin
-      piece = (left > 4096 || chance(30)) ? $urandom_range(1, (left > 4096) ? 4096 : left) : left;
+      piece = !(left > 4096 || chance(30)) ? left : $urandom_range(1, (left > 4096) ? 4096 : left);
       status = chance(error_percent) ? trm_status_e'($urandom_range(1, 7)) : ST_OK;
+      packet = new();
       packet.hdr = response_hdr(op, PKT_ACK, piece, status);
-      packet.beats = 1;
       pool.push_back(packet);
       left -= piece;
     end
   endtask
 
   // A packet that the tracker must drop and report
-  function automatic packet_t stray_packet();
-    packet_t packet;
+  function automatic packet_c stray_packet();
+    packet_c packet;
     int unsigned which;
     int unsigned index;
-    which = $urandom_range(5);
+    packet = new();
+    which = $urandom_range(7);
     index = $urandom_range(NumTags - 1);
-    packet.beats = 1;
     packet.hdr = '0;
     packet.hdr.pkt_type = PKT_ACK;
     packet.hdr.dst_node = node_id;
@@ -374,8 +556,10 @@ module tb_trm_tracker;
         // a generation that is far from every recent one
       end
       1: begin
-        // the generation just retired
-        packet.hdr.tag.gen = GenW'(tag_gen[index] - 1);
+        // the generation just retired, unless the tracker may still hold it
+        if (!settling[index]) begin
+          packet.hdr.tag.gen = GenW'(tag_gen[index] - 1);
+        end
       end
       2: begin
         // the live generation, but the wrong destination node
@@ -390,7 +574,29 @@ module tb_trm_tracker;
       4: begin
         // a request type on the response channel, with payload
         packet.hdr.pkt_type = PKT_PUT;
-        packet.beats = $urandom_range(1, 3);
+        packet.extra = $urandom_range(0, 2);
+      end
+      6: begin
+        // get data for whatever operation holds the tag, which must be a get
+        packet.hdr.pkt_type = PKT_GET_RSP;
+        packet.hdr.tag.gen  = GenW'(tag_gen[index]);
+        if (live.exists(index)) begin
+          packet.hdr.src_node = live[index].issue.op.cmd.dest;
+          if (live[index].issue.op.cmd.opcode == OP_GET) begin
+            packet.hdr.pkt_type = PKT_ATOMIC_RSP;
+          end
+        end
+        packet.hdr.local_addr = LocalBase + longint'(index) * RegionBytes;
+        fill_payload(packet, packet.hdr.local_addr, packet.hdr.length, 0);
+      end
+      5: begin
+        // get data for a retired generation, which must not be written
+        packet.hdr.pkt_type = PKT_GET_RSP;
+        if (!settling[index]) begin
+          packet.hdr.tag.gen = GenW'(tag_gen[index] - 1);
+        end
+        packet.hdr.local_addr = LocalBase + longint'(index) * RegionBytes + $urandom_range(0, 1000);
+        fill_payload(packet, packet.hdr.local_addr, packet.hdr.length, 0);
       end
       default: begin
         // a tag the tracker does not have, where the packet field is wider
@@ -401,6 +607,144 @@ module tb_trm_tracker;
     endcase
     return packet;
   endfunction
+
+  // ---------------------------------------------------------------------------
+  // Local write model
+  // ---------------------------------------------------------------------------
+
+  // Expect the bursts of a get segment, split at 256-byte blocks
+  function automatic void expect_get_bursts(local_c op, packet_c packet);
+    longint unsigned first;
+    longint unsigned last;
+    burst_c burst;
+    first = packet.hdr.local_addr;
+    last  = first + packet.hdr.length - 1;
+    burst = null;
+    for (longint unsigned beat = first / BeatBytes; beat <= last / BeatBytes; beat++) begin
+      int unsigned k;
+      logic [KeepW-1:0] strb;
+      k = int'(beat - first / BeatBytes);
+      if (burst == null) begin
+        burst = new();
+        burst.op = op;
+        burst.first_beat = beat;
+        burst.lock = -1;
+      end
+      strb = '0;
+      for (int unsigned lane = 0; lane < KeepW; lane++) begin
+        longint unsigned addr;
+        addr = beat * BeatBytes + lane;
+        if (addr >= first && addr <= last) begin
+          strb[lane] = 1'b1;
+          burst.bytes++;
+        end
+      end
+      if (packet.poison[k]) begin
+        strb = '0;
+        burst.poisoned = 1'b1;
+        op.statuses[ST_POISON] = 1'b1;
+      end
+      burst.strb.push_back(strb);
+      burst.data.push_back(packet.payload[k]);
+      burst.beats++;
+      if ((beat % (MaxBurstBytes / BeatBytes) == (MaxBurstBytes / BeatBytes) - 1)
+          || (beat == last / BeatBytes)) begin
+        op.bursts.push_back(burst);
+        burst = null;
+      end
+    end
+  endfunction
+
+  // Expect the one-beat write of a fetched value at its aligned address
+  function automatic void expect_fetch_burst(local_c op, packet_c packet);
+    burst_c burst;
+    int unsigned width;
+    longint unsigned addr;
+    logic [DataW-1:0] data;
+    logic [KeepW-1:0] strb;
+    trm_pkt_atomic_t upper;
+    upper = trm_pkt_atomic_t'(packet.upper);
+    width = op.issue.op.cmd.atomic_op.wide ? 8 : 4;
+    addr  = op.issue.op.cmd.local_addr;
+    data  = '0;
+    strb  = '0;
+    for (int unsigned i = 0; i < width; i++) begin
+      data[(addr%BeatBytes+i)*8+:8] = upper.operand[i*8+:8];
+      strb[addr%BeatBytes+i] = 1'b1;
+    end
+    burst = new();
+    burst.op = op;
+    burst.first_beat = addr / BeatBytes;
+    burst.beats = 1;
+    burst.bytes = width;
+    burst.lock = -1;
+    burst.strb.push_back(strb);
+    burst.data.push_back(data);
+    op.bursts.push_back(burst);
+  endfunction
+
+  // Free the model's tag once everything of the operation is written
+  function automatic void try_finish(local_c op);
+    int unsigned index;
+    if (op.finished || op.swept || (op.fabric_left != 0) || (op.bursts.size() != 0)
+        || (op.in_flight != 0)) begin
+      return;
+    end
+    op.finished = 1'b1;
+    index = int'(op.issue.tag.tag);
+    settling[index] = 1'b1;
+    live.delete(index);
+    tag_state[index] = TagFree;
+    tag_gen[index] = (tag_gen[index] + 1) % (1 << GenW);
+    expect_local[int'(op.issue.op.ring_index)] = op;
+  endfunction
+
+  // Check the completion of a get or fetching atomic
+  task automatic check_local_cpl(local_c op);
+    bit allowed[trm_status_e];
+    string names;
+    if (op.in_flight != 0) begin
+      report($sformatf(
+             "ring index %0d completed with %0d local writes in flight",
+             op.issue.op.ring_index,
+             op.in_flight
+             ));
+    end
+    if (!op.swept && ((op.fabric_left != 0) || (op.bursts.size() != 0))) begin
+      report($sformatf(
+             "ring index %0d completed with %0d bytes and %0d bursts still to come",
+             op.issue.op.ring_index,
+             op.fabric_left,
+             op.bursts.size()
+             ));
+    end
+    allowed = op.statuses;
+    if (op.swept || op.late_fail) begin
+      allowed[ST_DEST_FAILED] = 1'b1;
+    end
+    if (!op.swept && (op.statuses.size() == 0)) begin
+      allowed[ST_OK] = 1'b1;
+    end
+    if (!allowed.exists(cpl.status)) begin
+      foreach (allowed[s]) names = {names, " ", s.name()};
+      report($sformatf(
+             "ring index %0d completed with %s, expected one of%s",
+             op.issue.op.ring_index,
+             cpl.status.name(),
+             names
+             ));
+    end
+    if (cpl !== predict_cpl(op.issue, cpl.status)) begin
+      report($sformatf("completion fields of ring index %0d differ", op.issue.op.ring_index));
+    end
+    if (op.finished) begin
+      settling[op.issue.tag.tag] = 1'b0;
+    end
+    if (local_ops.exists(op.region) && (local_ops[op.region] == op)) begin
+      local_ops.delete(op.region);
+    end
+    local_done++;
+  endtask
 
   // ---------------------------------------------------------------------------
   // Clock, reset and gating
@@ -423,7 +767,8 @@ module tb_trm_tracker;
     end else begin
       idle_run <= idle ? idle_run + 1 : 0;
       gated_cycles <= gated_cycles + int'(!clk_en);
-      if (issue_valid || rsp_valid || fail_valid || reg_req_valid) begin
+      if (issue_valid || rsp_valid || fail_valid || reg_req_valid || lw_rsp_valid
+          || lock_gnt_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && (held.size() > 0) && chance(30)) begin
         clk_en <= 1'b0;
@@ -436,7 +781,7 @@ module tb_trm_tracker;
   // ---------------------------------------------------------------------------
 
   int unsigned rsp_beats_left;
-  packet_t rsp_packet;
+  packet_c rsp_packet;
   int unsigned rsp_beat;
   bit reg_pending;
   bit last_counted;
@@ -444,32 +789,50 @@ module tb_trm_tracker;
   bit reg_waiting;
   reg_kind_e reg_kind;
   int unsigned reg_value;
-  int unsigned quiet_cycles;
   bit draining;
   bit finished;
   int unsigned resets_done;
+  int unsigned stall_left;
+  int unsigned rsp_blocked;
+  int unsigned rsp_blocked_max;
 
   // Clear everything the model holds, as a reset does
   task automatic reset_model();
     for (int unsigned t = 0; t < NumTags; t++) begin
       tag_state[t] = TagFree;
       tag_gen[t]   = 0;
+      settling[t]  = 1'b0;
     end
     for (int unsigned n = 0; n < FailMapBits; n++) begin
       map[n] = 1'b0;
       failing[n] = 1'b0;
     end
+    for (int unsigned l = 0; l < NumLocks; l++) begin
+      lock_busy[l] = 1'b0;
+      lock_granted[l] = 1'b0;
+      lock_used[l] = 1'b0;
+      lock_burst[l] = null;
+    end
     live.delete();
     held.delete();
     expect_work.delete();
     expect_cpl.delete();
+    expect_local.delete();
+    local_ops.delete();
     expect_err.delete();
     pool.delete();
+    data_queue.delete();
+    answer_queue.delete();
+    tag_in_flight.delete();
+    lock_wait_block.delete();
+    lock_wait_due.delete();
+    rsp_offered = 1'b0;
+    lock_offered = 1'b0;
+    data_beat = 0;
     rsp_beats_left = 0;
     last_counted = 0;
     reg_pending = 0;
     reg_waiting = 0;
-    never_complete = 0;
   endtask
 
   task automatic drive_idle();
@@ -484,10 +847,19 @@ module tb_trm_tracker;
     tag_ready <= 1'b0;
     work_ready <= 1'b0;
     cpl_ready <= 1'b0;
+    lw_req_ready <= 1'b0;
+    lw_data_ready <= 1'b0;
+    lw_rsp_valid <= 1'b0;
+    lw_rsp <= '0;
+    lock_req_ready <= 1'b0;
+    lock_gnt_valid <= 1'b0;
+    lock_gnt_id <= '0;
+    lock_rel_ready <= 1'b0;
   endtask
 
   // A node marked failed fails every live operation to it, keeping an earlier
-  // error, and the fabric drops every packet from it
+  // error, and the fabric drops every packet from it. Gets and fetching
+  // atomics complete once the writes they have started are answered.
   task automatic fail_node_model(int unsigned index);
     int unsigned tags[$];
     map[index] = 1'b1;
@@ -499,15 +871,23 @@ module tb_trm_tracker;
     foreach (tags[i]) begin
       live_t entry;
       entry = live[tags[i]];
-      expect_cpl[int'(entry.issue.op.ring_index)] =
-          predict_cpl(entry.issue, (entry.status != ST_OK) ? entry.status : ST_DEST_FAILED);
-      if (!completes_by_response(entry.issue.op.cmd)) begin
-        never_complete--;
+      if (entry.local_op != null) begin
+        entry.local_op.swept = 1'b1;
+        entry.local_op.swept_at = cycle;
+        expect_local[int'(entry.issue.op.ring_index)] = entry.local_op;
+      end else begin
+        expect_cpl[int'(entry.issue.op.ring_index)] =
+            predict_cpl(entry.issue, (entry.status != ST_OK) ? entry.status : ST_DEST_FAILED);
       end
       live.delete(tags[i]);
       tag_state[tags[i]] = TagFree;
       tag_gen[tags[i]]   = (tag_gen[tags[i]] + 1) % (1 << GenW);
       swept++;
+    end
+    foreach (expect_local[r]) begin
+      if (!expect_local[r].swept && (map_index(expect_local[r].issue.op.cmd.dest) == index)) begin
+        expect_local[r].late_fail = 1'b1;
+      end
     end
     for (int i = pool.size() - 1; i >= 0; i--) begin
       if (map_index(pool[i].hdr.src_node) == index) begin
@@ -524,20 +904,20 @@ module tb_trm_tracker;
   endfunction
 
   // Whether a packet may start, which it may not from a node about to fail
-  function automatic bit may_start(packet_t packet);
-    return !failing[map_index(packet.hdr.src_node)];
+  // or marked failed
+  function automatic bit may_start(packet_c packet);
+    return !failing[map_index(packet.hdr.src_node)] && !map[map_index(packet.hdr.src_node)];
   endfunction
 
   // Check a response packet at the moment the tracker takes its header
-  task automatic check_response(trm_pkt_hdr_t hdr);
+  task automatic check_response(packet_c packet);
+    trm_pkt_hdr_t hdr;
     int unsigned index;
     bit match;
     live_t entry;
+    hdr = packet.hdr;
     index = int'(hdr.tag.tag);
-    if (hdr.pkt_type == PKT_GET_RSP) begin
-      return;
-    end
-    match = ((hdr.pkt_type == PKT_ACK) || (hdr.pkt_type == PKT_ATOMIC_RSP)) && (index < NumTags)
+    match = (hdr.pkt_type inside {PKT_ACK, PKT_ATOMIC_RSP, PKT_GET_RSP}) && (index < NumTags)
             && (hdr.dst_node == node_id);
     if (match) begin
       match = (tag_state[index] == TagLive) && (tag_gen[index] == int'(hdr.tag.gen)) &&
@@ -546,15 +926,39 @@ module tb_trm_tracker;
     if (match) begin
       match = (live[index].issue.op.cmd.dest == hdr.src_node);
     end
+    if (match) begin
+      case (live[index].issue.op.cmd.opcode)
+        OP_GET:  match = (hdr.pkt_type == PKT_GET_RSP);
+        OP_ATOMIC: begin
+          match = (hdr.pkt_type == PKT_ATOMIC_RSP)
+                  && (live[index].issue.op.cmd.atomic_op.fetch == hdr.atomic_op.fetch);
+        end
+        default: match = (hdr.pkt_type == PKT_ACK);
+      endcase
+    end
     if (!match) begin
       expect_err.push_back('{code: ST_MALFORMED, info: 32'(hdr.tag)});
       return;
     end
     entry = live[index];
-    if ((hdr.pkt_type == PKT_ATOMIC_RSP) && entry.issue.op.cmd.atomic_op.fetch) begin
+    segments++;
+
+    // Gets and fetched values owe their bytes to local writes
+    if (entry.local_op != null) begin
+      local_c op;
+      op = entry.local_op;
+      op.fabric_left = (hdr.length >= op.fabric_left) ? 0 : op.fabric_left - hdr.length;
+      if (hdr.status != ST_OK) begin
+        op.statuses[hdr.status] = 1'b1;
+      end else if (hdr.pkt_type == PKT_GET_RSP) begin
+        expect_get_bursts(op, packet);
+      end else begin
+        expect_fetch_burst(op, packet);
+      end
+      try_finish(op);
       return;
     end
-    segments++;
+
     if ((entry.status == ST_OK) && (hdr.status != ST_OK)) begin
       entry.status = hdr.status;
     end
@@ -563,10 +967,143 @@ module tb_trm_tracker;
       live.delete(index);
       tag_state[index] = TagFree;
       tag_gen[index]   = (tag_gen[index] + 1) % (1 << GenW);
-    end else begin
-      entry.remaining -= int'(hdr.length);
-      live[index] = entry;
+      return;
     end
+    entry.remaining -= int'(hdr.length);
+
+    live[index] = entry;
+  endtask
+
+  // Find the burst that a write request starts, and its lock
+  task automatic take_write_request(trm_wr_req_t request);
+    longint unsigned region;
+    local_c op;
+    burst_c burst;
+    int found;
+    int lock;
+    longint unsigned block;
+    region = (request.addr - LocalBase) / RegionBytes;
+    if ((request.addr < LocalBase) || !local_ops.exists(region)) begin
+      report($sformatf("write at %h for no operation waiting for local writes", request.addr));
+      return;
+    end
+    op = local_ops[region];
+    found = -1;
+    foreach (op.bursts[i]) begin
+      if ((found < 0) && (op.bursts[i].first_beat == request.addr / BeatBytes)) begin
+        found = i;
+      end
+    end
+    if ((found < 0) || (request.addr % BeatBytes != 0)) begin
+      report($sformatf(
+             "write at %h of %0d beats matches no expected burst of ring index %0d",
+             request.addr,
+             request.beats,
+             op.issue.op.ring_index
+             ));
+      return;
+    end
+    burst = op.bursts[found];
+    op.bursts.delete(found);
+
+    // A sweep reaches every entry within two passes of the tags, after which
+    // the bursts of a failed entry are dropped
+    if (op.swept && (cycle > op.swept_at + SweepCycles)) begin
+      report($sformatf(
+             "write at %h of ring index %0d long after its node failed",
+             request.addr,
+             op.issue.op.ring_index
+             ));
+    end
+    if (request.beats != burst.beats) begin
+      report($sformatf(
+             "write at %h has %0d beats, expected %0d", request.addr, request.beats, burst.beats));
+    end
+    if (tag_in_flight.exists(request.tag)) begin
+      report($sformatf("write tag %h reused while in flight", request.tag));
+    end
+    tag_in_flight[request.tag] = 1'b1;
+    burst.tag = request.tag;
+    burst.resp = chance(write_error_percent) ? (chance(50) ? AxiSlvErr : AxiDecErr) : AxiOkay;
+    op.in_flight++;
+
+    // The burst's block must be locked by a grant not used by another burst
+    block = request.addr / MaxBurstBytes;
+    lock  = -1;
+    for (int l = 0; l < NumLocks; l++) begin
+      if (lock_busy[l] && lock_granted[l] && !lock_used[l] && (lock_block[l] == block)
+          && ((lock < 0) || (lock_order[l] < lock_order[lock]))) begin
+        lock = l;
+      end
+    end
+    if (lock < 0) begin
+      report($sformatf("write at %h without a granted lock on its block", request.addr));
+    end else begin
+      lock_used[lock] = 1'b1;
+      lock_burst[lock] = burst;
+      burst.lock = lock;
+    end
+    data_queue.push_back(burst);
+  endtask
+
+  // Check a write beat against the burst at the head
+  task automatic take_write_beat(trm_wr_data_t beat);
+    burst_c burst;
+    if (data_queue.size() == 0) begin
+      report("write data without a request");
+      return;
+    end
+    burst = data_queue[0];
+    if (beat.strb !== burst.strb[data_beat]) begin
+      report($sformatf(
+             "write of ring index %0d beat %0d: strobes %h, expected %h",
+             burst.op.issue.op.ring_index,
+             data_beat,
+             beat.strb,
+             burst.strb[data_beat]
+             ));
+    end
+    for (int unsigned lane = 0; lane < KeepW; lane++) begin
+      if (burst.strb[data_beat][lane] && (beat.data[lane*8+:8] !== burst.data[data_beat][lane*8+:8]))
+          begin
+        report($sformatf(
+               "write of ring index %0d beat %0d lane %0d: %h, expected %h",
+               burst.op.issue.op.ring_index,
+               data_beat,
+               lane,
+               beat.data[lane*8+:8],
+               burst.data[data_beat][lane*8+:8]
+               ));
+        break;
+      end
+    end
+    if (beat.last !== (data_beat == burst.beats - 1)) begin
+      report($sformatf("write beat %0d of %0d has last %b", data_beat, burst.beats, beat.last));
+    end
+    data_beat++;
+    if (data_beat == burst.beats) begin
+      void'(data_queue.pop_front());
+      data_beat = 0;
+      burst.due = cycle + $urandom_range(1, write_latency_max);
+      answer_queue.push_back(burst);
+      bursts_written++;
+    end
+  endtask
+
+  // A write response is taken: the burst retires its bytes
+  task automatic take_write_response(burst_c burst);
+    local_c op;
+    op = burst.op;
+    burst.answered = 1'b1;
+    tag_in_flight.delete(burst.tag);
+    op.in_flight--;
+    if (burst.resp != AxiOkay) begin
+      op.statuses[ST_LOCAL_WRITE] = 1'b1;
+      write_errors++;
+      expect_err.push_back('{code: ST_LOCAL_WRITE,
+                           info: 32'({op.issue.tag.gen, PktTagW'(op.issue.tag.tag)})});
+    end
+    try_finish(op);
   endtask
 
   // Sample every handshake at the clock edge, then drive the next cycle
@@ -576,7 +1113,8 @@ module tb_trm_tracker;
     if (!rst_n) begin
       drive_idle();
       if (tag_valid || work_valid || cpl_valid || issue_ready || rsp_ready || fail_ready
-          || reg_req_ready || reg_rsp_valid) begin
+          || reg_req_ready || reg_rsp_valid || lw_req_valid || lw_data_valid || lw_rsp_ready
+          || lock_req_valid || lock_gnt_ready || lock_rel_valid) begin
         report("an output is high during reset");
       end
     end else if (finished) begin
@@ -587,19 +1125,26 @@ module tb_trm_tracker;
 
       // outputs of a gated unit stay low
       if (!clk_en && (tag_valid || work_valid || cpl_valid || issue_ready || rsp_ready
-                      || fail_ready || reg_req_ready || reg_rsp_valid)) begin
+                      || fail_ready || reg_req_ready || reg_rsp_valid || lw_req_valid
+                      || lw_data_valid || lw_rsp_ready || lock_req_valid || lock_gnt_ready
+                      || lock_rel_valid)) begin
         report("an output is high while the clock enable is low");
       end
 
       // nothing may be left inside once the tracker says it is idle
-      if (idle && ((live.size() > never_complete) || (expect_work.size() != 0)
-                   || (expect_cpl.size() != 0) || (expect_err.size() != 0))) begin
+      if (idle && ((live.size() != 0) || (expect_work.size() != 0) || (expect_cpl.size() != 0)
+                   || (expect_err.size() != 0) || (expect_local.size() != 0)
+                   || (data_queue.size() != 0)
+                   || (answer_queue.size() != 0))) begin
+        foreach (expect_err[i])
+        $display("  expected error %s info %h", expect_err[i].code.name(), expect_err[i].info);
         report($sformatf(
-               "idle with %0d live, %0d work, %0d completions, %0d errors expected",
+               "idle with %0d live, %0d work, %0d completions, %0d errors, %0d bursts expected",
                live.size(),
                expect_work.size(),
-               expect_cpl.size(),
-               expect_err.size()
+               expect_cpl.size() + expect_local.size(),
+               expect_err.size(),
+               data_queue.size() + answer_queue.size()
                ));
       end
 
@@ -683,30 +1228,41 @@ module tb_trm_tracker;
           tag_state[index] = TagFree;
           tag_gen[index] = (tag_gen[index] + 1) % (1 << GenW);
         end else begin
+          live_t entry;
           tag_state[index] = TagLive;
-          live[index] = '{issue: issue, remaining: op_bytes(issue.op.cmd), status: ST_OK};
-          expect_work.push_back('{cmd: issue.op.cmd, tag: issue.tag, queue: issue.op.queue});
-          if (!completes_by_response(issue.op.cmd)) begin
-            never_complete++;
+          entry = '{
+              issue: issue,
+              remaining: op_bytes(issue.op.cmd),
+              status: ST_OK,
+              local_op: null
+          };
+          if (writes_locally(issue.op.cmd)) begin
+            entry.local_op = new();
+            entry.local_op.issue = issue;
+            entry.local_op.region = (issue.op.cmd.local_addr - LocalBase) / RegionBytes;
+            entry.local_op.fabric_left = op_bytes(issue.op.cmd);
+            local_ops[entry.local_op.region] = entry.local_op;
           end
+          live[index] = entry;
+          expect_work.push_back('{cmd: issue.op.cmd, tag: issue.tag, queue: issue.op.queue});
         end
       end
 
       // work, answered by the fabric
       if (work_valid && work_ready) begin
+        int unsigned index;
         progress = 1;
+        index = int'(work.tag.tag);
         if (expect_work.size() == 0) begin
           report("work without an issued operation");
         end else begin
           trm_work_t expected;
           expected = expect_work.pop_front();
           if (work !== expected) begin
-            report($sformatf("work for tag %0d differs from the issued operation", work.tag.tag));
-          end else if (live.exists(
-                  int'(work.tag.tag)
-              ) && (live[int'(work.tag.tag)].issue.tag == work.tag)) begin
+            report($sformatf("work for tag %0d differs from the issued operation", index));
+          end else if (live.exists(index) && (live[index].issue.tag == work.tag)) begin
             // an operation that a failure already completed sends nothing back
-            send_responses(live[int'(work.tag.tag)].issue);
+            send_responses(live[index].issue);
           end
         end
       end
@@ -714,7 +1270,7 @@ module tb_trm_tracker;
       // response beats
       if (rsp_valid && rsp_ready) begin
         if (rsp_beat == 0) begin
-          check_response(trm_pkt_hdr_t'(rsp.data[HdrW-1:0]));
+          check_response(rsp_packet);
         end
         rsp_beat++;
         rsp_beats_left--;
@@ -726,9 +1282,7 @@ module tb_trm_tracker;
         progress = 1;
         completed++;
         key = int'(cpl.ring_index);
-        if (!expect_cpl.exists(key)) begin
-          report($sformatf("completion for ring index %0d that the model does not expect", key));
-        end else begin
+        if (expect_cpl.exists(key)) begin
           if (cpl !== expect_cpl[key]) begin
             report($sformatf(
                    "completion for ring index %0d: status %s, expected %s",
@@ -738,7 +1292,49 @@ module tb_trm_tracker;
                    ));
           end
           expect_cpl.delete(key);
+        end else if (expect_local.exists(key)) begin
+          check_local_cpl(expect_local[key]);
+          expect_local.delete(key);
+        end else begin
+          report($sformatf("completion for ring index %0d that the model does not expect", key));
         end
+      end
+
+      // interlock: requests wait in order, grants are taken, locks released
+      if (lock_req_valid && lock_req_ready) begin
+        lock_wait_block.push_back(longint'(lock_req.block));
+        lock_wait_due.push_back(cycle + $urandom_range(0, lock_delay_max));
+      end
+      if (lock_gnt_valid && lock_gnt_ready) begin
+        lock_granted[lock_offer_id] = 1'b1;
+        lock_order[lock_offer_id] = grants++;
+        lock_offered = 1'b0;
+      end
+      if (lock_rel_valid && lock_rel_ready) begin
+        progress = 1;
+        if (!lock_busy[lock_rel_id] || !lock_granted[lock_rel_id]) begin
+          report($sformatf("release of lock %0d, which is not granted", lock_rel_id));
+        end else if (lock_used[lock_rel_id] && !lock_burst[lock_rel_id].answered) begin
+          report($sformatf("lock %0d released before its write response", lock_rel_id));
+        end
+        lock_busy[lock_rel_id] = 1'b0;
+        lock_granted[lock_rel_id] = 1'b0;
+        lock_used[lock_rel_id] = 1'b0;
+        lock_burst[lock_rel_id] = null;
+      end
+
+      // host writes
+      if (lw_req_valid && lw_req_ready) begin
+        progress = 1;
+        take_write_request(lw_req);
+      end
+      if (lw_data_valid && lw_data_ready) begin
+        take_write_beat(lw_data);
+      end
+      if (lw_rsp_valid && lw_rsp_ready) begin
+        progress = 1;
+        take_write_response(rsp_burst);
+        rsp_offered = 1'b0;
       end
 
       // errors, in any order
@@ -757,6 +1353,16 @@ module tb_trm_tracker;
         end
       end
 
+      // responses must not wait while the work output is stalled
+      if (stall_left > 0) begin
+        rsp_blocked = (rsp_valid && !rsp_ready) ? rsp_blocked + 1 : 0;
+        if (rsp_blocked > rsp_blocked_max) begin
+          rsp_blocked_max = rsp_blocked;
+        end
+      end else begin
+        rsp_blocked = 0;
+      end
+
       // watchdog
       stuck = progress ? 0 : stuck + 1;
       if (stuck > WatchdogCycles) begin
@@ -773,14 +1379,20 @@ module tb_trm_tracker;
       if (!(issue_valid && !issue_ready)) begin
         issue_valid <= 1'b0;
         if (!draining && (issued < num_ops) && (held.size() > 0) && chance(70)) begin
-          next_issue = random_issue(held[0], pending);
+          next_issue = random_issue(held[0]);
           issue <= next_issue;
           issue_valid <= 1'b1;
         end
       end
 
-      work_ready <= chance(ready_percent);
-      cpl_ready  <= chance(ready_percent);
+      // the initiator stops taking work for long stretches when asked
+      if (stall_left > 0) begin
+        stall_left--;
+      end else if ((work_stall != 0) && !draining && chance_permille(5)) begin
+        stall_left = work_stall;
+      end
+      work_ready <= (stall_left == 0) && chance(ready_percent);
+      cpl_ready  <= (work_stall != 0) || chance(ready_percent);
 
       // response beats, from a random packet of the pool or a stray one
       if (!(rsp_valid && !rsp_ready)) begin
@@ -789,18 +1401,20 @@ module tb_trm_tracker;
           rsp_beat = 0;
           if (!draining && chance(stray_percent)) begin
             rsp_packet = stray_packet();
-            rsp_beats_left = rsp_packet.beats;
-            strays++;
+            if (may_start(rsp_packet)) begin
+              rsp_beats_left = rsp_packet.beats();
+              strays++;
+            end
           end else if (!draining && last_counted && may_start(
                   rsp_packet
               ) && chance(
                   stray_percent
               )) begin
-            // the same segment again, right behind the one that may have
-            // completed its operation
-            rsp_beats_left = rsp_packet.beats;
+            // the same acknowledgement again, right behind the one that may
+            // have completed its operation
+            rsp_beats_left = rsp_packet.beats();
             strays++;
-          end else if ((pool.size() > 0) && chance(80)) begin
+          end else if ((pool.size() > 0) && chance(rsp_rate)) begin
             int unsigned pick;
             pick = $urandom_range(pool.size() - 1);
             // a node about to fail sends nothing more
@@ -818,38 +1432,24 @@ module tb_trm_tracker;
             if (may_start(pool[pick])) begin
               rsp_packet = pool[pick];
               pool.delete(pick);
-              rsp_beats_left = rsp_packet.beats;
+              rsp_beats_left = rsp_packet.beats();
             end
           end
-          last_counted = (rsp_beats_left > 0) && ((rsp_packet.hdr.pkt_type == PKT_ACK)
-                                                  || (rsp_packet.hdr.pkt_type == PKT_ATOMIC_RSP));
+          last_counted = (rsp_beats_left > 0) && (rsp_packet.hdr.pkt_type == PKT_ACK);
         end
         if (rsp_beats_left > 0) begin
           trm_axis_t beat;
-          beat.data = {
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom,
-            $urandom
-          };
-          beat.keep = '1;
+          beat.dest   = node_id;
+          beat.last   = (rsp_beats_left == 1);
+          beat.keep   = '1;
           beat.poison = 1'b0;
-          beat.dest = node_id;
-          beat.last = (rsp_beats_left == 1);
           if (rsp_beat == 0) begin
-            beat.data[HdrW-1:0] = rsp_packet.hdr;
+            beat.data = {rsp_packet.upper, rsp_packet.hdr};
+          end else if (rsp_beat <= rsp_packet.payload.size()) begin
+            beat.data   = rsp_packet.payload[rsp_beat-1];
+            beat.poison = rsp_packet.poison[rsp_beat-1];
+          end else begin
+            beat.data = random_beat();
           end
           rsp <= beat;
           rsp_valid <= 1'b1;
@@ -868,6 +1468,48 @@ module tb_trm_tracker;
             fail_valid <= 1'b1;
           end
         end
+      end
+
+      // interlock grants, in request order after a delay, with a free lock
+      lock_req_ready <= chance(70);
+      lock_rel_ready <= chance(70);
+      if (!lock_offered && (lock_wait_block.size() > 0) && (lock_wait_due[0] <= cycle)) begin
+        int unsigned free_locks[$];
+        free_locks.delete();
+        for (int unsigned l = 0; l < NumLocks; l++) begin
+          if (!lock_busy[l]) free_locks.push_back(l);
+        end
+        if (free_locks.size() > 0) begin
+          lock_offer_id = free_locks[$urandom_range(free_locks.size()-1)];
+          lock_busy[lock_offer_id] = 1'b1;
+          lock_block[lock_offer_id] = lock_wait_block.pop_front();
+          void'(lock_wait_due.pop_front());
+          lock_offered = 1'b1;
+        end
+      end
+      lock_gnt_valid <= lock_offered;
+      lock_gnt_id <= LockIdW'(lock_offer_id);
+
+      // host writes: requests, data in request order, responses in any order
+      lw_req_ready <= chance(write_ready_percent);
+      lw_data_ready <= (data_queue.size() > 0) && chance(write_ready_percent);
+      if (!rsp_offered && (answer_queue.size() > 0)) begin
+        int unsigned due[$];
+        due.delete();
+        foreach (answer_queue[i]) begin
+          if (answer_queue[i].due <= cycle) due.push_back(i);
+        end
+        if (due.size() > 0) begin
+          int unsigned pick;
+          pick = due[$urandom_range(due.size()-1)];
+          rsp_burst = answer_queue[pick];
+          answer_queue.delete(pick);
+          rsp_offered = 1'b1;
+        end
+      end
+      lw_rsp_valid <= rsp_offered;
+      if (rsp_offered) begin
+        lw_rsp <= '{tag: rsp_burst.tag, resp: rsp_burst.resp};
       end
 
       // register accesses, one at a time
@@ -926,18 +1568,28 @@ module tb_trm_tracker;
   // Sequence
   // ---------------------------------------------------------------------------
 
+  function automatic bit locks_idle();
+    for (int unsigned l = 0; l < NumLocks; l++) begin
+      if (lock_busy[l]) return 1'b0;
+    end
+    return (lock_wait_block.size() == 0);
+  endfunction
+
   task automatic wait_drained(int unsigned limit);
     int unsigned waited;
     waited = 0;
-    while (((live.size() > never_complete) || (pool.size() != 0) || (expect_cpl.size() != 0)
-            || (expect_work.size() != 0) || (rsp_beats_left != 0) || issue_valid || reg_pending
-            || reg_waiting || fail_valid) && (waited < limit)) begin
+    while (((live.size() != 0) || (pool.size() != 0) || (expect_cpl.size() != 0)
+            || (expect_local.size() != 0) || (expect_work.size() != 0)
+            || (rsp_beats_left != 0) || issue_valid
+            || reg_pending || reg_waiting || fail_valid || (data_queue.size() != 0)
+            || (answer_queue.size() != 0) || rsp_offered || !locks_idle()) && (waited < limit)) begin
       @(posedge clk);
       waited++;
     end
     if (waited >= limit) begin
-      $fatal(1, "FAIL %s did not drain: %0d live, %0d packets, %0d completions", name, live.size(),
-             pool.size(), expect_cpl.size());
+      $fatal(1, "FAIL %s did not drain: %0d live, %0d packets, %0d completions, %0d bursts", name,
+             live.size(), pool.size(), expect_cpl.size() + expect_local.size(),
+             data_queue.size() + answer_queue.size());
     end
   endtask
 
@@ -972,6 +1624,14 @@ module tb_trm_tracker;
     finished = 0;
     resets_done = 0;
     rsp_beat = 0;
+    bursts_written = 0;
+    write_errors = 0;
+    local_done = 0;
+    grants = 0;
+    stall_left = 0;
+    rsp_blocked = 0;
+    rsp_blocked_max = 0;
+    rsp_packet = new();
     node_id = 16'h0042;
     for (int unsigned d = 0; d < NumDests; d++) begin
       dests[d] = NodeW'(16'h0100 + d * 16'h0011);
@@ -1002,15 +1662,26 @@ module tb_trm_tracker;
 
     while (issued < num_ops) begin
       repeat (500) @(posedge clk);
-      $display("%s: cycle %0d, %0d issued, %0d completed, %0d failed at issue, %0d strays", name,
-               cycle, issued, completed, failed_at_issue, strays);
+      $display(
+          "%s: cycle %0d, %0d issued, %0d completed, %0d failed at issue, %0d strays, %0d bursts written",
+          name, cycle, issued, completed, failed_at_issue, strays, bursts_written);
     end
 
-    draining = 1;
+    draining   = 1;
+    stall_left = 0;
     wait_drained(20000);
     $display(
-        "%s: drained after %0d completions, %0d acknowledged segments, %0d failed by a sweep, %0d cycles gated",
+        "%s: drained after %0d completions, %0d answered segments, %0d failed by a sweep, %0d cycles gated",
         name, completed, segments, swept, gated_cycles);
+    $display("%s: %0d gets and fetches completed, %0d bursts written, %0d write errors", name,
+             local_done, bursts_written, write_errors);
+    if (work_stall != 0) begin
+      $display("%s: longest response wait while work was stalled: %0d cycles", name,
+               rsp_blocked_max);
+      if (rsp_blocked_max > StallLimit) begin
+        report("responses waited on the stalled work output");
+      end
+    end
     for (int unsigned d = 0; d < NumDests; d++) begin
       read_register(RegMapRead, map_index(dests[d]) / 32);
     end
@@ -1018,8 +1689,7 @@ module tb_trm_tracker;
     read_register(RegActive, 0);
     repeat (20) @(posedge clk);
 
-    // gets and fetching atomics stay live until their local writes exist
-    if ((never_complete == 0) && !idle) begin
+    if (!idle) begin
       report("not idle after the traffic drained");
     end
     finished = 1;

@@ -4,6 +4,7 @@
 
 module trm_tracker
   import trm_pkg::*;
+  import trm_tracker_pkg::*;
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -71,52 +72,7 @@ module trm_tracker
 );
 
   localparam int unsigned ActiveW = TagW + 1;
-  localparam int unsigned LengthW = 32;
-  localparam int unsigned HalfW = 16;
-  localparam int unsigned BlockW = 8;
-  localparam int unsigned MapIndexW = $clog2(FailMapBits);
   localparam logic [TagW-1:0] LastTag = TagW'(NumTags - 1);
-  localparam int unsigned AtomicBytesNarrow = 4;
-  localparam int unsigned AtomicBytesWide = 8;
-
-  // Fields written at issue and read by responses
-  typedef struct packed {
-    logic [GenW-1:0]       gen;
-    logic [QueueW-1:0]     queue;
-    logic [RingIndexW-1:0] ring_index;
-    trm_opcode_e           opcode;
-    logic                  fetch;
-    logic [NodeW-1:0]      dest;
-    logic [DestSlotW-1:0]  dest_slot;
-    logic                  tracked;
-    trm_ctr_ref_t          counter;
-    logic                  event_on_success;
-    logic [7:0]            event_queue;
-    logic [LengthW-1:0]    length;
-    logic [63:0]           local_addr;
-    logic [63:0]           remote_addr;
-    logic [LengthW-1:0]    remaining;
-  } entry_t;
-
-  // Fields written by responses
-  typedef struct packed {
-    logic [LengthW-1:0] remaining;
-    trm_status_e        status;
-  } progress_t;
-
-  typedef struct packed {
-    trm_cpl_t cpl;
-    trm_tag_t tag;
-  } failed_t;
-
-  // Header fields that the match needs
-  typedef struct packed {
-    trm_pkt_type_e pkt_type;
-    logic [NodeW-1:0] src_node;
-    trm_pkt_tag_t tag;
-    logic [15:0] length;
-    trm_status_e status;
-  } rsp_fields_t;
 
   // ---------------------------------------------------------------------------
   // Free list
@@ -140,13 +96,14 @@ module trm_tracker
   // Failed-node map and registers
   // ---------------------------------------------------------------------------
 
-  logic issue_accept;
+  logic lookup_valid;
   logic lookup_failed;
   logic map_block;
   logic map_idle;
-  logic s1_valid_q;
+  logic issue_busy;
   logic [ActiveW-1:0] active_q;
   logic running_q;
+  logic enabled;
   logic sweep_start;
   logic [MapIndexW-1:0] sweep_index;
   logic sweep_active_q;
@@ -160,10 +117,12 @@ module trm_tracker
     end
   end
 
+  assign enabled = clk_en_i && running_q;
+
   trm_tracker_map u_map (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clk_en_i       (clk_en_i && running_q),
+      .clk_en_i       (enabled),
       .reg_req_valid_i(reg_req_valid_i),
       .reg_req_ready_o(reg_req_ready_o),
       .reg_req_i      (reg_req_i),
@@ -172,10 +131,10 @@ module trm_tracker
       .fail_valid_i   (fail_valid_i),
       .fail_ready_o   (fail_ready_o),
       .fail_node_i    (fail_node_i),
-      .lookup_valid_i (issue_accept),
+      .lookup_valid_i (lookup_valid),
       .lookup_node_i  (issue_i.op.cmd.dest),
       .lookup_failed_o(lookup_failed),
-      .issue_busy_i   (s1_valid_q),
+      .issue_busy_i   (issue_busy),
       .issue_block_o  (map_block),
       .sweep_start_o  (sweep_start),
       .sweep_index_o  (sweep_index),
@@ -188,121 +147,36 @@ module trm_tracker
   // Issue
   // ---------------------------------------------------------------------------
 
-  trm_issue_t s1_q;
-  logic s1_go;
-  logic s1_commit;
-  logic s1_fail;
-  entry_t issue_entry;
+  logic commit;
+  logic [TagW-1:0] commit_tag;
+  trm_trk_entry_t issue_entry;
+  logic failed_valid;
+  logic failed_ready;
+  trm_trk_failed_t failed;
+  logic issue_pending;
 
-  logic work_in_ready;
-  logic work_out_valid;
-  trm_work_t work_in;
-
-  logic failed_in_ready;
-  logic failed_out_valid;
-  logic failed_out_ready;
-  logic [1:0] failed_count;
-  failed_t failed_in;
-  failed_t failed_out;
-
-  // Move on only when both possible outlets have room
-  assign s1_go = s1_valid_q && work_in_ready && failed_in_ready;
-  assign issue_ready_o = clk_en_i && running_q && !map_block && (!s1_valid_q || s1_go);
-  assign issue_accept = issue_valid_i && issue_ready_o;
-  assign s1_commit = s1_go && !lookup_failed;
-  assign s1_fail = s1_go && lookup_failed;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else if (issue_accept || s1_go) begin
-      s1_valid_q <= issue_accept;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (issue_accept) begin
-      s1_q <= issue_i;
-    end
-  end
-
-  // Bytes that complete the operation
-  always_comb begin
-    issue_entry.gen = s1_q.tag.gen;
-    issue_entry.queue = s1_q.op.queue;
-    issue_entry.ring_index = s1_q.op.ring_index;
-    issue_entry.opcode = s1_q.op.cmd.opcode;
-    issue_entry.fetch = s1_q.op.cmd.atomic_op.fetch;
-    issue_entry.dest = s1_q.op.cmd.dest;
-    issue_entry.dest_slot = s1_q.dest_slot;
-    issue_entry.tracked = s1_q.tracked;
-    issue_entry.counter = s1_q.op.cmd.counter;
-    issue_entry.event_on_success = s1_q.op.cmd.flags.event_on_success;
-    issue_entry.event_queue = s1_q.op.cmd.event_queue;
-    issue_entry.length = s1_q.op.cmd.length;
-    issue_entry.local_addr = s1_q.op.cmd.local_addr;
-    issue_entry.remote_addr = s1_q.op.cmd.remote_addr;
-    if (s1_q.op.cmd.opcode == OP_ATOMIC) begin
-      issue_entry.remaining = s1_q.op.cmd.atomic_op.wide ? LengthW'(AtomicBytesWide)
-                                                         : LengthW'(AtomicBytesNarrow);
-    end else begin
-      issue_entry.remaining = s1_q.op.cmd.length;
-    end
-  end
-
-  // Work for the initiator
-  assign work_in.cmd   = s1_q.op.cmd;
-  assign work_in.tag   = s1_q.tag;
-  assign work_in.queue = s1_q.op.queue;
-
-  trm_skid #(
-      .Width($bits(trm_work_t))
-  ) u_work (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (s1_commit),
-      .in_ready_o (work_in_ready),
-      .in_data_i  (work_in),
-      .out_valid_o(work_out_valid),
-      .out_ready_i(work_ready_i && clk_en_i),
-      .out_data_o (work_o)
-  );
-
-  assign work_valid_o = work_out_valid && clk_en_i;
-
-  // Failed destination completes without an entry
-  always_comb begin
-    failed_in.cpl.event_type = EV_COMPLETION;
-    failed_in.cpl.opcode = s1_q.op.cmd.opcode;
-    failed_in.cpl.status = ST_DEST_FAILED;
-    failed_in.cpl.queue = s1_q.op.queue;
-    failed_in.cpl.ring_index = s1_q.op.ring_index;
-    failed_in.cpl.dest_slot = s1_q.dest_slot;
-    failed_in.cpl.tracked = s1_q.tracked;
-    failed_in.cpl.event_on_success = s1_q.op.cmd.flags.event_on_success;
-    failed_in.cpl.counter = s1_q.op.cmd.counter;
-    failed_in.cpl.event_queue = s1_q.op.cmd.event_queue;
-    failed_in.cpl.dest = s1_q.op.cmd.dest;
-    failed_in.cpl.length = s1_q.op.cmd.length;
-    failed_in.cpl.local_addr = s1_q.op.cmd.local_addr;
-    failed_in.cpl.remote_addr = s1_q.op.cmd.remote_addr;
-    failed_in.tag = s1_q.tag;
-  end
-
-  trm_fifo #(
-      .Width($bits(failed_t)),
-      .Depth(2)
-  ) u_failed (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (s1_fail),
-      .in_ready_o (failed_in_ready),
-      .in_data_i  (failed_in),
-      .out_valid_o(failed_out_valid),
-      .out_ready_i(failed_out_ready),
-      .out_data_o (failed_out),
-      .count_o    (failed_count)
+  trm_tracker_issue u_issue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .enabled_i      (enabled),
+      .issue_valid_i  (issue_valid_i),
+      .issue_ready_o  (issue_ready_o),
+      .issue_i        (issue_i),
+      .lookup_valid_o (lookup_valid),
+      .lookup_failed_i(lookup_failed),
+      .block_i        (map_block),
+      .busy_o         (issue_busy),
+      .commit_o       (commit),
+      .commit_tag_o   (commit_tag),
+      .entry_o        (issue_entry),
+      .work_valid_o   (work_valid_o),
+      .work_ready_i   (work_ready_i),
+      .work_o         (work_o),
+      .failed_valid_o (failed_valid),
+      .failed_ready_i (failed_ready),
+      .failed_o       (failed),
+      .pending_o      (issue_pending)
   );
 
   // ---------------------------------------------------------------------------
@@ -311,19 +185,19 @@ module trm_tracker
 
   logic entry_re;
   logic [TagW-1:0] entry_raddr;
-  entry_t entry_rdata;
+  trm_trk_entry_t entry_rdata;
   logic progress_we;
   logic [TagW-1:0] progress_waddr;
-  progress_t progress_wdata;
-  progress_t progress_rdata;
+  trm_trk_progress_t progress_wdata;
+  trm_trk_progress_t progress_rdata;
 
   trm_ram_1r1w #(
-      .Width($bits(entry_t)),
+      .Width($bits(trm_trk_entry_t)),
       .Depth(NumTags)
   ) u_entries (
       .clk_i  (clk_i),
-      .we_i   (s1_commit),
-      .waddr_i(s1_q.tag.tag),
+      .we_i   (commit),
+      .waddr_i(commit_tag),
       .wdata_i(issue_entry),
       .re_i   (entry_re),
       .raddr_i(entry_raddr),
@@ -331,7 +205,7 @@ module trm_tracker
   );
 
   trm_ram_1r1w #(
-      .Width($bits(progress_t)),
+      .Width($bits(trm_trk_progress_t)),
       .Depth(NumTags)
   ) u_progress (
       .clk_i  (clk_i),
@@ -344,53 +218,55 @@ module trm_tracker
   );
 
   // ---------------------------------------------------------------------------
-  // Responses
+  // Response pipeline
   // ---------------------------------------------------------------------------
 
   trm_pkt_hdr_t rsp_hdr;
+  trm_pkt_atomic_t rsp_upper;
+  trm_trk_reply_e rsp_reply;
   logic rsp_accept;
   logic rsp_header;
   logic rsp_counted;
-  logic rsp_checked;
+  logic rsp_writes;
   logic rsp_tag_ok;
   logic [TagW-1:0] rsp_tag;
+  logic in_packet_q;
+  logic packet_get_q;
+  logic write_room;
+
+  logic retire_valid;
+  trm_trk_retire_t retire;
+  logic retire_pop;
+  logic internal_go;
+  logic internal_last_q;
+  trm_tag_t internal_tag;
+
   logic [TagW-1:0] r0_tag;
   logic r0_load;
+  trm_trk_event_t r0_event;
   logic sweep_odd_q;
   logic sweep_turn;
   logic sweep_read;
   logic [TagW-1:0] sweep_ptr_q;
   logic [MapIndexW-1:0] sweep_node_q;
-  logic in_packet_q;
 
   logic r1_valid_q;
-  logic r1_sweep_q;
-  logic r1_swept;
-  trm_status_e status_failed;
   logic r1_go;
   logic r1_stall;
-  logic r1_counted_q;
-  logic r1_tag_ok_q;
-  logic r1_dst_ok_q;
+  trm_trk_event_t r1_q;
+  logic [AddrW-1:0] r1_local_q;
+  logic [63:0] r1_value_q;
   logic r1_live_q;
   logic r1_first_q;
-  rsp_fields_t r1_hdr_q;
-  logic [TagW-1:0] r1_tag_q;
   logic bypass_valid_q;
-  progress_t bypass_q;
-
-  progress_t progress;
-  logic [LengthW-1:0] rem_eff;
-  logic [LengthW-1:0] seg_length;
-  logic [LengthW-1:0] rem_new;
-  trm_status_e status_eff;
-  trm_status_e status_new;
-  logic r1_match;
-  logic r1_retire;
-  logic r1_done;
-  logic r1_complete;
-  logic r1_error;
+  trm_trk_progress_t bypass_q;
+  trm_trk_decision_t r1;
   trm_cpl_t r1_cpl;
+
+  logic verdict_valid;
+  trm_trk_verdict_t verdict;
+  logic [TagW-1:0] drop_tag;
+  logic write_busy;
 
   logic cpl_in_ready;
   logic cpl_in_valid;
@@ -398,26 +274,44 @@ module trm_tracker
   trm_cpl_t cpl_in;
 
   // Header of the first beat
-  assign rsp_hdr = trm_pkt_hdr_t'(rsp_i.data[HdrW-1:0]);
-  assign rsp_tag = TagW'(rsp_hdr.tag.tag);
+  assign rsp_hdr   = trm_pkt_hdr_t'(rsp_i.data[HdrW-1:0]);
+  assign rsp_upper = trm_pkt_atomic_t'(rsp_i.data[DataW-1:HdrW]);
+  assign rsp_tag   = TagW'(rsp_hdr.tag.tag);
   if (PktTagW > TagW) begin : g_tag_range
     assign rsp_tag_ok = (rsp_hdr.tag.tag[PktTagW-1:TagW] == '0);
   end else begin : g_tag_full
     assign rsp_tag_ok = 1'b1;
   end
 
-  // Hold responses while a completion cannot leave, and every other cycle of a
-  // sweep, which then reads an entry in their place
+  // Give every other header slot to write retirements
+  assign internal_go = retire_valid && running_q && !sweep_turn && !r1_stall
+                       && (in_packet_q || !internal_last_q);
+  assign retire_pop = internal_go;
+  assign internal_tag = retire.tag;
+
+  // A sweep's slots leave the turn as it was, so headers still get every
+  // other slot that the sweep leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      internal_last_q <= 1'b0;
+    end else if (!sweep_turn) begin
+      internal_last_q <= internal_go;
+    end
+  end
+
+  // Hold responses while a completion cannot leave, while the local write
+  // buffer is short of room, and every other cycle of a sweep, which then
+  // reads an entry in their place
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
-  assign rsp_ready_o = clk_en_i && running_q && !r1_stall && !sweep_turn;
+  assign rsp_ready_o = enabled && !r1_stall && !sweep_turn && write_room
+                       && (in_packet_q || !internal_go);
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
   assign sweep_turn = sweep_active_q && sweep_odd_q;
   assign sweep_read = sweep_turn && !r1_stall;
 
   // Sweep every entry once for the failed node
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_active_q <= 1'b0;
@@ -442,41 +336,101 @@ module trm_tracker
     end
   end
 
-  // Get data is consumed whole, everything else but acknowledgements is checked
-  assign rsp_counted = (rsp_hdr.pkt_type == PKT_ACK) || (rsp_hdr.pkt_type == PKT_ATOMIC_RSP);
-  assign rsp_checked = rsp_header && (rsp_hdr.pkt_type != PKT_GET_RSP);
-  assign entry_re = (rsp_header && rsp_counted && rsp_tag_ok) || sweep_read;
-  assign entry_raddr = r0_tag;
-  assign r0_tag = sweep_read ? sweep_ptr_q : rsp_tag;
-  assign r0_load = rsp_checked || sweep_read;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_packet_q <= 1'b0;
-    end else if (rsp_accept) begin
-      in_packet_q <= !rsp_i.last;
+      in_packet_q  <= 1'b0;
+      packet_get_q <= 1'b0;
+    end else begin
+      if (rsp_accept) begin
+        in_packet_q <= !rsp_i.last;
+      end
+      if (rsp_header) begin
+        packet_get_q <= (rsp_hdr.pkt_type == PKT_GET_RSP);
+      end
     end
   end
 
-  // Live and first-response bits, written by issue and by responses
+  // Sort the header: counted types read their entry, and get data and
+  // fetched values add to the bytes waiting for local writes
+  assign rsp_counted = (rsp_hdr.pkt_type inside {PKT_ACK, PKT_ATOMIC_RSP, PKT_GET_RSP});
+  assign rsp_writes = (rsp_hdr.status == ST_OK) && ((rsp_hdr.pkt_type == PKT_GET_RSP)
+                      || ((rsp_hdr.pkt_type == PKT_ATOMIC_RSP) && rsp_hdr.atomic_op.fetch));
+
+  always_comb begin
+    case (rsp_hdr.pkt_type)
+      PKT_ACK: rsp_reply = ReplyAck;
+      PKT_GET_RSP: rsp_reply = ReplyGet;
+      PKT_ATOMIC_RSP: rsp_reply = ReplyAtomic;
+      default: rsp_reply = ReplyNone;
+    endcase
+  end
+
+  // Pick what enters the pipeline
+  assign r0_load = rsp_header || sweep_read || internal_go;
+  assign r0_tag = sweep_read ? sweep_ptr_q : (internal_go ? internal_tag.tag : rsp_tag);
+  assign entry_re = (rsp_header && rsp_counted && rsp_tag_ok) || sweep_read || internal_go;
+  assign entry_raddr = r0_tag;
+
+  always_comb begin
+    r0_event = '0;
+    r0_event.tag = r0_tag;
+    if (sweep_read) begin
+      r0_event.kind   = KindSweep;
+      r0_event.status = ST_DEST_FAILED;
+    end else if (internal_go) begin
+      r0_event.kind = KindRetire;
+      r0_event.gen = internal_tag.gen;
+      r0_event.info = '{gen: internal_tag.gen, tag: PktTagW'(internal_tag.tag)};
+      r0_event.check = 1'b1;
+      r0_event.delta = '0 - PendingW'(retire.bytes);
+      r0_event.neg = PendingW'(retire.bytes);
+      r0_event.status = retire.status;
+    end else begin
+      r0_event.kind = KindResponse;
+      r0_event.gen = rsp_hdr.tag.gen;
+      r0_event.info = rsp_hdr.tag;
+      r0_event.check = rsp_counted && rsp_tag_ok && (rsp_hdr.dst_node == node_id_i);
+      r0_event.node_check = 1'b1;
+      r0_event.src = rsp_hdr.src_node;
+      r0_event.reply = rsp_reply;
+      r0_event.fetch_check = (rsp_hdr.pkt_type == PKT_ATOMIC_RSP);
+      r0_event.fetch = rsp_hdr.atomic_op.fetch;
+      r0_event.length = rsp_counted ? rsp_hdr.length : '0;
+      r0_event.delta = rsp_writes ? PendingW'(rsp_hdr.length) : '0;
+      r0_event.grow = rsp_writes;
+      r0_event.status = rsp_hdr.status;
+      r0_event.get = (rsp_hdr.pkt_type == PKT_GET_RSP);
+      r0_event.fetch_write = (rsp_hdr.pkt_type == PKT_ATOMIC_RSP) && rsp_writes;
+    end
+    r0_event.status_bad = (r0_event.status != ST_OK);
+  end
+
+  // Live, first-event and swept bits, written by issue and by the pipeline
   logic [NumTags-1:0] live_q, live_d;
   logic [NumTags-1:0] first_q, first_d;
+  logic [NumTags-1:0] swept_q, swept_d;
   logic r1_same_tag;
 
-  assign r1_same_tag = r1_go && (r1_tag_q == r0_tag);
+  assign r1_same_tag = r1_go && (r1_q.tag == r0_tag);
 
   always_comb begin
     live_d  = live_q;
     first_d = first_q;
-    if (s1_commit) begin
-      live_d[s1_q.tag.tag]  = 1'b1;
-      first_d[s1_q.tag.tag] = 1'b1;
+    swept_d = swept_q;
+    if (commit) begin
+      live_d[commit_tag]  = 1'b1;
+      first_d[commit_tag] = 1'b1;
+      swept_d[commit_tag] = 1'b0;
     end
-    if (r1_go && r1_retire) begin
-      first_d[r1_tag_q] = 1'b0;
+    if (r1_go && r1.match) begin
+      first_d[r1_q.tag] = 1'b0;
     end
-    if (r1_go && r1_complete) begin
-      live_d[r1_tag_q] = 1'b0;
+    if (r1_go && r1.sweep_hit && !r1.complete) begin
+      swept_d[r1_q.tag] = 1'b1;
+    end
+    if (r1_go && r1.complete) begin
+      live_d[r1_q.tag]  = 1'b0;
+      swept_d[r1_q.tag] = 1'b0;
     end
   end
 
@@ -484,13 +438,15 @@ module trm_tracker
     if (!rst_ni) begin
       live_q  <= '0;
       first_q <= '0;
+      swept_q <= '0;
     end else begin
       live_q  <= live_d;
       first_q <= first_d;
+      swept_q <= swept_d;
     end
   end
 
-  // Capture the header, forwarding the update that leaves in the same cycle
+  // Capture the event, forwarding the update that leaves in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       r1_valid_q <= 1'b0;
@@ -501,94 +457,103 @@ module trm_tracker
 
   always_ff @(posedge clk_i) begin
     if (r0_load) begin
-      r1_sweep_q <= sweep_read;
-      r1_hdr_q.pkt_type <= rsp_hdr.pkt_type;
-      r1_hdr_q.src_node <= rsp_hdr.src_node;
-      r1_hdr_q.tag <= rsp_hdr.tag;
-      r1_hdr_q.length <= rsp_hdr.length;
-      r1_hdr_q.status <= rsp_hdr.status;
-      r1_tag_q <= r0_tag;
-      r1_counted_q <= rsp_counted && !sweep_read;
-      r1_tag_ok_q <= rsp_tag_ok;
-      r1_dst_ok_q <= (rsp_hdr.dst_node == node_id_i);
-      r1_live_q <= live_q[r0_tag] && !(r1_same_tag && r1_complete);
-      r1_first_q <= first_q[r0_tag] && !(r1_same_tag && r1_retire);
-      bypass_valid_q <= r1_same_tag && r1_retire;
-      if (r1_same_tag && r1_retire) begin
+      r1_q <= r0_event;
+      r1_live_q <= live_q[r0_tag] && !(r1_same_tag && r1.complete);
+      r1_first_q <= first_q[r0_tag] && !(r1_same_tag && r1.match);
+      bypass_valid_q <= r1_same_tag && r1.match;
+      if (r1_same_tag && r1.match) begin
         bypass_q <= progress_wdata;
       end
     end
   end
 
-  // Match tag, generation and nodes
-  assign progress = bypass_valid_q ? bypass_q : progress_rdata;
-  assign r1_match = r1_counted_q && r1_tag_ok_q && r1_dst_ok_q && r1_live_q
-                    && (entry_rdata.gen == r1_hdr_q.tag.gen)
-                    && (entry_rdata.dest == r1_hdr_q.src_node);
-
-  // A fetching atomic retires its bytes on the local write instead
-  assign r1_retire = r1_match && !((r1_hdr_q.pkt_type == PKT_ATOMIC_RSP) && entry_rdata.fetch);
-  assign r1_error = !r1_match && !r1_sweep_q;
-
-  // The sweep completes every live entry of the failed node, keeping an
-  // earlier error
-  assign r1_swept = r1_sweep_q && r1_live_q && (entry_rdata.dest[MapIndexW-1:0] == sweep_node_q);
-  assign status_failed = (status_eff != ST_OK) ? status_eff : ST_DEST_FAILED;
-
-  // Count down the bytes and keep the first error
-  assign rem_eff = r1_first_q ? entry_rdata.remaining : progress.remaining;
-  assign status_eff = r1_first_q ? ST_OK : progress.status;
-  assign status_new = (status_eff != ST_OK) ? status_eff : r1_hdr_q.status;
-  assign r1_done = (rem_eff[LengthW-1:HalfW] == '0) && (rem_eff[HalfW-1:0] <= r1_hdr_q.length);
-  assign r1_complete = (r1_retire && r1_done) || r1_swept;
-
-  assign progress_we = r1_go && r1_retire;
-  assign progress_waddr = r1_tag_q;
-
-  // Subtract in carry-select blocks, because a ripple chain from the entry
-  // RAM misses the clock
-  always_comb begin
-    logic borrow;
-    logic [BlockW:0] plain;
-    logic [BlockW:0] less;
-    borrow = 1'b0;
-    for (int unsigned block = 0; block < LengthW / BlockW; block++) begin
-      plain = {1'b0, rem_eff[block*BlockW+:BlockW]} - {1'b0, seg_length[block*BlockW+:BlockW]};
-      less = plain - 1'b1;
-      rem_new[block*BlockW+:BlockW] = borrow ? less[BlockW-1:0] : plain[BlockW-1:0];
-      borrow = borrow ? less[BlockW] : plain[BlockW];
+  // Keep the local write's place and value only for the headers that write
+  always_ff @(posedge clk_i) begin
+    if (rsp_header && rsp_writes) begin
+      r1_local_q <= rsp_hdr.local_addr;
+      r1_value_q <= rsp_upper.operand;
     end
   end
 
-  assign seg_length = LengthW'(r1_hdr_q.length);
-  assign progress_wdata.remaining = rem_new;
-  assign progress_wdata.status = status_new;
+  trm_tracker_decide u_decide (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .valid_i       (r1_valid_q),
+      .event_i       (r1_q),
+      .live_i        (r1_live_q),
+      .first_i       (r1_first_q),
+      .entry_i       (entry_rdata),
+      .progress_i    (bypass_valid_q ? bypass_q : progress_rdata),
+      .sweep_active_i(sweep_active_q),
+      .sweep_node_i  (sweep_node_q),
+      .decision_o    (r1),
+      .progress_o    (progress_wdata),
+      .cpl_o         (r1_cpl)
+  );
 
-  always_comb begin
-    r1_cpl.event_type = EV_COMPLETION;
-    r1_cpl.opcode = entry_rdata.opcode;
-    r1_cpl.status = r1_sweep_q ? status_failed : status_new;
-    r1_cpl.queue = entry_rdata.queue;
-    r1_cpl.ring_index = entry_rdata.ring_index;
-    r1_cpl.dest_slot = entry_rdata.dest_slot;
-    r1_cpl.tracked = entry_rdata.tracked;
-    r1_cpl.event_on_success = entry_rdata.event_on_success;
-    r1_cpl.counter = entry_rdata.counter;
-    r1_cpl.event_queue = entry_rdata.event_queue;
-    r1_cpl.dest = entry_rdata.dest;
-    r1_cpl.length = entry_rdata.length;
-    r1_cpl.local_addr = entry_rdata.local_addr;
-    r1_cpl.remote_addr = entry_rdata.remote_addr;
-  end
+  assign progress_we = r1_go && r1.match;
+  assign progress_waddr = r1_q.tag;
+
+  // ---------------------------------------------------------------------------
+  // Local writes
+  // ---------------------------------------------------------------------------
+
+  // Every get response header decides its payload, and a fetched value is
+  // written from the header alone
+  assign verdict_valid = r1_go && (r1_q.get || r1_q.fetch_write);
+  assign verdict.keep = r1.event_match && !r1_q.status_bad;
+  assign verdict.fetch = r1_q.fetch_write;
+  assign verdict.tag.gen = r1_q.gen;
+  assign verdict.tag.tag = r1_q.tag;
+  assign verdict.local_addr = r1_q.get ? r1_local_q : entry_rdata.local_addr;
+  assign verdict.length = r1_q.length;
+
+  trm_tracker_write u_write (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (enabled),
+      .verdict_valid_i (verdict_valid),
+      .verdict_i       (verdict),
+      .value_i         (r1_value_q),
+      .beat_valid_i    (rsp_accept && in_packet_q && packet_get_q),
+      .beat_data_i     (rsp_i.data),
+      .beat_poison_i   (rsp_i.poison),
+      .beat_last_i     (rsp_i.last),
+      .room_o          (write_room),
+      .drop_tag_o      (drop_tag),
+      .drop_i          (swept_q[drop_tag]),
+      .retire_valid_o  (retire_valid),
+      .retire_ready_i  (retire_pop),
+      .retire_o        (retire),
+      .lw_req_valid_o  (lw_req_valid_o),
+      .lw_req_ready_i  (lw_req_ready_i),
+      .lw_req_o        (lw_req_o),
+      .lw_data_valid_o (lw_data_valid_o),
+      .lw_data_ready_i (lw_data_ready_i),
+      .lw_data_o       (lw_data_o),
+      .lw_rsp_valid_i  (lw_rsp_valid_i),
+      .lw_rsp_ready_o  (lw_rsp_ready_o),
+      .lw_rsp_i        (lw_rsp_i),
+      .lock_req_valid_o(lock_req_valid_o),
+      .lock_req_ready_i(lock_req_ready_i),
+      .lock_req_o      (lock_req_o),
+      .lock_gnt_valid_i(lock_gnt_valid_i),
+      .lock_gnt_ready_o(lock_gnt_ready_o),
+      .lock_gnt_id_i   (lock_gnt_id_i),
+      .lock_rel_valid_o(lock_rel_valid_o),
+      .lock_rel_ready_i(lock_rel_ready_i),
+      .lock_rel_id_o   (lock_rel_id_o),
+      .busy_o          (write_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Completions
   // ---------------------------------------------------------------------------
 
   // Responses first, failed destinations when no response is waiting
-  assign failed_out_ready = cpl_in_ready && !r1_valid_q;
-  assign cpl_in_valid = (r1_go && r1_complete) || (failed_out_valid && !r1_valid_q);
-  assign cpl_in = r1_valid_q ? r1_cpl : failed_out.cpl;
+  assign failed_ready = cpl_in_ready && !r1_valid_q;
+  assign cpl_in_valid = (r1_go && r1.complete) || (failed_valid && !r1_valid_q);
+  assign cpl_in = r1_valid_q ? r1_cpl : failed.cpl;
 
   trm_skid #(
       .Width($bits(trm_cpl_t))
@@ -609,11 +574,11 @@ module trm_tracker
   assign free_valid  = cpl_in_valid && cpl_in_ready;
   always_comb begin
     if (r1_valid_q) begin
-      free_tag.tag = r1_tag_q;
+      free_tag.tag = r1_q.tag;
       free_tag.gen = entry_rdata.gen + 1'b1;
     end else begin
-      free_tag.tag = failed_out.tag.tag;
-      free_tag.gen = failed_out.tag.gen + 1'b1;
+      free_tag.tag = failed.tag.tag;
+      free_tag.gen = failed.tag.gen + 1'b1;
     end
   end
 
@@ -621,8 +586,8 @@ module trm_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= '0;
-    end else if (s1_commit != (r1_go && r1_complete)) begin
-      active_q <= s1_commit ? active_q + 1'b1 : active_q - 1'b1;
+    end else if (commit != (r1_go && r1.complete)) begin
+      active_q <= commit ? active_q + 1'b1 : active_q - 1'b1;
     end
   end
 
@@ -633,18 +598,21 @@ module trm_tracker
   trm_err_t err_q, err_d;
   logic notice_err_q;
   logic notice_done;
+  logic pipeline_err;
   logic [NodeW-1:0] notice_node_q;
 
-  // Stray responses go first, a failure notice waits one cycle behind them
-  assign notice_done = fail_valid_i && fail_ready_o;
+  // Stray responses and local write errors go first, a failure notice waits
+  // behind them
+  assign notice_done  = fail_valid_i && fail_ready_o;
+  assign pipeline_err = r1_go && (r1.error || r1.write_error);
 
   always_comb begin
     err_d = '0;
-    if (r1_go && r1_error) begin
+    if (pipeline_err) begin
       err_d.valid = 1'b1;
       err_d.unit  = UNIT_TRACKER;
-      err_d.code  = ST_MALFORMED;
-      err_d.info  = 32'(r1_hdr_q.tag);
+      err_d.code  = r1.error ? ST_MALFORMED : ST_LOCAL_WRITE;
+      err_d.info  = 32'(r1_q.info);
     end else if (notice_err_q) begin
       err_d.valid = 1'b1;
       err_d.unit  = UNIT_TRACKER;
@@ -663,7 +631,7 @@ module trm_tracker
       if (notice_done) begin
         notice_err_q  <= 1'b1;
         notice_node_q <= fail_node_i;
-      end else if (!(r1_go && r1_error)) begin
+      end else if (!pipeline_err) begin
         notice_err_q <= 1'b0;
       end
     end
@@ -671,55 +639,35 @@ module trm_tracker
 
   assign err_o = err_q;
 
-  // ---------------------------------------------------------------------------
-  // Local writes and interlock, not used yet
-  // ---------------------------------------------------------------------------
-
-  assign lw_req_valid_o = 1'b0;
-  assign lw_req_o = '0;
-  assign lw_data_valid_o = 1'b0;
-  assign lw_data_o = '0;
-  assign lw_rsp_ready_o = 1'b0;
-  assign lock_req_valid_o = 1'b0;
-  assign lock_req_o = '0;
-  assign lock_gnt_ready_o = 1'b0;
-  assign lock_rel_valid_o = 1'b0;
-  assign lock_rel_id_o = '0;
-
-  // These inputs are read once get data and fetched values are written locally
+  // Payload keep and destination, and request fields that responses copy,
+  // play no part here
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
-  assign unused_inputs = ^{lw_req_ready_i, lw_data_ready_i, lw_rsp_valid_i, lw_rsp_i,
-                           lock_req_ready_i, lock_gnt_valid_i, lock_gnt_id_i, lock_rel_ready_i,
-                           rsp_i.keep, rsp_i.dest, rsp_i.poison, rsp_i.data[DataW-1:HdrW],
-                           rsp_hdr.local_addr, rsp_hdr.atomic_op, rsp_hdr.rkey, rsp_hdr.remote_addr,
-                           rsp_hdr.flags};
+  assign unused_inputs = ^{rsp_i.keep, rsp_i.dest, rsp_upper.reserved, rsp_upper.compare,
+                           rsp_hdr.rkey, rsp_hdr.remote_addr, rsp_hdr.flags, rsp_hdr.atomic_op.op,
+                           rsp_hdr.atomic_op.wide, rsp_hdr.atomic_op.reserved};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Idle
   // ---------------------------------------------------------------------------
 
-  assign idle_o = !s1_valid_q && !r1_valid_q && !sweep_active_q && !in_packet_q && (active_q == '0)
-                  && !work_out_valid && !cpl_out_valid && !failed_out_valid && map_idle
-                  && !notice_err_q && !err_q.valid;
+  assign idle_o = !issue_pending && !r1_valid_q && !sweep_active_q && !in_packet_q
+                  && (active_q == '0) && !cpl_out_valid && map_idle && !notice_err_q
+                  && !err_q.valid && !write_busy;
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
-  `TRM_ASSERT_STABLE_VALID(WorkHeld_A, work_valid_o, work_ready_i, work_o)
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_o, cpl_ready_i, cpl_o)
-  `TRM_ASSERT(IssueOnlyFreeTag_A, s1_commit |-> !live_q[s1_q.tag.tag])
-  `TRM_ASSERT(CompleteOnlyLive_A, (r1_go && r1_complete) |-> live_q[r1_tag_q])
+  `TRM_ASSERT(IssueOnlyFreeTag_A, commit |-> !live_q[commit_tag])
+  `TRM_ASSERT(CompleteOnlyLive_A, (r1_go && r1.complete) |-> live_q[r1_q.tag])
+  `TRM_ASSERT(OneHeaderSlot_A, !(internal_go && rsp_header) && !(internal_go && sweep_read))
   `TRM_ASSERT(ActiveBounded_A, 32'(active_q) <= NumTags)
   `TRM_ASSERT(ActiveCountsLive_A, 32'(active_q) == 32'($countones(live_q)))
-  `TRM_ASSERT(NoIssueDuringMapUpdate_A, map_block |-> !issue_accept)
-  `TRM_ASSERT(FailedFifoNeverFull_A, s1_fail |-> failed_in_ready)
-  `TRM_ASSERT(FailedFifoBounded_A, failed_count <= 2'd2)
-  `TRM_ASSERT_KNOWN(IssueValidKnown_A, issue_valid_i)
+  `TRM_ASSERT(SweptOnlyLive_A, (swept_q & ~live_q) == '0)
   `TRM_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_i)
-  `TRM_ASSERT_KNOWN(WorkReadyKnown_A, work_ready_i)
   `TRM_ASSERT_KNOWN(CplReadyKnown_A, cpl_ready_i)
 
 endmodule

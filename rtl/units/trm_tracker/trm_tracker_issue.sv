@@ -1,0 +1,180 @@
+// Tracker issue stage
+
+`include "trm_assert.svh"
+
+module trm_tracker_issue
+  import trm_pkg::*;
+  import trm_tracker_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_en_i,
+    input logic enabled_i,
+
+    // operations from the ordering unit, looked up in the failed-node map
+    input  logic       issue_valid_i,
+    output logic       issue_ready_o,
+    input  trm_issue_t issue_i,
+    output logic       lookup_valid_o,
+    input  logic       lookup_failed_i,
+    input  logic       block_i,
+    output logic       busy_o,
+
+    // entry of a live operation
+    output logic                      commit_o,
+    output logic           [TagW-1:0] commit_tag_o,
+    output trm_trk_entry_t            entry_o,
+
+    // work for the initiator
+    output logic      work_valid_o,
+    input  logic      work_ready_i,
+    output trm_work_t work_o,
+
+    // operations to a failed destination
+    output logic            failed_valid_o,
+    input  logic            failed_ready_i,
+    output trm_trk_failed_t failed_o,
+
+    output logic pending_o
+);
+
+  localparam int unsigned AtomicBytesNarrow = 4;
+  localparam int unsigned AtomicBytesWide = 8;
+  localparam int unsigned FailedDepth = 2;
+
+  logic s1_valid_q;
+  trm_issue_t s1_q;
+  logic s1_go;
+  logic s1_fail;
+  logic issue_accept;
+
+  logic work_in_ready;
+  logic work_out_valid;
+  trm_work_t work_in;
+
+  logic failed_in_ready;
+  logic [$clog2(FailedDepth+1)-1:0] failed_count;
+  trm_trk_failed_t failed_in;
+
+  // Move on only when both possible outlets have room
+  assign s1_go = s1_valid_q && work_in_ready && failed_in_ready;
+  assign issue_ready_o = enabled_i && !block_i && (!s1_valid_q || s1_go);
+  assign issue_accept = issue_valid_i && issue_ready_o;
+  assign lookup_valid_o = issue_accept;
+  assign commit_o = s1_go && !lookup_failed_i;
+  assign s1_fail = s1_go && lookup_failed_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (issue_accept || s1_go) begin
+      s1_valid_q <= issue_accept;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_accept) begin
+      s1_q <= issue_i;
+    end
+  end
+
+  always_comb begin
+    entry_o.gen = s1_q.tag.gen;
+    entry_o.queue = s1_q.op.queue;
+    entry_o.ring_index = s1_q.op.ring_index;
+    entry_o.opcode = s1_q.op.cmd.opcode;
+    case (s1_q.op.cmd.opcode)
+      OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL: entry_o.reply = ReplyAck;
+      OP_GET: entry_o.reply = ReplyGet;
+      OP_ATOMIC: entry_o.reply = ReplyAtomic;
+      default: entry_o.reply = ReplyNone;
+    endcase
+    entry_o.fetch = s1_q.op.cmd.atomic_op.fetch;
+    entry_o.dest = s1_q.op.cmd.dest;
+    entry_o.dest_slot = s1_q.dest_slot;
+    entry_o.tracked = s1_q.tracked;
+    entry_o.counter = s1_q.op.cmd.counter;
+    entry_o.event_on_success = s1_q.op.cmd.flags.event_on_success;
+    entry_o.event_queue = s1_q.op.cmd.event_queue;
+    entry_o.length = s1_q.op.cmd.length;
+    entry_o.local_addr = s1_q.op.cmd.local_addr;
+    entry_o.remote_addr = s1_q.op.cmd.remote_addr;
+    if (s1_q.op.cmd.opcode == OP_ATOMIC) begin
+      entry_o.remaining = s1_q.op.cmd.atomic_op.wide ? LengthW'(AtomicBytesWide)
+                                                     : LengthW'(AtomicBytesNarrow);
+    end else begin
+      entry_o.remaining = s1_q.op.cmd.length;
+    end
+  end
+
+  assign commit_tag_o = s1_q.tag.tag;
+
+  // Work for the initiator
+  always_comb begin
+    work_in.cmd   = s1_q.op.cmd;
+    work_in.tag   = s1_q.tag;
+    work_in.queue = s1_q.op.queue;
+  end
+
+  trm_skid #(
+      .Width($bits(trm_work_t))
+  ) u_work (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (commit_o),
+      .in_ready_o (work_in_ready),
+      .in_data_i  (work_in),
+      .out_valid_o(work_out_valid),
+      .out_ready_i(work_ready_i && clk_en_i),
+      .out_data_o (work_o)
+  );
+
+  assign work_valid_o = work_out_valid && clk_en_i;
+
+  // Failed destination completes without an entry
+  always_comb begin
+    failed_in.cpl.event_type = EV_COMPLETION;
+    failed_in.cpl.opcode = s1_q.op.cmd.opcode;
+    failed_in.cpl.status = ST_DEST_FAILED;
+    failed_in.cpl.queue = s1_q.op.queue;
+    failed_in.cpl.ring_index = s1_q.op.ring_index;
+    failed_in.cpl.dest_slot = s1_q.dest_slot;
+    failed_in.cpl.tracked = s1_q.tracked;
+    failed_in.cpl.event_on_success = s1_q.op.cmd.flags.event_on_success;
+    failed_in.cpl.counter = s1_q.op.cmd.counter;
+    failed_in.cpl.event_queue = s1_q.op.cmd.event_queue;
+    failed_in.cpl.dest = s1_q.op.cmd.dest;
+    failed_in.cpl.length = s1_q.op.cmd.length;
+    failed_in.cpl.local_addr = s1_q.op.cmd.local_addr;
+    failed_in.cpl.remote_addr = s1_q.op.cmd.remote_addr;
+    failed_in.tag = s1_q.tag;
+  end
+
+  trm_fifo #(
+      .Width($bits(trm_trk_failed_t)),
+      .Depth(FailedDepth)
+  ) u_failed (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (s1_fail),
+      .in_ready_o (failed_in_ready),
+      .in_data_i  (failed_in),
+      .out_valid_o(failed_valid_o),
+      .out_ready_i(failed_ready_i),
+      .out_data_o (failed_o),
+      .count_o    (failed_count)
+  );
+
+  assign busy_o = s1_valid_q;
+  assign pending_o = s1_valid_q || work_out_valid || failed_valid_o;
+
+  // Checks
+  `TRM_ASSERT_STABLE_VALID(WorkHeld_A, work_valid_o, work_ready_i, work_o)
+  `TRM_ASSERT(NoIssueWhileBlocked_A, block_i |-> !issue_accept)
+  `TRM_ASSERT(FailedFifoNeverFull_A, s1_fail |-> failed_in_ready)
+  `TRM_ASSERT(FailedFifoBounded_A, 32'(failed_count) <= FailedDepth)
+  `TRM_ASSERT_KNOWN(IssueValidKnown_A, issue_valid_i)
+  `TRM_ASSERT_KNOWN(WorkReadyKnown_A, work_ready_i)
+
+endmodule
