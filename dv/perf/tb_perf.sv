@@ -783,18 +783,20 @@ module tb_perf;
   function automatic void inject_atomic(int unsigned node, int unsigned tag, addr_t word,
                                         trm_atomic_op_t operation, longint unsigned operand);
     perf_atomic_t request;
-    request.header = '0;
-    request.header.pkt_type = PKT_ATOMIC;
-    request.header.flags.last_segment = 1'b1;
-    request.header.src_node = 16'(node);
-    request.header.dst_node = 16'(EngineNode);
-    request.header.tag.tag = PktTagW'(tag);
-    request.header.remote_addr = word;
-    request.header.rkey = sw.rkey(AtomicRegion);
-    request.header.length = 16'(8);
-    request.header.atomic_op = operation;
-    request.upper = '0;
-    request.upper[63:0] = operand;
+    request.header = '{
+        pkt_type: PKT_ATOMIC,
+        flags: '{last_segment: 1'b1, default: '0},
+        src_node: 16'(node),
+        dst_node: 16'(EngineNode),
+        tag: '{gen: '0, tag: PktTagW'(tag)},
+        remote_addr: word,
+        rkey: sw.rkey(AtomicRegion),
+        length: 16'(8),
+        atomic_op: operation,
+        status: ST_OK,
+        local_addr: '0
+    };
+    request.upper = {192'd0, operand};
     atomic_to_send.push_back(request);
   endfunction
 

@@ -140,8 +140,8 @@ module tb_perf_fabric
   function automatic void finish_request();
     trm_pkt_hdr_t hdr = trm_pkt_hdr_t'(request_data[0][HdrW-1:0]);
     bit [255:0] upper = request_data[0][DataW-1:HdrW];
-    trm_pkt_hdr_t want = '0;
-    trm_pkt_hdr_t answer = '0;
+    trm_pkt_hdr_t want;
+    trm_pkt_hdr_t answer;
     perf_request_t request;
     ack_t ack;
 
@@ -155,15 +155,19 @@ module tb_perf_fabric
     unsent[request.queue]--;
 
     // Header fields, with the tag taken as sent
-    want.pkt_type = PKT_PUT;
-    want.flags.last_segment = 1'b1;
-    want.flags.inline_data = request.inline_data;
-    want.src_node = 16'(EngineNode);
-    want.dst_node = 16'(request.dest);
-    want.tag = hdr.tag;
-    want.remote_addr = hdr.remote_addr;
-    want.rkey = request.rkey;
-    want.length = 16'(request.length);
+    want = '{
+        pkt_type: PKT_PUT,
+        flags: '{last_segment: 1'b1, inline_data: request.inline_data, default: '0},
+        src_node: 16'(EngineNode),
+        dst_node: 16'(request.dest),
+        tag: hdr.tag,
+        remote_addr: hdr.remote_addr,
+        rkey: request.rkey,
+        length: 16'(request.length),
+        atomic_op: '0,
+        status: ST_OK,
+        local_addr: '0
+    };
     if (hdr != want) begin
       request_error(hdr, $sformatf("header %h, expected %h", hdr, want));
     end
@@ -187,16 +191,21 @@ module tb_perf_fabric
     end
     open_tags[hdr.tag.tag] = hdr.remote_addr;
 
-    // Acknowledgement: fields copied, nodes swapped, status OK
-    answer.pkt_type = PKT_ACK;
-    answer.src_node = hdr.dst_node;
-    answer.dst_node = hdr.src_node;
-    answer.tag = hdr.tag;
-    answer.remote_addr = hdr.remote_addr;
-    answer.length = hdr.length;
-    answer.atomic_op = hdr.atomic_op;
-    answer.local_addr = hdr.local_addr;
-    answer.status = ST_OK;
+    // Acknowledgement: fields copied, nodes swapped, status OK. Headers are built whole from
+    // assignment patterns because Verilator 5.052 lost a field written member by member here.
+    answer = '{
+        pkt_type: PKT_ACK,
+        flags: '0,
+        src_node: hdr.dst_node,
+        dst_node: hdr.src_node,
+        tag: hdr.tag,
+        remote_addr: hdr.remote_addr,
+        rkey: '0,
+        length: hdr.length,
+        atomic_op: hdr.atomic_op,
+        status: ST_OK,
+        local_addr: hdr.local_addr
+    };
     ack.due = perf_cycle + round_trip;
     ack.remote = hdr.remote_addr;
     ack.data = line_t'(answer);
@@ -209,7 +218,7 @@ module tb_perf_fabric
     trm_pkt_hdr_t hdr = trm_pkt_hdr_t'(response_data[0][HdrW-1:0]);
     bit [255:0] upper = response_data[0][DataW-1:HdrW];
     bit [31:0] key = atomic_key(hdr.dst_node, hdr.tag);
-    trm_pkt_hdr_t want = '0;
+    trm_pkt_hdr_t want;
     perf_atomic_t request;
     if (hdr.pkt_type != PKT_ATOMIC_RSP || !atomic_open.exists(key)) begin
       tb_error($sformatf(
@@ -224,16 +233,19 @@ module tb_perf_fabric
     end
     request = atomic_open[key];
     atomic_open.delete(key);
-    want = '0;
-    want.pkt_type = PKT_ATOMIC_RSP;
-    want.src_node = request.header.dst_node;
-    want.dst_node = request.header.src_node;
-    want.tag = request.header.tag;
-    want.remote_addr = request.header.remote_addr;
-    want.length = request.header.length;
-    want.atomic_op = request.header.atomic_op;
-    want.local_addr = request.header.local_addr;
-    want.status = ST_OK;
+    want = '{
+        pkt_type: PKT_ATOMIC_RSP,
+        flags: '0,
+        src_node: request.header.dst_node,
+        dst_node: request.header.src_node,
+        tag: request.header.tag,
+        remote_addr: request.header.remote_addr,
+        rkey: '0,
+        length: request.header.length,
+        atomic_op: request.header.atomic_op,
+        status: ST_OK,
+        local_addr: request.header.local_addr
+    };
     if (hdr != want || upper[255:64] != '0 || response_data.size() != 1 ||
         response_keep[0] != '1 || response_poison[0] || response_dest[0] != hdr.dst_node) begin
       tb_error($sformatf(
