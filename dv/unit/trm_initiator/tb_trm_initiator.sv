@@ -24,7 +24,14 @@ module tb_trm_initiator;
     bit seg_seen[$];
     int unsigned segs_left;
     int unsigned next_seg;
+    bit held;
+    bit handed_back;
     byte unsigned image[longint unsigned];
+  endclass
+
+  class handback_c;
+    op_c op;
+    longint unsigned due;
   endclass
 
   class read_c;
@@ -102,6 +109,7 @@ module tb_trm_initiator;
   int unsigned share_reads;
   int unsigned resets_wanted;
   int unsigned fill_target;
+  int unsigned handback_delay;
   bit gate;
   bit unaligned;
 
@@ -112,6 +120,9 @@ module tb_trm_initiator;
   op_c active[logic [15:0]];
   op_c pending_op;
   bit work_presented;
+  bit handback_presented;
+  handback_c handbacks[$];
+  int unsigned handbacks_sent;
   logic [GenW-1:0] tag_gen[NumTags];
   bit tag_busy[NumTags];
   int unsigned ops_made;
@@ -230,7 +241,35 @@ module tb_trm_initiator;
       op.seg_seen.push_back(1'b0);
     end
     op.segs_left = op.seg_remote.size();
-    op.next_seg  = 0;
+    op.next_seg = 0;
+    op.held = (op.cmd.opcode == OP_PUT_SIGNAL) && (op.seg_remote.size() > 1);
+    op.handed_back = 1'b0;
+  endfunction
+
+  // Source bytes that the initiator may read so far
+  function automatic longint unsigned readable_length(op_c op);
+    if (op.held && !op.handed_back) begin
+      return op.cmd.length - op.seg_length[op.seg_length.size()-1];
+    end
+    return op.cmd.length;
+  endfunction
+
+  // The tracker's handback: the last segment alone, marked
+  function automatic trm_work_t handback_work(op_c op);
+    trm_work_t   work;
+    int unsigned last;
+    last = op.seg_remote.size() - 1;
+    work = '0;
+    work.cmd = op.cmd;
+    work.cmd.flags.reserved = 5'b00001;
+    work.cmd.length = op.seg_length[last];
+    work.cmd.remote_addr = op.seg_remote[last];
+    work.cmd.local_addr = op.seg_local[last];
+    work.cmd.payload[255:128] = '0;
+    work.tag.gen = op.key[15:PktTagW];
+    work.tag.tag = op.key[TagW-1:0];
+    work.queue = QueueW'(op.id);
+    return work;
   endfunction
 
   function automatic longint unsigned payload_beats(longint unsigned remote, int unsigned length);
@@ -563,10 +602,21 @@ module tb_trm_initiator;
       return;
     end
     if (op.cmd.opcode inside {OP_PUT, OP_PUT_SIGNAL}) begin
-      // Segments of one put leave in address order
+      // Segments of one put leave in address order, the held one only once
+      // it is handed back
+      if (op.held && !op.handed_back && (op.next_seg == op.seg_remote.size() - 1)) begin
+        fail($sformatf("op %0d: held last segment sent before its handback", op.id));
+      end
       check_put(op, op.next_seg, hdr, upper);
       op.seg_seen[op.next_seg] = 1'b1;
       op.next_seg++;
+      if (op.held && !op.handed_back && (op.next_seg == op.seg_remote.size() - 1)) begin
+        handback_c handback;
+        handback = new();
+        handback.op = op;
+        handback.due = cycle + $urandom_range(1, handback_delay);
+        handbacks.push_back(handback);
+      end
     end else begin
       check_short(op, hdr, upper);
     end
@@ -580,6 +630,20 @@ module tb_trm_initiator;
       ops_done++;
     end
   endtask
+
+  // Operations with a segment to build, leaving out those that wait only for
+  // their handback
+  function automatic int unsigned building();
+    int unsigned count;
+    count = 0;
+    foreach (active[key]) begin
+      if (!(active[key].held && !active[key].handed_back
+            && active[key].next_seg == active[key].seg_remote.size() - 1)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
 
   // Check that a read lies in the source range of a put being built
   task automatic check_read(trm_rd_req_t request);
@@ -595,8 +659,9 @@ module tb_trm_initiator;
     found = 1'b0;
     foreach (active[key]) begin
       if (active[key].cmd.opcode inside {OP_PUT, OP_PUT_SIGNAL}
-          && first < active[key].cmd.local_addr + active[key].cmd.length
-          && last >= active[key].cmd.local_addr) begin
+          && first < active[key].cmd.local_addr + readable_length(
+              active[key]
+          ) && last >= active[key].cmd.local_addr) begin
         found = 1'b1;
       end
     end
@@ -622,8 +687,8 @@ module tb_trm_initiator;
       if (!clk_en_i && (work_ready_o || src_req_valid_o || src_data_ready_o || req_tx_valid_o)) begin
         fail("handshake output high with the clock enable low");
       end
-      if (idle_o && (active.size() != 0 || reads.size() != 0)) begin
-        fail($sformatf("idle with %0d operations and %0d reads open", active.size(), reads.size()));
+      if (idle_o && (building() != 0 || reads.size() != 0)) begin
+        fail($sformatf("idle with %0d operations and %0d reads open", building(), reads.size()));
         foreach (active[key]) begin
           $display(
               "  open op %0d opcode %0d length %0d remote %h local %h, %0d of %0d segments left",
@@ -633,10 +698,18 @@ module tb_trm_initiator;
         end
       end
 
-      // Work
+      // Work, new or handed back
       if (work_valid_i && work_ready_o) begin
-        active[pending_op.key] = pending_op;
-        work_presented = 1'b0;
+        if (handback_presented) begin
+          handback_c handback;
+          handback = handbacks.pop_front();
+          handback.op.handed_back = 1'b1;
+          handback_presented = 1'b0;
+          handbacks_sent++;
+        end else begin
+          active[pending_op.key] = pending_op;
+          work_presented = 1'b0;
+        end
         last_progress = cycle;
       end
 
@@ -730,7 +803,12 @@ module tb_trm_initiator;
     if (gate && (cycle % 2000) >= 1600 && !force_work) begin
       allow_work = 1'b0;
     end
-    if (!work_presented && allow_work && ops_made < num_ops && (force_work || chance(
+    // A due handback goes ahead of new work, as the tracker's does
+    if (!work_presented && !handback_presented && allow_work && handbacks.size() != 0
+        && handbacks[0].due <= cycle) begin
+      handback_presented = 1'b1;
+    end
+    if (!work_presented && !handback_presented && allow_work && ops_made < num_ops && (force_work || chance(
             work_percent
         ))) begin
       int unsigned tag;
@@ -749,8 +827,10 @@ module tb_trm_initiator;
         ops_made++;
       end
     end
-    work_valid_i = work_presented;
-    if (work_presented) begin
+    work_valid_i = work_presented || handback_presented;
+    if (handback_presented) begin
+      work_i = handback_work(handbacks[0].op);
+    end else if (work_presented) begin
       work_i.cmd = pending_op.cmd;
       work_i.tag.gen = pending_op.key[15:PktTagW];
       work_i.tag.tag = pending_op.key[TagW-1:0];
@@ -797,6 +877,8 @@ module tb_trm_initiator;
       work_presented = 1'b0;
       ops_abandoned++;
     end
+    handbacks.delete();
+    handback_presented = 1'b0;
     reads.delete();
     beat_index = 0;
     data_presented = 1'b0;
@@ -836,6 +918,7 @@ module tb_trm_initiator;
     if (!$value$plusargs("share_reads=%d", share_reads)) share_reads = 112;
     if (!$value$plusargs("resets=%d", resets_wanted)) resets_wanted = 0;
     if (!$value$plusargs("fill_target=%d", fill_target)) fill_target = 95;
+    if (!$value$plusargs("handback_delay=%d", handback_delay)) handback_delay = 300;
     gate = $test$plusargs("gate");
     foreach (tag_gen[i]) begin
       tag_gen[i]  = '0;
@@ -904,8 +987,12 @@ module tb_trm_initiator;
     end
 
     $display(
-        "%s: %0d operations, %0d abandoned in %0d resets, %0d packets, %0d beats, %0d poisoned",
-        name, ops_done, ops_abandoned, resets_done, packets, beats_sent, poisoned_beats);
+        "%s: %0d operations, %0d abandoned in %0d resets, %0d packets, %0d beats, %0d poisoned, %0d handbacks",
+        name, ops_done, ops_abandoned, resets_done, packets, beats_sent, poisoned_beats,
+        handbacks_sent);
+    if (handbacks.size() != 0 || handback_presented) begin
+      fail($sformatf("%0d handbacks never taken", handbacks.size()));
+    end
     if (gate) begin
       $display("%s: clock enable low for %0d cycles", name, gated_cycles);
       if (gated_cycles == 0) begin

@@ -51,6 +51,7 @@ module tb_trm_tracker;
     logic [DataW-1:0] payload[$];
     bit poison[$];
     int unsigned extra;  // payload beats of a stray request
+    bit is_signal;
 
     function new();
       upper = '0;
@@ -96,6 +97,7 @@ module tb_trm_tracker;
     trm_issue_t  issue;
     int unsigned remaining;
     trm_status_e status;
+    int unsigned held_bytes;
     local_c      local_op;
   } live_t;
 
@@ -272,6 +274,8 @@ module tb_trm_tracker;
   bit settling[NumTags];
   logic [NodeW-1:0] dests[NumDests];
   trm_work_t expect_work[$];
+  trm_work_t expect_handback[int unsigned];
+  trm_work_t optional_handback[int unsigned];
   trm_cpl_t expect_cpl[int unsigned];
   local_c expect_local[int unsigned];
   local_c local_ops[longint unsigned];
@@ -287,6 +291,7 @@ module tb_trm_tracker;
   int unsigned stuck;
   int unsigned cycle;
   int unsigned swept;
+  int unsigned handbacks;
   int unsigned bursts_written;
   int unsigned write_errors;
   int unsigned local_done;
@@ -369,6 +374,42 @@ module tb_trm_tracker;
   // Gets and fetching atomics finish with local writes
   function automatic bit writes_locally(trm_cmd_t cmd);
     return (cmd.opcode == OP_GET) || ((cmd.opcode == OP_ATOMIC) && cmd.atomic_op.fetch);
+  endfunction
+
+  // A put with signal that spans remote pages keeps its last segment back
+  function automatic int unsigned held_bytes(trm_cmd_t cmd);
+    longint unsigned first_room;
+    if (cmd.opcode != OP_PUT_SIGNAL) begin
+      return 0;
+    end
+    first_room = PageBytes - (cmd.remote_addr % PageBytes);
+    if (cmd.length <= first_room) begin
+      return 0;
+    end
+    return int'((cmd.remote_addr + cmd.length - 1) % PageBytes) + 1;
+  endfunction
+
+  // The work that hands the held segment back
+  function automatic trm_work_t predict_handback(trm_issue_t op, int unsigned last_bytes);
+    trm_work_t expected;
+    longint unsigned earlier;
+    earlier = op.op.cmd.length - last_bytes;
+    expected = '0;
+    expected.tag = op.tag;
+    expected.queue = op.op.queue;
+    expected.cmd.opcode = OP_PUT_SIGNAL;
+    expected.cmd.flags.reserved = 5'b00001;
+    expected.cmd.flags.signal_add = op.op.cmd.flags.signal_add;
+    expected.cmd.flags.event_on_success = op.op.cmd.flags.event_on_success;
+    expected.cmd.dest = op.op.cmd.dest;
+    expected.cmd.length = last_bytes;
+    expected.cmd.local_addr = op.op.cmd.local_addr + earlier;
+    expected.cmd.remote_addr = op.op.cmd.remote_addr + earlier;
+    expected.cmd.rkey = op.op.cmd.rkey;
+    expected.cmd.counter = op.op.cmd.counter;
+    expected.cmd.event_queue = op.op.cmd.event_queue;
+    expected.cmd.payload[127:0] = op.op.cmd.payload[127:0];
+    return expected;
   endfunction
 
   // Random operation on one of the test destinations
@@ -470,7 +511,7 @@ module tb_trm_tracker;
   endfunction
 
   // Cut the operation into answered segments and hand them to the fabric
-  task automatic send_responses(trm_issue_t op);
+  task automatic send_responses(trm_issue_t op, bit handback);
     int unsigned left;
     int unsigned piece;
     packet_c packet;
@@ -525,12 +566,19 @@ module tb_trm_tracker;
       return;
     end
 
-    left = op_bytes(op.op.cmd);
+    // A held segment has exactly one acknowledgement, the others any number
+    if (handback) begin
+      left = held_bytes(op.op.cmd);
+    end else begin
+      left = op_bytes(op.op.cmd) - held_bytes(op.op.cmd);
+    end
     while (left > 0) begin
-      piece = !(left > 4096 || chance(30)) ? left : $urandom_range(1, (left > 4096) ? 4096 : left);
+      piece = (handback || !(left > 4096 || chance(30))) ? left :
+          $urandom_range(1, (left > 4096) ? 4096 : left);
       status = chance(error_percent) ? trm_status_e'($urandom_range(1, 7)) : ST_OK;
       packet = new();
       packet.hdr = response_hdr(op, PKT_ACK, piece, status);
+      packet.is_signal = (op.op.cmd.opcode == OP_PUT_SIGNAL);
       pool.push_back(packet);
       left -= piece;
     end
@@ -816,6 +864,8 @@ module tb_trm_tracker;
     live.delete();
     held.delete();
     expect_work.delete();
+    expect_handback.delete();
+    optional_handback.delete();
     expect_cpl.delete();
     expect_local.delete();
     local_ops.delete();
@@ -878,6 +928,10 @@ module tb_trm_tracker;
       end else begin
         expect_cpl[int'(entry.issue.op.ring_index)] =
             predict_cpl(entry.issue, (entry.status != ST_OK) ? entry.status : ST_DEST_FAILED);
+      end
+      if (expect_handback.exists(tags[i])) begin
+        optional_handback[tags[i]] = expect_handback[tags[i]];
+        expect_handback.delete(tags[i]);
       end
       live.delete(tags[i]);
       tag_state[tags[i]] = TagFree;
@@ -971,6 +1025,19 @@ module tb_trm_tracker;
     end
     entry.remaining -= int'(hdr.length);
 
+    // The held segment leaves once the others are acknowledged, unless one
+    // of them failed, which writes it off
+    if ((entry.held_bytes != 0) && (entry.remaining == entry.held_bytes)) begin
+      if (entry.status == ST_OK) begin
+        expect_handback[index] = predict_handback(entry.issue, entry.held_bytes);
+      end else begin
+        expect_cpl[int'(entry.issue.op.ring_index)] = predict_cpl(entry.issue, entry.status);
+        live.delete(index);
+        tag_state[index] = TagFree;
+        tag_gen[index]   = (tag_gen[index] + 1) % (1 << GenW);
+        return;
+      end
+    end
     live[index] = entry;
   endtask
 
@@ -1134,14 +1201,14 @@ module tb_trm_tracker;
       // nothing may be left inside once the tracker says it is idle
       if (idle && ((live.size() != 0) || (expect_work.size() != 0) || (expect_cpl.size() != 0)
                    || (expect_err.size() != 0) || (expect_local.size() != 0)
-                   || (data_queue.size() != 0)
+                   || (expect_handback.size() != 0) || (data_queue.size() != 0)
                    || (answer_queue.size() != 0))) begin
         foreach (expect_err[i])
         $display("  expected error %s info %h", expect_err[i].code.name(), expect_err[i].info);
         report($sformatf(
                "idle with %0d live, %0d work, %0d completions, %0d errors, %0d bursts expected",
                live.size(),
-               expect_work.size(),
+               expect_work.size() + expect_handback.size(),
                expect_cpl.size() + expect_local.size(),
                expect_err.size(),
                data_queue.size() + answer_queue.size()
@@ -1234,6 +1301,7 @@ module tb_trm_tracker;
               issue: issue,
               remaining: op_bytes(issue.op.cmd),
               status: ST_OK,
+              held_bytes: held_bytes(issue.op.cmd),
               local_op: null
           };
           if (writes_locally(issue.op.cmd)) begin
@@ -1253,7 +1321,20 @@ module tb_trm_tracker;
         int unsigned index;
         progress = 1;
         index = int'(work.tag.tag);
-        if (expect_work.size() == 0) begin
+        if (work.cmd.flags.reserved[0]) begin
+          // a handed-back last segment, which a failure may already have written off
+          if (expect_handback.exists(index) && (work === expect_handback[index])) begin
+            expect_handback.delete(index);
+            handbacks++;
+            send_responses(live[index].issue, 1'b1);
+          end else if (optional_handback.exists(index) && (work === optional_handback[index])) begin
+            optional_handback.delete(index);
+          end else begin
+            report($sformatf("handback for tag %0d that the model does not expect", index));
+            $display("  got      %p", work);
+            if (expect_handback.exists(index)) $display("  expected %p", expect_handback[index]);
+          end
+        end else if (expect_work.size() == 0) begin
           report("work without an issued operation");
         end else begin
           trm_work_t expected;
@@ -1262,7 +1343,7 @@ module tb_trm_tracker;
             report($sformatf("work for tag %0d differs from the issued operation", index));
           end else if (live.exists(index) && (live[index].issue.tag == work.tag)) begin
             // an operation that a failure already completed sends nothing back
-            send_responses(live[index].issue);
+            send_responses(live[index].issue, 1'b0);
           end
         end
       end
@@ -1405,7 +1486,7 @@ module tb_trm_tracker;
               rsp_beats_left = rsp_packet.beats();
               strays++;
             end
-          end else if (!draining && last_counted && may_start(
+          end else if (!draining && last_counted && !rsp_packet.is_signal && may_start(
                   rsp_packet
               ) && chance(
                   stray_percent
@@ -1580,7 +1661,7 @@ module tb_trm_tracker;
     waited = 0;
     while (((live.size() != 0) || (pool.size() != 0) || (expect_cpl.size() != 0)
             || (expect_local.size() != 0) || (expect_work.size() != 0)
-            || (rsp_beats_left != 0) || issue_valid
+            || (expect_handback.size() != 0) || (rsp_beats_left != 0) || issue_valid
             || reg_pending || reg_waiting || fail_valid || (data_queue.size() != 0)
             || (answer_queue.size() != 0) || rsp_offered || !locks_idle()) && (waited < limit)) begin
       @(posedge clk);
@@ -1624,6 +1705,7 @@ module tb_trm_tracker;
     finished = 0;
     resets_done = 0;
     rsp_beat = 0;
+    handbacks = 0;
     bursts_written = 0;
     write_errors = 0;
     local_done = 0;
@@ -1673,8 +1755,9 @@ module tb_trm_tracker;
     $display(
         "%s: drained after %0d completions, %0d answered segments, %0d failed by a sweep, %0d cycles gated",
         name, completed, segments, swept, gated_cycles);
-    $display("%s: %0d gets and fetches completed, %0d bursts written, %0d write errors", name,
-             local_done, bursts_written, write_errors);
+    $display(
+        "%s: %0d gets and fetches completed, %0d bursts written, %0d write errors, %0d handbacks",
+        name, local_done, bursts_written, write_errors, handbacks);
     if (work_stall != 0) begin
       $display("%s: longest response wait while work was stalled: %0d cycles", name,
                rsp_blocked_max);

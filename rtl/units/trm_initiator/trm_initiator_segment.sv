@@ -41,6 +41,8 @@ module trm_initiator_segment
   } kind_e;
 
   logic op_valid_q;
+  logic first_q;
+  logic handback_q;
   kind_e kind_q;
   logic [NodeW-1:0] dest_q;
   trm_pkt_tag_t tag_q;
@@ -58,6 +60,7 @@ module trm_initiator_segment
   logic accept, emit, finish;
   logic [SegLenW-1:0] remote_room, local_room, room, seg_length;
   logic seg_last;
+  logic hold;
 
   // Decode the operation kind
   always_comb begin
@@ -104,11 +107,15 @@ module trm_initiator_segment
   assign seg_last = (remaining_q[LengthW-1:SegLenW] == '0) && (remaining_q[SegLenW-1:0] <= room);
   assign seg_length = seg_last ? remaining_q[SegLenW-1:0] : room;
 
+  // Keep back the last segment of a put with signal that has others, with no
+  // reads, until the tracker hands it back after their acknowledgements
+  assign hold = op_valid_q && (kind_q == KIND_PUT) && signal_q && seg_last && !first_q;
+
   // Offer the segment on its path
-  assign put_valid_o = op_valid_q && (kind_q == KIND_PUT);
+  assign put_valid_o = op_valid_q && (kind_q == KIND_PUT) && !hold;
   assign short_valid_o = op_valid_q && (kind_q inside {KIND_GET, KIND_INLINE, KIND_ATOMIC});
   assign emit = (put_valid_o && put_ready_i) || (short_valid_o && short_ready_i)
-      || (op_valid_q && (kind_q == KIND_DROP));
+      || (op_valid_q && (kind_q == KIND_DROP)) || hold;
   assign finish = emit && (seg_last || (kind_q inside {KIND_INLINE, KIND_ATOMIC, KIND_DROP}));
 
   always_comb begin
@@ -186,13 +193,20 @@ module trm_initiator_segment
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_valid_q <= 1'b0;
+      first_q <= 1'b0;
       kind_q <= KIND_DROP;
     end else begin
       if (accept) begin
         op_valid_q <= 1'b1;
+        first_q <= 1'b1;
         kind_q <= work_kind;
-      end else if (finish) begin
-        op_valid_q <= 1'b0;
+      end else begin
+        if (finish) begin
+          op_valid_q <= 1'b0;
+        end
+        if (emit) begin
+          first_q <= 1'b0;
+        end
       end
     end
   end
@@ -207,6 +221,7 @@ module trm_initiator_segment
       atomic_op_q <= work_i.cmd.atomic_op;
       signal_q <= (work_i.cmd.opcode == OP_PUT_SIGNAL);
       signal_add_q <= work_i.cmd.flags.signal_add;
+      handback_q <= work_i.cmd.flags.reserved[HandbackFlag];
     end
     if (accept && ((work_kind inside {KIND_INLINE, KIND_ATOMIC})
         || (work_i.cmd.opcode == OP_PUT_SIGNAL))) begin
@@ -230,6 +245,9 @@ module trm_initiator_segment
   `TRM_ASSERT(
       SegmentInPage_A,
       (op_valid_q && (kind_q inside {KIND_PUT, KIND_GET})) |-> ((seg_length != '0) && (seg_length <= remote_room)))
+  `TRM_ASSERT(HandbackIsLastSegment_A,
+              (op_valid_q && handback_q) |-> (signal_q && first_q && seg_last))
+  `TRM_ASSERT(HoldOnlyLastSegment_A, hold |-> finish)
   `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
 
 endmodule

@@ -150,33 +150,43 @@ module trm_tracker
   logic commit;
   logic [TagW-1:0] commit_tag;
   trm_trk_entry_t issue_entry;
+  logic issue_held;
+  trm_trk_held_t issue_held_fields;
+  logic handback_work_valid;
+  logic handback_work_ready;
+  trm_work_t handback_work;
   logic failed_valid;
   logic failed_ready;
   trm_trk_failed_t failed;
   logic issue_pending;
 
   trm_tracker_issue u_issue (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clk_en_i       (clk_en_i),
-      .enabled_i      (enabled),
-      .issue_valid_i  (issue_valid_i),
-      .issue_ready_o  (issue_ready_o),
-      .issue_i        (issue_i),
-      .lookup_valid_o (lookup_valid),
-      .lookup_failed_i(lookup_failed),
-      .block_i        (map_block),
-      .busy_o         (issue_busy),
-      .commit_o       (commit),
-      .commit_tag_o   (commit_tag),
-      .entry_o        (issue_entry),
-      .work_valid_o   (work_valid_o),
-      .work_ready_i   (work_ready_i),
-      .work_o         (work_o),
-      .failed_valid_o (failed_valid),
-      .failed_ready_i (failed_ready),
-      .failed_o       (failed),
-      .pending_o      (issue_pending)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .enabled_i       (enabled),
+      .issue_valid_i   (issue_valid_i),
+      .issue_ready_o   (issue_ready_o),
+      .issue_i         (issue_i),
+      .lookup_valid_o  (lookup_valid),
+      .lookup_failed_i (lookup_failed),
+      .block_i         (map_block),
+      .busy_o          (issue_busy),
+      .commit_o        (commit),
+      .commit_tag_o    (commit_tag),
+      .entry_o         (issue_entry),
+      .held_o          (issue_held),
+      .held_fields_o   (issue_held_fields),
+      .handback_valid_i(handback_work_valid),
+      .handback_ready_o(handback_work_ready),
+      .handback_i      (handback_work),
+      .work_valid_o    (work_valid_o),
+      .work_ready_i    (work_ready_i),
+      .work_o          (work_o),
+      .failed_valid_o  (failed_valid),
+      .failed_ready_i  (failed_ready),
+      .failed_o        (failed),
+      .pending_o       (issue_pending)
   );
 
   // ---------------------------------------------------------------------------
@@ -237,8 +247,14 @@ module trm_tracker
   logic retire_valid;
   trm_trk_retire_t retire;
   logic retire_pop;
+  logic handback_pop_valid;
+  trm_tag_t handback_pop_tag;
+  logic handback_pop;
+  logic internal_valid;
   logic internal_go;
   logic internal_last_q;
+  logic prefer_handback_q;
+  logic pick_retire;
   trm_tag_t internal_tag;
 
   logic [TagW-1:0] r0_tag;
@@ -267,6 +283,8 @@ module trm_tracker
   trm_trk_verdict_t verdict;
   logic [TagW-1:0] drop_tag;
   logic write_busy;
+  logic handback_busy;
+  trm_trk_handback_t handback_entry;
 
   logic cpl_in_ready;
   logic cpl_in_valid;
@@ -283,19 +301,29 @@ module trm_tracker
     assign rsp_tag_ok = 1'b1;
   end
 
-  // Give every other header slot to write retirements
-  assign internal_go = retire_valid && running_q && !sweep_turn && !r1_stall
+  // Alternate write retirements with handbacks, and give every other header
+  // slot to the response channel
+  assign pick_retire = retire_valid && (!handback_pop_valid || !prefer_handback_q);
+  assign internal_valid = retire_valid || handback_pop_valid;
+  assign internal_go = internal_valid && running_q && !sweep_turn && !r1_stall
                        && (in_packet_q || !internal_last_q);
-  assign retire_pop = internal_go;
-  assign internal_tag = retire.tag;
+  assign retire_pop = internal_go && pick_retire;
+  assign handback_pop = internal_go && !pick_retire;
+  assign internal_tag = pick_retire ? retire.tag : handback_pop_tag;
 
   // A sweep's slots leave the turn as it was, so headers still get every
   // other slot that the sweep leaves
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      internal_last_q <= 1'b0;
-    end else if (!sweep_turn) begin
-      internal_last_q <= internal_go;
+      internal_last_q   <= 1'b0;
+      prefer_handback_q <= 1'b0;
+    end else begin
+      if (!sweep_turn) begin
+        internal_last_q <= internal_go;
+      end
+      if (internal_go) begin
+        prefer_handback_q <= pick_retire;
+      end
     end
   end
 
@@ -378,13 +406,17 @@ module trm_tracker
       r0_event.kind   = KindSweep;
       r0_event.status = ST_DEST_FAILED;
     end else if (internal_go) begin
-      r0_event.kind = KindRetire;
-      r0_event.gen = internal_tag.gen;
-      r0_event.info = '{gen: internal_tag.gen, tag: PktTagW'(internal_tag.tag)};
+      r0_event.kind  = pick_retire ? KindRetire : KindHandback;
+      r0_event.gen   = internal_tag.gen;
+      r0_event.info  = '{gen: internal_tag.gen, tag: PktTagW'(internal_tag.tag)};
       r0_event.check = 1'b1;
-      r0_event.delta = '0 - PendingW'(retire.bytes);
-      r0_event.neg = PendingW'(retire.bytes);
-      r0_event.status = retire.status;
+      if (pick_retire) begin
+        r0_event.delta = '0 - PendingW'(retire.bytes);
+        r0_event.neg = PendingW'(retire.bytes);
+        r0_event.status = retire.status;
+      end else begin
+        r0_event.status = ST_OK;
+      end
     end else begin
       r0_event.kind = KindResponse;
       r0_event.gen = rsp_hdr.tag.gen;
@@ -547,6 +579,44 @@ module trm_tracker
   );
 
   // ---------------------------------------------------------------------------
+  // Handback of held segments
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    handback_entry.tag.gen = entry_rdata.gen;
+    handback_entry.tag.tag = r1_q.tag;
+    handback_entry.queue = entry_rdata.queue;
+    handback_entry.dest = entry_rdata.dest;
+    handback_entry.counter = entry_rdata.counter;
+    handback_entry.event_on_success = entry_rdata.event_on_success;
+    handback_entry.event_queue = entry_rdata.event_queue;
+    handback_entry.length_low = entry_rdata.length[PageW:0];
+    handback_entry.earlier = entry_rdata.remaining;
+    handback_entry.remote_addr = entry_rdata.remote_addr;
+    handback_entry.local_addr = entry_rdata.local_addr;
+  end
+
+  trm_tracker_handback u_handback (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .held_we_i     (commit && issue_held),
+      .held_waddr_i  (commit_tag),
+      .held_wdata_i  (issue_held_fields),
+      .ready_valid_i (r1_go && r1.push),
+      .ready_tag_i   (handback_entry.tag),
+      .pop_valid_o   (handback_pop_valid),
+      .pop_ready_i   (handback_pop),
+      .pop_tag_o     (handback_pop_tag),
+      .result_valid_i(r1_go && (r1_q.kind == KindHandback)),
+      .result_send_i (r1.send),
+      .result_i      (handback_entry),
+      .work_valid_o  (handback_work_valid),
+      .work_ready_i  (handback_work_ready),
+      .work_o        (handback_work),
+      .busy_o        (handback_busy)
+  );
+
+  // ---------------------------------------------------------------------------
   // Completions
   // ---------------------------------------------------------------------------
 
@@ -654,7 +724,7 @@ module trm_tracker
 
   assign idle_o = !issue_pending && !r1_valid_q && !sweep_active_q && !in_packet_q
                   && (active_q == '0) && !cpl_out_valid && map_idle && !notice_err_q
-                  && !err_q.valid && !write_busy;
+                  && !err_q.valid && !write_busy && !handback_busy;
 
   // ---------------------------------------------------------------------------
   // Checks

@@ -39,12 +39,18 @@ module trm_tracker_decide
   logic [PendingW-1:0] pending_eff;
   trm_status_e status_eff;
   trm_status_e status_new;
+  logic status_bad;
   logic doomed;
+  logic handed_eff;
+  logic queued_eff;
   logic swept_eff;
+  logic held_now;
   logic event_match;
   logic sweep_hit;
+  logic handback;
   logic done;
   logic written;
+  logic push;
   logic complete;
 
   // Match tag, generation, nodes and kind of responses, and the failed node of
@@ -55,12 +61,17 @@ module trm_tracker_decide
                        && (!event_i.fetch_check || (entry_i.fetch == event_i.fetch));
   assign sweep_hit = (event_i.kind == KindSweep) && live_i
                      && (entry_i.dest[MapIndexW-1:0] == sweep_node_i);
+  assign handback = (event_i.kind == KindHandback);
 
   // State of the entry, from issue until the first update
   assign rem_eff = first_i ? entry_i.remaining : progress_i.remaining;
   assign pending_eff = first_i ? '0 : progress_i.pending;
   assign status_eff = first_i ? ST_OK : progress_i.status;
+  assign handed_eff = !first_i && progress_i.handed;
+  assign queued_eff = !first_i && progress_i.queued;
   assign swept_eff = !first_i && progress_i.swept;
+  assign held_now = entry_i.held && !handed_eff;
+  assign status_bad = (status_eff != ST_OK) || event_i.status_bad;
 
   // A local write that lands while its node is being swept fails the entry,
   // because the sweep may not have reached it yet
@@ -81,14 +92,32 @@ module trm_tracker_decide
   assign done = (rem_eff[LengthW-1:HalfW] == '0) && (rem_eff[HalfW-1:0] <= event_i.length);
   assign written = (pending_eff == event_i.neg) && !event_i.grow;
 
-  // An entry with local writes in flight completes later, when the last of
-  // them is answered
-  assign complete = (event_match && written && (done || swept_eff)) || (sweep_hit && written);
+  // Hand the held segment back once the others are acknowledged, or write it
+  // off with the operation when one of them failed
+  assign push = event_match && (event_i.kind == KindResponse) && done && held_now && !status_bad;
+
+  // An entry with local writes in flight or a handback queued completes later,
+  // when the last of them passes
+  always_comb begin
+    complete = 1'b0;
+    if (event_match) begin
+      if (handback) begin
+        complete = status_bad;
+      end else begin
+        complete = written && (done || swept_eff) && !queued_eff && (!held_now || status_bad);
+      end
+    end
+    if (sweep_hit && written && !queued_eff) begin
+      complete = 1'b1;
+    end
+  end
 
   assign decision_o.event_match = event_match;
   assign decision_o.sweep_hit = sweep_hit;
   assign decision_o.match = event_match || sweep_hit;
   assign decision_o.complete = complete;
+  assign decision_o.push = push;
+  assign decision_o.send = event_match && handback && !status_bad;
   assign decision_o.error = (event_i.kind == KindResponse) && !event_match;
   assign decision_o.write_error = (event_i.kind == KindRetire) && (event_i.status == ST_LOCAL_WRITE);
 
@@ -111,6 +140,8 @@ module trm_tracker_decide
   assign progress_o.remaining = rem_new;
   assign progress_o.pending = pending_eff + event_i.delta;
   assign progress_o.status = status_new;
+  assign progress_o.handed = handed_eff || push;
+  assign progress_o.queued = (queued_eff || push) && !handback;
   assign progress_o.swept = swept_eff || sweep_hit;
 
   always_comb begin
@@ -131,9 +162,16 @@ module trm_tracker_decide
   end
 
   // Checks
-  `TRM_ASSERT(InternalEventsMatch_A, (valid_i && (event_i.kind == KindRetire)) |-> event_match)
+  `TRM_ASSERT(InternalEventsMatch_A,
+              (valid_i && (event_i.kind inside {KindRetire, KindHandback})) |-> event_match)
+  `TRM_ASSERT(HandbackOfQueued_A, (valid_i && handback) |-> queued_eff)
+  `TRM_ASSERT(PushOnce_A, (valid_i && push) |-> (!queued_eff && !handed_eff))
   `TRM_ASSERT(PendingCovered_A,
               (valid_i && (event_i.kind == KindRetire)) |-> (pending_eff >= event_i.neg))
   `TRM_ASSERT(CompleteWithNothingToWrite_A,
               (valid_i && complete) |-> ((pending_eff + event_i.delta) == '0))
+  `TRM_ASSERT(
+      HeldOnlyPutWithSignal_A,
+      (valid_i && (event_match || sweep_hit) && entry_i.held) |-> (entry_i.opcode == OP_PUT_SIGNAL))
+
 endmodule

@@ -24,6 +24,13 @@ module trm_tracker_issue
     output logic                      commit_o,
     output logic           [TagW-1:0] commit_tag_o,
     output trm_trk_entry_t            entry_o,
+    output logic                      held_o,
+    output trm_trk_held_t             held_fields_o,
+
+    // handed-back segments, which go ahead of new work
+    input  logic      handback_valid_i,
+    output logic      handback_ready_o,
+    input  trm_work_t handback_i,
 
     // work for the initiator
     output logic      work_valid_o,
@@ -38,17 +45,22 @@ module trm_tracker_issue
     output logic pending_o
 );
 
+  localparam int unsigned SpanW = LengthW + 1;
   localparam int unsigned AtomicBytesNarrow = 4;
   localparam int unsigned AtomicBytesWide = 8;
   localparam int unsigned FailedDepth = 2;
 
   logic s1_valid_q;
   trm_issue_t s1_q;
+  logic [SpanW-1:PageW] issue_pages;
+  logic [SpanW-1:PageW] s1_pages_q;
   logic s1_go;
   logic s1_fail;
   logic issue_accept;
+  logic [LengthW-1:0] earlier;
 
   logic work_in_ready;
+  logic work_in_valid;
   logic work_out_valid;
   trm_work_t work_in;
 
@@ -56,8 +68,9 @@ module trm_tracker_issue
   logic [$clog2(FailedDepth+1)-1:0] failed_count;
   trm_trk_failed_t failed_in;
 
-  // Move on only when both possible outlets have room
-  assign s1_go = s1_valid_q && work_in_ready && failed_in_ready;
+  // Move on only when both possible outlets have room, and let a handed-back
+  // segment go first
+  assign s1_go = s1_valid_q && work_in_ready && failed_in_ready && !handback_valid_i;
   assign issue_ready_o = enabled_i && !block_i && (!s1_valid_q || s1_go);
   assign issue_accept = issue_valid_i && issue_ready_o;
   assign lookup_valid_o = issue_accept;
@@ -72,11 +85,22 @@ module trm_tracker_issue
     end
   end
 
+  // Count the remote pages that the operation crosses on the way in
+  assign issue_pages = (SpanW - PageW)'((SpanW'(issue_i.op.cmd.remote_addr[PageW-1:0])
+                                         + SpanW'(issue_i.op.cmd.length) - 1'b1) >> PageW);
+
   always_ff @(posedge clk_i) begin
     if (issue_accept) begin
       s1_q <= issue_i;
+      s1_pages_q <= issue_pages;
     end
   end
+
+  // Hold the last segment of a put with signal that spans remote pages, and
+  // count only the bytes before it
+  assign held_o = (s1_q.op.cmd.opcode == OP_PUT_SIGNAL) && (s1_pages_q != '0);
+  assign earlier = {s1_pages_q[LengthW-1:PageW], PageW'(0)}
+                   - LengthW'(s1_q.op.cmd.remote_addr[PageW-1:0]);
 
   always_comb begin
     entry_o.gen = s1_q.tag.gen;
@@ -90,6 +114,7 @@ module trm_tracker_issue
       default: entry_o.reply = ReplyNone;
     endcase
     entry_o.fetch = s1_q.op.cmd.atomic_op.fetch;
+    entry_o.held = held_o;
     entry_o.dest = s1_q.op.cmd.dest;
     entry_o.dest_slot = s1_q.dest_slot;
     entry_o.tracked = s1_q.tracked;
@@ -102,18 +127,31 @@ module trm_tracker_issue
     if (s1_q.op.cmd.opcode == OP_ATOMIC) begin
       entry_o.remaining = s1_q.op.cmd.atomic_op.wide ? LengthW'(AtomicBytesWide)
                                                      : LengthW'(AtomicBytesNarrow);
+    end else if (held_o) begin
+      entry_o.remaining = earlier;
     end else begin
       entry_o.remaining = s1_q.op.cmd.length;
     end
   end
 
   assign commit_tag_o = s1_q.tag.tag;
+  assign held_fields_o.rkey = s1_q.op.cmd.rkey;
+  assign held_fields_o.signal_add = s1_q.op.cmd.flags.signal_add;
+  assign held_fields_o.signal_value = s1_q.op.cmd.payload[PaySignalValueLsb+:64];
+  assign held_fields_o.signal_addr = s1_q.op.cmd.payload[PaySignalAddrLsb+:64];
 
-  // Work for the initiator
+  // Work for the initiator, handed back or issued
+  assign work_in_valid = commit_o || handback_valid_i;
+  assign handback_ready_o = work_in_ready;
+
   always_comb begin
-    work_in.cmd   = s1_q.op.cmd;
-    work_in.tag   = s1_q.tag;
-    work_in.queue = s1_q.op.queue;
+    if (handback_valid_i) begin
+      work_in = handback_i;
+    end else begin
+      work_in.cmd   = s1_q.op.cmd;
+      work_in.tag   = s1_q.tag;
+      work_in.queue = s1_q.op.queue;
+    end
   end
 
   trm_skid #(
@@ -121,7 +159,7 @@ module trm_tracker_issue
   ) u_work (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (commit_o),
+      .in_valid_i (work_in_valid),
       .in_ready_o (work_in_ready),
       .in_data_i  (work_in),
       .out_valid_o(work_out_valid),
@@ -174,6 +212,7 @@ module trm_tracker_issue
   `TRM_ASSERT(NoIssueWhileBlocked_A, block_i |-> !issue_accept)
   `TRM_ASSERT(FailedFifoNeverFull_A, s1_fail |-> failed_in_ready)
   `TRM_ASSERT(FailedFifoBounded_A, 32'(failed_count) <= FailedDepth)
+  `TRM_ASSERT(HandbackTaken_A, (handback_valid_i && work_in_ready) |-> !commit_o)
   `TRM_ASSERT_KNOWN(IssueValidKnown_A, issue_valid_i)
   `TRM_ASSERT_KNOWN(WorkReadyKnown_A, work_ready_i)
 

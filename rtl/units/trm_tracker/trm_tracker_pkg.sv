@@ -29,6 +29,10 @@ package trm_tracker_pkg;
   localparam int unsigned PendingW = 16;
   localparam int unsigned MapIndexW = $clog2(FailMapBits);
 
+  // Handed-back work carries this bit of cmd.flags.reserved, so the
+  // initiator can tell the last segment of a put with signal from new work
+  localparam int unsigned HandbackFlag = 0;
+
   // Response type that an operation expects
   typedef enum logic [1:0] {
     ReplyAck,
@@ -41,7 +45,8 @@ package trm_tracker_pkg;
   typedef enum logic [1:0] {
     KindResponse,
     KindSweep,
-    KindRetire
+    KindRetire,
+    KindHandback
   } trm_trk_kind_e;
 
   // Entry fields written at issue
@@ -52,6 +57,7 @@ package trm_tracker_pkg;
     trm_opcode_e           opcode;
     trm_trk_reply_e        reply;
     logic                  fetch;
+    logic                  held;              // last segment held until the others are acknowledged
     logic [NodeW-1:0]      dest;
     logic [DestSlotW-1:0]  dest_slot;
     logic                  tracked;
@@ -69,6 +75,8 @@ package trm_tracker_pkg;
     logic [LengthW-1:0]  remaining;  // bytes the fabric still owes
     logic [PendingW-1:0] pending;    // bytes received and not yet written locally
     trm_status_e         status;
+    logic                handed;     // held segment released
+    logic                queued;     // waiting in the handback queue
     logic                swept;      // failed by a sweep, waiting for its writes
   } trm_trk_progress_t;
 
@@ -106,6 +114,8 @@ package trm_tracker_pkg;
     logic sweep_hit;
     logic match;
     logic complete;
+    logic push;
+    logic send;
     logic error;
     logic write_error;
   } trm_trk_decision_t;
@@ -148,5 +158,27 @@ package trm_tracker_pkg;
     logic [BurstBytesW-1:0] bytes;
     logic                   poison;
   } trm_trk_flight_t;
+
+  // Command fields of a held last segment that the entry does not keep
+  typedef struct packed {
+    trm_rkey_t   rkey;
+    logic        signal_add;
+    logic [63:0] signal_value;
+    logic [63:0] signal_addr;
+  } trm_trk_held_t;
+
+  // Entry fields that a handback needs
+  typedef struct packed {
+    trm_tag_t          tag;
+    logic [QueueW-1:0] queue;
+    logic [NodeW-1:0]  dest;
+    trm_ctr_ref_t      counter;
+    logic              event_on_success;
+    logic [7:0]        event_queue;
+    logic [PageW:0]    length_low;
+    logic [31:0]       earlier;           // bytes of the segments before the held one
+    logic [AddrW-1:0]  remote_addr;
+    logic [AddrW-1:0]  local_addr;
+  } trm_trk_handback_t;
 
 endpackage
