@@ -4,6 +4,8 @@ module tb_trm_event;
   import trm_pkg::*;
 
   localparam int unsigned PhaseCycles = 2000;
+  localparam int unsigned ControlCycles = 400;
+  localparam int unsigned QuietCycles = 3000;
   localparam int unsigned WatchdogCycles = 4000;
   localparam int unsigned DrainCycles = 40000;
   localparam int unsigned UsedQueues = 8;
@@ -133,6 +135,7 @@ module tb_trm_event;
   bit generating;
   bit resetting;
   bit software_running;
+  int paused_queue;
 
   ring_t rings[NumEventQueues];
   int unsigned used_queue[UsedQueues];
@@ -161,6 +164,8 @@ module tb_trm_event;
   int unsigned irq_threshold_count;
   int unsigned irq_holdoff_count;
   int unsigned consumer_writes;
+  int unsigned ring_restarts;
+  int unsigned enable_rewrites;
 
   task automatic fail(string message);
     errors++;
@@ -281,6 +286,10 @@ module tb_trm_event;
       OffThreshold: rings[queue].threshold = op.wdata[15:0];
       OffHoldoff: rings[queue].holdoff = op.wdata[15:0];
       OffControl: begin
+        if (op.wdata[0] && rings[queue].producer != 0) begin
+          if (rings[queue].enable) enable_rewrites++;
+          else ring_restarts++;
+        end
         if (op.wdata[0] && !rings[queue].enable) rings[queue].producer = '0;
         rings[queue].enable = op.wdata[0];
         rings[queue].irq_enable = op.wdata[1];
@@ -366,6 +375,7 @@ module tb_trm_event;
     end else begin
       cpl.event_queue = 8'(used_queue[$urandom_range(UsedQueues-1)]);
     end
+    if (int'(cpl.event_queue) == paused_queue) cpl.event_queue = 8'(used_queue[0]);
     cpl.dest = 16'($urandom());
     cpl.length = $urandom();
     cpl.local_addr = {$urandom(), $urandom()};
@@ -639,6 +649,58 @@ module tb_trm_event;
     settle_registers();
   endtask
 
+  function automatic bit ring_busy(int unsigned v);
+    if (rings[v].timer_running || (cpl_valid_i && int'(cpl_i.event_queue) == v)) return 1'b1;
+    foreach (expected_writes[i]) if (expected_writes[i].queue == v) return 1'b1;
+    foreach (req_seen[i]) if (int'(req_seen[i].tag) == v) return 1'b1;
+    foreach (responses[i]) if (responses[i].queue == v) return 1'b1;
+    foreach (landed[i]) if (landed[i].queue == v) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // Turn a used ring off and on again, or write the enable of a running ring,
+  // while the other rings keep their traffic. A CONTROL write and a landing
+  // event of the same ring may be counted in either order, so that ring gets
+  // no completions from the time its last event lands until the writes are
+  // answered.
+  task automatic control_in_traffic();
+    int unsigned v;
+    int unsigned waited;
+    int unsigned answered;
+    logic [31:0] control;
+    v = used_queue[$urandom_range(1, UsedQueues - 1)];
+    if (!rings[v].enable) return;
+    paused_queue = int'(v);
+    waited = 0;
+    while (ring_busy(v) && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (!ring_busy(v)) begin
+      control = {30'b0, rings[v].irq_enable, 1'b1};
+      if (chance(50)) begin
+        access (1'b1, reg_addr(v, OffControl), 32'h0);
+        access (1'b1, reg_addr(v, OffConsumer), 32'h0);
+        access (1'b1, reg_addr(v, OffControl), control);
+      end else begin
+        if (chance(30)) control[1] = !control[1];
+        access (1'b1, reg_addr(v, OffControl), control);
+      end
+      access (1'b0, reg_addr(v, OffProducer), '0);
+      access (1'b0, reg_addr(v, OffControl), '0);
+
+      // Wait for the answers, behind any software access queued earlier
+      answered = reg_done + reg_inflight.size() + reg_ops.size();
+      waited = 0;
+      while (reg_done < answered && waited < QuietCycles) begin
+        @(negedge clk_i);
+        waited++;
+      end
+      if (reg_done < answered) fail($sformatf("CONTROL writes of queue %0d not answered", v));
+    end
+    paused_queue = -1;
+  endtask
+
   task automatic check_all_registers();
     for (int unsigned i = 0; i < UsedQueues; i++) begin
       int unsigned v;
@@ -724,6 +786,7 @@ module tb_trm_event;
     generating = 1'b0;
     software_running = 1'b0;
     resetting = 1'b0;
+    paused_queue = -1;
     clk_en_i = 1'b1;
     cpl_valid_i = 1'b0;
     cpl_i = '0;
@@ -740,6 +803,8 @@ module tb_trm_event;
     irq_threshold_count = 0;
     irq_holdoff_count = 0;
     consumer_writes = 0;
+    ring_restarts = 0;
+    enable_rewrites = 0;
     for (int unsigned i = 0; i < UsedQueues; i++) begin
       used_queue[i] = (i * (NumEventQueues / UsedQueues)) +
           $urandom_range(NumEventQueues / UsedQueues - 1);
@@ -766,6 +831,7 @@ module tb_trm_event;
           new_phase();
           $display("%s: round %0d, cycle %0d: %s", testname, round, cycle, progress());
         end
+        if (cycle % ControlCycles == ControlCycles / 2) control_in_traffic();
       end
       drain();
       settle_registers();
@@ -804,8 +870,13 @@ module tb_trm_event;
 
     $display("%s: done: %s, %0d consumer writes, %0d register accesses", testname, progress(),
              consumer_writes, reg_done);
+    $display("%s: %0d rings restarted and %0d enables written to running rings, in traffic",
+             testname, ring_restarts, enable_rewrites);
     if (events_overflowed == 0 || irq_threshold_count == 0 || irq_holdoff_count == 0) begin
       fail("overflow, threshold or holdoff was never reached");
+    end
+    if (ring_restarts == 0 || enable_rewrites == 0) begin
+      fail("no used ring was restarted or had its enable written while running");
     end
     if (errors == 0) begin
       $display("PASS %s", testname);
