@@ -763,6 +763,31 @@ module trm_frontend_tb;
     end
   end
 
+  // A unit in reset holds nothing, and it stays idle after reset until its first transfer.
+  // The first edge of the power-on reset is skipped, because the flops may only
+  // take their reset values at it.
+  bit fresh_from_reset = 1'b0;
+  int unsigned reset_edges = 0;
+  int unsigned fresh_cycles = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (reset_edges != 0 && idle !== 1'b1) fail("not idle in reset");
+      reset_edges++;
+      fresh_from_reset = 1'b1;
+    end else begin
+      reset_edges = 0;
+      if (fresh_from_reset) begin
+        fresh_cycles++;
+        if (idle !== 1'b1) fail("not idle after reset before any transfer");
+      end
+      if ((reg_req_valid && reg_req_ready) || (fetch_data_valid && fetch_data_ready) ||
+          (post_done_valid && post_done_ready) || (release_valid && release_ready)) begin
+        fresh_from_reset = 1'b0;
+      end
+    end
+  end
+
   function automatic bit host_reads_for(int queue);
     foreach (host_reads[i]) if (host_reads[i].queue == queue) return 1'b1;
     return 1'b0;
@@ -1303,11 +1328,13 @@ module trm_frontend_tb;
              ops_seen, ctrs_seen, released_seen, queue_events_seen);
     $display("[%0d] %0d fences, %0d cancelled, %0d malformed, %0d reads, %0d beats", cycle,
              fences_seen, cancels_seen, malformed_seen, reads_seen, beats_sent);
-    $display("[%0d] %0d fetch errors", cycle, fetch_errors_seen);
+    $display("[%0d] %0d fetch errors, %0d cycles checked idle after reset", cycle,
+             fetch_errors_seen, fresh_cycles);
     if (cancels_seen == 0 || malformed_seen == 0 || released_seen == 0 || fences_seen == 0 ||
         fetch_errors_seen == 0) begin
       fail("a class of commands was never seen");
     end
+    if (fresh_cycles == 0) fail("idle was never checked after reset");
     $display("PASS %s", test_name);
     $finish;
   end
