@@ -174,6 +174,17 @@ module trm_initiator_segment
     short_o.data = {upper, header};
   end
 
+  // Add the segment length to the low bits and select the high bits with their
+  // increment made beside it, because a ripple carry through 64 bits misses
+  // the clock
+  function automatic logic [AddrW-1:0] advance(logic [AddrW-1:0] addr, logic [SegLenW-1:0] length);
+    logic [PageW+4:0] low;
+    logic [AddrW-1:PageW+4] high_next;
+    low = {1'b0, addr[PageW+3:0]} + (PageW + 5)'(length);
+    high_next = addr[AddrW-1:PageW+4] + 1'b1;
+    return {low[PageW+4] ? high_next : addr[AddrW-1:PageW+4], low[PageW+3:0]};
+  endfunction
+
   // Advance to the next segment
   always_comb begin
     remote_d = remote_q;
@@ -184,8 +195,8 @@ module trm_initiator_segment
       local_d = work_i.cmd.local_addr;
       remaining_d = work_i.cmd.length;
     end else if (emit && !finish) begin
-      remote_d = remote_q + AddrW'(seg_length);
-      local_d = local_q + AddrW'(seg_length);
+      remote_d = advance(remote_q, seg_length);
+      local_d = advance(local_q, seg_length);
       remaining_d = remaining_q - LengthW'(seg_length);
     end
   end
