@@ -85,15 +85,14 @@ known issues until it exists.
      - hang
      - The notice is a valid/ready stream held until accepted. Software can
        set map bits after a reset.
-     - not yet covered (failure notice while the engine is idle and gated,
-       reset then re-marking)
+     - ``fail_notice_gated`` (failure notice to a gated tracker, reset and
+       re-marking)
    * - R8
      - An event queue below its threshold arms its holdoff timer, the event
        unit is gated, and the interrupt never fires.
      - hang
      - A unit with an armed timer is not idle.
-     - not yet covered (fewer events than the threshold, then silence,
-       interrupt within the holdoff)
+     - ``holdoff_idle`` (two events under a threshold of four, then silence)
    * - R9
      - Put, fence, put on an idle engine. The initiator is gated during the
        round trip and the wake-up adds a cycle, so the post-fence packet leaves
@@ -101,23 +100,23 @@ known issues until it exists.
      - requirement missed
      - The initiator is held awake while a parking slot is occupied, and
        parking slots are flops.
-     - not yet covered (fence latency measurement with clock gating on)
+     - ``fence_latency`` (fails, 9 cycles, see the known issues)
    * - R10
      - Command fetch was in no budget. With one fetch per queue the inline-put
        rate is at most 0.16 per cycle.
      - requirement missed
      - Up to four fetch reads per queue, 16 commands per queue, and reorder
        and tag shares per client.
-     - not yet covered (inline-put and 4 KB put rate measurements with
-       400-cycle reads)
+     - ``inline_put_rate``, ``put_beat_fill``
    * - R11
      - Destination counts with increment and decrement on one 1R1W port limit
        issue to 0.5 per cycle and lose updates to one entry.
      - performance, hang
      - Issued and retired numbers on separate 1R1W copies, fenced bits in
        flops.
-     - not yet covered (ordering-unit test with issue and completion on one
-       entry in one cycle, and the inline-put rate run)
+     - ``ord_rate_one_queue_small`` and the other ordering-unit tests, which
+       count issue and completion on one entry in one cycle, and
+       ``inline_put_rate``
    * - R12
      - Many two-segment puts-with-signal are outstanding to a node whose
        response slots are full. The tracker's handback of last segments
@@ -148,8 +147,8 @@ known issues until it exists.
      - A fence or quiet waits until every earlier post of its queue is stored
        or released. A released operation counts as issued from its release,
        and fences wait for parked operations.
-     - not yet covered (triggered put with a passed threshold followed by a
-       quiet, and by a fence)
+     - ``triggered_quiet`` (triggered put with a passed threshold, then a
+       quiet, and then a fence)
    * - R15
      - A counter add makes four listed operations due and a counter set
        follows at once. The set lowers the count before the next heads are
@@ -168,7 +167,7 @@ known issues until it exists.
      - The transport resets its engine-side streams with the engine and drops
        partial packets and every packet of the previous session before the
        engine accepts traffic.
-     - not yet covered (reset of one engine in mid-traffic)
+     - ``reset_mid_packet``, ``reset_mid_traffic``
    * - R17
      - Four fetch-adds have write-throughs outstanding when the first returns
        SLVERR. Invalidating the line at once lets a refill read memory before

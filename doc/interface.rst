@@ -800,7 +800,8 @@ A get request has no payload. Its get response carries the data in payload
 beats placed by the initiator's address of the segment (``local_addr``), in
 the same way. A beat that the target read with an error has ``tuser`` set.
 
-Acknowledgements and atomic responses are a header beat alone.
+Acknowledgements and atomic responses are a header beat alone, with their
+flags zero.
 
 Status codes
 ~~~~~~~~~~~~
@@ -1159,7 +1160,9 @@ target named in the results table of the README.
    * - fence latency
      - from the cycle the last pre-fence acknowledgement is accepted on
        ``s_axis_rsp`` to the cycle the first post-fence header beat is
-       accepted on ``m_axis_req``, with no other queue active
+       accepted on ``m_axis_req``, with no other queue active, clock gating on,
+       and an eight-byte inline put after the fence (its packet needs no
+       source read)
    * - idle power
      - power reported for an idle run against a full-load run, each with its
        own switching activity

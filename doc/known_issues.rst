@@ -34,27 +34,33 @@ Features not built
 * The tracker does not take the coherence interlock, because it makes no local
   writes yet.
 
-Targets not yet measured
-------------------------
+Targets missed
+--------------
 
-* The inline-put rate, the 4 KB put beat fill, the atomic rates, the fence
-  latency and the idle power ratio have no measurement run yet.
+* The fence latency is 9 cycles from the last pre-fence acknowledgement to the
+  first post-fence header, against the requirement of 6 (``fence_latency``,
+  measured by ``make test``). The cycles are spent between the response
+  channel and the request channel, in the tracker, ordering unit and
+  initiator, and do not depend on clock gating.
+* A post-fence put that reads source data leaves only after its source read,
+  about 400 cycles later with 400-cycle host reads (``fence_latency_put``).
+  Source data of a parked put is not read ahead.
+* The atomic rates (fetch-add every 2 cycles, FP64 add every 6 cycles) cannot
+  be measured while atomics are not executed (``atomic_add_rate``,
+  ``atomic_fadd_rate``).
+* The idle power ratio has no measurement run yet.
 
 Failing tests
 -------------
 
-.. expected-fail: random_init_put
-.. expected-fail: get_single
-.. expected-fail: get_basic
-.. expected-fail: quiet_order
 .. expected-fail: atomic_single
 .. expected-fail: atomic_serial
+.. expected-fail: fence_latency
+.. expected-fail: fence_latency_put
+.. expected-fail: atomic_add_rate
+.. expected-fail: atomic_fadd_rate
 
-* ``random_init_put`` starts every register of the block from a random value
-  with reset low from the first cycle. Without a falling edge on the reset,
-  the simulator applies the asynchronous reset only at a clock edge, so outputs
-  are seen high in the first cycles of reset.
-* ``get_single``, ``get_basic`` and ``quiet_order`` fail because the initiator
-  side of gets is not built (see above).
 * ``atomic_single`` and ``atomic_serial`` fail because atomics are not
   executed.
+* ``fence_latency``, ``fence_latency_put``, ``atomic_add_rate`` and
+  ``atomic_fadd_rate`` fail for the reasons under Targets missed.
