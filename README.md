@@ -27,11 +27,12 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 | Acknowledgement after the write responses of every byte | in RTL |
 | 1,024-entry request tracker with generations | in RTL |
 | Per-queue destination tables, fence and quiet | in RTL, see the known issues |
-| 2,048 success and failure counters | in RTL, triggered operations not built |
+| 2,048 success and failure counters with triggered operations | in RTL |
 | 256 event rings with interrupt moderation | in RTL |
 | AXI4 master with 256 read IDs and a 1,024-beat reorder buffer | in RTL |
 | Per-unit idle detection and clock enables | in RTL |
-| Gets, atomics, put-with-signal, destination failure sweep | not built |
+| Gets with local writes, destination failure sweep | in RTL |
+| Atomics and the atomic cache, put-with-signal | not complete, see the known issues |
 
 What is not built yet, and every test that fails, is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -42,7 +43,9 @@ What is not built yet, and every test that fails, is listed in
 | --- | --- |
 | `make lint test elab` | the checks run on every change (CI runs this command) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced configuration |
-| `make test` | every unit and top-level test in the simulator |
+| `make test` | every unit and top-level test and the measurements, in the simulator |
+| `make mutants` | the planted-fault check of the unit tests ([doc/mutants.rst](doc/mutants.rst)) |
+| `make synth` | synthesis and timing of each unit and the block (not in CI) |
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
 | `make model` | the Murphi models of the ordering protocol and the atomic pipeline (not in CI) |
 
@@ -52,14 +55,21 @@ the define `TRM_SMALL`.
 
 ## Measured results
 
-| Target | Requirement | Measured | Make target |
+Each figure is measured by a test that `make test` runs, in the full
+configuration, with the remote nodes emulated at the ports.
+
+| Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | not yet measured | |
-| Request beats filled, 4 KB puts, 400-cycle host reads | 95% | not yet measured | |
-| Fetch-add to one word, four initiators | one per 2 cycles | not measured, atomics not built | |
-| FP64 add to one word | one per 6 cycles | not measured, atomics not built | |
-| Fence release after the last pre-fence acknowledgement | 6 cycles | not yet measured | |
+| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.486 per cycle | `inline_put_rate` |
+| Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.5% | `put_beat_fill` |
+| Fetch-add to one word, four initiators | one per 2 cycles | not measured, atomics not executed | `atomic_add_rate` |
+| FP64 add to one word | one per 6 cycles | not measured, atomics not executed | `atomic_fadd_rate` |
+| First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 9 cycles, missed | `fence_latency` |
 | Idle power against full load | at most 5% | not measured | |
+
+Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
+synth`) is described, with its slack per unit, in
+[doc/synthesis.rst](doc/synthesis.rst).
 
 ## Layout
 
