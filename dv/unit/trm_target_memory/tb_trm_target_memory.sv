@@ -8,6 +8,7 @@ module tb_trm_target_memory;
   localparam int unsigned WatchdogCycles = 20000;
   localparam int unsigned MaxLockIds = 2 ** LockIdW;
   localparam int unsigned MaxHeldSlots = 4;
+  localparam int unsigned HoldCycles = 300;
 
   typedef enum int {
     KIND_PUT,
@@ -202,6 +203,7 @@ module tb_trm_target_memory;
   int unsigned             max_b_latency;
   int unsigned             max_grant_delay;
   bit                      in_reset;
+  bit                      hold_results;
 
   req_t                    reqs               [int];
   int                      byte_owner         [logic          [     63:0]];
@@ -734,8 +736,9 @@ module tb_trm_target_memory;
       report_error("get payload beat beyond the segment");
     end
     for (int unsigned lane = 0; lane < BeatBytes; lane++) begin
-      if (!keep[lane] && rsp_tx_o.data[8*lane+:8] != 8'h00) begin
-        report_error($sformatf("get payload lane %0d outside the segment is not zero", lane));
+      if ((!keep[lane] || !rsp_tx_o.keep[lane]) && rsp_tx_o.data[8*lane+:8] !== 8'h00) begin
+        report_error($sformatf("get payload lane %0d outside the segment is %h, not zero", lane,
+                               rsp_tx_o.data[8*lane+:8]));
         break;
       end
     end
@@ -1035,7 +1038,7 @@ module tb_trm_target_memory;
     end
     lock_gnt_valid_i = grant_pending;
 
-    if (!arsp_pending) begin
+    if (!arsp_pending && !hold_results) begin
       foreach (arsps[i]) begin
         if (!arsp_pending && arsps[i].due <= cycle) begin
           arsp_i = arsps[i].rsp;
@@ -1113,6 +1116,63 @@ module tb_trm_target_memory;
     forever #5 clk_i = ~clk_i;
   end
 
+  // Take back every free slot and wait for the unit to go idle
+  task automatic take_back_slots();
+    repeat (RspSlots + 300) begin
+      @(negedge clk_i);
+      drive_inputs();
+      slot_ready_i = 1'b1;
+      treq_valid_i = 1'b0;
+      if (idle_o && !slot_valid_o && reg_outstanding == 0 && !reg_pending) break;
+    end
+    slot_ready_i = 1'b0;
+    if (held_slots.size() != RspSlots) begin
+      report_error($sformatf("%0d slots free at the end, expected %0d", held_slots.size(), RspSlots
+                   ));
+    end
+    #1;
+    if (!idle_o) report_error("not idle after the last response");
+  endtask
+
+  // Fill every response slot with an atomic and hold the results back, so
+  // that only the atomics in flight keep the unit busy
+  task automatic hold_atomic_results();
+    int unsigned held;
+    longint      start;
+    $display("%s: %0d atomics with their results held back", name, RspSlots);
+    failed_percent = 0;
+    get_percent = 0;
+    atomic_percent = 100;
+    hold_results = 1'b1;
+    num_requests += RspSlots;
+    held = 0;
+    start = cycle;
+    while (held < HoldCycles) begin
+      @(negedge clk_i);
+      drive_inputs();
+      if (issued == num_requests && areq_expected.size() == 0 && !areq_valid_o) begin
+        held++;
+        if (idle_o) begin
+          report_error($sformatf("idle with %0d atomics waiting for results", issued - answered));
+          break;
+        end
+      end
+      if (cycle - start > longint'(WatchdogCycles)) begin
+        $fatal(1, "FAIL %s atomics not sent after %0d cycles", name, WatchdogCycles);
+      end
+    end
+    hold_results = 1'b0;
+    start = cycle;
+    while (answered < num_requests) begin
+      @(negedge clk_i);
+      drive_inputs();
+      if (cycle - start > longint'(WatchdogCycles)) begin
+        $fatal(1, "FAIL %s %0d of %0d atomics answered", name, answered, num_requests);
+      end
+    end
+    $display("%s: idle low for %0d cycles with only atomics outstanding", name, held);
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1124,6 +1184,7 @@ module tb_trm_target_memory;
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = 600;
     if (!$value$plusargs("mid_reset=%d", mid_reset_at)) mid_reset_at = 0;
     gating = $test$plusargs("gating");
+    hold_results = 1'b0;
     poison_percent = 8;
     error_percent = 4;
     failed_percent = 8;
@@ -1209,23 +1270,12 @@ module tb_trm_target_memory;
       end
     end
 
-    // Drain, take back every free slot, and check the unit goes idle
+    // Drain, then hold atomic results while every slot is taken
     gating   = 1'b0;
     clk_en_i = 1'b1;
-    repeat (RspSlots + 300) begin
-      @(negedge clk_i);
-      drive_inputs();
-      slot_ready_i = 1'b1;
-      treq_valid_i = 1'b0;
-      if (idle_o && !slot_valid_o && reg_outstanding == 0 && !reg_pending) break;
-    end
-    slot_ready_i = 1'b0;
-    if (held_slots.size() != RspSlots) begin
-      report_error($sformatf("%0d slots free at the end, expected %0d", held_slots.size(), RspSlots
-                   ));
-    end
-    #1;
-    if (!idle_o) report_error("not idle after the last response");
+    take_back_slots();
+    hold_atomic_results();
+    take_back_slots();
     foreach (lock_held[id]) begin
       if (lock_held[id]) report_error($sformatf("lock %0d never released", id));
     end
