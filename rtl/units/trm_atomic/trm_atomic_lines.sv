@@ -1,0 +1,401 @@
+// Atomic cache lines and fills
+
+`include "trm_assert.svh"
+
+module trm_atomic_lines
+  import trm_pkg::*;
+  import trm_atomic_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_en_i,
+
+    // Allocation of a line to a missing host line
+    input logic                           alloc_i,
+    input logic               [LineW-1:0] alloc_line_i,
+    input trm_ato_line_addr_t             alloc_addr_i,
+    input logic               [WaitW-1:0] alloc_owner_i,
+
+    // Operation issued on a line, which also makes it the most recent
+    input logic             issue_i,
+    input logic [LineW-1:0] issue_line_i,
+
+    // Line that the decide stage may issue on this cycle
+    input logic [CacheLines-1:0] decide_line_i,
+
+    // Write-through responses
+    input logic             done_i,
+    input logic [LineW-1:0] done_line_i,
+    input logic             done_error_i,
+
+    // Invalidation by the interlock and by software
+    input logic [CacheLines-1:0] lock_inval_i,
+    input logic                  flush_i,
+
+    // Blocks that the interlock covers
+    input logic [NumLocks-1:0] lock_active_i,
+    input logic [  BlockW-1:0] lock_block_i [NumLocks],
+
+    // Fill reads
+    output logic         fill_req_valid_o,
+    input  logic         fill_req_ready_i,
+    output trm_rd_req_t  fill_req_o,
+    input  logic         fill_data_valid_i,
+    output logic         fill_data_ready_o,
+    input  trm_rd_data_t fill_data_i,
+
+    // Fill data into the line storage, which writeback owns when busy
+    input  logic             writeback_busy_i,
+    output logic             fill_write_o,
+    output logic [LineW-1:0] fill_line_o,
+    output logic [DataW-1:0] fill_data_o,
+    output logic             fill_waiting_o,
+    output logic             fill_error_o,
+    output logic [WaitW-1:0] fill_owner_o,
+
+    // Line state
+    output trm_ato_line_addr_t                   line_addr_o   [CacheLines],
+    output logic               [ CacheLines-1:0] line_alloc_o,
+    output logic               [ CacheLines-1:0] line_ready_o,
+    output logic               [ CacheLines-1:0] line_hold_o,
+    output logic               [ CacheLines-1:0] line_busy_o,
+    output logic                                 victim_valid_o,
+    output logic               [      LineW-1:0] victim_line_o,
+    output logic               [ FillCountW-1:0] fill_count_o,
+    output logic                                 fill_room_o,
+    output logic               [ValidCountW-1:0] valid_count_o,
+    output logic                                 drained_o,
+    output logic                                 busy_o
+);
+
+  localparam logic [FillCountW-1:0] FillLimit = FillCountW'(MaxFills);
+  localparam int unsigned FillQueueW = LineW + LineAddrW;
+  localparam int unsigned FillFifoCountW = $clog2(MaxFills + 1);
+
+  logic running_q;
+
+  trm_ato_line_addr_t line_addr_q[CacheLines];
+  logic [CacheLines-1:0] alloc_q, alloc_d;
+  logic [CacheLines-1:0] ready_q, ready_d;
+  logic [CacheLines-1:0] drain_q, drain_d;
+  logic [CacheLines-1:0] fill_busy_q, fill_busy_d;
+  logic [WorkCountW-1:0] work_q[CacheLines];
+  logic [WaitW-1:0] owner_q[CacheLines];
+  logic [CacheLines-1:0] idle;
+  logic [CacheLines-1:0] evictable;
+  logic [CacheLines-1:0] drained_line;
+  logic [FillCountW-1:0] fill_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Fill queue and fill requests
+  // ---------------------------------------------------------------------------
+
+  logic                                    queue_valid;
+  logic                                    queue_ready;
+  logic                                    queue_pop;
+  logic               [    FillQueueW-1:0] queue_head;
+  logic               [         LineW-1:0] queue_line;
+  trm_ato_line_addr_t                      queue_addr;
+  logic               [FillFifoCountW-1:0] queue_count;
+  logic                                    queue_locked;
+  logic                                    fill_req_valid_q;
+  trm_rd_req_t                             fill_req_q;
+  logic                                    fill_req_fire;
+  logic                                    flight_valid;
+  logic                                    flight_ready;
+  logic               [         LineW-1:0] flight_line;
+  logic               [FillFifoCountW-1:0] flight_count;
+  logic                                    fill_fire;
+  logic                                    fill_ok;
+  logic                                    fill_bad;
+
+  // Queue fills in allocation order
+  trm_fifo #(
+      .Width(FillQueueW),
+      .Depth(MaxFills)
+  ) u_queue (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (alloc_i),
+      .in_ready_o (queue_ready),
+      .in_data_i  ({alloc_line_i, alloc_addr_i}),
+      .out_valid_o(queue_valid),
+      .out_ready_i(queue_pop),
+      .out_data_o (queue_head),
+      .count_o    (queue_count)
+  );
+
+  assign {queue_line, queue_addr} = queue_head;
+
+  // Hold a fill while an interlock lock is requested or held on its block
+  always_comb begin
+    queue_locked = 1'b0;
+    for (int unsigned k = 0; k < NumLocks; k++) begin
+      if (lock_active_i[k] && lock_block_i[k] == queue_addr[LineAddrW-1:LinesPerBlockW]) begin
+        queue_locked = 1'b1;
+      end
+    end
+  end
+
+  assign fill_req_fire = fill_req_valid_o && fill_req_ready_i;
+  assign queue_pop = queue_valid && !queue_locked && (!fill_req_valid_q || fill_req_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_req_valid_q <= 1'b0;
+    end else if (queue_pop) begin
+      fill_req_valid_q <= 1'b1;
+    end else if (fill_req_fire) begin
+      fill_req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      fill_req_q.addr  <= {queue_addr, LineLsb'(0)};
+      fill_req_q.beats <= BurstBeatsW'(1);
+    end
+  end
+
+  assign fill_req_valid_o = clk_en_i && fill_req_valid_q;
+  assign fill_req_o = fill_req_q;
+
+  // Fills return in request order
+  trm_fifo #(
+      .Width(LineW),
+      .Depth(MaxFills)
+  ) u_flight (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (queue_pop),
+      .in_ready_o (flight_ready),
+      .in_data_i  (queue_line),
+      .out_valid_o(flight_valid),
+      .out_ready_i(fill_fire),
+      .out_data_o (flight_line),
+      .count_o    (flight_count)
+  );
+
+  // Take fill data in a cycle with no writeback, which the decide stage makes room for
+  assign fill_data_ready_o = clk_en_i && running_q && flight_valid && !writeback_busy_i;
+  assign fill_fire = fill_data_valid_i && fill_data_ready_o;
+  assign fill_ok = fill_fire && (fill_data_i.resp == AxiOkay);
+  assign fill_bad = fill_fire && (fill_data_i.resp != AxiOkay);
+  assign fill_waiting_o = fill_data_valid_i && flight_valid && writeback_busy_i;
+
+  assign fill_write_o = fill_ok;
+  assign fill_line_o = flight_line;
+  assign fill_data_o = fill_data_i.data;
+  assign fill_error_o = fill_bad;
+  assign fill_owner_o = owner_q[flight_line];
+
+  // One beat per fill
+  logic unused_last;
+  assign unused_last = fill_data_i.last;
+
+  // ---------------------------------------------------------------------------
+  // Line state
+  // ---------------------------------------------------------------------------
+
+  always_comb begin
+    for (int unsigned l = 0; l < CacheLines; l++) begin
+      idle[l] = (work_q[l] == '0);
+      drained_line[l] = drain_q[l] && idle[l];
+    end
+  end
+
+  // Update validity, fills and drains
+  always_comb begin
+    alloc_d = alloc_q;
+    ready_d = ready_q;
+    drain_d = drain_q;
+    fill_busy_d = fill_busy_q;
+
+    // Drop lines that the interlock takes, drained lines and every line on a flush
+    alloc_d = alloc_d & ~((lock_inval_i & ready_q) | drained_line);
+    ready_d = ready_d & ~(lock_inval_i | drained_line);
+    drain_d = drain_d & ~drained_line;
+    if (flush_i) begin
+      alloc_d = '0;
+      ready_d = '0;
+    end
+
+    // A write-through error drains its line
+    if (done_i && done_error_i) begin
+      drain_d[done_line_i] = 1'b1;
+    end
+
+    // Fills in flight
+    if (queue_pop) begin
+      fill_busy_d[queue_line] = 1'b1;
+    end
+    if (fill_fire) begin
+      fill_busy_d[flight_line] = 1'b0;
+    end
+    if (fill_ok) begin
+      ready_d[flight_line] = 1'b1;
+    end
+    if (fill_bad) begin
+      alloc_d[flight_line] = 1'b0;
+    end
+
+    // A new allocation takes the line whatever was dropped from it
+    if (alloc_i) begin
+      alloc_d[alloc_line_i] = 1'b1;
+      ready_d[alloc_line_i] = 1'b0;
+      drain_d[alloc_line_i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q <= '0;
+      ready_q <= '0;
+      drain_q <= '0;
+      fill_busy_q <= '0;
+    end else begin
+      alloc_q <= alloc_d;
+      ready_q <= ready_d;
+      drain_q <= drain_d;
+      fill_busy_q <= fill_busy_d;
+    end
+  end
+
+  // Count operations and write-throughs outstanding per line
+  for (genvar l = 0; l < CacheLines; l++) begin : g_work
+    logic add;
+    logic sub;
+    assign add = issue_i && (issue_line_i == LineW'(l));
+    assign sub = done_i && (done_line_i == LineW'(l));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        work_q[l] <= '0;
+      end else if (add != sub) begin
+        work_q[l] <= add ? work_q[l] + 1'b1 : work_q[l] - 1'b1;
+      end
+    end
+  end
+
+  // Tags and owners change only on allocation
+  always_ff @(posedge clk_i) begin
+    if (alloc_i) begin
+      line_addr_q[alloc_line_i] <= alloc_addr_i;
+      owner_q[alloc_line_i] <= alloc_owner_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_count_q <= '0;
+    end else if (alloc_i != fill_fire) begin
+      fill_count_q <= alloc_i ? fill_count_q + 1'b1 : fill_count_q - 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim
+  // ---------------------------------------------------------------------------
+
+  logic [CacheLines-1:0] free;
+  logic [CacheLines-1:0] oldest;
+  logic                  victim_valid_q;
+  logic [     LineW-1:0] victim_line_q;
+  logic                  victim_pick;
+  logic [     LineW-1:0] victim_next;
+
+  assign evictable = ready_q & ~drain_q & ~fill_busy_q & idle;
+  assign free = ~alloc_q;
+
+  trm_atomic_lru #(
+      .NumLines(CacheLines)
+  ) u_lru (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .first_valid_i (fill_ok),
+      .first_line_i  (flight_line),
+      .second_valid_i(issue_i || alloc_i),
+      .second_line_i (alloc_i ? alloc_line_i : issue_line_i),
+      .candidate_i   (evictable),
+      .oldest_o      (oldest)
+  );
+
+  // Take a free line first, else the least recently used evictable one
+  always_comb begin
+    victim_pick = (free != '0) || (oldest != '0);
+    victim_next = '0;
+    if (free != '0) begin
+      for (int unsigned l = CacheLines; l > 0; l--) begin
+        if (free[l-1]) begin
+          victim_next = LineW'(l - 1);
+        end
+      end
+    end else begin
+      for (int unsigned l = 0; l < CacheLines; l++) begin
+        if (oldest[l]) begin
+          victim_next = victim_next | LineW'(l);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_valid_q <= 1'b0;
+      victim_line_q  <= '0;
+    end else begin
+      victim_valid_q <= victim_pick;
+      victim_line_q  <= victim_next;
+    end
+  end
+
+  // The victim was picked a cycle ago, so check that it is still free or evictable
+  assign victim_valid_o = victim_valid_q && (free[victim_line_q] || evictable[victim_line_q]);
+  assign victim_line_o = victim_line_q;
+
+  // ---------------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------------
+
+  assign line_addr_o = line_addr_q;
+  assign line_alloc_o = alloc_q;
+  assign line_ready_o = ready_q;
+  assign line_hold_o = alloc_q & (~ready_q | drain_q);
+  assign line_busy_o = ~idle | fill_busy_q | decide_line_i;
+  assign fill_count_o = fill_count_q;
+  assign fill_room_o = (fill_count_q != FillLimit);
+  assign valid_count_o = ValidCountW'($countones(ready_q));
+  assign drained_o = ((alloc_q & ~ready_q) == '0) && (idle == '1);
+  assign busy_o = (fill_count_q != '0) || (drain_q != '0) || fill_req_valid_q;
+
+  // Checks
+  `TRM_ASSERT(QueueNeverOverflows_A, alloc_i |-> queue_ready)
+  `TRM_ASSERT(FlightNeverOverflows_A, queue_pop |-> flight_ready)
+  `TRM_ASSERT(AllocWithinFillLimit_A, alloc_i |-> fill_room_o)
+  `TRM_ASSERT(AllocOnlyVictim_A, alloc_i |-> (victim_valid_o && alloc_line_i == victim_line_o))
+  `TRM_ASSERT(FillCountMatches_A, 32'(fill_count_q) == 32'($countones(alloc_q & ~ready_q)))
+  `TRM_ASSERT(FillsBounded_A, 32'(queue_count) + 32'(flight_count) <= 32'(fill_count_q))
+  `TRM_ASSERT(IssueOnReadyLine_A, issue_i |-> (ready_q[issue_line_i] && !drain_q[issue_line_i]))
+  `TRM_ASSERT(DoneOnBusyLine_A, done_i |-> !idle[done_line_i])
+  `TRM_ASSERT(WorkOnlyOnLines_A, (~idle & ~alloc_q) == '0)
+  `TRM_ASSERT(FillOnlyFilling_A, (fill_busy_q & ~(alloc_q & ~ready_q)) == '0)
+  `TRM_ASSERT(ReadyOnlyAllocated_A, (ready_q & ~alloc_q) == '0)
+  `TRM_ASSERT(FlushOnlyDrained_A, flush_i |-> drained_o)
+  `TRM_ASSERT(FillRequestHeld_A,
+              (fill_req_valid_o && !fill_req_ready_i) |=> fill_req_valid_o && $stable(fill_req_o))
+  `TRM_ASSERT(NoFillWriteDuringWriteback_A, fill_write_o |-> !writeback_busy_i)
+  `TRM_ASSERT(IssueOrAlloc_A, !(issue_i && alloc_i))
+  `TRM_ASSERT_KNOWN(FillDataValidKnown_A, fill_data_valid_i)
+  `TRM_ASSERT_KNOWN(FillReqReadyKnown_A, fill_req_ready_i)
+
+endmodule
