@@ -157,6 +157,7 @@ module tb_trm_target_frontend;
   int unsigned gated_cycles;
   longint unsigned cycle;
   longint unsigned last_progress;
+  longint unsigned last_register_progress;
   longint unsigned first_take;
   longint unsigned last_take;
   int unsigned beats_taken;
@@ -550,7 +551,9 @@ module tb_trm_target_frontend;
         fail("idle with work open");
       end
 
-      if (cycle - last_progress > ProgressCycles) begin
+      // Open packets must move whatever the register bus does, and so must an open access
+      if (cycle - last_progress > ProgressCycles
+          || cycle - last_register_progress > ProgressCycles) begin
         $display("FAIL %s no progress for %0d cycles, %0d headers open, enable %b", name,
                  ProgressCycles, headers.size(), clk_en_i);
         $display("  made %0d done %0d abandoned %0d sending %b reg %b%b slots %0d idle %b",
@@ -561,7 +564,7 @@ module tb_trm_target_frontend;
 
       // Register responses, before lookups of this edge
       if (reg_rsp_valid_o) begin
-        last_progress = cycle;
+        last_register_progress = cycle;
         if (!reg_open) begin
           fail("register response with no request");
         end else begin
@@ -647,7 +650,7 @@ module tb_trm_target_frontend;
         reg_presented = 1'b0;
         reg_open = 1'b1;
         reg_accept_cycle = cycle;
-        last_progress = cycle;
+        last_register_progress = cycle;
       end
 
       if (treq_valid_o && $isunknown(treq_o)) begin
@@ -663,6 +666,14 @@ module tb_trm_target_frontend;
         last_progress = cycle;
       end
       retire_dropped();
+
+      // Count stalls only while a packet or a register access is open
+      if (sending == null && headers.size() == 0 && payload_packets.size() == 0) begin
+        last_progress = cycle;
+      end
+      if (!reg_presented && !reg_open) begin
+        last_register_progress = cycle;
+      end
 
       // Emulate the control unit's clock gating
       if (gate) begin
