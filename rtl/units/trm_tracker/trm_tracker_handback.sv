@@ -119,14 +119,24 @@ module trm_tracker_handback
     end
   end
 
-  // Add the 32-bit offset to the low half and select the high half or its
-  // increment with the carry, because a 64-bit ripple add misses the clock
+  // Add the 32-bit offset in 16-bit blocks whose carries select precomputed
+  // sums, because a ripple carry through 64 bits misses the clock
   function automatic logic [AddrW-1:0] add_offset(logic [AddrW-1:0] addr, logic [31:0] offset);
-    logic [32:0] low;
+    logic [16:0] low;
+    logic [16:0] mid_plain;
+    logic [16:0] mid_carried;
+    logic mid_carry;
     logic [AddrW-33:0] high_next;
-    low = {1'b0, addr[31:0]} + {1'b0, offset};
+    low = {1'b0, addr[15:0]} + {1'b0, offset[15:0]};
+    mid_plain = {1'b0, addr[31:16]} + {1'b0, offset[31:16]};
+    mid_carried = mid_plain + 1'b1;
+    mid_carry = low[16] ? mid_carried[16] : mid_plain[16];
     high_next = addr[AddrW-1:32] + 1'b1;
-    return {low[32] ? high_next : addr[AddrW-1:32], low[31:0]};
+    return {
+      mid_carry ? high_next : addr[AddrW-1:32],
+      low[16] ? mid_carried[15:0] : mid_plain[15:0],
+      low[15:0]
+    };
   endfunction
 
   // The last segment is at most a page, so the low bits of the length suffice

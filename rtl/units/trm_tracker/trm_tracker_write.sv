@@ -342,6 +342,8 @@ module trm_tracker_write
       .count_o    (slot_count)
   );
 
+  logic            head_checked_q;
+  logic            head_drop_q;
   logic            req_valid_q;
   trm_wr_req_t     req_q;
   logic            req_fire;
@@ -359,13 +361,28 @@ module trm_tracker_write
   logic [NumLocks-1:0] flight_valid_q, flight_valid_d;
   trm_trk_flight_t flight_q[NumLocks];
 
-  // Write a burst once its lock is granted, or drop it for a failed entry
+  // Look up whether the head's entry was swept one cycle ahead, because the
+  // lookup behind the head select is too long for the issue decision. A burst
+  // of an entry swept in that cycle is still written and retired as usual.
   assign drop_tag_o = slot.tag.tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_checked_q <= 1'b0;
+      head_drop_q <= 1'b0;
+    end else begin
+      head_checked_q <= slot_valid && !slot_pop;
+      head_drop_q <= drop_i;
+    end
+  end
+
+  // Write a burst once its lock is granted, or drop it for a failed entry
   assign req_fire = lw_req_valid_o && lw_req_ready_i;
   assign req_free = !req_valid_q || req_fire;
-  assign issue = slot_valid && gnt_valid && !drop_i && req_free && stream_push_ready;
-  assign drop = slot_valid && gnt_valid && drop_i && stream_push_ready && !rsp_valid_q
-                && retire_push_ready && release_push_ready;
+  assign issue = slot_valid && head_checked_q && !head_drop_q && gnt_valid && req_free
+                 && stream_push_ready;
+  assign drop = slot_valid && head_checked_q && head_drop_q && gnt_valid && stream_push_ready
+                && !rsp_valid_q && retire_push_ready && release_push_ready;
   assign slot_pop = issue || drop;
   assign gnt_pop = issue || drop;
 
