@@ -26,8 +26,8 @@ known issues until it exists.
      - data corruption
      - For fetching atomics only the result write's response retires the
        bytes.
-     - not yet covered (top-level fetching atomic, then quiet, with slow host
-       writes; result write with SLVERR gives one failure)
+     - ``trk_local_small`` (fetched-value write retires the bytes, write
+       error fails once), ``atomic_single``
    * - R2
      - Sustained fetch-adds keep a line busy with write-throughs, and a put or
        get-data write to that line asks for the interlock lock, which is never
@@ -67,8 +67,8 @@ known issues until it exists.
      - No reads for the held segment until the tracker hands it back. A failed
        operation never sends it. The target skips the signal on poison or
        write error.
-     - not yet covered (put-with-signal beside 4 KB puts, with a source
-       SLVERR, and with the destination failing)
+     - ``trk_handback_fail_small``, ``trm_initiator_handback_stall`` (no
+       top-level test of put-with-signal yet)
    * - R6
      - The failure sweep completes a get whose local writes are in flight. The
        tag is reused, the old write responses retire bytes of the new
@@ -77,8 +77,7 @@ known issues until it exists.
      - The sweep marks entries failed, drops unissued bursts, and completes
        each only after its issued local writes respond. Host write tags carry
        the generation.
-     - not yet covered (destination fails during get responses with slow host
-       writes)
+     - ``trk_sweep_local_small`` (sweep with local writes outstanding)
    * - R7
      - A failure notice pulses while the tracker is gated or in reset, the map
        bit is never set, and later puts to the dead node hang.
@@ -126,8 +125,8 @@ known issues until it exists.
      - The tracker keeps a queue of ready tags as deep as the tag count and
        the held segment's descriptor in the entry, so response handling only
        writes that queue and never waits for the initiator.
-     - not yet covered (hundreds of two-segment puts-with-signal to a node
-       with full response slots)
+     - ``trk_handback_stall_small``, ``trk_handback_stall_full`` (work
+       output stalled while responses keep arriving)
    * - R13
      - Software invalidates the atomic cache and then stores a word. An
        atomic on a neighbouring word refills the line in between, and the

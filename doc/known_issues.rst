@@ -5,20 +5,18 @@ Each line gives a feature not yet built, a target not yet met or a test that
 fails, with the reason. A test named in an ``expected-fail`` line still runs in
 ``make test`` and is reported as an expected failure.
 
-Features not built
-------------------
+Features not complete
+---------------------
 
-* Gets complete only at the target. The tracker consumes get responses but
-  does not write their data to local memory, so a get never completes at the
-  initiator.
+* Get data is written locally with at most 32 bursts in flight, one interlock
+  lock each, so with 400-cycle host writes a get stream is limited to about
+  20 bytes per cycle, below line rate.
+* A put-with-signal is not yet tested at the top level.
 * Atomics are not executed. The atomic unit has its coherence interlock and
   invalidate register but no cache tags and no arithmetic pipeline, so it
   never accepts an atomic. An atomic or a put-with-signal that reaches a
   target stalls that target's atomic and signal path, and with it the
   target's responses.
-* Put-with-signal sends its last segment, which carries the signal, without
-  waiting for the earlier segments' acknowledgements. The target hands the
-  signal to the atomic unit, which does not execute it yet.
 * A triggered post that walks its counter's list takes two cycles per node
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
@@ -31,8 +29,6 @@ Features not built
   from the ordering unit back to the front end that the top does not have yet.
 * A fence or quiet cannot see a released triggered operation that is still on
   its way from the counter unit to the ordering unit.
-* The tracker does not take the coherence interlock, because it makes no local
-  writes yet.
 
 Targets missed
 --------------

@@ -62,7 +62,10 @@ Unit streams
      - tracker, initiator
      - ``trm_work_t``
      - Operation to build into packets. Operations to failed destinations
-       never appear here.
+       never appear here. The last segment of a put-with-signal is held by
+       the tracker and handed back on this stream once every earlier segment
+       is acknowledged, as a one-segment put-with-signal with bit 0 of the
+       command's reserved flags set.
    * - ``cpl`` (tracker)
      - tracker, ordering unit
      - ``trm_cpl_t``
@@ -121,7 +124,10 @@ Unit streams
      - ``trm_wr_req_t``, ``trm_wr_data_t``, ``trm_wr_rsp_t``
      - A request is presented only when all its beats can follow back to
        back. One response per burst, with the client's tag. The atomic
-       unit's write-throughs use one AXI ID and complete in issue order.
+       unit's write-throughs use one AXI ID and complete in issue order. The
+       tracker's tag is its entry number and lock number, and it keeps the
+       entry's generation per lock, so a late write response never touches a
+       reused entry.
 
 Power and idle
 --------------
