@@ -462,7 +462,10 @@ package trm_pkg;
     logic                 tracked;  // counted in a destination table entry
   } trm_issue_t;
 
-  // tracker to initiator
+  // tracker to initiator; a held last segment of a put-with-signal comes back
+  // with this bit of cmd.flags.reserved set
+  localparam int unsigned WorkHandbackFlag = 0;
+
   typedef struct packed {
     trm_cmd_t          cmd;
     trm_tag_t          tag;

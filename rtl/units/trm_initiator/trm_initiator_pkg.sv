@@ -13,10 +13,6 @@ package trm_initiator_pkg;
   localparam int unsigned StepW = $clog2(StepBytes);
   localparam int unsigned StagedW = DataW + (StepBytes - 1) * 8;
 
-  // The tracker marks the handed-back last segment of a put with signal with
-  // this bit of cmd.flags.reserved
-  localparam int unsigned HandbackFlag = 0;
-
   // one put segment, segmentation to read issue
   typedef struct packed {
     logic [NodeW-1:0]   dest;

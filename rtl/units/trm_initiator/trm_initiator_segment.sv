@@ -232,7 +232,7 @@ module trm_initiator_segment
       atomic_op_q <= work_i.cmd.atomic_op;
       signal_q <= (work_i.cmd.opcode == OP_PUT_SIGNAL);
       signal_add_q <= work_i.cmd.flags.signal_add;
-      handback_q <= work_i.cmd.flags.reserved[HandbackFlag];
+      handback_q <= work_i.cmd.flags.reserved[WorkHandbackFlag];
     end
     if (accept && ((work_kind inside {KIND_INLINE, KIND_ATOMIC})
         || (work_i.cmd.opcode == OP_PUT_SIGNAL))) begin

@@ -154,7 +154,7 @@ module trm_tracker_handback
     work_o.tag = entry_q.tag;
     work_o.queue = entry_q.queue;
     work_o.cmd.opcode = OP_PUT_SIGNAL;
-    work_o.cmd.flags.reserved[HandbackFlag] = 1'b1;
+    work_o.cmd.flags.reserved[WorkHandbackFlag] = 1'b1;
     work_o.cmd.flags.signal_add = held.signal_add;
     work_o.cmd.flags.event_on_success = entry_q.event_on_success;
     work_o.cmd.dest = entry_q.dest;

@@ -31,7 +31,6 @@ package trm_tracker_pkg;
 
   // Handed-back work carries this bit of cmd.flags.reserved, so the
   // initiator can tell the last segment of a put with signal from new work
-  localparam int unsigned HandbackFlag = 0;
 
   // Response type that an operation expects
   typedef enum logic [1:0] {
