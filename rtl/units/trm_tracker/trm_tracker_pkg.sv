@@ -29,9 +29,6 @@ package trm_tracker_pkg;
   localparam int unsigned PendingW = 16;
   localparam int unsigned MapIndexW = $clog2(FailMapBits);
 
-  // Handed-back work carries this bit of cmd.flags.reserved, so the
-  // initiator can tell the last segment of a put with signal from new work
-
   // Response type that an operation expects
   typedef enum logic [1:0] {
     ReplyAck,
