@@ -38,7 +38,8 @@ Unit streams
      - ``trm_reg_req_t``, ``trm_reg_rsp_t``
      - One request in the whole block at a time. The unit answers every
        accepted request with exactly one ``reg_rsp_valid`` cycle, at any
-       latency.
+       latency. The answer to a write carries zero read data. The write data
+       of a read request is ignored.
    * - ``op``
      - front end, ordering unit
      - ``trm_op_t``
