@@ -410,6 +410,8 @@ module tb_trm_event;
           if (reg_rsp_o.error !== op.expect_error) begin
             fail($sformatf(
                  "register %h: error %b, expected %b", op.addr, reg_rsp_o.error, op.expect_error));
+          end else if (op.write && reg_rsp_o.rdata !== '0) begin
+            fail($sformatf("register %h: write answered with read data %h", op.addr, reg_rsp_o.rdata));
           end else if (!op.write && op.check && reg_rsp_o.rdata !== op.expect_rdata) begin
             fail($sformatf(
                  "register %h: read %h, expected %h", op.addr, reg_rsp_o.rdata, op.expect_rdata));
