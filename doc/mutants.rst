@@ -140,6 +140,9 @@ Draws
 Rows
 ----
 
+Every row below is a deliberate test bug. It is applied only to a copy of the
+repository while the check runs, and none of them is in the design.
+
 The Result column was last written by a run at commit 8225955.
 
 .. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f
@@ -460,7 +463,37 @@ The Result column was last written by a run at commit 8225955.
 Waived rows
 -----------
 
-No row is waived.
+A waived row survives its test because its change is not a fault of the
+block.
+
+.. list-table:: Waived rows
+   :header-rows: 1
+   :widths: 6 94
+
+   * - ID
+     - Reason
+   * - M04
+     - The change leaves the data of the last write in the write data field of
+       a read request on the register bus. The register bus contract
+       (microarchitecture, Unit streams) says that the write data of a read
+       request is ignored, and every register write of the control unit
+       itself is qualified by the write bit, so no unit may act on the field.
+       Keeping the old data also saves toggling on the bus.
+   * - M24
+     - The change puts all ones instead of zero into the high half of the
+       rotation window on the flush step of a get segment. Those bytes reach
+       only lanes outside the segment's keep: the lanes after its last byte in
+       its last output beat and, through the saved previous beat, the lanes
+       before the first byte of the next segment. The get path forces every
+       lane outside keep to zero before its output FIFO, so the payload is
+       unchanged for every segment that keeps to the packet format (interface
+       specification, Segmentation and payload), where a get is cut at every
+       4 KB boundary of both addresses. Only a segment that breaks that rule
+       could bring such a lane inside keep. The rule binds the engine that
+       sent the request, so an equivalence proof would need it as an
+       assumption on the request stream. Without it, eqy at the ports of
+       ``trm_target_memory`` proves every partition but the internal read
+       data, which differs in the masked lanes by design.
 
 Equivalent rows
 ---------------

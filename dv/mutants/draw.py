@@ -1103,6 +1103,9 @@ Draws
 Rows
 ----
 
+Every row below is a deliberate test bug. It is applied only to a copy of the
+repository while the check runs, and none of them is in the design.
+
 {rows}
 
 Waived rows
