@@ -1,0 +1,392 @@
+Protocol models
+===============
+
+Two Murphi models check the parts of the engine whose correctness rests on a
+protocol rather than on a datapath. The first is the fence, quiet and failure
+protocol of the ordering unit and the tracker, written as messages between
+units. The second is the atomic unit's pipeline and cache, written cycle by
+cycle. Both run in rumur at the smallest sizes at which requests collide, and
+what they found belongs in the Tahiti-RMA interface specification.
+
+Fence, quiet and failure model
+------------------------------
+
+The model (``model/fence_quiet.m``) holds two queues, two destination nodes
+and three tags shared by both queues. Software writes four commands in all,
+chosen freely among put, fetching atomic, triggered put, fence and quiet, to
+either queue and either node. A non-fetching atomic behaves as a put here.
+
+Each queue has a one-entry destination table, a whole count, an overflow mark
+and a count of posts that the counter unit has not answered. A put or atomic
+at the queue head is counted in the table entry, or issues untracked and
+marks the queue overflowed when the entry holds another node. It waits at the
+head while its entry is fenced, and the queue waits behind it. A fence waits
+for unanswered posts and for released operations of its queue that have not
+left the ordering unit, and on an overflowed queue for a whole count of zero.
+It then sets the fenced bit of a busy entry. A quiet waits for unanswered
+posts and a whole count of zero.
+
+The counter unit answers a post either by releasing it at once (its threshold
+has passed) or by storing it, and it releases a stored post at any later time.
+A released operation counts in its queue's whole count from its release,
+enters the ordering unit through its own input, and parks without holding its
+queue when its entry is fenced. The release queue is modelled without order,
+which covers every order the hardware can produce.
+
+The tracker records an issued operation, or completes it at once as failed
+when its node is in the failed map. The fabric is a multiset of requests and
+acknowledgements, at most one per tag, delivered in any order. A request's
+data lands at the target when it is delivered, and the target sends the
+acknowledgement in a later step. A fetching atomic completes only when its
+fetched value has landed locally.
+
+The transport can fail one node. From then on it drops every packet to and
+from that node, and the node's own pending acknowledgements are lost. The
+tracker accepts the failure notice when no sweep is running, sets the failed
+map, and sweeps every entry, in any order. A swept put completes as failed at
+once. A swept fetching atomic whose result write is in flight completes as
+failed when that write responds.
+
+The model checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is made
+   * - Fence order
+     - When a write lands, no write to the same node that was ordered before
+       a fence of the same queue, and that this write follows, is still
+       unlanded. Operations are ordered when they reach the queue head, and
+       triggered operations when the counter unit releases them.
+   * - Exactly once
+     - Every completion comes from a live tag with no packet or local write in
+       flight. A second completion finds the tag free and is an error.
+   * - Quiet
+     - A quiet completes only after every operation ordered before it has
+       completed, including a post answered by release.
+   * - Unexpected messages
+     - A request or acknowledgement that the receiving state does not expect
+       is an error.
+   * - Counts
+     - The table count and the whole count equal the number of live
+       operations that they stand for.
+   * - Progress
+     - Every step but the final idle one lowers a bounded measure of the work
+       left, so no run can cycle. Rumur's deadlock check shows that every
+       state in which work remains has a step, so every run ends with every
+       operation and every quiet completed.
+
+Atomic pipeline model
+---------------------
+
+The model (``model/atomic_pipe.m``) has a cache of two lines with
+least-recently-used replacement, three host lines and four words. Words 0 and
+1 share host line 0, and words 2 and 3 lie alone on host lines 1 and 2, so a
+third line forces an eviction. Values are kept modulo 2. Three atomics arrive
+per run, each a fetch-add of one or a compare-swap of 0 for 1, on any word, in
+any order, as atomics from several initiators would.
+
+Every rule of the model is one clock cycle of the unit, and host memory, the
+put writer and software act between cycles, so every latency is possible. In
+one cycle, the operation in stage 1 reads its word from the cache, or from the
+writeback register when that holds the same word. The operation in stage 2
+computes. The writeback register writes the cache line, moves the line's
+operation count to its write-through count, and queues the write-through. The
+lookup then takes one operation, replays first, and sends a hit to stage 1
+unless the operation now in stage 2 is on the same word. A miss allocates a
+free line, or the least recent line that has no operation or write-through
+outstanding, and waits for its fill. A later operation to a line that is
+being filled joins that line's wait list, and operations to other lines go
+on.
+
+Write-throughs complete in issue order, and an atomic's response is released
+with its write-through's response. A fill read is served at any time between
+its issue and its return, so it can pass pending write-throughs and other
+writes. One fill is outstanding at a time.
+
+The put writer asks for the interlock on host line 0 once per run. From the
+request on, new operations to the line wait. The unit grants once the line has
+no operation, write-through or fill in flight, and invalidates it. A fill of
+the line that has not been issued waits while the interlock is held. The
+writer then writes the line and releases the interlock.
+
+Host memory fails one write-through or one fill per run. After a
+write-through error, the line is held, its operations and write-throughs
+finish, and then it is invalidated and later operations refill it. After a
+fill error, the oldest operation waiting on the line fails and the others
+refill it.
+
+Software stores once to word 1 after the atomics on that word have finished,
+and no atomic arrives on that word until its invalidation is done. It then
+writes the invalidate register. The unit holds new operations to every line,
+waits until no fill, operation or write-through is outstanding, and
+invalidates every line.
+
+The model checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is made
+   * - Data
+     - A ghost value per word follows the operations in the order in which
+       they compute. Every fetched value must equal it, and when the model
+       is idle, host memory must hold it. After a write-through error on the
+       last update of a word, the value before that update is also accepted.
+   * - Order
+     - Operations to one host line compute in arrival order.
+   * - Ownership
+     - At most one line holds a host line, and no valid line overlaps a
+       granted interlock.
+   * - Counts
+     - A line's operation count equals the operations in its pipeline stages,
+       and no count goes below zero.
+   * - Deadlock
+     - Rumur's stuttering check finds every state in which nothing but idle
+       clocks can happen before the work is done.
+   * - Progress
+     - From every state, a state with all work done is reachable (rumur's
+       liveness). Because the model is finite, every run in which host memory
+       keeps answering and every enabled step is eventually taken finishes its
+       work.
+
+Running the models
+------------------
+
+You run both models from the repository root::
+
+   make model
+
+The target generates each verifier with rumur, compiles it with
+``cc -O2 -mcx16``, and runs it with a limit of five minutes. It fails if a
+model reports an error or a deadlock, or does not finish in time. Verifiers,
+logs and traces are written to ``build/model/``. The target runs outside CI.
+
+Each model holds a switch for the fix it led to. To see the counterexample
+again, run::
+
+   make model-counterexamples
+
+This builds each model with its fix switched off, runs it on one thread so
+that the trace is a shortest one, checks that the expected property fails, and
+prints the rules of the trace.
+
+Results
+-------
+
+The table gives the run of ``make model`` used for this page. It ran on an
+8-core machine shared with other jobs, whose load average stayed between 10
+and 20, so the times are upper bounds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - States
+     - Rules fired
+     - Seconds
+     - Result
+   * - Fence, quiet and failure
+     - 3,057,073
+     - 16,019,646
+     - 149
+     - no error
+   * - Atomic pipeline
+     - 1,586,381
+     - 5,216,441
+     - 79
+     - no error, liveness proved
+
+The fence model was also run once with two node failures, so that a second
+notice arrives during a sweep. It explored 4,972,444 states and fired
+28,717,810 rules with no error, in 102 seconds on a lighter load and 222
+seconds on a heavier one. That is too close to the limit for the standard run,
+which keeps one failure.
+
+Each rule that the models depend on was also removed in turn, and the model
+then failed as shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule removed
+     - Model reports
+   * - Fence waits for unanswered posts
+     - post-fence write lands first
+   * - Fenced bit set on a busy entry
+     - post-fence write lands first
+   * - Fence on an overflowed queue waits for a whole count of zero
+     - post-fence write lands first
+   * - Parked or released operation checks the fenced bit
+     - post-fence write lands first
+   * - Quiet waits for unanswered posts
+     - quiet completes too early
+   * - Released operation counts in the whole count from its release
+     - quiet completes too early
+   * - Sweep waits for an in-flight result write
+     - completion with a local write in flight
+   * - Tracker checks the failed map at allocation
+     - deadlock
+   * - Stage 1 forwards from the writeback register
+     - fetched value fits no serial order
+   * - One bubble between operations on one word
+     - fetched value fits no serial order
+   * - Eviction only without write-throughs outstanding
+     - write-through count goes below zero
+   * - Line held after a write-through error until drained
+     - operation count no longer matches the pipeline
+   * - Line invalidated after the drain
+     - deadlock
+   * - Software invalidation waits for fills, operations and write-throughs
+     - fetched value fits no serial order
+   * - Software invalidation waits for operations already in the pipeline
+     - operation count no longer matches the pipeline
+   * - Interlock grant waits for operations and write-throughs
+     - operation count no longer matches the pipeline
+   * - Fill waits while the interlock is held
+     - valid line inside a granted interlock
+   * - Operations wait behind a fill
+     - operand read from a line that is not valid
+
+Removing the rule that a pending interlock request holds new operations makes
+no model fail. That rule prevents starvation under endless atomics, which a
+run with three atomics cannot show, so it is left to the atomic-unit test with
+sustained fetch-adds and a put to the same line.
+
+Counterexamples
+---------------
+
+Two rules as first written failed. Both have their fix in the model, and each
+counterexample must become a test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counterexample
+     - Fix
+     - Test: stimulus and expected outcome
+   * - A queue posts a triggered put T to node B on a counter that has passed
+       its threshold, so the counter unit releases T at once and answers the
+       post. A fence then finds no unanswered post and no parked operation,
+       because T is still on its way to the ordering unit, and sets no fenced
+       bit. A put P to node B follows, issues and lands before T.
+     - A fence also waits until every operation of its queue that the counter
+       unit has released has left the ordering unit (a per-queue count of
+       released, unissued operations is zero). This replaces the wait for
+       parked operations. The interface specification (section Fence and
+       quiet) says that a later fence waits for a released operation, and it
+       must say that the wait lasts until the operation leaves the ordering
+       unit.
+     - Ordering-unit test: post T to node B on a passed counter, then fence,
+       then put P to node B, with the release input held off for 50 cycles.
+       Expected: P leaves only after T, and at the target B's memory receives
+       T's write before P's.
+   * - An atomic misses on line 0 and its fill read is served with the old
+       data. The put writer then asks for the interlock on line 0. The line
+       has no operation or write-through outstanding, so the unit grants.
+       Because the filling line is not yet valid it is not invalidated, the
+       fill returns, and a valid line with data older than the put exists
+       inside the granted interlock.
+     - The grant also waits until no fill of an overlapping line is in
+       flight, and that line is then invalidated with the others.
+     - Atomic-unit test: a fetch-add to a word of line L misses, host memory
+       returns the fill after 200 cycles, and a put to line L asks for the
+       interlock during that time. Expected: the grant comes only after the
+       fill returns, and the first fetch-add to the word after the put
+       returns the put's value.
+
+Decisions
+---------
+
+The models needed the following rules. Each must be stated in the interface
+specification, or in the microarchitecture where it is internal.
+
+#. A triggered operation is ordered when the counter unit releases it. One
+   released at its post is ordered at the post, and every later fence and
+   quiet of its queue covers it. One stored and released later is ordered
+   after every fence and quiet of its queue that executed before its release.
+#. A quiet covers every operation of its queue that was ordered before the
+   quiet reached the queue head, and every post the counter unit has not yet
+   answered. A post answered by storing drops out.
+#. When a fenced entry's count reaches zero, the waiting queue head and any
+   parked operation to that node are released with no order between them,
+   because all of them follow the same fence.
+#. A released operation whose table entry holds another node issues
+   untracked and marks its queue overflowed, as a queued one does.
+#. An operation whose node fails may already have written its data at the
+   target. It still completes as failed, because its acknowledgement is
+   dropped.
+#. Stage 1 reads its operand from the cache or, for the same word, from the
+   writeback register. An operation to the word that stage 1 holds waits one
+   cycle, so dependent operations issue every two cycles.
+#. Lookup takes one operation a cycle. A replay from a line that is no longer
+   held goes before new arrivals, lowest host line first. A new arrival to a
+   line with waiting operations joins them.
+#. A line is held while it is being filled, while it drains after an error,
+   while an interlock request or grant covers it, and while a software
+   invalidation is pending. A new operation to a held line joins that line's
+   wait list.
+#. A miss that finds the fill limit reached, or no line without an operation
+   or write-through outstanding, stalls the lookup. The victim is a free
+   line, else the least recent line if it can be evicted, else any line that
+   can.
+#. The interlock covers whole cache lines. A fill of a covered line that has
+   not been issued waits until the release and then reads the new data.
+#. After a write-through error the erroring atomic fails. Its update remains
+   in host memory if a later operation on the word read it before the line
+   was invalidated, because that operation's write-through carries it.
+   Otherwise host memory keeps the value from before it. Software must
+   accept either.
+#. After a fill error the oldest operation waiting on the line fails, and the
+   others refill the line.
+#. The invalidate register invalidates the whole cache. It is reported done
+   once no fill, operation or write-through is outstanding and every line is
+   invalid. The interface specification (section Atomic unit) names only the
+   fills and write-throughs outstanding at the request. It must also name the
+   operations already in the pipeline, whose write-throughs are issued after
+   the request. Software stops atomics on the words it stores to and waits
+   for their responses, stores, writes the register, waits for done, and then
+   resumes atomics.
+
+What the models leave out
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Left out
+     - Reason
+   * - Gets, put-with-signal and multi-segment puts
+     - Gets are never held by a fence and count in the whole count as puts
+       do, and their local data writes behave as the fetched value's write,
+       which is modelled. Segments and signals add steps that change no count.
+   * - The limit of 16 parking slots and the blocked-queue replay
+     - Slots are unlimited in the model. The replay path needs a test of its
+       own in the ordering unit.
+   * - A second node failure in the standard run
+     - It was run once (see Results) and takes too long for the limit.
+   * - Tag allocation of triggered operations at the ordering unit
+     - A triggered put holds one of the three tags from its post in the
+       model. This only lowers the number of other operations in flight.
+   * - Counter thresholds and list order
+     - The counter unit may release any stored post at any time, which covers
+       every threshold.
+   * - Tag generations and the stray-response check
+     - The transport drops every packet from a failed node, so no stale
+       acknowledgement can arrive. Any acknowledgement the tracker does not
+       expect is an error in the model.
+   * - Queue disable, malformed commands and software changes to the failed
+       map
+     - They retire operations through the same completion path as a failure.
+   * - Floating-point, 32-bit and other integer atomics
+     - Every atomic is a read-modify-write of one word on the same stages and
+       forwarding path. Fetch-add and compare-swap stand for them.
+   * - 64 lines, 8 fills and 64-bit values
+     - Two lines, one fill and values modulo 2 are the smallest sizes at which
+       lines collide and a lost or stale update changes a value.
+   * - Interlock requests from the tracker, and more than one per run
+     - Every requester uses the same interlock.
+   * - Starvation of an interlock request
+     - A bounded run cannot show it (see Results).
