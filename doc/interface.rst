@@ -566,10 +566,13 @@ Atomic unit
 
 The atomic cache does not see stores by the host processors. When software
 changes a word in host memory that remote atomics use, it must stop the
-atomics on that word, make its store, then invalidate the cache and wait for
-``INVALIDATE`` bit 0 to read 0 before atomics on the word resume. The
-invalidation is done only when every fill and write-through that was
-outstanding when it was requested has finished and every line is invalid.
+atomics on that word and wait for their responses, make its store, then
+invalidate the cache and wait for ``INVALIDATE`` bit 0 to read 0 before
+atomics on the word resume. The invalidation is done only when no fill,
+atomic or write-through is outstanding, including those of atomics already in
+the pipeline when it was requested, and every line is invalid. A put or get
+whose data lands in a cached line needs no such step, because the engine's
+own writes take the coherence interlock.
 
 Commands
 --------
@@ -983,12 +986,20 @@ which means remotely visible for puts and atomics and landed locally for gets
 and fetched values. The quiet's own completion (its counter update and event)
 is reported after the completions of those operations.
 
-A triggered operation belongs to the queue that posted it. A fence or quiet
-waits until each earlier post of its queue has been stored in its counter's
-list or released. A released operation counts as issued from its release, so a
-later fence or quiet waits for it. Once released, it is checked against its
+A triggered operation belongs to the queue that posted it and is ordered when
+the counter unit releases it. One released at its post (its threshold already
+reached) is ordered at the post, so every later fence and quiet of its queue
+covers it. One stored in a list and released later is ordered after every
+fence and quiet of its queue that executed before its release. A fence or
+quiet therefore waits until each earlier post of its queue has been stored in
+its counter's list, or released and passed into the issue pipeline ahead of
+the fence or quiet. Once released, an operation is checked against its
 queue's destination table as it stands then, and if it must wait for a fence
 it does so without holding back its queue.
+
+When a fenced destination's count reaches zero, the waiting queue head and any
+parked operation to that destination are released with no order between
+them, because all of them follow the same fence.
 
 Triggered operations
 ~~~~~~~~~~~~~~~~~~~~
@@ -1021,7 +1032,8 @@ Destination failure
 ~~~~~~~~~~~~~~~~~~~
 
 After node N is marked failed, by the transport or by ``FAIL_SET``, every
-operation to N that has not completed completes with ``DEST_FAILED``, and every
+operation to N that has not completed completes with ``DEST_FAILED`` (its data
+may already have been written at N), and every
 later operation to N completes with ``DEST_FAILED`` without sending a packet.
 An operation whose local get-data or fetched-value writes have been issued
 completes after their write responses, so no write of a completed operation
@@ -1055,10 +1067,15 @@ Errors
        the operation fails
    * - SLVERR or DECERR on a local get-data or fetched-value write
      - the operation fails with ``LOCAL_WRITE``
-   * - SLVERR or DECERR on an atomic fill or write-through
-     - that atomic fails with ``ATOMIC_HOST``. Later atomics to the word are
-       not affected: the line is refilled only after every write-through of
-       it has finished.
+   * - SLVERR or DECERR on an atomic write-through
+     - that atomic fails with ``ATOMIC_HOST``. Its update stays in host memory
+       if a later atomic on the word has already read it, because that
+       atomic's write-through carries it, and is lost otherwise. Later atomics
+       are not affected: the line is refilled only after every write-through
+       of it has finished.
+   * - SLVERR or DECERR on an atomic fill
+     - the oldest atomic waiting for that line fails with ``ATOMIC_HOST``, and
+       the others refill the line
    * - SLVERR or DECERR on a command fetch
      - commands before the failed one still issue. The failed command and
        every later one are dropped, the queue enters the error state, and once

@@ -130,6 +130,18 @@ Unit streams
        entry's generation per lock, so a late write response never touches a
        reused entry.
 
+Ordering rules inside the block
+-------------------------------
+
+The protocol model of the fence, quiet and failure rules fixed two internal
+rules. A fence or quiet may leave the front end only when no post of its queue
+is unanswered and no released operation of its queue is still between the
+counter unit and the ordering unit, so the counter unit answers a post that it
+releases at once only when the front end accepts the release. The atomic
+unit's interlock grant waits until no operation, write-through or fill of a
+covered line is outstanding, and invalidates a line whose fill was in flight
+once the fill returns.
+
 Power and idle
 --------------
 
