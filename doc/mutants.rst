@@ -143,7 +143,7 @@ Rows
 Every row below is a deliberate test bug. It is applied only to a copy of the
 repository while the check runs, and none of them is in the design.
 
-The Result column was last written by a run at commit 8225955.
+The Result column was last written by a run at commit 3a98492.
 
 .. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f
    :header-rows: 1
@@ -178,7 +178,7 @@ The Result column was last written by a run at commit 8225955.
      - ``access_q.wdata  <= '0;``
      - ``access_q.wdata  <= access_q.wdata;``
      - trm_ctrl_regs
-     - survived
+     - waived
    * - M05
      - trm_ctrl
      - ``rtl/units/trm_ctrl/trm_ctrl.sv``
@@ -208,7 +208,7 @@ The Result column was last written by a run at commit 8225955.
      - ``rsp_d.rdata = '0;``
      - ``rsp_d.rdata = '1;``
      - trm_event_random
-     - survived
+     - killed
    * - M08
      - trm_event
      - ``rtl/units/trm_event/trm_event.sv``
@@ -218,7 +218,7 @@ The Result column was last written by a run at commit 8225955.
      - ``if (s1_op_q.wdata[0] && !s1_enabled_q) begin``
      - ``if (s1_op_q.wdata[0] && s1_enabled_q) begin``
      - trm_event_random
-     - survived
+     - killed
    * - M09
      - trm_frontend
      - ``rtl/units/trm_frontend/trm_frontend_decode.sv``
@@ -248,7 +248,7 @@ The Result column was last written by a run at commit 8225955.
      - ``f2_valid_q <= 1'b0;``
      - ``f2_valid_q <= 1'b1;``
      - trm_frontend_small
-     - survived
+     - killed
    * - M12
      - trm_frontend
      - ``rtl/units/trm_frontend/trm_frontend_fetch.sv``
@@ -358,7 +358,7 @@ The Result column was last written by a run at commit 8225955.
      - ``in_flight_q <= in_flight_d;``
      - ``in_flight_q <= in_flight_q;``
      - trm_target_memory_random
-     - survived
+     - killed
    * - M24
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_get.sv``
@@ -368,7 +368,7 @@ The Result column was last written by a run at commit 8225955.
      - ``assign hi_data = data_fire ? rd_data_i.data : '0;``
      - ``assign hi_data = data_fire ? rd_data_i.data : '1;``
      - trm_target_memory_random
-     - survived
+     - waived
    * - M25
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
