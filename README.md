@@ -41,7 +41,7 @@ What is not built yet, and every test that fails, is listed in
 
 | Command | What it runs |
 | --- | --- |
-| `make lint test elab` | the checks run on every change (CI runs this command) |
+| `make lint test elab mutants` | the checks run on every change (CI runs this command) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced configuration |
 | `make test` | every unit and top-level test and the measurements, in the simulator |
 | `make mutants` | the planted-fault check of the unit tests ([doc/mutants.rst](doc/mutants.rst)) |
