@@ -25,6 +25,8 @@ module trm_initiator_read
 );
 
   localparam int unsigned BlockBeatsW = $clog2(MaxBurstBeats);
+  localparam int unsigned PageLsb = $clog2(MaxSegBytes);
+  localparam int unsigned PageBeatsW = PageLsb - LaneW;
 
   logic seg_valid_q;
   trm_ini_seg_t seg_q;
@@ -32,6 +34,9 @@ module trm_initiator_read
   logic [SegBeatsW-1:0] issued_q;
   logic req_valid_q;
   trm_rd_req_t req_q;
+  logic fresh_q;
+  logic [AddrW-1:PageLsb] page_next_q;
+  logic [PageBeatsW:0] page_beat;
 
   logic [LaneW-1:0] remote_lane, local_lane;
   logic [SegLenW-1:0] out_span;
@@ -68,8 +73,17 @@ module trm_initiator_read
   assign desc_valid_o = seg_valid_q && !pushed_q;
   assign push = desc_valid_o && desc_ready_i;
 
+  // Add the beats issued within the local page, and take the next page from
+  // its register on a carry, because a ripple through the whole address
+  // misses the clock. A segment reads at most 65 beats, so the sum carries
+  // at most once, and never before the second read.
+  assign page_beat = {1'b0, seg_q.local_addr[PageLsb-1:LaneW]} + (PageBeatsW + 1)'(issued_q);
+  assign block = {
+    page_beat[PageBeatsW] ? page_next_q : seg_q.local_addr[AddrW-1:PageLsb],
+    page_beat[PageBeatsW-1:0]
+  };
+
   // Read whole beats, never across a 256-byte block
-  assign block = seg_q.local_addr[AddrW-1:LaneW] + BlockW'(issued_q);
   assign beats_left = src_beats - issued_q;
   assign block_room = BurstBeatsW'(MaxBurstBeats) - BurstBeatsW'(block[BlockBeatsW-1:0]);
   assign chunk = (beats_left < SegBeatsW'(block_room)) ? BurstBeatsW'(beats_left) : block_room;
@@ -87,7 +101,9 @@ module trm_initiator_read
       pushed_q <= 1'b0;
       issued_q <= '0;
       req_valid_q <= 1'b0;
+      fresh_q <= 1'b0;
     end else begin
+      fresh_q <= accept;
       if (accept) begin
         seg_valid_q <= 1'b1;
         pushed_q <= 1'b0;
@@ -115,6 +131,9 @@ module trm_initiator_read
     if (accept) begin
       seg_q <= seg_i;
     end
+    if (fresh_q) begin
+      page_next_q <= seg_q.local_addr[AddrW-1:PageLsb] + 1'b1;
+    end
     if (generate_read) begin
       req_q.addr  <= {block, LaneW'(0)};
       req_q.beats <= chunk;
@@ -131,6 +150,9 @@ module trm_initiator_read
   `TRM_ASSERT(ReadSize_A,
               generate_read |-> ((chunk != '0) && (chunk <= BurstBeatsW'(MaxBurstBeats))))
   `TRM_ASSERT(ReadsInSegment_A, seg_valid_q |-> (issued_q <= src_beats))
+  `TRM_ASSERT(PageReady_A, (reads_left && page_beat[PageBeatsW]) |-> !fresh_q)
+  `TRM_ASSERT(BlockAddress_A,
+              reads_left |-> (block == (seg_q.local_addr[AddrW-1:LaneW] + BlockW'(issued_q))))
   `TRM_ASSERT(BeatCounts_A,
               seg_valid_q |-> ((src_beats <= out_beats + 1'b1) && (out_beats <= src_beats + 1'b1)))
   `TRM_ASSERT_KNOWN(ReadReadyKnown_A, src_req_ready_i)

@@ -185,7 +185,9 @@ module trm_initiator_segment
     return {low[PageW+4] ? high_next : addr[AddrW-1:PageW+4], low[PageW+3:0]};
   endfunction
 
-  // Advance to the next segment
+  // Advance to the next segment. Only a segment that is not the last moves
+  // on, and it fills its room, so the room is added instead of the segment
+  // length to keep the last-segment compare off the address adders.
   always_comb begin
     remote_d = remote_q;
     local_d = local_q;
@@ -195,9 +197,9 @@ module trm_initiator_segment
       local_d = work_i.cmd.local_addr;
       remaining_d = work_i.cmd.length;
     end else if (emit && !finish) begin
-      remote_d = advance(remote_q, seg_length);
-      local_d = advance(local_q, seg_length);
-      remaining_d = remaining_q - LengthW'(seg_length);
+      remote_d = advance(remote_q, room);
+      local_d = advance(local_q, room);
+      remaining_d = remaining_q - LengthW'(room);
     end
   end
 
@@ -259,6 +261,7 @@ module trm_initiator_segment
   `TRM_ASSERT(HandbackIsLastSegment_A,
               (op_valid_q && handback_q) |-> (signal_q && first_q && seg_last))
   `TRM_ASSERT(HoldOnlyLastSegment_A, hold |-> finish)
+  `TRM_ASSERT(MoveFillsRoom_A, (emit && !finish) |-> (seg_length == room))
   `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
 
 endmodule
