@@ -9,6 +9,9 @@ module tb_trm_initiator;
   localparam int unsigned ProgressCycles = 5000;
   localparam int unsigned IdleLimit = 8;
   localparam int unsigned MaxLength = 65536;
+  // The fence budget leaves one cycle from work to header on an idle unit
+  localparam int unsigned IdleLatency = 1;
+  localparam int unsigned IdleTimedMin = 50;
 
   // ---------------------------------------------------------------------------
   // Operation and read records
@@ -112,6 +115,7 @@ module tb_trm_initiator;
   int unsigned handback_delay;
   bit gate;
   bit unaligned;
+  bit idle_latency;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -151,6 +155,10 @@ module tb_trm_initiator;
   longint unsigned fill_start_beats;
   longint unsigned fill_end_cycle;
   longint unsigned fill_end_beats;
+  bit idle_wait;
+  logic [15:0] idle_key;
+  longint unsigned idle_due;
+  int unsigned idle_timed;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -698,8 +706,29 @@ module tb_trm_initiator;
         end
       end
 
+      // A one-packet operation that finds the unit idle leaves in the next cycle
+      if (idle_wait && cycle == idle_due) begin
+        trm_pkt_hdr_t hdr;
+        hdr = trm_pkt_hdr_t'(req_tx_o.data[HdrW-1:0]);
+        idle_wait = 1'b0;
+        idle_timed++;
+        if (!req_tx_valid_o || hdr.tag !== idle_key) begin
+          fail($sformatf(
+               "header of tag %h not on the request channel %0d cycle after its work",
+               idle_key,
+               IdleLatency
+               ));
+        end
+      end
+
       // Work, new or handed back
       if (work_valid_i && work_ready_o) begin
+        if (!handback_presented && idle_o
+            && (pending_op.cmd.opcode inside {OP_PUT_INLINE, OP_ATOMIC})) begin
+          idle_wait = 1'b1;
+          idle_key  = pending_op.key;
+          idle_due  = cycle + IdleLatency;
+        end
         if (handback_presented) begin
           handback_c handback;
           handback = handbacks.pop_front();
@@ -884,7 +913,8 @@ module tb_trm_initiator;
     data_presented = 1'b0;
     beats_out = 0;
     packet.delete();
-    clk_en_i = 1'b1;
+    idle_wait = 1'b0;
+    clk_en_i  = 1'b1;
     $display("%s: reset at cycle %0d, %0d operations abandoned so far", name, cycle, ops_abandoned);
     repeat (3) begin
       @(negedge clk_i);
@@ -925,6 +955,7 @@ module tb_trm_initiator;
       tag_busy[i] = 1'b0;
     end
     unaligned = $test$plusargs("unaligned");
+    idle_latency = $test$plusargs("idle_latency");
     $display("%s: %s mode, %0d operations, %0d tags, read latency %0d..%0d, %0d%% error blocks",
              name, mode, num_ops, NumTags, latency_min, latency_max, error_percent);
 
@@ -990,6 +1021,12 @@ module tb_trm_initiator;
         "%s: %0d operations, %0d abandoned in %0d resets, %0d packets, %0d beats, %0d poisoned, %0d handbacks",
         name, ops_done, ops_abandoned, resets_done, packets, beats_sent, poisoned_beats,
         handbacks_sent);
+    $display("%s: %0d inline puts and atomics timed from idle, each at most %0d cycle", name,
+             idle_timed, IdleLatency);
+    if (idle_latency && idle_timed < IdleTimedMin) begin
+      fail($sformatf("only %0d operations timed from idle, fewer than %0d", idle_timed, IdleTimedMin
+           ));
+    end
     if (handbacks.size() != 0 || handback_presented) begin
       fail($sformatf("%0d handbacks never taken", handbacks.size()));
     end

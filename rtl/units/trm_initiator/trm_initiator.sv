@@ -47,6 +47,10 @@ module trm_initiator
   logic build_src_ready, build_busy;
   logic beat_valid, beat_ready;
   trm_axis_t beat;
+  logic direct_valid, direct_ready, direct_go;
+  trm_ini_short_t direct;
+  logic tx_in_valid;
+  trm_axis_t tx_in;
   logic tx_valid;
   logic build_err_valid;
   trm_pkt_tag_t build_err_tag;
@@ -67,19 +71,22 @@ module trm_initiator
 
   // Cut operations into segments
   trm_initiator_segment u_segment (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .node_id_i    (node_id_i),
-      .work_valid_i (work_valid_i && enabled),
-      .work_ready_o (segment_work_ready),
-      .work_i       (work_i),
-      .put_valid_o  (seg_valid),
-      .put_ready_i  (seg_ready),
-      .put_o        (seg),
-      .short_valid_o(short_in_valid),
-      .short_ready_i(short_in_ready),
-      .short_o      (short_in),
-      .busy_o       (segment_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .node_id_i     (node_id_i),
+      .work_valid_i  (work_valid_i && enabled),
+      .work_ready_o  (segment_work_ready),
+      .work_i        (work_i),
+      .put_valid_o   (seg_valid),
+      .put_ready_i   (seg_ready),
+      .put_o         (seg),
+      .short_valid_o (short_in_valid),
+      .short_ready_i (short_in_ready),
+      .short_o       (short_in),
+      .direct_valid_o(direct_valid),
+      .direct_ready_i(direct_ready),
+      .direct_o      (direct),
+      .busy_o        (segment_busy)
   );
 
   assign work_ready_o = segment_work_ready && enabled;
@@ -159,15 +166,35 @@ module trm_initiator
 
   assign src_data_ready_o = build_src_ready && enabled;
 
+  // Send an inline put or atomic straight to the output register when nothing
+  // waits ahead of it, so that a put released by a fence leaves in the cycle
+  // after its work. Packet build and the short queue must be empty, or packets
+  // would pass one another.
+  assign direct_ready = beat_ready && !build_busy && (short_count == '0);
+  assign direct_go = direct_valid && direct_ready;
+
+  assign tx_in_valid = beat_valid || direct_go;
+  always_comb begin
+    if (beat_valid) begin
+      tx_in = beat;
+    end else begin
+      tx_in.data   = direct.data;
+      tx_in.keep   = '1;
+      tx_in.last   = 1'b1;
+      tx_in.dest   = direct.dest;
+      tx_in.poison = 1'b0;
+    end
+  end
+
   // Cut the ready path from the request channel
   trm_skid #(
       .Width($bits(trm_axis_t))
   ) u_tx_skid (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .in_valid_i (beat_valid),
+      .in_valid_i (tx_in_valid),
       .in_ready_o (beat_ready),
-      .in_data_i  (beat),
+      .in_data_i  (tx_in),
       .out_valid_o(tx_valid),
       .out_ready_i(req_tx_ready_i && clk_en_i),
       .out_data_o (req_tx_o)
@@ -199,6 +226,8 @@ module trm_initiator
   `TRM_ASSERT(TxKnown_A, req_tx_valid_o |-> !$isunknown(req_tx_o))
   `TRM_ASSERT(ReadKnown_A, src_req_valid_o |-> !$isunknown(src_req_o))
   `TRM_ASSERT(IdleMeansQuiet_A, idle_o |-> (!req_tx_valid_o && !src_req_valid_o))
+  `TRM_ASSERT(DirectAlone_A, direct_go |-> !beat_valid)
+  `TRM_COVER(DirectPacket_C, direct_go)
   `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
   `TRM_ASSERT_KNOWN(TxReadyKnown_A, req_tx_ready_i)
 

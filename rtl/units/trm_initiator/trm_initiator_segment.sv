@@ -25,6 +25,11 @@ module trm_initiator_segment
     input  logic           short_ready_i,
     output trm_ini_short_t short_o,
 
+    // one-packet work taken straight to the request output
+    output logic           direct_valid_o,
+    input  logic           direct_ready_i,
+    output trm_ini_short_t direct_o,
+
     output logic busy_o
 );
 
@@ -57,7 +62,7 @@ module trm_initiator_segment
 
   kind_e work_kind;
   logic [HalfW-1:0] work_payload;
-  logic accept, emit, finish;
+  logic accept, direct, emit, finish;
   logic [SegLenW-1:0] remote_room, local_room, room, seg_length;
   logic seg_last;
   logic hold;
@@ -97,8 +102,13 @@ module trm_initiator_segment
   end
 
   // Accept work when the last packet of the current operation leaves
-  assign accept = work_valid_i && work_ready_o;
   assign work_ready_o = !op_valid_q || finish;
+
+  // An inline put or atomic that finds no operation here may leave at once
+  assign direct_valid_o = work_valid_i && !op_valid_q
+                          && ((work_kind == KIND_INLINE) || (work_kind == KIND_ATOMIC));
+  assign direct = direct_valid_o && direct_ready_i;
+  assign accept = work_valid_i && work_ready_o && !direct;
 
   // Cut at remote 4 KB boundaries, and gets also at local ones
   assign remote_room = PageBytes - SegLenW'(remote_q[PageW-1:0]);
@@ -135,44 +145,83 @@ module trm_initiator_segment
   end
 
   // Build the header beat of a get, inline put or atomic
-  always_comb begin
+  function automatic trm_ini_short_t short_packet(
+      input kind_e kind, input logic [NodeW-1:0] node, input logic [NodeW-1:0] dest,
+      input trm_pkt_tag_t tag, input trm_rkey_t rkey, input logic [AddrW-1:0] remote,
+      input logic [AddrW-1:0] local_addr, input logic [15:0] length, input logic last,
+      input trm_atomic_op_t atomic_op, input logic [HalfW-1:0] payload);
+    trm_ini_short_t packet;
     trm_pkt_hdr_t header;
     logic [HalfW-1:0] upper;
     header = '0;
     upper = '0;
-    header.src_node = node_id_i;
-    header.dst_node = dest_q;
-    header.tag = tag_q;
-    header.remote_addr = remote_q;
-    header.rkey = rkey_q;
+    header.src_node = node;
+    header.dst_node = dest;
+    header.tag = tag;
+    header.remote_addr = remote;
+    header.rkey = rkey;
     header.status = ST_OK;
     header.flags.last_segment = 1'b1;
-    unique case (kind_q)
+    unique case (kind)
       KIND_GET: begin
         header.pkt_type = PKT_GET;
-        header.flags.last_segment = seg_last;
-        header.length = 16'(seg_length);
-        header.local_addr = local_q;
+        header.flags.last_segment = last;
+        header.length = length;
+        header.local_addr = local_addr;
       end
       KIND_INLINE: begin
         header.pkt_type = PKT_PUT;
         header.flags.inline_data = 1'b1;
-        header.length = remaining_q[15:0];
-        upper = payload_q;
+        header.length = length;
+        upper = payload;
       end
       KIND_ATOMIC: begin
         header.pkt_type = PKT_ATOMIC;
-        header.atomic_op = atomic_op_q;
-        header.length = atomic_op_q.wide ? 16'd8 : 16'd4;
-        upper[SignalW-1:0] = payload_q[SignalW-1:0];
+        header.atomic_op = atomic_op;
+        header.length = atomic_op.wide ? 16'd8 : 16'd4;
+        upper[SignalW-1:0] = payload[SignalW-1:0];
       end
       default: begin
         header.pkt_type = PKT_NONE;
       end
     endcase
-    short_o.dest = dest_q;
-    short_o.data = {upper, header};
-  end
+    packet.dest = dest;
+    packet.data = {upper, header};
+    return packet;
+  endfunction
+
+  assign short_o = short_packet(
+      .kind(kind_q),
+      .node(node_id_i),
+      .dest(dest_q),
+      .tag(tag_q),
+      .rkey(rkey_q),
+      .remote(remote_q),
+      .local_addr(local_q),
+      .length((kind_q == KIND_GET) ? 16'(seg_length) : remaining_q[15:0]),
+      .last(seg_last),
+      .atomic_op(atomic_op_q),
+      .payload(payload_q)
+  );
+
+  // Build the same beat from the work itself
+  trm_pkt_tag_t work_tag;
+
+  assign work_tag.gen = work_i.tag.gen;
+  assign work_tag.tag = PktTagW'(work_i.tag.tag);
+  assign direct_o = short_packet(
+      .kind(work_kind),
+      .node(node_id_i),
+      .dest(work_i.cmd.dest),
+      .tag(work_tag),
+      .rkey(work_i.cmd.rkey),
+      .remote(work_i.cmd.remote_addr),
+      .local_addr(work_i.cmd.local_addr),
+      .length(work_i.cmd.length[15:0]),
+      .last(1'b1),
+      .atomic_op(work_i.cmd.atomic_op),
+      .payload(work_payload)
+  );
 
   // Add the segment length to the low bits and select the high bits with their
   // increment made beside it, because a ripple carry through 64 bits misses
@@ -228,8 +277,7 @@ module trm_initiator_segment
   always_ff @(posedge clk_i) begin
     if (accept) begin
       dest_q <= work_i.cmd.dest;
-      tag_q.gen <= work_i.tag.gen;
-      tag_q.tag <= PktTagW'(work_i.tag.tag);
+      tag_q <= work_tag;
       rkey_q <= work_i.cmd.rkey;
       atomic_op_q <= work_i.cmd.atomic_op;
       signal_q <= (work_i.cmd.opcode == OP_PUT_SIGNAL);
