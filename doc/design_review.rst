@@ -99,7 +99,7 @@ known issues until it exists.
      - requirement missed
      - The initiator is held awake while a parking slot is occupied, and
        parking slots are flops.
-     - ``fence_latency`` (fails, 9 cycles, see the known issues)
+     - ``fence_latency`` (6 cycles with clock gating on), ``trm_initiator_idle_latency``
    * - R10
      - Command fetch was in no budget. With one fetch per queue the inline-put
        rate is at most 0.16 per cycle.

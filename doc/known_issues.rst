@@ -44,11 +44,9 @@ Test weaknesses
 Targets missed
 --------------
 
-* The fence latency is 9 cycles from the last pre-fence acknowledgement to the
-  first post-fence header, against the requirement of 6 (``fence_latency``,
-  measured by ``make test``). The cycles are spent between the response
-  channel and the request channel, in the tracker, ordering unit and
-  initiator, and do not depend on clock gating.
+* The fence latency of 6 cycles (``fence_latency``) holds when the initiator
+  is empty, and has no margin. A post-fence inline put queued behind another
+  queue's packet in the initiator takes 9 cycles or more.
 * A post-fence put that reads source data leaves only after its source read,
   about 400 cycles later with 400-cycle host reads (``fence_latency_put``).
   Source data of a parked put is not read ahead.
@@ -62,12 +60,11 @@ Failing tests
 
 .. expected-fail: atomic_single
 .. expected-fail: atomic_serial
-.. expected-fail: fence_latency
 .. expected-fail: fence_latency_put
 .. expected-fail: atomic_add_rate
 .. expected-fail: atomic_fadd_rate
 
 * ``atomic_single`` and ``atomic_serial`` fail because atomics are not
   executed.
-* ``fence_latency``, ``fence_latency_put``, ``atomic_add_rate`` and
-  ``atomic_fadd_rate`` fail for the reasons under Targets missed.
+* ``fence_latency_put``, ``atomic_add_rate`` and ``atomic_fadd_rate`` fail
+  for the reasons under Targets missed.

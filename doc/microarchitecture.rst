@@ -142,6 +142,18 @@ unit's interlock grant waits until no operation, write-through or fill of a
 covered line is outstanding, and invalidates a line whose fill was in flight
 once the fill returns.
 
+Fence release path
+------------------
+
+A parked operation whose fence clears is released by the ordering unit in the
+cycle after the completion that clears it. The tracker records it in its issue
+stage, where the failed-node map is read, and offers the work one cycle later.
+An initiator with nothing in flight takes an inline put or an atomic straight
+into its output register, so the header leaves six cycles after the
+acknowledgement. The tracker records the operation one cycle before the header
+is built, not in the same cycle, because the failed-node check needs that
+cycle.
+
 Power and idle
 --------------
 

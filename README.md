@@ -60,11 +60,11 @@ configuration, with the remote nodes emulated at the ports.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.486 per cycle | `inline_put_rate` |
+| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.494 per cycle | `inline_put_rate` |
 | Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.5% | `put_beat_fill` |
 | Fetch-add to one word, four initiators | one per 2 cycles | not measured, atomics not executed | `atomic_add_rate` |
 | FP64 add to one word | one per 6 cycles | not measured, atomics not executed | `atomic_fadd_rate` |
-| First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 9 cycles, missed | `fence_latency` |
+| First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles | `fence_latency` |
 | Idle power against full load | at most 5% | not measured | |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
