@@ -4,6 +4,7 @@
 
 module trm_atomic
   import trm_pkg::*;
+  import trm_atomic_pkg::*;
 (
     input  logic     clk_i,
     input  logic     rst_ni,
@@ -68,63 +69,203 @@ module trm_atomic
     input  logic          [LockIdW-1:0] trk_lock_rel_id_i
 );
 
-  localparam int unsigned NumWriters = 2;
   localparam int unsigned WriterTm = 0;
   localparam int unsigned WriterTrk = 1;
-  localparam int unsigned LineLsb = $clog2(BeatBytes);
-  localparam int unsigned BlockLsb = $clog2(MaxBurstBytes);
-  localparam int unsigned NumLocks = NumWriters * (2 ** LockIdW);
   localparam int unsigned LineCountW = 8;
-  localparam int unsigned FillCountW = 4;
+  localparam int unsigned FillFieldW = 4;
 
-  // ---------------------------------------------------------------------------
-  // Cache lines
-  // ---------------------------------------------------------------------------
+  logic running_q;
 
-  // Lines are allocated and filled only by the operation pipeline, which is not
-  // built yet, so every line stays invalid and idle.
-  logic [ CacheLines-1:0] line_valid;
-  logic [AddrW-1:LineLsb] line_addr  [CacheLines];
-  logic [ CacheLines-1:0] line_busy;
-  logic [ CacheLines-1:0] line_inval;
-  logic [ FillCountW-1:0] fills_out;
-
-  assign line_valid = '0;
-  assign line_busy  = '0;
-  assign fills_out  = '0;
-  for (genvar i = 0; i < CacheLines; i++) begin : g_line
-    assign line_addr[i] = '0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+    end else begin
+      running_q <= 1'b1;
+    end
   end
 
-  assign areq_ready_o = 1'b0;
-  assign arsp_valid_o = 1'b0;
-  assign arsp_o = '0;
-  assign fill_req_valid_o = 1'b0;
-  assign fill_req_o = '0;
-  assign fill_data_ready_o = 1'b0;
-  assign wt_req_valid_o = 1'b0;
-  assign wt_req_o = '0;
-  assign wt_data_valid_o = 1'b0;
-  assign wt_data_o = '0;
-  assign wt_rsp_ready_o = 1'b0;
-  assign err_o = '0;
+  // ---------------------------------------------------------------------------
+  // Lookup
+  // ---------------------------------------------------------------------------
+
+  trm_ato_line_addr_t                   line_addr       [CacheLines];
+  logic               [ CacheLines-1:0] line_alloc;
+  logic               [ CacheLines-1:0] line_ready;
+  logic               [ CacheLines-1:0] line_hold;
+  logic               [ CacheLines-1:0] line_busy;
+  logic               [ CacheLines-1:0] line_inval;
+  logic               [ CacheLines-1:0] decide_line;
+  logic                                 victim_valid;
+  logic               [      LineW-1:0] victim_line;
+  logic               [ FillCountW-1:0] fill_count;
+  logic                                 fill_room;
+  logic               [ValidCountW-1:0] valid_count;
+  logic                                 drained;
+  logic                                 fill_waiting;
+  logic                                 fill_error;
+  logic               [      WaitW-1:0] fill_owner;
+  logic                                 fill_write;
+  logic               [      LineW-1:0] fill_line;
+  logic               [      DataW-1:0] fill_data;
+  logic                                 alloc;
+  logic               [      LineW-1:0] alloc_line;
+  trm_ato_line_addr_t                   alloc_addr;
+  logic               [      WaitW-1:0] alloc_owner;
+  logic                                 issue;
+  trm_ato_issue_t                       decide;
+  logic                                 hazard;
+  logic                                 credit;
+  logic                                 fail_valid;
+  logic                                 fail_ready;
+  logic               [   RspSlotW-1:0] fail_slot;
+  logic                                 writeback_busy;
+  logic                                 done;
+  logic               [      LineW-1:0] done_line;
+  logic                                 done_error;
+  logic                                 flush;
+  logic                                 lookup_busy;
+  logic                                 lines_busy;
+  logic                                 exec_busy;
+  logic               [   NumLocks-1:0] lock_active;
+  logic               [     BlockW-1:0] lock_block      [  NumLocks];
+  logic                                 lock_busy;
+  logic                                 inval_pending_q;
+
+  trm_atomic_lookup u_lookup (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .areq_valid_i   (areq_valid_i),
+      .areq_ready_o   (areq_ready_o),
+      .areq_i         (areq_i),
+      .line_addr_i    (line_addr),
+      .line_alloc_i   (line_alloc),
+      .line_hold_i    (line_hold),
+      .victim_valid_i (victim_valid),
+      .victim_line_i  (victim_line),
+      .fill_room_i    (fill_room),
+      .fill_waiting_i (fill_waiting),
+      .fill_error_i   (fill_error),
+      .fill_owner_i   (fill_owner),
+      .alloc_o        (alloc),
+      .alloc_line_o   (alloc_line),
+      .alloc_addr_o   (alloc_addr),
+      .alloc_owner_o  (alloc_owner),
+      .issue_o        (issue),
+      .decide_line_o  (decide_line),
+      .lock_active_i  (lock_active),
+      .lock_block_i   (lock_block),
+      .flush_pending_i(inval_pending_q),
+      .decide_o       (decide),
+      .hazard_i       (hazard),
+      .credit_i       (credit),
+      .fail_valid_o   (fail_valid),
+      .fail_ready_i   (fail_ready),
+      .fail_slot_o    (fail_slot),
+      .busy_o         (lookup_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Lines and fills
+  // ---------------------------------------------------------------------------
+
+  trm_atomic_lines u_lines (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clk_en_i         (clk_en_i),
+      .alloc_i          (alloc),
+      .alloc_line_i     (alloc_line),
+      .alloc_addr_i     (alloc_addr),
+      .alloc_owner_i    (alloc_owner),
+      .issue_i          (issue),
+      .issue_line_i     (decide.ctx.line),
+      .decide_line_i    (decide_line),
+      .done_i           (done),
+      .done_line_i      (done_line),
+      .done_error_i     (done_error),
+      .lock_inval_i     (line_inval),
+      .flush_i          (flush),
+      .lock_active_i    (lock_active),
+      .lock_block_i     (lock_block),
+      .fill_req_valid_o (fill_req_valid_o),
+      .fill_req_ready_i (fill_req_ready_i),
+      .fill_req_o       (fill_req_o),
+      .fill_data_valid_i(fill_data_valid_i),
+      .fill_data_ready_o(fill_data_ready_o),
+      .fill_data_i      (fill_data_i),
+      .writeback_busy_i (writeback_busy),
+      .fill_write_o     (fill_write),
+      .fill_line_o      (fill_line),
+      .fill_data_o      (fill_data),
+      .fill_waiting_o   (fill_waiting),
+      .fill_error_o     (fill_error),
+      .fill_owner_o     (fill_owner),
+      .line_addr_o      (line_addr),
+      .line_alloc_o     (line_alloc),
+      .line_ready_o     (line_ready),
+      .line_hold_o      (line_hold),
+      .line_busy_o      (line_busy),
+      .victim_valid_o   (victim_valid),
+      .victim_line_o    (victim_line),
+      .fill_count_o     (fill_count),
+      .fill_room_o      (fill_room),
+      .valid_count_o    (valid_count),
+      .drained_o        (drained),
+      .busy_o           (lines_busy)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Execution and write-throughs
+  // ---------------------------------------------------------------------------
+
+  trm_atomic_exec u_exec (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .decide_i        (decide),
+      .hazard_o        (hazard),
+      .credit_o        (credit),
+      .issue_i         (issue),
+      .fill_write_i    (fill_write),
+      .fill_line_i     (fill_line),
+      .fill_data_i     (fill_data),
+      .writeback_busy_o(writeback_busy),
+      .line_addr_i     (line_addr),
+      .fail_valid_i    (fail_valid),
+      .fail_ready_o    (fail_ready),
+      .fail_slot_i     (fail_slot),
+      .wt_req_valid_o  (wt_req_valid_o),
+      .wt_req_ready_i  (wt_req_ready_i),
+      .wt_req_o        (wt_req_o),
+      .wt_data_valid_o (wt_data_valid_o),
+      .wt_data_ready_i (wt_data_ready_i),
+      .wt_data_o       (wt_data_o),
+      .wt_rsp_valid_i  (wt_rsp_valid_i),
+      .wt_rsp_ready_o  (wt_rsp_ready_o),
+      .wt_rsp_i        (wt_rsp_i),
+      .arsp_valid_o    (arsp_valid_o),
+      .arsp_ready_i    (arsp_ready_i),
+      .arsp_o          (arsp_o),
+      .done_o          (done),
+      .done_line_o     (done_line),
+      .done_error_o    (done_error),
+      .err_o           (err_o),
+      .busy_o          (exec_busy)
+  );
 
   // ---------------------------------------------------------------------------
   // Coherence interlock
   // ---------------------------------------------------------------------------
 
-  logic          [  NumWriters-1:0] lock_req_valid;
-  logic          [  NumWriters-1:0] lock_req_ready;
-  trm_lock_req_t                    lock_req       [NumWriters];
-  logic          [  NumWriters-1:0] lock_gnt_valid;
-  logic          [  NumWriters-1:0] lock_gnt_ready;
-  logic          [     LockIdW-1:0] lock_gnt_id    [NumWriters];
-  logic          [  NumWriters-1:0] lock_rel_valid;
-  logic          [  NumWriters-1:0] lock_rel_ready;
-  logic          [     LockIdW-1:0] lock_rel_id    [NumWriters];
-  logic          [    NumLocks-1:0] lock_active;
-  logic          [AddrW-1:BlockLsb] lock_block     [  NumLocks];
-  logic                             lock_busy;
+  logic          [NumWriters-1:0] lock_req_valid;
+  logic          [NumWriters-1:0] lock_req_ready;
+  trm_lock_req_t                  lock_req       [NumWriters];
+  logic          [NumWriters-1:0] lock_gnt_valid;
+  logic          [NumWriters-1:0] lock_gnt_ready;
+  logic          [   LockIdW-1:0] lock_gnt_id    [NumWriters];
+  logic          [NumWriters-1:0] lock_rel_valid;
+  logic          [NumWriters-1:0] lock_rel_ready;
+  logic          [   LockIdW-1:0] lock_rel_id    [NumWriters];
 
   assign lock_req_valid[WriterTm] = tm_lock_req_valid_i;
   assign lock_req[WriterTm] = tm_lock_req_i;
@@ -146,6 +287,7 @@ module trm_atomic
   assign trk_lock_gnt_id_o = lock_gnt_id[WriterTrk];
   assign trk_lock_rel_ready_o = lock_rel_ready[WriterTrk];
 
+  // A line being filled counts as present, and busy once its fill is requested
   trm_atomic_lock #(
       .NumWriters(NumWriters),
       .NumLines  (CacheLines)
@@ -162,7 +304,7 @@ module trm_atomic
       .rel_valid_i  (lock_rel_valid),
       .rel_ready_o  (lock_rel_ready),
       .rel_id_i     (lock_rel_id),
-      .line_valid_i (line_valid),
+      .line_valid_i (line_alloc),
       .line_addr_i  (line_addr),
       .line_busy_i  (line_busy),
       .line_inval_o (line_inval),
@@ -175,33 +317,14 @@ module trm_atomic
   // Register window
   // ---------------------------------------------------------------------------
 
-  logic                          running_q;
-  logic                          reg_fire;
-  logic                          reg_rsp_valid_q;
-  trm_reg_rsp_t                  reg_rsp_q;
-  trm_reg_rsp_t                  reg_rsp_d;
-  logic                          inval_pending_q;
-  logic                          inval_start;
-  logic                          inval_done;
-  logic         [LineCountW-1:0] valid_lines;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      running_q <= 1'b0;
-    end else begin
-      running_q <= 1'b1;
-    end
-  end
+  logic         reg_fire;
+  logic         reg_rsp_valid_q;
+  trm_reg_rsp_t reg_rsp_q;
+  trm_reg_rsp_t reg_rsp_d;
+  logic         inval_start;
 
   assign reg_req_ready_o = clk_en_i && running_q && !reg_rsp_valid_q;
   assign reg_fire = reg_req_valid_i && reg_req_ready_o;
-
-  always_comb begin
-    valid_lines = '0;
-    for (int unsigned i = 0; i < CacheLines; i++) begin
-      valid_lines = valid_lines + LineCountW'(line_valid[i]);
-    end
-  end
 
   // Decode the window
   always_comb begin
@@ -213,8 +336,8 @@ module trm_atomic
         inval_start = reg_fire && reg_req_i.write && reg_req_i.wdata[0];
       end
       AtoRegStatus: begin
-        reg_rsp_d.rdata[LineCountW-1:0] = valid_lines;
-        reg_rsp_d.rdata[LineCountW+:FillCountW] = fills_out;
+        reg_rsp_d.rdata[LineCountW-1:0] = LineCountW'(valid_count);
+        reg_rsp_d.rdata[LineCountW+:FillFieldW] = FillFieldW'(fill_count);
       end
       default: reg_rsp_d.error = 1'b1;
     endcase
@@ -223,8 +346,9 @@ module trm_atomic
     end
   end
 
-  // Invalidation ends once every line is invalid and no fill is outstanding
-  assign inval_done = inval_pending_q && (line_valid == '0) && (fills_out == '0);
+  // New operations wait while an invalidation is pending, so the lines drain.
+  // Every line is dropped once no fill, operation or write-through is left.
+  assign flush = inval_pending_q && drained;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,7 +358,7 @@ module trm_atomic
       reg_rsp_valid_q <= reg_fire;
       if (inval_start) begin
         inval_pending_q <= 1'b1;
-      end else if (inval_done) begin
+      end else if (flush) begin
         inval_pending_q <= 1'b0;
       end
     end
@@ -253,23 +377,23 @@ module trm_atomic
   // Activity
   // ---------------------------------------------------------------------------
 
-  assign idle_o = !lock_busy && !reg_rsp_valid_q && !inval_pending_q;
+  assign idle_o = !lookup_busy && !lines_busy && !exec_busy && !lock_busy && !reg_rsp_valid_q
+                  && !inval_pending_q;
 
-  // The operation pipeline will use these
-  logic unused_pipeline;
-  assign unused_pipeline = ^{areq_valid_i, areq_i, arsp_ready_i, fill_req_ready_i,
-                             fill_data_valid_i, fill_data_i, wt_req_ready_i, wt_data_ready_i,
-                             wt_rsp_valid_i, wt_rsp_i, line_inval, lock_active, reg_req_i.window,
-                             reg_req_i.wstrb, reg_req_i.wdata[RegDataW-1:1]};
-  for (genvar i = 0; i < NumLocks; i++) begin : g_unused_block
-    logic unused_block;
-    assign unused_block = ^lock_block[i];
-  end
+  // Unused bits
+  logic unused_reg;
+  assign unused_reg = ^{reg_req_i.window, reg_req_i.wstrb, reg_req_i.wdata[RegDataW-1:1],
+                        line_ready};
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(TmGntHeld_A, tm_lock_gnt_valid_o, tm_lock_gnt_ready_i, tm_lock_gnt_id_o)
   `TRM_ASSERT_STABLE_VALID(TrkGntHeld_A, trk_lock_gnt_valid_o, trk_lock_gnt_ready_i,
                            trk_lock_gnt_id_o)
+  `TRM_ASSERT(InvalidateOnlyIdle_A, (line_inval & line_busy) == '0)
+  `TRM_ASSERT(DecideOnOneLine_A, $onehot0(decide_line))
+  `TRM_ASSERT(
+      IdleMeansEmpty_A,
+      idle_o |-> (line_busy == '0) && !fill_req_valid_o && !arsp_valid_o && !wt_req_valid_o && !wt_data_valid_o)
   `TRM_ASSERT_KNOWN(RegReqValidKnown_A, reg_req_valid_i)
   `TRM_ASSERT_KNOWN(IdleKnown_A, idle_o)
 

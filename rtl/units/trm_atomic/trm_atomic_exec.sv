@@ -318,7 +318,8 @@ module trm_atomic_exec
   logic [ WtCountW-1:0] lane_count;
   logic                 wt_req_fire;
   logic                 wt_data_fire;
-  logic [ WtCountW-1:0] unsent_q;
+  logic [ WtCountW-1:0] unsent_req_q;
+  logic [ WtCountW-1:0] unsent_lane_q;
 
   trm_fifo #(
       .Width(LineW + RspSlotW),
@@ -376,16 +377,22 @@ module trm_atomic_exec
   assign wt_data_valid_o = clk_en_i && lane_valid;
   assign wt_data_fire = wt_data_valid_o && wt_data_ready_i;
 
-  // Issue only with room for the write-through
+  // Issue only with room for the request and the beat, which the host may take in either order
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      unsent_q <= '0;
-    end else if (issue_i != wt_data_fire) begin
-      unsent_q <= issue_i ? unsent_q + 1'b1 : unsent_q - 1'b1;
+      unsent_req_q  <= '0;
+      unsent_lane_q <= '0;
+    end else begin
+      if (issue_i != wt_req_fire) begin
+        unsent_req_q <= issue_i ? unsent_req_q + 1'b1 : unsent_req_q - 1'b1;
+      end
+      if (issue_i != wt_data_fire) begin
+        unsent_lane_q <= issue_i ? unsent_lane_q + 1'b1 : unsent_lane_q - 1'b1;
+      end
     end
   end
 
-  assign credit_o = (unsent_q < WtCountW'(WtDepth));
+  assign credit_o = (unsent_req_q < WtCountW'(WtDepth)) && (unsent_lane_q < WtCountW'(WtDepth));
 
   // ---------------------------------------------------------------------------
   // Results
@@ -517,7 +524,7 @@ module trm_atomic_exec
   `TRM_ASSERT(ReqNeverOverflows_A, wb_valid |-> req_ready)
   `TRM_ASSERT(LaneNeverOverflows_A, wb_valid |-> lane_ready)
   `TRM_ASSERT(UnsentCoversQueues_A,
-              (32'(req_count) <= 32'(unsent_q)) && (32'(lane_count) <= 32'(unsent_q)))
+              (32'(req_count) <= 32'(unsent_req_q)) && (32'(lane_count) <= 32'(unsent_lane_q)))
   `TRM_ASSERT(ArspNeverOverflows_A, arsp_push |-> arsp_ready)
   `TRM_ASSERT(ResponseOfIssued_A, wt_rsp_fire |-> (inflight_q != '0))
   `TRM_ASSERT(WtReqHeld_A, (wt_req_valid_o && !wt_req_ready_i) |=> wt_req_valid_o && $stable

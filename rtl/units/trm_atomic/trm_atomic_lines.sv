@@ -79,6 +79,7 @@ module trm_atomic_lines
   logic [CacheLines-1:0] ready_q, ready_d;
   logic [CacheLines-1:0] drain_q, drain_d;
   logic [CacheLines-1:0] fill_busy_q, fill_busy_d;
+  logic [CacheLines-1:0] fresh_q, fresh_d;
   logic [WorkCountW-1:0] work_q[CacheLines];
   logic [WaitW-1:0] owner_q[CacheLines];
   logic [CacheLines-1:0] idle;
@@ -220,6 +221,7 @@ module trm_atomic_lines
     ready_d = ready_q;
     drain_d = drain_q;
     fill_busy_d = fill_busy_q;
+    fresh_d = fresh_q;
 
     // Drop lines that the interlock takes, drained lines and every line on a flush
     alloc_d = alloc_d & ~((lock_inval_i & ready_q) | drained_line);
@@ -244,6 +246,12 @@ module trm_atomic_lines
     end
     if (fill_ok) begin
       ready_d[flight_line] = 1'b1;
+      fresh_d[flight_line] = 1'b1;
+    end
+
+    // A filled line is kept until an operation has used it
+    if (issue_i) begin
+      fresh_d[issue_line_i] = 1'b0;
     end
     if (fill_bad) begin
       alloc_d[flight_line] = 1'b0;
@@ -254,6 +262,7 @@ module trm_atomic_lines
       alloc_d[alloc_line_i] = 1'b1;
       ready_d[alloc_line_i] = 1'b0;
       drain_d[alloc_line_i] = 1'b0;
+      fresh_d[alloc_line_i] = 1'b0;
     end
   end
 
@@ -263,11 +272,13 @@ module trm_atomic_lines
       ready_q <= '0;
       drain_q <= '0;
       fill_busy_q <= '0;
+      fresh_q <= '0;
     end else begin
       alloc_q <= alloc_d;
       ready_q <= ready_d;
       drain_q <= drain_d;
       fill_busy_q <= fill_busy_d;
+      fresh_q <= fresh_d;
     end
   end
 
@@ -314,7 +325,7 @@ module trm_atomic_lines
   logic                  victim_pick;
   logic [     LineW-1:0] victim_next;
 
-  assign evictable = ready_q & ~drain_q & ~fill_busy_q & idle;
+  assign evictable = ready_q & ~drain_q & ~fill_busy_q & ~fresh_q & idle;
   assign free = ~alloc_q;
 
   trm_atomic_lru #(

@@ -48,6 +48,12 @@ module trm_atomic_lock_writer
   logic rel_fire;
 
   logic order_ready;
+  logic [OrderCountW-1:0] order_write_q;
+  logic [OrderCountW-1:0] order_read_q;
+  logic [LockIdW-1:0] order_q[NumLocks];
+  logic [LockIdW-1:0] next_id;
+  logic [LockIdW-1:0] head_id_q;
+  logic [AddrW-1:BlockLsb] head_block_q;
   logic order_valid;
   logic [LockIdW-1:0] head_id;
   logic order_pop;
@@ -87,25 +93,50 @@ module trm_atomic_lock_writer
   assign rel_ready_o = clk_en_i && running_q;
   assign rel_fire = rel_valid_i && rel_ready_o;
 
-  // Grants follow request order
-  trm_fifo #(
-      .Width(LockIdW),
-      .Depth(NumLocks)
-  ) u_order (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (req_fire),
-      .in_ready_o (order_ready),
-      .in_data_i  (free_id),
-      .out_valid_o(order_valid),
-      .out_ready_i(order_pop),
-      .out_data_o (head_id),
-      .count_o    (order_count)
-  );
+  // Grants follow request order. The ring holds every lock number at most
+  // once, so it never fills, and a grant only moves its read pointer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_write_q <= '0;
+      order_read_q  <= '0;
+    end else begin
+      if (req_fire) begin
+        order_write_q <= order_write_q + 1'b1;
+      end
+      if (order_pop) begin
+        order_read_q <= order_read_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_fire) begin
+      order_q[order_write_q[LockIdW-1:0]] <= free_id;
+    end
+  end
+
+  assign order_valid = (order_write_q != order_read_q);
+  assign order_count = order_write_q - order_read_q;
+  assign order_ready = (order_count != OrderCountW'(NumLocks));
+
+  // Keep the head lock and its block in registers, so the line compare
+  // starts from a flop. The lock behind the head is loaded as the head goes.
+  assign next_id = order_q[LockIdW'(order_read_q+1'b1)];
+
+  always_ff @(posedge clk_i) begin
+    if (order_pop && order_count > OrderCountW'(1)) begin
+      head_id_q <= next_id;
+      head_block_q <= block_q[next_id];
+    end else if (req_fire && (!order_valid || (order_pop && order_count == OrderCountW'(1)))) begin
+      head_id_q <= free_id;
+      head_block_q <= req_i.block;
+    end
+  end
+
+  assign head_id = head_id_q;
 
   // Grant once no line of the block has anything outstanding
-  assign head_block = block_q[head_id];
+  assign head_block = head_block_q;
 
   always_comb begin
     for (int unsigned i = 0; i < NumLines; i++) begin
@@ -174,6 +205,9 @@ module trm_atomic_lock_writer
   `TRM_ASSERT(
       ReleaseOfGranted_A,
       rel_fire |-> (active_q[rel_id_i] && granted_q[rel_id_i] && !(gnt_valid_q && gnt_id_q == rel_id_i)))
+  `TRM_ASSERT(
+      HeadMatchesOrder_A,
+      order_valid |-> (head_id_q == order_q[order_read_q[LockIdW-1:0]] && head_block_q == block_q[head_id_q]))
   `TRM_ASSERT(GrantOfPending_A, grant |-> (active_q[head_id] && !granted_q[head_id]))
   `TRM_ASSERT(GrantedOnlyActive_A, (granted_q & ~active_q) == '0)
   `TRM_ASSERT(InvalidateOnlyIdleLines_A, (line_inval_o & line_busy_i) == '0)

@@ -42,11 +42,12 @@ package trm_atomic_pkg;
   typedef logic [LineAddrW-1:0] trm_ato_line_addr_t;
 
   // Why an operation waits
-  typedef enum logic [1:0] {
-    WAIT_ORDER = 2'd0,  // behind older operations on its line
-    WAIT_LINE  = 2'd1,  // behind a fill or a drain of a cache line
-    WAIT_LOCK  = 2'd2,  // behind an interlock lock
-    WAIT_FLUSH = 2'd3   // behind a software invalidation
+  typedef enum logic [2:0] {
+    WAIT_ORDER  = 3'd0,  // behind older operations on its line
+    WAIT_LINE   = 3'd1,  // behind a fill or a drain of a cache line
+    WAIT_LOCK   = 3'd2,  // behind an interlock lock
+    WAIT_FLUSH  = 3'd3,  // behind a software invalidation
+    WAIT_VICTIM = 3'd4   // for a line to allocate and room for its fill
   } trm_ato_wait_e;
 
   localparam int unsigned WaitIndexW = (LineW > LockW) ? LineW : LockW;
