@@ -17,6 +17,12 @@ module tb_trm_counter;
   // A walk adds at most this many cycles for every list node it passes
   localparam int unsigned WalkCyclesPerNode = 2;
 
+  // Cycles that a release run is given for each node, with room to spare
+  localparam int unsigned RunCyclesPerNode = 4;
+
+  // Cycles that the release input is held low while a release waits
+  localparam int unsigned ReleaseHoldCycles = 50;
+
   // Register offsets of a counter, as the specification lists them
   localparam logic [3:0] OffSuccessLo = 4'h0;
   localparam logic [3:0] OffSuccessHi = 4'h4;
@@ -86,9 +92,12 @@ module tb_trm_counter;
   // Test state
   // ---------------------------------------------------------------------------
 
+  // A post released at once may be reported only once its release is taken
   typedef struct {
     int unsigned       id;
     logic [QueueW-1:0] queue;
+    bit                at_once;
+    bit                released;
   } open_post_t;
 
   counter_model model;
@@ -293,24 +302,34 @@ module tb_trm_counter;
     post_kind_e  kind;
     int unsigned index;
     index = int'(cmd.cmd.counter.index);
+    model.command(cmd, kind);
     if (cmd.kind == CTR_CMD_POST) begin
       posts++;
-      posts_open.push_back('{id: cmd.cmd.local_addr[31:0], queue: cmd.queue});
+      posts_open.push_back('{id: cmd.cmd.local_addr[31:0], queue: cmd.queue,
+                           at_once: (kind == POST_AT_ONCE), released: 1'b0});
       accepted_at[cmd.cmd.local_addr[31:0]] = now;
     end else begin
       commands++;
       if (index < NumCounters) note_update(index);
     end
-    model.command(cmd, kind);
   endtask
 
+  // Match a report to the oldest post of its queue that may be reported
   task automatic take_post_done(logic [QueueW-1:0] queue);
     int found;
+    bit held;
     found = -1;
+    held  = 1'b0;
     foreach (posts_open[i]) begin
-      if (found < 0 && posts_open[i].queue == queue) found = i;
+      if (posts_open[i].queue == queue && posts_open[i].at_once && !posts_open[i].released) begin
+        held = 1'b1;
+      end else if (found < 0 && posts_open[i].queue == queue) begin
+        found = i;
+      end
     end
-    if (found < 0) begin
+    if (found < 0 && held) begin
+      fail($sformatf("post done for queue %0d before the release of its post was taken", queue));
+    end else if (found < 0) begin
       fail($sformatf("post done for queue %0d with no post open", queue));
     end else begin
       done_at[posts_open[found].id] = now;
@@ -322,6 +341,9 @@ module tb_trm_counter;
     string problem;
     problem = model.take_release(command);
     if (problem != "") fail(problem);
+    foreach (posts_open[i]) begin
+      if (posts_open[i].id == command.cmd.local_addr[31:0]) posts_open[i].released = 1'b1;
+    end
     released_at[command.cmd.local_addr[31:0]] = now;
     if (first_release_at == 0) first_release_at = now;
   endtask
@@ -368,14 +390,14 @@ module tb_trm_counter;
         end
       end
 
-      // Every post is reported once, and every release is owed
-      if (post_done_valid_o && post_done_ready_i) begin
-        last_progress = now;
-        take_post_done(post_done_queue_o);
-      end
+      // Every release is owed, and every post is reported once
       if (release_valid_o && release_ready_i) begin
         last_progress = now;
         take_release(release_o);
+      end
+      if (post_done_valid_o && post_done_ready_i) begin
+        last_progress = now;
+        take_post_done(post_done_queue_o);
       end
       if (err_o !== '0) fail("unexpected error report");
 
@@ -912,6 +934,63 @@ module tb_trm_counter;
     settle("after posts during a run");
   endtask
 
+  // A post released at once is reported only when the front end takes its
+  // release, while a listed post of another queue is reported meanwhile
+  task automatic case_answer();
+    int unsigned index;
+    int unsigned other;
+    int unsigned at_once_id;
+    int unsigned listed_id;
+    int unsigned waited;
+    index = used_counter[10];
+    other = used_counter[11];
+    release_rate = 100;
+    post_ready_rate = 100;
+    set_to(index, 64'd100);
+    set_to(other, 64'd0);
+    settle("before holding the release");
+
+    // Hold the release input low from here on
+    holding_releases = 1'b1;
+    release_rate = 0;
+    repeat (2) @(negedge clk_i);
+    at_once_id = post_on_queue(index, 64'd50, QueueW'(2));
+    listed_id  = post_on_queue(other, 64'd1000, QueueW'(3));
+    settle_scripts();
+    waited = 0;
+    while (!release_valid_o && waited < ReleaseLatency) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (!release_valid_o) fail("the post released at once was not offered");
+    for (int unsigned cycle = 0; cycle < ReleaseHoldCycles; cycle++) begin
+      @(negedge clk_i);
+      if (release_ready_i) fail("the release input was not held low");
+      if (done_at.exists(at_once_id)) begin
+        fail($sformatf(
+             "a post released at once was reported after %0d cycles of a held release", cycle));
+        break;
+      end
+    end
+    if (!done_at.exists(listed_id)) fail("a listed post was not reported while a release was held");
+    if (released_at.exists(at_once_id)) fail("a release was taken while the input was held low");
+
+    // Take the release, then the report follows
+    holding_releases = 1'b0;
+    release_rate = 100;
+    settle("after the held release");
+    if (!released_at.exists(at_once_id) || !done_at.exists(at_once_id)) begin
+      fail("the held post was not released and reported");
+    end else if (done_at[at_once_id] < released_at[at_once_id]) begin
+      fail("the held post was reported before its release was taken");
+    end else begin
+      $display("%s: release held %0d cycles, reported %0d cycles after it was taken", testname,
+               ReleaseHoldCycles, done_at[at_once_id] - released_at[at_once_id]);
+    end
+    add_to(other, 64'd1000);
+    settle("after releasing the listed post");
+  endtask
+
   // A post waits for a free slot while updates go on
   task automatic case_exhaust();
     int unsigned taken;
@@ -960,7 +1039,9 @@ module tb_trm_counter;
     flush_lists();
   endtask
 
-  // Every slot waits in the release queue while the front end holds off
+  // Every slot waits in the release queue while the front end holds off. The
+  // posts are listed first and made due together, because a post released at
+  // once keeps its report credit until its release is taken.
   task automatic case_backpressure();
     int unsigned start;
     int unsigned taken;
@@ -970,9 +1051,12 @@ module tb_trm_counter;
     holding_releases = 1'b1;
     release_rate = 0;
     for (int unsigned i = 0; i < NumTriggered; i++) begin
-      void'(post_to(used_counter[i%UsedCounters], 64'd0));
+      void'(post_to(used_counter[i%UsedCounters], 64'd1));
     end
     settle_posts();
+    for (int unsigned i = 0; i < UsedCounters; i++) add_to(used_counter[i], 64'd1);
+    settle_scripts();
+    repeat (RunCyclesPerNode * NumTriggered) @(negedge clk_i);
     if (model.owed_total_count() != NumTriggered) fail("the slots are not all owed");
     if (!release_valid_o) fail("no release offered");
     $display("%s: %0d releases outstanding", testname, model.owed_total_count());
@@ -1106,6 +1190,8 @@ module tb_trm_counter;
     case_add_set();
     $display("%s: passed thresholds", testname);
     case_passed();
+    $display("%s: post released at once with the release input held", testname);
+    case_answer();
     $display("%s: slot exhaustion", testname);
     case_exhaust();
     $display("%s: every slot in the release queue", testname);

@@ -200,8 +200,20 @@ module trm_counter
   logic [QueueW-1:0] post_done_push_queue;
   logic post_done_in_ready;
   logic post_valid;
-  logic post_done_pop;
+  logic [QueueW-1:0] post_queue;
+  logic post_pop;
   logic [PostCountW-1:0] post_count;
+  logic answer_push;
+  logic [QueueW-1:0] answer_push_queue;
+  logic answer_in_ready;
+  logic answer_valid;
+  logic [QueueW-1:0] answer_queue;
+  logic answer_pop;
+  logic [PostCountW-1:0] answer_count;
+  logic report_hold_q;
+  logic report_answer_q;
+  logic report_answer;
+  logic post_done_pop;
   logic release_valid;
   logic release_active;
 
@@ -676,15 +688,16 @@ module trm_counter
       .release_valid_o (release_valid),
       .release_ready_i (release_ready_i && clk_en_i),
       .release_o       (release_o),
+      .answer_valid_o  (answer_push),
+      .answer_queue_o  (answer_push_queue),
       .active_o        (release_active)
   );
 
   assign release_valid_o = release_valid && clk_en_i;
 
-  // Report stored and released posts, from the pipeline first
+  // Report stored posts, from the pipeline first
   assign post_done_push = list_post_done || engine_post_done_valid;
   assign post_done_push_queue = list_post_done ? list_post_done_queue : engine_post_done_queue;
-  assign post_done_pop = post_done_valid_o && post_done_ready_i;
 
   trm_fifo #(
       .Width(QueueW),
@@ -697,24 +710,62 @@ module trm_counter
       .in_ready_o (post_done_in_ready),
       .in_data_i  (post_done_push_queue),
       .out_valid_o(post_valid),
-      .out_ready_i(post_done_pop),
-      .out_data_o (post_done_queue_o),
+      .out_ready_i(post_pop),
+      .out_data_o (post_queue),
       .count_o    (post_count)
   );
 
-  assign post_done_valid_o = post_valid && clk_en_i;
+  // Report posts released at once as the front end takes their releases
+  trm_fifo #(
+      .Width(QueueW),
+      .Depth(PostCredits)
+  ) u_answer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (answer_push),
+      .in_ready_o (answer_in_ready),
+      .in_data_i  (answer_push_queue),
+      .out_valid_o(answer_valid),
+      .out_ready_i(answer_pop),
+      .out_data_o (answer_queue),
+      .count_o    (answer_count)
+  );
+
+  // Merge the two reports, keeping the choice while the front end holds off
+  assign report_answer = report_hold_q ? report_answer_q : answer_valid;
+  assign post_done_valid_o = (report_answer ? answer_valid : post_valid) && clk_en_i;
+  assign post_done_queue_o = report_answer ? answer_queue : post_queue;
+  assign post_done_pop = post_done_valid_o && post_done_ready_i;
+  assign post_pop = post_done_pop && !report_answer;
+  assign answer_pop = post_done_pop && report_answer;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_hold_q   <= 1'b0;
+      report_answer_q <= 1'b0;
+    end else begin
+      report_hold_q   <= post_done_valid_o && !post_done_ready_i;
+      report_answer_q <= report_answer;
+    end
+  end
+
   assign err_o = '0;
 
   assign idle_o = !reg_pending_q && !rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q
-                  && !last_valid_q && !post_valid && !list_active && !engine_active
-                  && !release_active;
+                  && !last_valid_q && !post_valid && !answer_valid && !list_active
+                  && !engine_active && !release_active;
 
   // Checks
   `TRM_ASSERT(CounterFieldFits_A, CounterIndexW >= CounterW)
   `TRM_ASSERT(RegResponseOneCycle_A, rsp_valid_q |=> !rsp_valid_q)
   `TRM_ASSERT(PostCountMatches_A, post_valid == (post_count != '0))
+  `TRM_ASSERT(AnswerCountMatches_A, answer_valid == (answer_count != '0))
   `TRM_ASSERT(PostReportRoom_A, post_done_push |-> post_done_in_ready)
-  `TRM_ASSERT(PostCreditsCoverReports_A, post_count <= post_open_q)
+  `TRM_ASSERT(AnswerRoom_A, answer_push |-> answer_in_ready)
+  `TRM_ASSERT(
+      PostCreditsCoverReports_A,
+      (PostCountW + 1)'(post_count) + (PostCountW + 1)'(answer_count) <= (PostCountW + 1)'(post_open_q))
   `TRM_ASSERT(PostIssueHasSlot_A, issue_post |-> alloc_valid)
   `TRM_ASSERT(PostCheckedAhead_A, issue_post |-> post_seen_q && (post_index_q == post_index))
   `TRM_ASSERT(IdleWithNothingOpen_A, idle_o |-> (post_open_q == '0))

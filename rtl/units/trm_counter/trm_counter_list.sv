@@ -295,9 +295,10 @@ module trm_counter_list
         // The counter is idle, and its due flag may be left from before a reset
         list_d.due = 1'b0;
         if (s3_compare_q.reached && (!s3_listed || !s3_compare_q.head_reached)) begin
-          // Release at once: nothing listed is due
-          release_d   = 1'b1;
-          post_done_d = 1'b1;
+          // Release at once: nothing listed is due. The post is reported only
+          // when the front end takes the release, so that a fence behind it
+          // cannot pass it on the way.
+          release_d = 1'b1;
         end else if (!s3_listed) begin
           // Start the list
           write_d = 1'b1;
@@ -462,6 +463,7 @@ module trm_counter_list
   `TRM_ASSERT(EngineOnBusyCounter_A, s3_engine |-> s3_busy)
   `TRM_ASSERT(StartOnDueList_A,
               s3_valid_q && (s3_q.kind == ACCESS_START) |-> s3_listed && s3_list.due && head_due)
+  `TRM_ASSERT(ReleaseAnsweredLater_A, release_o |-> !post_done_o)
   `TRM_ASSERT(DueOnlyWhileBusy_A, s4_valid_q && s4_write_q && s4_list_q.due |-> s4_busy_q)
   `TRM_ASSERT(OneLastStageAction_A, s4_valid_q |-> $onehot0({s4_run_q, s4_walk_q, s4_release_q,
                                                              s4_start_q, s4_raise_q}))

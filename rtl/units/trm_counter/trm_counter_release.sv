@@ -20,7 +20,8 @@ module trm_counter_release
     input trm_release_t store_data_i,
 
     // Released slots. The pipeline's push always goes, and the engine's only
-    // in cycles without one.
+    // in cycles without one. The pipeline releases only posts released at
+    // once, and each of those is answered when the front end takes it.
     input logic  pipeline_valid_i,
     input slot_t pipeline_slot_i,
     input logic  engine_valid_i,
@@ -30,6 +31,10 @@ module trm_counter_release
     output logic         release_valid_o,
     input  logic         release_ready_i,
     output trm_release_t release_o,
+
+    // Posts answered by the release just taken
+    output logic              answer_valid_o,
+    output logic [QueueW-1:0] answer_queue_o,
 
     output logic active_o
 );
@@ -41,6 +46,12 @@ module trm_counter_release
   localparam logic [FreshW-1:0] AllFresh = FreshW'(NumTriggered);
 
   typedef struct packed {
+    logic  answer;
+    slot_t slot;
+  } entry_t;
+
+  typedef struct packed {
+    logic         answer;
     slot_t        slot;
     trm_release_t command;
   } out_t;
@@ -55,14 +66,14 @@ module trm_counter_release
 
   // Release queue and read
   logic queue_push;
-  slot_t queue_push_slot;
+  entry_t queue_push_entry;
   logic queue_ready;
   logic queue_valid;
-  slot_t queue_slot;
+  entry_t queue_entry;
   logic [QueueCountW-1:0] queue_count;
   logic read;
   logic read_q;
-  slot_t read_slot_q;
+  entry_t read_entry_q;
   trm_release_t command_rdata;
   logic [OutCountW:0] occupancy;
 
@@ -120,16 +131,17 @@ module trm_counter_release
       .waddr_i(store_slot_i),
       .wdata_i(store_data_i),
       .re_i   (read),
-      .raddr_i(queue_slot),
+      .raddr_i(queue_entry.slot),
       .rdata_o(command_rdata)
   );
 
   // The queue holds every slot at most once, so it never fills
   assign queue_push = pipeline_valid_i || engine_valid_i;
-  assign queue_push_slot = pipeline_valid_i ? pipeline_slot_i : engine_slot_i;
+  assign queue_push_entry.answer = pipeline_valid_i;
+  assign queue_push_entry.slot = pipeline_valid_i ? pipeline_slot_i : engine_slot_i;
 
   trm_fifo_ram #(
-      .Width(TrigSlotW),
+      .Width($bits(entry_t)),
       .Depth(NumTriggered)
   ) u_queue (
       .clk_i      (clk_i),
@@ -137,10 +149,10 @@ module trm_counter_release
       .flush_i    (1'b0),
       .in_valid_i (queue_push),
       .in_ready_o (queue_ready),
-      .in_data_i  (queue_push_slot),
+      .in_data_i  (queue_push_entry),
       .out_valid_o(queue_valid),
       .out_ready_i(read),
-      .out_data_o (queue_slot),
+      .out_data_o (queue_entry),
       .count_o    (queue_count)
   );
 
@@ -160,7 +172,7 @@ module trm_counter_release
 
   always_ff @(posedge clk_i) begin
     if (read) begin
-      read_slot_q <= queue_slot;
+      read_entry_q <= queue_entry;
     end
   end
 
@@ -168,7 +180,11 @@ module trm_counter_release
   // Output
   // ---------------------------------------------------------------------------
 
-  assign out_in = '{slot: read_slot_q, command: command_rdata};
+  assign out_in = '{
+          answer: read_entry_q.answer,
+          slot: read_entry_q.slot,
+          command: command_rdata
+      };
 
   trm_fifo #(
       .Width($bits(out_t)),
@@ -190,6 +206,9 @@ module trm_counter_release
   assign release_valid_o = out_valid;
   assign release_o = out_data.command;
 
+  assign answer_valid_o = out_pop && out_data.answer;
+  assign answer_queue_o = out_data.command.queue;
+
   assign active_o = queue_valid || read_q || out_valid;
 
   // Checks
@@ -205,7 +224,7 @@ module trm_counter_release
     end else begin
       if (alloc_take_i) in_use_q[alloc_slot_o] <= 1'b1;
       if (out_pop) in_use_q[out_data.slot] <= 1'b0;
-      if (queue_push) queued_q[queue_push_slot] <= 1'b1;
+      if (queue_push) queued_q[queue_push_entry.slot] <= 1'b1;
       if (out_pop) queued_q[out_data.slot] <= 1'b0;
     end
   end
@@ -214,7 +233,7 @@ module trm_counter_release
   `TRM_ASSERT(AllocOnlyFree_A, alloc_take_i |-> alloc_valid_o && !in_use_q[alloc_slot_o])
   `TRM_ASSERT(StoreOnlyInUse_A, store_i |-> in_use_q[store_slot_i])
   `TRM_ASSERT(ReleaseOnlyInUse_A,
-              queue_push |-> in_use_q[queue_push_slot] && !queued_q[queue_push_slot])
+              queue_push |-> in_use_q[queue_push_entry.slot] && !queued_q[queue_push_entry.slot])
   `TRM_ASSERT(OneReleasePush_A, !(pipeline_valid_i && engine_valid_i))
   `TRM_ASSERT(QueueRoom_A, queue_push |-> queue_ready)
   `TRM_ASSERT(RecycleRoom_A, out_pop |-> recycle_ready)
