@@ -136,6 +136,8 @@ module trm_frontend_tb;
   entry_t entries[longint];
   host_read_t host_reads[$];
   trm_release_t releases_sent[$];
+  trm_release_t release_script[$];
+  longint release_script_at[$];
   int errors_expected[$];
   longint post_due[$];
   int post_queue[$];
@@ -828,7 +830,13 @@ module trm_frontend_tb;
     if (!rst_n) begin
       release_valid <= 1'b0;
     end else if (!release_valid || release_taken) begin
-      if ($urandom_range(99) < release_pct) begin
+      if (release_script.size() != 0) begin
+        release_valid <= (release_script_at[0] <= cycle);
+        if (release_script_at[0] <= cycle) begin
+          release_op <= release_script.pop_front();
+          void'(release_script_at.pop_front());
+        end
+      end else if ($urandom_range(99) < release_pct) begin
         release_valid <= 1'b1;
         release_op.cmd <= random_wide();
         release_op.queue <= QueueW'($urandom());
@@ -1096,6 +1104,151 @@ module trm_frontend_tb;
     wait_quiet("fence");
   endtask
 
+  // Watch one queue's released operation, fence and put on the op stream, and
+  // note at the release handshake whether the fence was still buffered and
+  // became ready to issue in that very cycle
+  int probe_queue = -1;
+  logic [511:0] probe_release_cmd;
+  longint probe_fence_index;
+  longint probe_put_index;
+  int probe_release_order;
+  int probe_fence_order;
+  int probe_put_order;
+  bit probe_taken;
+  bit probe_fence_buffered;
+  bit probe_fence_became_ready;
+  bit probe_ready_before;
+  int unsigned probe_op_order = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && clk_en && probe_queue >= 0) begin
+      if (release_valid && release_ready && release_op.queue == QueueW'(probe_queue)) begin
+        probe_taken = 1'b1;
+        probe_fence_buffered = (u_dut.u_issue.issuable_q[probe_queue] == 2);
+        probe_fence_became_ready = u_dut.u_issue.cmd_ready[probe_queue] && !probe_ready_before;
+      end
+      probe_ready_before = u_dut.u_issue.cmd_ready[probe_queue];
+      if (op_valid && op_ready) begin
+        probe_op_order++;
+        if (int'(op.queue) == probe_queue && op.released && op.cmd === probe_release_cmd) begin
+          probe_release_order = probe_op_order;
+        end else if (int'(op.queue) == probe_queue && !op.released) begin
+          if (op.ring_index == 16'(probe_fence_index)) begin
+            probe_fence_order = probe_op_order;
+          end
+          if (op.ring_index == 16'(probe_put_index)) begin
+            probe_put_order = probe_op_order;
+          end
+        end
+      end
+    end
+  end
+
+  // A triggered put T to node B is posted, a fence and a put P to B follow,
+  // and the release of T is taken from two cycles before to three cycles
+  // after the post's report. A release taken while the fence is still
+  // buffered must leave on the op stream ahead of it.
+  task automatic test_release_fence();
+    int queue;
+    int hits;
+    logic [15:0] node;
+    logic [511:0] c;
+    longint base;
+    trm_release_t release_t;
+    string note;
+    $display("[%0d] release and fence of one queue in the same cycle", cycle);
+    release_pct = 0;
+    wait_quiet("before the release and fence race");
+    do queue = random_queue(); while (q_enabled[queue]);
+    enable_queue(queue, 6);
+    node = 16'($urandom());
+    hits = 0;
+
+    // Keep the outputs open and report at once, so that only the offset
+    // moves the handshakes
+    op_ready_pct = 100;
+    ctr_ready_pct = 100;
+    post_delay_max = 0;
+    for (int offset = -2; offset <= 3; offset++) begin
+      q_hold_posts[queue] = 1'b1;
+
+      // Triggered put T, fence, put P, all to node B
+      c = '0;
+      c[7:0] = 8'h01;
+      c[9] = 1'b1;
+      c[31:16] = node;
+      c[63:32] = 64;
+      ring_mem[key(queue, q_producer[queue]%(1<<q_size[queue]))] = c;
+      c = '0;
+      c[7:0] = 8'h06;
+      ring_mem[key(queue, (q_producer[queue]+1)%(1<<q_size[queue]))] = c;
+      c = '0;
+      c[7:0] = 8'h01;
+      c[31:16] = node;
+      c[63:32] = 128;
+      ring_mem[key(queue, (q_producer[queue]+2)%(1<<q_size[queue]))] = c;
+      probe_fence_index = q_producer[queue] + 1;
+      probe_put_index = q_producer[queue] + 2;
+      probe_release_order = -1;
+      probe_fence_order = -1;
+      probe_put_order = -1;
+      probe_taken = 1'b0;
+      probe_fence_buffered = 1'b0;
+      probe_fence_became_ready = 1'b0;
+      release_t.cmd = random_wide();
+      release_t.cmd[31:16] = node;
+      release_t.queue = QueueW'(queue);
+      release_t.ring_index = RingIndexW'(q_producer[queue]);
+      probe_release_cmd = release_t.cmd;
+      probe_queue = queue;
+      q_producer[queue] += 3;
+      reg_write(WIN_DOORBELL, 20'(queue << 12), 32'(q_producer[queue] & 16'hffff));
+
+      // Let the fence wait behind the open post
+      base = cycle;
+      while (q_posts_open[queue] == 0) begin
+        @(negedge clk);
+        if (cycle - base > 500) fail("the triggered put was not posted");
+      end
+      repeat (20) @(negedge clk);
+      if (probe_fence_order >= 0) fail("the fence left with its post open");
+
+      // Report the post, and offer the release the given number of cycles
+      // away from the report's handshake
+      @(posedge clk);
+      #1;
+      base = cycle;
+      release_script.push_back(release_t);
+      release_script_at.push_back(base + 2 + offset);
+      repeat (2) @(posedge clk);
+      #1;
+      q_hold_posts[queue] = 1'b0;
+      while (probe_put_order < 0 || probe_release_order < 0) begin
+        @(negedge clk);
+        if (cycle - base > 500) fail("the release, fence and put did not all leave");
+      end
+      note = "";
+      if (probe_fence_buffered) note = {note, ", fence buffered at the release"};
+      if (probe_fence_became_ready) note = {note, " and ready in that cycle"};
+      $display(
+          "[%0d] release %0d cycles from the report: op order release %0d, fence %0d, put %0d%s",
+          cycle, offset, probe_release_order, probe_fence_order, probe_put_order, note);
+      if (!probe_taken) fail("the release was not seen taken");
+      if (probe_fence_order < 0) fail("the fence did not leave");
+      if (probe_fence_buffered && probe_release_order > probe_fence_order) begin
+        fail($sformatf("a release taken %0d cycles from the report left after the fence", offset));
+      end
+      if (probe_fence_buffered && probe_fence_became_ready) hits++;
+    end
+    probe_queue = -1;
+    op_ready_pct = 80;
+    ctr_ready_pct = 80;
+    post_delay_max = 30;
+    if (hits == 0) fail("no release was taken in the cycle the fence became ready");
+    wait_quiet("release and fence");
+    release_pct = 5;
+  endtask
+
   // Fetch errors stop a queue until it is disabled and enabled again
   task automatic test_errors(int queues);
     int chosen[$];
@@ -1302,6 +1455,7 @@ module trm_frontend_tb;
     release_pct = 5;
     test_traffic(traffic_queues, 300, "traffic");
     test_fence_cap();
+    test_release_fence();
     fork
       test_clock_gate();
       begin

@@ -459,6 +459,33 @@ module trm_frontend_issue
   // Assertions
   // ---------------------------------------------------------------------------
 
+  // A release taken before a fence or quiet of its queue is chosen must reach
+  // the op FIFO ahead of it, so only a release taken since may still be in
+  // stage B when the fence is pushed
+`ifndef SYNTHESIS
+  logic [1:0] releases_open_q[NumQueues];
+  logic c_fence_q;
+  logic c_fence_push;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_fence_q <= 1'b0;
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        releases_open_q[queue] <= '0;
+      end
+    end else begin
+      c_fence_q <= b_pop && slot_fence_q[b_slot];
+      for (int queue = 0; queue < NumQueues; queue++) begin
+        releases_open_q[queue] <= releases_open_q[queue] +
+            2'(take_release && (release_i.queue == QueueW'(queue))) -
+            2'(c_valid_q && (c_type_q == ISSUE_RELEASE) && (c_release_q.queue == QueueW'(queue)));
+      end
+    end
+  end
+
+  assign c_fence_push = c_valid_q && (c_type_q == ISSUE_CMD) && c_fence_q && op_push;
+`endif
+
   `TRM_ASSERT_STABLE_VALID(OpHeld_A, op_valid_o, op_ready_i, op_o)
   `TRM_ASSERT_STABLE_VALID(CtrCmdHeld_A, ctr_cmd_valid_o, ctr_cmd_ready_i, ctr_cmd_o)
   `TRM_ASSERT(OpFifoNoOverflow_A, op_push |-> op_in_ready)
@@ -472,6 +499,9 @@ module trm_frontend_issue
       (post_done_valid_i && clk_en_i) |-> (posts_q[post_done_queue_i] != '0) || b_post && (b_queue_q == post_done_queue_i))
   `TRM_ASSERT(EventNotWithCommand_A, event_take_o |-> !cmd_ready[grant_queue])
   `TRM_ASSERT(OneIssuePerCycle_A, !(take_release && take_queue))
+  `TRM_ASSERT(
+      ReleaseAheadOfFence_A,
+      c_fence_push |-> (releases_open_q[c_queue_q] == 2'(b_valid_q && (b_type_q == ISSUE_RELEASE) && (b_queue_q == c_queue_q))))
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(LinkedInRange_A, linked_q[queue] <= CmdCountW'(CmdPerQueue))
     `TRM_ASSERT(IssuableWithinLinked_A, issuable_q[queue] <= linked_q[queue])
