@@ -27,8 +27,9 @@ Features not complete
   waiting queue, every queue stalls until a fence clears. The plan has a
   blocked queue replay its operations from the front end, which needs a path
   from the ordering unit back to the front end that the top does not have yet.
-* A fence or quiet cannot see a released triggered operation that is still on
-  its way from the counter unit to the ordering unit.
+* A post released at once holds one of eight report credits until the front
+  end takes its release, so with a long release backlog a ninth such post
+  stalls the counter command path and any counter add or set behind it.
 
 Test weaknesses
 ---------------

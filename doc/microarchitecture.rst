@@ -86,7 +86,8 @@ Unit streams
    * - ``post_done``
      - counter unit, front end
      - queue number
-     - One per post, once it is stored in a list or released.
+     - One per post, once it is stored in a list, or, for a post released at
+       once, when the front end takes its release.
    * - ``release``
      - counter unit, front end
      - ``trm_release_t``
