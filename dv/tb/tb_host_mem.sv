@@ -47,6 +47,7 @@ module tb_host_mem
     bit [AxiIdW-1:0] id;
     addr_t           addr;
     int unsigned     beats;
+    longint unsigned issued;
   } burst_t;
 
   typedef struct {
@@ -54,6 +55,7 @@ module tb_host_mem
     addr_t           addr;
     int unsigned     beats;
     longint unsigned due;
+    longint unsigned issued;
     axi_resp_t       resp;
     line_t           data[MaxBurstBeats];
     strobe_t         strobe[MaxBurstBeats];
@@ -66,6 +68,7 @@ module tb_host_mem
     int unsigned     beats;
     int unsigned     sent;
     longint unsigned due;
+    int              record;
   } read_t;
 
   burst_t address_queue[$];
@@ -79,6 +82,7 @@ module tb_host_mem
   longint unsigned last_read_due[bit [AxiIdW-1:0]];
   int unsigned read_serial;
   int active_read;
+  int answer_records[$];
   bit response_busy;
   bit read_beat_busy;
 
@@ -154,9 +158,11 @@ module tb_host_mem
                  burst.beats
                  ));
       end
+      due += host_memory[Engine].extra_latency(burst.addr, burst.beats * LineBytes, 1'b1);
       write.id = burst.id;
       write.addr = burst.addr;
       write.beats = burst.beats;
+      write.issued = burst.issued;
       write.resp = AxiOkay;
       for (int unsigned k = 0; k < beats; k++) begin
         line_t data = data_queue.pop_front();
@@ -181,10 +187,12 @@ module tb_host_mem
 
   // A write lands when its response is offered, and a faulting burst writes nothing
   function automatic void land(const ref write_t write);
+    answer_records.delete();
     if (write.resp != AxiOkay) return;
     for (int unsigned k = 0; k < write.beats; k++) begin
       host_memory[Engine].write_line(write.addr + k * LineBytes, write.data[k], write.strobe[k]);
-      host_memory[Engine].record_landing(write.addr + k * LineBytes, write.strobe[k], cycle);
+      answer_records.push_back(host_memory[Engine].record_landing(
+                               write.addr + k * LineBytes, write.strobe[k], cycle, write.issued));
     end
   endfunction
 
@@ -202,7 +210,8 @@ module tb_host_mem
       last_write_due.delete();
       last_read_due.delete();
       active_read = -1;
-      response_busy = 1'b0;
+      answer_records.delete();
+      response_busy  = 1'b0;
       read_beat_busy = 1'b0;
       awready_o <= 1'b0;
       wready_o <= 1'b0;
@@ -223,6 +232,7 @@ module tb_host_mem
         burst.id = awid_i;
         burst.addr = awaddr_i;
         burst.beats = int'(awlen_i) + 1;
+        burst.issued = cycle;
         address_queue.push_back(burst);
         host_write_bursts[Engine]++;
         note_progress();
@@ -263,6 +273,8 @@ module tb_host_mem
       // Write response, one ID's responses in issue order
       if (bvalid_o && bready_i) begin
         if (bresp_o != AxiOkay) host_write_error_bursts[Engine]++;
+        foreach (answer_records[k]) host_memory[Engine].record_answer(answer_records[k], cycle);
+        answer_records.delete();
         response_busy = 1'b0;
       end
       if (!response_busy && chance(knobs.b_valid_percent)) begin
@@ -288,6 +300,7 @@ module tb_host_mem
             knobs.read_latency_min, knobs.read_latency_max
         );
         check_burst("AR", arid_i, araddr_i, arlen_i, arsize_i, arburst_i);
+        due += host_memory[Engine].extra_latency(araddr_i, (int'(arlen_i) + 1) * LineBytes, 1'b0);
         if (last_read_due.exists(arid_i) && last_read_due[arid_i] > due) begin
           due = last_read_due[arid_i];
         end
@@ -298,6 +311,7 @@ module tb_host_mem
         read.beats = int'(arlen_i) + 1;
         read.sent = 0;
         read.due = due;
+        read.record = host_memory[Engine].record_read(araddr_i, read.beats, cycle);
         reads.push_back(read);
         host_read_bursts[Engine]++;
         note_progress();
@@ -310,6 +324,7 @@ module tb_host_mem
         read_beat_busy = 1'b0;
         reads[index].sent++;
         if (reads[index].sent == reads[index].beats) begin
+          host_memory[Engine].record_read_return(reads[index].record, cycle);
           reads.delete(index);
           active_read = -1;
         end else if (chance(knobs.read_interleave_percent)) begin

@@ -8,7 +8,9 @@ class tb_memory;
   strobe_t unknown[addr_t];
 
   tb_error_range_t error_ranges[$];
+  tb_slow_range_t slow_ranges[$];
   tb_landing_t landings[$];
+  tb_read_record_t reads[$];
 
   function new(string name);
     this.name = name;
@@ -117,16 +119,104 @@ class tb_memory;
     return AxiOkay;
   endfunction
 
-  // Write landings, for the fence order check
-  function automatic void record_landing(addr_t addr, strobe_t strobe, longint unsigned when);
+  // Ranges with extra latency, drawn per burst
+  function automatic void add_slow(addr_t base, addr_t count, int unsigned read_extra_min,
+                                   int unsigned read_extra_max, int unsigned write_extra_min,
+                                   int unsigned write_extra_max);
+    tb_slow_range_t range;
+    range.base = base;
+    range.limit = base + count;
+    range.read_extra_min = read_extra_min;
+    range.read_extra_max = read_extra_max;
+    range.write_extra_min = write_extra_min;
+    range.write_extra_max = write_extra_max;
+    slow_ranges.push_back(range);
+  endfunction
+
+  function automatic int unsigned extra_latency(addr_t addr, addr_t count, bit write);
+    int unsigned extra = 0;
+    foreach (slow_ranges[k]) begin
+      if (addr < slow_ranges[k].limit && slow_ranges[k].base < addr + count) begin
+        int unsigned drawn = write ? random_range(
+            slow_ranges[k].write_extra_min, slow_ranges[k].write_extra_max
+        ) : random_range(
+            slow_ranges[k].read_extra_min, slow_ranges[k].read_extra_max
+        );
+        if (drawn > extra) extra = drawn;
+      end
+    end
+    return extra;
+  endfunction
+
+  // Write landings, for the fence order check; returns the index of the record
+  function automatic int record_landing(addr_t addr, strobe_t strobe, longint unsigned when,
+                                        longint unsigned issued = 0);
     tb_landing_t landing;
     if (strobe == '0) begin
-      return;
+      return -1;
     end
-    landing.line   = addr >> LineShift;
+    landing.line = addr >> LineShift;
     landing.strobe = strobe;
-    landing.cycle  = when;
+    landing.cycle = when;
+    landing.issued = issued;
+    landing.answered = 0;
     landings.push_back(landing);
+    return landings.size() - 1;
+  endfunction
+
+  function automatic void record_answer(int index, longint unsigned when);
+    if (index >= 0 && index < landings.size()) landings[index].answered = when;
+  endfunction
+
+  // Issue of the first and answer of the last write that landed in the byte range
+  function automatic bit landing_handshakes(
+      addr_t addr, addr_t count, output longint unsigned first_issued,
+      output longint unsigned last_answered, output bit all_answered);
+    bit found = 1'b0;
+    addr_t first_line = addr >> LineShift;
+    addr_t last_line = (addr + count - 1) >> LineShift;
+    first_issued  = '1;
+    last_answered = 0;
+    all_answered  = 1'b1;
+    foreach (landings[k]) begin
+      if (landings[k].line >= first_line && landings[k].line <= last_line &&
+          (landings[k].strobe & range_strobe(
+              landings[k].line, addr, count
+          )) != '0) begin
+        found = 1'b1;
+        if (landings[k].issued < first_issued) first_issued = landings[k].issued;
+        if (landings[k].answered == 0) all_answered = 1'b0;
+        if (landings[k].answered > last_answered) last_answered = landings[k].answered;
+      end
+    end
+    return found;
+  endfunction
+
+  // Host reads, for tests that race a read against other traffic
+  function automatic int record_read(addr_t addr, int unsigned beats, longint unsigned when);
+    tb_read_record_t read;
+    read.addr = addr;
+    read.beats = beats;
+    read.accepted = when;
+    read.returned = 0;
+    reads.push_back(read);
+    return reads.size() - 1;
+  endfunction
+
+  function automatic void record_read_return(int index, longint unsigned when);
+    if (index >= 0 && index < reads.size()) reads[index].returned = when;
+  endfunction
+
+  // Latest read that covers a line, or -1
+  function automatic int last_read_of(addr_t addr);
+    addr_t line = addr >> LineShift;
+    for (int k = reads.size() - 1; k >= 0; k--) begin
+      if (line >= (reads[k].addr >> LineShift) &&
+          line < (reads[k].addr >> LineShift) + reads[k].beats) begin
+        return k;
+      end
+    end
+    return -1;
   endfunction
 
   // First and last landing of any write to the byte range

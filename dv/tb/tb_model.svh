@@ -29,6 +29,10 @@ class tb_op;
   addr_t check_addr[$];
   addr_t check_count[$];
 
+  // Signal word of a put with signal, while the model expects it written
+  bit signal_pending;
+  addr_t signal_addr;
+
   // Atomic word and fetched value
   addr_t atomic_addr;
   longint unsigned fetched;
@@ -351,11 +355,41 @@ class tb_model;
     addr_t offset = 0;
     addr_t remaining = op.cmd.length;
     bit inline_data = (op.cmd.opcode == OP_PUT_INLINE);
+    bit with_signal = (op.cmd.opcode == OP_PUT_SIGNAL);
+    bit failed = 1'b0;
     if (destination_failed(op)) return;
     while (remaining > 0) begin
       addr_t count = PageBytes - (remote % PageBytes);
       trm_status_e status;
       if (count > remaining) count = remaining;
+
+      // Check the signal word with the last segment of a put with signal
+      if (with_signal && count == remaining) begin
+        status = signal_status(op);
+        if (status != ST_OK) begin
+          op.allow(status);
+          failed = 1'b1;
+        end
+      end
+
+      // Leave the last segment open when the put failed, because it may be held back
+      if (with_signal && count == remaining && failed) begin
+        for (addr_t k = 0; k < count; k++) begin
+          if (host_memory[op.target].access_error(
+                  (remote + k) & ~addr_t'(LineBytes - 1), LineBytes, 1'b1
+              ) == AxiOkay) begin
+            expected[op.target].mark_unknown(remote + k, 1);
+          end
+        end
+        if (check_region(
+                op.target, op.cmd.rkey, remote, count, RIGHT_WRITE
+            ) == ST_OK && line_error(
+                op.engine, op.cmd.local_addr + offset, count, 1'b0
+            ) != AxiOkay) begin
+          op.allow(ST_POISON);
+        end
+        break;
+      end
       status = check_region(op.target, op.cmd.rkey, remote, count, RIGHT_WRITE);
       if (status == ST_OK && !inline_data && line_error(
               op.engine, op.cmd.local_addr + offset, count, 1'b0
@@ -390,14 +424,54 @@ class tb_model;
             end
           end
           op.allow(status);
+          failed = 1'b1;
         end
-        default: op.allow(status);
+        default: begin
+          op.allow(status);
+          failed = 1'b1;
+        end
       endcase
       remote += count;
       offset += count;
       remaining -= count;
     end
+
+    // Store or add the signal only when every byte of the data was written
+    if (with_signal && !failed) predict_signal(op);
     if (op.allowed.size() == 0) op.allow(ST_OK);
+  endfunction
+
+  // Check the signal address against the put's region and the host error ranges
+  function automatic trm_status_e signal_status(tb_op op);
+    addr_t signal = op.cmd.payload[PaySignalAddrLsb+:64];
+    trm_status_e status = check_region(op.target, op.cmd.rkey, signal, 8, RIGHT_WRITE);
+    if (status == ST_OK && (line_error(
+            op.target, signal, 8, 1'b0
+        ) != AxiOkay || line_error(
+            op.target, signal, 8, 1'b1
+        ) != AxiOkay)) begin
+      tb_error(
+          $sformatf(
+          "model: %s has its signal word in a host error range, which no test uses", op.describe()
+          ));
+    end
+    return status;
+  endfunction
+
+  function automatic void predict_signal(tb_op op);
+    addr_t signal = op.cmd.payload[PaySignalAddrLsb+:64];
+    longint unsigned value = op.cmd.payload[PaySignalValueLsb+:64];
+    if (op.cmd.flags.signal_add) value += expected[op.target].read_word(signal, 8);
+    expected[op.target].write_word(signal, value, 8);
+    op.signal_pending = 1'b1;
+    op.signal_addr = signal;
+
+    // Check a stored signal at completion, an added one only at the end
+    if (!op.cmd.flags.signal_add) begin
+      op.check_engine.push_back(op.target);
+      op.check_addr.push_back(signal);
+      op.check_count.push_back(8);
+    end
   endfunction
 
   function automatic void predict_get(tb_op op);
@@ -678,6 +752,10 @@ class tb_model;
 
   // Results of an operation that may be cut short can no longer be told
   function automatic void forget_effects(tb_op op);
+    if (op.signal_pending && op.target >= 0) begin
+      expected[op.target].mark_unknown(op.signal_addr, 8);
+      op.signal_pending = 1'b0;
+    end
     foreach (op.check_engine[k]) begin
       expected[op.check_engine[k]].mark_unknown(op.check_addr[k], op.check_count[k]);
     end

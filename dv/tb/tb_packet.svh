@@ -53,6 +53,7 @@ class tb_packet_monitor;
   int unsigned responses_seen;
   int unsigned poisoned_beats;
   tb_packet_time_t requests_sent_at[$];
+  tb_packet_time_t requests_delivered_at[$];
   tb_packet_time_t responses_delivered_at[$];
 
   function automatic bit [95:0] request_key(bit [15:0] initiator, trm_pkt_tag_t tag, addr_t remote);
@@ -195,6 +196,7 @@ class tb_packet_monitor;
       responses_delivered_at.push_back('{hdr.dst_node, hdr.src_node, hdr.remote_addr, cycle});
       return;
     end
+    requests_delivered_at.push_back('{hdr.src_node, hdr.dst_node, hdr.remote_addr, cycle});
     key = request_key(hdr.src_node, hdr.tag, hdr.remote_addr);
     if (open_requests.exists(key)) begin
       packet_error(packet, "a request with this tag and address is already open at the target");
@@ -264,6 +266,21 @@ class tb_packet_monitor;
           requests_sent_at[k].remote >= addr && requests_sent_at[k].remote < addr + count &&
           (first < 0 || requests_sent_at[k].cycle < first)) begin
         first = requests_sent_at[k].cycle;
+      end
+    end
+    return first;
+  endfunction
+
+  // First delivery of a request between two nodes within a remote range
+  function automatic longint first_delivery(int unsigned initiator, int unsigned target,
+                                            addr_t addr, addr_t count);
+    longint first = -1;
+    foreach (requests_delivered_at[k]) begin
+      if (requests_delivered_at[k].initiator == initiator &&
+          requests_delivered_at[k].target == target && requests_delivered_at[k].remote >= addr &&
+          requests_delivered_at[k].remote < addr + count &&
+          (first < 0 || requests_delivered_at[k].cycle < first)) begin
+        first = requests_delivered_at[k].cycle;
       end
     end
     return first;

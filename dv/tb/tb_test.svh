@@ -450,6 +450,11 @@ class tb_test;
     $finish;
   endtask
 
+  // Scenarios of a derived test class
+  virtual task automatic run_corner(string scenario, output bit found);
+    found = 1'b0;
+  endtask
+
   task automatic run();
     if (!$value$plusargs("testname=%s", name)) name = "";
     if (!$value$plusargs("test=%s", scenario)) scenario = name;
@@ -483,8 +488,12 @@ class tb_test;
       "fence_table_full": fence_table_full();
       "triggered_quiet": triggered_quiet();
       default: begin
-        $display("FAIL %s unknown scenario '%s'", name, scenario);
-        $fatal(1, "unknown scenario");
+        bit found;
+        run_corner(scenario, found);
+        if (!found) begin
+          $display("FAIL %s unknown scenario '%s'", name, scenario);
+          $fatal(1, "unknown scenario");
+        end
       end
     endcase
     finish();

@@ -31,11 +31,33 @@ package tb_trm_pkg;
     bit        on_write;
   } tb_error_range_t;
 
+  // A write lands when its response is offered. It was issued when its address was accepted
+  // and answered when the response was accepted.
   typedef struct {
     addr_t           line;
     strobe_t         strobe;
     longint unsigned cycle;
+    longint unsigned issued;
+    longint unsigned answered;
   } tb_landing_t;
+
+  // Host reads, from the address handshake to the last beat's handshake
+  typedef struct {
+    addr_t           addr;
+    int unsigned     beats;
+    longint unsigned accepted;
+    longint unsigned returned;
+  } tb_read_record_t;
+
+  // Address range whose reads or writes take longer than the knobs say
+  typedef struct {
+    addr_t       base;
+    addr_t       limit;
+    int unsigned read_extra_min;
+    int unsigned read_extra_max;
+    int unsigned write_extra_min;
+    int unsigned write_extra_max;
+  } tb_slow_range_t;
 
   // Random delays and backpressure, set by each test before reset ends
   typedef struct {
@@ -193,6 +215,7 @@ tb_model model;
 
   `include "tb_software.svh"
   `include "tb_test.svh"
+  `include "tb_corner_test.svh"
 
   function automatic void create_memories();
     foreach (host_memory[engine]) begin

@@ -387,7 +387,7 @@ module tb_trm_rma;
 
   // Test
   initial begin
-    tb_test test;
+    tb_corner_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start

@@ -1,0 +1,423 @@
+// Corner-case scenarios
+
+class tb_corner_test extends tb_test;
+
+  function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
+    super.new(ctrl, model);
+  endfunction
+
+  virtual task automatic run_corner(string scenario, output bit found);
+    found = 1'b1;
+    case (scenario)
+      "put_signal": put_signal();
+      "multibeat_put_slverr_target": multibeat_put_slverr_target();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // Wait for operations that may never complete, and report those that did not
+  task automatic wait_ops_within(tb_op list[$], string what, int unsigned limit);
+    int unsigned waited = 0;
+    bit open_left;
+    tb_info($sformatf("waiting up to %0d cycles for %0d operations: %s", limit, list.size(), what));
+    do begin
+      open_left = 1'b0;
+      foreach (list[k]) begin
+        if (!list[k].completed) open_left = 1'b1;
+      end
+      if (open_left) begin
+        wait_cycles(50);
+        waited += 50;
+      end
+    end while (open_left && waited < limit);
+    foreach (list[k]) begin
+      if (!list[k].completed) begin
+        tb_error($sformatf("%s: no completion within %0d cycles", list[k].describe(), limit));
+      end
+    end
+    tb_info($sformatf("done: %s", what));
+  endtask
+
+  // Build a put with signal from a fresh source buffer
+  function automatic trm_cmd_t prepare_put_signal(
+      int unsigned engine, int unsigned queue, int unsigned target, int unsigned length, bit add,
+      addr_t signal, longint unsigned value, int counter);
+    trm_cmd_t cmd = prepare_put(engine, queue, target, length, counter);
+    cmd.opcode = OP_PUT_SIGNAL;
+    cmd.flags.signal_add = add;
+    cmd.payload[PaySignalAddrLsb+:64] = signal;
+    cmd.payload[PaySignalValueLsb+:64] = value;
+    return cmd;
+  endfunction
+
+  function automatic addr_t signal_of(tb_op op);
+    return op.cmd.payload[PaySignalAddrLsb+:64];
+  endfunction
+
+  // Find the start of the last segment of a put
+  function automatic addr_t last_segment(trm_cmd_t cmd);
+    addr_t last_byte = cmd.remote_addr + cmd.length - 1;
+    addr_t page = last_byte & ~addr_t'(PageBytes - 1);
+    return (page > cmd.remote_addr) ? page : cmd.remote_addr;
+  endfunction
+
+  // Check that the signal write went out after the responses of all data writes
+  function automatic void check_signal_order(tb_op op);
+    tb_memory memory = host_memory[op.target];
+    addr_t signal = signal_of(op);
+    longint unsigned data_issued;
+    longint unsigned data_answered;
+    longint unsigned signal_issued;
+    longint unsigned signal_answered;
+    bit data_done;
+    bit signal_done;
+    if (!memory.landing_handshakes(
+            op.cmd.remote_addr, op.cmd.length, data_issued, data_answered, data_done
+        )) begin
+      tb_error($sformatf("%s: no data write landed", op.describe()));
+      return;
+    end
+    if (!memory.landing_handshakes(signal, 8, signal_issued, signal_answered, signal_done)) begin
+      tb_error($sformatf("%s: the signal word 0x%0h was never written", op.describe(), signal));
+      return;
+    end
+    if (!data_done || !signal_done) begin
+      tb_error($sformatf(
+               "%s: a data or signal write was not answered before completion", op.describe()));
+    end
+    if (signal_issued <= data_answered) begin
+      tb_error($sformatf(
+               {
+                 "%s: signal write issued in cycle %0d, before the last data write response in ",
+                 "cycle %0d"
+               },
+               op.describe(),
+               signal_issued,
+               data_answered
+               ));
+    end else if (signal_answered >= op.completed_cycle) begin
+      tb_error($sformatf(
+               "%s: completed in cycle %0d, before its signal write response in cycle %0d",
+               op.describe(),
+               op.completed_cycle,
+               signal_answered
+               ));
+    end else begin
+      tb_info($sformatf(
+              "%s: signal write issued %0d cycles after the last data write response",
+              op.describe(),
+              signal_issued - data_answered
+              ));
+    end
+  endfunction
+
+  // Check that a failed put left its signal word alone
+  function automatic void check_signal_untouched(tb_op op, longint unsigned original);
+    tb_memory memory = host_memory[op.target];
+    addr_t signal = signal_of(op);
+    longint unsigned first;
+    longint unsigned last;
+    if (memory.landing_span(
+            signal, 8, first, last
+        ) || memory.read_word(
+            signal, 8
+        ) != original) begin
+      tb_error($sformatf(
+               "%s: failed with %s but its signal word 0x%0h was written (0x%0h, was 0x%0h)",
+               op.describe(),
+               op.status.name(),
+               signal,
+               memory.read_word(
+                   signal, 8
+               ),
+               original
+               ));
+    end else begin
+      tb_info($sformatf(
+              "%s: failed with %s and left its signal word alone", op.describe(), op.status.name()
+              ));
+    end
+  endfunction
+
+  // Multi-segment puts with signal beside plain puts, then poisoned sources, then a destination
+  // that fails while a last segment is held
+  task automatic put_signal();
+    localparam int unsigned SignalCounter = 7;
+    localparam int unsigned PlainCounter = 8;
+    localparam int unsigned Failed = 3;
+    tb_op ordered[$];
+    tb_op poisoned[$];
+    longint unsigned poisoned_before[$];
+    tb_op held[$];
+    tb_op op;
+    trm_cmd_t cmd;
+    addr_t shared_word;
+    longint unsigned shared_initial;
+    longint unsigned shared_sum = 0;
+    addr_t signal;
+
+    // Post stored and added signals on words of their own, from every engine
+    tb_info("phase 1: puts with signal beside 4 KB puts");
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      int unsigned target = (engine + 1) % NumEngines;
+      bit add = engine % 2;
+      signal = atomic_word(target, {$urandom, $urandom});
+      cmd = prepare_put_signal(
+          engine,
+          0,
+          target,
+          random_range(
+              4500, 13000
+          ),
+          add,
+          signal,
+          {
+            $urandom, $urandom
+          },
+          SignalCounter
+      );
+      sw[engine].post(0, cmd, op);
+      ordered.push_back(op);
+    end
+
+    // Add three signals to one word, one of them from a single segment
+    shared_initial = {$urandom, $urandom};
+    shared_word = atomic_word(2, shared_initial);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      longint unsigned value = {$urandom, $urandom};
+      if (engine == 2) continue;
+      cmd = prepare_put_signal(
+          engine,
+          2,
+          2,
+          (engine == 0) ? 300 : random_range(
+              5000, 9000
+          ),
+          1'b1,
+          shared_word,
+          value,
+          SignalCounter
+      );
+      sw[engine].post(2, cmd, op);
+      shared_sum += value;
+    end
+
+    // Store a signal behind one whole page
+    signal = atomic_word(3, {$urandom, $urandom});
+    cmd = prepare_put_signal(1, 0, 3, 2 * PageBytes, 1'b0, signal, {$urandom, $urandom},
+                             SignalCounter);
+    cmd.remote_addr = (cmd.remote_addr + PageBytes - 1) & ~addr_t'(PageBytes - 1);
+    cmd.length = PageBytes;
+    sw[1].post(0, cmd, op);
+    ordered.push_back(op);
+
+    // Send plain 4 KB puts on another queue of every engine
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      for (int unsigned k = 0; k < 4; k++) begin
+        put(engine, 1, random_range(0, NumEngines - 1), PageBytes, op, PlainCounter, chance(70));
+      end
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      for (int unsigned queue = 0; queue < 3; queue++) sw[engine].ring(queue);
+    end
+    wait_done("puts with signal beside plain puts");
+    foreach (ordered[k]) check_signal_order(ordered[k]);
+    if (host_memory[2].read_word(shared_word, 8) != shared_initial + shared_sum) begin
+      tb_error($sformatf(
+               "node3 signal word 0x%0h holds 0x%0h after three adds, expected 0x%0h",
+               shared_word,
+               host_memory[2].read_word(
+                   shared_word, 8
+               ),
+               shared_initial + shared_sum
+               ));
+    end else begin
+      tb_info("three signal adds to one word summed correctly");
+    end
+
+    // Poison one source beat, so the put fails with POISON and writes no signal
+    tb_info("phase 2: puts with signal whose source data is poisoned");
+    for (int unsigned variant = 0; variant < 3; variant++) begin
+      int unsigned engine = variant + 1;
+      int unsigned target = (variant + 3) % NumEngines;
+      longint unsigned original = {$urandom, $urandom};
+      addr_t bad_line;
+      signal = atomic_word(target, original);
+      cmd = prepare_put_signal(engine, 0, target, 9000, variant == 2, signal, {$urandom, $urandom},
+                               SignalCounter);
+      case (variant)
+        0: bad_line = cmd.local_addr + second_segment_offset(cmd, 640);
+        1: begin
+          addr_t last_length = cmd.remote_addr + cmd.length - last_segment(cmd);
+          bad_line = cmd.local_addr + (last_segment(cmd) - cmd.remote_addr) + last_length / 2;
+        end
+        default: bad_line = cmd.local_addr + 100;
+      endcase
+      host_memory[engine].add_error(bad_line & ~addr_t'(LineBytes - 1), LineBytes,
+                                    (variant == 2) ? AxiDecErr : AxiSlvErr, 1'b1, 1'b0);
+      sw[engine].post(0, cmd, op);
+      sw[engine].ring(0);
+      poisoned.push_back(op);
+      poisoned_before.push_back(original);
+    end
+    wait_ops_within(poisoned, "puts with signal and poisoned source data", 10000);
+    wait_cycles(1500);
+    foreach (poisoned[k]) begin
+      if (poisoned[k].status != ST_POISON) begin
+        tb_error($sformatf(
+                 "%s: completed with %s, expected POISON",
+                 poisoned[k].describe(),
+                 poisoned[k].status.name()
+                 ));
+      end
+      check_signal_untouched(poisoned[k], poisoned_before[k]);
+    end
+
+    // Fail the destination while the last segments wait for slow first-segment writes
+    tb_info("phase 3: the destination fails while last segments are held");
+    for (int engine = 0; engine < NumEngines; engine += 2) begin
+      addr_t first_end;
+      signal = atomic_word(Failed, {$urandom, $urandom});
+      cmd = prepare_put_signal(engine, 3, Failed, 9000, engine == 2, signal, {$urandom, $urandom},
+                               SignalCounter);
+      first_end = (cmd.remote_addr + PageBytes) & ~addr_t'(PageBytes - 1);
+      host_memory[Failed].add_slow(cmd.remote_addr, first_end - cmd.remote_addr, 0, 0, 3000, 3500);
+      sw[engine].post(3, cmd, op);
+      sw[engine].ring(3);
+      held.push_back(op);
+    end
+    foreach (held[k]) begin
+      int unsigned waited = 0;
+      while (monitor.first_request(
+          node_of(held[k].engine), node_of(Failed), held[k].cmd.remote_addr, 1
+      ) < 0 && waited < 5000) begin
+        wait_cycles(10);
+        waited += 10;
+      end
+    end
+    wait_cycles(400);
+    foreach (held[k]) begin
+      if (monitor.first_request(
+              node_of(held[k].engine), node_of(Failed), held[k].cmd.remote_addr, 1
+          ) < 0) begin
+        tb_error($sformatf(
+                 "%s: first segment never left, so no last segment was held", held[k].describe()));
+      end
+      if (monitor.first_request(
+              node_of(held[k].engine), node_of(Failed), last_segment(held[k].cmd), 1
+          ) >= 0) begin
+        tb_error($sformatf(
+                 "%s: last segment left before the first was acknowledged", held[k].describe()));
+      end
+    end
+    tb_info($sformatf("failing node%0d", node_of(Failed)));
+    sw[Failed].halt();
+    model.isolate(Failed);
+    fabric_fail_requests.push_back(Failed);
+    wait_ops_within(held, "puts with signal whose destination failed", 10000);
+    wait_cycles(1000);
+    foreach (held[k]) begin
+      if (held[k].status != ST_DEST_FAILED) begin
+        tb_error(
+            $sformatf(
+            "%s: completed with %s, expected DEST_FAILED", held[k].describe(), held[k].status.name()
+            ));
+      end
+    end
+  endtask
+
+  // SLVERR or DECERR on exactly one beat of a multi-beat target write
+  task automatic multibeat_put_slverr_target();
+    localparam int unsigned Target = 2;
+    localparam int unsigned FirstCounter = 1;
+    tb_op failing[$];
+    tb_op clean[$];
+    tb_op op;
+    trm_cmd_t cmd;
+    longint unsigned success_before[$];
+    longint unsigned failure_before[$];
+    int unsigned error_bursts_before = host_write_error_bursts[Target];
+
+    // Fault beat 0, 1, 2 or 3 of one 256-byte burst each
+    for (int unsigned beat = 0; beat < 4; beat++) begin
+      cmd = prepare_put(1, beat % 3, Target, 8 * LineBytes, FirstCounter + beat, 1'b0);
+      cmd.remote_addr = (cmd.remote_addr + 255) & ~addr_t'(255);
+      cmd.length = 4 * LineBytes;
+      host_memory[Target].add_error(cmd.remote_addr + beat * LineBytes, LineBytes, AxiSlvErr, 1'b0,
+                                    1'b1);
+      sw[1].post(beat % 3, cmd, op);
+      failing.push_back(op);
+    end
+
+    // Fault the last beat of a long put, and the first beat of a second segment
+    cmd = prepare_put(3, 0, Target, 9000, FirstCounter + 4, 1'b0);
+    host_memory[Target].add_error((cmd.remote_addr + cmd.length - 1) & ~addr_t'(LineBytes - 1),
+                                  LineBytes, AxiSlvErr, 1'b0, 1'b1);
+    sw[3].post(0, cmd, op);
+    failing.push_back(op);
+    cmd = prepare_put(0, 0, Target, 6000, FirstCounter + 5, 1'b0);
+    host_memory[Target].add_error(cmd.remote_addr + second_segment_offset(cmd, 0), LineBytes,
+                                  AxiDecErr, 1'b0, 1'b1);
+    sw[0].post(0, cmd, op);
+    failing.push_back(op);
+
+    // Send clean puts to the same target beside them
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      put(engine, 3, Target, random_range(3000, 9000), op, FirstCounter + 6);
+      clean.push_back(op);
+    end
+
+    // Read the counters before
+    foreach (failing[k]) begin
+      longint unsigned success_value;
+      longint unsigned failure_value;
+      sw[failing[k].engine].read_counter(failing[k].cmd.counter.index, success_value,
+                                         failure_value);
+      success_before.push_back(success_value);
+      failure_before.push_back(failure_value);
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      for (int unsigned queue = 0; queue < TestQueues; queue++) sw[engine].ring(queue);
+    end
+
+    // Wait for the error events, which come although no put asked for one
+    wait_ops_within(failing, "puts with one faulting target write beat", 10000);
+    wait_ops(clean, "clean puts beside them");
+    wait_cycles(2000);
+    foreach (failing[k]) begin
+      longint unsigned success_value;
+      longint unsigned failure_value;
+      if (failing[k].status != ST_TARGET_WRITE) begin
+        tb_error($sformatf(
+                 "%s: completed with %s, expected TARGET_WRITE",
+                 failing[k].describe(),
+                 failing[k].status.name()
+                 ));
+      end
+      sw[failing[k].engine].read_counter(failing[k].cmd.counter.index, success_value,
+                                         failure_value);
+      if (success_value != success_before[k] || failure_value != failure_before[k] + 1) begin
+        tb_error($sformatf(
+                 "%s: counter moved by %0d successes and %0d failures, expected one failure",
+                 failing[k].describe(),
+                 success_value - success_before[k],
+                 failure_value - failure_before[k]
+                 ));
+      end else begin
+        tb_info($sformatf(
+                "%s: one TARGET_WRITE completion, one failure count", failing[k].describe()));
+      end
+    end
+    if (host_write_error_bursts[Target] - error_bursts_before != failing.size()) begin
+      tb_error($sformatf(
+               "node%0d answered %0d write bursts with an error, expected %0d",
+               node_of(
+                   Target
+               ),
+               host_write_error_bursts[Target] - error_bursts_before,
+               failing.size()
+               ));
+    end
+  endtask
+
+endclass
