@@ -10,6 +10,8 @@ class tb_corner_test extends tb_test;
     found = 1'b1;
     case (scenario)
       "put_signal": put_signal();
+      "fence_release_race": fence_release_race();
+      "dest_failure_many": dest_failure_many();
       "multibeat_put_slverr_target": multibeat_put_slverr_target();
       default: found = 1'b0;
     endcase
@@ -36,6 +38,21 @@ class tb_corner_test extends tb_test;
       end
     end
     tb_info($sformatf("done: %s", what));
+  endtask
+
+  // Send an inline put of random length that stays inside one 4 KB page
+  task automatic inline_put_in_page(int unsigned engine, int unsigned queue, int unsigned target,
+                                    output tb_op op, input int counter);
+    int unsigned length = random_range(1, InlineBytes);
+    trm_cmd_t cmd = command(OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter, 1'b1);
+    addr_t remote = allocate(AreaTarget, target, 2 * InlineBytes, 255);
+    if (remote % PageBytes + length > PageBytes) remote += PageBytes - remote % PageBytes;
+    model.fill_random(target, remote, length);
+    cmd.length = length;
+    cmd.remote_addr = remote;
+    cmd.rkey = sw[target].rkey(RegionMain);
+    for (int unsigned k = 0; k < length; k++) cmd.payload[8*k+:8] = 8'($urandom);
+    sw[engine].post(queue, cmd, op);
   endtask
 
   // Build a put with signal from a fresh source buffer
@@ -322,6 +339,292 @@ class tb_corner_test extends tb_test;
             $sformatf(
             "%s: completed with %s, expected DEST_FAILED", held[k].describe(), held[k].status.name()
             ));
+      end
+    end
+  endtask
+
+  // A triggered put released at its post, a fence and a put to the same node, while many other
+  // releases fill the release path and the tags
+  task automatic fence_release_race();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Target = 1;
+    localparam int unsigned LoadCounter = 13;
+    localparam int unsigned TriggerCounter = 12;
+    localparam int unsigned BurstCounter = 9;
+    localparam int unsigned RaceCounter = 10;
+    localparam int unsigned Rounds = 8;
+    int unsigned burst_sizes[Rounds] = '{0, 8, 24, 48, 56, 40, 56, 16};
+    int unsigned default_read_min = knobs.read_latency_min;
+    int unsigned default_read_max = knobs.read_latency_max;
+    sw[Initiator].set_counter(LoadCounter, 0, 0);
+    sw[Initiator].set_counter(TriggerCounter, 1000, 0);
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      bit slow_fetch = round % 2;
+      int unsigned burst = burst_sizes[round];
+      longint unsigned base = model.success[Initiator][LoadCounter];
+      tb_op waited[$];
+      tb_op trigger_op;
+      tb_op fence_op;
+      tb_op after_op;
+      tb_op op;
+      trm_cmd_t cmd;
+      longint unsigned trigger_first;
+      longint unsigned trigger_last;
+      longint unsigned after_first;
+      longint unsigned after_last;
+
+      knobs.read_latency_min = slow_fetch ? 200 : default_read_min;
+      knobs.read_latency_max = slow_fetch ? 400 : default_read_max;
+      tb_info($sformatf(
+              "round %0d: %0d releases ahead, %s host reads",
+              round,
+              burst,
+              slow_fetch ? "slow" : "normal"
+              ));
+
+      // Store posts on two other queues and make them all due with one counter add
+      for (int unsigned k = 0; k < burst; k++) begin
+        int unsigned queue = 1 + k % 2;
+        cmd = prepare_put(Initiator, queue, 2 + k % 2, random_range(1024, 8192), BurstCounter);
+        cmd.flags.triggered = 1'b1;
+        cmd.payload[PayThresholdLsb+:64] = base + 1 + k;
+        cmd.payload[PayTriggerCounterLsb+:16] = 16'(LoadCounter);
+        sw[Initiator].post(queue, cmd, op);
+        waited.push_back(op);
+      end
+      sw[Initiator].ring(1);
+      sw[Initiator].ring(2);
+      wait_cycles(slow_fetch ? 1500 : 400);
+      if (burst != 0) begin
+        cmd = command(OP_CTR_ADD, 0, 3, LoadCounter, 1'b0);
+        cmd.payload[63:0] = burst;
+        sw[Initiator].post(3, cmd, op);
+      end
+
+      // Post T with its threshold passed, the fence, then P to the same node
+      cmd = prepare_put(Initiator, 0, Target, random_range(64, 3000), RaceCounter);
+      cmd.flags.triggered = 1'b1;
+      cmd.payload[PayThresholdLsb+:64] = model.success[Initiator][TriggerCounter] -
+          random_range(0, 3);
+      cmd.payload[PayTriggerCounterLsb+:16] = 16'(TriggerCounter);
+      sw[Initiator].post(0, cmd, trigger_op);
+      fence(Initiator, 0, fence_op);
+      if (round % 3 == 2) put(Initiator, 0, Target, random_range(64, 512), after_op, RaceCounter);
+      else inline_put(Initiator, 0, Target, 8, after_op, RaceCounter);
+      waited.push_back(trigger_op);
+      waited.push_back(fence_op);
+      waited.push_back(after_op);
+      // Ring T's queue once the release run has begun, or a few cycles after the add
+      if (burst != 0) begin
+        int unsigned sent_before = monitor.requests_seen;
+        int unsigned polls = 0;
+        sw[Initiator].ring(3);
+        if (round % 2 == 0) begin
+          while (monitor.requests_seen == sent_before && polls < 5000) begin
+            wait_cycles(1);
+            polls++;
+          end
+        end else begin
+          wait_cycles(random_range(0, 40));
+        end
+      end
+      sw[Initiator].ring(0);
+      wait_ops(waited, $sformatf("round %0d", round));
+
+      // Count the released operations that left ahead of T
+      begin
+        longint trigger_sent = monitor.first_request(
+            node_of(Initiator), node_of(Target), trigger_op.cmd.remote_addr, 1
+        );
+        int unsigned ahead = 0;
+        for (int unsigned k = 0; k < burst; k++) begin
+          longint sent = monitor.first_request(
+              node_of(Initiator), waited[k].cmd.dest, waited[k].cmd.remote_addr, 1
+          );
+          if (sent >= 0 && sent < trigger_sent) ahead++;
+        end
+        tb_info($sformatf(
+                "round %0d: %0d of %0d released operations left before T", round, ahead, burst));
+      end
+
+      // Check that T's write landed at the target before P's
+      if (trigger_op.status != ST_OK || after_op.status != ST_OK) begin
+        tb_error($sformatf(
+                 "round %0d: T completed with %s and P with %s",
+                 round,
+                 trigger_op.status.name(),
+                 after_op.status.name()
+                 ));
+      end else if (!model.write_span(
+              trigger_op, trigger_first, trigger_last
+          ) || !model.write_span(
+              after_op, after_first, after_last
+          )) begin
+        tb_error($sformatf("round %0d: the writes of T or P were not seen at the target", round));
+      end else if (after_first <= trigger_last) begin
+        tb_error($sformatf(
+                 "round %0d: P landed in cycle %0d, before T finished landing in cycle %0d",
+                 round,
+                 after_first,
+                 trigger_last
+                 ));
+      end else begin
+        tb_info(
+            $sformatf(
+            "round %0d: T landed by cycle %0d, P from cycle %0d", round, trigger_last, after_first
+            ));
+      end
+    end
+    knobs.read_latency_min = default_read_min;
+    knobs.read_latency_max = default_read_max;
+  endtask
+
+  // A destination fails with the initiator's tags full of operations to it and a quiet behind
+  // them, on a queue that also serves other destinations
+  task automatic dest_failure_many();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Failed = 3;
+    localparam int unsigned Queue = 4;
+    localparam int unsigned FailedCounter = 13;
+    localparam int unsigned OtherCounter = 14;
+    int unsigned to_failed = NumTags + NumTags / 8;
+    int unsigned to_others = NumTags / 4;
+    int unsigned later_others = NumTags / 8;
+    int unsigned ring_log2 = $clog2(4 * NumTags);
+    int unsigned slow_min = 6000 + 12 * NumTags;
+    tb_op failed_ops[$];
+    tb_op later_failed[$];
+    tb_op op;
+    tb_op first_quiet;
+    bit [31:0] active;
+    int unsigned waited = 0;
+    int unsigned issued = 0;
+    int unsigned accepted_before;
+    int unsigned dest_failed = 0;
+    int unsigned succeeded = 0;
+    int unsigned others_posted = 0;
+
+    // Slow the failing node's host memory, so requests to it stay outstanding
+    host_memory[Failed].add_slow(TargetArea, TargetLength, slow_min, slow_min + 2000, slow_min,
+                                 slow_min + 2000);
+    sw[Initiator].setup_queue(Queue, RingArea + Queue * AreaStride, ring_log2, 0);
+
+    // Post operations to the failing node, with traffic to two others mixed in, then a quiet
+    for (int unsigned k = 0; k < to_failed + to_others; k++) begin
+      if (others_posted < to_others && k % 5 == 2) begin
+        int unsigned target = 1 + others_posted % 2;
+        if (chance(60)) put(Initiator, Queue, target, random_length(4000), op, OtherCounter);
+        else get(Initiator, Queue, target, random_length(4000), op, OtherCounter);
+        others_posted++;
+      end else begin
+        int unsigned pick = random_range(0, 99);
+        if (pick < 50) inline_put_in_page(Initiator, Queue, Failed, op, FailedCounter);
+        else if (pick < 75) put(Initiator, Queue, Failed, random_range(1, 256), op, FailedCounter);
+        else get(Initiator, Queue, Failed, random_range(1, 1024), op, FailedCounter);
+        failed_ops.push_back(op);
+      end
+      if (k % 16 == 15) sw[Initiator].ring(Queue);
+    end
+    quiet(Initiator, Queue, first_quiet);
+    sw[Initiator].ring(Queue);
+
+    // Wait for the tags to fill
+    do begin
+      wait_cycles(100);
+      waited += 100;
+      sw[Initiator].read_reg(sw[Initiator].window_addr(WIN_TRACKER, TrkRegActive), active);
+    end while (active < NumTags && waited < 5000 + 8 * NumTags);
+    foreach (failed_ops[k]) begin
+      if (monitor.first_request(
+              node_of(
+                  Initiator
+              ),
+              node_of(
+                  Failed
+              ),
+              failed_ops[k].cmd.remote_addr,
+              failed_ops[k].cmd.length
+          ) >= 0) begin
+        issued++;
+      end
+    end
+    tb_info($sformatf(
+            "%0d of %0d tags in use, %0d operations to node%0d sent",
+            active,
+            NumTags,
+            issued,
+            node_of(
+                Failed
+            )
+            ));
+    if (active < NumTags - 4) begin
+      tb_error($sformatf("only %0d of %0d tags in use before the failure", active, NumTags));
+    end
+
+    // Fail the node
+    accepted_before = fail_notices_accepted[Initiator];
+    tb_info($sformatf("failing node%0d", node_of(Failed)));
+    sw[Failed].halt();
+    model.isolate(Failed);
+    fabric_fail_requests.push_back(Failed);
+    waited = 0;
+    while (fail_notices_accepted[Initiator] == accepted_before && waited < 5000) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    if (fail_notices_accepted[Initiator] == accepted_before) begin
+      tb_error("the initiator did not accept the failure notice");
+    end
+
+    // Keep the queue going with traffic to the others, operations to the failed node and a quiet
+    for (int unsigned k = 0; k < later_others; k++) begin
+      put(Initiator, Queue, 1 + k % 2, random_length(4000), op, OtherCounter);
+      if (k % 4 == 1) begin
+        put(Initiator, Queue, Failed, random_range(1, 512), op, FailedCounter);
+        later_failed.push_back(op);
+      end
+    end
+    quiet(Initiator, Queue, op);
+    sw[Initiator].ring(Queue);
+    wait_done("operations around the failed node");
+
+    // Check the outcomes, and that the later operations sent nothing
+    foreach (failed_ops[k]) begin
+      if (failed_ops[k].status == ST_DEST_FAILED) dest_failed++;
+      else if (failed_ops[k].status == ST_OK) succeeded++;
+    end
+    tb_info($sformatf(
+            "operations to node%0d outstanding at the failure: %0d failed, %0d acknowledged",
+            node_of(
+                Failed
+            ),
+            dest_failed,
+            succeeded
+            ));
+    foreach (later_failed[k]) begin
+      if (later_failed[k].status != ST_DEST_FAILED) begin
+        tb_error($sformatf(
+                 "%s: completed with %s after the failure",
+                 later_failed[k].describe(),
+                 later_failed[k].status.name()
+                 ));
+      end
+      if (monitor.first_request(
+              node_of(
+                  Initiator
+              ),
+              node_of(
+                  Failed
+              ),
+              later_failed[k].cmd.remote_addr,
+              later_failed[k].cmd.length
+          ) >= 0) begin
+        tb_error($sformatf("%s: sent a request to the failed node", later_failed[k].describe()));
+      end
+    end
+    foreach (failed_ops[k]) begin
+      if (failed_ops[k].completed_cycle > first_quiet.completed_cycle) begin
+        tb_error($sformatf("%s: completed after the quiet behind it", failed_ops[k].describe()));
       end
     end
   endtask

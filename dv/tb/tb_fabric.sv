@@ -308,8 +308,9 @@ module tb_fabric
             outgoing[traffic_class][engine] != null) begin
           outgoing_beat[traffic_class][engine]++;
 
-          // A target may answer once it has the header, before the payload is in
-          if (outgoing_beat[traffic_class][engine] == 1) begin
+          // A target may answer once it has the header, before the payload is in. A failed node
+          // still takes the packet that was on its port, but its answer is dropped.
+          if (outgoing_beat[traffic_class][engine] == 1 && !engine_failed[engine]) begin
             monitor.on_delivered(outgoing[traffic_class][engine]);
           end
           if (outgoing_beat[traffic_class][engine] == outgoing[traffic_class][engine].data.size()) begin
