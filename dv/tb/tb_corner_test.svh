@@ -13,6 +13,8 @@ class tb_corner_test extends tb_test;
       "fence_release_race": fence_release_race();
       "dest_failure_many": dest_failure_many();
       "multibeat_put_slverr_target": multibeat_put_slverr_target();
+      "atomic_cas_evict": atomic_cas_evict();
+      "atomic_fill_put_race": atomic_fill_put_race();
       default: found = 1'b0;
     endcase
   endtask
@@ -723,4 +725,210 @@ class tb_corner_test extends tb_test;
     end
   endtask
 
+  // Compare-swaps from every node on a few words, with fetch-adds on more lines than the cache
+  // holds, while slow write-throughs keep lines busy
+  task automatic atomic_cas_evict();
+    localparam int unsigned Target = 1;
+    localparam int unsigned Steps = 12;
+    localparam int unsigned SwapWords = 3;
+    localparam int unsigned EvictWords = 2 * CacheLines;
+    addr_t swap_words[SwapWords + 1];
+    addr_t evict_words[EvictWords];
+    bit [31:0] status;
+    tb_op swaps[$];
+
+    // Count up from zero on three 64-bit words and one 32-bit word
+    for (int unsigned k = 0; k < SwapWords; k++) swap_words[k] = atomic_word(Target, 0);
+    swap_words[SwapWords] = atomic_word(Target, 0) + 4;
+    for (int unsigned k = 0; k < EvictWords; k++) begin
+      evict_words[k] = atomic_word(Target, {$urandom, $urandom});
+    end
+    host_memory[Target].add_slow(AtomicArea, AreaStride, 0, 100, 150, 400);
+    invalidate_atomic_cache(Target);
+
+    // Race every node through every step on every word
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          tb_op op;
+          for (int unsigned step = 0; step < Steps; step++) begin
+            for (int unsigned k = 0; k <= SwapWords; k++) begin
+              atomic(index, (step + k) % 3, Target, swap_words[k], AOP_CSWAP, k < SwapWords, 1'b1,
+                     step + 1, step, op, 11);
+              swaps.push_back(op);
+            end
+            for (int unsigned k = 0; k < 2; k++) begin
+              atomic(index, k, Target, evict_words[random_range(0, EvictWords-1)], AOP_ADD, 1'b1,
+                     chance(70), {$urandom, $urandom}, 0, op, 12);
+            end
+            for (int unsigned queue = 0; queue < 3; queue++) sw[index].ring(queue);
+            wait_cycles(random_range(0, 80));
+          end
+          running--;
+        end
+      join_none
+    end
+    wait_all();
+    wait_done("compare-swaps racing with evicting fetch-adds");
+
+    // Check each step won once and each word ends at its count of wins
+    for (int unsigned k = 0; k <= SwapWords; k++) begin
+      int unsigned width = (k < SwapWords) ? 8 : 4;
+      bit won[Steps];
+      int unsigned successes = 0;
+      longint unsigned final_value = host_memory[Target].read_word(swap_words[k], width);
+      foreach (swaps[s]) begin
+        if (swaps[s].cmd.remote_addr != swap_words[k] || swaps[s].status != ST_OK) continue;
+        if (swaps[s].fetched == swaps[s].cmd.payload[64+:32]) begin
+          if (won[swaps[s].cmd.payload[64+:32]]) begin
+            tb_error($sformatf(
+                     "word 0x%0h: two compare-swaps succeeded at step %0d",
+                     swap_words[k],
+                     swaps[s].cmd.payload[64+:32]
+                     ));
+          end
+          won[swaps[s].cmd.payload[64+:32]] = 1'b1;
+          successes++;
+        end else if (swaps[s].fetched > Steps) begin
+          tb_error(
+              $sformatf(
+              "%s: fetched 0x%0h, which the word never held", swaps[s].describe(), swaps[s].fetched
+              ));
+        end
+      end
+      if (final_value != successes) begin
+        tb_error($sformatf(
+                 "word 0x%0h ends at %0d after %0d successful compare-swaps",
+                 swap_words[k],
+                 final_value,
+                 successes
+                 ));
+      end else begin
+        tb_info($sformatf("word 0x%0h: %0d compare-swaps succeeded", swap_words[k], successes));
+      end
+    end
+    sw[Target].read_reg(sw[Target].window_addr(WIN_ATOMIC, AtoRegStatus), status);
+    tb_info($sformatf(
+            "node%0d atomic cache: %0d valid lines of %0d, %0d lines touched",
+            node_of(
+                Target
+            ),
+            status[7:0],
+            CacheLines,
+            SwapWords + EvictWords
+            ));
+  endtask
+
+  // A fetch-add whose fill is slow, a put to the line meanwhile, then a fetch-add after the put
+  // has completed, which must see the put's data
+  task automatic atomic_fill_put_race();
+    localparam int unsigned Target = 2;
+    localparam int unsigned Rounds = 4;
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      longint unsigned initial_value = {$urandom, $urandom};
+      longint unsigned first_operand = {$urandom, $urandom};
+      longint unsigned second_operand = {$urandom, $urandom};
+      longint unsigned put_value;
+      longint unsigned round_start = cycle;
+      addr_t word = atomic_word(Target, initial_value);
+      int unsigned first_engine = round % 2;
+      int unsigned put_engine = 2 + round % 2;
+      int fill = -1;
+      int unsigned waited = 0;
+      longint delivered;
+      tb_op first_add;
+      tb_op put_op;
+      tb_op second_add;
+      tb_op list[$];
+      trm_cmd_t cmd;
+      bit before_put;
+      bit after_put;
+
+      host_memory[Target].add_slow(word, LineBytes, 300, 500, 0, 0);
+      if (round == 0) invalidate_atomic_cache(Target);
+      tb_info($sformatf("round %0d: word 0x%0h", round, word));
+
+      // Miss with the first fetch-add and hold its fill at the host
+      atomic(first_engine, 0, Target, word, AOP_ADD, 1'b1, 1'b1, first_operand, 0, first_add, 3);
+      sw[first_engine].ring(0);
+      while (waited < 5000) begin
+        fill = host_memory[Target].last_read_of(word);
+        if (fill >= 0 && host_memory[Target].reads[fill].accepted >= round_start) break;
+        fill = -1;
+        wait_cycles(1);
+        waited++;
+      end
+      if (fill < 0) begin
+        tb_error($sformatf("round %0d: the fetch-add never read its line", round));
+        return;
+      end
+
+      // Put 16 bytes over the word while the fill is out
+      cmd = command(OP_PUT_INLINE, node_of(Target), 1, 4, 1'b1);
+      cmd.length = 16;
+      cmd.remote_addr = word;
+      cmd.rkey = sw[Target].rkey(RegionMain);
+      for (int unsigned k = 0; k < 16; k++) cmd.payload[8*k+:8] = 8'($urandom);
+      put_value = cmd.payload[63:0];
+      sw[put_engine].post(1, cmd, put_op);
+      sw[put_engine].ring(1);
+      model.expected[Target].mark_unknown(word, 8);
+      list = '{put_op};
+      wait_ops(list, "the put to the line being filled");
+      delivered = monitor.first_delivery(node_of(put_engine), node_of(Target), word, 16);
+      tb_info($sformatf(
+              "round %0d: fill read from cycle %0d to %0d, put delivered in cycle %0d",
+              round,
+              host_memory[Target].reads[fill].accepted,
+              host_memory[Target].reads[fill].returned,
+              delivered
+              ));
+      if (delivered < 0 || (host_memory[Target].reads[fill].returned != 0 &&
+                            delivered >= longint'(host_memory[Target].reads[fill].returned))) begin
+        tb_error($sformatf("round %0d: the put did not arrive while the fill was out", round));
+      end
+
+      // Send the next fetch-add after the put has completed
+      atomic(3, 2, Target, word, AOP_ADD, 1'b1, 1'b1, second_operand, 0, second_add, 3);
+      sw[3].ring(2);
+      list = '{first_add, second_add};
+      wait_ops(list, "both fetch-adds");
+
+      // Accept the first add before or after the put, never across it
+      before_put = first_add.fetched == initial_value && second_add.fetched == put_value;
+      after_put = first_add.fetched == put_value && second_add.fetched == put_value + first_operand;
+      if (first_add.status != ST_OK || second_add.status != ST_OK) begin
+        tb_error($sformatf(
+                 "round %0d: fetch-adds completed with %s and %s",
+                 round,
+                 first_add.status.name(),
+                 second_add.status.name()
+                 ));
+      end else if (!before_put && !after_put) begin
+        tb_error($sformatf(
+                 {
+                   "round %0d: fetched 0x%0h then 0x%0h around a put of 0x%0h to a word ",
+                   "that held 0x%0h"
+                 },
+                 round,
+                 first_add.fetched,
+                 second_add.fetched,
+                 put_value,
+                 initial_value
+                 ));
+      end else begin
+        tb_info(
+            $sformatf(
+            "round %0d: the first fetch-add came %s the put", round, before_put ? "before" : "after"
+            ));
+      end
+
+      // Hand the word's final value to the model
+      model.atomic_words.delete({8'(Target), word});
+      model.expected[Target].write_word(word, second_add.fetched + second_operand, 8);
+    end
+  endtask
 endclass

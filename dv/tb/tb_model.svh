@@ -932,17 +932,22 @@ class tb_model;
     end
   endfunction
 
-  // Depth-first search for an order, with an explicit stack
+  // Depth-first search for an order, with an explicit stack. An operation that fits the current
+  // value and leaves it unchanged (a failed compare-swap, say) can always be placed at once, so
+  // it is taken without trying the others. This keeps racing compare-swaps from blowing up the
+  // search.
   function automatic bit serial_order(longint unsigned initial_value, tb_op log[$],
                                       longint unsigned final_value, int unsigned width);
     localparam int unsigned StepLimit = 200000;
     int unsigned count = log.size();
     bit used[];
+    bit forced[];
     int choice[];
     longint unsigned value[];
     int depth = 0;
     int unsigned steps = 0;
     used = new[count];
+    forced = new[count + 1];
     choice = new[count + 1];
     value = new[count + 1];
     value[0] = initial_value;
@@ -957,14 +962,31 @@ class tb_model;
         if (depth >= 0) used[choice[depth]] = 1'b0;
         continue;
       end
-      for (int k = choice[depth] + 1; k < int'(count); k++) begin
-        if (!used[k] && (!log[k].fetched_known || log[k].fetched == value[depth])) begin
-          next = k;
-          break;
+
+      // Take an unchanging step first, else try the next candidate
+      if (choice[depth] < 0) begin
+        forced[depth] = 1'b0;
+        for (int k = 0; k < int'(count); k++) begin
+          if (!used[k] && (!log[k].fetched_known || log[k].fetched == value[depth]) && apply_atomic(
+                  log[k].cmd, value[depth], width
+              ) == value[depth]) begin
+            next = k;
+            forced[depth] = 1'b1;
+            break;
+          end
+        end
+      end
+      if (next < 0 && !forced[depth]) begin
+        for (int k = choice[depth] + 1; k < int'(count); k++) begin
+          if (!used[k] && (!log[k].fetched_known || log[k].fetched == value[depth])) begin
+            next = k;
+            break;
+          end
         end
       end
       if (next < 0) begin
         choice[depth] = -1;
+        forced[depth] = 1'b0;
         depth--;
         if (depth >= 0) used[choice[depth]] = 1'b0;
         continue;
@@ -974,6 +996,9 @@ class tb_model;
       value[depth+1] = apply_atomic(log[next].cmd, value[depth], width);
       depth++;
       choice[depth] = -1;
+    end
+    if (steps >= StepLimit) begin
+      tb_info($sformatf("atomics: serial order search stopped after %0d steps", StepLimit));
     end
     return 1'b0;
   endfunction
