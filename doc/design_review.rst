@@ -35,8 +35,8 @@ known issues until it exists.
      - hang
      - A pending lock holds new operations to overlapping lines, so the grant
        comes within one write-through latency.
-     - not yet covered (atomic-unit test and top-level test with fetch-adds
-       and puts on one line)
+     - ``atomic_fill_put_race``, ``atomic_cas_evict`` and the atomic-unit
+       tests with locks racing fetch-adds on one line
    * - R3
      - A triggered post walks a list while releases on the same counter free
        its chosen predecessor, so the node is linked into a dead slot. A post
@@ -67,8 +67,9 @@ known issues until it exists.
      - No reads for the held segment until the tracker hands it back. A failed
        operation never sends it. The target skips the signal on poison or
        write error.
-     - ``trk_handback_fail_small``, ``trm_initiator_handback_stall`` (no
-       top-level test of put-with-signal yet)
+     - ``put_signal`` (signal after every data write, poisoned segment, held
+       segment when the destination fails), ``trk_handback_fail_small``,
+       ``trm_initiator_handback_stall``
    * - R6
      - The failure sweep completes a get whose local writes are in flight. The
        tag is reused, the old write responses retire bytes of the new
@@ -77,7 +78,8 @@ known issues until it exists.
      - The sweep marks entries failed, drops unissued bursts, and completes
        each only after its issued local writes respond. Host write tags carry
        the generation.
-     - ``trk_sweep_local_small`` (sweep with local writes outstanding)
+     - ``trk_sweep_local_small`` (sweep with local writes outstanding),
+       ``dest_failure_many``
    * - R7
      - A failure notice pulses while the tracker is gated or in reset, the map
        bit is never set, and later puts to the dead node hang.
@@ -135,8 +137,7 @@ known issues until it exists.
      - Software invalidates after its store and before atomics on the word
        resume. The invalidation reports done only when earlier fills and
        write-throughs have drained and every line is invalid.
-     - not yet covered (store, refill by a neighbouring atomic, invalidate,
-       atomic on the stored word)
+     - atomic-unit tests of invalidation after a processor store
    * - R14
      - A queue holds a triggered put whose threshold has passed, then a quiet.
        The quiet finds the queue count at zero and completes before the
@@ -176,5 +177,23 @@ known issues until it exists.
      - On a fill or write-through error, new operations to the line wait
        until those in flight and all its write-throughs finish, and only then
        is the line invalidated. Software invalidation follows the same rule.
-     - not yet covered (write-through error among back-to-back fetch-adds on
-       one word)
+     - atomic-unit tests with a write-through error among back-to-back
+       fetch-adds
+   * - R18
+     - The counter unit releases a triggered put whose threshold has passed
+       and answers its post at once. A fence behind it finds nothing
+       unanswered or parked and lets a later put to the same node land first.
+       Found by the protocol model.
+     - data corruption
+     - A post released at once is answered only when the front end takes its
+       release, so it enters the issue pipeline ahead of the fence.
+     - ``fence_release_race``, ``trm_counter_triggered``,
+       ``trm_frontend_small``
+   * - R19
+     - A put asks for the interlock on a line whose fill is in flight. The
+       line is not yet valid, so the grant invalidates nothing, and the fill
+       then installs data older than the put. Found by the pipeline model.
+     - data corruption
+     - The grant waits until no fill of a covered line is in flight, and the
+       line is invalidated with the others.
+     - ``atomic_fill_put_race`` and the atomic-unit lock tests

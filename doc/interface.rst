@@ -637,9 +637,13 @@ A command is 64 bytes. Reserved fields and flags must be zero.
        length - 1
    * - ``0x03``
      - put with signal
-     - as put, with the signal address in payload bytes 0..7 and the signal
-       value in bytes 8..15. The signal is stored, or added when flag bit 2 is
-       set, as a 64-bit word.
+     - as put, with the signal address in payload bytes 0..7 (8-byte
+       aligned) and the signal value in bytes 8..15. The signal is stored, or
+       added when flag bit 2 is set, as a 64-bit word, after every byte of the
+       data has been written. It is not written when any segment of the put
+       fails. A signal address outside the put's region fails the last
+       segment's check, and a host error on the signal's write fails it with
+       ``ATOMIC_HOST``.
    * - ``0x04``
      - get
      - dest, length, local_addr (destination), remote_addr (source), rkey
@@ -784,8 +788,10 @@ Segmentation and payload
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 A put is cut into segments at every 4 KB boundary of the remote address, so
-that a segment never crosses one. A get is cut at every 4 KB boundary of the
-remote address and of the local address. Segments of one operation may
+that a segment never crosses one. An inline put is never cut: its bytes travel
+in one packet even when they cross a 4 KB boundary, and the target writes them
+in bursts that do not. A get is cut at every 4 KB boundary of the remote
+address and of the local address. Segments of one operation may
 leave in any order relative to other operations, but the segments of one put
 leave in address order. The last segment has flag bit 0 set.
 

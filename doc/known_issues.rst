@@ -11,12 +11,6 @@ Features not complete
 * Get data is written locally with at most 32 bursts in flight, one interlock
   lock each, so with 400-cycle host writes a get stream is limited to about
   20 bytes per cycle, below line rate.
-* A put-with-signal is not yet tested at the top level.
-* Atomics are not executed. The atomic unit has its coherence interlock and
-  invalidate register but no cache tags and no arithmetic pipeline, so it
-  never accepts an atomic. An atomic or a put-with-signal that reaches a
-  target stalls that target's atomic and signal path, and with it the
-  target's responses.
 * A triggered post that walks its counter's list takes two cycles per node
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
@@ -51,21 +45,11 @@ Targets missed
 * A post-fence put that reads source data leaves only after its source read,
   about 400 cycles later with 400-cycle host reads (``fence_latency_put``).
   Source data of a parked put is not read ahead.
-* The atomic rates (fetch-add every 2 cycles, FP64 add every 6 cycles) cannot
-  be measured while atomics are not executed (``atomic_add_rate``,
-  ``atomic_fadd_rate``).
 * The idle power ratio has no measurement run yet.
 
 Failing tests
 -------------
 
-.. expected-fail: atomic_single
-.. expected-fail: atomic_serial
 .. expected-fail: fence_latency_put
-.. expected-fail: atomic_add_rate
-.. expected-fail: atomic_fadd_rate
 
-* ``atomic_single`` and ``atomic_serial`` fail because atomics are not
-  executed.
-* ``fence_latency_put``, ``atomic_add_rate`` and ``atomic_fadd_rate`` fail
-  for the reasons under Targets missed.
+* ``fence_latency_put`` fails for the reason under Targets missed.
