@@ -3,8 +3,8 @@ Design review
 
 The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
-reported the faults they could show. A second review of the plan found the
-cases from R12 on. Each row gives the failing case, its severity, the fix or
+reported the faults they could show. A second review of the plan found R12
+to R17, and the protocol models found R18 and R19. Each row gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. A row that says "not
 yet covered" names the test that will cover it, and that test is listed in the
 known issues until it exists.
