@@ -304,22 +304,26 @@ module trm_atomic_exec
   // Write-throughs
   // ---------------------------------------------------------------------------
 
-  logic                 req_ready;
-  logic                 req_valid;
-  logic [    LineW-1:0] req_line;
-  logic [ RspSlotW-1:0] req_slot;
-  logic [ WtCountW-1:0] req_count;
-  logic                 lane_ready;
-  logic                 lane_valid;
-  logic [  WtLaneW-1:0] lane_head;
-  logic [ WordIdxW-1:0] lane_word;
-  logic [    WordW-1:0] lane_data;
-  logic [WordBytes-1:0] lane_mask;
-  logic [ WtCountW-1:0] lane_count;
-  logic                 wt_req_fire;
-  logic                 wt_data_fire;
-  logic [ WtCountW-1:0] unsent_req_q;
-  logic [ WtCountW-1:0] unsent_lane_q;
+  logic                        req_ready;
+  logic                        req_valid;
+  logic        [    LineW-1:0] req_line;
+  logic        [ RspSlotW-1:0] req_slot;
+  logic        [ WtCountW-1:0] req_count;
+  logic                        lane_ready;
+  logic                        lane_valid;
+  logic        [  WtLaneW-1:0] lane_head;
+  logic        [ WordIdxW-1:0] lane_word;
+  logic        [    WordW-1:0] lane_data;
+  logic        [WordBytes-1:0] lane_mask;
+  logic        [ WtCountW-1:0] lane_count;
+  logic                        wt_req_fire;
+  trm_wr_req_t                 req_next;
+  logic                        req_take;
+  logic                        req_out_ready;
+  logic                        req_out_valid;
+  logic                        wt_data_fire;
+  logic        [ WtCountW-1:0] unsent_req_q;
+  logic        [ WtCountW-1:0] unsent_lane_q;
 
   trm_fifo #(
       .Width(LineW + RspSlotW),
@@ -332,7 +336,7 @@ module trm_atomic_exec
       .in_ready_o (req_ready),
       .in_data_i  ({wb_ctx.line, wb_ctx.slot}),
       .out_valid_o(req_valid),
-      .out_ready_i(wt_req_fire),
+      .out_ready_i(req_take),
       .out_data_o ({req_line, req_slot}),
       .count_o    (req_count)
   );
@@ -355,11 +359,27 @@ module trm_atomic_exec
 
   assign {lane_word, lane_data, lane_mask} = lane_head;
 
-  // The line keeps its host address while a write-through to it is outstanding
-  assign wt_req_valid_o = clk_en_i && req_valid;
-  assign wt_req_o.addr = {line_addr_i[req_line], LineLsb'(0)};
-  assign wt_req_o.beats = BurstBeatsW'(1);
-  assign wt_req_o.tag = ClientTagW'(req_slot);
+  // Register the request with its host address, which the line keeps while a
+  // write-through to it is outstanding
+  assign req_next.addr = {line_addr_i[req_line], LineLsb'(0)};
+  assign req_next.beats = BurstBeatsW'(1);
+  assign req_next.tag = ClientTagW'(req_slot);
+  assign req_take = req_valid && req_out_ready;
+
+  trm_skid #(
+      .Width($bits(trm_wr_req_t))
+  ) u_req_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (req_valid),
+      .in_ready_o (req_out_ready),
+      .in_data_i  (req_next),
+      .out_valid_o(req_out_valid),
+      .out_ready_i(wt_req_fire),
+      .out_data_o (wt_req_o)
+  );
+
+  assign wt_req_valid_o = clk_en_i && req_out_valid;
   assign wt_req_fire = wt_req_valid_o && wt_req_ready_i;
 
   // Place the word in its lane
@@ -377,22 +397,24 @@ module trm_atomic_exec
   assign wt_data_valid_o = clk_en_i && lane_valid;
   assign wt_data_fire = wt_data_valid_o && wt_data_ready_i;
 
-  // Issue only with room for the request and the beat, which the host may take in either order
+  // Issue only with room for the request and the beat, which the host may take in either order.
+  // An issue is counted from the operand stage, a cycle later, off the decide stage's path.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unsent_req_q  <= '0;
       unsent_lane_q <= '0;
     end else begin
-      if (issue_i != wt_req_fire) begin
-        unsent_req_q <= issue_i ? unsent_req_q + 1'b1 : unsent_req_q - 1'b1;
+      if (e0_valid_q != wt_req_fire) begin
+        unsent_req_q <= e0_valid_q ? unsent_req_q + 1'b1 : unsent_req_q - 1'b1;
       end
-      if (issue_i != wt_data_fire) begin
-        unsent_lane_q <= issue_i ? unsent_lane_q + 1'b1 : unsent_lane_q - 1'b1;
+      if (e0_valid_q != wt_data_fire) begin
+        unsent_lane_q <= e0_valid_q ? unsent_lane_q + 1'b1 : unsent_lane_q - 1'b1;
       end
     end
   end
 
-  assign credit_o = (unsent_req_q < WtCountW'(WtDepth)) && (unsent_lane_q < WtCountW'(WtDepth));
+  assign credit_o = (32'(unsent_req_q) + 32'(e0_valid_q) < WtDepth)
+                    && (32'(unsent_lane_q) + 32'(e0_valid_q) < WtDepth);
 
   // ---------------------------------------------------------------------------
   // Results
@@ -501,17 +523,17 @@ module trm_atomic_exec
 
   assign err_o = err_q;
 
-  // Operations from issue to their response
+  // Operations from the operand stage to their response
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q <= '0;
-    end else if (issue_i != rsp_pending_q) begin
-      inflight_q <= issue_i ? inflight_q + 1'b1 : inflight_q - 1'b1;
+    end else if (e0_valid_q != rsp_pending_q) begin
+      inflight_q <= e0_valid_q ? inflight_q + 1'b1 : inflight_q - 1'b1;
     end
   end
 
   assign writeback_busy_o = wb_valid;
-  assign busy_o = (inflight_q != '0) || arsp_valid || err_q.valid;
+  assign busy_o = e0_valid_q || (inflight_q != '0) || arsp_valid || err_q.valid;
 
   // Unused bits
   logic unused_exec;

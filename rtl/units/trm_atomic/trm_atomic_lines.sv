@@ -83,6 +83,11 @@ module trm_atomic_lines
   logic [WorkCountW-1:0] work_q[CacheLines];
   logic [WaitW-1:0] owner_q[CacheLines];
   logic [CacheLines-1:0] idle;
+  logic [CacheLines-1:0] issued;
+  logic issued_q;
+  logic [LineW-1:0] issued_line_q;
+  logic touched_q;
+  logic [LineW-1:0] touched_line_q;
   logic [CacheLines-1:0] evictable;
   logic [CacheLines-1:0] drained_line;
   logic [FillCountW-1:0] fill_count_q;
@@ -208,9 +213,31 @@ module trm_atomic_lines
   // Line state
   // ---------------------------------------------------------------------------
 
+  // Count an issue a cycle later, off the decide stage's path, and keep its
+  // line busy meanwhile
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q  <= 1'b0;
+      touched_q <= 1'b0;
+    end else begin
+      issued_q  <= issue_i;
+      touched_q <= issue_i || alloc_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (issue_i) begin
+      issued_line_q <= issue_line_i;
+    end
+    if (issue_i || alloc_i) begin
+      touched_line_q <= alloc_i ? alloc_line_i : issue_line_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned l = 0; l < CacheLines; l++) begin
-      idle[l] = (work_q[l] == '0);
+      issued[l] = issued_q && (issued_line_q == LineW'(l));
+      idle[l] = (work_q[l] == '0) && !issued[l];
       drained_line[l] = drain_q[l] && idle[l];
     end
   end
@@ -250,9 +277,7 @@ module trm_atomic_lines
     end
 
     // A filled line is kept until an operation has used it
-    if (issue_i) begin
-      fresh_d[issue_line_i] = 1'b0;
-    end
+    fresh_d = fresh_d & ~issued;
     if (fill_bad) begin
       alloc_d[flight_line] = 1'b0;
     end
@@ -286,7 +311,7 @@ module trm_atomic_lines
   for (genvar l = 0; l < CacheLines; l++) begin : g_work
     logic add;
     logic sub;
-    assign add = issue_i && (issue_line_i == LineW'(l));
+    assign add = issued[l];
     assign sub = done_i && (done_line_i == LineW'(l));
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -335,8 +360,8 @@ module trm_atomic_lines
       .rst_ni        (rst_ni),
       .first_valid_i (fill_ok),
       .first_line_i  (flight_line),
-      .second_valid_i(issue_i || alloc_i),
-      .second_line_i (alloc_i ? alloc_line_i : issue_line_i),
+      .second_valid_i(touched_q),
+      .second_line_i (touched_line_q),
       .candidate_i   (evictable),
       .oldest_o      (oldest)
   );

@@ -87,7 +87,6 @@ module trm_atomic_lookup
   trm_ato_op_t                          s2_op_q;
   logic               [ CacheLines-1:0] s2_tag_match_q;
   logic               [WaitEntries-1:0] s2_wait_match_q;
-  logic                                 s2_same_prev_q;
   logic               [   NumLocks-1:0] s2_lock_block_q;
   logic                                 s2_load;
   logic                                 s2_leave;
@@ -168,10 +167,6 @@ module trm_atomic_lookup
   // Decide: wait, issue, allocate or fail
   // ---------------------------------------------------------------------------
 
-  logic                              prev_alloc_q;
-  logic            [      LineW-1:0] prev_alloc_line_q;
-  logic                              prev_push_q;
-  logic            [      WaitW-1:0] prev_push_entry_q;
   logic            [ CacheLines-1:0] tag_match;
   logic            [WaitEntries-1:0] wait_match;
   logic            [ CacheLines-1:0] present_line;
@@ -196,20 +191,13 @@ module trm_atomic_lookup
   logic                              give_back;
   logic                              pop;
   logic                              fill_waiting_q;
+  logic                              same_line;
+  logic            [ CacheLines-1:0] next_tag_match;
+  logic            [WaitEntries-1:0] next_wait_match;
   trm_atomic_op_t                    s2_atomic_op;
 
-  // The previous operation may have taken a line or an entry after this one
-  // was compared, so correct those two bits for it
-  always_comb begin
-    tag_match  = s2_tag_match_q;
-    wait_match = s2_wait_match_q;
-    if (prev_alloc_q) begin
-      tag_match[prev_alloc_line_q] = s2_same_prev_q;
-    end
-    if (prev_push_q) begin
-      wait_match[prev_push_entry_q] = s2_same_prev_q;
-    end
-  end
+  assign tag_match = s2_tag_match_q;
+  assign wait_match = s2_wait_match_q;
 
   // Hit line and its state
   assign present_line = tag_match & line_alloc_i;
@@ -296,15 +284,24 @@ module trm_atomic_lookup
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q   <= 1'b0;
-      prev_alloc_q <= 1'b0;
-      prev_push_q  <= 1'b0;
-    end else begin
-      if (s2_load) begin
-        s2_valid_q <= s1_valid_q;
-      end
-      prev_alloc_q <= alloc;
-      prev_push_q  <= push;
+      s2_valid_q <= 1'b0;
+    end else if (s2_load) begin
+      s2_valid_q <= s1_valid_q;
+    end
+  end
+
+  // The operation leaving now may take a line or an entry that the next one
+  // was not compared with, so correct those two bits as it moves up
+  assign same_line = s2_valid_q && (s2_line_q == s1_line_q);
+
+  always_comb begin
+    next_tag_match  = s1_tag_match;
+    next_wait_match = probe_match;
+    if (alloc) begin
+      next_tag_match[victim_line_i] = same_line;
+    end
+    if (push) begin
+      next_wait_match[free_entry] = same_line;
     end
   end
 
@@ -314,19 +311,9 @@ module trm_atomic_lookup
       s2_entry_q <= s1_entry_q;
       s2_line_q <= s1_line_q;
       s2_op_q <= s1_op;
-      s2_tag_match_q <= s1_tag_match;
+      s2_tag_match_q <= next_tag_match;
       s2_lock_block_q <= s1_lock_block;
-      s2_wait_match_q <= probe_match;
-      s2_same_prev_q <= s2_valid_q && (s2_line_q == s1_line_q);
-    end else if (s2_stall) begin
-      s2_tag_match_q  <= tag_match;
-      s2_wait_match_q <= wait_match;
-    end
-    if (alloc) begin
-      prev_alloc_line_q <= victim_line_i;
-    end
-    if (push) begin
-      prev_push_entry_q <= free_entry;
+      s2_wait_match_q <= next_wait_match;
     end
   end
 
@@ -413,6 +400,7 @@ module trm_atomic_lookup
   `TRM_ASSERT(OneHit_A, s2_valid_q |-> $onehot0(present_line))
   `TRM_ASSERT(WaitRoomForArrivals_A, (push && !s2_replay_q) |-> (free_count != '0))
   `TRM_ASSERT(OneAction_A, $onehot0({do_fail, do_wait, do_hit, do_miss}))
+  `TRM_ASSERT(StallOnlyOnHitOrFail_A, s2_stall |-> (do_hit || do_fail))
   `TRM_ASSERT(ActionWhenValid_A, (do_fail || do_wait || do_hit || do_miss) == s2_valid_q)
   `TRM_ASSERT(FailHeld_A, (fail_valid_o && !fail_ready_i) |=> fail_valid_o && $stable(fail_slot_o))
   `TRM_ASSERT(ReplayOnlyWhenOldest_A, (issue && s2_replay_q) |-> !wait_older[s2_entry_q])
