@@ -856,7 +856,7 @@ module tb_trm_atomic_pipe;
       end
 
       // Interlock
-      if (tm_gnt_fire || trk_gnt_fire) grants++;
+      grants += int'(tm_gnt_fire) + int'(trk_gnt_fire);
     end
   end
 
