@@ -36,7 +36,8 @@ known issues until it exists.
      - A pending lock holds new operations to overlapping lines, so the grant
        comes within one write-through latency.
      - ``atomic_fill_put_race``, ``atomic_cas_evict`` and the atomic-unit
-       tests with locks racing fetch-adds on one line
+       lock tests (``trm_atomic_pipe_lock_*``), where fetch-adds keep
+       arriving on the locked line
    * - R3
      - A triggered post walks a list while releases on the same counter free
        its chosen predecessor, so the node is linked into a dead slot. A post
@@ -137,7 +138,8 @@ known issues until it exists.
      - Software invalidates after its store and before atomics on the word
        resume. The invalidation reports done only when earlier fills and
        write-throughs have drained and every line is invalid.
-     - atomic-unit tests of invalidation after a processor store
+     - ``trm_atomic_pipe_invalidate_small`` (invalidation after a processor
+       store)
    * - R14
      - A queue holds a triggered put whose threshold has passed, then a quiet.
        The quiet finds the queue count at zero and completes before the
@@ -177,8 +179,7 @@ known issues until it exists.
      - On a fill or write-through error, new operations to the line wait
        until those in flight and all its write-throughs finish, and only then
        is the line invalidated. Software invalidation follows the same rule.
-     - atomic-unit tests with a write-through error among back-to-back
-       fetch-adds
+     - ``trm_atomic_pipe_wt_error_burst_small``, ``trm_atomic_pipe_errors_*``
    * - R18
      - The counter unit releases a triggered put whose threshold has passed
        and answers its post at once. A fence behind it finds nothing

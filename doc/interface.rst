@@ -572,7 +572,12 @@ atomics on the word resume. The invalidation is done only when no fill,
 atomic or write-through is outstanding, including those of atomics already in
 the pipeline when it was requested, and every line is invalid. A put or get
 whose data lands in a cached line needs no such step, because the engine's
-own writes take the coherence interlock.
+own writes take the coherence interlock. While an invalidation is pending,
+every new atomic waits.
+
+A failed 64-bit atomic whose update was read by a later 32-bit atomic on one
+half of the word may leave that half updated in host memory, because the
+later atomic's write-through carries only its own four bytes.
 
 Commands
 --------
