@@ -22,18 +22,18 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 
 | Feature | State |
 | --- | --- |
-| 256 command queues with doorbells, ring fetch and round-robin issue | in RTL |
-| Puts and inline puts, segmented at 4 KB, with protection checks at the target | in RTL |
-| Acknowledgement after the write responses of every byte | in RTL |
-| 1,024-entry request tracker with generations | in RTL |
-| Per-queue destination tables, fence and quiet | in RTL, see the known issues |
-| 2,048 success and failure counters with triggered operations | in RTL |
-| 256 event rings with interrupt moderation | in RTL |
-| AXI4 master with 256 read IDs and a 1,024-beat reorder buffer | in RTL |
-| Per-unit idle detection and clock enables | in RTL |
-| Gets with local writes, destination failure sweep | in RTL |
-| Atomics in 32 and 64 bits, FP32 and FP64 add, the 64-line atomic cache with its coherence interlock | in RTL |
-| Put-with-signal | in RTL |
+| 256 command queues with doorbells, ring fetch and round-robin issue | built and tested |
+| Puts and inline puts, segmented at 4 KB, with protection checks at the target | built and tested |
+| Acknowledgement after the write responses of every byte | built and tested |
+| 1,024-entry request tracker with generations | built and tested |
+| Per-queue destination tables, fence and quiet | built and tested, see the known issues |
+| 2,048 success and failure counters with triggered operations | built and tested |
+| 256 event rings with interrupt moderation | built and tested |
+| AXI4 master with 256 read IDs and a 1,024-beat reorder buffer | built and tested |
+| Per-unit idle detection and clock enables | built and tested |
+| Gets with local writes, destination failure sweep | built and tested |
+| Atomics in 32 and 64 bits, FP32 and FP64 add, the 64-line atomic cache with its coherence interlock | built and tested |
+| Put-with-signal | built and tested |
 
 What is not built yet, and every test that fails, is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
