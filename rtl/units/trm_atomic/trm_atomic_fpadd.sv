@@ -42,8 +42,8 @@ module trm_atomic_fpadd
   localparam int unsigned ExtraW = 3;
   localparam int unsigned AlignW = SigW + ExtraW;
   localparam int unsigned SumW = AlignW + 1;
-  localparam int unsigned SumChunks = 3;
-  localparam int unsigned SumChunkW = SumW / SumChunks;
+  localparam int unsigned SumLowW = (SumW + 1) / 2;
+  localparam int unsigned SumHighW = SumW - SumLowW;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned PackedW = WordW - 1;
   localparam int unsigned IncChunks = 3;
@@ -107,6 +107,24 @@ module trm_atomic_fpadd
     return diff_ab[ExpW] ? shift_ba : shift_ab;
   endfunction
 
+  // Compare two halves in a tree of greater and equal flags. Synthesis mapped
+  // the comparison operator as a ripple chain, which the forwarded old word
+  // reaches too late.
+  function automatic logic [1:0] compare_half(logic [HalfW-1:0] first, logic [HalfW-1:0] second);
+    logic [HalfW-1:0] greater;
+    logic [HalfW-1:0] equal;
+    greater = first & ~second;
+    equal   = ~(first ^ second);
+    for (int unsigned span = 1; span < HalfW; span *= 2) begin
+      for (int unsigned bit_index = 0; bit_index + span < HalfW; bit_index += 2 * span) begin
+        greater[bit_index] = greater[bit_index+span] ||
+            (equal[bit_index+span] && greater[bit_index]);
+        equal[bit_index] = equal[bit_index+span] && equal[bit_index];
+      end
+    end
+    return {greater[0], equal[0]};
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Stage 1: unpack, classify and compare magnitudes
   // ---------------------------------------------------------------------------
@@ -149,9 +167,10 @@ module trm_atomic_fpadd
   // Order by magnitude, with a taken as larger when equal. Both layouts are
   // compared on the raw words and the format picks at the end, because the
   // format bit fans out to every unpacking multiplexer.
-  assign low_larger = (operand_i[HalfW-2:0] > old_i[HalfW-2:0]);
-  assign high_larger = (operand_i[WordW-2:HalfW-1] > old_i[WordW-2:HalfW-1]);
-  assign high_equal = (operand_i[WordW-2:HalfW-1] == old_i[WordW-2:HalfW-1]);
+  assign low_larger = compare_half({1'b0, operand_i[HalfW-2:0]}, {1'b0, old_i[HalfW-2:0]}) == 2'b10;
+  assign {high_larger, high_equal} = compare_half(
+      operand_i[WordW-2:HalfW-1], old_i[WordW-2:HalfW-1]
+  );
 
   // Find the alignment shift of both formats from the exponents alone
   assign shift64 = align_shift(old_i[WordW-2-:ExpW], operand_i[WordW-2-:ExpW]);
@@ -233,47 +252,41 @@ module trm_atomic_fpadd
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 3: add or subtract the significands
+  // Stage 3: add the low half and both sums of the high half
   // ---------------------------------------------------------------------------
 
-  logic     [     SumW-1:0] larger_extended;
-  logic     [     SumW-1:0] sum;
-  logic     [SumChunkW-1:0] part_low        [SumChunks];
-  logic     [SumChunkW-1:0] part_high       [SumChunks];
-  logic     [SumChunks-1:0] carry_low;
-  logic     [SumChunks-1:0] carry_high;
+  logic     [    SumW-1:0] larger_extended;
+  logic     [ SumLowW-1:0] low_sum;
+  logic                    low_carry;
+  logic     [SumHighW-1:0] high_sum;
+  logic     [SumHighW-1:0] high_sum_carried;
 
-  logic                     s3_valid_q;
-  context_t                 s3_context_q;
-  logic                     s3_sign_q;
-  logic                     s3_zero_sign_q;
-  logic     [     ExpW-1:0] s3_exp_q;
-  logic     [     ExpW-1:0] s3_exp_limit_q;
-  logic     [     SumW-1:0] s3_sum_q;
+  logic                    s3_valid_q;
+  context_t                s3_context_q;
+  logic                    s3_sign_q;
+  logic                    s3_zero_sign_q;
+  logic     [    ExpW-1:0] s3_exp_q;
+  logic     [    ExpW-1:0] s3_exp_limit_q;
+  logic     [ SumLowW-1:0] s3_low_q;
+  logic                    s3_low_carry_q;
+  logic     [SumHighW-1:0] s3_high_q;
+  logic     [SumHighW-1:0] s3_high_carried_q;
 
-  // Add in chunks, each for both carries in, and pick by the carry chain. The
-  // larger magnitude comes first, so a difference is never negative.
+  // Register the carry out of the low half and pick the high half in the next
+  // stage, so that no carry chain here spans more than half the sum. Synthesis
+  // folded a carry select across the whole width back into one ripple chain
+  // inside the unit. The larger magnitude comes first, so a difference is
+  // never negative.
   assign larger_extended = {1'b0, s2_larger_q, ExtraW'(0)};
 
-  for (genvar c = 0; c < SumChunks; c++) begin : g_sum_chunk
-    logic [SumChunkW-1:0] larger_chunk;
-    logic [SumChunkW-1:0] addend_chunk;
-    assign larger_chunk = larger_extended[c*SumChunkW+:SumChunkW];
-    assign addend_chunk = s2_addend_q[c*SumChunkW+:SumChunkW];
-    assign {carry_low[c], part_low[c]} = {1'b0, larger_chunk} + {1'b0, addend_chunk};
-    assign {carry_high[c], part_high[c]} = {1'b0, larger_chunk} + {1'b0, addend_chunk} +
-        (SumChunkW + 1)'(1);
-  end
+  // Add the low half, with a carry in of one for a difference
+  assign {low_carry, low_sum} = {1'b0, larger_extended[SumLowW-1:0]} +
+      {1'b0, s2_addend_q[SumLowW-1:0]} + (SumLowW + 1)'(s2_subtract_q);
 
-  // A difference adds the inverted addend and one
-  always_comb begin
-    logic carry;
-    carry = s2_subtract_q;
-    for (int unsigned c = 0; c < SumChunks; c++) begin
-      sum[c*SumChunkW+:SumChunkW] = carry ? part_high[c] : part_low[c];
-      carry = carry ? carry_high[c] : carry_low[c];
-    end
-  end
+  // Add the high half for both carries in
+  assign high_sum = larger_extended[SumW-1:SumLowW] + s2_addend_q[SumW-1:SumLowW];
+  assign high_sum_carried = larger_extended[SumW-1:SumLowW] + s2_addend_q[SumW-1:SumLowW] +
+      SumHighW'(1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -286,19 +299,24 @@ module trm_atomic_fpadd
   // An exact zero is negative only when both operands are
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      s3_context_q   <= s2_context_q;
-      s3_sign_q      <= s2_sign_q;
-      s3_zero_sign_q <= s2_sign_q && !s2_subtract_q;
-      s3_exp_q       <= s2_exp_q;
-      s3_exp_limit_q <= s2_exp_q - ExpW'(1);
-      s3_sum_q       <= sum;
+      s3_context_q      <= s2_context_q;
+      s3_sign_q         <= s2_sign_q;
+      s3_zero_sign_q    <= s2_sign_q && !s2_subtract_q;
+      s3_exp_q          <= s2_exp_q;
+      s3_exp_limit_q    <= s2_exp_q - ExpW'(1);
+      s3_low_q          <= low_sum;
+      s3_low_carry_q    <= low_carry;
+      s3_high_q         <= high_sum;
+      s3_high_carried_q <= high_sum_carried;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 4: count leading zeros and limit the shift at the smallest exponent
+  // Stage 4: pick the high half, count leading zeros and limit the shift at
+  // the smallest exponent
   // ---------------------------------------------------------------------------
 
+  logic     [     SumW-1:0] sum;
   logic     [LzcLevels-1:0] leading_zeros;
   logic                     lzc_zero;
   logic                     sum_zero;
@@ -311,16 +329,19 @@ module trm_atomic_fpadd
   logic     [     SumW-1:0] s4_sum_q;
   logic     [   ShiftW-1:0] s4_left_q;
 
+  // Select the high half by the carry out of the low half
+  assign sum = {s3_low_carry_q ? s3_high_carried_q : s3_high_q, s3_low_q};
+
   // Pad with ones so that the count stops below the sum
   trm_atomic_fpadd_lzc #(
       .Levels(LzcLevels)
   ) u_lzc (
-      .value_i({s3_sum_q[AlignW-1:0], {(LzcW - AlignW) {1'b1}}}),
+      .value_i({sum[AlignW-1:0], {(LzcW - AlignW) {1'b1}}}),
       .count_o(leading_zeros),
       .zero_o (lzc_zero)
   );
 
-  assign sum_zero = (s3_sum_q == '0);
+  assign sum_zero = (sum == '0);
 
   // Stop at the smallest exponent, which leaves a subnormal result
   assign left_shift = (ExpW'(leading_zeros) > s3_exp_limit_q) ? s3_exp_limit_q[ShiftW-1:0] :
@@ -339,7 +360,7 @@ module trm_atomic_fpadd
       s4_context_q <= s3_context_q;
       s4_sign_q <= sum_zero ? s3_zero_sign_q : s3_sign_q;
       s4_exp_q <= s3_exp_q;
-      s4_sum_q <= s3_sum_q;
+      s4_sum_q <= sum;
       s4_left_q <= left_shift;
     end
   end
@@ -507,6 +528,7 @@ module trm_atomic_fpadd
   `TRM_ASSERT(
       difference_not_negative,
       s2_valid_q && s2_subtract_q |-> ({s2_larger_q, ExtraW'(0)} >= ~s2_addend_q[AlignW-1:0]))
+  `TRM_ASSERT(high_sums_one_apart, s3_valid_q |-> (s3_high_carried_q == s3_high_q + SumHighW'(1)))
   `TRM_ASSERT(lzc_padded, s3_valid_q |-> !lzc_zero)
   `TRM_ASSERT(left_shift_keeps_bits,
               s4_valid_q && !carry_out |-> ((normalized >> s4_left_q) == s4_sum_q[AlignW-1:0]))
