@@ -1,6 +1,7 @@
 // Corner-case scenarios
 
 class tb_corner_test extends tb_test;
+  tb_op boundary_ops[$];
 
   function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
     super.new(ctrl, model);
@@ -15,6 +16,7 @@ class tb_corner_test extends tb_test;
       "multibeat_put_slverr_target": multibeat_put_slverr_target();
       "atomic_cas_evict": atomic_cas_evict();
       "atomic_fill_put_race": atomic_fill_put_race();
+      "put_inline_page_cross": put_inline_page_cross();
       default: found = 1'b0;
     endcase
   endtask
@@ -42,19 +44,41 @@ class tb_corner_test extends tb_test;
     tb_info($sformatf("done: %s", what));
   endtask
 
-  // Send an inline put of random length that stays inside one 4 KB page
-  task automatic inline_put_in_page(int unsigned engine, int unsigned queue, int unsigned target,
-                                    output tb_op op, input int counter);
-    int unsigned length = random_range(1, InlineBytes);
-    trm_cmd_t cmd = command(OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter, 1'b1);
-    addr_t remote = allocate(AreaTarget, target, 2 * InlineBytes, 255);
-    if (remote % PageBytes + length > PageBytes) remote += PageBytes - remote % PageBytes;
+  // Send an inline put of random data to a given remote address
+  task automatic inline_put_at(int unsigned engine, int unsigned queue, int unsigned target,
+                               addr_t remote, int unsigned length, output tb_op op,
+                               input int counter, input bit want_event = 1'b1,
+                               input int unsigned region = RegionMain);
+    trm_cmd_t cmd = command(
+        OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter, want_event
+    );
     model.fill_random(target, remote, length);
     cmd.length = length;
     cmd.remote_addr = remote;
-    cmd.rkey = sw[target].rkey(RegionMain);
+    cmd.rkey = sw[target].rkey(region);
     for (int unsigned k = 0; k < length; k++) cmd.payload[8*k+:8] = 8'($urandom);
     sw[engine].post(queue, cmd, op);
+  endtask
+
+  // Pick a fresh target address that lies the given number of bytes before a boundary
+  function automatic addr_t before_boundary(int unsigned target, addr_t boundary_bytes,
+                                            int unsigned bytes_before);
+    addr_t base = allocate(AreaTarget, target, 2 * boundary_bytes + 2 * InlineBytes, 0);
+    addr_t boundary = (base + InlineBytes + boundary_bytes - 1) & ~(boundary_bytes - 1);
+
+    // Move a 256-byte boundary off a 4 KB one
+    if (boundary_bytes < PageBytes && boundary % PageBytes == 0) boundary += boundary_bytes;
+    return boundary - bytes_before;
+  endfunction
+
+  // Send an inline put of random length that stays inside one 4 KB page. The target still wraps
+  // the bytes of an inline put that crosses a page, which would hide the failure handling here.
+  task automatic inline_put_in_page(int unsigned engine, int unsigned queue, int unsigned target,
+                                    output tb_op op, input int counter);
+    int unsigned length = random_range(1, InlineBytes);
+    addr_t remote = allocate(AreaTarget, target, 2 * InlineBytes, 255);
+    if (remote % PageBytes + length > PageBytes) remote += PageBytes - remote % PageBytes;
+    inline_put_at(engine, queue, target, remote, length, op, counter);
   endtask
 
   // Build a put with signal from a fresh source buffer
@@ -929,6 +953,152 @@ class tb_corner_test extends tb_test;
       // Hand the word's final value to the model
       model.atomic_words.delete({8'(Target), word});
       model.expected[Target].write_word(word, second_add.fetched + second_operand, 8);
+    end
+  endtask
+
+  // Send inline puts of every length across a 4 KB and a 256-byte boundary of other nodes
+  task automatic boundary_inline_puts(int unsigned engine, int unsigned first_counter);
+    for (int unsigned length = 1; length <= InlineBytes; length++) begin
+      for (int unsigned kind = 0; kind < 2; kind++) begin
+        addr_t boundary_bytes = (kind == 0) ? PageBytes : 256;
+        int unsigned target = (engine + 1 + (length + kind) % (NumEngines - 1)) % NumEngines;
+        int unsigned queue = (length + kind) % TestQueues;
+        int unsigned bytes_before;
+        tb_op op;
+
+        // Split at the first byte, the last byte or at random
+        case (engine % 3)
+          0: bytes_before = 1;
+          1: bytes_before = length - 1;
+          default: bytes_before = random_range(1, length - 1);
+        endcase
+        if (length == 1) bytes_before = engine % 2;
+
+        inline_put_at(engine, queue, target, before_boundary(target, boundary_bytes, bytes_before),
+                      length, op, first_counter + queue, chance(75));
+        boundary_ops.push_back(op);
+        if (chance(30)) sw[engine].ring(queue);
+      end
+    end
+    for (int unsigned queue = 0; queue < TestQueues; queue++) sw[engine].ring(queue);
+  endtask
+
+  // Inline puts whose bytes cross a 4 KB or a 256-byte boundary of the target, from every node,
+  // then ones that fail on one side of a 4 KB boundary
+  task automatic put_inline_page_cross();
+    localparam int unsigned FirstCounter = 8;
+    localparam int unsigned FailCounter = 12;
+    localparam int unsigned FaultTarget = 2;
+    tb_op failing[$];
+    tb_op op;
+    int unsigned crossing_pages = 0;
+    int unsigned crossing_lines = 0;
+    int unsigned error_bursts_before = host_write_error_bursts[FaultTarget];
+    int unsigned faults = 0;
+    addr_t remote;
+
+    // Send from every node at once
+    tb_info("phase 1: inline puts of 1 to 32 bytes across 4 KB and 256-byte boundaries");
+    boundary_ops.delete();
+    running = 0;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          boundary_inline_puts(index, FirstCounter);
+          running--;
+        end
+      join_none
+    end
+    wait_all();
+    wait_done("inline puts across boundaries");
+
+    // Check that each put went in exactly one packet, and that those with an event succeeded
+    foreach (boundary_ops[k]) begin
+      trm_cmd_t cmd = boundary_ops[k].cmd;
+      int unsigned packets = monitor.requests_within(
+          node_of(boundary_ops[k].engine), cmd.dest, cmd.remote_addr, cmd.length
+      );
+      if (boundary_ops[k].completed && boundary_ops[k].status != ST_OK) begin
+        tb_error($sformatf(
+                 "%s: completed with %s", boundary_ops[k].describe(), boundary_ops[k].status.name()
+                 ));
+      end
+      if (packets != 1) begin
+        tb_error($sformatf("%s: sent in %0d request packets", boundary_ops[k].describe(), packets));
+      end
+      if (cmd.remote_addr % PageBytes + cmd.length > PageBytes) crossing_pages++;
+      else if (cmd.remote_addr % 256 + cmd.length > 256) crossing_lines++;
+    end
+    tb_info($sformatf(
+            "%0d inline puts across 4 KB and %0d across 256 bytes only, monitor saw %0d across 4 KB",
+            crossing_pages,
+            crossing_lines,
+            monitor.inline_page_crossings
+            ));
+    if (monitor.inline_page_crossings != crossing_pages) begin
+      tb_error($sformatf(
+               "monitor saw %0d inline put packets across 4 KB, expected %0d",
+               monitor.inline_page_crossings,
+               crossing_pages
+               ));
+    end
+
+    // Start before a small region and end inside it
+    tb_info("phase 2: inline puts across 4 KB that fail on one side");
+    for (int unsigned target = 1; target < NumEngines; target++) begin
+      int unsigned length = 2 + 15 * (target - 1);
+      int unsigned bytes_before = (target == 2) ? length - 1 : 1;
+      inline_put_at(0, 3, target, SmallArea - bytes_before, length, op, FailCounter, chance(50),
+                    RegionSmall);
+      failing.push_back(op);
+    end
+
+    // Fault the target write on the line after the boundary, then on the line before it
+    for (int unsigned side = 0; side < 2; side++) begin
+      int unsigned length = (side == 0) ? 32 : 9;
+      int unsigned bytes_before = (side == 0) ? 31 : 4;
+      remote = before_boundary(FaultTarget, PageBytes, bytes_before);
+      host_memory[FaultTarget].add_error(
+          (side == 0) ? remote + bytes_before : remote - remote % LineBytes, LineBytes,
+          (side == 0) ? AxiSlvErr : AxiDecErr, 1'b0, 1'b1);
+      inline_put_at(1, 3, FaultTarget, remote, length, op, FailCounter, 1'b0);
+      failing.push_back(op);
+      faults++;
+    end
+    sw[0].ring(3);
+    sw[1].ring(3);
+    wait_ops_within(failing, "inline puts failing on one side of a 4 KB boundary", 10000);
+
+    // Check that each failed whole, in one packet
+    foreach (failing[k]) begin
+      trm_cmd_t cmd = failing[k].cmd;
+      trm_status_e expected_status = (k < NumEngines - 1) ? ST_BOUNDS : ST_TARGET_WRITE;
+      int unsigned packets = monitor.requests_within(
+          node_of(failing[k].engine), cmd.dest, cmd.remote_addr, cmd.length
+      );
+      if (failing[k].status != expected_status) begin
+        tb_error($sformatf(
+                 "%s: completed with %s, expected %s",
+                 failing[k].describe(),
+                 failing[k].status.name(),
+                 expected_status.name()
+                 ));
+      end
+      if (packets != 1) begin
+        tb_error($sformatf("%s: sent in %0d request packets", failing[k].describe(), packets));
+      end
+    end
+    if (host_write_error_bursts[FaultTarget] - error_bursts_before < faults) begin
+      tb_error($sformatf(
+               "node%0d answered %0d write bursts with an error, expected at least %0d",
+               node_of(
+                   FaultTarget
+               ),
+               host_write_error_bursts[FaultTarget] - error_bursts_before,
+               faults
+               ));
     end
   endtask
 endclass

@@ -89,8 +89,7 @@ module tb_host_mem
   // Burst rules of the master
   function automatic void check_burst(string channel, bit [AxiIdW-1:0] id, addr_t addr,
                                       int unsigned len, int unsigned size, int unsigned burst);
-    if (size != BeatSize || burst != BurstIncr || len >= MaxBurstBeats || addr[5:0] != 0 ||
-        int'(addr[7:6]) + int'(len) >= MaxBurstBeats) begin
+    if (size != BeatSize || burst != BurstIncr || len >= MaxBurstBeats || addr[5:0] != 0) begin
       tb_error($sformatf(
                "node%0d %s: id %0d addr 0x%0h len %0d size %0d burst %0d breaks the burst rules",
                node_of(
@@ -102,6 +101,18 @@ module tb_host_mem
                len,
                size,
                burst
+               ));
+    end else if (int'(addr[7:6]) + int'(len) >= MaxBurstBeats) begin
+      tb_error($sformatf(
+               "node%0d %s: id %0d addr 0x%0h len %0d crosses a %s boundary",
+               node_of(
+                   Engine
+               ),
+               channel,
+               id,
+               addr,
+               len,
+               (addr % PageBytes) + (len + 1) * LineBytes > PageBytes ? "4 KB" : "256-byte"
                ));
     end
   endfunction

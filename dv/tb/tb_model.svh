@@ -363,6 +363,9 @@ class tb_model;
       trm_status_e status;
       if (count > remaining) count = remaining;
 
+      // Keep an inline put whole, since it travels in one packet across a 4 KB boundary
+      if (inline_data) count = remaining;
+
       // Check the signal word with the last segment of a put with signal
       if (with_signal && count == remaining) begin
         status = signal_status(op);

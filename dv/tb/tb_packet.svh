@@ -52,6 +52,7 @@ class tb_packet_monitor;
   int unsigned requests_seen;
   int unsigned responses_seen;
   int unsigned poisoned_beats;
+  int unsigned inline_page_crossings;
   tb_packet_time_t requests_sent_at[$];
   tb_packet_time_t requests_delivered_at[$];
   tb_packet_time_t responses_delivered_at[$];
@@ -89,12 +90,16 @@ class tb_packet_monitor;
     end
   endfunction
 
+  // Allow only an inline put across a 4 KB boundary of the remote address, as it is never cut
   function automatic void check_segment(tb_packet packet, trm_pkt_hdr_t hdr);
+    bit inline_put = hdr.pkt_type == PKT_PUT && hdr.flags.inline_data;
+    bit crosses = (hdr.remote_addr % PageBytes) + hdr.length > PageBytes;
     if (hdr.length == 0 || hdr.length > MaxSegBytes) begin
       packet_error(packet, "segment length outside 1 to 4096");
-    end else if ((hdr.remote_addr % PageBytes) + hdr.length > PageBytes) begin
+    end else if (crosses && !inline_put) begin
       packet_error(packet, "segment crosses a 4 KB boundary of the remote address");
     end
+    if (crosses && inline_put) inline_page_crossings++;
   endfunction
 
   function automatic void on_sent(tb_packet packet);
@@ -298,6 +303,19 @@ class tb_packet_monitor;
       end
     end
     return last;
+  endfunction
+
+  // Count the requests between two nodes that start within a remote range
+  function automatic int unsigned requests_within(int unsigned initiator, int unsigned target,
+                                                  addr_t addr, addr_t count);
+    int unsigned found = 0;
+    foreach (requests_sent_at[k]) begin
+      if (requests_sent_at[k].initiator == initiator && requests_sent_at[k].target == target &&
+          requests_sent_at[k].remote >= addr && requests_sent_at[k].remote < addr + count) begin
+        found++;
+      end
+    end
+    return found;
   endfunction
 
   function automatic int unsigned requests_sent(int unsigned source, int unsigned destination);
