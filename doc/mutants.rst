@@ -136,6 +136,8 @@ Draws
      - 82259555368fd447ee569d6b6bfbd80d5546af4a
    * - M33 (trm_counter, data)
      - 82259555368fd447ee569d6b6bfbd80d5546af4a
+   * - M34 (trm_atomic, data)
+     - 13a32850393b01230db9ae87bc2c380efd7f95ed
 
 Rows
 ----
@@ -145,7 +147,7 @@ repository while the check runs, and none of them is in the design.
 
 The Result column was last written by a run at commit 3a98492.
 
-.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f
+.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f, M34 from commit 13a32850393b
    :header-rows: 1
    :widths: 4 10 22 4 6 10 40 40 14 12
 
@@ -159,16 +161,6 @@ The Result column was last written by a run at commit 3a98492.
      - New text
      - Test
      - Result
-   * - M01
-     - trm_atomic
-     - ``rtl/units/trm_atomic/trm_atomic.sv``
-     - 96
-     - data
-     - flip-constant
-     - ``assign line_addr[i] = '0;``
-     - ``assign line_addr[i] = '1;``
-     - trm_atomic_lock_race
-     - equivalent
    * - M04
      - trm_ctrl
      - ``rtl/units/trm_ctrl/trm_ctrl.sv``
@@ -459,6 +451,16 @@ The Result column was last written by a run at commit 3a98492.
      - ``run_index_q <= run_index_q;``
      - trm_counter_random
      - killed
+   * - M34
+     - trm_atomic
+     - ``rtl/units/trm_atomic/trm_atomic_wait.sv``
+     - 165
+     - data
+     - hold-value
+     - ``reason_q[return_entry_i] <= return_reason_i;``
+     - ``reason_q[return_entry_i] <= reason_q[return_entry_i];``
+     - trm_atomic_pipe_random_small
+     -
 
 Waived rows
 -----------
@@ -511,10 +513,6 @@ partition equivalent.
    * - ID
      - Proof
      - Reason
-   * - M01
-     - ``dv/mutants/prove.py M01 --top trm_atomic``
-     - The cache lines are not built, so ``line_valid`` is tied to zero and
-       every use of ``line_addr`` is masked by it.
 
 Removed rows
 ------------
@@ -543,3 +541,8 @@ Removed rows
      - ``assign release_o = '0;``
      - ``assign release_o = '1;``
      - line gone at commit 82259555368f
+   * - M01
+     - ``rtl/units/trm_atomic/trm_atomic.sv``
+     - ``assign line_addr[i] = '0;``
+     - ``assign line_addr[i] = '1;``
+     - line gone at commit 13a32850393b
