@@ -30,6 +30,8 @@ module tb_trm_target_memory;
     bit           write_error;
     bit           signal;
     bit           signal_sent;
+    bit           page_cross;
+    bit [1:0]     cross_errors;
     bit           arsp_seen;
     trm_status_e  arsp_status;
     logic [63:0]  arsp_value;
@@ -198,6 +200,9 @@ module tb_trm_target_memory;
   int unsigned             failed_percent;
   int unsigned             atomic_percent;
   int unsigned             inline_percent;
+  int unsigned             cross_percent;
+  int unsigned             stat_crosses;
+  int unsigned             stat_cross_errors  [4];
   int unsigned             ready_percent;
   int unsigned             valid_percent;
   int unsigned             max_b_latency;
@@ -301,6 +306,20 @@ module tb_trm_target_memory;
     return start;
   endfunction
 
+  // Place an inline put of at least two bytes across the next 4 KB boundary,
+  // or at times across a larger power of two so that the page number carries
+  // through many bits
+  function automatic logic [63:0] place_across_page(int unsigned length);
+    logic [63:0] align;
+    logic [63:0] boundary;
+    logic [63:0] start;
+    align = chance(25) ? (64'd1 << (12 + $urandom_range(40, 4))) : 64'(MaxSegBytes);
+    boundary = (next_addr + 64'(InlineBytes) + align - 1) & ~(align - 1);
+    start = boundary - 64'($urandom_range(length - 1, 1));
+    next_addr = start + 64'(length);
+    return start;
+  endfunction
+
   function automatic int unsigned random_length();
     case ($urandom_range(
         9
@@ -382,7 +401,15 @@ module tb_trm_target_memory;
       r.hdr.flags.inline_data = 1'b1;
       r.hdr.flags.last_segment = 1'b1;
       length = $urandom_range(InlineBytes, 1);
-      start = place_segment(length);
+      if (chance(cross_percent)) begin
+        length = $urandom_range(InlineBytes, 2);
+        r.page_cross = 1'b1;
+        r.cross_errors = 2'($urandom());
+        start = place_across_page(length);
+        stat_crosses++;
+      end else begin
+        start = place_segment(length);
+      end
       r.hdr.remote_addr = start;
       r.hdr.length = 16'(length);
       r.bursts_expected = bursts_of(start, length);
@@ -658,21 +685,20 @@ module tb_trm_target_memory;
     stat_beats++;
     b.beat++;
     if (b.beat == int'(b.req.beats)) begin
+      bit fails;
+      fails = chance(error_percent);
+
+      // Fail the low or high page's burst of an inline put across 4 KB as planned
+      if (b.owner >= 0 && reqs.exists(b.owner) && reqs[b.owner].page_cross) begin
+        logic [63:0] start;
+        start = reqs[b.owner].hdr.remote_addr;
+        fails = (b.req.addr[63:12] == start[63:12]) ? reqs[b.owner].cross_errors[0]
+            : reqs[b.owner].cross_errors[1];
+      end
       void'(bursts.pop_front());
-      bresps.push_back('{
-                       rsp: '{
-                           tag: b.req.tag,
-                           resp:
-                           chance
-                           (
-                               error_percent
-                           ) ?
-                           (chance(50) ? AxiSlvErr : AxiDecErr)
-                           :
-                           AxiOkay
-                       },
-                       due: cycle + longint'($urandom_range(max_b_latency)), owner: b.owner,
-                       block: b.block});
+      bresps.push_back(
+          '{rsp: '{tag: b.req.tag, resp: fails ? (chance(50) ? AxiSlvErr : AxiDecErr) : AxiOkay},
+          due: cycle + longint'($urandom_range(max_b_latency)), owner: b.owner, block: b.block});
     end else begin
       bursts[0] = b;
     end
@@ -815,6 +841,9 @@ module tb_trm_target_memory;
           end
         end else begin
           expected_status = r.write_error ? ST_TARGET_WRITE : ST_OK;
+          if (r.page_cross) begin
+            stat_cross_errors[r.cross_errors]++;
+          end
           if (r.signal && !r.write_error) begin
             if (!r.signal_sent || !r.arsp_seen) begin
               report_error("acknowledgement before the signal's write");
@@ -1183,6 +1212,7 @@ module tb_trm_target_memory;
     end
     if (!$value$plusargs("requests=%d", num_requests)) num_requests = 600;
     if (!$value$plusargs("mid_reset=%d", mid_reset_at)) mid_reset_at = 0;
+    if (!$value$plusargs("inline_cross=%d", cross_percent)) cross_percent = 0;
     gating = $test$plusargs("gating");
     hold_results = 1'b0;
     poison_percent = 8;
@@ -1202,6 +1232,8 @@ module tb_trm_target_memory;
     memory_seed = random64();
     stat_gets = 0;
     stat_read_beats = 0;
+    stat_crosses = 0;
+    stat_cross_errors = '{default: 0};
     $display(
         "%s: %0d requests, ready %0d%%, valid %0d%%, write latency up to %0d, grant delay up to %0d",
         name, num_requests, ready_percent, valid_percent, max_b_latency, max_grant_delay);
@@ -1291,6 +1323,17 @@ module tb_trm_target_memory;
     if (stat_bursts == 0 || stat_poisoned == 0 || write_errors_sent == 0 || stat_gets == 0
         || stat_signals_sent == 0) begin
       report_error("too little traffic");
+    end
+    if (cross_percent != 0) begin
+      $display(
+          "%s: %0d inline puts across 4 KB, write errors none %0d, low %0d, high %0d, both %0d",
+          name, stat_crosses, stat_cross_errors[0], stat_cross_errors[1], stat_cross_errors[2],
+          stat_cross_errors[3]);
+      foreach (stat_cross_errors[i]) begin
+        if (stat_cross_errors[i] == 0) begin
+          report_error($sformatf("no inline put across 4 KB with error pattern %0d", i));
+        end
+      end
     end
     $display("%s: %0d puts with signal, %0d signals written", name, stat_signals,
              stat_signals_sent);

@@ -193,7 +193,8 @@ module trm_target_memory
   assign check_new.slot = treq_i.slot;
   assign check_new.status = treq_i.check;
 
-  // Split the put segment by beats within its page
+  // Split the put segment by beats within its page. An inline put can run into
+  // the next page, and its last beat then wraps below its first.
   assign seg_start = treq_i.hdr.remote_addr[PageLsb-1:0];
   assign seg_last = seg_start + treq_i.hdr.length[PageLsb-1:0] - 1'b1;
   assign put_push = treq_fire && passed && is_put;
@@ -468,7 +469,7 @@ module trm_target_memory
               (treq_fire && passed) |-> (treq_i.hdr.pkt_type inside {PKT_PUT, PKT_GET, PKT_ATOMIC}))
   `TRM_ASSERT(
       PutLengthInPage_A,
-      put_push |-> ((treq_i.hdr.length != '0) && ((32'(seg_start) + 32'(treq_i.hdr.length)) <= MaxSegBytes)))
+      put_push |-> ((treq_i.hdr.length != '0) && (put_new.inline_data || ((32'(seg_start) + 32'(treq_i.hdr.length)) <= MaxSegBytes))))
   `TRM_ASSERT(InlineLength_A,
               (put_push && put_new.inline_data) |-> (32'(treq_i.hdr.length) <= InlineBytes))
   `TRM_ASSERT(

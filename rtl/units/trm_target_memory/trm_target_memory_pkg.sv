@@ -16,7 +16,7 @@ package trm_target_memory_pkg;
   localparam int unsigned GetBufBeats = 128;
   localparam int unsigned GetBufIdxW = $clog2(GetBufBeats);
 
-  // Address split of a segment, which never crosses a 4 KB page
+  // Address split of a segment, which crosses a 4 KB page only as an inline put
   localparam int unsigned PageLsb = $clog2(MaxSegBytes);
   localparam int unsigned LaneW = $clog2(BeatBytes);
   localparam int unsigned BlockLsb = $clog2(MaxBurstBytes);
@@ -25,6 +25,23 @@ package trm_target_memory_pkg;
   localparam int unsigned BeatInBlockW = BlockLsb - LaneW;
   localparam int unsigned SegBeatsW = BeatIdxW + 1;
   localparam int unsigned SegBurstsW = BlockIdxW + 1;
+  localparam int unsigned PageW = AddrW - PageLsb;
+
+  // Add one to a page number four bits at a time, each group taking its carry
+  // from the groups below, because a carry rippling through every bit misses
+  // the clock
+  localparam int unsigned PageGroupW = 4;
+
+  function automatic logic [PageW-1:0] next_page(logic [PageW-1:0] page);
+    logic [PageW-1:0] next;
+    logic             carry;
+    carry = 1'b1;
+    for (int unsigned lsb = 0; lsb < PageW; lsb += PageGroupW) begin
+      next[lsb+:PageGroupW] = carry ? (page[lsb+:PageGroupW] + 1'b1) : page[lsb+:PageGroupW];
+      carry = carry && (&page[lsb+:PageGroupW]);
+    end
+    return next;
+  endfunction
 
   // Segments with writes outstanding, and locks per writer
   localparam int unsigned WriteSegs = 32;

@@ -67,6 +67,10 @@ module trm_target_memory_put
   localparam logic [LockCountW-1:0] LockLimit = LockCountW'(MaxLocks);
   localparam logic [BeatInBlockW-1:0] LastBeatInBlock = '1;
 
+  if (PageW % PageGroupW != 0) begin : g_page_groups
+    $error("page number of %0d bits is not whole groups of %0d", PageW, PageGroupW);
+  end
+
   typedef struct packed {
     logic [DataW-1:0] data;
     logic [KeepW-1:0] strb;
@@ -224,6 +228,9 @@ module trm_target_memory_put
   logic lock_started_q, lock_started_d;
   logic [BlockIdxW-1:0] lock_block_q, lock_block_d;
   logic [BlockIdxW-1:0] lock_block;
+  logic [AddrW-1:PageLsb] lock_page_q, lock_page_d;
+  logic [AddrW-1:PageLsb] lock_page;
+  logic lock_step_q, lock_step_d;
   logic [LockCountW-1:0] locks_out_q, locks_out_d;
   logic lock_req_fire;
   logic lock_rel_fire;
@@ -245,18 +252,30 @@ module trm_target_memory_put
   );
 
   assign lock_block = lock_started_q ? lock_block_q : lseg.first_block;
-  assign lock_req_valid_o = clk_en_i && lseg_valid && (locks_out_q != LockLimit);
-  assign lock_req_o.block = {lseg.page, lock_block};
+  assign lock_page = lock_started_q ? lock_page_q : lseg.page;
+  assign lock_req_valid_o = clk_en_i && lseg_valid && !lock_step_q && (locks_out_q != LockLimit);
+  assign lock_req_o.block = {lock_page, lock_block};
   assign lock_req_fire = lock_req_valid_o && lock_req_ready_i;
   assign lseg_pop = lock_req_fire && (lock_block == lseg.last_block);
 
   always_comb begin
     lock_started_d = lock_started_q;
     lock_block_d = lock_block_q;
+    lock_page_d = lock_page_q;
+    lock_step_d = 1'b0;
     locks_out_d = locks_out_q;
+
+    // Step to the next page in a cycle of its own, because an increment behind
+    // the queue's read is too slow. Only an inline put continues past the last
+    // block of a page.
+    if (lock_step_q) begin
+      lock_page_d = next_page(lock_page_q);
+    end
     if (lock_req_fire) begin
       lock_started_d = !lseg_pop;
       lock_block_d   = lock_block + 1'b1;
+      lock_page_d    = lock_page;
+      lock_step_d    = !lseg_pop && (lock_block == '1);
     end
     if (lock_req_fire && !lock_rel_fire) begin
       locks_out_d = locks_out_q + 1'b1;
@@ -269,10 +288,14 @@ module trm_target_memory_put
     if (!rst_ni) begin
       lock_started_q <= 1'b0;
       lock_block_q <= '0;
+      lock_page_q <= '0;
+      lock_step_q <= 1'b0;
       locks_out_q <= '0;
     end else begin
       lock_started_q <= lock_started_d;
       lock_block_q <= lock_block_d;
+      lock_page_q <= lock_page_d;
+      lock_step_q <= lock_step_d;
       locks_out_q <= locks_out_d;
     end
   end
@@ -329,6 +352,9 @@ module trm_target_memory_put
 
   logic write_started_q, write_started_d;
   logic [BeatIdxW-1:0] write_beat_q, write_beat_d;
+  logic [AddrW-1:PageLsb] write_page_q, write_page_d;
+  logic [AddrW-1:PageLsb] burst_page;
+  logic write_step_q, write_step_d;
   logic [WriteSegW-1:0] write_seg_q, write_seg_d;
   logic [BufIdxW-1:0] ring_ptr_q, ring_ptr_d;
   logic [    BeatIdxW-1:0] burst_beat;
@@ -363,6 +389,7 @@ module trm_target_memory_put
   logic           [   WriteSegW-1:0] seg_free_idx;
 
   assign burst_beat = write_started_q ? write_beat_q : wseg.first_beat;
+  assign burst_page = write_started_q ? write_page_q : wseg.page;
   assign burst_block = burst_beat[BeatIdxW-1-:BlockIdxW];
   assign burst_last = (burst_block == wseg.last_beat[BeatIdxW-1-:BlockIdxW]);
   assign burst_end = burst_last ? wseg.last_beat : {burst_block, LastBeatInBlock};
@@ -388,7 +415,7 @@ module trm_target_memory_put
   assign req_free = !wr_req_valid_q || wr_req_fire;
   assign stream_room = (32'(stream_count) + 32'(wr_req_valid_q)) < StreamFifoDepth;
   assign burst_load = wseg_valid && !wseg.poisoned && gnt_valid && req_free && stream_room
-                      && (write_started_q || free_seg_valid);
+                      && !write_step_q && (write_started_q || free_seg_valid);
   assign skip_load = wseg_valid && wseg.poisoned && !wr_req_valid_q && stream_room
                      && poison_fifo_ready;
   assign gnt_pop = burst_load;
@@ -408,16 +435,25 @@ module trm_target_memory_put
   always_comb begin
     write_started_d = write_started_q;
     write_beat_d = write_beat_q;
+    write_page_d = write_page_q;
+    write_step_d = 1'b0;
     write_seg_d = write_seg_q;
     ring_ptr_d = ring_ptr_q;
     wr_req_valid_d = wr_req_valid_q;
     if (wr_req_fire) begin
       wr_req_valid_d = 1'b0;
     end
+
+    // Step to the next page in a cycle of its own, as the locks do
+    if (write_step_q) begin
+      write_page_d = next_page(write_page_q);
+    end
     if (burst_load) begin
       wr_req_valid_d = 1'b1;
       write_started_d = !burst_last;
       write_beat_d = burst_end + 1'b1;
+      write_page_d = burst_page;
+      write_step_d = !burst_last && (burst_block == '1);
       ring_ptr_d = ring_ptr_q + BufIdxW'(burst_beats_m1) + 1'b1;
       if (seg_alloc) begin
         write_seg_d = free_seg;
@@ -431,12 +467,16 @@ module trm_target_memory_put
     if (!rst_ni) begin
       write_started_q <= 1'b0;
       write_beat_q <= '0;
+      write_page_q <= '0;
+      write_step_q <= 1'b0;
       write_seg_q <= '0;
       ring_ptr_q <= '0;
       wr_req_valid_q <= 1'b0;
     end else begin
       write_started_q <= write_started_d;
       write_beat_q <= write_beat_d;
+      write_page_q <= write_page_d;
+      write_step_q <= write_step_d;
       write_seg_q <= write_seg_d;
       ring_ptr_q <= ring_ptr_d;
       wr_req_valid_q <= wr_req_valid_d;
@@ -451,7 +491,7 @@ module trm_target_memory_put
 
   always_ff @(posedge clk_i) begin
     if (burst_load) begin
-      wr_req_q.addr  <= {wseg.page, burst_beat, LaneW'(0)};
+      wr_req_q.addr  <= {burst_page, burst_beat, LaneW'(0)};
       wr_req_q.beats <= BurstBeatsW'(burst_beats_m1) + 1'b1;
       wr_req_q.tag   <= burst_tag;
       stream_pend_q  <= stream_new;
@@ -765,7 +805,7 @@ module trm_target_memory_put
   `TRM_ASSERT(LocksInRange_A, locks_out_q <= LockLimit)
   `TRM_ASSERT(BeatLastMatches_A, beat_take |-> (beat_i.last == cur_last_beat))
   `TRM_ASSERT(InlineAtMostTwoBeats_A, (cur_valid && cur.inline_data) |-> (cur_last_index <= 1))
-  `TRM_ASSERT(SegmentInPage_A, cur_valid |-> (cur.last_beat >= cur.first_beat))
+  `TRM_ASSERT(SegmentInPage_A, cur_valid |-> (cur.inline_data || (cur.last_beat >= cur.first_beat)))
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> (32'(out_count) < OutFifoDepth))
   `TRM_ASSERT(StreamNeverOverflows_A, stream_push |-> stream_fifo_ready)
   `TRM_ASSERT(ResponseTakenWhenFree_A, rsp_take |-> (!rsp_valid_q || rsp_fire))
@@ -774,6 +814,8 @@ module trm_target_memory_put
               rsp_fire |-> (seg_done_q[rsp_tag.seg] < seg_total_q[rsp_tag.seg]))
   `TRM_ASSERT(ReadWithinBuffered_A, ram_read |-> ((alloc_ptr_q - free_ptr_q) != '0))
   `TRM_ASSERT(ReleaseNeedsLock_A, lock_rel_fire |-> (locks_out_q != '0))
+  `TRM_ASSERT(LockStepMidSegment_A, lock_step_q |-> (lock_started_q && lseg_valid))
+  `TRM_ASSERT(WriteStepMidSegment_A, write_step_q |-> (write_started_q && wseg_valid))
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TRM_ASSERT_KNOWN(WrRspValidKnown_A, wr_rsp_valid_i)
   `TRM_ASSERT_KNOWN(LockGntValidKnown_A, lock_gnt_valid_i)
