@@ -58,10 +58,5 @@ Failing tests
 -------------
 
 .. expected-fail: fence_latency_put
-.. expected-fail: put_inline_page_cross
 
 * ``fence_latency_put`` fails for the reason under Targets missed.
-* ``put_inline_page_cross`` fails: the target writes the bytes of an inline
-  put that lie past a 4 KB boundary at the start of the same page instead of
-  the next one, and reports success. This corrupts data. Inline puts that
-  cross only a 256-byte boundary are written correctly.
