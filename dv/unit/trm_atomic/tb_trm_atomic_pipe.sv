@@ -1018,6 +1018,15 @@ module tb_trm_atomic_pipe;
     return slot_seq.size() + to_send.size() + int'(areq_valid);
   endfunction
 
+  // Stop a run that makes no progress with work outstanding, in any phase
+  always @(posedge clk) begin
+    if (rst_n && (outstanding() != 0) && (cycle - last_progress > HangCycles)) begin
+      $display("%s: %0d outstanding, %0d fills and %0d writes at the host, no result or write-through for %0d cycles",
+               name, slot_seq.size(), fills.size(), writes.size(), HangCycles);
+      $fatal(1, "FAIL %s cycle watchdog", name);
+    end
+  end
+
   task automatic wait_quiet(string what);
     longint start;
     start = cycle;
