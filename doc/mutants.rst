@@ -459,7 +459,7 @@ The Result column was last written by a run at commit 3a98492.
      - hold-value
      - ``reason_q[return_entry_i] <= return_reason_i;``
      - ``reason_q[return_entry_i] <= reason_q[return_entry_i];``
-     - trm_atomic_pipe_random_small
+     - trm_atomic_pipe_lock_small
      -
 
 Waived rows
