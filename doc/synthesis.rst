@@ -13,9 +13,8 @@ defined. No layout has been run yet.
 Running synthesis
 -----------------
 
-You run every unit and the block with ``make synth``. Until the top Makefile
-includes ``syn/syn.mk``, call it as ``make -f syn/syn.mk synth``. A single
-unit runs as ``make -f syn/syn.mk synth-trm_counter``. The libraries are taken
+You run every unit and the block with ``make synth``. A single unit runs as
+``make synth-trm_counter``. The libraries are taken
 from the platform in ``$FLOW_HOME``, which must be set. On 8 cores the whole
 set takes about 6 minutes, half of it for the block.
 
