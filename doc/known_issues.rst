@@ -54,6 +54,17 @@ Targets missed
   Source data of a parked put is not read ahead.
 * The idle power ratio has no measurement run yet.
 
+Checks not rerun
+----------------
+
+* The block-level synthesis results in the synthesis notes are from the
+  commit they name. The tracker, initiator, target memory engine, counter and
+  atomic units changed after it and were each synthesized alone at 2.5 ns with
+  positive slack (the atomic unit by 25 ps), but ``make synth`` was not rerun
+  on the whole block.
+* Layout (place and route), the equivalence check and the gate-level test are
+  not run yet.
+
 Failing tests
 -------------
 
