@@ -416,7 +416,8 @@ module tb_power;
             window_transfers
             ));
     for (int unit = 0; unit < NumGatedUnits; unit++) begin
-      tb_info($sformatf("unit %0d enabled in %0d cycles", unit, enable_cycles[unit]));
+      trm_unit_e name = trm_unit_e'(unit);
+      tb_info($sformatf("%s enabled in %0d cycles", name.name(), enable_cycles[unit]));
     end
 
     // Full load must keep work on every queue, and idle must stay still

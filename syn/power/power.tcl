@@ -107,8 +107,14 @@ if {$nets_read == 0} {
 
 # Annotate every pin and input port with the toggles per clock cycle
 # A net that was unknown for the whole window did not toggle and is given a
-# duty of one half.
+# duty of one half. Names go to the timer in batches, because its commands
+# slow down more than linearly with the length of a list.
 progress "annotating $nets_read nets in [dict size $groups] groups"
+set batch 1000
+set input_ports [dict create]
+foreach port [all_inputs] {
+  dict set input_ports [get_full_name $port] 1
+}
 set missing {}
 set nets_found 0
 dict for {key names} $groups {
@@ -116,25 +122,30 @@ dict for {key names} $groups {
   set known [expr {$high_0 + $high_1}]
   set duty [expr {$known > 0 ? double($high_1) / $known : 0.5}]
   set toggle_rate [expr {double($toggles) / $cycles}]
-  set nets [get_nets -quiet $names]
-  incr nets_found [llength $nets]
-  if {[llength $nets] != [llength $names]} {
-    foreach name $names {
-      if {[llength [get_nets -quiet $name]] == 0} {
-        lappend missing $name
+  for {set first 0} {$first < [llength $names]} {incr first $batch} {
+    set part [lrange $names $first [expr {$first + $batch - 1}]]
+    set nets [get_nets -quiet $part]
+    incr nets_found [llength $nets]
+    if {[llength $nets] != [llength $part]} {
+      foreach name $part {
+        if {[llength [get_nets -quiet $name]] == 0} {
+          lappend missing $name
+        }
       }
     }
-  }
-  set pins [get_pins -quiet -of_objects $nets]
-  if {[llength $pins] > 0} {
-    set_power_activity -pins $pins -activity $toggle_rate -duty $duty
-  }
-  set ports [get_ports -quiet $names]
-  set inputs [lsearch -all -inline -not -exact [lmap port $ports {
-    expr {[get_property $port direction] eq "input" ? $port : {}}
-  }] {}]
-  if {[llength $inputs] > 0} {
-    set_power_activity -input_ports $inputs -activity $toggle_rate -duty $duty
+    set pins [get_pins -quiet -of_objects $nets]
+    if {[llength $pins] > 0} {
+      set_power_activity -pins $pins -activity $toggle_rate -duty $duty
+    }
+    set inputs [lmap name $part {
+      if {![dict exists $input_ports $name]} {
+        continue
+      }
+      set name
+    }]
+    if {[llength $inputs] > 0} {
+      set_power_activity -input_ports [get_ports $inputs] -activity $toggle_rate -duty $duty
+    }
   }
 }
 if {[llength $missing] > 0} {
@@ -160,7 +171,7 @@ while {[gets $channel line] >= 0} {
   if {[llength $words] != 5 || ![string is double -strict [lindex $words 0]]} {
     continue
   }
-  set name [string trimleft [lindex $words 4] "\\"]
+  set name [string map {\\ {}} [lindex $words 4]]
   if {[regexp {^_[0-9]+_$} $name]} {
     set unit unnamed
   } else {
