@@ -150,6 +150,9 @@ $(addprefix power-analysis-,$(POWER_RUNS)): power-analysis-%:
 	fi
 
 # Compare idle against full load, in watts, and check the requirement
+# The totals are the sums of the groups. The timer's own total line comes out
+# smaller than that sum when the design holds macros, so it is printed beside
+# them only for reference.
 power-report:
 	@for run in $(POWER_RUNS); do \
 	  if [ ! -s $(POWER_BUILD)/$$run.power.summary ]; then \
@@ -159,23 +162,28 @@ power-report:
 	done
 	@if awk -v limit=$(POWER_LIMIT_PERCENT) -v revision=$$(cat $(POWER_BUILD)/revision.txt) ' \
 	  FNR == 1 { file++; run = (file == 1) ? "full" : "idle" } \
-	  { value[run, $$1] = $$0 } \
-	  $$1 == "total" { total[run] = $$5 } \
+	  { line[run, $$1] = $$0 } \
 	  END { \
 	    printf "Power at the ASAP7 typical corner, revision %s\n", revision; \
 	    printf "%-6s %-14s %12s %12s %12s %12s\n", "run", "group", "internal", "switching", "leakage", "total"; \
-	    split("sequential combinational clock macro pad total", groups, " "); \
+	    count = split("sequential combinational clock macro pad", groups, " "); \
 	    for (r = 1; r <= 2; r++) { \
 	      name = (r == 1) ? "full" : "idle"; \
-	      for (g = 1; g <= 6; g++) { \
-	        if ((name, groups[g]) in value) { \
-	          split(value[name, groups[g]], word, " "); \
-	          printf "%-6s %-14s %12.4e %12.4e %12.4e %12.4e\n", name, groups[g], word[2], word[3], word[4], word[5]; \
-	        } \
+	      for (k = 2; k <= 5; k++) sum[name, k] = 0; \
+	      for (g = 1; g <= count; g++) { \
+	        if (!((name, groups[g]) in line)) { printf "FAIL power: no %s group in the %s run\n", groups[g], name; exit 1 } \
+	        split(line[name, groups[g]], word, " "); \
+	        for (k = 2; k <= 5; k++) sum[name, k] += word[k]; \
+	        printf "%-6s %-14s %12.4e %12.4e %12.4e %12.4e\n", name, groups[g], word[2], word[3], word[4], word[5]; \
+	      } \
+	      printf "%-6s %-14s %12.4e %12.4e %12.4e %12.4e\n", name, "sum", sum[name, 2], sum[name, 3], sum[name, 4], sum[name, 5]; \
+	      if ((name, "total") in line) { \
+	        split(line[name, "total"], word, " "); \
+	        printf "%-6s %-14s %12.4e %12.4e %12.4e %12.4e\n", name, "report total", word[2], word[3], word[4], word[5]; \
 	      } \
 	    } \
-	    if (total["full"] <= 0) { print "FAIL power: the full-load total is not positive"; exit 1 } \
-	    ratio = 100 * total["idle"] / total["full"]; \
+	    if (sum["full", 5] <= 0) { print "FAIL power: the full-load total is not positive"; exit 1 } \
+	    ratio = 100 * sum["idle", 5] / sum["full", 5]; \
 	    printf "idle is %.2f%% of full load, limit %s%%\n", ratio, limit; \
 	    if (ratio > limit) { print "FAIL power: idle power is above the limit"; exit 1 } \
 	    print "PASS power" \
