@@ -29,6 +29,7 @@ include tools/tools.mk
 -include model/model.mk
 include dv/mutants/mutants.mk
 -include syn/syn.mk
+-include syn/power/power.mk
 
 LINT_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f

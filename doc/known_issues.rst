@@ -52,7 +52,11 @@ Targets missed
 * A post-fence put that reads source data leaves only after its source read,
   about 400 cycles later with 400-cycle host reads (``fence_latency_put``).
   Source data of a parked put is not read ahead.
-* The idle power ratio has no measurement run yet.
+* Idle power is 43.8% of full-load power against the limit of 5% (``make
+  power``, described in the power notes). Almost all of the idle power is the
+  leakage of the 515 SRAM macros, which the platform gives as one placeholder
+  value per macro. The standard cells alone fall to 0.40% of their full-load
+  power when idle.
 
 Checks not rerun
 ----------------

@@ -66,7 +66,7 @@ configuration, with the remote nodes emulated at the ports.
 | Fetch-add to one word, four initiators, hitting the atomic cache | one per 2 cycles | one per 2.00 cycles | `atomic_add_rate` |
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles | `fence_latency` |
-| Idle power against full load | at most 5% | not measured | |
+| Idle power against full load | at most 5% | 43.8%, missed (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
