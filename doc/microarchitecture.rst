@@ -155,6 +155,55 @@ acknowledgement. The tracker records the operation one cycle before the header
 is built, not in the same cycle, because the failed-node check needs that
 cycle.
 
+Host read buffer
+----------------
+
+Every read that the host memory port issues has its own ARID, and each ARID
+owns four beats of the reorder buffer, so a read always finds room for its data
+and the tag count also bounds the beats in use. The tags are not split between
+the clients. Each client keeps a reserve, and the rest is shared.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Class
+     - Reserved tags
+     - Reduced configuration
+   * - command fetch
+     - request
+     - 16
+     - 4
+   * - put data
+     - request
+     - 32
+     - 8
+   * - get data
+     - response
+     - 32
+     - 8
+   * - atomic fills
+     - response
+     - 8
+     - 2
+   * - shared by all
+     -
+     - 168
+     - 42
+
+A client may issue a read while it holds fewer tags than its reserve, or while
+the tags that all clients hold above their reserves are fewer than the shared
+rest. A client that holds its data can therefore take at most its reserve and
+the shared rest, and every other client still has its own reserve, so neither
+traffic class can starve the other. A lone stream may hold 200 tags (800
+beats), twice what 400-cycle host reads need at one beat per cycle.
+
+Free tags come from a counter after reset and then from a list of returned
+tags. Each client keeps its tags in request order in a queue of its own, and
+its oldest read sits in a head register with a count of its landed beats, so
+the choice of the next beat to deliver depends only on registers. A tag returns
+to the free list when the last beat of its read leaves the reorder buffer.
+
 Power and idle
 --------------
 

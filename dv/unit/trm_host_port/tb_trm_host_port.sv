@@ -8,25 +8,17 @@ module tb_trm_host_port;
   localparam int unsigned DrainCycles = 20000;
   localparam int unsigned StreamCycles = 3000;
   localparam int unsigned StreamLatency = 60;
+  localparam int unsigned FloodCycles = 4000;
+  localparam int unsigned WindowCycles = 3000;
   localparam int unsigned OrderedId = WrIds;
   localparam int unsigned BlockBeats = 4;
   localparam logic [2:0] SizeBeat = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
 
-  // Tag shares and reorder regions of the clients, as the plan gives them
-  localparam int unsigned ShareUnit = RdIds / 32;
-  localparam int unsigned TagShare[NumRdClients] = '{
-      7 * ShareUnit,
-      14 * ShareUnit,
-      10 * ShareUnit,
-      ShareUnit
-  };
-  localparam int unsigned BeatShare[NumRdClients] = '{
-      RobBeats * 7 / 32,
-      RobBeats * 14 / 32,
-      RobBeats * 10 / 32,
-      RobBeats / 32
-  };
+  // Tags reserved for each client, and the rest that any client may borrow
+  localparam int unsigned Reserve[NumRdClients] = '{RdIds / 16, RdIds / 8, RdIds / 8, RdIds / 32};
+  localparam int unsigned SharedTags = RdIds - Reserve[0] - Reserve[1] - Reserve[2] - Reserve[3];
+  localparam int unsigned HostLatency = 400;
 
   // Clock, reset and the unit
   logic clk_i;
@@ -252,7 +244,12 @@ module tb_trm_host_port;
   longint unsigned last_progress;
   bit generating;
   bit stream_mode;
+  bit flood_mode;
   bit resetting;
+  int unsigned stream_client;
+  int unsigned stream_latency;
+  int unsigned flood_client;
+  int unsigned other_client;
 
   // Rates of the current phase, in percent
   int unsigned rd_req_rate[NumRdClients];
@@ -349,8 +346,8 @@ module tb_trm_host_port;
   function automatic trm_rd_req_t random_read(int unsigned client);
     trm_rd_req_t request;
     int unsigned start;
-    start = stream_mode ? 0 : $urandom_range(BlockBeats - 1);
-    request.beats = stream_mode ? 3'd4 : 3'($urandom_range(1, BlockBeats - start));
+    start = (stream_mode || flood_mode) ? 0 : $urandom_range(BlockBeats - 1);
+    request.beats = (stream_mode || flood_mode) ? 3'd4 : 3'($urandom_range(1, BlockBeats - start));
     request.addr = read_base(client) + (AddrW'($urandom_range(65535)) << 8) + AddrW'(start * 64);
     return request;
   endfunction
@@ -412,14 +409,20 @@ module tb_trm_host_port;
 
         // Offer the next request, holding an unaccepted one
         if (!rd_req_valid_i[c] || rd_req_ready_o[c]) begin
-          if (generating && (stream_mode ? (c == RdPutData) : chance(rd_req_rate[c]))) begin
+          if (generating && (stream_mode ? (c == stream_client) :
+                             flood_mode ? (c == flood_client || c == other_client) :
+                             chance(
+                  rd_req_rate[c]
+              ))) begin
             rd_req_valid_i[c] <= 1'b1;
             rd_req_i[c] <= random_read(c);
           end else begin
             rd_req_valid_i[c] <= 1'b0;
           end
         end
-        rd_data_ready_i[c] <= stream_mode || chance(rd_ready_rate[c]);
+        rd_data_ready_i[c] <= flood_mode ? (c != flood_client) : (stream_mode || chance(
+            rd_ready_rate[c]
+        ));
       end
     end
   end
@@ -514,7 +517,7 @@ module tb_trm_host_port;
         end
         if (!wr_req_valid_i[c] || wr_req_ready_o[c]) begin
           wr_req_valid_i[c] <= 1'b0;
-          if (generating && !stream_mode && chance(
+          if (generating && !stream_mode && !flood_mode && chance(
                   wr_req_rate[c]
               ) && (wr_open[c].size() < 200) && (wr_ordered.size() < 300)) begin
             new_write(c);
@@ -530,6 +533,25 @@ module tb_trm_host_port;
       end
     end
   end
+
+  // Tags at the host never pass the pool, and what clients hold above their
+  // reserves never passes the shared rest
+  function automatic void check_tag_limits();
+    int unsigned total;
+    int unsigned borrowed;
+    total = 0;
+    borrowed = 0;
+    for (int unsigned c = 0; c < NumRdClients; c++) begin
+      total += read_ids_busy[c];
+      if (read_ids_busy[c] > Reserve[c]) borrowed += read_ids_busy[c] - Reserve[c];
+    end
+    if (total > RdIds) begin
+      fail($sformatf("%0d read IDs outstanding, pool %0d", total, RdIds));
+    end
+    if (borrowed > SharedTags) begin
+      fail($sformatf("clients borrowed %0d read IDs, shared rest %0d", borrowed, SharedTags));
+    end
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Host memory: read channels
@@ -585,31 +607,26 @@ module tb_trm_host_port;
           if (read_ids_busy[client] > read_ids_peak[client]) begin
             read_ids_peak[client] = read_ids_busy[client];
           end
-          if (read_ids_busy[client] > TagShare[client]) begin
-            fail($sformatf(
-                 "read client %0d has %0d IDs outstanding, share %0d",
-                 client,
-                 read_ids_busy[client],
-                 TagShare[client]
-                 ));
-          end
-          if (read_beats_busy[client] > BeatShare[client]) begin
-            fail($sformatf(
-                 "read client %0d has %0d beats outstanding, region %0d",
-                 client,
-                 read_beats_busy[client],
-                 BeatShare[client]
-                 ));
-          end
-          read_queue[id].push_back(
-              '{addr: m_axi_araddr_o, len: int'(m_axi_arlen_o),
-              due: now + 1 + longint'(stream_mode ? StreamLatency : $urandom_range(max_latency))});
+          check_tag_limits();
+          read_queue[id].push_back('{addr: m_axi_araddr_o, len: int'(m_axi_arlen_o),
+                                   due:
+                                   now
+                                   + 1 + longint'(
+                                   (
+                                   stream_mode || flood_mode
+                                   ) ?
+                                   stream_latency
+                                   : $urandom_range(
+                                       max_latency
+                                   )
+                                   )
+                                   });
           if (!read_progress.exists(id)) begin
             read_progress[id] = 0;
           end
         end
       end
-      m_axi_arready_i <= stream_mode || chance(ar_ready_rate);
+      m_axi_arready_i <= stream_mode || flood_mode || chance(ar_ready_rate);
 
       // Count a taken beat against its burst
       if (m_axi_rvalid_i && m_axi_rready_o) begin
@@ -635,7 +652,7 @@ module tb_trm_host_port;
       if (!m_axi_rvalid_i || m_axi_rready_o) begin
         int unsigned id;
         m_axi_rvalid_i <= 1'b0;
-        if ((stream_mode || chance(r_rate)) && pick_read(id)) begin
+        if ((stream_mode || flood_mode || chance(r_rate)) && pick_read(id)) begin
           burst_t head;
           logic [AddrW-1:0] beat_addr;
           int unsigned beat;
@@ -796,7 +813,7 @@ module tb_trm_host_port;
         reg_pending++;
         reg_expect_error = (reg_req_i.addr > 20'h0000C) ? 1 : 0;
         reg_req_valid_i <= 1'b0;
-      end else if (!reg_req_valid_i && reg_pending == 0 && chance(2)) begin
+      end else if (generating && !reg_req_valid_i && reg_pending == 0 && chance(2)) begin
         reg_req_valid_i <= 1'b1;
         reg_req_i <= '{
             write: 1'b0,
@@ -988,19 +1005,110 @@ module tb_trm_host_port;
     if (!error || value != 0) fail("unmapped offset answered without error");
   endtask
 
+  // Run one client alone against slow host reads and measure its beats
+  task automatic measure_stream(int unsigned client, int unsigned latency, int unsigned min_tags,
+                                int unsigned cycles_measured);
+    int unsigned start_reads;
+    int unsigned beats;
+    $display("%s: streaming read client %0d with %0d-cycle host reads", testname, client, latency);
+    stream_client = client;
+    stream_latency = latency;
+    stream_mode = 1'b1;
+    generating = 1'b1;
+    repeat (2 * latency + 1500) @(negedge clk_i);
+    read_ids_peak[client] = read_ids_busy[client];
+    start_reads = rd_delivered[client];
+    repeat (cycles_measured) @(negedge clk_i);
+    beats = 4 * (rd_delivered[client] - start_reads);
+    $display(
+        "%s: client %0d got %0d beats in %0d cycles (%0d%%, target 95%%), peak %0d read IDs at the host (target %0d)",
+        testname, client, beats, cycles_measured, beats * 100 / cycles_measured,
+        read_ids_peak[client], min_tags);
+    if (beats * 100 < cycles_measured * 95) begin
+      fail($sformatf("client %0d got %0d beats in %0d cycles", client, beats, cycles_measured));
+    end
+    if (read_ids_peak[client] < min_tags) begin
+      fail($sformatf(
+           "client %0d kept at most %0d reads in flight, expected %0d",
+           client,
+           read_ids_peak[client],
+           min_tags
+           ));
+    end
+    drain();
+    stream_mode = 1'b0;
+  endtask
+
+  // One client takes data never while another keeps requesting
+  task automatic measure_flood(int unsigned blocked, int unsigned other);
+    int unsigned start_reads;
+    int unsigned reads;
+    int unsigned held;
+    $display("%s: client %0d holds its data while client %0d reads", testname, blocked, other);
+    flood_client = blocked;
+    other_client = other;
+    stream_latency = HostLatency;
+    flood_mode = 1'b1;
+    generating = 1'b1;
+    repeat (FloodCycles) @(negedge clk_i);
+
+    // The blocked client must hold its reserve and the whole shared rest
+    held = rd_expected[blocked].size();
+    $display("%s: client %0d holds %0d reads (reserve %0d, shared %0d)", testname, blocked, held,
+             Reserve[blocked], SharedTags);
+    if (held != Reserve[blocked] + SharedTags) begin
+      fail($sformatf(
+           "client %0d holds %0d reads, expected %0d", blocked, held, Reserve[blocked] + SharedTags
+           ));
+    end
+
+    // The other client must still fill its reserve and keep reading
+    read_ids_peak[other] = 0;
+    start_reads = rd_delivered[other];
+    repeat (WindowCycles) @(negedge clk_i);
+    reads = rd_delivered[other] - start_reads;
+    $display("%s: client %0d read %0d times in %0d cycles, peak %0d read IDs (reserve %0d)",
+             testname, other, reads, WindowCycles, read_ids_peak[other], Reserve[other]);
+    if (read_ids_peak[other] != Reserve[other]) begin
+      fail($sformatf(
+           "client %0d peaked at %0d read IDs, reserve %0d",
+           other,
+           read_ids_peak[other],
+           Reserve[other]
+           ));
+    end
+    if (reads * (HostLatency + 50) < Reserve[other] * WindowCycles) begin
+      fail($sformatf("client %0d made only %0d reads", other, reads));
+    end
+    if (rd_expected[blocked].size() != held) begin
+      fail("the blocked client's reads changed while it held its data");
+    end
+    flood_mode = 1'b0;
+    drain();
+  endtask
+
   initial begin
-    int unsigned stream_start;
-    int unsigned stream_beats;
+    string mode;
+    int unsigned client;
+    int unsigned blocked;
     if (!$value$plusargs("testname=%s", testname)) testname = "tb_trm_host_port";
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 24000;
-    $display("%s: %0d cycles, %0d read IDs, %0d write IDs, %0d reorder beats", testname, cycles,
-             RdIds, WrIds, RobBeats);
+    if (!$value$plusargs("mode=%s", mode)) mode = "random";
+    $display(
+        "%s: mode %s, %0d read IDs (reserves %0d/%0d/%0d/%0d, shared %0d), %0d write IDs, %0d reorder beats",
+        testname, mode, RdIds, Reserve[0], Reserve[1], Reserve[2], Reserve[3], SharedTags, WrIds,
+        RobBeats);
     errors = 0;
     now = 0;
     last_progress = 0;
     generating = 1'b0;
     stream_mode = 1'b0;
+    flood_mode = 1'b0;
     resetting = 1'b0;
+    stream_client = RdPutData;
+    stream_latency = StreamLatency;
+    flood_client = RdPutData;
+    other_client = RdGetData;
     clk_en_i = 1'b1;
     reg_req_i = '0;
     m_axi_rid_i = '0;
@@ -1029,62 +1137,64 @@ module tb_trm_host_port;
     check_quiet("in reset");
     rst_ni = 1'b1;
 
-    // Random traffic on every client, with a reset in mid-traffic
-    generating = 1'b1;
-    for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
-      @(negedge clk_i);
-      if (cycle % PhaseCycles == 0) begin
-        new_phase();
-        $display("%s: cycle %0d, latency up to %0d: %s", testname, cycle, max_latency, progress());
+    if (mode == "stream") begin
+      // A lone stream keeps a host latency of data in flight
+      if (!$value$plusargs("client=%d", client)) client = RdPutData;
+      measure_stream(client, HostLatency, HostLatency / BlockBeats, WindowCycles);
+      check_registers();
+    end else if (mode == "flood") begin
+      // A client of one class that holds its data cannot starve the other class
+      if (!$value$plusargs("blocked=%d", blocked)) blocked = RdPutData;
+      if (!$value$plusargs("client=%d", client)) client = RdGetData;
+      measure_flood(blocked, client);
+      check_registers();
+    end else begin
+      // Random traffic on every client, with a reset in mid-traffic
+      generating = 1'b1;
+      for (int unsigned cycle = 0; cycle < cycles; cycle++) begin
+        @(negedge clk_i);
+        if (cycle % PhaseCycles == 0) begin
+          new_phase();
+          $display("%s: cycle %0d, latency up to %0d: %s", testname, cycle, max_latency,
+                   progress());
+        end
+        if (cycle == cycles / 2) begin
+          $display("%s: reset in traffic at cycle %0d", testname, cycle);
+          reset_unit(3);
+        end
       end
-      if (cycle == cycles / 2) begin
-        $display("%s: reset in traffic at cycle %0d", testname, cycle);
-        reset_unit(3);
+      $display("%s: draining: %s", testname, progress());
+      drain();
+      check_registers();
+
+      // Borrowing must have happened for the limit checks to mean anything
+      $display("%s: peak read IDs per client %0d/%0d/%0d/%0d", testname, read_ids_peak[0],
+               read_ids_peak[1], read_ids_peak[2], read_ids_peak[3]);
+      if (read_ids_peak[0] <= Reserve[0] && read_ids_peak[1] <= Reserve[1]
+          && read_ids_peak[2] <= Reserve[2] && read_ids_peak[3] <= Reserve[3]) begin
+        fail("no client ever borrowed beyond its reserve");
       end
-    end
-    $display("%s: draining: %s", testname, progress());
-    drain();
-    check_registers();
 
-    // The limits must have been reached for their checks to mean anything
-    $display("%s: peak read IDs per client %0d/%0d/%0d/%0d", testname, read_ids_peak[0],
-             read_ids_peak[1], read_ids_peak[2], read_ids_peak[3]);
-    if (read_ids_peak[RdFill] != TagShare[RdFill]) begin
-      fail("the fill client never used its whole tag share");
-    end
+      // Gate the idle unit while requests wait at its inputs, as the control
+      // unit does, then wake it
+      $display("%s: gating the idle unit", testname);
+      clk_en_i   = 1'b0;
+      generating = 1'b1;
+      repeat (5) begin
+        @(negedge clk_i);
+        check_quiet("with the clock enable low");
+      end
+      clk_en_i = 1'b1;
+      repeat (200) @(negedge clk_i);
+      drain();
 
-    // Gate the idle unit while requests wait at its inputs, as the control
-    // unit does, then wake it
-    $display("%s: gating the idle unit", testname);
-    clk_en_i   = 1'b0;
-    generating = 1'b1;
-    repeat (5) begin
-      @(negedge clk_i);
-      check_quiet("with the clock enable low");
-    end
-    clk_en_i = 1'b1;
-    repeat (200) @(negedge clk_i);
-    drain();
+      // The put-data client alone must get a beat per cycle
+      measure_stream(RdPutData, StreamLatency, 0, StreamCycles / 2);
 
-    // The put-data client alone must get a beat per cycle
-    $display("%s: streaming put data", testname);
-    stream_mode = 1'b1;
-    generating  = 1'b1;
-    repeat (StreamCycles / 2) @(negedge clk_i);
-    stream_start = rd_delivered[RdPutData];
-    repeat (StreamCycles / 2) @(negedge clk_i);
-    stream_beats = 4 * (rd_delivered[RdPutData] - stream_start);
-    $display("%s: put data streamed %0d beats in %0d cycles", testname, stream_beats,
-             StreamCycles / 2);
-    if (stream_beats * 100 < (StreamCycles / 2) * 95) begin
-      fail($sformatf("put data got %0d beats in %0d cycles", stream_beats, StreamCycles / 2));
+      // An access in the first cycle after reset
+      reset_unit(2);
+      check_registers();
     end
-    drain();
-    stream_mode = 1'b0;
-
-    // An access in the first cycle after reset
-    reset_unit(2);
-    check_registers();
 
     $display("%s: done: %s", testname, progress());
     if (errors == 0) begin

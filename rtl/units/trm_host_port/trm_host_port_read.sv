@@ -38,22 +38,24 @@ module trm_host_port_read
     output logic              m_axi_rready_o
 );
 
-  // Every ARID owns four reorder beats, so a client's region is four beats
-  // per tag of its share and a free tag always finds room for its beats.
+  // Every ARID owns four reorder beats, so a free tag always finds room for
+  // its beats and the tag count also bounds the beats in use.
   localparam int unsigned BeatsPerId = MaxBurstBeats;
   localparam int unsigned BeatW = $clog2(BeatsPerId);
+  localparam int unsigned LandedW = BeatW + 1;
   localparam int unsigned RdIdW = $clog2(RdIds);
   localparam int unsigned RobAddrW = $clog2(RobBeats);
-  localparam int unsigned ShareUnit = RdIds / 32;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned RobWidth = DataW + 2;
   localparam int unsigned OutWidth = $bits(trm_rd_data_t);
+  localparam int unsigned ClientW = $clog2(NumRdClients);
   localparam logic [2:0] SizeBeat = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
 
   typedef logic [RdIdW-1:0] rd_id_t;
   typedef logic [BeatW-1:0] beat_t;
+  typedef logic [LandedW-1:0] landed_t;
   typedef logic [RdCountW-1:0] rd_count_t;
 
   typedef struct packed {
@@ -61,65 +63,99 @@ module trm_host_port_read
     logic [DataW-1:0] data;
   } rob_word_t;
 
-  // Tag share of each client
-  function automatic int unsigned share(int unsigned client);
+  // A client's reads in request order
+  typedef struct packed {
+    rd_id_t id;
+    beat_t  last;
+  } order_t;
+
+  // Tags reserved for each client
+  function automatic int unsigned reserved(int unsigned client);
     case (client)
-      RdFetch:   return 7 * ShareUnit;
-      RdPutData: return 14 * ShareUnit;
-      RdGetData: return 10 * ShareUnit;
-      default:   return ShareUnit;
+      RdFetch:   return RdIds / 16;
+      RdPutData: return RdIds / 8;
+      RdGetData: return RdIds / 8;
+      default:   return RdIds / 32;
     endcase
   endfunction
 
-  function automatic int unsigned share_base(int unsigned client);
-    int unsigned base = 0;
-    for (int unsigned i = 0; i < client; i++) begin
-      base += share(i);
+  function automatic int unsigned reserved_total();
+    int unsigned total = 0;
+    for (int unsigned i = 0; i < NumRdClients; i++) begin
+      total += reserved(i);
     end
-    return base;
+    return total;
   endfunction
+
+  // Tags that any client may borrow
+  localparam int unsigned SharedTags = RdIds - reserved_total();
+  localparam rd_count_t SharedLimit = rd_count_t'(SharedTags);
 
   logic active_q;
 
   // Request side
-  rd_id_t alloc_id_q[NumRdClients];
   rd_count_t count_q[NumRdClients];
+  rd_count_t shared_q;
   rd_count_t total_q;
+  logic [NumRdClients-1:0] below_reserve;
+  logic [NumRdClients-1:0] above_reserve;
+  logic shared_room;
+  logic [NumRdClients-1:0] borrow_up;
+  logic [NumRdClients-1:0] borrow_down;
   logic [NumRdClients-1:0] request_eligible;
   logic [NumRdClients-1:0] request_grant;
-  logic [$clog2(NumRdClients)-1:0] request_index;
+  logic [ClientW-1:0] request_index;
   logic request_any;
   logic ar_free;
   logic ar_valid_q;
   rd_id_t ar_id_q;
   logic [AddrW-1:0] ar_addr_q;
   beat_t ar_len_q;
-  beat_t last_beat_q[RdIds];
+
+  // Free tags, fresh ones first after reset
+  logic [RdIdW:0] fresh_q;
+  logic fresh_left;
+  logic id_avail;
+  rd_id_t alloc_id;
+  logic free_push;
+  logic free_pop;
+  logic free_ready;
+  logic free_valid;
+  rd_id_t free_id;
+  logic [RdIdW:0] free_count;
+  order_t order_new;
 
   // Read data landing
   logic r_valid_q;
   rd_id_t r_id_q;
   rob_word_t r_word_q;
   logic r_last_q;
-  beat_t received_q[RdIds];
+  landed_t landed_q[RdIds];
   beat_t r_beat;
   logic [RobAddrW-1:0] r_slot;
-  logic [RobBeats-1:0] filled_q;
 
   // Delivery side
+  logic [NumRdClients-1:0] order_ready;
+  logic [NumRdClients-1:0] order_valid;
+  order_t order_out[NumRdClients];
+  logic [NumRdClients-1:0] order_pop;
+  logic [NumRdClients-1:0] head_valid_q;
   rd_id_t head_id_q[NumRdClients];
   beat_t head_beat_q[NumRdClients];
-  logic [RobAddrW-1:0] head_slot[NumRdClients];
+  beat_t head_last_q[NumRdClients];
+  landed_t avail_q[NumRdClients];
+  logic [NumRdClients-1:0] head_last;
   logic [OutCountW-1:0] inflight_q[NumRdClients];
   logic [NumRdClients-1:0] deliver_eligible;
-  logic [NumRdClients-1:0] head_last;
   logic [NumRdClients-1:0] deliver_grant;
-  logic [$clog2(NumRdClients)-1:0] deliver_index;
+  logic [ClientW-1:0] deliver_index;
   logic deliver_any;
   logic deliver_last;
+  logic retire_any;
+  rd_id_t retire_id;
   logic [RobAddrW-1:0] deliver_slot;
   logic d_valid_q;
-  logic [$clog2(NumRdClients)-1:0] d_client_q;
+  logic [ClientW-1:0] d_client_q;
   logic d_last_q;
   rob_word_t rob_rdata;
 
@@ -139,15 +175,20 @@ module trm_host_port_read
     end
   end
 
-  // Offer requests that find a free tag
+  // Offer requests that find a tag in their reserve or the shared rest
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
   assign ar_free = !ar_valid_q || m_axi_arready_i;
+  assign shared_room = (shared_q != SharedLimit);
+  assign fresh_left = !fresh_q[RdIdW];
+  assign id_avail = fresh_left || free_valid;
 
   always_comb begin
     for (int unsigned c = 0; c < NumRdClients; c++) begin
-      request_eligible[c] = rd_req_valid_i[c] && (32'(count_q[c]) != share(c)) && ar_free &&
-          active_q;
+      below_reserve[c] = (32'(count_q[c]) < reserved(c));
+      above_reserve[c] = (32'(count_q[c]) > reserved(c));
+      request_eligible[c] = rd_req_valid_i[c] && (below_reserve[c] || shared_room) && id_avail
+          && ar_free && active_q;
     end
   end
 
@@ -165,6 +206,36 @@ module trm_host_port_read
 
   assign rd_req_ready_o = request_grant & {NumRdClients{clk_en_i}};
 
+  // Take a fresh tag while any is left, else a returned one
+  assign alloc_id = fresh_left ? fresh_q[RdIdW-1:0] : free_id;
+  assign free_pop = request_any && !fresh_left;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_q <= '0;
+    end else if (request_any && fresh_left) begin
+      fresh_q <= fresh_q + 1'b1;
+    end
+  end
+
+  assign free_push = retire_any;
+
+  trm_fifo_ram #(
+      .Width(RdIdW),
+      .Depth(RdIds)
+  ) u_free (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (free_push),
+      .in_ready_o (free_ready),
+      .in_data_i  (retire_id),
+      .out_valid_o(free_valid),
+      .out_ready_i(free_pop),
+      .out_data_o (free_id),
+      .count_o    (free_count)
+  );
+
   // Issue the granted request on AR
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,10 +247,9 @@ module trm_host_port_read
 
   always_ff @(posedge clk_i) begin
     if (request_any) begin
-      ar_id_q <= alloc_id_q[request_index];
+      ar_id_q   <= alloc_id;
       ar_addr_q <= rd_req_i[request_index].addr;
-      ar_len_q <= beat_t'(rd_req_i[request_index].beats - 1'b1);
-      last_beat_q[alloc_id_q[request_index]] <= beat_t'(rd_req_i[request_index].beats - 1'b1);
+      ar_len_q  <= beat_t'(rd_req_i[request_index].beats - 1'b1);
     end
   end
 
@@ -189,6 +259,9 @@ module trm_host_port_read
   assign m_axi_arlen_o = 8'(ar_len_q);
   assign m_axi_arsize_o = SizeBeat;
   assign m_axi_arburst_o = BurstIncr;
+
+  assign order_new.id = alloc_id;
+  assign order_new.last = beat_t'(rd_req_i[request_index].beats - 1'b1);
 
   // Register every read beat
   assign m_axi_rready_o = active_q && clk_en_i;
@@ -210,30 +283,24 @@ module trm_host_port_read
     end
   end
 
-  // Place the beat in its ID's slots
-  assign r_beat = received_q[r_id_q];
+  // Place the beat after those of its tag that have landed
+  assign r_beat = beat_t'(landed_q[r_id_q]);
   assign r_slot = {r_id_q, r_beat};
   assign error_beat_o = r_valid_q && r_word_q.resp[1];
 
+  // Count landed beats per tag, cleared when the tag retires
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned i = 0; i < RdIds; i++) begin
-        received_q[i] <= '0;
+        landed_q[i] <= '0;
       end
-    end else if (r_valid_q) begin
-      received_q[r_id_q] <= (r_beat == last_beat_q[r_id_q]) ? '0 : r_beat + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      filled_q <= '0;
     end else begin
-      if (r_valid_q) begin
-        filled_q[r_slot] <= 1'b1;
-      end
-      if (deliver_any) begin
-        filled_q[deliver_slot] <= 1'b0;
+      for (int unsigned i = 0; i < RdIds; i++) begin
+        if (r_valid_q && (r_id_q == rd_id_t'(i))) begin
+          landed_q[i] <= landed_q[i] + 1'b1;
+        end else if (retire_any && (retire_id == rd_id_t'(i))) begin
+          landed_q[i] <= '0;
+        end
       end
     end
   end
@@ -251,13 +318,12 @@ module trm_host_port_read
       .rdata_o(rob_rdata)
   );
 
-  // Pick one client whose next beat has landed and whose output has room
+  // Pick one client whose head beat has landed and whose output has room
   always_comb begin
     for (int unsigned c = 0; c < NumRdClients; c++) begin
-      head_slot[c] = {head_id_q[c], head_beat_q[c]};
-      deliver_eligible[c] = filled_q[head_slot[c]] && (inflight_q[c] != OutCountW'(OutDepth))
-                            && active_q;
-      head_last[c] = (head_beat_q[c] == last_beat_q[head_id_q[c]]);
+      head_last[c] = (head_beat_q[c] == head_last_q[c]);
+      deliver_eligible[c] = head_valid_q[c] && (avail_q[c] != '0)
+          && (inflight_q[c] != OutCountW'(OutDepth)) && active_q;
     end
   end
 
@@ -273,8 +339,10 @@ module trm_host_port_read
       .gnt_valid_o(deliver_any)
   );
 
-  assign deliver_slot = head_slot[deliver_index];
+  assign deliver_slot = {head_id_q[deliver_index], head_beat_q[deliver_index]};
   assign deliver_last = head_last[deliver_index];
+  assign retire_any = deliver_any && deliver_last;
+  assign retire_id = head_id_q[deliver_index];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -291,32 +359,65 @@ module trm_host_port_read
     end
   end
 
-  // Advance tag rings and counts per client
+  // Track the head read, counts and borrowed tags per client
   for (genvar c = 0; c < NumRdClients; c++) begin : g_client
-    localparam rd_id_t FirstId = rd_id_t'(share_base(c));
-    localparam rd_id_t LastId = rd_id_t'(share_base(c) + share(c) - 1);
+    localparam int unsigned Reserve = reserved(c);
     logic take;
     logic retire;
+    logic load;
+    logic land_head;
+    logic land_next;
+    logic [RdIdW:0] order_count;
 
-    assign take   = request_grant[c];
-    assign retire = deliver_grant[c] && deliver_last;
+    assign take = request_grant[c];
+    assign retire = deliver_grant[c] && head_last[c];
+    assign load = order_valid[c] && (!head_valid_q[c] || retire);
+    assign order_pop[c] = load;
+    assign land_head = r_valid_q && head_valid_q[c] && (r_id_q == head_id_q[c]);
+    assign land_next = r_valid_q && (r_id_q == order_out[c].id);
+
+    // A tag moves in or out of the shared rest only when the count crosses
+    // the reserve, and a take with a retire of the same client leaves it.
+    assign borrow_up[c] = take && !retire && !below_reserve[c];
+    assign borrow_down[c] = retire && !take && above_reserve[c];
+
+    trm_fifo_ram #(
+        .Width($bits(order_t)),
+        .Depth(RdIds)
+    ) u_order (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (take),
+        .in_ready_o (order_ready[c]),
+        .in_data_i  (order_new),
+        .out_valid_o(order_valid[c]),
+        .out_ready_i(order_pop[c]),
+        .out_data_o (order_out[c]),
+        .count_o    (order_count)
+    );
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        alloc_id_q[c] <= FirstId;
-        head_id_q[c] <= FirstId;
+        head_valid_q[c] <= 1'b0;
         head_beat_q[c] <= '0;
+        avail_q[c] <= '0;
         count_q[c] <= '0;
         inflight_q[c] <= '0;
       end else begin
-        if (take) begin
-          alloc_id_q[c] <= (alloc_id_q[c] == LastId) ? FirstId : alloc_id_q[c] + 1'b1;
-        end
-        if (deliver_grant[c]) begin
-          head_beat_q[c] <= deliver_last ? '0 : head_beat_q[c] + 1'b1;
-        end
-        if (retire) begin
-          head_id_q[c] <= (head_id_q[c] == LastId) ? FirstId : head_id_q[c] + 1'b1;
+        if (load) begin
+          head_valid_q[c] <= 1'b1;
+          head_beat_q[c] <= '0;
+          avail_q[c] <= landed_q[order_out[c].id] + landed_t'(land_next);
+        end else if (retire) begin
+          head_valid_q[c] <= 1'b0;
+          head_beat_q[c] <= '0;
+          avail_q[c] <= '0;
+        end else begin
+          if (deliver_grant[c]) begin
+            head_beat_q[c] <= head_beat_q[c] + 1'b1;
+          end
+          avail_q[c] <= avail_q[c] + landed_t'(land_head) - landed_t'(deliver_grant[c]);
         end
         if (take && !retire) begin
           count_q[c] <= count_q[c] + 1'b1;
@@ -328,6 +429,13 @@ module trm_host_port_read
         end else if (out_pop[c] && !deliver_grant[c]) begin
           inflight_q[c] <= inflight_q[c] - 1'b1;
         end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (load) begin
+        head_id_q[c]   <= order_out[c].id;
+        head_last_q[c] <= order_out[c].last;
       end
     end
 
@@ -354,7 +462,16 @@ module trm_host_port_read
     assign out_pop[c] = rd_data_valid_o[c] && rd_data_ready_i[c];
 
     `TRM_ASSERT(OutNoOverflow_A, out_push[c] |-> out_ready[c])
-    `TRM_ASSERT(CountInShare_A, 32'(count_q[c]) <= share(c))
+    `TRM_ASSERT(OrderNoOverflow_A, take |-> order_ready[c])
+    `TRM_ASSERT(OrderCoversCount_A, 32'(order_count) + 32'(head_valid_q[c]) == 32'(count_q[c]))
+    `TRM_ASSERT(CountInLimit_A, 32'(count_q[c]) <= Reserve + SharedTags)
+    `TRM_ASSERT(ReserveAlwaysFree_A, below_reserve[c] |-> (32'(total_q) < RdIds))
+    `TRM_ASSERT(
+        AvailInHead_A,
+        head_valid_q[c] |-> (32'(avail_q[c]) + 32'(head_beat_q[c]) <= 32'(head_last_q[c]) + 1))
+    `TRM_ASSERT(
+        AvailMatchesLanded_A,
+        head_valid_q[c] |-> (32'(avail_q[c]) + 32'(head_beat_q[c]) == 32'(landed_q[head_id_q[c]])))
     `TRM_ASSERT(InflightCoversOutput_A, 32'(out_count[c]) <= 32'(inflight_q[c]))
     `TRM_ASSERT_STABLE_VALID(DataHeld_A, rd_data_valid_o[c], rd_data_ready_i[c], rd_data_o[c])
     `TRM_ASSERT(RequestBeats_A, rd_req_valid_i[c] |-> (rd_req_i[c].beats inside {[3'd1 : 3'd4]}))
@@ -362,6 +479,17 @@ module trm_host_port_read
     `TRM_ASSERT(RequestInBlock_A,
                 rd_req_valid_i[c] |-> (32'(rd_req_i[c].addr[7:6]) + 32'(rd_req_i[c].beats) <= 4))
     `TRM_ASSERT_STABLE_VALID(RequestHeld_A, rd_req_valid_i[c], rd_req_ready_o[c], rd_req_i[c])
+  end
+
+  // Count borrowed tags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shared_q <= '0;
+    end else if ((borrow_up != '0) && (borrow_down == '0)) begin
+      shared_q <= shared_q + 1'b1;
+    end else if ((borrow_down != '0) && (borrow_up == '0)) begin
+      shared_q <= shared_q - 1'b1;
+    end
   end
 
   assign out_word.data = rob_rdata.data;
@@ -372,9 +500,9 @@ module trm_host_port_read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       total_q <= '0;
-    end else if (request_any && !(deliver_any && deliver_last)) begin
+    end else if (request_any && !retire_any) begin
       total_q <= total_q + 1'b1;
-    end else if (deliver_any && deliver_last && !request_any) begin
+    end else if (retire_any && !request_any) begin
       total_q <= total_q - 1'b1;
     end
   end
@@ -383,17 +511,43 @@ module trm_host_port_read
   assign idle_o = !ar_valid_q && (total_q == '0) && !r_valid_q && !d_valid_q && (out_valid == '0);
 
   // Checks
+`ifndef SYNTHESIS
+  beat_t last_beat_q[RdIds];
+  int unsigned borrowed_sum;
+  int unsigned count_sum;
+
+  always_ff @(posedge clk_i) begin
+    if (request_any) begin
+      last_beat_q[alloc_id] <= order_new.last;
+    end
+  end
+
+  always_comb begin
+    borrowed_sum = 0;
+    count_sum = 0;
+    for (int unsigned c = 0; c < NumRdClients; c++) begin
+      count_sum += 32'(count_q[c]);
+      if (32'(count_q[c]) > reserved(c)) begin
+        borrowed_sum += 32'(count_q[c]) - reserved(c);
+      end
+    end
+  end
+`endif
+
   `TRM_ASSERT(RobFitsIds_A, RobBeats == RdIds * BeatsPerId)
+  `TRM_ASSERT(ReservesWithinHalf_A, 2 * reserved_total() <= RdIds)
+  `TRM_ASSERT(SharedMatchesCounts_A, 32'(shared_q) == borrowed_sum)
+  `TRM_ASSERT(TotalMatchesCounts_A, 32'(total_q) == count_sum)
+  `TRM_ASSERT(TagsAddUp_A, 32'(total_q) + 32'(free_count) + (RdIds - 32'(fresh_q)) == RdIds)
+  `TRM_ASSERT(FreeNoOverflow_A, free_push |-> free_ready)
   `TRM_ASSERT_STABLE_VALID(ArHeld_A, m_axi_arvalid_o, m_axi_arready_i, {
                            m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o})
   if (RdIds < 2 ** AxiIdW) begin : g_id_range
     `TRM_ASSERT(ReadIdInRange_A, m_axi_rvalid_i |-> (32'(m_axi_rid_i) < RdIds))
   end
-  `TRM_ASSERT(BeatIntoEmptySlot_A, r_valid_q |-> !filled_q[r_slot])
+  `TRM_ASSERT(BeatWithinRead_A, r_valid_q |-> (32'(landed_q[r_id_q]) <= 32'(last_beat_q[r_id_q])))
   `TRM_ASSERT(LastMatchesLength_A, r_valid_q |-> (r_last_q == (r_beat == last_beat_q[r_id_q])))
-  `TRM_ASSERT(
-      FreshIdQuiet_A,
-      request_any |-> (received_q[alloc_id_q[request_index]] == '0) && (filled_q[{alloc_id_q[request_index], beat_t'(0)}+:BeatsPerId] == '0))
+  `TRM_ASSERT(FreshIdQuiet_A, request_any |-> (landed_q[alloc_id] == '0))
   `TRM_ASSERT_KNOWN(ReadValidKnown_A, m_axi_rvalid_i)
 
 endmodule
