@@ -63,6 +63,12 @@ module trm_host_port_read
     logic [DataW-1:0] data;
   } rob_word_t;
 
+  typedef struct packed {
+    rd_id_t           id;
+    logic [AddrW-1:0] addr;
+    beat_t            len;
+  } ar_t;
+
   // A client's reads in request order
   typedef struct packed {
     rd_id_t id;
@@ -107,10 +113,14 @@ module trm_host_port_read
   logic [ClientW-1:0] request_index;
   logic request_any;
   logic ar_free;
-  logic ar_valid_q;
-  rd_id_t ar_id_q;
-  logic [AddrW-1:0] ar_addr_q;
-  beat_t ar_len_q;
+  ar_t ar_new;
+  ar_t ar_head;
+  logic ar_valid;
+  logic [1:0] ar_count;
+  rd_count_t shared_plus;
+  rd_count_t shared_minus;
+  rd_count_t total_plus;
+  rd_count_t total_minus;
 
   // Free tags, fresh ones first after reset
   logic [RdIdW:0] fresh_q;
@@ -178,7 +188,6 @@ module trm_host_port_read
   // Offer requests that find a tag in their reserve or the shared rest
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
-  assign ar_free = !ar_valid_q || m_axi_arready_i;
   assign shared_room = (shared_q != SharedLimit);
   assign fresh_left = !fresh_q[RdIdW];
   assign id_avail = fresh_left || free_valid;
@@ -237,26 +246,32 @@ module trm_host_port_read
   );
 
   // Issue the granted request on AR
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ar_valid_q <= 1'b0;
-    end else if (ar_free) begin
-      ar_valid_q <= request_any;
-    end
-  end
+  // Two entries keep AR ready off the request arbiter, which it would
+  // otherwise reach through a whole cycle of logic.
+  assign ar_new.id   = alloc_id;
+  assign ar_new.addr = rd_req_i[request_index].addr;
+  assign ar_new.len  = beat_t'(rd_req_i[request_index].beats - 1'b1);
 
-  always_ff @(posedge clk_i) begin
-    if (request_any) begin
-      ar_id_q   <= alloc_id;
-      ar_addr_q <= rd_req_i[request_index].addr;
-      ar_len_q  <= beat_t'(rd_req_i[request_index].beats - 1'b1);
-    end
-  end
+  trm_fifo #(
+      .Width($bits(ar_t)),
+      .Depth(2)
+  ) u_ar (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (request_any),
+      .in_ready_o (ar_free),
+      .in_data_i  (ar_new),
+      .out_valid_o(ar_valid),
+      .out_ready_i(m_axi_arvalid_o && m_axi_arready_i),
+      .out_data_o (ar_head),
+      .count_o    (ar_count)
+  );
 
-  assign m_axi_arvalid_o = ar_valid_q && clk_en_i;
-  assign m_axi_arid_o = AxiIdW'(ar_id_q);
-  assign m_axi_araddr_o = ar_addr_q;
-  assign m_axi_arlen_o = 8'(ar_len_q);
+  assign m_axi_arvalid_o = ar_valid && clk_en_i;
+  assign m_axi_arid_o = AxiIdW'(ar_head.id);
+  assign m_axi_araddr_o = ar_head.addr;
+  assign m_axi_arlen_o = 8'(ar_head.len);
   assign m_axi_arsize_o = SizeBeat;
   assign m_axi_arburst_o = BurstIncr;
 
@@ -368,6 +383,8 @@ module trm_host_port_read
     logic land_head;
     logic land_next;
     logic [RdIdW:0] order_count;
+    rd_count_t count_plus;
+    rd_count_t count_minus;
 
     assign take = request_grant[c];
     assign retire = deliver_grant[c] && head_last[c];
@@ -378,6 +395,8 @@ module trm_host_port_read
 
     // A tag moves in or out of the shared rest only when the count crosses
     // the reserve, and a take with a retire of the same client leaves it.
+    assign count_plus = count_q[c] + 1'b1;
+    assign count_minus = count_q[c] - 1'b1;
     assign borrow_up[c] = take && !retire && !below_reserve[c];
     assign borrow_down[c] = retire && !take && above_reserve[c];
 
@@ -420,9 +439,9 @@ module trm_host_port_read
           avail_q[c] <= avail_q[c] + landed_t'(land_head) - landed_t'(deliver_grant[c]);
         end
         if (take && !retire) begin
-          count_q[c] <= count_q[c] + 1'b1;
+          count_q[c] <= count_plus;
         end else if (retire && !take) begin
-          count_q[c] <= count_q[c] - 1'b1;
+          count_q[c] <= count_minus;
         end
         if (deliver_grant[c] && !out_pop[c]) begin
           inflight_q[c] <= inflight_q[c] + 1'b1;
@@ -482,13 +501,20 @@ module trm_host_port_read
   end
 
   // Count borrowed tags
+  // The sums are formed from the registers alone, so that only the choice
+  // waits for the arbiters.
+  assign shared_plus  = shared_q + 1'b1;
+  assign shared_minus = shared_q - 1'b1;
+  assign total_plus   = total_q + 1'b1;
+  assign total_minus  = total_q - 1'b1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       shared_q <= '0;
     end else if ((borrow_up != '0) && (borrow_down == '0)) begin
-      shared_q <= shared_q + 1'b1;
+      shared_q <= shared_plus;
     end else if ((borrow_down != '0) && (borrow_up == '0)) begin
-      shared_q <= shared_q - 1'b1;
+      shared_q <= shared_minus;
     end
   end
 
@@ -501,14 +527,14 @@ module trm_host_port_read
     if (!rst_ni) begin
       total_q <= '0;
     end else if (request_any && !retire_any) begin
-      total_q <= total_q + 1'b1;
+      total_q <= total_plus;
     end else if (retire_any && !request_any) begin
-      total_q <= total_q - 1'b1;
+      total_q <= total_minus;
     end
   end
 
   assign reads_outstanding_o = total_q;
-  assign idle_o = !ar_valid_q && (total_q == '0) && !r_valid_q && !d_valid_q && (out_valid == '0);
+  assign idle_o = (ar_count == '0) && (total_q == '0) && !r_valid_q && !d_valid_q && (out_valid == '0);
 
   // Checks
 `ifndef SYNTHESIS
@@ -540,6 +566,7 @@ module trm_host_port_read
   `TRM_ASSERT(TotalMatchesCounts_A, 32'(total_q) == count_sum)
   `TRM_ASSERT(TagsAddUp_A, 32'(total_q) + 32'(free_count) + (RdIds - 32'(fresh_q)) == RdIds)
   `TRM_ASSERT(FreeNoOverflow_A, free_push |-> free_ready)
+  `TRM_ASSERT(ArNoOverflow_A, request_any |-> ar_free)
   `TRM_ASSERT_STABLE_VALID(ArHeld_A, m_axi_arvalid_o, m_axi_arready_i, {
                            m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o})
   if (RdIds < 2 ** AxiIdW) begin : g_id_range

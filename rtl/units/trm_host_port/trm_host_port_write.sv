@@ -71,6 +71,12 @@ module trm_host_port_write
     beat_t   last_beat;
   } burst_t;
 
+  typedef struct packed {
+    wr_id_t           id;
+    logic [AddrW-1:0] addr;
+    beat_t            len;
+  } aw_t;
+
   logic active_q;
 
   // ID pool
@@ -102,10 +108,10 @@ module trm_host_port_write
   logic grant_ordered;
   wr_id_t grant_id;
   logic aw_free;
-  logic aw_valid_q;
-  wr_id_t aw_id_q;
-  logic [AddrW-1:0] aw_addr_q;
-  beat_t aw_len_q;
+  aw_t aw_new;
+  aw_t aw_head;
+  logic aw_valid;
+  logic [1:0] aw_count;
 
   // W order
   logic queue_ready;
@@ -158,8 +164,6 @@ module trm_host_port_write
   // Grant whole bursts
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
-  assign aw_free = !aw_valid_q || m_axi_awready_i;
-
   always_comb begin
     for (int unsigned c = 0; c < NumWrClients; c++) begin
       burst_eligible[c] = wr_req_valid_i[c] && ((c == WrAtomic) ? ordered_ready : pool_available)
@@ -194,26 +198,31 @@ module trm_host_port_write
   end
 
   // Issue AW
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      aw_valid_q <= 1'b0;
-    end else if (aw_free) begin
-      aw_valid_q <= burst_any;
-    end
-  end
+  // Two entries keep AW ready off the burst arbiter and the ID pool.
+  assign aw_new.id   = grant_id;
+  assign aw_new.addr = wr_req_i[burst_index].addr;
+  assign aw_new.len  = beat_t'(wr_req_i[burst_index].beats - 1'b1);
 
-  always_ff @(posedge clk_i) begin
-    if (burst_any) begin
-      aw_id_q   <= grant_id;
-      aw_addr_q <= wr_req_i[burst_index].addr;
-      aw_len_q  <= beat_t'(wr_req_i[burst_index].beats - 1'b1);
-    end
-  end
+  trm_fifo #(
+      .Width($bits(aw_t)),
+      .Depth(2)
+  ) u_aw (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (burst_any),
+      .in_ready_o (aw_free),
+      .in_data_i  (aw_new),
+      .out_valid_o(aw_valid),
+      .out_ready_i(m_axi_awvalid_o && m_axi_awready_i),
+      .out_data_o (aw_head),
+      .count_o    (aw_count)
+  );
 
-  assign m_axi_awvalid_o = aw_valid_q && clk_en_i;
-  assign m_axi_awid_o = AxiIdW'(aw_id_q);
-  assign m_axi_awaddr_o = aw_addr_q;
-  assign m_axi_awlen_o = 8'(aw_len_q);
+  assign m_axi_awvalid_o = aw_valid && clk_en_i;
+  assign m_axi_awid_o = AxiIdW'(aw_head.id);
+  assign m_axi_awaddr_o = aw_head.addr;
+  assign m_axi_awlen_o = 8'(aw_head.len);
   assign m_axi_awsize_o = SizeBeat;
   assign m_axi_awburst_o = BurstIncr;
 
@@ -408,7 +417,7 @@ module trm_host_port_write
   end
 
   assign writes_outstanding_o = WrCountW'(in_use_q) + WrCountW'(ordered_count);
-  assign idle_o = !aw_valid_q && !queue_valid && !w_valid_q && (in_use_q == '0)
+  assign idle_o = (aw_count == '0) && !queue_valid && !w_valid_q && (in_use_q == '0)
                   && (ordered_count == '0) && !b0_valid_q && !b1_valid_q && (rsp_valid == '0);
 
   // Checks
@@ -435,6 +444,7 @@ module trm_host_port_write
 
   `TRM_ASSERT(QueueCountMatches_A, queue_valid == (queue_count != '0))
   `TRM_ASSERT(FreeNeverFull_A, free_push |-> free_ready)
+  `TRM_ASSERT(AwNoOverflow_A, burst_any |-> aw_free)
   `TRM_ASSERT(InUseMatchesPool_A, 32'(in_use_q) + 32'(free_count) == 32'(fresh_q))
   `TRM_ASSERT(WriteLastMatches_A, w_take |-> (wr_data_i[queue_head.client].last == w_take_last))
   if (WrIds + 1 < 2 ** AxiIdW) begin : g_id_range
