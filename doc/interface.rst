@@ -868,10 +868,33 @@ Status codes
    * - 13
      - ``SOURCE_READ``
      - reserved for a source read error seen at the initiator
+   * - 14
+     - ``BAD_REQUEST``
+     - the request packet broke the packet format
 
-The checks at the target are made in the order key, bounds, rights, and the
-first that fails gives the status. A request of an unknown packet type fails
-with ``RIGHTS`` and is answered with an acknowledgement. A segment is inside the region when
+The checks at the target are made in the order format, key, bounds, rights,
+and the first that fails gives the status. A request fails the format check
+with ``BAD_REQUEST`` when any of the following holds:
+
+* its header beat has ``tkeep`` other than all ones or ``tuser`` set;
+* its packet type is not put, get or atomic (it is answered with an
+  acknowledgement);
+* an inline put has a length of 0 or above 32, a signal flag, or payload beats;
+* any other put has a length of 0 or above 4,096, runs past the 4 KB boundary
+  of its remote address, has no payload beats, or carries a signal address
+  that is not 8-byte aligned;
+* a get has a length of 0 or above 4,096, runs past the 4 KB boundary of its
+  remote or its local address, has payload beats, or has the inline or signal
+  flag;
+* an atomic has an operation code above 10, a set bit in bits 7:6 of
+  ``atomic_op``, a length other than 8 for a 64-bit or 4 for a 32-bit
+  operand, a remote address that is not aligned to that length, payload
+  beats, or the inline or signal flag.
+
+A put that passes every check but whose payload breaks the format, because a
+beat's ``tkeep`` differs from the bytes of the segment or the packet ends
+before or after the beat count that its address and length give, fails with
+``POISON``, and nothing of the segment is written. A segment is inside the region when
 ``base <= remote_addr`` and ``remote_addr + length <= base + length of
 region``, computed without wrap-around. Puts need the write right, gets the
 read right and atomics the atomic right. A put-with-signal's signal address
@@ -1070,6 +1093,10 @@ Errors
      - Effect
    * - key, bounds or rights failure at the target
      - error response, no memory access at the target, the operation fails
+   * - malformed request at the target
+     - error response with ``BAD_REQUEST``, or ``POISON`` for a malformed
+       payload, its payload discarded, no memory access at the target, the
+       operation fails
    * - SLVERR or DECERR on a source read beat
      - beat sent poisoned, the target writes nothing of that segment, the
        operation fails with ``POISON``

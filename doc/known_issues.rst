@@ -25,10 +25,6 @@ Features not complete
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.
 
-* The target front end does not check an atomic request's operation code
-  or alignment. A well-formed initiator never sends such a request, because
-  its front end fails the command as malformed, but a faulty remote engine
-  could, and the atomic unit only checks them with assertions.
 * The atomic cache's line data is held in flops (32 Kbit), because each of
   its eight banks is exactly at the RAM wrapper's 4,096-bit flop limit.
 

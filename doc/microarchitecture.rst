@@ -104,8 +104,11 @@ Unit streams
    * - ``beat``
      - target front end, target memory engine
      - ``trm_beat_t``
-     - Payload beats of puts that passed their checks, in packet order.
-       Payload of a failed request is discarded.
+     - Payload beats of puts that passed their checks, in packet order,
+       with the keep and beat count that the header gives. A beat that
+       breaks them is sent poisoned, a packet that ends early is padded with
+       poisoned beats, and the extra beats of a packet that runs on are
+       dropped. Payload of a failed request is discarded.
    * - ``areq``, ``arsp``
      - target memory engine, atomic unit
      - ``trm_areq_t``, ``trm_arsp_t``

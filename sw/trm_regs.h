@@ -178,7 +178,8 @@ enum trm_status {
   TRM_ST_CANCELLED = 10,
   TRM_ST_FETCH = 11,
   TRM_ST_ATOMIC_HOST = 12,
-  TRM_ST_SOURCE_READ = 13
+  TRM_ST_SOURCE_READ = 13,
+  TRM_ST_BAD_REQUEST = 14
 };
 
 /* Command, 64 bytes in a queue ring */

@@ -195,7 +195,8 @@ package trm_pkg;
     ST_CANCELLED    = 8'd10,
     ST_FETCH        = 8'd11,
     ST_ATOMIC_HOST  = 8'd12,
-    ST_SOURCE_READ  = 8'd13
+    ST_SOURCE_READ  = 8'd13,
+    ST_BAD_REQUEST  = 8'd14
   } trm_status_e;
 
   // ---------------------------------------------------------------------------

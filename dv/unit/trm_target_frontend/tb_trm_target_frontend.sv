@@ -10,6 +10,35 @@ module tb_trm_target_frontend;
   localparam int unsigned LiveEntries = (NumRegions < 48) ? NumRegions : 48;
   localparam int unsigned MaxSlotsHeld = 16;
 
+  // Malformed forms that a faulty remote engine could send
+  typedef enum int unsigned {
+    FORM_GOOD,
+    FORM_UNKNOWN_TYPE,
+    FORM_PUT_PAGE_CROSS,
+    FORM_PUT_LENGTH_ZERO,
+    FORM_PUT_LENGTH_LONG,
+    FORM_PUT_NO_PAYLOAD,
+    FORM_PUT_SIGNAL_MISALIGNED,
+    FORM_INLINE_LENGTH,
+    FORM_INLINE_PAYLOAD,
+    FORM_GET_REMOTE_CROSS,
+    FORM_GET_LOCAL_CROSS,
+    FORM_GET_LENGTH,
+    FORM_GET_PAYLOAD,
+    FORM_GET_FLAGS,
+    FORM_ATOMIC_OP,
+    FORM_ATOMIC_SIZE,
+    FORM_ATOMIC_ALIGN,
+    FORM_ATOMIC_RESERVED,
+    FORM_ATOMIC_PAYLOAD,
+    FORM_HEADER_KEEP,
+    FORM_HEADER_POISON,
+    FORM_PAYLOAD_KEEP,
+    FORM_PAYLOAD_SHORT,
+    FORM_PAYLOAD_LONG,
+    NumForms
+  } form_e;
+
   typedef struct {
     logic [19:0] check;
     logic [3:0]  rights;
@@ -24,6 +53,8 @@ module tb_trm_target_frontend;
     trm_pkt_hdr_t hdr;
     logic [255:0] upper;
     bit has_payload;
+    int unsigned form;
+    trm_beat_t expect_out[$];
     trm_status_e options[$];
     bit resolved;
     trm_status_e status;
@@ -143,6 +174,10 @@ module tb_trm_target_frontend;
   int unsigned packets_done;
   int unsigned packets_abandoned;
   int unsigned status_count[16];
+  int unsigned form_count[NumForms];
+  int unsigned malformed_percent;
+  int unsigned forced_form;
+  int unsigned poisoned_forwards[NumForms];
   int unsigned beats_forwarded;
   int unsigned beats_dropped;
   int unsigned reg_reads;
@@ -190,13 +225,54 @@ module tb_trm_target_frontend;
     end
   endtask
 
-  // Expected outcome of the checks, in the order key, bounds, rights
-  function automatic trm_status_e expected_status(entry_t entry, trm_pkt_hdr_t hdr,
-                                                  logic [255:0] upper);
+  // Whether a request keeps to the packet format, from the header beat and
+  // whether the packet has payload beats
+  function automatic bit well_formed(trm_axis_t header, bit has_payload);
+    trm_pkt_hdr_t hdr;
+    logic [255:0] upper;
+    int unsigned length;
+    int unsigned size;
+    hdr = trm_pkt_hdr_t'(header.data[HdrW-1:0]);
+    upper = header.data[DataW-1:DataW/2];
+    length = int'(hdr.length);
+    if (header.keep !== '1 || header.poison !== 1'b0) return 1'b0;
+    unique case (hdr.pkt_type)
+      PKT_PUT: begin
+        if (hdr.flags.inline_data) begin
+          return length >= 1 && length <= InlineBytes && !has_payload && !hdr.flags.signal;
+        end
+        if (hdr.flags.signal && upper[2:0] != 0) return 1'b0;
+        return length >= 1 && length <= MaxSegBytes && int'(hdr.remote_addr % 4096) + length <= 4096
+            && has_payload;
+      end
+      PKT_GET: begin
+        return length >= 1 && length <= MaxSegBytes && int'(hdr.remote_addr % 4096) + length <= 4096
+            && int'(hdr.local_addr % 4096) + length <= 4096 && !has_payload
+            && !hdr.flags.inline_data && !hdr.flags.signal;
+      end
+      PKT_ATOMIC: begin
+        size = hdr.atomic_op.wide ? 8 : 4;
+        return int'(hdr.atomic_op.op) <= 10 && hdr.atomic_op.reserved == 0 && length == size
+            && hdr.remote_addr % size == 0 && !has_payload && !hdr.flags.inline_data
+            && !hdr.flags.signal;
+      end
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Expected outcome of the checks, in the order format, key, bounds, rights
+  function automatic trm_status_e expected_status(entry_t entry, packet_c packet);
+    trm_pkt_hdr_t hdr;
+    logic [255:0] upper;
     logic [65:0] region_end;
     trm_rights_t rights;
     bit in_region;
     bit right;
+    hdr   = packet.hdr;
+    upper = packet.upper;
+    if (!well_formed(packet.beats[0], packet.has_payload)) begin
+      return ST_BAD_REQUEST;
+    end
     rights = trm_rights_t'(entry.rights);
     if (32'(hdr.rkey.index) >= NumRegions || !rights.valid || entry.check !== hdr.rkey.check) begin
       return ST_KEY;
@@ -282,6 +358,55 @@ module tb_trm_target_frontend;
     endcase
   endfunction
 
+  // Lanes of a put segment in its payload beat k
+  function automatic logic [KeepW-1:0] segment_keep(trm_pkt_hdr_t hdr, int unsigned k);
+    logic [KeepW-1:0] keep;
+    longint unsigned first;
+    longint unsigned last;
+    first = longint'(hdr.remote_addr[5:0]);
+    last  = first + longint'(hdr.length) - 1;
+    for (int unsigned lane = 0; lane < KeepW; lane++) begin
+      longint unsigned offset;
+      offset = 64 * longint'(k) + lane;
+      keep[lane] = (offset >= first) && (offset <= last);
+    end
+    return keep;
+  endfunction
+
+  // Beats that a passed put must be forwarded as: the shape its header gives,
+  // poisoned from the first beat that breaks it, padded or cut
+  function automatic void expect_forwarded(packet_c packet);
+    int unsigned shape_beats;
+    int unsigned sent;
+    bit broken;
+    packet.expect_out.delete();
+    if (packet.hdr.pkt_type != PKT_PUT || packet.hdr.flags.inline_data || !packet.has_payload
+        || packet.hdr.length == 0 || packet.hdr.length > MaxSegBytes) begin
+      return;
+    end
+    shape_beats = (32'(packet.hdr.remote_addr[5:0]) + 32'(packet.hdr.length) - 1) / BeatBytes + 1;
+    sent = packet.beats.size() - 1;
+    broken = 1'b0;
+    for (int unsigned k = 0; k < shape_beats; k++) begin
+      trm_beat_t beat;
+      beat.keep = segment_keep(packet.hdr, k);
+      beat.last = (k == shape_beats - 1);
+      if (k < sent) begin
+        trm_axis_t in;
+        bit unsound;
+        in = packet.beats[k+1];
+        unsound = (in.keep !== beat.keep) || (in.last !== beat.last);
+        beat.data = in.data;
+        beat.poison = in.poison || broken || unsound;
+        broken |= unsound;
+      end else begin
+        beat.data   = '0;
+        beat.poison = 1'b1;
+      end
+      packet.expect_out.push_back(beat);
+    end
+  endfunction
+
   // Make a random request packet
   function automatic packet_c random_packet();
     packet_c packet;
@@ -291,6 +416,7 @@ module tb_trm_target_frontend;
     int unsigned payload_beats;
     int unsigned pick;
     entry_t entry;
+    form_e form;
     packet = new();
     packet.id = packets_made;
     hdr = '0;
@@ -317,11 +443,34 @@ module tb_trm_target_frontend;
     end
     hdr.rkey.index = 12'(index);
     hdr.rkey.check = chance(85) ? entry.check : 20'($urandom());
+    form = FORM_GOOD;
+    if (mode != "rate" && forced_form != 0 && chance(50)) begin
+      form = form_e'(forced_form);
+    end else if (mode != "rate" && forced_form == 0 && chance(malformed_percent)) begin
+      form = form_e'($urandom_range(1, NumForms - 1));
+    end
+    packet.form = form;
+    form_count[form]++;
     payload_beats = 0;
     pick = $urandom_range(99);
     if (mode == "rate") begin
       pick = (packets_made < num_packets / 2) ? 40 : 0;
     end
+    unique case (form)
+      FORM_GOOD: ;
+      FORM_UNKNOWN_TYPE: pick = 100;
+      FORM_INLINE_LENGTH, FORM_INLINE_PAYLOAD: pick = 40;
+      FORM_GET_REMOTE_CROSS, FORM_GET_LOCAL_CROSS, FORM_GET_LENGTH, FORM_GET_PAYLOAD,
+      FORM_GET_FLAGS:
+      pick = 60;
+      FORM_ATOMIC_OP, FORM_ATOMIC_SIZE, FORM_ATOMIC_ALIGN, FORM_ATOMIC_RESERVED,
+      FORM_ATOMIC_PAYLOAD:
+      pick = 80;
+      FORM_HEADER_KEEP, FORM_HEADER_POISON: pick = $urandom_range(94);
+      default: pick = 0;
+    endcase
+
+    // Build a request that keeps to the packet format
     if (pick < 35) begin
       hdr.pkt_type = PKT_PUT;
       hdr.length   = 16'($urandom_range(1, MaxSegBytes));
@@ -330,14 +479,23 @@ module tb_trm_target_frontend;
       end
       hdr.remote_addr = pick_addr(entry, hdr.length);
       if (mode == "rate") begin
-        hdr.remote_addr[5:0] = '0;
+        hdr.remote_addr[11:0] = '0;
+      end
+      if (form == FORM_PAYLOAD_SHORT) begin
+        // At least two beats, so that the packet can end early
+        hdr.remote_addr[11:0] = 12'($urandom_range(0, 4096 - 128));
+        hdr.length = 16'($urandom_range(128, 4096 - int'(hdr.remote_addr[11:0])));
+      end
+      if (int'(hdr.remote_addr[11:0]) + int'(hdr.length) > 4096) begin
+        hdr.length = 16'(4096 - int'(hdr.remote_addr[11:0]));
       end
       payload_beats = (32'(hdr.remote_addr[5:0]) + 32'(hdr.length) - 1) / BeatBytes + 1;
       hdr.flags.last_segment = 1'($urandom());
-      if (chance(25)) begin
+      if (chance(25) || form == FORM_PUT_SIGNAL_MISALIGNED) begin
         hdr.flags.signal = 1'b1;
         hdr.flags.signal_add = 1'($urandom());
         upper[63:0] = pick_addr(entry, 8);
+        upper[2:0] = '0;
       end
     end else if (pick < 55) begin
       hdr.pkt_type = PKT_PUT;
@@ -346,38 +504,122 @@ module tb_trm_target_frontend;
       hdr.length = 16'($urandom_range(1, InlineBytes));
       hdr.remote_addr = pick_addr(entry, hdr.length);
     end else if (pick < 75) begin
+      int unsigned room;
       hdr.pkt_type = PKT_GET;
       hdr.length = 16'($urandom_range(1, MaxSegBytes));
       hdr.remote_addr = pick_addr(entry, hdr.length);
       hdr.local_addr = random64();
+      room = 4096 - int'(hdr.remote_addr[11:0]);
+      if (4096 - int'(hdr.local_addr[11:0]) < room) room = 4096 - int'(hdr.local_addr[11:0]);
+      if (int'(hdr.length) > room) hdr.length = 16'(room);
     end else if (pick < 95) begin
       hdr.pkt_type = PKT_ATOMIC;
       hdr.atomic_op = trm_atomic_op_t'($urandom());
-      hdr.length = chance(50) ? 16'd8 : 16'd4;
+      hdr.atomic_op.reserved = '0;
+      hdr.atomic_op.op = trm_aop_e'($urandom_range(0, 10));
+      hdr.length = hdr.atomic_op.wide ? 16'd8 : 16'd4;
       hdr.remote_addr = pick_addr(entry, hdr.length);
+      hdr.remote_addr = hdr.remote_addr & ~64'(hdr.length - 1);
     end else begin
       // A packet type that no request has, sometimes with payload
-      hdr.pkt_type = chance(50) ? PKT_ACK : PKT_NONE;
+      hdr.pkt_type = trm_pkt_type_e'($urandom_range(4, 255));
+      if (chance(30)) hdr.pkt_type = PKT_NONE;
+      if (chance(30)) hdr.pkt_type = PKT_ACK;
       hdr.length = 16'($urandom_range(1, 64));
       hdr.remote_addr = pick_addr(entry, hdr.length);
       payload_beats = $urandom_range(0, 2);
     end
-    packet.hdr = hdr;
+
+    // Break the header as the form asks
+    unique case (form)
+      FORM_PUT_PAGE_CROSS: begin
+        hdr.length = 16'(4096 - int'(hdr.remote_addr[11:0]) + $urandom_range(1, 64));
+        payload_beats = $urandom_range(1, 3);
+      end
+      FORM_PUT_LENGTH_ZERO: begin
+        hdr.length = '0;
+        payload_beats = 1;
+      end
+      FORM_PUT_LENGTH_LONG: begin
+        hdr.length = 16'($urandom_range(MaxSegBytes + 1, 65535));
+        payload_beats = $urandom_range(1, 3);
+      end
+      FORM_PUT_NO_PAYLOAD: payload_beats = 0;
+      FORM_PUT_SIGNAL_MISALIGNED: upper[2:0] = 3'($urandom_range(1, 7));
+      FORM_INLINE_LENGTH:
+      hdr.length = chance(30) ? '0 : 16'($urandom_range(InlineBytes + 1, 65535));
+      FORM_INLINE_PAYLOAD: payload_beats = $urandom_range(1, 2);
+      FORM_GET_REMOTE_CROSS:
+      hdr.length = 16'(4096 - int'(hdr.remote_addr[11:0]) + $urandom_range(1, 64));
+      FORM_GET_LOCAL_CROSS: begin
+        hdr.remote_addr[11:0] = '0;
+        hdr.length = 16'($urandom_range(2, MaxSegBytes));
+        hdr.local_addr[11:0] = 12'(4096 - $urandom_range(1, int'(hdr.length) - 1));
+      end
+      FORM_GET_LENGTH: hdr.length = chance(30) ? '0 : 16'($urandom_range(MaxSegBytes + 1, 65535));
+      FORM_GET_PAYLOAD: payload_beats = $urandom_range(1, 2);
+      FORM_GET_FLAGS: begin
+        if (chance(50)) hdr.flags.inline_data = 1'b1;
+        else hdr.flags.signal = 1'b1;
+      end
+      FORM_ATOMIC_OP: hdr.atomic_op.op = trm_aop_e'($urandom_range(11, 15));
+      FORM_ATOMIC_SIZE: begin
+        hdr.length = hdr.atomic_op.wide ? 16'd4 : 16'd8;
+        if (chance(30)) hdr.length = 16'($urandom_range(9, 65535));
+        hdr.remote_addr[2:0] = '0;
+      end
+      FORM_ATOMIC_ALIGN:
+      hdr.remote_addr[2:0] = hdr.atomic_op.wide ?
+          3'($urandom_range(1, 7)) : {1'($urandom()), 2'($urandom_range(1, 3))};
+      FORM_ATOMIC_RESERVED: hdr.atomic_op.reserved = 2'($urandom_range(1, 3));
+      FORM_ATOMIC_PAYLOAD: payload_beats = $urandom_range(1, 2);
+      default: ;
+    endcase
+
+    packet.hdr   = hdr;
     packet.upper = upper;
-    packet.has_payload = (payload_beats != 0);
     packet.beats.push_back('{data: {upper, hdr}, keep: '1, last: (payload_beats == 0),
                            dest: NodeId, poison: 1'b0});
-    for (int unsigned k = 0; k < payload_beats; k++) begin
-      trm_axis_t beat;
-      for (int unsigned i = 0; i < DataW / 32; i++) begin
-        beat.data[i*32+:32] = $urandom();
+    if (form == FORM_HEADER_KEEP) begin
+      packet.beats[0].keep[$urandom_range(KeepW-1)] = 1'b0;
+    end
+    if (form == FORM_HEADER_POISON) begin
+      packet.beats[0].poison = 1'b1;
+    end
+
+    // Payload beats with the segment's keep, then broken as the form asks
+    begin
+      int unsigned sent_beats;
+      sent_beats = payload_beats;
+      if (form == FORM_PAYLOAD_SHORT) sent_beats = $urandom_range(1, payload_beats - 1);
+      if (form == FORM_PAYLOAD_LONG) sent_beats = payload_beats + $urandom_range(1, 3);
+      for (int unsigned k = 0; k < sent_beats; k++) begin
+        trm_axis_t beat;
+        for (int unsigned i = 0; i < DataW / 32; i++) begin
+          beat.data[i*32+:32] = $urandom();
+        end
+        beat.data[63:0] = {32'(k), 32'(packet.id)};
+        beat.keep = (hdr.pkt_type == PKT_PUT && k < payload_beats) ?
+            segment_keep(hdr, k) : {$urandom(), $urandom()};
+        beat.last = (k == sent_beats - 1);
+        beat.dest = NodeId;
+        beat.poison = chance(5);
+        packet.beats.push_back(beat);
       end
-      beat.data[63:0] = {32'(k), 32'(packet.id)};
-      beat.keep = {$urandom(), $urandom()};
-      beat.last = (k == payload_beats - 1);
-      beat.dest = NodeId;
-      beat.poison = chance(5);
-      packet.beats.push_back(beat);
+      if (form == FORM_PAYLOAD_KEEP) begin
+        int unsigned k;
+        k = $urandom_range(1, sent_beats);
+        packet.beats[k].keep[$urandom_range(KeepW-1)] ^= 1'b1;
+      end
+    end
+    packet.has_payload = (packet.beats.size() > 1);
+    expect_forwarded(packet);
+
+    // A header form must break the format, and a payload form must not
+    if (form != FORM_GOOD && (well_formed(
+            packet.beats[0], packet.has_payload
+        ) != (form >= FORM_PAYLOAD_KEEP))) begin
+      fail($sformatf("packet %0d: form %s built wrongly", packet.id, form.name()));
     end
     return packet;
   endfunction
@@ -482,16 +724,19 @@ module tb_trm_target_frontend;
   task automatic check_beat();
     int unsigned id;
     packet_c packet;
-    trm_axis_t sent;
+    trm_beat_t expected;
     id = beat_o.data[31:0];
-    // Packets ahead of this one must have been dropped
-    while (payload_packets.size() != 0 && payload_packets[0].id != id) begin
-      packet = payload_packets.pop_front();
-      if (packet.forwarded != 0 || !may_fail(packet)) begin
-        fail($sformatf("packet %0d: payload not forwarded", packet.id));
+    // A new packet's first beat carries its number, and packets ahead of it
+    // must have been dropped
+    if (payload_packets.size() == 0 || payload_packets[0].forwarded == 0) begin
+      while (payload_packets.size() != 0 && payload_packets[0].id != id) begin
+        packet = payload_packets.pop_front();
+        if (!may_fail(packet)) begin
+          fail($sformatf("packet %0d: payload not forwarded", packet.id));
+        end
+        beats_dropped += packet.beats.size() - 1;
+        mark_done(packet);
       end
-      beats_dropped += packet.beats.size() - 1;
-      mark_done(packet);
     end
     if (payload_packets.size() == 0) begin
       fail($sformatf("beat of unknown packet %0d", id));
@@ -501,18 +746,28 @@ module tb_trm_target_frontend;
     if (!may_pass(packet)) begin
       fail($sformatf("packet %0d: payload forwarded after a failed check", packet.id));
     end
-    packet.forwarded++;
-    if (packet.forwarded >= packet.beats.size()) begin
+    if (packet.forwarded >= packet.expect_out.size()) begin
       fail($sformatf("packet %0d: too many beats", packet.id));
       return;
     end
-    sent = packet.beats[packet.forwarded];
-    if (beat_o.data !== sent.data || beat_o.keep !== sent.keep || beat_o.poison !== sent.poison
-        || beat_o.last !== sent.last) begin
+    expected = packet.expect_out[packet.forwarded];
+    if (beat_o.data !== expected.data || beat_o.keep !== expected.keep
+        || beat_o.poison !== expected.poison || beat_o.last !== expected.last) begin
       fail($sformatf(
-           "packet %0d beat %0d: data, keep, poison or last differ", packet.id, packet.forwarded - 1
+           "packet %0d (form %0d) beat %0d: data, keep, poison or last differ (poison %b last %b, expected %b %b)",
+           packet.id,
+           packet.form,
+           packet.forwarded,
+           beat_o.poison,
+           beat_o.last,
+           expected.poison,
+           expected.last
            ));
     end
+    if (beat_o.poison) begin
+      poisoned_forwards[packet.form]++;
+    end
+    packet.forwarded++;
     beats_forwarded++;
     if (beat_o.last) begin
       void'(payload_packets.pop_front());
@@ -621,12 +876,11 @@ module tb_trm_target_frontend;
           void'(slots_free.pop_front());
           slot_presented = 1'b0;
           entry = table_model[sending.hdr.rkey.index[RegionW-1:0]];
-          sending.options.push_back(expected_status(entry, sending.hdr, sending.upper));
+          sending.options.push_back(expected_status(entry, sending));
           // A write in flight to the same entry may or may not be seen
           if (reg_pending_write && reg_entry == 32'(sending.hdr.rkey.index)) begin
             trm_status_e other;
-            other = expected_status(with_field(entry, reg_field, reg_value), sending.hdr,
-                                    sending.upper);
+            other = expected_status(with_field(entry, reg_field, reg_value), sending);
             if (other != sending.options[0]) begin
               sending.options.push_back(other);
               raced++;
@@ -927,6 +1181,8 @@ module tb_trm_target_frontend;
     if (!$value$plusargs("reg_wait_bound=%d", reg_wait_bound)) reg_wait_bound = 8;
     if (!$value$plusargs("resets=%d", resets_wanted)) resets_wanted = 0;
     if (!$value$plusargs("rate_target=%d", rate_target)) rate_target = 95;
+    if (!$value$plusargs("malformed=%d", malformed_percent)) malformed_percent = 15;
+    if (!$value$plusargs("form=%d", forced_form)) forced_form = 0;
     gate = $test$plusargs("gate");
     $display("%s: %s mode, %0d packets, %0d regions, %0d live", name, mode, num_packets,
              NumRegions, LiveEntries);
@@ -1018,8 +1274,17 @@ module tb_trm_target_frontend;
 
     $display("%s: %0d packets, %0d abandoned in %0d resets", name, packets_done, packets_abandoned,
              resets_done);
-    $display("%s: status ok %0d, key %0d, bounds %0d, rights %0d", name, status_count[ST_OK],
-             status_count[ST_KEY], status_count[ST_BOUNDS], status_count[ST_RIGHTS]);
+    $display("%s: status ok %0d, key %0d, bounds %0d, rights %0d, bad request %0d", name,
+             status_count[ST_OK], status_count[ST_KEY], status_count[ST_BOUNDS],
+             status_count[ST_RIGHTS], status_count[ST_BAD_REQUEST]);
+    for (int unsigned f = 1; f < NumForms; f++) begin
+      form_e shown;
+      shown = form_e'(f);
+      if (form_count[f] != 0) begin
+        $display("%s: form %s sent %0d times, %0d poisoned beats forwarded", name, shown.name(),
+                 form_count[f], poisoned_forwards[f]);
+      end
+    end
     $display("%s: %0d beats forwarded, %0d dropped, %0d register reads, %0d writes, %0d strays",
              name, beats_forwarded, beats_dropped, reg_reads, reg_writes, reg_errors);
     $display("%s: %0d lookups raced a register write, longest register access %0d cycles", name,
@@ -1038,8 +1303,18 @@ module tb_trm_target_frontend;
       if (permille < rate_target * 10) begin
         fail("request channel rate below the target");
       end
+    end else if (forced_form != 0) begin
+      // The form's own outcome must have been reached
+      if (form_count[forced_form] == 0) begin
+        fail("the form was never sent");
+      end else if (forced_form >= FORM_PAYLOAD_KEEP) begin
+        if (poisoned_forwards[forced_form] == 0) fail("no broken payload was forwarded poisoned");
+      end else if (status_count[ST_BAD_REQUEST] == 0) begin
+        fail("no request failed as malformed");
+      end
     end else if (status_count[ST_OK] == 0 || status_count[ST_KEY] == 0
-                 || status_count[ST_BOUNDS] == 0 || status_count[ST_RIGHTS] == 0) begin
+                 || status_count[ST_BOUNDS] == 0 || status_count[ST_RIGHTS] == 0
+                 || (malformed_percent != 0 && status_count[ST_BAD_REQUEST] == 0)) begin
       fail("some check outcome was never reached");
     end
     if (errors != 0) begin

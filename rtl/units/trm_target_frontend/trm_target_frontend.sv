@@ -4,6 +4,7 @@
 
 module trm_target_frontend
   import trm_pkg::*;
+  import trm_target_frontend_pkg::*;
 (
     input  logic                 clk_i,
     input  logic                 rst_ni,
@@ -69,7 +70,10 @@ module trm_target_frontend
   trm_beat_t beat_in, beat_out;
   logic beat_out_valid, beat_pop;
   logic [$clog2(BeatDepth+1)-1:0] beat_count;
-  logic decision_push, decision_room, decision_out_valid, decision_out, decision_pop;
+  logic decision_push, decision_room, decision_out_valid, decision_pop;
+  trm_tfe_decision_t decision_in, decision_out;
+  trm_tfe_shape_t result_shape;
+  logic header_sound;
   logic [$clog2(DecisionDepth+1)-1:0] decision_count;
   logic result_valid, result_has_payload, result_forward;
   trm_status_e result_status;
@@ -79,6 +83,15 @@ module trm_target_frontend
   trm_err_t err_q;
   logic running_q;
   logic enabled;
+
+  // Payload shape of the forwarded packet
+  logic [TfeBeatW-1:0] beat_index_q;
+  logic bad_q, pad_q, drop_q;
+  logic expect_last;
+  logic [KeepW-1:0] expect_keep;
+  logic beat_unsound;
+  logic forwarding;
+  logic beat_sent;
 
   // Offer no ready before the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,6 +147,7 @@ module trm_target_frontend
   assign header_in.upper = req_rx_i.data[DataW-1:HalfW];
   assign header_in.slot = slot_i;
   assign header_in.has_payload = !req_rx_i.last;
+  assign header_sound = (req_rx_i.keep == '1) && !req_rx_i.poison;
 
   trm_target_frontend_check u_check (
       .clk_i         (clk_i),
@@ -142,12 +156,14 @@ module trm_target_frontend
       .hdr_i         (header_in.hdr),
       .signal_addr_i (header_in.upper[AddrW-1:0]),
       .has_payload_i (header_in.has_payload),
+      .header_sound_i(header_sound),
       .region_i      (region),
       .result_valid_o(result_valid),
       .status_o      (result_status),
       .has_payload_o (result_has_payload),
       .forward_o     (result_forward),
       .err_info_o    (result_info),
+      .shape_o       (result_shape),
       .busy_o        (check_busy)
   );
 
@@ -219,9 +235,11 @@ module trm_target_frontend
   );
 
   assign decision_push = result_valid && result_has_payload;
+  assign decision_in.forward = result_forward;
+  assign decision_in.shape = result_shape;
 
   trm_fifo #(
-      .Width(1),
+      .Width($bits(trm_tfe_decision_t)),
       .Depth(DecisionDepth)
   ) u_decision_fifo (
       .clk_i      (clk_i),
@@ -229,7 +247,7 @@ module trm_target_frontend
       .flush_i    (1'b0),
       .in_valid_i (decision_push),
       .in_ready_o (decision_room),
-      .in_data_i  (result_forward),
+      .in_data_i  (decision_in),
       .out_valid_o(decision_out_valid),
       .out_ready_i(decision_pop),
       .out_data_o (decision_out),
@@ -237,11 +255,58 @@ module trm_target_frontend
   );
 
   // Forward the beats of a request that passed and drop the others
-  assign beat_valid_o = clk_en_i && beat_out_valid && decision_out_valid && decision_out;
-  assign beat_o = beat_out;
-  assign beat_pop = clk_en_i && beat_out_valid && decision_out_valid
-      && (!decision_out || beat_ready_i);
-  assign decision_pop = beat_pop && beat_out.last;
+  // A passed put whose beats break the packet format still goes on in the
+  // shape that its header gives, poisoned, so that the target memory engine
+  // writes nothing of it and answers with an error.
+  assign expect_last = (beat_index_q == decision_out.shape.last_beat);
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < KeepW; lane++) begin
+      expect_keep[lane] = !((beat_index_q == '0) && (lane < 32'(decision_out.shape.first_lane)))
+          && !(expect_last && (lane > 32'(decision_out.shape.last_lane)));
+    end
+  end
+
+  assign beat_unsound = (beat_out.keep != expect_keep) || (beat_out.last != expect_last);
+  assign forwarding   = clk_en_i && decision_out_valid && decision_out.forward && !drop_q;
+  assign beat_valid_o = forwarding && (pad_q || beat_out_valid);
+
+  always_comb begin
+    beat_o.data   = pad_q ? '0 : beat_out.data;
+    beat_o.keep   = expect_keep;
+    beat_o.poison = pad_q || bad_q || beat_out.poison || beat_unsound;
+    beat_o.last   = expect_last;
+  end
+
+  assign beat_sent = beat_valid_o && beat_ready_i;
+  assign beat_pop = clk_en_i && beat_out_valid && decision_out_valid && !pad_q
+      && (!decision_out.forward || drop_q || beat_ready_i);
+  assign decision_pop = (beat_pop && beat_out.last && (!forwarding || expect_last))
+      || (pad_q && beat_sent && expect_last);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_index_q <= '0;
+      bad_q <= 1'b0;
+      pad_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else if (decision_pop) begin
+      beat_index_q <= '0;
+      bad_q <= 1'b0;
+      pad_q <= 1'b0;
+      drop_q <= 1'b0;
+    end else if (beat_sent) begin
+      beat_index_q <= beat_index_q + 1'b1;
+      bad_q <= bad_q || beat_unsound;
+      // Pad a packet that ends early, and drop the beats of one that runs on
+      if (!pad_q && beat_out.last) begin
+        pad_q <= 1'b1;
+      end
+      if (expect_last) begin
+        drop_q <= 1'b1;
+      end
+    end
+  end
 
   // Report protection failures
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -260,7 +325,7 @@ module trm_target_frontend
   // Idle with no packet open and nothing queued or checked
   assign idle_o = expect_header_q && (header_count == '0) && (status_count == '0)
       && (beat_count == '0) && (decision_count == '0) && !check_busy && !table_busy
-      && !err_q.valid;
+      && !err_q.valid && !pad_q && !drop_q;
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(TreqHeld_A, treq_valid_o, treq_ready_i, treq_o)
@@ -271,6 +336,13 @@ module trm_target_frontend
   `TRM_ASSERT(SlotWithHeader_A, (slot_valid_i && slot_ready_o) == header_take)
   `TRM_ASSERT(TreqKnown_A, treq_valid_o |-> !$isunknown(treq_o))
   `TRM_ASSERT(IdleMeansQuiet_A, idle_o |-> (!treq_valid_o && !beat_valid_o && !reg_rsp_valid_o))
+  `TRM_ASSERT(PadOnlyForwarded_A,
+              (pad_q || drop_q) |-> (decision_out_valid && decision_out.forward))
+  `TRM_ASSERT(PadAndDropApart_A, !(pad_q && drop_q))
+  `TRM_ASSERT(
+      BeatsWithinShape_A,
+      (decision_out_valid && decision_out.forward && !drop_q) |-> (beat_index_q <= decision_out.shape.last_beat))
+  `TRM_ASSERT(PaddedBeatsPoisoned_A, (beat_valid_o && pad_q) |-> beat_o.poison)
   `TRM_ASSERT_KNOWN(RxValidKnown_A, req_rx_valid_i)
   `TRM_ASSERT_KNOWN(SlotValidKnown_A, slot_valid_i)
 
