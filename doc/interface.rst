@@ -1221,3 +1221,23 @@ target named in the results table of the README.
    * - idle power
      - power reported for an idle run against a full-load run, each with its
        own switching activity
+   * - put fill at the target, engine to engine
+     - 4 KB puts, aligned to 4 KB, from 16 queues on each of three engines
+       into a fourth, with every host read and write taking 400 cycles on
+       every node and the fabric delaying each packet by 50 cycles. The
+       figure is the fraction of cycles in which the target's host write
+       channel moves a beat, over 10,000 cycles that start 4,000 cycles after
+       the doorbells, with at least a quarter of the puts still open at the
+       end of the window.
+   * - get fill at the initiator, engine to engine
+     - 4 KB gets, aligned to 4 KB, from 16 queues on one engine to the other
+       three in turn, under the same host and fabric timing. The figure is
+       the fraction of cycles in which the initiator's host write channel
+       moves a beat, over the same window.
+   * - inline-put rate, engine to engine
+     - eight-byte inline puts from 16 queues on one engine to eight other
+       engines in turn, under the same host timing, with the fabric delay set
+       so that the mean round trip (last request beat leaving the initiator
+       to its acknowledgement arriving) is 2,000 cycles within 5%. The figure
+       is operations completed per cycle, read from the completion counter,
+       over 10,000 cycles that start 8,000 cycles after the doorbells.

@@ -54,6 +54,13 @@ Targets missed
   value per macro. The standard cells alone fall to 0.40% of their full-load
   power when idle.
 
+* Engine to engine, the target's host write channel carries put data in
+  30.7% of cycles against the target of 95% (``e2e_put_fill``), and the
+  initiator's host write channel carries get data in 31.1% of cycles
+  (``e2e_get_fill``). The target memory engine and the tracker each hold at
+  most 32 interlock locks, one per 256-byte burst until its write response,
+  so with 400-cycle host writes each writer moves about 20 bytes per cycle.
+
 Checks not rerun
 ----------------
 
@@ -61,7 +68,10 @@ Checks not rerun
   commit they name. The tracker, initiator, target memory engine, counter and
   atomic units changed after it and were each synthesized alone at 2.5 ns with
   positive slack (the atomic unit by 25 ps), but ``make synth`` was not rerun
-  on the whole block.
+  on the whole block. The host memory port (203 ps of slack, 36,310 square
+  microns) and the target front end (124 ps, 38,592 square microns) changed
+  after it too and were likewise synthesized alone
+  (``make synth-trm_host_port``, ``make synth-trm_target_frontend``).
 * Layout (place and route), the equivalence check and the gate-level test are
   not run yet.
 
@@ -71,3 +81,11 @@ Failing tests
 .. expected-fail: fence_latency_put
 
 * ``fence_latency_put`` fails for the reason under Targets missed.
+
+.. expected-fail: e2e_put_fill
+
+* ``e2e_put_fill`` fails for the reason under Targets missed.
+
+.. expected-fail: e2e_get_fill
+
+* ``e2e_get_fill`` fails for the reason under Targets missed.

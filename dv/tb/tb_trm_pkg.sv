@@ -4,7 +4,9 @@ package tb_trm_pkg;
   import trm_pkg::*;
 
   // Engines and nodes; one test needs a fifth node to overflow a destination table
-`ifdef TB_FIVE_ENGINES
+`ifdef TB_NINE_ENGINES
+  localparam int unsigned NumEngines = 9;
+`elsif TB_FIVE_ENGINES
   localparam int unsigned NumEngines = 5;
 `else
   localparam int unsigned NumEngines = 4;

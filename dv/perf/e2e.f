@@ -1,0 +1,9 @@
+-f rtl/trm_rma.f
++incdir+dv/tb
+dv/tb/tb_axil_if.sv
+dv/tb/tb_ctrl_if.sv
+dv/tb/tb_trm_pkg.sv
+dv/tb/tb_host_mem.sv
+dv/tb/tb_fabric.sv
+dv/perf/tb_e2e_pkg.sv
+dv/perf/tb_e2e.sv
