@@ -68,7 +68,7 @@ Checks not rerun
   commit they name. The tracker, initiator, target memory engine, counter and
   atomic units changed after it and were each synthesized alone at 2.5 ns with
   positive slack (the atomic unit by 25 ps), but ``make synth`` was not rerun
-  on the whole block. The host memory port (203 ps of slack, 36,310 square
+  on the whole block. The host memory port (161 ps of slack, 34,637 square
   microns) and the target front end (124 ps, 38,592 square microns) changed
   after it too and were likewise synthesized alone
   (``make synth-trm_host_port``, ``make synth-trm_target_frontend``).

@@ -206,6 +206,8 @@ tags. Each client keeps its tags in request order in a queue of its own, and
 its oldest read sits in a head register with a count of its landed beats, so
 the choice of the next beat to deliver depends only on registers. A tag returns
 to the free list when the last beat of its read leaves the reorder buffer.
+Read and write addresses leave from two-entry buffers, so the host's
+``arready`` and ``awready`` reach no arbiter.
 
 Power and idle
 --------------

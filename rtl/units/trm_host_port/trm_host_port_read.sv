@@ -134,6 +134,8 @@ module trm_host_port_read
   rd_id_t free_id;
   logic [RdIdW:0] free_count;
   order_t order_new;
+  order_t order_q;
+  logic [NumRdClients-1:0] order_push_q;
 
   // Read data landing
   logic r_valid_q;
@@ -278,6 +280,22 @@ module trm_host_port_read
   assign order_new.id = alloc_id;
   assign order_new.last = beat_t'(rd_req_i[request_index].beats - 1'b1);
 
+  // Queue each read for its client a cycle after the grant, which keeps the
+  // grant off the order queues' write enables. Its data takes far longer.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_push_q <= '0;
+    end else begin
+      order_push_q <= request_grant;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (request_any) begin
+      order_q <= order_new;
+    end
+  end
+
   // Register every read beat
   assign m_axi_rready_o = active_q && clk_en_i;
 
@@ -382,7 +400,7 @@ module trm_host_port_read
     logic load;
     logic land_head;
     logic land_next;
-    logic [RdIdW:0] order_count;
+    logic [$clog2(Reserve + SharedTags + 1)-1:0] order_count;
     rd_count_t count_plus;
     rd_count_t count_minus;
 
@@ -400,16 +418,16 @@ module trm_host_port_read
     assign borrow_up[c] = take && !retire && !below_reserve[c];
     assign borrow_down[c] = retire && !take && above_reserve[c];
 
-    trm_fifo_ram #(
+    trm_fifo #(
         .Width($bits(order_t)),
-        .Depth(RdIds)
+        .Depth(Reserve + SharedTags)
     ) u_order (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
         .flush_i    (1'b0),
-        .in_valid_i (take),
+        .in_valid_i (order_push_q[c]),
         .in_ready_o (order_ready[c]),
-        .in_data_i  (order_new),
+        .in_data_i  (order_q),
         .out_valid_o(order_valid[c]),
         .out_ready_i(order_pop[c]),
         .out_data_o (order_out[c]),
@@ -481,8 +499,9 @@ module trm_host_port_read
     assign out_pop[c] = rd_data_valid_o[c] && rd_data_ready_i[c];
 
     `TRM_ASSERT(OutNoOverflow_A, out_push[c] |-> out_ready[c])
-    `TRM_ASSERT(OrderNoOverflow_A, take |-> order_ready[c])
-    `TRM_ASSERT(OrderCoversCount_A, 32'(order_count) + 32'(head_valid_q[c]) == 32'(count_q[c]))
+    `TRM_ASSERT(OrderNoOverflow_A, order_push_q[c] |-> order_ready[c])
+    `TRM_ASSERT(OrderCoversCount_A,
+                32'(order_count) + 32'(head_valid_q[c]) + 32'(order_push_q[c]) == 32'(count_q[c]))
     `TRM_ASSERT(CountInLimit_A, 32'(count_q[c]) <= Reserve + SharedTags)
     `TRM_ASSERT(ReserveAlwaysFree_A, below_reserve[c] |-> (32'(total_q) < RdIds))
     `TRM_ASSERT(
