@@ -536,7 +536,7 @@ module tb_trm_host_port;
 
   // Tags at the host never pass the pool, and what clients hold above their
   // reserves never passes the shared rest
-  function automatic void check_tag_limits();
+  task automatic check_tag_limits();
     int unsigned total;
     int unsigned borrowed;
     total = 0;
@@ -551,7 +551,7 @@ module tb_trm_host_port;
     if (borrowed > SharedTags) begin
       fail($sformatf("clients borrowed %0d read IDs, shared rest %0d", borrowed, SharedTags));
     end
-  endfunction
+  endtask
 
   // ---------------------------------------------------------------------------
   // Host memory: read channels

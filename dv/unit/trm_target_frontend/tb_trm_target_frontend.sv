@@ -216,14 +216,14 @@ module tb_trm_target_frontend;
     return {$urandom(), $urandom()};
   endfunction
 
-  task automatic fail(string message);
+  function automatic void fail(string message);
     errors++;
     $error("%s: cycle %0d: %s", name, cycle, message);
     if (errors > 20) begin
       $display("FAIL %s too many errors", name);
       $fatal(1);
     end
-  endtask
+  endfunction
 
   // Whether a request keeps to the packet format, from the header beat and
   // whether the packet has payload beats
