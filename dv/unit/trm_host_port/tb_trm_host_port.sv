@@ -287,6 +287,11 @@ module tb_trm_host_port;
   int unsigned read_progress[int unsigned];
   int unsigned r_id;
   int unsigned read_errors_sent;
+  int unsigned ar_serial;
+  int unsigned serial_of[int unsigned];
+  int unsigned open_serials[$];
+  int unsigned reads_reordered;
+  int unsigned delivered_errors[4];
   burst_t aw_queue[$];
   int unsigned aw_ids[$];
   trm_wr_data_t w_queue[$];
@@ -333,6 +338,8 @@ module tb_trm_host_port;
     b_queue.delete();
     write_id_busy.delete();
     read_progress.delete();
+    serial_of.delete();
+    open_serials.delete();
     read_errors_sent = 0;
     write_errors_sent = 0;
     reg_pending = 0;
@@ -387,6 +394,9 @@ module tb_trm_host_port;
                        beat_addr
                    )
                    ));
+            end
+            if (rd_data_o[c].resp != AxiOkay) begin
+              delivered_errors[rd_data_o[c].resp]++;
             end
             if (rd_data_o[c].last !== last) begin
               fail($sformatf(
@@ -608,6 +618,8 @@ module tb_trm_host_port;
             read_ids_peak[client] = read_ids_busy[client];
           end
           check_tag_limits();
+          serial_of[id] = ar_serial;
+          open_serials.push_back(ar_serial++);
           read_queue[id].push_back('{addr: m_axi_araddr_o, len: int'(m_axi_arlen_o),
                                    due:
                                    now
@@ -638,6 +650,9 @@ module tb_trm_host_port;
         end
         if (read_progress[r_id] == head.len) begin
           int unsigned client;
+          int found[$];
+          found = open_serials.find_first_index(x) with (x == serial_of[r_id]);
+          if (found.size() != 0) open_serials.delete(found[0]);
           client = range_client(head.addr) - 1;
           void'(read_queue[r_id].pop_front());
           read_ids_busy[client]--;
@@ -660,6 +675,9 @@ module tb_trm_host_port;
           beat = read_progress[id];
           beat_addr = head.addr + AddrW'(beat * 64);
           r_id = id;
+          if (beat == 0 && open_serials.size() != 0 && open_serials[0] != serial_of[id]) begin
+            reads_reordered++;
+          end
           m_axi_rvalid_i <= 1'b1;
           m_axi_rid_i <= AxiIdW'(id);
           m_axi_rdata_i <= pattern(beat_addr);
@@ -1166,6 +1184,15 @@ module tb_trm_host_port;
       $display("%s: draining: %s", testname, progress());
       drain();
       check_registers();
+
+      // The host must have returned reads out of order and with both errors
+      $display(
+          "%s: %0d reads returned ahead of older ones, %0d SLVERR and %0d DECERR beats delivered",
+          testname, reads_reordered, delivered_errors[AxiSlvErr], delivered_errors[AxiDecErr]);
+      if (reads_reordered == 0) fail("the host never returned a read ahead of an older one");
+      if (delivered_errors[AxiSlvErr] == 0 || delivered_errors[AxiDecErr] == 0) begin
+        fail("SLVERR and DECERR beats were not both delivered");
+      end
 
       // Borrowing must have happened for the limit checks to mean anything
       $display("%s: peak read IDs per client %0d/%0d/%0d/%0d", testname, read_ids_peak[0],
