@@ -385,9 +385,12 @@ module tb_trm_rma;
     end
   endfunction
 
+  `include "tb_replay_test.svh"
+  `include "tb_target_test.svh"
+
   // Test
   initial begin
-    tb_corner_test test;
+    tb_target_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start
