@@ -167,6 +167,7 @@ module tb_fabric
     if (trace)
       tb_info($sformatf("fabric: sent %s, %0d beats", packet.describe(), packet.data.size()));
     monitor.on_sent(packet);
+    if (fabric_hook != null) fabric_hook.edit(packet);
     packet.source_session = session[packet.source];
     packet.destination_session = session[destination];
 

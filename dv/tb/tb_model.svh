@@ -18,6 +18,7 @@ class tb_op;
   trm_status_e allowed[$];
   bit optional;
   bit any_status;
+  bit any_error;
   bit silent;
   bit completed;
   trm_status_e status;
@@ -67,9 +68,9 @@ class tb_op;
   endfunction
 
   function automatic string allowed_names();
-    string text = "";
+    string text = any_error ? "any error" : "";
     foreach (allowed[k]) begin
-      text = {text, (k == 0) ? "" : "|", allowed[k].name()};
+      text = {text, (text == "") ? "" : "|", allowed[k].name()};
     end
     return text;
   endfunction
@@ -638,6 +639,7 @@ class tb_model;
 
   function automatic bit status_allowed(tb_op op, trm_status_e status);
     if (op.allows(status) || op.any_status) return 1'b1;
+    if (op.any_error && status != ST_OK) return 1'b1;
     if (status == ST_DEST_FAILED && op.target >= 0 && failed_any[op.engine][op.target]) begin
       return 1'b1;
     end
@@ -751,6 +753,42 @@ class tb_model;
         forget_effects(ops[key]);
       end
     end
+  endfunction
+
+  // A request that the target must refuse: it fails with an error and changes no remote byte.
+  // Call it right after the post, while host memory still holds the bytes before the operation.
+  function automatic void predict_rejected(tb_op op);
+    op.allowed.delete();
+    op.any_error = 1'b1;
+    if (op.target < 0) return;
+    case (op.cmd.opcode)
+      OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL: begin
+        for (addr_t k = 0; k < op.cmd.length; k++) begin
+          expected[op.target].write_byte(op.cmd.remote_addr + k, host_memory[op.target].read_byte(
+                                         op.cmd.remote_addr + k));
+        end
+        if (op.signal_pending) begin
+          for (addr_t k = 0; k < 8; k++) begin
+            expected[op.target].write_byte(op.signal_addr + k, host_memory[op.target].read_byte(
+                                           op.signal_addr + k));
+          end
+          op.signal_pending = 1'b0;
+        end
+      end
+      OP_GET: expected[op.engine].mark_unknown(op.cmd.local_addr, op.cmd.length);
+      OP_ATOMIC: begin
+        int unsigned width = op.cmd.atomic_op.wide ? 8 : 4;
+        if (atomic_words.exists({8'(op.target), op.atomic_addr})) begin
+          atomic_words[{8'(op.target), op.atomic_addr}].remove(op);
+        end
+        expected[op.target].write_word(op.cmd.remote_addr, host_memory[op.target].read_word(
+                                       op.cmd.remote_addr, width), width);
+      end
+      default: ;
+    endcase
+    op.check_engine.delete();
+    op.check_addr.delete();
+    op.check_count.delete();
   endfunction
 
   // Results of an operation that may be cut short can no longer be told

@@ -34,6 +34,16 @@ class tb_packet;
   endfunction
 endclass
 
+// Test hook that may change packets on their way through the fabric, as a faulty engine would
+// send them. The keys of the requests it changed mark responses that must carry an error.
+virtual class tb_fabric_hook;
+  bit changed[bit [95:0]];
+
+  pure virtual function void edit(tb_packet packet);
+endclass
+
+tb_fabric_hook fabric_hook;
+
 // When a packet between two nodes for a remote address was sent or delivered
 typedef struct {
   bit [15:0]       initiator;
@@ -225,9 +235,9 @@ class tb_packet_monitor;
     open_targets.delete(key);
     open_sessions.delete(key);
     case (request.pkt_type)
-      PKT_PUT: answer = PKT_ACK;
       PKT_GET: answer = PKT_GET_RSP;
-      default: answer = PKT_ATOMIC_RSP;
+      PKT_ATOMIC: answer = PKT_ATOMIC_RSP;
+      default: answer = PKT_ACK;
     endcase
     if (hdr.pkt_type != answer || hdr.length != request.length ||
         hdr.atomic_op != request.atomic_op || hdr.local_addr != request.local_addr ||
@@ -235,8 +245,10 @@ class tb_packet_monitor;
       packet_error(packet,
                    "response does not copy its request's type, length, atomic_op or local_addr");
     end
-    if (!(hdr.status inside {ST_OK, ST_KEY, ST_BOUNDS, ST_RIGHTS, ST_POISON, ST_TARGET_WRITE,
-                             ST_TARGET_READ, ST_ATOMIC_HOST})) begin
+    if (fabric_hook != null && fabric_hook.changed.exists(key)) begin
+      if (hdr.status == ST_OK) packet_error(packet, "a malformed request was answered OK");
+    end else if (!(hdr.status inside {ST_OK, ST_KEY, ST_BOUNDS, ST_RIGHTS, ST_POISON,
+                                      ST_TARGET_WRITE, ST_TARGET_READ, ST_ATOMIC_HOST})) begin
       packet_error(packet, "response status is not one a target gives");
     end
   endfunction
