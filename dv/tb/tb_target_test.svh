@@ -138,8 +138,257 @@ class tb_target_test extends tb_replay_test;
     found = 1'b1;
     case (scenario)
       "malformed_requests": malformed_requests();
+      "ticket_failed_gets": ticket_failed_gets();
+      "ticket_busy_blocks": ticket_busy_blocks();
       default: found = 1'b0;
     endcase
+  endtask
+
+  // Responses from one node delivered to another
+  function automatic int unsigned responses_from(int unsigned initiator, int unsigned target);
+    int unsigned count = 0;
+    foreach (monitor.responses_delivered_at[k]) begin
+      if (monitor.responses_delivered_at[k].initiator == node_of(initiator) &&
+          monitor.responses_delivered_at[k].target == node_of(target)) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Store a word that remote atomics will use, at a chosen address
+  function automatic void store_word(int unsigned engine, addr_t word, longint unsigned value);
+    byte unsigned data[];
+    data = new[8];
+    foreach (data[k]) data[k] = byte'(value >> (8 * k));
+    model.host_store(engine, word, data);
+  endfunction
+
+  // A destination fails while get data waits for the slow write channel of the initiator, and
+  // then atomics miss on the blocks those bursts were to write. The interlock's hash is not in the
+  // specification, so each atomic word shares its 64-byte line with one get's data, which puts
+  // both in one bucket under any hash of the block address.
+  task automatic ticket_failed_gets();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Failed = 3;
+    localparam int unsigned GetCounter = 4;
+    localparam int unsigned AtomicCounter = 5;
+    localparam int unsigned GetBytes = 56;
+    localparam int unsigned BlockBytes = 256;
+    int unsigned gets = 3 * NumTags / 2;
+    addr_t area = allocate(AreaTarget, Initiator, (gets + 1) * BlockBytes, 0);
+    addr_t first = (area + BlockBytes - 1) & ~addr_t'(BlockBytes - 1);
+    int unsigned wanted = gets / 2;
+    int unsigned accepted_before = fail_notices_accepted[Initiator];
+    int unsigned waited = 0;
+    int unsigned failed = 0;
+    tb_op get_ops[$];
+    tb_op atomic_ops[$];
+    tb_op op;
+
+    // Words beside the get data, and slow local writes for the get data
+    for (int unsigned k = 0; k < gets; k++) begin
+      store_word(Initiator, first + k * BlockBytes + GetBytes, {$urandom, $urandom});
+    end
+    invalidate_atomic_cache(Initiator);
+    host_memory[Initiator].add_slow(first, gets * BlockBytes, 0, 0, 1500, 2500);
+
+    // Gets from the node that will fail, each into the first bytes of a block
+    for (int unsigned k = 0; k < gets; k++) begin
+      trm_cmd_t cmd = prepare_get(Initiator, k % 2, Failed, GetBytes, GetCounter);
+      cmd.local_addr = first + k * BlockBytes;
+      model.fill_random(Initiator, cmd.local_addr, GetBytes);
+      sw[Initiator].post(k % 2, cmd, op);
+      get_ops.push_back(op);
+      if (k % 16 == 15) begin
+        sw[Initiator].ring(0);
+        sw[Initiator].ring(1);
+      end
+    end
+    sw[Initiator].ring(0);
+    sw[Initiator].ring(1);
+
+    // Fail the node once most of the get data has arrived
+    while (responses_from(Initiator, Failed) < wanted && waited < 20000) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    tb_info($sformatf("%0d get responses delivered to node%0d, failing node%0d",
+                      responses_from(Initiator, Failed), node_of(Initiator), node_of(Failed)));
+    if (responses_from(Initiator, Failed) < wanted) begin
+      tb_error($sformatf("only %0d of %0d get responses arrived before the failure",
+                         responses_from(Initiator, Failed), gets));
+    end
+    sw[Failed].halt();
+    model.isolate(Failed);
+    fabric_fail_requests.push_back(Failed);
+    waited = 0;
+    while (fail_notices_accepted[Initiator] == accepted_before && waited < 5000) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    wait_ops_within(get_ops, "gets to the failed node", 40000);
+    foreach (get_ops[k]) begin
+      if (get_ops[k].status == ST_DEST_FAILED) failed++;
+    end
+    tb_info($sformatf("%0d of %0d gets failed, the others landed", failed, gets));
+    if (failed == 0) tb_error("no get was outstanding at the failure");
+
+    // Atomics from two nodes on the word beside each get's data must all complete
+    for (int unsigned k = 0; k < gets; k++) begin
+      int unsigned engine = 1 + k % 2;
+      atomic(engine, k % 3, Initiator, first + k * BlockBytes + GetBytes, AOP_ADD, 1'b1, 1'b1,
+             {$urandom, $urandom}, 0, op, AtomicCounter);
+      atomic_ops.push_back(op);
+      if (k % 8 == 7) begin
+        for (int unsigned queue = 0; queue < 3; queue++) sw[engine].ring(queue);
+      end
+    end
+    for (int unsigned engine = 1; engine < 3; engine++) begin
+      for (int unsigned queue = 0; queue < 3; queue++) sw[engine].ring(queue);
+    end
+    wait_ops_within(atomic_ops, "atomics on the blocks of the dropped get data", 60000);
+    wait_done("gets to a failed node and atomics on their blocks");
+  endtask
+
+  // Gets land and puts arrive on lines whose other words remote atomics keep busy. Every probe
+  // word is written once by a put or a get, and then read by a fetching atomic, which must see the
+  // written value even if its line was filled while the write was in flight. Puts separated by
+  // fences go to words of their own, because the fence check takes any later write to a byte as
+  // the landing of the put.
+  task automatic ticket_busy_blocks();
+    localparam int unsigned Target = 2;
+    localparam int unsigned Source = 0;
+    localparam int unsigned Writer = 3;
+    localparam int unsigned HotCounter = 7;
+    localparam int unsigned PutCounter = 8;
+    localparam int unsigned GetCounter = 9;
+    localparam int unsigned ProbeCounter = 10;
+    localparam int unsigned SlotsPerLine = LineBytes / 8 - 1;
+    int unsigned lines = 3 * CacheLines;
+    int unsigned hot_per_engine = 6 * lines;
+    addr_t area = allocate(AreaAtomic, Target, (lines + 1) * LineBytes, 0);
+    addr_t first = (area + LineBytes - 1) & ~addr_t'(LineBytes - 1);
+    addr_t slots[$];
+    addr_t fenced_slots[$];
+    tb_op written[$];
+    tb_op probes[$];
+    int unsigned probes_posted = 0;
+    int unsigned writes_posted = 0;
+    int unsigned default_write_max = knobs.write_latency_max;
+    int unsigned default_read_max = knobs.read_latency_max;
+    int unsigned default_interleave = knobs.read_interleave_percent;
+
+    // Slow, reordering host memory, and the words in host memory before the cache sees them
+    knobs.write_latency_max = 400;
+    knobs.read_latency_max = 400;
+    knobs.read_interleave_percent = 30;
+    for (int unsigned line = 0; line < lines; line++) begin
+      store_word(Target, first + line * LineBytes, {$urandom, $urandom});
+      for (int unsigned slot = 1; slot <= SlotsPerLine; slot++) begin
+        if (slot % 3 == 0) fenced_slots.push_back(first + line * LineBytes + slot * 8);
+        else slots.push_back(first + line * LineBytes + slot * 8);
+        store_word(Target, first + line * LineBytes + slot * 8, {$urandom, $urandom});
+      end
+    end
+    slots.shuffle();
+    invalidate_atomic_cache(Target);
+
+    running = 0;
+    // Fetch-adds from two nodes on the first word of every line
+    for (int engine = 0; engine < 2; engine++) begin
+      automatic int index = engine;
+      running++;
+      fork
+        begin
+          tb_op op;
+          for (int unsigned k = 0; k < hot_per_engine; k++) begin
+            atomic(index, k % 2, Target, first + random_range(0, lines - 1) * LineBytes, AOP_ADD,
+                   1'b1, 1'b1, {$urandom, $urandom}, 0, op, HotCounter);
+            if (k % 8 == 7) begin
+              sw[index].ring(0);
+              sw[index].ring(1);
+              wait_cycles(random_range(0, 60));
+            end
+          end
+          sw[index].ring(0);
+          sw[index].ring(1);
+          running--;
+        end
+      join_none
+    end
+
+    // Puts into the fenced words, with a fence after every third
+    running++;
+    fork
+      begin
+        tb_op op;
+        foreach (fenced_slots[k]) begin
+          trm_cmd_t cmd = prepare_put(Writer, 1, Target, 8, PutCounter);
+          cmd.remote_addr = fenced_slots[k];
+          sw[Writer].post(1, cmd, op);
+          if (k % 3 == 2) fence(Writer, 1, op);
+          if (k % 6 == 5) begin
+            sw[Writer].ring(1);
+            wait_cycles(random_range(0, 200));
+          end
+        end
+        sw[Writer].ring(1);
+        running--;
+      end
+    join_none
+
+    // Puts into half of the probe words, and gets by the target into the other half
+    running++;
+    fork
+      begin
+        tb_op op;
+        foreach (slots[k]) begin
+          if (k % 2 == 0) begin
+            trm_cmd_t cmd = prepare_put(Writer, 0, Target, 8, PutCounter);
+            cmd.remote_addr = slots[k];
+            sw[Writer].post(0, cmd, op);
+            if (k % 6 == 4) sw[Writer].ring(0);
+          end else begin
+            trm_cmd_t cmd = prepare_get(Target, 2, Source, 8, GetCounter);
+            cmd.local_addr = slots[k];
+            sw[Target].post(2, cmd, op);
+            if (k % 6 == 5) sw[Target].ring(2);
+          end
+          written.push_back(op);
+          writes_posted++;
+          if (k % 12 == 11) wait_cycles(random_range(0, 80));
+        end
+        sw[Writer].ring(0);
+        sw[Target].ring(2);
+        running--;
+      end
+    join_none
+
+    // A fetching atomic on each probe word once its write has completed
+    while (probes_posted < slots.size()) begin
+      bit posted = 1'b0;
+      if (probes_posted < writes_posted && written[probes_posted].completed) begin
+        tb_op op;
+        int unsigned engine = probes_posted % 2;
+        if (written[probes_posted].status != ST_OK) begin
+          tb_error($sformatf("%s: completed with %s", written[probes_posted].describe(),
+                             written[probes_posted].status.name()));
+        end
+        atomic(engine, 2, Target, slots[probes_posted], AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom},
+               0, op, ProbeCounter);
+        sw[engine].ring(2);
+        probes.push_back(op);
+        probes_posted++;
+        posted = 1'b1;
+      end
+      if (!posted) wait_cycles(20);
+    end
+    wait_all();
+    wait_done("atomics, puts and gets on shared lines");
+    knobs.write_latency_max = default_write_max;
+    knobs.read_latency_max = default_read_max;
+    knobs.read_interleave_percent = default_interleave;
   endtask
 
   // Fresh page of an area with a page of known bytes on each side
