@@ -791,6 +791,42 @@ class tb_model;
     op.check_count.delete();
   endfunction
 
+  // Software cleared a queue's enable bit. What was not issued may be cancelled, and what was not
+  // fetched never completes, so every open operation of the queue becomes optional.
+  function automatic void disable_queue(int unsigned engine, int unsigned queue);
+    foreach (ops[key]) begin
+      if (ops[key].engine == engine && ops[key].queue == queue) begin
+        ops[key].allow(ST_CANCELLED);
+        ops[key].optional = 1'b1;
+        forget_effects(ops[key]);
+      end
+    end
+  endfunction
+
+  // The queue reported disabled with its consumer index: every fetched operation has completed
+  // and none after it may. Forget the rest, since enabling the queue restarts its ring indexes.
+  function automatic void queue_disabled(int unsigned engine, int unsigned queue,
+                                         bit [15:0] consumer);
+    bit [63:0] unfetched[$];
+    tb_op succeeded[$];
+    foreach (ops[key]) begin
+      if (ops[key].engine == engine && ops[key].queue == queue) begin
+        if (16'(ops[key].ring_index - consumer) < 16'h8000) begin
+          unfetched.push_back(key);
+        end else if (ops[key].silent) begin
+          // A fetched command that writes no event has succeeded, since a failure writes one
+          ops[key].optional = 1'b0;
+          succeeded.push_back(ops[key]);
+        end else begin
+          tb_error($sformatf("%s: fetched but open after the queue reported disabled",
+                             ops[key].describe()));
+        end
+      end
+    end
+    foreach (unfetched[k]) ops.delete(unfetched[k]);
+    foreach (succeeded[k]) complete(succeeded[k], ST_OK);
+  endfunction
+
   // Results of an operation that may be cut short can no longer be told
   function automatic void forget_effects(tb_op op);
     if (op.signal_pending && op.target >= 0) begin

@@ -16,6 +16,10 @@ class tb_replay_test extends tb_corner_test;
     found = 1'b1;
     case (scenario)
       "replay_no_slot": replay_no_slot();
+      "replay_many_blocks": replay_many_blocks();
+      "replay_release_blocked": replay_release_blocked();
+      "replay_quiet_disable": replay_quiet_disable();
+      "replay_readahead_failure": replay_readahead_failure();
       default: found = 1'b0;
     endcase
   endtask
@@ -93,11 +97,13 @@ class tb_replay_test extends tb_corner_test;
 
   // Occupy every parking slot with queues that wait behind a slow destination
   task automatic fill_parking(int unsigned engine, int unsigned first_queue, int unsigned target,
-                              int counter, ref tb_op ops[$]);
+                              int counter, ref tb_op ops[$],
+                              input int unsigned extra_min = SlowWriteMin,
+                              input int unsigned extra_max = SlowWriteMax);
     for (int unsigned k = 0; k < NumParking; k++) begin
       tb_op op;
       int unsigned queue = first_queue + k;
-      slow_put(engine, queue, target, random_range(64, 2000), op, counter);
+      slow_put(engine, queue, target, random_range(64, 2000), op, counter, extra_min, extra_max);
       ops.push_back(op);
       fence(engine, queue, op);
       ops.push_back(op);
@@ -121,6 +127,363 @@ class tb_replay_test extends tb_corner_test;
                          later_op.describe(), later_start, first_op.describe(), first_end));
     end
   endfunction
+
+  function automatic int unsigned open_count(tb_op list[$]);
+    int unsigned count = 0;
+    foreach (list[k]) begin
+      if (!list[k].completed) count++;
+    end
+    return count;
+  endfunction
+
+  // Check that every operation of a list landed after one operation at the same target
+  function automatic void expect_all_after(tb_op first_op, tb_op later[$], string what);
+    foreach (later[k]) expect_landed_after(first_op, later[k], what);
+  endfunction
+
+  // Fail unless every parking slot still holds an operation
+  task automatic expect_slots_full(int unsigned engine, string when);
+    int unsigned parked;
+    read_parked(engine, parked);
+    tb_info($sformatf("node%0d: %0d parking slots in use %s", node_of(engine), parked, when));
+    if (parked < NumParking) begin
+      tb_error($sformatf("node%0d: only %0d parking slots in use %s, so no wait found them full",
+                         node_of(engine), parked, when));
+    end
+  endtask
+
+  // Fail if an operation has sent a request already
+  function automatic void expect_not_sent(int unsigned engine, tb_op op, string when);
+    if (monitor.first_request(node_of(engine), op.cmd.dest, op.cmd.remote_addr, op.cmd.length) >= 0)
+    begin
+      tb_error($sformatf("%s: sent %s", op.describe(), when));
+    end
+  endfunction
+
+  // Clear a queue's enable bit, wait for its drain and its disabled event, then enable it again
+  task automatic disable_queue(int unsigned engine, int unsigned queue, int unsigned limit);
+    tb_software software = sw[engine];
+    bit [31:0] status;
+    bit [31:0] consumer;
+    int unsigned waited = 0;
+    bit event_seen = 1'b0;
+    model.disable_queue(engine, queue);
+    software.write_reg(software.queue_reg(queue, QRegControl), 32'd0);
+    tb_info($sformatf("node%0d: queue %0d disabled, waiting for its drain", node_of(engine), queue));
+    do begin
+      wait_cycles(50);
+      waited += 50;
+      software.read_reg(software.queue_reg(queue, QRegStatus), status);
+      for (int k = 0; k < model.other_events[engine].size(); k++) begin
+        if (model.other_events[engine][k].event_type == EV_QUEUE_DISABLED &&
+            model.other_events[engine][k].queue == queue) begin
+          event_seen = 1'b1;
+        end
+      end
+    end while (!(event_seen && status[1:0] == 2'd0 && !status[8]) && waited < limit);
+    if (!event_seen || status[1:0] != 2'd0 || status[8]) begin
+      tb_error($sformatf("node%0d queue %0d: STATUS 0x%0h and %s disabled event after %0d cycles",
+                         node_of(engine), queue, status, event_seen ? "a" : "no", waited));
+    end
+    for (int k = 0; k < model.other_events[engine].size(); k++) begin
+      if (model.other_events[engine][k].event_type == EV_QUEUE_DISABLED &&
+          model.other_events[engine][k].queue == queue) begin
+        model.other_events[engine].delete(k);
+        break;
+      end
+    end
+
+    // Take the last completions, then close the queue in the model at its consumer index
+    wait_cycles(300);
+    software.poll_once();
+    software.read_reg(software.queue_reg(queue, QRegConsumer), consumer);
+    tb_info($sformatf("node%0d queue %0d: drained at consumer index %0d", node_of(engine), queue,
+                      consumer[15:0]));
+    model.queue_disabled(engine, queue, consumer[15:0]);
+    software.setup_queue(queue, RingArea + queue * AreaStride, ExtraRingLog2, 0);
+  endtask
+
+  // One queue waits for a fence with every parking slot taken, round after round, with a quiet,
+  // a counter add and puts behind each wait
+  task automatic replay_many_blocks();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Queue = 4 + NumParking;
+    localparam int unsigned FillCounter = 1;
+    localparam int unsigned QueueCounter = 2;
+    localparam int unsigned AddedCounter = 3;
+    localparam int unsigned Rounds = 16;
+    tb_op fillers[$];
+    tb_op ahead[Rounds];
+    tb_op waiting[Rounds];
+    tb_op later[$];
+    tb_op op;
+    // Let a build that stops every queue until the fillers' fences clear run to its checks
+    knobs.watchdog_cycles = 60000;
+    setup_queues(Initiator, 4, NumParking + 1);
+    fill_parking(Initiator, 4, Slow, FillCounter, fillers, 40000, 41000);
+
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      slow_put(Initiator, Queue, 1, random_range(64, 3000), ahead[round], QueueCounter, 300, 600);
+      fence(Initiator, Queue, op);
+      put(Initiator, Queue, 1, random_range(64, 2000), waiting[round], QueueCounter);
+      quiet(Initiator, Queue, op);
+      counter_add(Initiator, Queue, AddedCounter, round + 1, op);
+      put(Initiator, Queue, 2, random_range(64, 2000), op, QueueCounter);
+      inline_put(Initiator, Queue, 1, 8, op, QueueCounter);
+      if (round % 2 == 1) sw[Initiator].ring(Queue);
+      wait_cycles(random_range(0, 300));
+    end
+    sw[Initiator].ring(Queue);
+    later = '{waiting[Rounds-1]};
+    wait_ops_within(later, "the last waiting put", 40000);
+    expect_slots_full(Initiator, "when the last round completed");
+    wait_done("rounds of waits with every slot taken");
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      expect_landed_after(ahead[round], waiting[round], $sformatf("round %0d", round));
+    end
+  endtask
+
+  // Releases of triggered puts to the destination that a blocked queue waits for, while other
+  // queues keep issuing
+  task automatic replay_release_blocked();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Fenced = 1;
+    localparam int unsigned Queue = 4 + NumParking;
+    localparam int unsigned FillCounter = 1;
+    localparam int unsigned QueueCounter = 2;
+    localparam int unsigned StreamCounter = 3;
+    localparam int unsigned TriggerCounter = 12;
+    localparam int unsigned Releases = 2 * NumParking;
+    localparam int unsigned StreamPuts = 24;
+    tb_op fillers[$];
+    tb_op released[$];
+    tb_op stream[$];
+    tb_op ahead;
+    tb_op waiting;
+    tb_op op;
+    longint unsigned base;
+    longint unsigned stream_done = 0;
+    int unsigned waited = 0;
+    // Let a build that stops every queue until the fillers' fences clear run to its checks
+    knobs.watchdog_cycles = 60000;
+    setup_queues(Initiator, 4, NumParking + 2);
+    sw[Initiator].set_counter(TriggerCounter, 0, 0);
+    base = model.success[Initiator][TriggerCounter];
+    fill_parking(Initiator, 4, Slow, FillCounter, fillers, 20000, 21000);
+
+    // The queue fences its destination, posts puts to it, and waits at the next put
+    slow_put(Initiator, Queue, Fenced, random_range(64, 3000), ahead, QueueCounter, 5000, 5500);
+    fence(Initiator, Queue, op);
+    for (int unsigned k = 0; k < Releases; k++) begin
+      triggered_put(Initiator, Queue, Fenced, random_range(64, 3000), TriggerCounter, base + 1 + k,
+                    op, QueueCounter);
+      released.push_back(op);
+    end
+    put(Initiator, Queue, Fenced, random_range(64, 2000), waiting, QueueCounter);
+    put(Initiator, Queue, 2, random_range(64, 2000), op, QueueCounter);
+    sw[Initiator].ring(Queue);
+    wait_cycles(600);
+    expect_not_sent(Initiator, waiting, "before the fenced destination's put completed");
+
+    // Release every post at once, and stream puts from other queues behind the releases
+    counter_add(Initiator, Queue + 1, TriggerCounter, Releases, op);
+    sw[Initiator].ring(Queue + 1);
+    for (int unsigned k = 0; k < StreamPuts; k++) begin
+      put(Initiator, k % 4, 2, random_range(64, 1500), op, StreamCounter);
+      stream.push_back(op);
+    end
+    for (int unsigned queue = 0; queue < 4; queue++) sw[Initiator].ring(queue);
+    while (open_count(stream) != 0 && waited < 20000) begin
+      wait_cycles(50);
+      waited += 50;
+    end
+    if (open_count(stream) != 0) begin
+      tb_error($sformatf("%0d of %0d puts of other queues did not complete within %0d cycles",
+                         open_count(stream), StreamPuts, waited));
+    end
+    foreach (stream[k]) begin
+      if (stream[k].completed_cycle > stream_done) stream_done = stream[k].completed_cycle;
+    end
+    tb_info($sformatf("other queues done in cycle %0d, the fenced put in cycle %0d", stream_done,
+                      ahead.completed ? ahead.completed_cycle : 0));
+    if (ahead.completed) begin
+      tb_error("the fenced destination's put completed before the other queues' puts, so they were not shown to pass the waiting releases");
+    end
+    expect_slots_full(Initiator, "while the releases wait");
+    wait_ops_within(released, "released puts", 40000);
+    wait_done("releases to a blocked queue's fenced destination");
+    expect_all_after(ahead, released, "release after fence");
+    expect_landed_after(ahead, waiting, "fence");
+  endtask
+
+  // A quiet posted while its queue is blocked, then a queue disable while it is blocked again
+  task automatic replay_quiet_disable();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Queue = 4 + NumParking;
+    localparam int unsigned FillCounter = 1;
+    localparam int unsigned QueueCounter = 2;
+    localparam int unsigned AddedCounter = 3;
+    tb_op fillers[$];
+    tb_op list[$];
+    tb_op ahead;
+    tb_op waiting;
+    tb_op quiet_op;
+    tb_op op;
+    // Let a build that stops every queue until the fillers' fences clear run to its checks
+    knobs.watchdog_cycles = 60000;
+    setup_queues(Initiator, 4, NumParking + 1);
+    fill_parking(Initiator, 4, Slow, FillCounter, fillers, 30000, 31000);
+
+    // Quiet behind a blocked put
+    tb_info("phase 1: a quiet reaches a blocked queue");
+    slow_put(Initiator, Queue, 1, random_range(64, 3000), ahead, QueueCounter, 2500, 3000);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, 1, random_range(64, 2000), waiting, QueueCounter);
+    sw[Initiator].ring(Queue);
+    wait_cycles(500);
+    expect_not_sent(Initiator, waiting, "while its destination was fenced");
+    quiet(Initiator, Queue, quiet_op);
+    counter_add(Initiator, Queue, AddedCounter, 77, op);
+    put(Initiator, Queue, 2, random_range(64, 2000), op, QueueCounter);
+    sw[Initiator].ring(Queue);
+    list = '{ahead, waiting, quiet_op};
+    wait_ops_within(list, "the quiet behind the blocked put", 40000);
+    if (quiet_op.completed_cycle < waiting.completed_cycle) begin
+      tb_error("the quiet completed before the put it follows");
+    end
+    expect_landed_after(ahead, waiting, "fence");
+
+    // Disable while blocked: the fenced put was issued and completes, the rest may be cancelled
+    tb_info("phase 2: the queue is disabled while blocked");
+    slow_put(Initiator, Queue, 1, random_range(64, 3000), ahead, QueueCounter, 3000, 3500);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, 1, random_range(64, 2000), waiting, QueueCounter);
+    put(Initiator, Queue, 2, random_range(64, 2000), op, QueueCounter);
+    quiet(Initiator, Queue, op);
+    put(Initiator, Queue, 2, random_range(64, 2000), op, QueueCounter);
+    sw[Initiator].ring(Queue);
+    wait_cycles(500);
+    expect_not_sent(Initiator, waiting, "while its destination was fenced");
+    if (monitor.first_request(node_of(Initiator), ahead.cmd.dest, ahead.cmd.remote_addr,
+                              ahead.cmd.length) < 0) begin
+      tb_error("the put ahead of the fence was not sent before the disable");
+    end
+    disable_queue(Initiator, Queue, 40000);
+    if (!ahead.completed || ahead.status != ST_OK) begin
+      tb_error($sformatf("%s: issued before the disable, but %s", ahead.describe(),
+                         ahead.completed ? ahead.status.name() : "never completed"));
+    end
+    if (waiting.completed) expect_landed_after(ahead, waiting, "fence");
+
+    // The queue works again after it is enabled
+    tb_info("phase 3: the queue is enabled again");
+    slow_put(Initiator, Queue, 1, random_range(64, 3000), ahead, QueueCounter, 300, 500);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, 1, random_range(64, 2000), waiting, QueueCounter);
+    quiet(Initiator, Queue, op);
+    sw[Initiator].ring(Queue);
+    wait_done("the queue after it was enabled again");
+    expect_landed_after(ahead, waiting, "fence");
+  endtask
+
+  // Read of a put's source that the host has accepted and not yet answered
+  function automatic bit read_open(int unsigned engine, addr_t addr, addr_t count);
+    tb_memory memory = host_memory[engine];
+    foreach (memory.reads[k]) begin
+      if (memory.reads[k].returned == 0 && memory.reads[k].addr < addr + count &&
+          addr < memory.reads[k].addr + memory.reads[k].beats * LineBytes) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Park a put behind a fence and wait until its source is being read ahead, which must start
+  // before the acknowledgement that clears the fence arrives
+  task automatic park_put(int unsigned engine, int unsigned queue, int unsigned target,
+                          int unsigned write_delay, int counter, output tb_op ahead,
+                          output tb_op parked);
+    tb_op op;
+    int unsigned waited = 0;
+    longint read_seen = -1;
+    longint acknowledged;
+    slow_put(engine, queue, target, random_range(64, 1000), ahead, counter, write_delay,
+             write_delay + 500);
+    fence(engine, queue, op);
+    put(engine, queue, target, PageBytes, parked, counter);
+    sw[engine].ring(queue);
+    while (read_seen < 0 && waited < 3000) begin
+      if (read_open(engine, parked.cmd.local_addr, parked.cmd.length)) read_seen = cycle;
+      else wait_cycles(1);
+      waited++;
+    end
+    acknowledged = monitor.last_response(node_of(engine), ahead.cmd.dest, ahead.cmd.remote_addr,
+                                         ahead.cmd.length);
+    if (read_seen < 0 || acknowledged >= 0) begin
+      tb_error($sformatf("%s: no read ahead of its source while it waited for the fence",
+                         parked.describe()));
+    end else begin
+      tb_info($sformatf("%s: source read ahead while parked", parked.describe()));
+    end
+  endtask
+
+  // A destination failure and a queue disable while parked puts have source reads outstanding,
+  // each followed by another parked put that must send its own bytes
+  task automatic replay_readahead_failure();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Failed = 3;
+    localparam int unsigned QueueCounter = 2;
+    localparam int unsigned ReadLatency = 400;
+    int unsigned default_read_min = knobs.read_latency_min;
+    int unsigned default_read_max = knobs.read_latency_max;
+    int unsigned accepted_before = fail_notices_accepted[Initiator];
+    int unsigned waited = 0;
+    tb_op ahead;
+    tb_op parked;
+    tb_op list[$];
+    setup_queues(Initiator, 4, 4);
+    knobs.read_latency_min = ReadLatency;
+    knobs.read_latency_max = ReadLatency;
+
+    // Park a put to the node that fails, and fail it with the source reads in flight
+    tb_info("phase 1: destination failure during read-ahead");
+    park_put(Initiator, 4, Failed, 4000, QueueCounter, ahead, parked);
+    sw[Failed].halt();
+    model.isolate(Failed);
+    fabric_fail_requests.push_back(Failed);
+    while (fail_notices_accepted[Initiator] == accepted_before && waited < 5000) begin
+      wait_cycles(10);
+      waited += 10;
+    end
+    list = '{ahead, parked};
+    wait_ops_within(list, "puts to the failed node", 20000);
+    if (parked.status != ST_DEST_FAILED) begin
+      tb_error($sformatf("%s: completed with %s after its destination failed", parked.describe(),
+                         parked.status.name()));
+    end
+
+    // Another parked put takes the space and must send its own data
+    park_put(Initiator, 5, 1, 1500, QueueCounter, ahead, parked);
+    list = '{ahead, parked};
+    wait_ops_within(list, "the next parked put", 20000);
+    expect_landed_after(ahead, parked, "fence");
+
+    // Park a put, then disable its queue with the source reads in flight
+    tb_info("phase 2: queue disable during read-ahead");
+    park_put(Initiator, 6, 1, 3000, QueueCounter, ahead, parked);
+    disable_queue(Initiator, 6, 40000);
+    if (parked.completed && parked.status == ST_OK) expect_landed_after(ahead, parked, "fence");
+    park_put(Initiator, 7, 2, 1500, QueueCounter, ahead, parked);
+    list = '{ahead, parked};
+    wait_ops_within(list, "the parked put after the disable", 20000);
+    expect_landed_after(ahead, parked, "fence");
+    knobs.read_latency_min = default_read_min;
+    knobs.read_latency_max = default_read_max;
+    wait_done("parked puts around a failure and a disable");
+  endtask
 
   // A put to a fenced destination finds no parking slot free, with a counter add, two posts and
   // a malformed command behind it in its queue
