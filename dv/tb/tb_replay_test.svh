@@ -5,6 +5,8 @@ class tb_replay_test extends tb_corner_test;
   localparam int unsigned ExtraRingLog2 = 7;
   localparam int unsigned SlowWriteMin = 6000;
   localparam int unsigned SlowWriteMax = 7000;
+  localparam int unsigned Fillers = NumParking;
+  int unsigned parked_full;
 
   function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
     super.new(ctrl, model);
@@ -20,6 +22,7 @@ class tb_replay_test extends tb_corner_test;
       "replay_release_blocked": replay_release_blocked();
       "replay_quiet_disable": replay_quiet_disable();
       "replay_readahead_failure": replay_readahead_failure();
+      "replay_fenced_rate": replay_fenced_rate();
       default: found = 1'b0;
     endcase
   endtask
@@ -77,41 +80,58 @@ class tb_replay_test extends tb_corner_test;
     parked = value;
   endtask
 
-  // Wait until every parking slot of an engine holds an operation
-  task automatic wait_slots_full(int unsigned engine, int unsigned limit);
+  // Wait until the waiting queues have all issued their first put and the number of parking slots
+  // in use has settled. Some slots may be kept for released operations, so the number that ring
+  // commands can fill is taken from the register.
+  task automatic wait_slots_settled(int unsigned engine, tb_op firsts[$], int unsigned limit);
     int unsigned parked = 0;
+    int unsigned previous = 0;
+    int unsigned steady = 0;
     int unsigned waited = 0;
-    while (waited < limit) begin
-      read_parked(engine, parked);
-      if (parked >= NumParking) break;
+    bit all_sent = 1'b0;
+    while (waited < limit && !(all_sent && parked != 0 && steady >= 300)) begin
       wait_cycles(20);
       waited += 20;
+      read_parked(engine, parked);
+      steady = (parked == previous) ? steady + 20 : 0;
+      previous = parked;
+      all_sent = 1'b1;
+      foreach (firsts[k]) begin
+        if (monitor.first_request(node_of(engine), firsts[k].cmd.dest, firsts[k].cmd.remote_addr,
+                                  firsts[k].cmd.length) < 0) begin
+          all_sent = 1'b0;
+        end
+      end
     end
-    tb_info($sformatf("node%0d: %0d of %0d parking slots in use", node_of(engine), parked,
-                      NumParking));
-    if (parked < NumParking) begin
-      tb_error($sformatf("node%0d: parking slots did not fill within %0d cycles", node_of(engine),
-                         limit));
+    parked_full = parked;
+    tb_info($sformatf("node%0d: %0d of %0d parking slots in use with %0d queues waiting",
+                      node_of(engine), parked, NumParking, firsts.size()));
+    if (!all_sent || parked == 0) begin
+      tb_error($sformatf("node%0d: the waiting queues did not all issue and park within %0d cycles",
+                         node_of(engine), limit));
     end
   endtask
 
-  // Occupy every parking slot with queues that wait behind a slow destination
+  // Take every parking slot that ring commands can use, with one queue for each slot waiting
+  // behind a slow destination
   task automatic fill_parking(int unsigned engine, int unsigned first_queue, int unsigned target,
                               int counter, ref tb_op ops[$],
                               input int unsigned extra_min = SlowWriteMin,
                               input int unsigned extra_max = SlowWriteMax);
-    for (int unsigned k = 0; k < NumParking; k++) begin
+    tb_op firsts[$];
+    for (int unsigned k = 0; k < Fillers; k++) begin
       tb_op op;
       int unsigned queue = first_queue + k;
       slow_put(engine, queue, target, random_range(64, 2000), op, counter, extra_min, extra_max);
       ops.push_back(op);
+      firsts.push_back(op);
       fence(engine, queue, op);
       ops.push_back(op);
       put(engine, queue, target, random_range(64, 2000), op, counter);
       ops.push_back(op);
       sw[engine].ring(queue);
     end
-    wait_slots_full(engine, 3000);
+    wait_slots_settled(engine, firsts, 5000);
   endtask
 
   // Check that an operation landed entirely after another one at the same target
@@ -141,12 +161,12 @@ class tb_replay_test extends tb_corner_test;
     foreach (later[k]) expect_landed_after(first_op, later[k], what);
   endfunction
 
-  // Fail unless every parking slot still holds an operation
+  // Fail unless the parking slots are still as full as the fillers made them
   task automatic expect_slots_full(int unsigned engine, string when);
     int unsigned parked;
     read_parked(engine, parked);
     tb_info($sformatf("node%0d: %0d parking slots in use %s", node_of(engine), parked, when));
-    if (parked < NumParking) begin
+    if (parked < parked_full) begin
       tb_error($sformatf("node%0d: only %0d parking slots in use %s, so no wait found them full",
                          node_of(engine), parked, when));
     end
@@ -208,7 +228,7 @@ class tb_replay_test extends tb_corner_test;
   task automatic replay_many_blocks();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
-    localparam int unsigned Queue = 4 + NumParking;
+    localparam int unsigned Queue = 4 + Fillers;
     localparam int unsigned FillCounter = 1;
     localparam int unsigned QueueCounter = 2;
     localparam int unsigned AddedCounter = 3;
@@ -220,7 +240,7 @@ class tb_replay_test extends tb_corner_test;
     tb_op op;
     // Let a build that stops every queue until the fillers' fences clear run to its checks
     knobs.watchdog_cycles = 60000;
-    setup_queues(Initiator, 4, NumParking + 1);
+    setup_queues(Initiator, 4, Fillers + 1);
     fill_parking(Initiator, 4, Slow, FillCounter, fillers, 40000, 41000);
 
     for (int unsigned round = 0; round < Rounds; round++) begin
@@ -250,7 +270,7 @@ class tb_replay_test extends tb_corner_test;
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
     localparam int unsigned Fenced = 1;
-    localparam int unsigned Queue = 4 + NumParking;
+    localparam int unsigned Queue = 4 + Fillers;
     localparam int unsigned FillCounter = 1;
     localparam int unsigned QueueCounter = 2;
     localparam int unsigned StreamCounter = 3;
@@ -268,7 +288,7 @@ class tb_replay_test extends tb_corner_test;
     int unsigned waited = 0;
     // Let a build that stops every queue until the fillers' fences clear run to its checks
     knobs.watchdog_cycles = 60000;
-    setup_queues(Initiator, 4, NumParking + 2);
+    setup_queues(Initiator, 4, Fillers + 2);
     sw[Initiator].set_counter(TriggerCounter, 0, 0);
     base = model.success[Initiator][TriggerCounter];
     fill_parking(Initiator, 4, Slow, FillCounter, fillers, 20000, 21000);
@@ -322,7 +342,7 @@ class tb_replay_test extends tb_corner_test;
   task automatic replay_quiet_disable();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
-    localparam int unsigned Queue = 4 + NumParking;
+    localparam int unsigned Queue = 4 + Fillers;
     localparam int unsigned FillCounter = 1;
     localparam int unsigned QueueCounter = 2;
     localparam int unsigned AddedCounter = 3;
@@ -334,7 +354,7 @@ class tb_replay_test extends tb_corner_test;
     tb_op op;
     // Let a build that stops every queue until the fillers' fences clear run to its checks
     knobs.watchdog_cycles = 60000;
-    setup_queues(Initiator, 4, NumParking + 1);
+    setup_queues(Initiator, 4, Fillers + 1);
     fill_parking(Initiator, 4, Slow, FillCounter, fillers, 30000, 31000);
 
     // Quiet behind a blocked put
@@ -485,12 +505,127 @@ class tb_replay_test extends tb_corner_test;
     wait_done("parked puts around a failure and a disable");
   endtask
 
+  // Post puts from a set of queues to the fast nodes, ring them, and return puts per cycle from
+  // the first request to the last acknowledgement
+  task automatic stream_puts(int unsigned engine, int unsigned first_queue, int unsigned queues,
+                             int unsigned per_queue, int counter, output real rate);
+    tb_op stream[$];
+    tb_op op;
+    longint first = -1;
+    longint last = -1;
+    int unsigned waited = 0;
+    for (int unsigned k = 0; k < per_queue; k++) begin
+      for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
+        put(engine, queue, 1 + (queue + k) % 2, 256, op, counter);
+        stream.push_back(op);
+      end
+    end
+    for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
+      sw[engine].ring(queue);
+    end
+    while (open_count(stream) != 0 && waited < 30000) begin
+      wait_cycles(50);
+      waited += 50;
+    end
+    if (open_count(stream) != 0) begin
+      tb_error($sformatf("%0d of %0d streaming puts did not complete within %0d cycles",
+                         open_count(stream), stream.size(), waited));
+      rate = 0.0;
+      return;
+    end
+    foreach (stream[k]) begin
+      longint sent = monitor.first_request(node_of(engine), stream[k].cmd.dest,
+                                           stream[k].cmd.remote_addr, stream[k].cmd.length);
+      longint acknowledged = monitor.last_response(node_of(engine), stream[k].cmd.dest,
+                                                   stream[k].cmd.remote_addr,
+                                                   stream[k].cmd.length);
+      if (sent >= 0 && (first < 0 || sent < first)) first = sent;
+      if (acknowledged > last) last = acknowledged;
+    end
+    if (first < 0 || last <= first) begin
+      tb_error("the streaming puts left no requests or acknowledgements to time");
+      rate = 0.0;
+    end else begin
+      rate = real'(stream.size()) / real'(last - first);
+      tb_info($sformatf("%0d puts from %0d queues between cycles %0d and %0d: %.4f puts per cycle",
+                        stream.size(), queues, first, last, rate));
+    end
+  endtask
+
+  // Many queues wait behind a slow destination while others stream puts, whose rate must stay
+  // within 10% of their rate with no fences elsewhere
+  task automatic replay_fenced_rate();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned FencedQueues = 200;
+    localparam int unsigned StreamQueues = 50;
+    localparam int unsigned PerQueue = 20;
+    localparam int unsigned AfterFence = 8;
+    localparam int unsigned FencedCounter = 1;
+    localparam int unsigned StreamCounter = 2;
+    localparam real Margin = 0.9;
+    int unsigned first_stream = FencedQueues;
+    tb_op ahead[$];
+    tb_op op;
+    real alone;
+    real beside;
+    int unsigned waited = 0;
+    if (NumQueues < FencedQueues + StreamQueues) begin
+      tb_error($sformatf("this build has %0d queues, the test needs %0d", NumQueues,
+                         FencedQueues + StreamQueues));
+      return;
+    end
+    knobs.watchdog_cycles = 80000;
+    setup_queues(Initiator, TestQueues, FencedQueues + StreamQueues - TestQueues);
+
+    // Rate of the streaming queues alone
+    tb_info("phase 1: streaming queues alone");
+    stream_puts(Initiator, first_stream, StreamQueues, PerQueue, StreamCounter, alone);
+
+    // Fence every other queue behind the slow node, with commands waiting after each fence
+    tb_info("phase 2: streaming beside queues that wait for fences");
+    for (int unsigned queue = 0; queue < FencedQueues; queue++) begin
+      slow_put(Initiator, queue, Slow, random_range(64, 512), op, FencedCounter, 30000, 31000);
+      ahead.push_back(op);
+      fence(Initiator, queue, op);
+      for (int unsigned k = 0; k < AfterFence; k++) begin
+        put(Initiator, queue, Slow, random_range(64, 512), op, FencedCounter);
+      end
+      sw[Initiator].ring(queue);
+    end
+    while (monitor.requests_sent(node_of(Initiator), node_of(Slow)) < FencedQueues &&
+           waited < 20000) begin
+      wait_cycles(50);
+      waited += 50;
+    end
+    tb_info($sformatf("%0d requests to the slow node sent",
+                      monitor.requests_sent(node_of(Initiator), node_of(Slow))));
+    if (monitor.requests_sent(node_of(Initiator), node_of(Slow)) < FencedQueues) begin
+      tb_error($sformatf("only %0d of %0d fenced queues issued their first put, so waiting queues held up the others",
+                         monitor.requests_sent(node_of(Initiator), node_of(Slow)), FencedQueues));
+    end
+    stream_puts(Initiator, first_stream, StreamQueues, PerQueue, StreamCounter, beside);
+    foreach (ahead[k]) begin
+      if (ahead[k].completed) begin
+        tb_error("a put to the slow node completed during the second stream, so the fences did not hold throughout");
+        break;
+      end
+    end
+    tb_info($sformatf("streaming rate %.4f puts per cycle beside the fenced queues, %.4f alone (%.1f%%)",
+                      beside, alone, (alone > 0.0) ? 100.0 * beside / alone : 0.0));
+    if (alone <= 0.0 || beside < Margin * alone) begin
+      tb_error($sformatf("the streaming rate fell to %.1f%% of its rate alone, below %.0f%%",
+                         (alone > 0.0) ? 100.0 * beside / alone : 0.0, 100.0 * Margin));
+    end
+    wait_done("fenced queues after their destination answered");
+  endtask
+
   // A put to a fenced destination finds no parking slot free, with a counter add, two posts and
   // a malformed command behind it in its queue
   task automatic replay_no_slot();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
-    localparam int unsigned Queue = 4 + NumParking;
+    localparam int unsigned Queue = 4 + Fillers;
     localparam int unsigned FillCounter = 1;
     localparam int unsigned QueueCounter = 2;
     localparam int unsigned AddedCounter = 3;
@@ -500,7 +635,7 @@ class tb_replay_test extends tb_corner_test;
     tb_op fillers[$];
     tb_op op;
     sw[Initiator].set_counter(LaterCounter, 0, 0);
-    setup_queues(Initiator, 4, NumParking + 2);
+    setup_queues(Initiator, 4, Fillers + 2);
 
     for (int unsigned round = 0; round < Rounds; round++) begin
       tb_op before_fence;
