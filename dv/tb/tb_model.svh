@@ -775,7 +775,7 @@ class tb_model;
           op.signal_pending = 1'b0;
         end
       end
-      OP_GET: expected[op.engine].mark_unknown(op.cmd.local_addr, op.cmd.length);
+      OP_GET:  expected[op.engine].mark_unknown(op.cmd.local_addr, op.cmd.length);
       OP_ATOMIC: begin
         int unsigned width = op.cmd.atomic_op.wide ? 8 : 4;
         if (atomic_words.exists({8'(op.target), op.atomic_addr})) begin
@@ -818,8 +818,8 @@ class tb_model;
           ops[key].optional = 1'b0;
           succeeded.push_back(ops[key]);
         end else begin
-          tb_error($sformatf("%s: fetched but open after the queue reported disabled",
-                             ops[key].describe()));
+          tb_error($sformatf(
+                   "%s: fetched but open after the queue reported disabled", ops[key].describe()));
         end
       end
     end

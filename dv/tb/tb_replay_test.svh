@@ -31,8 +31,8 @@ class tb_replay_test extends tb_corner_test;
   task automatic setup_queues(int unsigned engine, int unsigned first, int unsigned count);
     for (int unsigned queue = first; queue < first + count; queue++) begin
       if (queue >= NumQueues) begin
-        tb_error($sformatf("queue %0d does not exist in this build of %0d queues", queue,
-                           NumQueues));
+        tb_error($sformatf("queue %0d does not exist in this build of %0d queues", queue, NumQueues
+                 ));
         return;
       end
       sw[engine].setup_queue(queue, RingArea + queue * AreaStride, ExtraRingLog2, 0);
@@ -93,22 +93,35 @@ class tb_replay_test extends tb_corner_test;
       wait_cycles(20);
       waited += 20;
       read_parked(engine, parked);
-      steady = (parked == previous) ? steady + 20 : 0;
+      steady   = (parked == previous) ? steady + 20 : 0;
       previous = parked;
       all_sent = 1'b1;
       foreach (firsts[k]) begin
-        if (monitor.first_request(node_of(engine), firsts[k].cmd.dest, firsts[k].cmd.remote_addr,
-                                  firsts[k].cmd.length) < 0) begin
+        if (monitor.first_request(
+                node_of(engine), firsts[k].cmd.dest, firsts[k].cmd.remote_addr, firsts[k].cmd.length
+            ) < 0) begin
           all_sent = 1'b0;
         end
       end
     end
     parked_full = parked;
-    tb_info($sformatf("node%0d: %0d of %0d parking slots in use with %0d queues waiting",
-                      node_of(engine), parked, NumParking, firsts.size()));
+    tb_info($sformatf(
+            "node%0d: %0d of %0d parking slots in use with %0d queues waiting",
+            node_of(
+                engine
+            ),
+            parked,
+            NumParking,
+            firsts.size()
+            ));
     if (!all_sent || parked == 0) begin
-      tb_error($sformatf("node%0d: the waiting queues did not all issue and park within %0d cycles",
-                         node_of(engine), limit));
+      tb_error($sformatf(
+               "node%0d: the waiting queues did not all issue and park within %0d cycles",
+               node_of(
+                   engine
+               ),
+               limit
+               ));
     end
   endtask
 
@@ -138,13 +151,22 @@ class tb_replay_test extends tb_corner_test;
   function automatic void expect_landed_after(tb_op first_op, tb_op later_op, string what);
     longint unsigned first_start, first_end, later_start, later_end;
     if (first_op.status != ST_OK || later_op.status != ST_OK) return;
-    if (!model.write_span(first_op, first_start, first_end) ||
-        !model.write_span(later_op, later_start, later_end)) begin
-      tb_error($sformatf("%s: writes of %s or %s not seen", what, first_op.describe(),
-                         later_op.describe()));
+    if (!model.write_span(
+            first_op, first_start, first_end
+        ) || !model.write_span(
+            later_op, later_start, later_end
+        )) begin
+      tb_error($sformatf(
+               "%s: writes of %s or %s not seen", what, first_op.describe(), later_op.describe()));
     end else if (later_start <= first_end) begin
-      tb_error($sformatf("%s: %s landed from cycle %0d, before %s finished in cycle %0d", what,
-                         later_op.describe(), later_start, first_op.describe(), first_end));
+      tb_error($sformatf(
+               "%s: %s landed from cycle %0d, before %s finished in cycle %0d",
+               what,
+               later_op.describe(),
+               later_start,
+               first_op.describe(),
+               first_end
+               ));
     end
   endfunction
 
@@ -167,15 +189,22 @@ class tb_replay_test extends tb_corner_test;
     read_parked(engine, parked);
     tb_info($sformatf("node%0d: %0d parking slots in use %s", node_of(engine), parked, when));
     if (parked < parked_full) begin
-      tb_error($sformatf("node%0d: only %0d parking slots in use %s, so no wait found them full",
-                         node_of(engine), parked, when));
+      tb_error($sformatf(
+               "node%0d: only %0d parking slots in use %s, so no wait found them full",
+               node_of(
+                   engine
+               ),
+               parked,
+               when
+               ));
     end
   endtask
 
   // Fail if an operation has sent a request already
   function automatic void expect_not_sent(int unsigned engine, tb_op op, string when);
-    if (monitor.first_request(node_of(engine), op.cmd.dest, op.cmd.remote_addr, op.cmd.length) >= 0)
-    begin
+    if (monitor.first_request(
+            node_of(engine), op.cmd.dest, op.cmd.remote_addr, op.cmd.length
+        ) >= 0) begin
       tb_error($sformatf("%s: sent %s", op.describe(), when));
     end
   endfunction
@@ -189,7 +218,8 @@ class tb_replay_test extends tb_corner_test;
     bit event_seen = 1'b0;
     model.disable_queue(engine, queue);
     software.write_reg(software.queue_reg(queue, QRegControl), 32'd0);
-    tb_info($sformatf("node%0d: queue %0d disabled, waiting for its drain", node_of(engine), queue));
+    tb_info($sformatf("node%0d: queue %0d disabled, waiting for its drain", node_of(engine), queue
+            ));
     do begin
       wait_cycles(50);
       waited += 50;
@@ -202,8 +232,16 @@ class tb_replay_test extends tb_corner_test;
       end
     end while (!(event_seen && status[1:0] == 2'd0 && !status[8]) && waited < limit);
     if (!event_seen || status[1:0] != 2'd0 || status[8]) begin
-      tb_error($sformatf("node%0d queue %0d: STATUS 0x%0h and %s disabled event after %0d cycles",
-                         node_of(engine), queue, status, event_seen ? "a" : "no", waited));
+      tb_error($sformatf(
+               "node%0d queue %0d: STATUS 0x%0h and %s disabled event after %0d cycles",
+               node_of(
+                   engine
+               ),
+               queue,
+               status,
+               event_seen ? "a" : "no",
+               waited
+               ));
     end
     for (int k = 0; k < model.other_events[engine].size(); k++) begin
       if (model.other_events[engine][k].event_type == EV_QUEUE_DISABLED &&
@@ -217,8 +255,10 @@ class tb_replay_test extends tb_corner_test;
     wait_cycles(300);
     software.poll_once();
     software.read_reg(software.queue_reg(queue, QRegConsumer), consumer);
-    tb_info($sformatf("node%0d queue %0d: drained at consumer index %0d", node_of(engine), queue,
-                      consumer[15:0]));
+    tb_info(
+        $sformatf(
+        "node%0d queue %0d: drained at consumer index %0d", node_of(engine), queue, consumer[15:0]
+        ));
     model.queue_disabled(engine, queue, consumer[15:0]);
     software.setup_queue(queue, RingArea + queue * AreaStride, ExtraRingLog2, 0);
   endtask
@@ -315,21 +355,33 @@ class tb_replay_test extends tb_corner_test;
       stream.push_back(op);
     end
     for (int unsigned queue = 0; queue < 4; queue++) sw[Initiator].ring(queue);
-    while (open_count(stream) != 0 && waited < 20000) begin
+    while (open_count(
+        stream
+    ) != 0 && waited < 20000) begin
       wait_cycles(50);
       waited += 50;
     end
     if (open_count(stream) != 0) begin
-      tb_error($sformatf("%0d of %0d puts of other queues did not complete within %0d cycles",
-                         open_count(stream), StreamPuts, waited));
+      tb_error($sformatf(
+               "%0d of %0d puts of other queues did not complete within %0d cycles",
+               open_count(
+                   stream
+               ),
+               StreamPuts,
+               waited
+               ));
     end
     foreach (stream[k]) begin
       if (stream[k].completed_cycle > stream_done) stream_done = stream[k].completed_cycle;
     end
-    tb_info($sformatf("other queues done in cycle %0d, the fenced put in cycle %0d", stream_done,
-                      ahead.completed ? ahead.completed_cycle : 0));
+    tb_info($sformatf(
+            "other queues done in cycle %0d, the fenced put in cycle %0d",
+            stream_done,
+            ahead.completed ? ahead.completed_cycle : 0
+            ));
     if (ahead.completed) begin
-      tb_error("the fenced destination's put completed before the other queues' puts, so they were not shown to pass the waiting releases");
+      tb_error(
+          "the fenced destination's put completed before the other queues' puts, so they were not shown to pass the waiting releases");
     end
     expect_slots_full(Initiator, "while the releases wait");
     wait_ops_within(released, "released puts", 40000);
@@ -387,14 +439,18 @@ class tb_replay_test extends tb_corner_test;
     sw[Initiator].ring(Queue);
     wait_cycles(500);
     expect_not_sent(Initiator, waiting, "while its destination was fenced");
-    if (monitor.first_request(node_of(Initiator), ahead.cmd.dest, ahead.cmd.remote_addr,
-                              ahead.cmd.length) < 0) begin
+    if (monitor.first_request(
+            node_of(Initiator), ahead.cmd.dest, ahead.cmd.remote_addr, ahead.cmd.length
+        ) < 0) begin
       tb_error("the put ahead of the fence was not sent before the disable");
     end
     disable_queue(Initiator, Queue, 40000);
     if (!ahead.completed || ahead.status != ST_OK) begin
-      tb_error($sformatf("%s: issued before the disable, but %s", ahead.describe(),
-                         ahead.completed ? ahead.status.name() : "never completed"));
+      tb_error($sformatf(
+               "%s: issued before the disable, but %s",
+               ahead.describe(),
+               ahead.completed ? ahead.status.name() : "never completed"
+               ));
     end
     if (waiting.completed) expect_landed_after(ahead, waiting, "fence");
 
@@ -443,8 +499,8 @@ class tb_replay_test extends tb_corner_test;
     acknowledged = monitor.last_response(node_of(engine), ahead.cmd.dest, ahead.cmd.remote_addr,
                                          ahead.cmd.length);
     if (read_seen < 0 || acknowledged >= 0) begin
-      tb_error($sformatf("%s: no read ahead of its source while it waited for the fence",
-                         parked.describe()));
+      tb_error($sformatf(
+               "%s: no read ahead of its source while it waited for the fence", parked.describe()));
     end else begin
       tb_info($sformatf("%s: source read ahead while parked", parked.describe()));
     end
@@ -481,8 +537,11 @@ class tb_replay_test extends tb_corner_test;
     list = '{ahead, parked};
     wait_ops_within(list, "puts to the failed node", 20000);
     if (parked.status != ST_DEST_FAILED) begin
-      tb_error($sformatf("%s: completed with %s after its destination failed", parked.describe(),
-                         parked.status.name()));
+      tb_error($sformatf(
+               "%s: completed with %s after its destination failed",
+               parked.describe(),
+               parked.status.name()
+               ));
     end
 
     // Another parked put takes the space and must send its own data
@@ -523,22 +582,31 @@ class tb_replay_test extends tb_corner_test;
     for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
       sw[engine].ring(queue);
     end
-    while (open_count(stream) != 0 && waited < 30000) begin
+    while (open_count(
+        stream
+    ) != 0 && waited < 30000) begin
       wait_cycles(50);
       waited += 50;
     end
     if (open_count(stream) != 0) begin
-      tb_error($sformatf("%0d of %0d streaming puts did not complete within %0d cycles",
-                         open_count(stream), stream.size(), waited));
+      tb_error($sformatf(
+               "%0d of %0d streaming puts did not complete within %0d cycles",
+               open_count(
+                   stream
+               ),
+               stream.size(),
+               waited
+               ));
       rate = 0.0;
       return;
     end
     foreach (stream[k]) begin
-      longint sent = monitor.first_request(node_of(engine), stream[k].cmd.dest,
-                                           stream[k].cmd.remote_addr, stream[k].cmd.length);
-      longint acknowledged = monitor.last_response(node_of(engine), stream[k].cmd.dest,
-                                                   stream[k].cmd.remote_addr,
-                                                   stream[k].cmd.length);
+      longint sent = monitor.first_request(
+          node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr, stream[k].cmd.length
+      );
+      longint acknowledged = monitor.last_response(
+          node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr, stream[k].cmd.length
+      );
       if (sent >= 0 && (first < 0 || sent < first)) first = sent;
       if (acknowledged > last) last = acknowledged;
     end
@@ -547,8 +615,14 @@ class tb_replay_test extends tb_corner_test;
       rate = 0.0;
     end else begin
       rate = real'(stream.size()) / real'(last - first);
-      tb_info($sformatf("%0d puts from %0d queues between cycles %0d and %0d: %.4f puts per cycle",
-                        stream.size(), queues, first, last, rate));
+      tb_info($sformatf(
+              "%0d puts from %0d queues between cycles %0d and %0d: %.4f puts per cycle",
+              stream.size(),
+              queues,
+              first,
+              last,
+              rate
+              ));
     end
   endtask
 
@@ -571,8 +645,9 @@ class tb_replay_test extends tb_corner_test;
     real beside;
     int unsigned waited = 0;
     if (NumQueues < FencedQueues + StreamQueues) begin
-      tb_error($sformatf("this build has %0d queues, the test needs %0d", NumQueues,
-                         FencedQueues + StreamQueues));
+      tb_error(
+          $sformatf(
+          "this build has %0d queues, the test needs %0d", NumQueues, FencedQueues + StreamQueues));
       return;
     end
     knobs.watchdog_cycles = 80000;
@@ -593,29 +668,47 @@ class tb_replay_test extends tb_corner_test;
       end
       sw[Initiator].ring(queue);
     end
-    while (monitor.requests_sent(node_of(Initiator), node_of(Slow)) < FencedQueues &&
-           waited < 20000) begin
+    while (monitor.requests_sent(
+        node_of(Initiator), node_of(Slow)
+    ) < FencedQueues && waited < 20000) begin
       wait_cycles(50);
       waited += 50;
     end
-    tb_info($sformatf("%0d requests to the slow node sent",
-                      monitor.requests_sent(node_of(Initiator), node_of(Slow))));
+    tb_info($sformatf(
+            "%0d requests to the slow node sent",
+            monitor.requests_sent(
+                node_of(Initiator), node_of(Slow)
+            )
+            ));
     if (monitor.requests_sent(node_of(Initiator), node_of(Slow)) < FencedQueues) begin
-      tb_error($sformatf("only %0d of %0d fenced queues issued their first put, so waiting queues held up the others",
-                         monitor.requests_sent(node_of(Initiator), node_of(Slow)), FencedQueues));
+      tb_error($sformatf(
+               "only %0d of %0d fenced queues issued their first put, so waiting queues held up the others",
+               monitor.requests_sent(
+                   node_of(Initiator), node_of(Slow)
+               ),
+               FencedQueues
+               ));
     end
     stream_puts(Initiator, first_stream, StreamQueues, PerQueue, StreamCounter, beside);
     foreach (ahead[k]) begin
       if (ahead[k].completed) begin
-        tb_error("a put to the slow node completed during the second stream, so the fences did not hold throughout");
+        tb_error(
+            "a put to the slow node completed during the second stream, so the fences did not hold throughout");
         break;
       end
     end
-    tb_info($sformatf("streaming rate %.4f puts per cycle beside the fenced queues, %.4f alone (%.1f%%)",
-                      beside, alone, (alone > 0.0) ? 100.0 * beside / alone : 0.0));
+    tb_info($sformatf(
+            "streaming rate %.4f puts per cycle beside the fenced queues, %.4f alone (%.1f%%)",
+            beside,
+            alone,
+            (alone > 0.0) ? 100.0 * beside / alone : 0.0
+            ));
     if (alone <= 0.0 || beside < Margin * alone) begin
-      tb_error($sformatf("the streaming rate fell to %.1f%% of its rate alone, below %.0f%%",
-                         (alone > 0.0) ? 100.0 * beside / alone : 0.0, 100.0 * Margin));
+      tb_error($sformatf(
+               "the streaming rate fell to %.1f%% of its rate alone, below %.0f%%",
+               (alone > 0.0) ? 100.0 * beside / alone : 0.0,
+               100.0 * Margin
+               ));
     end
     wait_done("fenced queues after their destination answered");
   endtask

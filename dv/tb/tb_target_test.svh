@@ -19,15 +19,15 @@ typedef enum int {
 
 // One request to change, chosen by sender, receiver and remote address
 typedef struct {
-  tb_form_e        form;
-  int unsigned     engine;
-  int unsigned     node;
-  addr_t           base;
-  addr_t           limit;
-  int unsigned     edits;
-  int unsigned     answers;
-  trm_status_e     status;
-  trm_pkt_type_e   answer_type;
+  tb_form_e      form;
+  int unsigned   engine;
+  int unsigned   node;
+  addr_t         base;
+  addr_t         limit;
+  int unsigned   edits;
+  int unsigned   answers;
+  trm_status_e   status;
+  trm_pkt_type_e answer_type;
 } tb_edit_plan_t;
 
 // Fabric hook that turns chosen requests into malformed ones and gives their answers back the
@@ -117,9 +117,16 @@ class tb_malformer extends tb_fabric_hook;
     originals[key] = original;
     plan_of[key] = k;
     plans[k].edits++;
-    tb_info($sformatf("fabric: changed a %s request from node%0d to node%0d at 0x%0h into %s",
-                      original.pkt_type.name(), node_of(plans[k].engine), plans[k].node,
-                      original.remote_addr, plans[k].form.name()));
+    tb_info($sformatf(
+            "fabric: changed a %s request from node%0d to node%0d at 0x%0h into %s",
+            original.pkt_type.name(),
+            node_of(
+                plans[k].engine
+            ),
+            plans[k].node,
+            original.remote_addr,
+            plans[k].form.name()
+            ));
   endfunction
 endclass
 
@@ -148,8 +155,11 @@ class tb_target_test extends tb_replay_test;
   function automatic int unsigned responses_from(int unsigned initiator, int unsigned target);
     int unsigned count = 0;
     foreach (monitor.responses_delivered_at[k]) begin
-      if (monitor.responses_delivered_at[k].initiator == node_of(initiator) &&
-          monitor.responses_delivered_at[k].target == node_of(target)) begin
+      if (monitor.responses_delivered_at[k].initiator == node_of(
+              initiator
+          ) && monitor.responses_delivered_at[k].target == node_of(
+              target
+          )) begin
         count++;
       end
     end
@@ -209,15 +219,32 @@ class tb_target_test extends tb_replay_test;
     sw[Initiator].ring(1);
 
     // Fail the node once most of the get data has arrived
-    while (responses_from(Initiator, Failed) < wanted && waited < 20000) begin
+    while (responses_from(
+        Initiator, Failed
+    ) < wanted && waited < 20000) begin
       wait_cycles(10);
       waited += 10;
     end
-    tb_info($sformatf("%0d get responses delivered to node%0d, failing node%0d",
-                      responses_from(Initiator, Failed), node_of(Initiator), node_of(Failed)));
+    tb_info($sformatf(
+            "%0d get responses delivered to node%0d, failing node%0d",
+            responses_from(
+                Initiator, Failed
+            ),
+            node_of(
+                Initiator
+            ),
+            node_of(
+                Failed
+            )
+            ));
     if (responses_from(Initiator, Failed) < wanted) begin
-      tb_error($sformatf("only %0d of %0d get responses arrived before the failure",
-                         responses_from(Initiator, Failed), gets));
+      tb_error($sformatf(
+               "only %0d of %0d get responses arrived before the failure",
+               responses_from(
+                   Initiator, Failed
+               ),
+               gets
+               ));
     end
     sw[Failed].halt();
     model.isolate(Failed);
@@ -237,8 +264,8 @@ class tb_target_test extends tb_replay_test;
     // Atomics from two nodes on the word beside each get's data must all complete
     for (int unsigned k = 0; k < gets; k++) begin
       int unsigned engine = 1 + k % 2;
-      atomic(engine, k % 3, Initiator, first + k * BlockBytes + GetBytes, AOP_ADD, 1'b1, 1'b1,
-             {$urandom, $urandom}, 0, op, AtomicCounter);
+      atomic(engine, k % 3, Initiator, first + k * BlockBytes + GetBytes, AOP_ADD, 1'b1, 1'b1, {
+             $urandom, $urandom}, 0, op, AtomicCounter);
       atomic_ops.push_back(op);
       if (k % 8 == 7) begin
         for (int unsigned queue = 0; queue < 3; queue++) sw[engine].ring(queue);
@@ -372,8 +399,11 @@ class tb_target_test extends tb_replay_test;
         tb_op op;
         int unsigned engine = probes_posted % 2;
         if (written[probes_posted].status != ST_OK) begin
-          tb_error($sformatf("%s: completed with %s", written[probes_posted].describe(),
-                             written[probes_posted].status.name()));
+          tb_error($sformatf(
+                   "%s: completed with %s",
+                   written[probes_posted].describe(),
+                   written[probes_posted].status.name()
+                   ));
         end
         atomic(engine, 2, Target, slots[probes_posted], AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom},
                0, op, ProbeCounter);
@@ -401,8 +431,8 @@ class tb_target_test extends tb_replay_test;
 
   // A request that a faulty engine would send, made from a real one by the fabric
   task automatic malformed_op(tb_malformer hook, tb_form_e form, int unsigned engine,
-                              int unsigned queue, int unsigned target, int counter,
-                              output tb_op op, output addr_t guard);
+                              int unsigned queue, int unsigned target, int counter, output tb_op op,
+                              output addr_t guard);
     trm_cmd_t cmd;
     addr_t page = guarded_page(AreaTarget, target);
     int unsigned offset = LineBytes * random_range(0, 40) + random_range(8, 48);
@@ -438,9 +468,17 @@ class tb_target_test extends tb_replay_test;
     endcase
     sw[engine].post(queue, cmd, op);
     model.predict_rejected(op);
-    void'(hook.add(form, engine, node_of(target), cmd.remote_addr, (form inside {
+    void'(hook.add(
+        form,
+        engine,
+        node_of(
+            target
+        ),
+        cmd.remote_addr,
+        (form inside {
         FORM_ATOMIC_OP, FORM_ATOMIC_LENGTH, FORM_ATOMIC_WIDTH, FORM_ATOMIC_ALIGN}) ? 8 :
-        cmd.length));
+        cmd.length
+    ));
   endtask
 
   // Every malformed request form from a faulty sender gets an error answer and changes nothing
@@ -459,10 +497,11 @@ class tb_target_test extends tb_replay_test;
     fabric_hook = hook;
 
     // One request of each form, or of the form asked for, from two senders, and clean ones
-    for (int form = FORM_PACKET_TYPE; form <= FORM_HEADER_KEEP; form++) begin
-      int unsigned engine = form % 2;
-      if (only != "" && only != tb_form_e'(form).name()) continue;
-      malformed_op(hook, tb_form_e'(form), engine, form % 3, Target, FormCounter, op, guard);
+    for (int index = FORM_PACKET_TYPE; index <= FORM_HEADER_KEEP; index++) begin
+      tb_form_e form = tb_form_e'(index);
+      int unsigned engine = index % 2;
+      if (only != "" && only != form.name()) continue;
+      malformed_op(hook, form, engine, index % 3, Target, FormCounter, op, guard);
       ops.push_back(op);
       guards.push_back(guard);
     end
@@ -471,8 +510,8 @@ class tb_target_test extends tb_replay_test;
       controls.push_back(op);
       get(engine, 3, Target, random_range(200, 3000), op, ControlCounter);
       controls.push_back(op);
-      atomic(engine, 3, Target, atomic_word(Target, {$urandom, $urandom}), AOP_ADD, 1'b1, 1'b1,
-             {$urandom, $urandom}, 0, op, ControlCounter);
+      atomic(engine, 3, Target, atomic_word(Target, {$urandom, $urandom}), AOP_ADD, 1'b1, 1'b1, {
+             $urandom, $urandom}, 0, op, ControlCounter);
       controls.push_back(op);
     end
     for (int unsigned engine = 0; engine < 2; engine++) begin
@@ -487,28 +526,37 @@ class tb_target_test extends tb_replay_test;
       string difference;
       int unsigned count;
       if (plan.edits != 1) begin
-        tb_error($sformatf("%s: the fabric changed %0d requests, expected one", plan.form.name(),
-                           plan.edits));
+        tb_error($sformatf(
+                 "%s: the fabric changed %0d requests, expected one", plan.form.name(), plan.edits
+                 ));
       end else if (plan.answers != 1) begin
-        tb_error($sformatf("%s: %0d answers to the malformed request", plan.form.name(),
-                           plan.answers));
+        tb_error($sformatf(
+                 "%s: %0d answers to the malformed request", plan.form.name(), plan.answers));
       end else if (plan.status == ST_OK ||
                    (request_status_known && plan.status != request_status)) begin
         tb_error($sformatf("%s: answered with %s", plan.form.name(), plan.status.name()));
       end else begin
-        tb_info($sformatf("%s: answered by %s with %s", plan.form.name(), plan.answer_type.name(),
-                          plan.status.name()));
+        tb_info($sformatf(
+                "%s: answered by %s with %s",
+                plan.form.name(),
+                plan.answer_type.name(),
+                plan.status.name()
+                ));
       end
       if (ops[k].completed && (ops[k].status == ST_OK ||
                                (request_status_known && ops[k].status != request_status))) begin
-        tb_error($sformatf("%s: %s completed with %s at the initiator", plan.form.name(),
-                           ops[k].describe(), ops[k].status.name()));
+        tb_error($sformatf(
+                 "%s: %s completed with %s at the initiator",
+                 plan.form.name(),
+                 ops[k].describe(),
+                 ops[k].status.name()
+                 ));
       end
       count = model.expected[Target].compare_range(host_memory[Target], guards[k], 3 * PageBytes,
                                                    difference);
       if (count != 0) begin
-        tb_error($sformatf("%s: %0d target bytes changed, first at %s", plan.form.name(), count,
-                           difference));
+        tb_error($sformatf(
+                 "%s: %0d target bytes changed, first at %s", plan.form.name(), count, difference));
       end
     end
     wait_done("malformed requests");
