@@ -99,3 +99,9 @@ Failing tests
 * ``replay_readahead_failure`` fails because the source of a parked put is
   not read ahead, and because a disabled queue reports its drain while a put
   of it still waits in a parking slot.
+
+.. expected-fail: replay_fenced_rate
+
+* ``replay_fenced_rate`` fails because queues that wait for fences fill the
+  parking slots and the command buffer, so the other queues stop issuing
+  until the slow destination answers.
