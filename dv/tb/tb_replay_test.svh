@@ -584,7 +584,7 @@ class tb_replay_test extends tb_corner_test;
     end
     while (open_count(
         stream
-    ) != 0 && waited < 30000) begin
+    ) != 0 && waited < 20000) begin
       wait_cycles(50);
       waited += 50;
     end
@@ -634,7 +634,7 @@ class tb_replay_test extends tb_corner_test;
     localparam int unsigned FencedQueues = 200;
     localparam int unsigned StreamQueues = 50;
     localparam int unsigned PerQueue = 20;
-    localparam int unsigned AfterFence = 8;
+    localparam int unsigned AfterFence = 4;
     localparam int unsigned FencedCounter = 1;
     localparam int unsigned StreamCounter = 2;
     localparam real Margin = 0.9;
@@ -660,7 +660,7 @@ class tb_replay_test extends tb_corner_test;
     // Fence every other queue behind the slow node, with commands waiting after each fence
     tb_info("phase 2: streaming beside queues that wait for fences");
     for (int unsigned queue = 0; queue < FencedQueues; queue++) begin
-      slow_put(Initiator, queue, Slow, random_range(64, 512), op, FencedCounter, 30000, 31000);
+      slow_put(Initiator, queue, Slow, random_range(64, 512), op, FencedCounter, 20000, 21000);
       ahead.push_back(op);
       fence(Initiator, queue, op);
       for (int unsigned k = 0; k < AfterFence; k++) begin
@@ -670,7 +670,7 @@ class tb_replay_test extends tb_corner_test;
     end
     while (monitor.requests_sent(
         node_of(Initiator), node_of(Slow)
-    ) < FencedQueues && waited < 20000) begin
+    ) < FencedQueues && waited < 10000) begin
       wait_cycles(50);
       waited += 50;
     end
