@@ -186,6 +186,7 @@ class tb_target_test extends tb_replay_test;
     localparam int unsigned GetBytes = 56;
     localparam int unsigned BlockBytes = 256;
     int unsigned gets = 3 * NumTags / 2;
+    int unsigned default_aw_ready = knobs.aw_ready_percent;
     addr_t area = allocate(AreaTarget, Initiator, (gets + 1) * BlockBytes, 0);
     addr_t first = (area + BlockBytes - 1) & ~addr_t'(BlockBytes - 1);
     int unsigned wanted = gets / 2;
@@ -196,12 +197,15 @@ class tb_target_test extends tb_replay_test;
     tb_op atomic_ops[$];
     tb_op op;
 
-    // Words beside the get data, and slow local writes for the get data
+    // Words beside the get data, and slow local writes for the get data. The write channel also
+    // takes few bursts until the failure, so that bursts wait for it however many grants the
+    // interlock gives.
     for (int unsigned k = 0; k < gets; k++) begin
       store_word(Initiator, first + k * BlockBytes + GetBytes, {$urandom, $urandom});
     end
     invalidate_atomic_cache(Initiator);
     host_memory[Initiator].add_slow(first, gets * BlockBytes, 0, 0, 1500, 2500);
+    knobs.aw_ready_percent = 3;
 
     // Gets from the node that will fail, each into the first bytes of a block
     for (int unsigned k = 0; k < gets; k++) begin
@@ -254,6 +258,7 @@ class tb_target_test extends tb_replay_test;
       wait_cycles(10);
       waited += 10;
     end
+    knobs.aw_ready_percent = default_aw_ready;
     wait_ops_within(get_ops, "gets to the failed node", 40000);
     foreach (get_ops[k]) begin
       if (get_ops[k].status == ST_DEST_FAILED) failed++;
