@@ -131,7 +131,8 @@ class tb_malformer extends tb_fabric_hook;
 endclass
 
 class tb_target_test extends tb_replay_test;
-  // Status of a refused request. The specification names none yet, so any error status passes.
+  // Status of a refused request. The specification names none yet, so any error status passes
+  // unless +request_status gives the code.
   bit request_status_known = 1'b0;
   trm_status_e request_status = ST_OK;
 
@@ -498,7 +499,12 @@ class tb_target_test extends tb_replay_test;
     tb_op op;
     addr_t guard;
     string only = "";
+    int code;
     void'($value$plusargs("form=%s", only));
+    if ($value$plusargs("request_status=%d", code)) begin
+      request_status_known = 1'b1;
+      request_status = trm_status_e'(code);
+    end
     fabric_hook = hook;
 
     // One request of each form, or of the form asked for, from two senders, and clean ones
