@@ -477,20 +477,23 @@ class tb_replay_test extends tb_corner_test;
     return 1'b0;
   endfunction
 
-  // Park a put behind a fence and wait until its source is being read ahead, which must start
-  // before the acknowledgement that clears the fence arrives
-  task automatic park_put(int unsigned engine, int unsigned queue, int unsigned target,
-                          int unsigned write_delay, int counter, output tb_op ahead,
-                          output tb_op parked);
+  // Post a put whose target writes answer late, a fence, and a 4 KB put that must wait for it
+  task automatic post_parked_put(int unsigned engine, int unsigned queue, int unsigned target,
+                                 int unsigned write_delay, int counter, output tb_op ahead,
+                                 output tb_op parked);
     tb_op op;
-    int unsigned waited = 0;
-    longint read_seen = -1;
-    longint acknowledged;
     slow_put(engine, queue, target, random_range(64, 1000), ahead, counter, write_delay,
              write_delay + 500);
     fence(engine, queue, op);
     put(engine, queue, target, PageBytes, parked, counter);
-    sw[engine].ring(queue);
+  endtask
+
+  // Wait for a read of a parked put's source that starts before the acknowledgement that clears
+  // its fence arrives. A put that may find the read-ahead space taken is only reported.
+  task automatic watch_read_ahead(int unsigned engine, tb_op ahead, tb_op parked, bit required);
+    int unsigned waited = 0;
+    longint read_seen = -1;
+    longint acknowledged;
     while (read_seen < 0 && waited < 3000) begin
       if (read_open(engine, parked.cmd.local_addr, parked.cmd.length)) read_seen = cycle;
       else wait_cycles(1);
@@ -498,38 +501,53 @@ class tb_replay_test extends tb_corner_test;
     end
     acknowledged = monitor.last_response(node_of(engine), ahead.cmd.dest, ahead.cmd.remote_addr,
                                          ahead.cmd.length);
-    if (read_seen < 0 || acknowledged >= 0) begin
+    if (read_seen >= 0 && acknowledged < 0) begin
+      tb_info($sformatf("%s: source read ahead while parked", parked.describe()));
+    end else if (required) begin
       tb_error($sformatf(
                "%s: no read ahead of its source while it waited for the fence", parked.describe()));
     end else begin
-      tb_info($sformatf("%s: source read ahead while parked", parked.describe()));
+      tb_info($sformatf("%s: source read after its fence cleared", parked.describe()));
     end
   endtask
 
   // A destination failure and a queue disable while parked puts have source reads outstanding,
-  // each followed by another parked put that must send its own bytes
+  // each with another put parking at once behind it, which must send its own bytes
   task automatic replay_readahead_failure();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Failed = 3;
     localparam int unsigned QueueCounter = 2;
     localparam int unsigned ReadLatency = 400;
-    int unsigned default_read_min = knobs.read_latency_min;
-    int unsigned default_read_max = knobs.read_latency_max;
     int unsigned accepted_before = fail_notices_accepted[Initiator];
     int unsigned waited = 0;
     tb_op ahead;
     tb_op parked;
+    tb_op next_ahead;
+    tb_op next_parked;
     tb_op list[$];
     setup_queues(Initiator, 4, 4);
-    knobs.read_latency_min = ReadLatency;
-    knobs.read_latency_max = ReadLatency;
 
-    // Park a put to the node that fails, and fail it with the source reads in flight
+    // Source reads take 400 cycles, while command fetches stay short so that the next put parks
+    // while the earlier put's reads are still out
+    host_memory[Initiator].add_slow(SourceArea, TargetLength, ReadLatency - 40, ReadLatency, 0, 0);
+
+    // Park a put to the node that fails, and fail it with its source reads in flight
     tb_info("phase 1: destination failure during read-ahead");
-    park_put(Initiator, 4, Failed, 4000, QueueCounter, ahead, parked);
+    post_parked_put(Initiator, 4, Failed, 4000, QueueCounter, ahead, parked);
+    sw[Initiator].ring(4);
+    watch_read_ahead(Initiator, ahead, parked, 1'b1);
+    post_parked_put(Initiator, 5, 1, 1500, QueueCounter, next_ahead, next_parked);
     sw[Failed].halt();
     model.isolate(Failed);
     fabric_fail_requests.push_back(Failed);
+    sw[Initiator].ring(5);
+    wait_cycles(100);
+    tb_info($sformatf(
+            "reads of the failed put's source %s 100 cycles after the next doorbell",
+            read_open(
+                Initiator, parked.cmd.local_addr, parked.cmd.length
+            ) ? "still out" : "all returned"
+            ));
     while (fail_notices_accepted[Initiator] == accepted_before && waited < 5000) begin
       wait_cycles(10);
       waited += 10;
@@ -543,24 +561,23 @@ class tb_replay_test extends tb_corner_test;
                parked.status.name()
                ));
     end
-
-    // Another parked put takes the space and must send its own data
-    park_put(Initiator, 5, 1, 1500, QueueCounter, ahead, parked);
-    list = '{ahead, parked};
-    wait_ops_within(list, "the next parked put", 20000);
-    expect_landed_after(ahead, parked, "fence");
+    watch_read_ahead(Initiator, next_ahead, next_parked, 1'b0);
+    list = '{next_ahead, next_parked};
+    wait_ops_within(list, "the put parked after the failure", 20000);
+    expect_landed_after(next_ahead, next_parked, "fence");
 
     // Park a put, then disable its queue with the source reads in flight
     tb_info("phase 2: queue disable during read-ahead");
-    park_put(Initiator, 6, 1, 3000, QueueCounter, ahead, parked);
+    post_parked_put(Initiator, 6, 1, 3000, QueueCounter, ahead, parked);
+    sw[Initiator].ring(6);
+    watch_read_ahead(Initiator, ahead, parked, 1'b1);
+    post_parked_put(Initiator, 7, 2, 1500, QueueCounter, next_ahead, next_parked);
+    sw[Initiator].ring(7);
     disable_queue(Initiator, 6, 40000);
     if (parked.completed && parked.status == ST_OK) expect_landed_after(ahead, parked, "fence");
-    park_put(Initiator, 7, 2, 1500, QueueCounter, ahead, parked);
-    list = '{ahead, parked};
-    wait_ops_within(list, "the parked put after the disable", 20000);
-    expect_landed_after(ahead, parked, "fence");
-    knobs.read_latency_min = default_read_min;
-    knobs.read_latency_max = default_read_max;
+    list = '{next_ahead, next_parked};
+    wait_ops_within(list, "the put parked after the disable", 20000);
+    expect_landed_after(next_ahead, next_parked, "fence");
     wait_done("parked puts around a failure and a disable");
   endtask
 
