@@ -1,7 +1,7 @@
 // Fence replay scenarios
 
 class tb_replay_test extends tb_corner_test;
-  // Queues beyond the standard set-up, and the counters these scenarios own
+  // Ring size of the extra queues, slow target writes, and queues that fill the parking slots
   localparam int unsigned ExtraRingLog2 = 7;
   localparam int unsigned SlowWriteMin = 6000;
   localparam int unsigned SlowWriteMax = 7000;
