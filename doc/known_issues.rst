@@ -28,6 +28,14 @@ Features not complete
 * The atomic cache's line data is held in flops (32 Kbit), because each of
   its eight banks is exactly at the RAM wrapper's 4,096-bit flop limit.
 
+* A put whose header passes the target's checks but whose payload breaks
+  the format (a beat's keep differs from the segment's bytes, or the packet
+  ends early or late) is answered ``POISON`` rather than with a status of its
+  own, and the fault is not reported on the unit's error output. The target
+  front end finds it only on the payload beats, after the target memory
+  engine has begun the segment. Nothing of the segment is written
+  (``malformed_requests``).
+
 Test weaknesses
 ---------------
 
@@ -89,13 +97,6 @@ Failing tests
 .. expected-fail: e2e_get_fill
 
 * ``e2e_get_fill`` fails for the reason under Targets missed.
-
-.. expected-fail: malformed_requests
-
-* ``malformed_requests`` fails because the target front end does not yet check
-  a request's operation code, operand size, alignment, length, 4 KB boundary
-  or keep, so malformed requests are answered OK or trip the target's
-  assertions.
 
 .. expected-fail: replay_many_blocks
 

@@ -131,10 +131,11 @@ class tb_malformer extends tb_fabric_hook;
 endclass
 
 class tb_target_test extends tb_replay_test;
-  // Status of a refused request. The specification names none yet, so any error status passes
-  // unless +request_status gives the code.
-  bit request_status_known = 1'b0;
-  trm_status_e request_status = ST_OK;
+  // Status of a refused request: a payload that breaks the format is answered POISON,
+  // every other malformed form BAD_REQUEST
+  function automatic trm_status_e refused_status(tb_form_e form);
+    return form inside {FORM_KEEP_OUTSIDE, FORM_KEEP_HOLE} ? ST_POISON : ST_BAD_REQUEST;
+  endfunction
 
   function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
     super.new(ctrl, model);
@@ -499,12 +500,7 @@ class tb_target_test extends tb_replay_test;
     tb_op op;
     addr_t guard;
     string only = "";
-    int code;
     void'($value$plusargs("form=%s", only));
-    if ($value$plusargs("request_status=%d", code)) begin
-      request_status_known = 1'b1;
-      request_status = trm_status_e'(code);
-    end
     fabric_hook = hook;
 
     // One request of each form, or of the form asked for, from two senders, and clean ones
@@ -543,8 +539,7 @@ class tb_target_test extends tb_replay_test;
       end else if (plan.answers != 1) begin
         tb_error($sformatf(
                  "%s: %0d answers to the malformed request", plan.form.name(), plan.answers));
-      end else if (plan.status == ST_OK ||
-                   (request_status_known && plan.status != request_status)) begin
+      end else if (plan.status != refused_status(plan.form)) begin
         tb_error($sformatf("%s: answered with %s", plan.form.name(), plan.status.name()));
       end else begin
         tb_info($sformatf(
@@ -554,8 +549,7 @@ class tb_target_test extends tb_replay_test;
                 plan.status.name()
                 ));
       end
-      if (ops[k].completed && (ops[k].status == ST_OK ||
-                               (request_status_known && ops[k].status != request_status))) begin
+      if (ops[k].completed && ops[k].status != refused_status(plan.form)) begin
         tb_error($sformatf(
                  "%s: %s completed with %s at the initiator",
                  plan.form.name(),
