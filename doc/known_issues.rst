@@ -43,9 +43,9 @@ Test weaknesses
   assertions, and its watchdog counts any handshake as progress, so a fault
   that breaks the tracker's invariants can run until the wall-clock limit
   instead of ending at a cycle limit.
-* Mutant M24 is waived, not proved: its effect is masked inside the get path
-  only for segments that follow the rule that a get is cut at 4 KB boundaries
-  of both addresses, which the sending engine enforces.
+* Mutant M24 is waived, not proved. Its effect is masked inside the get path
+  for every get that keeps to the 4 KB rule of both addresses, and the target
+  front end refuses every other get, so no test can reach it.
 
 Targets missed
 --------------

@@ -491,9 +491,11 @@ block.
        unchanged for every segment that keeps to the packet format (interface
        specification, Segmentation and payload), where a get is cut at every
        4 KB boundary of both addresses. Only a segment that breaks that rule
-       could bring such a lane inside keep. The rule binds the engine that
-       sent the request, so an equivalence proof would need it as an
-       assumption on the request stream. Without it, eqy at the ports of
+       could bring such a lane inside keep, and the target front end refuses
+       every such get with ``BAD_REQUEST`` before it reaches the get path, so
+       the malformed-request test (``malformed_requests``) cannot reach the
+       row either. An equivalence proof would need the rule as an assumption
+       on the request stream. Without it, eqy at the ports of
        ``trm_target_memory`` proves every partition but the internal read
        data, which differs in the masked lanes by design.
 
