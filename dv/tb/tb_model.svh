@@ -74,8 +74,10 @@ class tb_op;
     return text;
   endfunction
 
+  // A triggered operation is ordered at its release, which the model cannot see
   function automatic bit orders_under_fence();
-    return cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_ATOMIC};
+    return cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_ATOMIC} &&
+        !cmd.flags.triggered;
   endfunction
 endclass
 
@@ -189,8 +191,9 @@ class tb_model;
   int unsigned events_seen[NumEngines];
   trm_event_t other_events[NumEngines][$];
 
-  // Atomics by target engine and word
+  // Atomics by target engine and word, and atomics posted to each 8-byte word
   tb_atomic_word atomic_words[bit [71:0]];
+  int unsigned atomic_posts[bit [71:0]];
 
   function new();
     foreach (expected[engine]) begin
@@ -310,6 +313,10 @@ class tb_model;
     end
     ops[key] = op;
     history.push_back(op);
+    if (cmd.opcode == OP_ATOMIC && op.target >= 0) begin
+      bit [71:0] word_key = {8'(op.target), cmd.remote_addr & ~addr_t'(7)};
+      atomic_posts[word_key] = atomic_posts.exists(word_key) ? atomic_posts[word_key] + 1 : 1;
+    end
 
     if (malformed(cmd)) begin
       op.allow(ST_MALFORMED);
@@ -666,11 +673,13 @@ class tb_model;
       else failure[op.engine][op.cmd.counter.index]++;
     end
 
-    // Quiet: every earlier operation of its queue has completed
-    if (op.cmd.opcode == OP_QUIET) begin
+    // Quiet: every earlier operation of its queue has completed, except a triggered one that
+    // may still wait in its counter's list
+    if (op.cmd.opcode == OP_QUIET && status == ST_OK) begin
       foreach (ops[other]) begin
         if (ops[other].engine == op.engine && ops[other].queue == op.queue &&
-            ops[other].serial < op.serial && !ops[other].silent) begin
+            ops[other].serial < op.serial && !ops[other].silent &&
+            !ops[other].cmd.flags.triggered) begin
           tb_error($sformatf("%s: quiet completed before %s", op.describe(), ops[other].describe()
                    ));
         end
@@ -703,6 +712,22 @@ class tb_model;
         atomic_words[{8'(op.target), op.atomic_addr}].remove(op);
       end
     end
+  endfunction
+
+  // A queue was disabled: what is still buffered may be cancelled, and either way its effects
+  // can no longer be told
+  function automatic void queue_disabled(int unsigned engine, int unsigned queue);
+    foreach (ops[key]) begin
+      if (ops[key].engine == engine && ops[key].queue == queue) begin
+        forget_effects(ops[key]);
+        ops[key].allow(ST_CANCELLED);
+      end
+    end
+  endfunction
+
+  // Drop an open operation whose completion can no longer be seen
+  function automatic void retire(tb_op op);
+    ops.delete(key_of(op.engine, op.queue, op.ring_index));
   endfunction
 
   // Open operations that the test must still see complete
@@ -889,6 +914,11 @@ class tb_model;
     addr_t addr = op.cmd.remote_addr;
     addr_t count = (op.cmd.opcode == OP_ATOMIC) ? (op.cmd.atomic_op.wide ? 8 : 4) : op.cmd.length;
     if (op.target < 0) return 1'b0;
+
+    // Writes to a word that several atomics share cannot be told apart
+    if (op.cmd.opcode == OP_ATOMIC && atomic_posts[{8'(op.target), addr & ~addr_t'(7)}] > 1) begin
+      return 1'b0;
+    end
     return host_memory[op.target].landing_span(addr, count, first, last);
   endfunction
 
@@ -922,6 +952,12 @@ class tb_model;
                  entry.initial_value,
                  final_value
                  ));
+        foreach (entry.log[k]) begin
+          $display("  %s %s operand 0x%0h compare 0x%0h fetched %s0x%0h", entry.log[k].describe(),
+                   entry.log[k].cmd.atomic_op.op.name(), entry.log[k].cmd.payload[63:0],
+                   entry.log[k].cmd.payload[127:64], entry.log[k].fetched_known ? "" : "(unknown) ",
+                   entry.log[k].fetched);
+        end
       end else begin
         tb_info($sformatf(
                 "atomics: node%0d word 0x%0h: %0d operations fit one serial order",
@@ -935,10 +971,11 @@ class tb_model;
     end
   endfunction
 
-  // Depth-first search for an order, with an explicit stack. An operation that fits the current
-  // value and leaves it unchanged (a failed compare-swap, say) can always be placed at once, so
-  // it is taken without trying the others. This keeps racing compare-swaps from blowing up the
-  // search.
+  // Depth-first search for an order, with an explicit stack. An operation whose fetched value is
+  // the current value and which leaves it unchanged (a failed compare-swap, say) changes nothing
+  // wherever it fits, so it is placed at once without trying the others. This keeps racing
+  // compare-swaps from blowing up the search. An operation without a fetched value may be needed
+  // later to change the word, so it never takes this shortcut.
   function automatic bit serial_order(longint unsigned initial_value, tb_op log[$],
                                       longint unsigned final_value, int unsigned width);
     localparam int unsigned StepLimit = 200000;
@@ -970,7 +1007,7 @@ class tb_model;
       if (choice[depth] < 0) begin
         forced[depth] = 1'b0;
         for (int k = 0; k < int'(count); k++) begin
-          if (!used[k] && (!log[k].fetched_known || log[k].fetched == value[depth]) && apply_atomic(
+          if (!used[k] && log[k].fetched_known && log[k].fetched == value[depth] && apply_atomic(
                   log[k].cmd, value[depth], width
               ) == value[depth]) begin
             next = k;

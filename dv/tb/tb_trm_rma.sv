@@ -385,9 +385,11 @@ module tb_trm_rma;
     end
   endfunction
 
+  `include "tb_mixed_test.svh"
+
   // Test
   initial begin
-    tb_corner_test test;
+    tb_mixed_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start
