@@ -502,7 +502,7 @@ class tb_mixed_test extends tb_corner_test;
     disabled_events_before = count_disabled_events(DisableEngine, DisableQueue);
     tb_info($sformatf("mixed: disabling node%0d queue %0d with %0d operations open",
                       node_of(DisableEngine), DisableQueue, open_ops.size()));
-    model.queue_disabled(DisableEngine, DisableQueue);
+    model.allow_cancelled(DisableEngine, DisableQueue);
     software.write_reg(software.queue_reg(DisableQueue, QRegControl), 32'd0);
     software.queue_enabled[DisableQueue] = 1'b0;
 
@@ -564,7 +564,7 @@ class tb_mixed_test extends tb_corner_test;
 
   function automatic int unsigned count_disabled_events(int unsigned engine, int unsigned queue);
     int unsigned count = 0;
-    foreach (model.other_events[engine][k]) begin
+    for (int k = 0; k < model.other_events[engine].size(); k++) begin
       if (model.other_events[engine][k].event_type == EV_QUEUE_DISABLED &&
           model.other_events[engine][k].queue == queue) begin
         count++;
@@ -639,7 +639,7 @@ class tb_mixed_test extends tb_corner_test;
       longint sent;
       if (op.optional || op.engine == FailedEngine || op.cmd.opcode == OP_ATOMIC) continue;
       if (op.completed && op.status != ST_OK) continue;
-      foreach (rung_value[op.engine][index][r]) begin
+      for (int r = 0; r < rung_value[op.engine][index].size(); r++) begin
         if (rung_value[op.engine][index][r] >= threshold) begin
           if (rung_cycle[op.engine][index][r] > earliest) earliest = rung_cycle[op.engine][index][r];
           break;

@@ -716,7 +716,7 @@ class tb_model;
 
   // A queue was disabled: what is still buffered may be cancelled, and either way its effects
   // can no longer be told
-  function automatic void queue_disabled(int unsigned engine, int unsigned queue);
+  function automatic void allow_cancelled(int unsigned engine, int unsigned queue);
     foreach (ops[key]) begin
       if (ops[key].engine == engine && ops[key].queue == queue) begin
         forget_effects(ops[key]);
