@@ -928,9 +928,28 @@ class tb_model;
       tb_atomic_word entry = atomic_words[key];
       longint unsigned final_value = host_memory[entry.target].read_word(entry.word, entry.width);
       bit open_ops = 1'b0;
+      tb_op done_ops[$];
+      tb_op maybe_ops[$];
+      bit fits = 1'b0;
+
+      // An operation that was lost with its engine, or cut off from the fabric, may or may not
+      // have reached the word
       foreach (entry.log[k]) begin
-        if (!entry.log[k].completed) open_ops = 1'b1;
+        tb_op op = entry.log[k];
+        if (op.completed) done_ops.push_back(op);
+        else if (op.optional || !ops.exists(key_of(op.engine, op.queue, op.ring_index)) ||
+                 ops[key_of(op.engine, op.queue, op.ring_index)] != op) begin
+          maybe_ops.push_back(op);
+        end else open_ops = 1'b1;
       end
+      if (!open_ops && maybe_ops.size() <= 4) begin
+        for (int unsigned subset = 0; subset < (1 << maybe_ops.size()) && !fits; subset++) begin
+          tb_op tried[$] = done_ops;
+          foreach (maybe_ops[k]) if (subset[k]) tried.push_back(maybe_ops[k]);
+          fits = serial_order(entry.initial_value, tried, final_value, entry.width);
+        end
+      end
+      if (maybe_ops.size() > 4) open_ops = 1'b1;
       if (open_ops) begin
         tb_info($sformatf(
                 "atomics: node%0d word 0x%0h still has open operations, not checked",
@@ -941,7 +960,7 @@ class tb_model;
                 ));
         continue;
       end
-      if (!serial_order(entry.initial_value, entry.log, final_value, entry.width)) begin
+      if (!fits) begin
         tb_error($sformatf(
                  "atomics: node%0d word 0x%0h: %0d operations from 0x%0h to 0x%0h fit no serial order",
                  node_of(
@@ -960,12 +979,13 @@ class tb_model;
         end
       end else begin
         tb_info($sformatf(
-                "atomics: node%0d word 0x%0h: %0d operations fit one serial order",
+                "atomics: node%0d word 0x%0h: %0d operations fit one serial order, %0d of them lost",
                 node_of(
                     entry.target
                 ),
                 entry.word,
-                entry.log.size()
+                entry.log.size(),
+                maybe_ops.size()
                 ));
       end
     end
