@@ -762,7 +762,7 @@ class tb_mixed_test extends tb_corner_test;
     while (model.next_serial < total / 4 && drivers_running != 0) wait_cycles(20);
     fail_destination();
     while (model.next_serial < total / 2 && drivers_running != 0) wait_cycles(20);
-    disable_queue();
+    if (!$test$plusargs("mixed_skip_disable")) disable_queue();
     while (model.next_serial < 3 * total / 4 && drivers_running != 0) wait_cycles(20);
     reset_one_engine();
     while (drivers_running != 0) wait_cycles(20);
