@@ -54,7 +54,7 @@ else \
 fi
 endef
 
-.PHONY: all lint test test-verilator elab model check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
+.PHONY: all lint test test-verilator soak elab model check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
 
 all: lint test elab
 
@@ -75,6 +75,18 @@ test:
 
 test-verilator:
 	$(RUN_TESTS_VERILATOR) --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/vtest --jobs $(JOBS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS)
+
+# Run the mixed random test on many seeds, outside CI
+SEEDS := 20
+FIRST_SEED := 1000
+SOAK_OPS := 200
+SOAK_ARGS :=
+soak:
+	@mkdir -p $(BUILD)/soak
+	@for seed in $$(seq $(FIRST_SEED) $$(($(FIRST_SEED) + $(SEEDS) - 1))); do \
+	  echo "mixed_random_seed$$seed tb_trm_rma dv/tb/tb.f $$seed +define+TRM_SMALL +test=mixed_random +mixed_ops=$(SOAK_OPS) +wall_seconds=1200 $(SOAK_ARGS)"; \
+	done >$(BUILD)/soak/soak.list
+	$(RUN_TESTS) --list $(BUILD)/soak/soak.list --known-issues $(KNOWN_ISSUES) --out $(BUILD)/soak --jobs $(JOBS)
 
 # Check the synthesizable design of every configuration
 elab:
@@ -102,4 +114,4 @@ model:
 endif
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/syn
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/soak $(BUILD)/syn
