@@ -57,8 +57,9 @@ known issues until it exists.
      - Releases enter the issue pipeline through their own input and wait for
        fences without holding their queue. Posts go to the counter unit on
        credit.
-     - not yet covered (top-level test with many releases to one queue whose
-       next command is a post with a passed threshold)
+     - ``release_backlog`` (52 posts released at once into one queue whose
+       next command is a post with a passed threshold, with counter commands
+       behind them)
    * - R5
      - The held last segment of a put-with-signal has its source data read
        ahead, blocks the in-order put-data region for a round trip, and is

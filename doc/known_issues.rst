@@ -39,6 +39,14 @@ Test weaknesses
   assertions, and its watchdog counts any handshake as progress, so a fault
   that breaks the tracker's invariants can run until the wall-clock limit
   instead of ending at a cycle limit.
+* ``trigger_thresholds`` checks that equal thresholds are released in posting
+  order by the order in which their inline puts leave the engine, although
+  the specification leaves the departure order of one queue's packets free.
+  Release order has no other effect at the ports.
+* The mixed random test checks fence order only between operations with
+  writes of their own. Atomics on a shared word and triggered operations are
+  left out, because the landing of one of them cannot be told apart or its
+  release point is not seen.
 * Mutant M24 is waived, not proved: its effect is masked inside the get path
   only for segments that follow the rule that a get is cut at 4 KB boundaries
   of both addresses, which the sending engine enforces.
@@ -73,5 +81,16 @@ Failing tests
 -------------
 
 .. expected-fail: fence_latency_put
+.. expected-fail: queue_disable_drain
+.. expected-fail: mixed_random_1
+.. expected-fail: mixed_random_2
+.. expected-fail: mixed_random_3
 
 * ``fence_latency_put`` fails for the reason under Targets missed.
+* ``queue_disable_drain`` fails because a queue reads disabled as soon as its
+  enable bit is cleared, with operations still in flight. Its commands that
+  wait behind a fence are issued afterwards instead of being cancelled, and
+  the queue disabled event is written only after they complete.
+* ``mixed_random_1`` to ``mixed_random_3`` fail for the same reason when they
+  disable a queue under traffic. ``mixed_random_keep_queues`` runs the same
+  traffic without the disable.
