@@ -597,8 +597,9 @@ class tb_directed_test extends tb_mixed_test;
     int unsigned waited = 0;
     int unsigned failed_count = 0;
     longint unsigned failed_cycle;
-    // Slow target writes hold the puts and atomics, slow local writes hold the landed gets
-    host_memory[Failed].add_slow(TargetArea, TargetLength, 0, 0, 2500, 3500);
+    // Slow target writes hold the puts with signal, and slow local writes hold the get data and
+    // fetched values that have come back
+    host_memory[Failed].add_slow(TargetArea, AtomicArea - TargetArea, 0, 0, 2500, 3500);
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (engine != Failed) host_memory[engine].add_slow(LocalArea, TargetLength, 0, 0, 2500, 3500);
     end
@@ -625,13 +626,15 @@ class tb_directed_test extends tb_mixed_test;
       if (!sent) tb_error($sformatf("%s: never sent", outstanding[k].describe()));
     end
 
-    // Let the get data arrive, so that its local writes are in flight at the failure
+    // Let the get data and atomic responses arrive, so that their local writes are in flight at
+    // the failure
     foreach (outstanding[k]) begin
       int unsigned get_wait = 0;
-      if (outstanding[k].cmd.opcode != OP_GET) continue;
+      if (!(outstanding[k].cmd.opcode inside {OP_GET, OP_ATOMIC})) continue;
       while (monitor.last_response(node_of(outstanding[k].engine), node_of(Failed),
-                                   outstanding[k].cmd.remote_addr, outstanding[k].cmd.length) < 0
-             && get_wait < 5000) begin
+                                   outstanding[k].cmd.remote_addr,
+                                   (outstanding[k].cmd.opcode == OP_ATOMIC) ? 1 :
+                                   outstanding[k].cmd.length) < 0 && get_wait < 5000) begin
         wait_cycles(10);
         get_wait += 10;
       end
