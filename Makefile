@@ -86,7 +86,7 @@ soak:
 	@for seed in $$(seq $(FIRST_SEED) $$(($(FIRST_SEED) + $(SEEDS) - 1))); do \
 	  echo "mixed_random_seed$$seed tb_trm_rma dv/tb/tb.f $$seed +define+TRM_SMALL +test=mixed_random +mixed_ops=$(SOAK_OPS) +wall_seconds=1200 $(SOAK_ARGS)"; \
 	done >$(BUILD)/soak/soak.list
-	$(RUN_TESTS) --list $(BUILD)/soak/soak.list --known-issues $(KNOWN_ISSUES) --out $(BUILD)/soak --jobs $(JOBS)
+	$(RUN_TESTS) --list $(BUILD)/soak/soak.list --known-issues /dev/null --out $(BUILD)/soak --jobs $(JOBS)
 
 # Check the synthesizable design of every configuration
 elab:
