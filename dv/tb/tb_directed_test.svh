@@ -363,6 +363,7 @@ class tb_directed_test extends tb_mixed_test;
     previous = -1;
     for (int unsigned k = 6; k < 9; k++) begin
       longint sent = request_cycle(crossing[k]);
+      tb_info($sformatf("post %0d at threshold 107 left in cycle %0d", k - 5, sent));
       if (sent <= previous) begin
         tb_error($sformatf("%s: equal threshold left in cycle %0d, not after the one posted before it in %0d",
                            crossing[k].describe(), sent, previous));

@@ -714,6 +714,23 @@ class tb_mixed_test extends tb_corner_test;
                       node_of(engine), overflow_events[engine], dropped));
   endtask
 
+  // Count the completions seen, by command and status
+  function automatic void report_mix();
+    int unsigned counts[string];
+    foreach (model.history[k]) begin
+      tb_op op = model.history[k];
+      string name = op.cmd.flags.triggered ? {"triggered ", op.cmd.opcode.name()} :
+          op.cmd.opcode.name();
+      if (op.cmd.opcode == OP_ATOMIC) begin
+        name = {name, " ", op.cmd.atomic_op.op.name(), op.cmd.atomic_op.wide ? "/64" : "/32",
+                op.cmd.atomic_op.fetch ? " fetch" : ""};
+      end
+      name = {name, " ", op.completed ? op.status.name() : "open"};
+      counts[name] = counts.exists(name) ? counts[name] + 1 : 1;
+    end
+    foreach (counts[name]) tb_info($sformatf("mix: %0d %s", counts[name], name));
+  endfunction
+
   // Wait for every completion, and list what is still open when completions stop
   task automatic wait_mixed_done();
     int unsigned last_completions = model.completions;
@@ -786,6 +803,7 @@ class tb_mixed_test extends tb_corner_test;
     foreach (model.atomic_words[key]) begin
       if (model.atomic_words[key].target == FailedEngine) model.atomic_words.delete(key);
     end
+    report_mix();
     tb_info($sformatf("mixed: %0d commands posted in %0d cycles", model.next_serial,
                       cycle - started));
   endtask
