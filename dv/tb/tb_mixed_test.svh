@@ -392,7 +392,7 @@ class tb_mixed_test extends tb_corner_test;
       cmd = command(OP_FENCE, 0, queue % TestEventQueues, -1, chance(50));
     end else if (pick < 80) begin
       cmd = command(OP_QUIET, 0, queue % TestEventQueues, -1, chance(70));
-    end else if (pick < 92) begin
+    end else if (pick < 90) begin
       // Triggered put, short inline put, get or atomic
       if (queue == DisableQueue || stored_posts[engine] >= MaxStoredPosts) begin
         cmd = command(OP_NOP, 0, queue % TestEventQueues, counter, 1'b1);
@@ -725,7 +725,12 @@ class tb_mixed_test extends tb_corner_test;
         name = {name, " ", op.cmd.atomic_op.op.name(), op.cmd.atomic_op.wide ? "/64" : "/32",
                 op.cmd.atomic_op.fetch ? " fetch" : ""};
       end
-      name = {name, " ", op.completed ? op.status.name() : "open"};
+      if (op.completed) name = {name, " ", op.status.name()};
+      else if (op.optional || !model.ops.exists(model.key_of(op.engine, op.queue, op.ring_index)) ||
+               model.ops[model.key_of(op.engine, op.queue, op.ring_index)] != op)
+        name = {name, " not seen (engine lost or ring unread)"};
+      else if (op.silent) name = {name, " silent, checked at the end"};
+      else name = {name, " open"};
       counts[name] = counts.exists(name) ? counts[name] + 1 : 1;
     end
     foreach (counts[name]) tb_info($sformatf("mix: %0d %s", counts[name], name));
