@@ -42,8 +42,9 @@ class tb_directed_test extends tb_mixed_test;
   task automatic wait_request(tb_op op, int unsigned limit, output bit sent);
     int unsigned waited = 0;
     addr_t count = (op.cmd.opcode == OP_ATOMIC) ? 1 : op.cmd.length;
-    while (monitor.first_request(node_of(op.engine), op.cmd.dest, op.cmd.remote_addr, count) < 0 &&
-           waited < limit) begin
+    while (monitor.first_request(
+        node_of(op.engine), op.cmd.dest, op.cmd.remote_addr, count
+    ) < 0 && waited < limit) begin
       wait_cycles(10);
       waited += 10;
     end
@@ -84,8 +85,9 @@ class tb_directed_test extends tb_mixed_test;
     if (!op.completed) begin
       tb_error($sformatf("%s: not completed, expected %s", op.describe(), status.name()));
     end else if (op.status != status) begin
-      tb_error($sformatf("%s: completed with %s, expected %s", op.describe(), op.status.name(),
-                         status.name()));
+      tb_error($sformatf(
+               "%s: completed with %s, expected %s", op.describe(), op.status.name(), status.name()
+               ));
     end
   endfunction
 
@@ -230,30 +232,36 @@ class tb_directed_test extends tb_mixed_test;
         continue;
       end
       if (sent_cycle >= 0 && sent_cycle > longint'(disabled_cycle)) begin
-        tb_error($sformatf("%s: request left in cycle %0d, after the queue was disabled in %0d",
-                           behind[k].describe(), sent_cycle, disabled_cycle));
+        tb_error($sformatf(
+                 "%s: request left in cycle %0d, after the queue was disabled in %0d",
+                 behind[k].describe(),
+                 sent_cycle,
+                 disabled_cycle
+                 ));
       end
       if (behind[k].status != ST_CANCELLED) continue;
       cancelled++;
       if (sent_cycle >= 0) begin
-        tb_error($sformatf("%s: cancelled, but its request left in cycle %0d", behind[k].describe(),
-                           sent_cycle));
+        tb_error(
+            $sformatf(
+            "%s: cancelled, but its request left in cycle %0d", behind[k].describe(), sent_cycle));
       end
       if (behind[k].cmd.opcode inside {OP_PUT, OP_PUT_INLINE}) begin
         byte unsigned data[];
-        host_memory[behind[k].target].read_bytes(behind[k].cmd.remote_addr,
-                                                 behind[k].cmd.length, data);
-        if (data != original_data[k]) tb_error($sformatf("%s: cancelled, but wrote", behind[k].describe()));
+        host_memory[behind[k].target].read_bytes(behind[k].cmd.remote_addr, behind[k].cmd.length,
+                                                 data);
+        if (data != original_data[k])
+          tb_error($sformatf("%s: cancelled, but wrote", behind[k].describe()));
       end
     end
-    tb_info($sformatf("%0d of %0d commands behind the fence were cancelled", cancelled,
-                      behind.size()));
+    tb_info($sformatf(
+            "%0d of %0d commands behind the fence were cancelled", cancelled, behind.size()));
     if (cancelled == 0) tb_error("no command was cancelled, so the buffered case was not reached");
 
     // One disabled event, written after every completion of the queue
     if (count_disabled_events(Initiator, Queue) != 1) begin
-      tb_error($sformatf("%0d queue disabled events, expected 1", count_disabled_events(Initiator,
-                                                                                       Queue)));
+      tb_error($sformatf(
+               "%0d queue disabled events, expected 1", count_disabled_events(Initiator, Queue)));
     end else begin
       trm_event_t entry = trm_event_t'(host_memory[Initiator].read_line(error_ring));
       if (entry.event_type != EV_QUEUE_DISABLED || entry.queue != Queue) begin
@@ -262,13 +270,17 @@ class tb_directed_test extends tb_mixed_test;
     end
     void'(host_memory[Initiator].landing_span(error_ring, LineBytes, first, disabled_landing));
     for (int unsigned slot = 0; slot < 16; slot++) begin
-      if (host_memory[Initiator].landing_span(ops_ring + slot * LineBytes, LineBytes, first, last)
-          && last > completion_landing) begin
+      if (host_memory[Initiator].landing_span(
+              ops_ring + slot * LineBytes, LineBytes, first, last
+          ) && last > completion_landing) begin
         completion_landing = last;
       end
     end
-    tb_info($sformatf("last completion event landed in cycle %0d, disabled event in %0d",
-                      completion_landing, disabled_landing));
+    tb_info($sformatf(
+            "last completion event landed in cycle %0d, disabled event in %0d",
+            completion_landing,
+            disabled_landing
+            ));
     if (completion_landing >= disabled_landing) begin
       tb_error("a completion event of the queue landed after its queue disabled event");
     end
@@ -277,8 +289,10 @@ class tb_directed_test extends tb_mixed_test;
     software.read_reg(software.queue_reg(Queue, QRegProducer), producer_before);
     software.read_reg(software.queue_reg(Queue, QRegConsumer), consumer_before);
     cmd = command(OP_NOP, 0, OpsEventQueue, -1, 1'b1);
-    model.host_store_line(Initiator, RingArea + Queue * AreaStride +
-                          (producer_before[15:0] % (1 << RingLog2)) * LineBytes, line_t'(cmd));
+    model.host_store_line(
+        Initiator,
+        RingArea + Queue * AreaStride + (producer_before[15:0] % (1 << RingLog2)) * LineBytes,
+        line_t'(cmd));
     software.write_reg(software.window_addr(WIN_DOORBELL, Queue * PageBytes),
                        32'(producer_before[15:0] + 16'd1));
     wait_cycles(1500);
@@ -335,8 +349,10 @@ class tb_directed_test extends tb_mixed_test;
     wait_cycles(Quiet);
     foreach (crossing[k]) begin
       if (request_cycle(crossing[k]) >= 0) begin
-        tb_error($sformatf("%s: left before its threshold %0d was reached", crossing[k].describe(),
-                           thresholds[k]));
+        tb_error(
+            $sformatf(
+            "%s: left before its threshold %0d was reached", crossing[k].describe(), thresholds[k]
+            ));
       end
     end
 
@@ -350,12 +366,17 @@ class tb_directed_test extends tb_mixed_test;
     foreach (crossing[k]) begin
       longint sent = request_cycle(crossing[k]);
       if (thresholds[k] > 108 && sent >= 0) begin
-        tb_error($sformatf("%s: threshold %0d left at a count of 108", crossing[k].describe(),
-                           thresholds[k]));
+        tb_error($sformatf(
+                 "%s: threshold %0d left at a count of 108", crossing[k].describe(), thresholds[k]
+                 ));
       end
       if (thresholds[k] <= 108 && sent >= 0 && sent < longint'(rung)) begin
-        tb_error($sformatf("%s: left in cycle %0d, before the add was rung in %0d",
-                           crossing[k].describe(), sent, rung));
+        tb_error($sformatf(
+                 "%s: left in cycle %0d, before the add was rung in %0d",
+                 crossing[k].describe(),
+                 sent,
+                 rung
+                 ));
       end
     end
 
@@ -365,8 +386,12 @@ class tb_directed_test extends tb_mixed_test;
       longint sent = request_cycle(crossing[k]);
       tb_info($sformatf("post %0d at threshold 107 left in cycle %0d", k - 5, sent));
       if (sent <= previous) begin
-        tb_error($sformatf("%s: equal threshold left in cycle %0d, not after the one posted before it in %0d",
-                           crossing[k].describe(), sent, previous));
+        tb_error($sformatf(
+                 "%s: equal threshold left in cycle %0d, not after the one posted before it in %0d",
+                 crossing[k].describe(),
+                 sent,
+                 previous
+                 ));
       end
       previous = sent;
     end
@@ -480,8 +505,8 @@ class tb_directed_test extends tb_mixed_test;
           tb_op evict[$];
           for (int unsigned k = 0; k < 3 * CacheLines; k++) begin
             tb_op op;
-            atomic(3, k % 3, Target, atomic_word(Target, {$urandom, $urandom}), AOP_ADD, 1'b1,
-                   1'b0, 1, 0, op, 12);
+            atomic(3, k % 3, Target, atomic_word(Target, {$urandom, $urandom}), AOP_ADD, 1'b1, 1'b0,
+                   1, 0, op, 12);
             evict.push_back(op);
           end
           for (int unsigned queue = 0; queue < 3; queue++) sw[3].ring(queue);
@@ -493,7 +518,8 @@ class tb_directed_test extends tb_mixed_test;
           list.push_back(ops[g][step]);
         end
         sw[step].ring(step);
-        wait_ops(list, $sformatf("step %0d of operations %0d to %0d", step, base, base + Group - 1));
+        wait_ops(list, $sformatf("step %0d of operations %0d to %0d", step, base, base + Group - 1
+                 ));
 
         // Value and fetched value exact, written through before the completion
         for (int unsigned g = 0; g < Group; g++) begin
@@ -502,12 +528,22 @@ class tb_directed_test extends tb_mixed_test;
           longint unsigned stored = host_memory[Target].read_word(words[g], width);
           expect_status(op, ST_OK);
           if (stored != values[g][step+1]) begin
-            tb_error($sformatf("%s %s: word holds 0x%0h, expected 0x%0h", op.describe(),
-                               op.cmd.atomic_op.op.name(), stored, values[g][step+1]));
+            tb_error($sformatf(
+                     "%s %s: word holds 0x%0h, expected 0x%0h",
+                     op.describe(),
+                     op.cmd.atomic_op.op.name(),
+                     stored,
+                     values[g][step+1]
+                     ));
           end
           if (op.cmd.atomic_op.fetch && op.fetched != values[g][step]) begin
-            tb_error($sformatf("%s %s: fetched 0x%0h, expected 0x%0h", op.describe(),
-                               op.cmd.atomic_op.op.name(), op.fetched, values[g][step]));
+            tb_error($sformatf(
+                     "%s %s: fetched 0x%0h, expected 0x%0h",
+                     op.describe(),
+                     op.cmd.atomic_op.op.name(),
+                     op.fetched,
+                     values[g][step]
+                     ));
           end
           if (step > 0) begin
             bit reread = 1'b0;
@@ -521,8 +557,9 @@ class tb_directed_test extends tb_mixed_test;
         end
       end
     end
-    tb_info($sformatf("%0d second operations hit the cache, %0d third ones refilled their line",
-                      hits, refills));
+    tb_info($sformatf(
+            "%0d second operations hit the cache, %0d third ones refilled their line", hits, refills
+            ));
     if (hits == 0) tb_error("no operation hit the atomic cache");
     if (refills == 0) tb_error("no line was refilled after eviction");
   endtask
@@ -562,11 +599,13 @@ class tb_directed_test extends tb_mixed_test;
       // One beat inside the second segment of a long get
       cmd = prepare_get(Initiator, 3, Target, 9000, 4 + side, 1'b0);
       if (side == 0) begin
-        host_memory[Target].add_error((cmd.remote_addr + second_segment_offset(cmd, 900)) &
-                                      ~addr_t'(LineBytes - 1), LineBytes, AxiDecErr, 1'b1, 1'b0);
+        host_memory[Target].add_error((cmd.remote_addr + second_segment_offset(cmd, 900
+                                      )) & ~addr_t'(LineBytes - 1), LineBytes, AxiDecErr, 1'b1,
+                                      1'b0);
       end else begin
-        host_memory[Initiator].add_error((cmd.local_addr + second_segment_offset(cmd, 900)) &
-                                         ~addr_t'(LineBytes - 1), LineBytes, AxiSlvErr, 1'b0, 1'b1);
+        host_memory[Initiator].add_error((cmd.local_addr + second_segment_offset(cmd, 900
+                                         )) & ~addr_t'(LineBytes - 1), LineBytes, AxiSlvErr, 1'b0,
+                                         1'b1);
       end
       sw[Initiator].post(3, cmd, op);
       failing.push_back(op);
@@ -607,9 +646,22 @@ class tb_directed_test extends tb_mixed_test;
     invalidate_atomic_cache(Failed);
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (engine == Failed) continue;
-      cmd = prepare_put_signal(engine, Queue, Failed, random_range(4500, 9000), engine % 2,
-                               atomic_word(Failed, {$urandom, $urandom}), {$urandom, $urandom},
-                               13);
+      cmd = prepare_put_signal(
+          engine,
+          Queue,
+          Failed,
+          random_range(
+              4500, 9000
+          ),
+          engine % 2,
+          atomic_word(
+              Failed, {$urandom, $urandom}
+          ),
+          {
+            $urandom, $urandom
+          },
+          13
+      );
       sw[engine].post(Queue, cmd, op);
       outstanding.push_back(op);
       get(engine, Queue, Failed, random_range(3000, 9000), op, 13);
@@ -632,10 +684,16 @@ class tb_directed_test extends tb_mixed_test;
     foreach (outstanding[k]) begin
       int unsigned get_wait = 0;
       if (!(outstanding[k].cmd.opcode inside {OP_GET, OP_ATOMIC})) continue;
-      while (monitor.last_response(node_of(outstanding[k].engine), node_of(Failed),
-                                   outstanding[k].cmd.remote_addr,
-                                   (outstanding[k].cmd.opcode == OP_ATOMIC) ? 1 :
-                                   outstanding[k].cmd.length) < 0 && get_wait < 5000) begin
+      while (monitor.last_response(
+          node_of(
+              outstanding[k].engine
+          ),
+          node_of(
+              Failed
+          ),
+          outstanding[k].cmd.remote_addr,
+          (outstanding[k].cmd.opcode == OP_ATOMIC) ? 1 : outstanding[k].cmd.length
+      ) < 0 && get_wait < 5000) begin
         wait_cycles(10);
         get_wait += 10;
       end
@@ -679,17 +737,29 @@ class tb_directed_test extends tb_mixed_test;
 
       // No local write of a completed operation lands after its completion
       if (failed_op.cmd.opcode inside {OP_GET, OP_ATOMIC} && host_memory[failed_op.engine].landing_span(
-              failed_op.cmd.local_addr, count, first, last) && last > failed_op.completed_cycle) begin
-        tb_error($sformatf("%s: a local write landed in cycle %0d, after its completion in %0d",
-                           failed_op.describe(), last, failed_op.completed_cycle));
+              failed_op.cmd.local_addr, count, first, last
+          ) && last > failed_op.completed_cycle) begin
+        tb_error($sformatf(
+                 "%s: a local write landed in cycle %0d, after its completion in %0d",
+                 failed_op.describe(),
+                 last,
+                 failed_op.completed_cycle
+                 ));
       end
     end
     foreach (after[k]) expect_status(after[k], ST_OK);
     for (int engine = 0; engine < NumEngines; engine++) begin
       if (engine == Failed) continue;
       if (last_request(node_of(engine), node_of(Failed)) > longint'(failed_cycle + 2000)) begin
-        tb_error($sformatf("node%0d sent a request to node%0d long after the failure",
-                           node_of(engine), node_of(Failed)));
+        tb_error($sformatf(
+                 "node%0d sent a request to node%0d long after the failure",
+                 node_of(
+                     engine
+                 ),
+                 node_of(
+                     Failed
+                 )
+                 ));
       end
     end
     tb_info($sformatf("%0d outstanding operations failed with DEST_FAILED", failed_count));
@@ -773,15 +843,25 @@ class tb_directed_test extends tb_mixed_test;
     end while ({high, low} != 77 && cycle < rung + 100000);
     settled = cycle;
     if ({high, low} != 77) begin
-      tb_error($sformatf("counter %0d holds %0d, the counter commands behind the releases never landed",
-                         Other, {high, low}));
+      tb_error($sformatf(
+               "counter %0d holds %0d, the counter commands behind the releases never landed",
+               Other,
+               {
+                 high, low
+               }
+               ));
     end
-    tb_info($sformatf("counter commands behind %0d releases landed within %0d cycles", Posts,
-                      settled - rung));
+    tb_info($sformatf(
+            "counter commands behind %0d releases landed within %0d cycles", Posts, settled - rung
+            ));
     wait_ops(backlog, "the released backlog");
     wait_ops(passed, "the passed posts and the work behind them");
-    tb_info($sformatf("%0d releases and %0d passed posts completed %0d cycles after the add",
-                      backlog.size(), passed.size(), cycle - rung));
+    tb_info($sformatf(
+            "%0d releases and %0d passed posts completed %0d cycles after the add",
+            backlog.size(),
+            passed.size(),
+            cycle - rung
+            ));
     wait_done("release backlog");
   endtask
 
@@ -849,8 +929,13 @@ class tb_directed_test extends tb_mixed_test;
         @(negedge ctrl.clk_i);
         request.source_session += 1000;
         if (fabric_offers(Victim) != 2'b11 || software.vif.awvalid !== 1'b1) begin
-          tb_error($sformatf("not every input is offered in the first cycle (fabric %b, awvalid %b)",
-                             fabric_offers(Victim), software.vif.awvalid));
+          tb_error($sformatf(
+                   "not every input is offered in the first cycle (fabric %b, awvalid %b)",
+                   fabric_offers(
+                       Victim
+                   ),
+                   software.vif.awvalid
+                   ));
         end
       end
     join_none
@@ -860,14 +945,16 @@ class tb_directed_test extends tb_mixed_test;
     if (resp != AxiOkay) tb_error($sformatf("first register write got response %0d", resp));
     software.axil_read(software.window_addr(WIN_GLOBAL, RegIdleLimit), value, resp, 1'b1);
     if (resp != AxiOkay || value != 40) begin
-      tb_error($sformatf("IDLE_LIMIT reads 0x%0h with response %0d after the first write", value,
-                         resp));
+      tb_error($sformatf(
+               "IDLE_LIMIT reads 0x%0h with response %0d after the first write", value, resp));
     end
 
     // The notice is taken and the request answered
-    while ((fail_notices_accepted[Victim] == accepted_before ||
-            !delivered(node_of(Sender), node_of(Victim), hdr.remote_addr) ||
-            monitor.open_requests.exists(key)) && waited < Limit) begin
+    while ((fail_notices_accepted[Victim] == accepted_before || !delivered(
+        node_of(Sender), node_of(Victim), hdr.remote_addr
+    ) || monitor.open_requests.exists(
+        key
+    )) && waited < Limit) begin
       wait_cycles(1);
       waited++;
     end
@@ -881,8 +968,8 @@ class tb_directed_test extends tb_mixed_test;
     end
     tb_info($sformatf("notice taken and request answered within %0d cycles", waited));
     software.read_fail_bit(node_of(Named), failed);
-    if (!failed) tb_error($sformatf("FAIL_MAP does not mark node%0d after the notice", node_of(Named)
-                          ));
+    if (!failed)
+      tb_error($sformatf("FAIL_MAP does not mark node%0d after the notice", node_of(Named)));
 
     // The engine works normally afterwards
     bring_up(Victim);
@@ -890,7 +977,9 @@ class tb_directed_test extends tb_mixed_test;
     for (int engine = 0; engine < NumEngines; engine++) begin
       waited = 0;
       if (engine == Victim) continue;
-      while (pending_fail_notices(engine) != 0 && waited < 5000) begin
+      while (pending_fail_notices(
+          engine
+      ) != 0 && waited < 5000) begin
         wait_cycles(10);
         waited += 10;
       end

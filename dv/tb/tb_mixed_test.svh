@@ -94,13 +94,15 @@ class tb_mixed_test extends tb_corner_test;
     int unsigned wrong = 0;
     string text;
     trm_cmd_t cmd = '0;
-    cmd.atomic_op.op = AOP_FADD;
+    cmd.atomic_op.op   = AOP_FADD;
     cmd.atomic_op.wide = wide;
     if (file == 0) begin
       tb_error($sformatf("cannot open the vector file %s", path));
       return;
     end
-    while ($fgets(text, file)) begin
+    while ($fgets(
+        text, file
+    )) begin
       longint unsigned old_value;
       longint unsigned operand;
       longint unsigned expected;
@@ -114,8 +116,14 @@ class tb_mixed_test extends tb_corner_test;
       result = model.apply_atomic(cmd, old_value, wide ? 8 : 4);
       if (result != expected) begin
         if (wrong < 5) begin
-          tb_error($sformatf("model %s add of 0x%0h and 0x%0h gives 0x%0h, softfloat 0x%0h",
-                             wide ? "FP64" : "FP32", old_value, operand, result, expected));
+          tb_error($sformatf(
+                   "model %s add of 0x%0h and 0x%0h gives 0x%0h, softfloat 0x%0h",
+                   wide ? "FP64" : "FP32",
+                   old_value,
+                   operand,
+                   result,
+                   expected
+                   ));
         end
         wrong++;
       end
@@ -143,14 +151,27 @@ class tb_mixed_test extends tb_corner_test;
     knobs.fabric_valid_percent = random_range(40, 100);
     knobs.fabric_delay_min = random_range(1, 20);
     knobs.fabric_delay_max = knobs.fabric_delay_min + random_range(10, 300);
-    tb_info($sformatf({"knobs: host ready %0d/%0d/%0d%%, responses %0d/%0d%%, reads %0d-%0d, ",
-                       "writes %0d-%0d, interleave %0d%%, fabric ready %0d%% valid %0d%% ",
-                       "delay %0d-%0d"}, knobs.aw_ready_percent, knobs.w_ready_percent,
-                      knobs.ar_ready_percent, knobs.b_valid_percent, knobs.r_valid_percent,
-                      knobs.read_latency_min, knobs.read_latency_max, knobs.write_latency_min,
-                      knobs.write_latency_max, knobs.read_interleave_percent,
-                      knobs.fabric_ready_percent, knobs.fabric_valid_percent,
-                      knobs.fabric_delay_min, knobs.fabric_delay_max));
+    tb_info($sformatf(
+            {
+              "knobs: host ready %0d/%0d/%0d%%, responses %0d/%0d%%, reads %0d-%0d, ",
+              "writes %0d-%0d, interleave %0d%%, fabric ready %0d%% valid %0d%% ",
+              "delay %0d-%0d"
+            },
+            knobs.aw_ready_percent,
+            knobs.w_ready_percent,
+            knobs.ar_ready_percent,
+            knobs.b_valid_percent,
+            knobs.r_valid_percent,
+            knobs.read_latency_min,
+            knobs.read_latency_max,
+            knobs.write_latency_min,
+            knobs.write_latency_max,
+            knobs.read_interleave_percent,
+            knobs.fabric_ready_percent,
+            knobs.fabric_valid_percent,
+            knobs.fabric_delay_min,
+            knobs.fabric_delay_max
+            ));
   endfunction
 
   // Extra queues, moderated and overflowing event queues, trigger counters
@@ -178,7 +199,7 @@ class tb_mixed_test extends tb_corner_test;
       rung_value[engine][index].push_back(model.success[engine][FirstTriggerCounter+index]);
       highest_threshold[engine][index] = 0;
     end
-    stored_posts[engine] = 0;
+    stored_posts[engine]  = 0;
     posting_queue[engine] = -1;
   endtask
 
@@ -193,8 +214,11 @@ class tb_mixed_test extends tb_corner_test;
     word.free_ops_left = FreeOpsPerWord;
     if (word.floating) begin
       real start = real'($urandom_range(2000, 0)) / 8.0 - 100.0;
-      longint unsigned bits = word.wide ? $realtobits(start) :
-          longint'(fp32_from_fp64($realtobits(start)));
+      longint unsigned bits = word.wide ? $realtobits(
+          start
+      ) : longint'(fp32_from_fp64(
+          $realtobits(start)
+      ));
       word.addr = atomic_word(target, bits);
       if (!word.wide) word.addr += 4 * random_range(0, 1);
     end else begin
@@ -206,7 +230,8 @@ class tb_mixed_test extends tb_corner_test;
 
   function automatic void fill_words(int unsigned target);
     words[target].delete();
-    for (int unsigned k = 0; k < WordsPerTarget; k++) words[target].push_back(new_word(target, k % 6));
+    for (int unsigned k = 0; k < WordsPerTarget; k++)
+    words[target].push_back(new_word(target, k % 6));
     error_word[target] = allocate(AreaAtomic, target, 8, 0);
     model.fill_random(target, error_word[target], 8);
     host_memory[target].add_error(error_word[target], 8, AxiSlvErr, 1'b1, 1'b1);
@@ -217,7 +242,9 @@ class tb_mixed_test extends tb_corner_test;
   function automatic longint unsigned fp_operand(bit wide);
     real value = (real'($urandom_range(20000, 0)) - 10000.0) / 7.0;
     longint unsigned bits = $realtobits(value);
-    case (random_range(0, 19))
+    case (random_range(
+        0, 19
+    ))
       0: bits = 64'h7FF0_0000_0000_0000;
       1: bits = 64'h8000_0000_0000_0000;
       2: bits = 64'h0000_0000_0000_0003;
@@ -234,12 +261,13 @@ class tb_mixed_test extends tb_corner_test;
   function automatic trm_cmd_t prepare_atomic(int unsigned engine, int unsigned queue,
                                               int unsigned target, int counter, bit want_event,
                                               output tb_mixed_word chosen);
-    trm_cmd_t cmd = command(OP_ATOMIC, node_of(target), queue % TestEventQueues, counter,
-                            want_event);
+    trm_cmd_t cmd = command(
+        OP_ATOMIC, node_of(target), queue % TestEventQueues, counter, want_event
+    );
     int unsigned pick;
     bit fetch;
     tb_mixed_word word;
-    chosen = null;
+    chosen   = null;
     cmd.rkey = sw[target].rkey(RegionMain);
     if (error_word_ops[target] < 4 && chance(4)) begin
       error_word_ops[target]++;
@@ -248,8 +276,8 @@ class tb_mixed_test extends tb_corner_test;
       cmd.atomic_op.wide = 1'b1;
       cmd.atomic_op.fetch = chance(50);
     end else begin
-      pick = random_range(0, words[target].size() - 1);
-      word = words[target][pick];
+      pick  = random_range(0, words[target].size() - 1);
+      word  = words[target][pick];
       fetch = chance(75) || word.free_ops_left == 0;
       if (!fetch) word.free_ops_left--;
       word.ops_left--;
@@ -262,15 +290,15 @@ class tb_mixed_test extends tb_corner_test;
       cmd.atomic_op.wide = word.wide;
       cmd.atomic_op.fetch = fetch;
       if (word.floating) begin
-        cmd.atomic_op.op = chance(90) ? AOP_FADD : AOP_SWAP;
+        cmd.atomic_op.op  = chance(90) ? AOP_FADD : AOP_SWAP;
         cmd.payload[63:0] = fp_operand(word.wide);
       end else begin
         cmd.atomic_op.op = trm_aop_e'(random_range(0, 9));
         if (word.small_values) begin
-          cmd.payload[63:0] = random_range(0, 7);
+          cmd.payload[63:0]   = random_range(0, 7);
           cmd.payload[127:64] = random_range(0, 7);
         end else begin
-          cmd.payload[63:0] = {$urandom, $urandom};
+          cmd.payload[63:0]   = {$urandom, $urandom};
           cmd.payload[127:64] = chance(20) ? 64'd0 : {$urandom, $urandom};
         end
       end
@@ -292,8 +320,7 @@ class tb_mixed_test extends tb_corner_test;
   endfunction
 
   // Fault one line in the middle of a buffer
-  function automatic void fault_line(int unsigned engine, addr_t addr, addr_t length,
-                                     bit on_write);
+  function automatic void fault_line(int unsigned engine, addr_t addr, addr_t length, bit on_write);
     addr_t line = (addr + random_range(0, length - 1)) & ~addr_t'(LineBytes - 1);
     host_memory[engine].add_error(line, LineBytes, chance(50) ? AxiSlvErr : AxiDecErr, !on_write,
                                   on_write);
@@ -330,9 +357,9 @@ class tb_mixed_test extends tb_corner_test;
     int unsigned counter = FirstTriggerCounter + index;
     trm_cmd_t cmd = command(set ? OP_CTR_SET : OP_CTR_ADD, 0, 0, -1, 1'b0);
     tb_op op;
-    cmd.counter.index = 11'(counter);
+    cmd.counter.index  = 11'(counter);
     cmd.counter.enable = chance(50);
-    cmd.payload[63:0] = set ? model.success[engine][counter] + amount : amount;
+    cmd.payload[63:0]  = set ? model.success[engine][counter] + amount : amount;
     sw[engine].post(CounterQueue, cmd, op);
     rung_cycle[engine][index].push_back(cycle);
     rung_value[engine][index].push_back(model.success[engine][counter]);
@@ -397,7 +424,9 @@ class tb_mixed_test extends tb_corner_test;
       if (queue == DisableQueue || stored_posts[engine] >= MaxStoredPosts) begin
         cmd = command(OP_NOP, 0, queue % TestEventQueues, counter, 1'b1);
       end else begin
-        case (random_range(0, 3))
+        case (random_range(
+            0, 3
+        ))
           0: cmd = prepare_put(engine, queue, target, random_range(1, 9000), counter, want_event);
           1: begin
             cmd = command(OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter,
@@ -500,8 +529,14 @@ class tb_mixed_test extends tb_corner_test;
       end
     end
     disabled_events_before = count_disabled_events(DisableEngine, DisableQueue);
-    tb_info($sformatf("mixed: disabling node%0d queue %0d with %0d operations open",
-                      node_of(DisableEngine), DisableQueue, open_ops.size()));
+    tb_info($sformatf(
+            "mixed: disabling node%0d queue %0d with %0d operations open",
+            node_of(
+                DisableEngine
+            ),
+            DisableQueue,
+            open_ops.size()
+            ));
     model.allow_cancelled(DisableEngine, DisableQueue);
     software.write_reg(software.queue_reg(DisableQueue, QRegControl), 32'd0);
     software.queue_enabled[DisableQueue] = 1'b0;
@@ -513,8 +548,15 @@ class tb_mixed_test extends tb_corner_test;
       polls++;
     end while ((status[1:0] != QST_DISABLED || status[8]) && polls < 400);
     if (status[1:0] != QST_DISABLED || status[8]) begin
-      tb_error($sformatf("node%0d queue %0d: STATUS 0x%0h after %0d polls, not drained",
-                         node_of(DisableEngine), DisableQueue, status, polls));
+      tb_error($sformatf(
+               "node%0d queue %0d: STATUS 0x%0h after %0d polls, not drained",
+               node_of(
+                   DisableEngine
+               ),
+               DisableQueue,
+               status,
+               polls
+               ));
     end
 
     // A doorbell to the disabled queue is ignored
@@ -530,8 +572,9 @@ class tb_mixed_test extends tb_corner_test;
 
     // Every operation of the queue has completed, with an event unless it succeeded silently
     polls = 0;
-    while (count_disabled_events(DisableEngine, DisableQueue) == disabled_events_before &&
-           polls < 100) begin
+    while (count_disabled_events(
+        DisableEngine, DisableQueue
+    ) == disabled_events_before && polls < 100) begin
       wait_cycles(50);
       polls++;
     end
@@ -547,10 +590,16 @@ class tb_mixed_test extends tb_corner_test;
       else model.complete(open_ops[k], ST_OK);
     end
     if (count_disabled_events(DisableEngine, DisableQueue) != disabled_events_before + 1) begin
-      tb_error($sformatf("node%0d queue %0d: %0d queue disabled events after the drain, expected 1",
-                         node_of(DisableEngine), DisableQueue,
-                         count_disabled_events(DisableEngine, DisableQueue) -
-                             disabled_events_before));
+      tb_error($sformatf(
+               "node%0d queue %0d: %0d queue disabled events after the drain, expected 1",
+               node_of(
+                   DisableEngine
+               ),
+               DisableQueue,
+               count_disabled_events(
+                   DisableEngine, DisableQueue
+               ) - disabled_events_before
+               ));
     end
 
     // Enable it again and let the driver use it
@@ -558,8 +607,8 @@ class tb_mixed_test extends tb_corner_test;
     software.expect_reg(software.queue_reg(DisableQueue, QRegConsumer), 0,
                         "CONSUMER after enabling again");
     queue_paused[DisableEngine][DisableQueue] = 1'b0;
-    tb_info($sformatf("mixed: node%0d queue %0d enabled again", node_of(DisableEngine),
-                      DisableQueue));
+    tb_info($sformatf("mixed: node%0d queue %0d enabled again", node_of(DisableEngine), DisableQueue
+            ));
   endtask
 
   function automatic int unsigned count_disabled_events(int unsigned engine, int unsigned queue);
@@ -577,7 +626,7 @@ class tb_mixed_test extends tb_corner_test;
   task automatic reset_one_engine();
     tb_info($sformatf("mixed: resetting node%0d", node_of(ResetEngine)));
     target_paused[ResetEngine] = 1'b1;
-    stop_driver[ResetEngine] = 1'b1;
+    stop_driver[ResetEngine]   = 1'b1;
     while (driver_active[ResetEngine]) wait_cycles(1);
     for (int engine = 0; engine < NumEngines; engine++) begin
       while (posting_queue[engine] >= 0 && engine != int'(FailedEngine)) wait_cycles(1);
@@ -601,13 +650,22 @@ class tb_mixed_test extends tb_corner_test;
     for (int engine = 0; engine < NumEngines; engine++) begin
       int unsigned waited = 0;
       if (engine == int'(ResetEngine) || engine == int'(FailedEngine)) continue;
-      while (pending_fail_notices(engine) != 0 && waited < 5000) begin
+      while (pending_fail_notices(
+          engine
+      ) != 0 && waited < 5000) begin
         wait_cycles(10);
         waited += 10;
       end
       if (pending_fail_notices(engine) != 0) begin
-        tb_error($sformatf("node%0d did not take the failure notice of the reset node%0d",
-                           node_of(engine), node_of(ResetEngine)));
+        tb_error($sformatf(
+                 "node%0d did not take the failure notice of the reset node%0d",
+                 node_of(
+                     engine
+                 ),
+                 node_of(
+                     ResetEngine
+                 )
+                 ));
       end
       sw[engine].fail_clear(node_of(ResetEngine));
     end
@@ -641,15 +699,27 @@ class tb_mixed_test extends tb_corner_test;
       if (op.completed && op.status != ST_OK) continue;
       for (int r = 0; r < rung_value[op.engine][index].size(); r++) begin
         if (rung_value[op.engine][index][r] >= threshold) begin
-          if (rung_cycle[op.engine][index][r] > earliest) earliest = rung_cycle[op.engine][index][r];
+          if (rung_cycle[op.engine][index][r] > earliest)
+            earliest = rung_cycle[op.engine][index][r];
           break;
         end
       end
-      sent = monitor.first_request(node_of(op.engine), op.cmd.dest, op.cmd.remote_addr,
-                                   (op.cmd.length == 0) ? 1 : op.cmd.length);
+      sent = monitor.first_request(
+          node_of(
+              op.engine
+          ),
+          op.cmd.dest,
+          op.cmd.remote_addr,
+          (op.cmd.length == 0) ? 1 : op.cmd.length
+      );
       if (sent >= 0 && sent < longint'(earliest)) begin
-        tb_error($sformatf("%s: request left in cycle %0d, before its threshold %0d was rung in %0d",
-                           op.describe(), sent, threshold, earliest));
+        tb_error($sformatf(
+                 "%s: request left in cycle %0d, before its threshold %0d was rung in %0d",
+                 op.describe(),
+                 sent,
+                 threshold,
+                 earliest
+                 ));
       end
       checked++;
     end
@@ -664,13 +734,14 @@ class tb_mixed_test extends tb_corner_test;
       if (!op.completed || op.status != ST_CANCELLED) continue;
       cancelled++;
       if (op.cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_GET} &&
-          monitor.requests_within(node_of(op.engine), op.cmd.dest, op.cmd.remote_addr,
-                                  op.cmd.length) != 0) begin
+          monitor.requests_within(
+              node_of(op.engine), op.cmd.dest, op.cmd.remote_addr, op.cmd.length
+          ) != 0) begin
         tb_error($sformatf("%s: completed CANCELLED but sent a request", op.describe()));
       end
     end
-    tb_info($sformatf("queue disable: %0d operations open, %0d cancelled", disabled_ops.size(),
-                      cancelled));
+    tb_info($sformatf(
+            "queue disable: %0d operations open, %0d cancelled", disabled_ops.size(), cancelled));
   endfunction
 
   // Overflow counts and interrupt moderation of every engine that ran to the end
@@ -691,27 +762,56 @@ class tb_mixed_test extends tb_corner_test;
                         "overflow flag of the unread ring");
     pulses = irq_count[engine][OverflowEventQueue] - irq_base[engine][OverflowEventQueue];
     if (pulses != overflow_events[engine] - dropped) begin
-      tb_error($sformatf("node%0d: %0d interrupts for %0d events written with threshold 1",
-                         node_of(engine), pulses, overflow_events[engine] - dropped));
+      tb_error($sformatf(
+               "node%0d: %0d interrupts for %0d events written with threshold 1",
+               node_of(
+                   engine
+               ),
+               pulses,
+               overflow_events[engine] - dropped
+               ));
     end
 
     // Threshold alone pulses once per full count, the holdoff clears every remainder
     software.read_reg(software.event_reg(ThresholdEventQueue, EqRegProducer), produced);
     pulses = irq_count[engine][ThresholdEventQueue] - irq_base[engine][ThresholdEventQueue];
     if (pulses != produced[15:0] / MixedThreshold) begin
-      tb_error($sformatf("node%0d event queue %0d: %0d interrupts for %0d events, threshold %0d",
-                         node_of(engine), ThresholdEventQueue, pulses, produced[15:0],
-                         MixedThreshold));
+      tb_error($sformatf(
+               "node%0d event queue %0d: %0d interrupts for %0d events, threshold %0d",
+               node_of(
+                   engine
+               ),
+               ThresholdEventQueue,
+               pulses,
+               produced[15:0],
+               MixedThreshold
+               ));
     end
     software.read_reg(software.event_reg(HoldoffEventQueue, EqRegProducer), produced);
     pulses = irq_count[engine][HoldoffEventQueue] - irq_base[engine][HoldoffEventQueue];
     if (pulses * HoldoffThreshold < produced[15:0] || pulses > produced[15:0]) begin
-      tb_error($sformatf({"node%0d event queue %0d: %0d interrupts for %0d events, threshold ",
-                          "%0d with holdoff"}, node_of(engine), HoldoffEventQueue, pulses,
-                         produced[15:0], HoldoffThreshold));
+      tb_error($sformatf(
+               {
+                 "node%0d event queue %0d: %0d interrupts for %0d events, threshold ",
+                 "%0d with holdoff"
+               },
+               node_of(
+                   engine
+               ),
+               HoldoffEventQueue,
+               pulses,
+               produced[15:0],
+               HoldoffThreshold
+               ));
     end
-    tb_info($sformatf("node%0d: %0d events to the unread ring, %0d dropped; moderation checked",
-                      node_of(engine), overflow_events[engine], dropped));
+    tb_info($sformatf(
+            "node%0d: %0d events to the unread ring, %0d dropped; moderation checked",
+            node_of(
+                engine
+            ),
+            overflow_events[engine],
+            dropped
+            ));
   endtask
 
   // Count the completions seen, by command and status
@@ -722,12 +822,20 @@ class tb_mixed_test extends tb_corner_test;
       string name = op.cmd.flags.triggered ? {"triggered ", op.cmd.opcode.name()} :
           op.cmd.opcode.name();
       if (op.cmd.opcode == OP_ATOMIC) begin
-        name = {name, " ", op.cmd.atomic_op.op.name(), op.cmd.atomic_op.wide ? "/64" : "/32",
-                op.cmd.atomic_op.fetch ? " fetch" : ""};
+        name = {
+          name,
+          " ",
+          op.cmd.atomic_op.op.name(),
+          op.cmd.atomic_op.wide ? "/64" : "/32",
+          op.cmd.atomic_op.fetch ? " fetch" : ""
+        };
       end
       if (op.completed) name = {name, " ", op.status.name()};
-      else if (op.optional || !model.ops.exists(model.key_of(op.engine, op.queue, op.ring_index)) ||
-               model.ops[model.key_of(op.engine, op.queue, op.ring_index)] != op)
+      else if (op.optional || !model.ops.exists(
+              model.key_of(op.engine, op.queue, op.ring_index)
+          ) || model.ops[model.key_of(
+              op.engine, op.queue, op.ring_index
+          )] != op)
         name = {name, " not seen (engine lost or ring unread)"};
       else if (op.silent) name = {name, " silent, checked at the end"};
       else name = {name, " open"};
@@ -747,8 +855,11 @@ class tb_mixed_test extends tb_corner_test;
         last_completions = model.completions;
         last_change = cycle;
       end else if (cycle - last_change > knobs.watchdog_cycles / 2) begin
-        tb_error($sformatf("no completion for %0d cycles, %0d operations open", cycle - last_change,
-                           model.open_required()));
+        tb_error($sformatf(
+                 "no completion for %0d cycles, %0d operations open",
+                 cycle - last_change,
+                 model.open_required()
+                 ));
         foreach (model.ops[key]) begin
           if (!model.ops[key].optional && !model.ops[key].silent) begin
             $display("  open: %s%s", model.ops[key].describe(),
@@ -771,6 +882,9 @@ class tb_mixed_test extends tb_corner_test;
     check_fp_vectors("dv/tests/cases/atomic_fp/fp64_chain.txt", 1'b1);
     check_fp_vectors("dv/tests/cases/atomic_fp/fp32_chain.txt", 1'b0);
     draw_knobs();
+
+    // Let the final counter check retry for longer than its own limit before the watchdog ends it
+    knobs.watchdog_cycles = 100000;
     for (int engine = 0; engine < NumEngines; engine++) begin
       mixed_setup(engine);
       fill_words(engine);
@@ -809,7 +923,7 @@ class tb_mixed_test extends tb_corner_test;
       if (model.atomic_words[key].target == FailedEngine) model.atomic_words.delete(key);
     end
     report_mix();
-    tb_info($sformatf("mixed: %0d commands posted in %0d cycles", model.next_serial,
-                      cycle - started));
+    tb_info($sformatf("mixed: %0d commands posted in %0d cycles", model.next_serial, cycle - started
+            ));
   endtask
 endclass
