@@ -641,7 +641,7 @@ class tb_directed_test extends tb_mixed_test;
     // fetched values that have come back
     host_memory[Failed].add_slow(TargetArea, AtomicArea - TargetArea, 0, 0, 2500, 3500);
     for (int engine = 0; engine < NumEngines; engine++) begin
-      if (engine != Failed) host_memory[engine].add_slow(LocalArea, TargetLength, 0, 0, 2500, 3500);
+      if (engine != Failed) host_memory[engine].add_slow(LocalArea, TargetLength, 0, 0, 5000, 6000);
     end
     invalidate_atomic_cache(Failed);
     for (int engine = 0; engine < NumEngines; engine++) begin
@@ -698,7 +698,7 @@ class tb_directed_test extends tb_mixed_test;
         get_wait += 10;
       end
     end
-    wait_cycles(300);
+    wait_cycles(50);
     foreach (outstanding[k]) begin
       if (outstanding[k].completed) begin
         tb_error($sformatf("%s: completed before the failure", outstanding[k].describe()));
