@@ -33,6 +33,11 @@ module trm_tracker
     input  logic       work_ready_i,
     output trm_work_t  work_o,
 
+    // puts that ended without work
+    output logic     drop_valid_o,
+    input  logic     drop_ready_i,
+    output trm_tag_t drop_o,
+
     // completions to the ordering unit
     output logic     cpl_valid_o,
     input  logic     cpl_ready_i,
@@ -186,6 +191,9 @@ module trm_tracker
       .failed_valid_o  (failed_valid),
       .failed_ready_i  (failed_ready),
       .failed_o        (failed),
+      .drop_valid_o    (drop_valid_o),
+      .drop_ready_i    (drop_ready_i),
+      .drop_o          (drop_o),
       .pending_o       (issue_pending)
   );
 

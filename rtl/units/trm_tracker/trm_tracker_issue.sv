@@ -42,6 +42,11 @@ module trm_tracker_issue
     input  logic            failed_ready_i,
     output trm_trk_failed_t failed_o,
 
+    // puts that end here, for the initiator's read-ahead
+    output logic     drop_valid_o,
+    input  logic     drop_ready_i,
+    output trm_tag_t drop_o,
+
     output logic pending_o
 );
 
@@ -49,6 +54,7 @@ module trm_tracker_issue
   localparam int unsigned AtomicBytesNarrow = 4;
   localparam int unsigned AtomicBytesWide = 8;
   localparam int unsigned FailedDepth = 2;
+  localparam int unsigned DropDepth = 2;
 
   logic s1_valid_q;
   trm_issue_t s1_q;
@@ -68,14 +74,21 @@ module trm_tracker_issue
   logic [$clog2(FailedDepth+1)-1:0] failed_count;
   trm_trk_failed_t failed_in;
 
+  logic drop_in_ready;
+  logic drop_in_valid;
+  logic drop_out_valid;
+  logic [$clog2(DropDepth+1)-1:0] drop_count;
+
   // Move on only when both possible outlets have room, and let a handed-back
   // segment go first
-  assign s1_go = s1_valid_q && work_in_ready && failed_in_ready && !handback_valid_i;
+  assign s1_go = s1_valid_q && work_in_ready && failed_in_ready && drop_in_ready
+                 && !handback_valid_i;
   assign issue_ready_o = enabled_i && !block_i && (!s1_valid_q || s1_go);
   assign issue_accept = issue_valid_i && issue_ready_o;
   assign lookup_valid_o = issue_accept;
-  assign commit_o = s1_go && !lookup_failed_i;
-  assign s1_fail = s1_go && lookup_failed_i;
+  // An operation handed over with a failed status ends here as well
+  assign commit_o = s1_go && !lookup_failed_i && (s1_q.op.status == ST_OK);
+  assign s1_fail = s1_go && (lookup_failed_i || (s1_q.op.status != ST_OK));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -173,7 +186,7 @@ module trm_tracker_issue
   always_comb begin
     failed_in.cpl.event_type = EV_COMPLETION;
     failed_in.cpl.opcode = s1_q.op.cmd.opcode;
-    failed_in.cpl.status = ST_DEST_FAILED;
+    failed_in.cpl.status = lookup_failed_i ? ST_DEST_FAILED : s1_q.op.status;
     failed_in.cpl.queue = s1_q.op.queue;
     failed_in.cpl.ring_index = s1_q.op.ring_index;
     failed_in.cpl.dest_slot = s1_q.dest_slot;
@@ -204,14 +217,39 @@ module trm_tracker_issue
       .count_o    (failed_count)
   );
 
+  // Tell the initiator of a put that ends without work, since it may have
+  // read the put's first packet ahead
+  assign drop_in_valid = s1_fail && (s1_q.op.cmd.opcode inside {OP_PUT, OP_PUT_SIGNAL});
+
+  trm_fifo #(
+      .Width($bits(trm_tag_t)),
+      .Depth(DropDepth)
+  ) u_drop (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (drop_in_valid),
+      .in_ready_o (drop_in_ready),
+      .in_data_i  (s1_q.tag),
+      .out_valid_o(drop_out_valid),
+      .out_ready_i(drop_ready_i && clk_en_i),
+      .out_data_o (drop_o),
+      .count_o    (drop_count)
+  );
+
+  assign drop_valid_o = drop_out_valid && clk_en_i;
+
   assign busy_o = s1_valid_q;
-  assign pending_o = s1_valid_q || work_out_valid || failed_valid_o;
+  assign pending_o = s1_valid_q || work_out_valid || failed_valid_o || drop_out_valid;
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(WorkHeld_A, work_valid_o, work_ready_i, work_o)
   `TRM_ASSERT(NoIssueWhileBlocked_A, block_i |-> !issue_accept)
   `TRM_ASSERT(FailedFifoNeverFull_A, s1_fail |-> failed_in_ready)
   `TRM_ASSERT(FailedFifoBounded_A, 32'(failed_count) <= FailedDepth)
+  `TRM_ASSERT(DropFifoBounded_A, 32'(drop_count) <= DropDepth)
+  `TRM_ASSERT(DropWithFailure_A, drop_in_valid |-> s1_fail)
+  `TRM_ASSERT_STABLE_VALID(DropHeld_A, drop_valid_o, drop_ready_i, drop_o)
   `TRM_ASSERT(HandbackTaken_A, (handback_valid_i && work_in_ready) |-> !commit_o)
   `TRM_ASSERT_KNOWN(IssueValidKnown_A, issue_valid_i)
   `TRM_ASSERT_KNOWN(WorkReadyKnown_A, work_ready_i)
