@@ -183,6 +183,16 @@ module trm_rma
   trm_work_t work;
   logic park_busy;
 
+  // read-ahead notices and drops
+  logic notice_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic notice_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  trm_issue_t notice;
+  logic drop_valid;
+  logic drop_ready;
+  trm_tag_t drop;
+
   // completions
   logic trk_cpl_valid;
   logic trk_cpl_ready;
@@ -312,7 +322,8 @@ module trm_rma
   assign unit_wake[UNIT_ORDERING]        = op_valid | trk_cpl_valid;
   assign unit_wake[UNIT_TRACKER]         = op_valid | issue_valid | rsp_rx_valid | fail_valid_i
                                            | wr_rsp_valid[WrLocal] | trk_lock_gnt_valid;
-  assign unit_wake[UNIT_INITIATOR]       = work_valid | rd_data_valid[RdPutData] | park_busy;
+  assign unit_wake[UNIT_INITIATOR]       = work_valid | rd_data_valid[RdPutData] | park_busy
+                                           | notice_valid | drop_valid;
   assign unit_wake[UNIT_TARGET_FRONTEND] = req_rx_valid;
   assign unit_wake[UNIT_TARGET_MEMORY]   = req_rx_valid | treq_valid | beat_valid | arsp_valid
                                            | rd_data_valid[RdGetData] | wr_rsp_valid[WrTarget]
@@ -458,6 +469,9 @@ module trm_rma
     .work_valid_o       (work_valid),
     .work_ready_i       (work_ready),
     .work_o             (work),
+    .drop_valid_o       (drop_valid),
+    .drop_ready_i       (drop_ready),
+    .drop_o             (drop),
     .cpl_valid_o        (trk_cpl_valid),
     .cpl_ready_i        (trk_cpl_ready),
     .cpl_o              (trk_cpl),
@@ -491,6 +505,10 @@ module trm_rma
   // Initiator engine
   // ---------------------------------------------------------------------------
 
+  // The ordering unit offers no read-ahead notices yet
+  assign notice_valid = 1'b0;
+  assign notice = '0;
+
   trm_initiator u_initiator (
     .clk_i           (unit_clk[UNIT_INITIATOR]),
     .rst_ni          (rst_n),
@@ -501,6 +519,12 @@ module trm_rma
     .work_valid_i    (work_valid),
     .work_ready_o    (work_ready),
     .work_i          (work),
+    .notice_valid_i  (notice_valid),
+    .notice_ready_o  (notice_ready),
+    .notice_i        (notice),
+    .drop_valid_i    (drop_valid),
+    .drop_ready_o    (drop_ready),
+    .drop_i          (drop),
     .src_req_valid_o (rd_req_valid[RdPutData]),
     .src_req_ready_i (rd_req_ready[RdPutData]),
     .src_req_o       (rd_req[RdPutData]),

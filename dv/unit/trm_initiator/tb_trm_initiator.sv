@@ -56,6 +56,12 @@ module tb_trm_initiator;
   logic work_valid_i;
   logic work_ready_o;
   trm_work_t work_i;
+  logic notice_valid_i;
+  logic notice_ready_o;
+  trm_issue_t notice_i;
+  logic drop_valid_i;
+  logic drop_ready_o;
+  trm_tag_t drop_i;
   logic src_req_valid_o;
   logic src_req_ready_i;
   trm_rd_req_t src_req_o;
@@ -83,6 +89,12 @@ module tb_trm_initiator;
       .work_valid_i    (work_valid_i),
       .work_ready_o    (work_ready_o),
       .work_i          (work_i),
+      .notice_valid_i  (notice_valid_i),
+      .notice_ready_o  (notice_ready_o),
+      .notice_i        (notice_i),
+      .drop_valid_i    (drop_valid_i),
+      .drop_ready_o    (drop_ready_o),
+      .drop_i          (drop_i),
       .src_req_valid_o (src_req_valid_o),
       .src_req_ready_i (src_req_ready_i),
       .src_req_o       (src_req_o),
@@ -963,6 +975,10 @@ module tb_trm_initiator;
     rst_ni = 1'b0;
     clk_en_i = 1'b1;
     work_valid_i = 1'b0;
+    notice_valid_i = 1'b0;
+    notice_i = '0;
+    drop_valid_i = 1'b0;
+    drop_i = '0;
     work_i = '0;
     src_req_ready_i = 1'b0;
     src_data_valid_i = 1'b0;

@@ -17,6 +17,14 @@ module trm_initiator
     output logic      work_ready_o,
     input  trm_work_t work_i,
 
+    // parked puts to read ahead, and parked operations dropped
+    input  logic       notice_valid_i,
+    output logic       notice_ready_o,
+    input  trm_issue_t notice_i,
+    input  logic       drop_valid_i,
+    output logic       drop_ready_o,
+    input  trm_tag_t   drop_i,
+
     output logic        src_req_valid_o,
     input  logic        src_req_ready_i,
     output trm_rd_req_t src_req_o,
@@ -47,6 +55,16 @@ module trm_initiator
   logic build_src_ready, build_busy;
   logic beat_valid, beat_ready;
   trm_axis_t beat;
+  logic beat_ahead;
+  logic [AheadSlotW-1:0] beat_slot;
+  logic build_beat_ready, build_tx_valid, build_tx_go, build_open_q;
+  logic ahead_seg_valid, ahead_seg_ready;
+  trm_ini_seg_t ahead_seg;
+  logic read_seg_valid, read_seg_ready;
+  trm_ini_seg_t read_seg;
+  logic hit, work_take, replay_valid, replay_ready, replay_claim, replay_go, ahead_busy;
+  trm_axis_t replay;
+  logic notice_ready, drop_ready;
   logic direct_valid, direct_ready, direct_go;
   trm_ini_short_t direct;
   logic tx_in_valid;
@@ -77,6 +95,7 @@ module trm_initiator
       .work_valid_i  (work_valid_i && enabled),
       .work_ready_o  (segment_work_ready),
       .work_i        (work_i),
+      .skip_first_i  (hit),
       .put_valid_o   (seg_valid),
       .put_ready_i   (seg_ready),
       .put_o         (seg),
@@ -90,14 +109,55 @@ module trm_initiator
   );
 
   assign work_ready_o = segment_work_ready && enabled;
+  assign work_take = work_valid_i && work_ready_o;
+
+  // Read ahead the first packet of parked puts
+  trm_initiator_ahead u_ahead (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enabled_i     (enabled),
+      .notice_valid_i(notice_valid_i),
+      .notice_ready_o(notice_ready),
+      .notice_i      (notice_i),
+      .drop_valid_i  (drop_valid_i),
+      .drop_ready_o  (drop_ready),
+      .drop_i        (drop_i),
+      .seg_valid_o   (ahead_seg_valid),
+      .seg_ready_i   (ahead_seg_ready),
+      .seg_o         (ahead_seg),
+      .fill_valid_i  (beat_valid && beat_ahead),
+      .fill_i        (beat),
+      .fill_slot_i   (beat_slot),
+      .work_valid_i  (work_valid_i && enabled),
+      .work_i        (work_i),
+      .work_take_i   (work_take),
+      .hit_o         (hit),
+      .boundary_i    (!build_open_q),
+      .bypass_ok_i   (!build_open_q && !build_tx_valid),
+      .replay_valid_o(replay_valid),
+      .replay_ready_i(replay_ready),
+      .replay_o      (replay),
+      .claim_o       (replay_claim),
+      .busy_o        (ahead_busy)
+  );
+
+  assign notice_ready_o = notice_ready;
+  assign drop_ready_o = drop_ready;
+
+  // Give first segments of parked puts the read path first, so that the later
+  // segments of a released put never pass its first
+  assign read_seg_valid = ahead_seg_valid || seg_valid;
+  assign read_seg = ahead_seg_valid ? ahead_seg : seg;
+  assign ahead_seg_ready = read_seg_ready;
+  assign seg_ready = read_seg_ready && !ahead_seg_valid;
 
   // Issue source reads ahead of packet build
   trm_initiator_read u_read (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .seg_valid_i    (seg_valid),
-      .seg_ready_o    (seg_ready),
-      .seg_i          (seg),
+      .seg_valid_i    (read_seg_valid),
+      .seg_ready_o    (read_seg_ready),
+      .seg_i          (read_seg),
       .src_req_valid_o(read_req_valid),
       .src_req_ready_i(src_req_ready_i && clk_en_i),
       .src_req_o      (src_req_o),
@@ -157,8 +217,10 @@ module trm_initiator
       .src_data_ready_o(build_src_ready),
       .src_data_i      (src_data_i),
       .beat_valid_o    (beat_valid),
-      .beat_ready_i    (beat_ready),
+      .beat_ready_i    (build_beat_ready),
       .beat_o          (beat),
+      .beat_ahead_o    (beat_ahead),
+      .beat_slot_o     (beat_slot),
       .err_valid_o     (build_err_valid),
       .err_tag_o       (build_err_tag),
       .busy_o          (build_busy)
@@ -166,16 +228,36 @@ module trm_initiator
 
   assign src_data_ready_o = build_src_ready && enabled;
 
-  // Send an inline put or atomic straight to the output register when nothing
-  // waits ahead of it, so that a put released by a fence leaves in the cycle
-  // after its work. Packet build and the short queue must be empty, or packets
-  // would pass one another.
-  assign direct_ready = beat_ready && !build_busy && (short_count == '0);
+  // Share the request channel between packet build, read-ahead packets and
+  // direct packets, switching only between packets. A released read-ahead
+  // packet goes ahead of a built one that waits.
+  assign build_tx_valid = beat_valid && !beat_ahead;
+  assign replay_ready = beat_ready && (replay_claim || !build_open_q);
+  assign replay_go = replay_valid && replay_ready;
+  assign build_beat_ready = beat_ahead || (beat_ready && !replay_claim);
+  assign build_tx_go = build_tx_valid && build_beat_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      build_open_q <= 1'b0;
+    end else if (build_tx_go) begin
+      build_open_q <= !beat.last;
+    end
+  end
+
+  // Send an inline put or atomic straight to the output register when no
+  // packet is open or waiting, so that a put released by a fence leaves in
+  // the cycle after its work. Short packets queued for build go first, or
+  // packets of one get would pass one another.
+  assign direct_ready = beat_ready && !build_open_q && !build_tx_valid && !replay_claim
+      && (short_count == '0);
   assign direct_go = direct_valid && direct_ready;
 
-  assign tx_in_valid = beat_valid || direct_go;
+  assign tx_in_valid = replay_go || build_tx_go || direct_go;
   always_comb begin
-    if (beat_valid) begin
+    if (replay_go) begin
+      tx_in = replay;
+    end else if (build_tx_valid) begin
       tx_in = beat;
     end else begin
       tx_in.data   = direct.data;
@@ -218,7 +300,7 @@ module trm_initiator
 
   // Idle when nothing is held anywhere
   assign idle_o = !segment_busy && !read_busy && (plan_count == '0) && (short_count == '0)
-      && !build_busy && !tx_valid && !err_q.valid;
+      && !build_busy && !ahead_busy && !tx_valid && !err_q.valid;
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(TxHeld_A, req_tx_valid_o, req_tx_ready_i, req_tx_o)
@@ -226,7 +308,10 @@ module trm_initiator
   `TRM_ASSERT(TxKnown_A, req_tx_valid_o |-> !$isunknown(req_tx_o))
   `TRM_ASSERT(ReadKnown_A, src_req_valid_o |-> !$isunknown(src_req_o))
   `TRM_ASSERT(IdleMeansQuiet_A, idle_o |-> (!req_tx_valid_o && !src_req_valid_o))
-  `TRM_ASSERT(DirectAlone_A, direct_go |-> !beat_valid)
+  `TRM_ASSERT(DirectAlone_A, direct_go |-> !build_tx_valid && !replay_go)
+  `TRM_ASSERT(OneSource_A, !(replay_go && build_tx_go))
+  `TRM_ASSERT(NoticeReadyGated_A, notice_ready_o |-> clk_en_i)
+  `TRM_ASSERT(DropReadyGated_A, drop_ready_o |-> clk_en_i)
   `TRM_COVER(DirectPacket_C, direct_go)
   `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
   `TRM_ASSERT_KNOWN(TxReadyKnown_A, req_tx_ready_i)

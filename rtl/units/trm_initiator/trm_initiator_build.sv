@@ -25,9 +25,12 @@ module trm_initiator_build
     input  trm_rd_data_t src_data_i,
     // verilator lint_on UNUSEDSIGNAL
 
-    output logic      beat_valid_o,
-    input  logic      beat_ready_i,
-    output trm_axis_t beat_o,
+    output logic                       beat_valid_o,
+    input  logic                       beat_ready_i,
+    output trm_axis_t                  beat_o,
+    // beat of a read-ahead packet, for the buffer slot
+    output logic                       beat_ahead_o,
+    output logic      [AheadSlotW-1:0] beat_slot_o,
 
     output logic         err_valid_o,
     output trm_pkt_tag_t err_tag_o,
@@ -47,6 +50,8 @@ module trm_initiator_build
   logic [SegBeatsW-1:0] out_left_q;
   logic [NodeW-1:0] dest_q;
   trm_pkt_tag_t tag_q;
+  logic ahead_q;
+  logic [AheadSlotW-1:0] slot_q;
   logic [DataW-1:0] prev_q;
   logic prev_poison_q;
   logic prefer_put_q;
@@ -59,6 +64,8 @@ module trm_initiator_build
   logic stage_poison_q;
   logic stage_last_q;
   logic [NodeW-1:0] stage_dest_q;
+  logic stage_ahead_q;
+  logic [AheadSlotW-1:0] stage_slot_q;
 
   logic stage_ready, stage_load;
   logic put_request, short_request, grant_put;
@@ -168,8 +175,14 @@ module trm_initiator_build
       out_left_q <= '0;
       prefer_put_q <= 1'b0;
       stage_valid_q <= 1'b0;
+      ahead_q <= 1'b0;
+      stage_ahead_q <= 1'b0;
     end else begin
+      if (stage_load) begin
+        stage_ahead_q <= active_q ? ahead_q : (start_put && put_i.ahead);
+      end
       if (start_put) begin
+        ahead_q <= put_i.ahead;
         active_q <= 1'b1;
         first_q <= 1'b1;
         src_left_q <= put_i.src_beats - SegBeatsW'(put_i.skip_first);
@@ -204,6 +217,7 @@ module trm_initiator_build
       end_lane_q <= put_i.end_lane;
       dest_q <= put_i.dest;
       tag_q <= put_i.tag;
+      slot_q <= put_i.slot;
     end
     if (take_source) begin
       prev_q <= src_data_i.data;
@@ -216,6 +230,7 @@ module trm_initiator_build
       stage_poison_q <= stage_poison_d;
       stage_last_q   <= stage_last_d;
       stage_dest_q   <= stage_dest_d;
+      stage_slot_q   <= active_q ? slot_q : put_i.slot;
     end
   end
 
@@ -237,6 +252,8 @@ module trm_initiator_build
   assign beat_o.last = stage_last_q;
   assign beat_o.dest = stage_dest_q;
   assign beat_o.poison = stage_poison_q;
+  assign beat_ahead_o = stage_ahead_q;
+  assign beat_slot_o = stage_slot_q;
 
   // Report each failed source beat with its tag
   assign err_valid_o = take_source && source_error;

@@ -67,6 +67,8 @@ module trm_initiator_read
     desc_o.src_beats = src_beats;
     desc_o.out_beats = out_beats;
     desc_o.end_lane = out_span[LaneW-1:0];
+    desc_o.ahead = seg_q.ahead;
+    desc_o.slot = seg_q.slot;
   end
 
   // Hand the plan to packet build once per segment

@@ -16,6 +16,8 @@ module trm_initiator_segment
     // verilator lint_off UNUSEDSIGNAL
     input  trm_work_t work_i,
     // verilator lint_on UNUSEDSIGNAL
+    // first segment already built by read-ahead
+    input  logic      skip_first_i,
 
     output logic         put_valid_o,
     input  logic         put_ready_i,
@@ -48,6 +50,7 @@ module trm_initiator_segment
   logic op_valid_q;
   logic first_q;
   logic handback_q;
+  logic skip_q;
   kind_e kind_q;
   logic [NodeW-1:0] dest_q;
   trm_pkt_tag_t tag_q;
@@ -66,6 +69,7 @@ module trm_initiator_segment
   logic [SegLenW-1:0] remote_room, local_room, room, seg_length;
   logic seg_last;
   logic hold;
+  logic skip;
 
   // Decode the operation kind
   always_comb begin
@@ -101,14 +105,15 @@ module trm_initiator_segment
     end
   end
 
-  // Accept work when the last packet of the current operation leaves
-  assign work_ready_o = !op_valid_q || finish;
-
-  // An inline put or atomic that finds no operation here may leave at once
-  assign direct_valid_o = work_valid_i && !op_valid_q
+  // An inline put or atomic may leave at once, even past an operation that
+  // is still being cut here, because the two are different operations
+  assign direct_valid_o = work_valid_i
                           && ((work_kind == KIND_INLINE) || (work_kind == KIND_ATOMIC));
   assign direct = direct_valid_o && direct_ready_i;
-  assign accept = work_valid_i && work_ready_o && !direct;
+
+  // Accept other work when the last packet of the current operation leaves
+  assign work_ready_o = !op_valid_q || finish || direct;
+  assign accept = work_valid_i && (!op_valid_q || finish) && !direct;
 
   // Cut at remote 4 KB boundaries, and gets also at local ones
   assign remote_room = PageBytes - SegLenW'(remote_q[PageW-1:0]);
@@ -121,11 +126,14 @@ module trm_initiator_segment
   // reads, until the tracker hands it back after their acknowledgements
   assign hold = op_valid_q && (kind_q == KIND_PUT) && signal_q && seg_last && !first_q;
 
+  // Pass over a first segment that read-ahead has built already
+  assign skip = op_valid_q && (kind_q == KIND_PUT) && first_q && skip_q;
+
   // Offer the segment on its path
-  assign put_valid_o = op_valid_q && (kind_q == KIND_PUT) && !hold;
+  assign put_valid_o = op_valid_q && (kind_q == KIND_PUT) && !hold && !skip;
   assign short_valid_o = op_valid_q && (kind_q inside {KIND_GET, KIND_INLINE, KIND_ATOMIC});
   assign emit = (put_valid_o && put_ready_i) || (short_valid_o && short_ready_i)
-      || (op_valid_q && (kind_q == KIND_DROP)) || hold;
+      || (op_valid_q && (kind_q == KIND_DROP)) || hold || skip;
   assign finish = emit && (seg_last || (kind_q inside {KIND_INLINE, KIND_ATOMIC, KIND_DROP}));
 
   always_comb begin
@@ -283,6 +291,7 @@ module trm_initiator_segment
       signal_q <= (work_i.cmd.opcode == OP_PUT_SIGNAL);
       signal_add_q <= work_i.cmd.flags.signal_add;
       handback_q <= work_i.cmd.flags.reserved[WorkHandbackFlag];
+      skip_q <= skip_first_i;
     end
     if (accept && ((work_kind inside {KIND_INLINE, KIND_ATOMIC})
         || (work_i.cmd.opcode == OP_PUT_SIGNAL))) begin
@@ -309,6 +318,8 @@ module trm_initiator_segment
   `TRM_ASSERT(HandbackIsLastSegment_A,
               (op_valid_q && handback_q) |-> (signal_q && first_q && seg_last))
   `TRM_ASSERT(HoldOnlyLastSegment_A, hold |-> finish)
+  `TRM_ASSERT(SkipOnlyPut_A, (accept && skip_first_i) |-> (work_kind == KIND_PUT))
+  `TRM_ASSERT(SkipNotHeld_A, !(skip && hold))
   `TRM_ASSERT(MoveFillsRoom_A, (emit && !finish) |-> (seg_length == room))
   `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
 
