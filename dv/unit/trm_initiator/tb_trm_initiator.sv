@@ -12,6 +12,7 @@ module tb_trm_initiator;
   // The fence budget leaves one cycle from work to header on an idle unit
   localparam int unsigned IdleLatency = 1;
   localparam int unsigned IdleTimedMin = 50;
+  localparam int unsigned MaxParked = 16;
 
   // ---------------------------------------------------------------------------
   // Operation and read records
@@ -30,6 +31,13 @@ module tb_trm_initiator;
     bit held;
     bit handed_back;
     byte unsigned image[longint unsigned];
+    // parked in the ordering unit, and how it leaves
+    bit parked;
+    bit dropped;
+    bit notice_taken;
+    longint unsigned notice_cycle;
+    longint unsigned release_due;
+    longint unsigned work_due;
   endclass
 
   class handback_c;
@@ -128,6 +136,14 @@ module tb_trm_initiator;
   bit gate;
   bit unaligned;
   bit idle_latency;
+  int unsigned park_percent;
+  int unsigned drop_percent;
+  int unsigned park_min;
+  int unsigned park_max;
+  int unsigned expect_hits;
+  bit expect_full;
+  bit expect_drop_reading;
+  bit expect_ahead_poison;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -171,6 +187,24 @@ module tb_trm_initiator;
   logic [15:0] idle_key;
   longint unsigned idle_due;
   int unsigned idle_timed;
+
+  // parked puts, notices and drops
+  op_c parked_ops[$];
+  op_c released_ops[$];
+  op_c drop_queue[$];
+  op_c ghosts[$];
+  op_c all_ops[$];
+  op_c notice_op;
+  bit notice_presented;
+  bit reuse_wanted;
+  int unsigned notices_taken;
+  int unsigned notices_withdrawn;
+  int unsigned drops_taken;
+  int unsigned drops_reading;
+  int unsigned reuses_after_drop;
+  int unsigned ahead_packets;
+  int unsigned ahead_poisoned;
+  int unsigned hits_timed;
 
   // ---------------------------------------------------------------------------
   // Helpers
@@ -628,6 +662,12 @@ module tb_trm_initiator;
         fail($sformatf("op %0d: held last segment sent before its handback", op.id));
       end
       check_put(op, op.next_seg, hdr, upper);
+      if (op.notice_taken && op.next_seg == 0) begin
+        ahead_packets++;
+        foreach (packet[k]) begin
+          ahead_poisoned += (k != 0 && packet[k].poison === 1'b1);
+        end
+      end
       op.seg_seen[op.next_seg] = 1'b1;
       op.next_seg++;
       if (op.held && !op.handed_back && (op.next_seg == op.seg_remote.size() - 1)) begin
@@ -665,6 +705,11 @@ module tb_trm_initiator;
     return count;
   endfunction
 
+  function automatic bit in_source(op_c op, longint unsigned first, longint unsigned last);
+    return op.notice_taken && first < op.cmd.local_addr + readable_length(op)
+        && last >= op.cmd.local_addr;
+  endfunction
+
   // Check that a read lies in the source range of a put being built
   task automatic check_read(trm_rd_req_t request);
     bit found;
@@ -685,9 +730,24 @@ module tb_trm_initiator;
         found = 1'b1;
       end
     end
+    // A parked put may be read ahead, and a dropped one may still be read
+    foreach (parked_ops[i]) found |= in_source(parked_ops[i], first, last);
+    foreach (released_ops[i]) found |= in_source(released_ops[i], first, last);
+    foreach (drop_queue[i]) found |= in_source(drop_queue[i], first, last);
+    foreach (ghosts[i]) found |= in_source(ghosts[i], first, last);
+    if (work_presented) found |= in_source(pending_op, first, last);
     if (!found) begin
       fail($sformatf("read %h of %0d beats outside every source range", request.addr, request.beats
            ));
+      // Name the parked puts whose source it overlaps
+      foreach (all_ops[i]) begin
+        if (first < all_ops[i].cmd.local_addr + all_ops[i].cmd.length
+            && last >= all_ops[i].cmd.local_addr) begin
+          $display("  parked op %0d tag %h length %0d notice taken %b dropped %b release %0d",
+                   all_ops[i].id, all_ops[i].key, all_ops[i].cmd.length, all_ops[i].notice_taken,
+                   all_ops[i].dropped, all_ops[i].release_due);
+        end
+      end
     end
   endtask
 
@@ -704,7 +764,8 @@ module tb_trm_initiator;
   always @(posedge clk_i) begin
     cycle++;
     if (rst_ni) begin
-      if (!clk_en_i && (work_ready_o || src_req_valid_o || src_data_ready_o || req_tx_valid_o)) begin
+      if (!clk_en_i && (work_ready_o || src_req_valid_o || src_data_ready_o || req_tx_valid_o
+                        || notice_ready_o || drop_ready_o)) begin
         fail("handshake output high with the clock enable low");
       end
       if (idle_o && (building() != 0 || reads.size() != 0)) begin
@@ -735,11 +796,14 @@ module tb_trm_initiator;
 
       // Work, new or handed back
       if (work_valid_i && work_ready_o) begin
+        // A released put read ahead in full also leaves in the next cycle
         if (!handback_presented && idle_o
-            && (pending_op.cmd.opcode inside {OP_PUT_INLINE, OP_ATOMIC})) begin
+            && (pending_op.cmd.opcode inside {OP_PUT_INLINE, OP_ATOMIC}
+                || pending_op.notice_taken)) begin
           idle_wait = 1'b1;
           idle_key  = pending_op.key;
           idle_due  = cycle + IdleLatency;
+          hits_timed += pending_op.notice_taken;
         end
         if (handback_presented) begin
           handback_c handback;
@@ -751,6 +815,33 @@ module tb_trm_initiator;
           active[pending_op.key] = pending_op;
           work_presented = 1'b0;
         end
+        last_progress = cycle;
+      end
+
+      // Notices and drops
+      if (notice_valid_i && notice_ready_o) begin
+        notice_op.notice_taken = 1'b1;
+        notice_op.notice_cycle = cycle;
+        notice_presented = 1'b0;
+        notices_taken++;
+        if (reuse_wanted) begin
+          reuses_after_drop++;
+          reuse_wanted = 1'b0;
+        end
+        last_progress = cycle;
+      end
+      if (drop_valid_i && drop_ready_o) begin
+        op_c op;
+        op = drop_queue.pop_front();
+        drops_taken++;
+        // Its reads are still out if it was read ahead less than a latency ago
+        if (op.notice_taken && cycle - op.notice_cycle < latency_min) begin
+          drops_reading++;
+          reuse_wanted = 1'b1;
+        end
+        ghosts.push_back(op);
+        tag_busy[op.key[TagW-1:0]] = 1'b0;
+        ops_done++;
         last_progress = cycle;
       end
 
@@ -811,7 +902,9 @@ module tb_trm_initiator;
       // Emulate the control unit's clock gating
       if (gate) begin
         gated_cycles += !clk_en_i;
-        if (work_valid_i || src_data_valid_i || !idle_o) begin
+        // Parked operations keep the unit awake, as at the top
+        if (work_valid_i || src_data_valid_i || notice_valid_i || drop_valid_i || !idle_o
+            || parked_ops.size() != 0) begin
           idle_run = 0;
           clk_en_i <= 1'b1;
         end else begin
@@ -844,10 +937,58 @@ module tb_trm_initiator;
     if (gate && (cycle % 2000) >= 1600 && !force_work) begin
       allow_work = 1'b0;
     end
+    // Release or drop parked puts when their time comes, withdrawing a
+    // notice not taken by then
+    for (int i = parked_ops.size() - 1; i >= 0; i--) begin
+      op_c op;
+      op = parked_ops[i];
+      if (op.release_due <= cycle) begin
+        parked_ops.delete(i);
+        if (notice_presented && notice_op == op) begin
+          notice_presented = 1'b0;
+          notices_withdrawn++;
+        end
+        if (op.dropped) begin
+          drop_queue.push_back(op);
+        end else begin
+          op.work_due = cycle + 2;
+          released_ops.push_back(op);
+        end
+      end
+    end
+    if (!notice_presented) begin
+      foreach (parked_ops[i]) begin
+        if (!parked_ops[i].notice_taken && !notice_presented) begin
+          notice_op = parked_ops[i];
+          notice_presented = 1'b1;
+        end
+      end
+    end
+    notice_valid_i = notice_presented;
+    if (notice_presented) begin
+      notice_i = '0;
+      notice_i.op.cmd = notice_op.cmd;
+      notice_i.op.queue = QueueW'(notice_op.id);
+      notice_i.op.status = ST_OK;
+      notice_i.op.event_type = EV_COMPLETION;
+      notice_i.tag.gen = notice_op.key[15:PktTagW];
+      notice_i.tag.tag = notice_op.key[TagW-1:0];
+    end
+    drop_valid_i = (drop_queue.size() != 0);
+    if (drop_valid_i) begin
+      drop_i.gen = drop_queue[0].key[15:PktTagW];
+      drop_i.tag = drop_queue[0].key[TagW-1:0];
+    end
+
     // A due handback goes ahead of new work, as the tracker's does
     if (!work_presented && !handback_presented && allow_work && handbacks.size() != 0
         && handbacks[0].due <= cycle) begin
       handback_presented = 1'b1;
+    end
+    if (!work_presented && !handback_presented && allow_work && released_ops.size() != 0
+        && released_ops[0].work_due <= cycle) begin
+      pending_op = released_ops.pop_front();
+      work_presented = 1'b1;
     end
     if (!work_presented && !handback_presented && allow_work && ops_made < num_ops && (force_work || chance(
             work_percent
@@ -863,9 +1004,19 @@ module tb_trm_initiator;
         tag_busy[tag] = 1'b1;
         op.key = {tag_gen[tag], PktTagW'(tag)};
         plan_segments(op);
-        pending_op = op;
-        work_presented = 1'b1;
         ops_made++;
+        // Park some puts behind a fence, and drop some of those
+        if (op.cmd.opcode inside {OP_PUT, OP_PUT_SIGNAL} && parked_ops.size() < MaxParked
+            && !force_work && chance(park_percent)) begin
+          all_ops.push_back(op);
+          op.parked = 1'b1;
+          op.dropped = chance(drop_percent);
+          op.release_due = cycle + $urandom_range(park_min, park_max);
+          parked_ops.push_back(op);
+        end else begin
+          pending_op = op;
+          work_presented = 1'b1;
+        end
       end
     end
     work_valid_i = work_presented || handback_presented;
@@ -920,6 +1071,15 @@ module tb_trm_initiator;
     end
     handbacks.delete();
     handback_presented = 1'b0;
+    foreach (parked_ops[i]) tag_busy[parked_ops[i].key[TagW-1:0]] = 1'b0;
+    foreach (released_ops[i]) tag_busy[released_ops[i].key[TagW-1:0]] = 1'b0;
+    foreach (drop_queue[i]) tag_busy[drop_queue[i].key[TagW-1:0]] = 1'b0;
+    ops_abandoned += parked_ops.size() + released_ops.size() + drop_queue.size();
+    parked_ops.delete();
+    released_ops.delete();
+    drop_queue.delete();
+    notice_presented = 1'b0;
+    reuse_wanted = 1'b0;
     reads.delete();
     beat_index = 0;
     data_presented = 1'b0;
@@ -932,8 +1092,8 @@ module tb_trm_initiator;
       @(negedge clk_i);
       drive_inputs(1'b0);
       #1;
-      if (work_ready_o || src_req_valid_o || src_data_ready_o || req_tx_valid_o || err_o.valid)
-          begin
+      if (work_ready_o || src_req_valid_o || src_data_ready_o || req_tx_valid_o || err_o.valid
+          || notice_ready_o || drop_ready_o) begin
         fail("handshake output high in reset");
       end
     end
@@ -968,6 +1128,14 @@ module tb_trm_initiator;
     end
     unaligned = $test$plusargs("unaligned");
     idle_latency = $test$plusargs("idle_latency");
+    if (!$value$plusargs("park=%d", park_percent)) park_percent = 0;
+    if (!$value$plusargs("drop=%d", drop_percent)) drop_percent = 0;
+    if (!$value$plusargs("park_min=%d", park_min)) park_min = 100;
+    if (!$value$plusargs("park_max=%d", park_max)) park_max = 1000;
+    if (!$value$plusargs("expect_hits=%d", expect_hits)) expect_hits = 0;
+    expect_full = $test$plusargs("expect_full");
+    expect_drop_reading = $test$plusargs("expect_drop_reading");
+    expect_ahead_poison = $test$plusargs("expect_ahead_poison");
     $display("%s: %s mode, %0d operations, %0d tags, read latency %0d..%0d, %0d%% error blocks",
              name, mode, num_ops, NumTags, latency_min, latency_max, error_percent);
 
@@ -1042,6 +1210,33 @@ module tb_trm_initiator;
     if (idle_latency && idle_timed < IdleTimedMin) begin
       fail($sformatf("only %0d operations timed from idle, fewer than %0d", idle_timed, IdleTimedMin
            ));
+    end
+    if (park_percent != 0) begin
+      $display("%s: %0d notices taken, %0d withdrawn untaken, %0d drops", name, notices_taken,
+               notices_withdrawn, drops_taken);
+      $display("%s: %0d drops with reads out, %0d followed by a new read-ahead", name,
+               drops_reading, reuses_after_drop);
+      $display("%s: %0d read-ahead packets with %0d poisoned beats, %0d timed from idle", name,
+               ahead_packets, ahead_poisoned, hits_timed);
+      if (notices_taken == 0 || ahead_packets == 0) begin
+        fail("no put was read ahead");
+      end
+      if (hits_timed < expect_hits) begin
+        fail($sformatf("only %0d read-ahead puts timed from idle, fewer than %0d", hits_timed,
+                       expect_hits));
+      end
+      if (expect_full && notices_withdrawn == 0) begin
+        fail("the read-ahead buffer was never full when a put was parked");
+      end
+      if (expect_drop_reading && (drops_reading == 0 || reuses_after_drop == 0)) begin
+        fail("no drop with reads outstanding followed by another read-ahead");
+      end
+      if (expect_ahead_poison && ahead_poisoned == 0) begin
+        fail("no poisoned beat in a read-ahead packet");
+      end
+    end
+    if (parked_ops.size() != 0 || released_ops.size() != 0 || drop_queue.size() != 0) begin
+      fail("parked puts left over");
     end
     if (handbacks.size() != 0 || handback_presented) begin
       fail($sformatf("%0d handbacks never taken", handbacks.size()));
