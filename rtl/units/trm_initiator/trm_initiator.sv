@@ -133,7 +133,7 @@ module trm_initiator
       .work_take_i   (work_take),
       .hit_o         (hit),
       .boundary_i    (!build_open_q),
-      .bypass_ok_i   (!build_open_q && !build_tx_valid),
+      .bypass_ok_i   (!build_open_q && !build_tx_valid && !segment_busy),
       .replay_valid_o(replay_valid),
       .replay_ready_i(replay_ready),
       .replay_o      (replay),

@@ -192,10 +192,12 @@ module trm_initiator_ahead
 
   // Launch the oldest released packet once it is whole, or the one taken in
   // this cycle when nothing waits, so that a released put leaves in the
-  // cycle after its work as an inline put does
+  // cycle after its work as an inline put does. The bypass is offered only
+  // when the work is sure to be taken, which keeps the segmentation stage's
+  // ready off the path to the request channel.
   assign launch_slot = (queue_count_q != '0) ? queue_q[0] : hit_slot;
   assign launch_queued = !active_q && (queue_count_q != '0) && complete_q[queue_q[0]] && boundary_i;
-  assign launch_bypass = !active_q && (queue_count_q == '0) && take && complete_q[hit_slot]
+  assign launch_bypass = !active_q && (queue_count_q == '0) && hit_o && complete_q[hit_slot]
       && bypass_ok_i;
   assign launch = (launch_queued || launch_bypass) && replay_ready_i;
   assign queue_push = take && !(launch_bypass && replay_ready_i);
@@ -391,6 +393,7 @@ module trm_initiator_ahead
   `TRM_ASSERT(FillNotDone_A, fill_valid_i |-> !complete_q[fill_slot_i])
   `TRM_ASSERT(FillHeaderNotLast_A, (fill_valid_i && fill_header_q) |-> !fill_i.last)
   `TRM_ASSERT(OneHit_A, $onehot0(work_match & ~work_stale))
+  `TRM_ASSERT(BypassTaken_A, launch_bypass |-> take)
   `TRM_ASSERT(ReleasedNotDropped_A, (released_q & dropped_q) == '0)
   `TRM_ASSERT(
       DropNotReleased_A,
