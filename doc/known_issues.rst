@@ -46,12 +46,15 @@ Test weaknesses
 Targets missed
 --------------
 
-* The fence latency of 6 cycles (``fence_latency``) holds when the initiator
-  is empty, and has no margin. A post-fence inline put queued behind another
-  queue's packet in the initiator takes 9 cycles or more.
-* A post-fence put that reads source data leaves only after its source read,
-  about 400 cycles later with 400-cycle host reads (``fence_latency_put``).
-  Source data of a parked put is not read ahead.
+* The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
+  It holds only while the request channel is free, as the measurement
+  definition says. A post-fence packet that finds another operation's packet
+  in progress on the request channel waits for that packet's last beat.
+* The ordering unit does not offer read-ahead notices yet, so a post-fence put
+  that reads source data still leaves only after its source read, about 400
+  cycles later with 400-cycle host reads (``fence_latency_put`` with 256 bytes
+  and ``fence_latency_put_4k`` with 4 KB). The initiator's read-ahead and the
+  tracker's drops are built and covered by the initiator testbench.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes). Almost all of the idle power is the
   leakage of the 515 SRAM macros, which the platform gives as one placeholder
@@ -73,5 +76,7 @@ Failing tests
 -------------
 
 .. expected-fail: fence_latency_put
+.. expected-fail: fence_latency_put_4k
 
-* ``fence_latency_put`` fails for the reason under Targets missed.
+* ``fence_latency_put`` and ``fence_latency_put_4k`` fail because the ordering
+  unit offers no read-ahead notices yet.

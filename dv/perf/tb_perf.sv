@@ -742,7 +742,7 @@ module tb_perf;
       tb_info($sformatf(
               {
                 "round %0d: %0d puts before the fence, last acknowledgement in cycle %0d, ",
-                "post-fence header in cycle %0d, latency %0d cycles, ",
+                "post-fence header in cycle %0d, latency %0d cycles, margin %0d, ",
                 "enables dropped in the round %b"
               },
               round,
@@ -750,6 +750,7 @@ module tb_perf;
               last_ack,
               header_cycle[later],
               latency,
+              int'(FenceLatencyTarget) - latency,
               gated_seen
               ));
       if (latency <= 0) begin
@@ -767,10 +768,11 @@ module tb_perf;
       show_fence_trace(pre_fence);
     end
     tb_info($sformatf(
-            "fence latency: at most %0d cycles over %0d rounds, target at most %0d",
+            "fence latency: at most %0d cycles over %0d rounds, target at most %0d, margin %0d cycles",
             worst,
             rounds,
-            FenceLatencyTarget
+            FenceLatencyTarget,
+            int'(FenceLatencyTarget) - int'(worst)
             ));
     if (worst > FenceLatencyTarget) begin
       tb_error($sformatf(
