@@ -1012,6 +1012,26 @@ When a fenced destination's count reaches zero, the waiting queue head and any
 parked operation to that destination are released with no order between
 them, because all of them follow the same fence.
 
+A fence orders the writes that puts and atomics make at their destinations,
+not the engine's reads of local source data. A put that carries source data
+(any put but an inline put) and waits for a fence in a parking slot can have
+its first packet read while it waits: the bytes up to the first 4 KB boundary
+of its remote address, at most 4,096 bytes. The initiator holds two such
+packets at a time. A put that parks while both are held is read after its
+release, as a put that did not wait. Only the first packet is read ahead, so
+the last segment of a put with signal that has several segments is still read
+only after the earlier segments are acknowledged. A quiet orders source reads
+as well, and no operation after a quiet reads its source before the quiet
+completes. Because of read-ahead, the source buffer of a put may be read at
+any time between its doorbell write and its completion, and you must not
+change it in that time.
+
+A put that was read ahead and then fails at issue (its destination is marked
+failed) or is cancelled sends no packet, and its data is discarded. The engine
+reuses its buffer space only after every read issued for it has returned, so
+its source may still be read after the put has completed. A source read error
+on a beat that was read ahead poisons that beat, as on any source read.
+
 Triggered operations
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -1189,8 +1209,12 @@ target named in the results table of the README.
      - from the cycle the last pre-fence acknowledgement is accepted on
        ``s_axis_rsp`` to the cycle the first post-fence header beat is
        accepted on ``m_axis_req``, with no other queue active, clock gating on,
-       and an eight-byte inline put after the fence (its packet needs no
-       source read)
+       and after the fence an eight-byte inline put, a 256-byte put or a 4 KB
+       put. The request channel is ready and no packet of another operation
+       is in progress on it or waits in the initiator. A post-fence put with
+       source data is read ahead while it waits, so the host read latency
+       (400 cycles) must be shorter than the pre-fence round trip (2,000
+       cycles) and no other put may hold the read-ahead buffer
    * - idle power
      - power reported for an idle run against a full-load run, each with its
        own switching activity

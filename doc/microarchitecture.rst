@@ -67,6 +67,20 @@ Unit streams
        the tracker and handed back on this stream once every earlier segment
        is acknowledged, as a one-segment put-with-signal with bit 0 of the
        command's reserved flags set.
+   * - ``notice``
+     - ordering unit, initiator
+     - ``trm_issue_t``
+     - One offer per put with source data that parks to wait for a fence,
+       never for one held behind a quiet. A hint: the initiator takes it only
+       while it has a free read-ahead slot, and the offer may be withdrawn
+       without a transfer, at the latest in the cycle the put leaves its
+       parking slot. Other operations may be offered and are ignored.
+   * - ``drop``
+     - tracker, initiator
+     - ``trm_tag_t``
+     - The tag and generation of every put that ends in the tracker's issue
+       stage without work (failed destination, or handed over with a status
+       other than ``ST_OK``). The initiator takes one in every enabled cycle.
    * - ``cpl`` (tracker)
      - tracker, ordering unit
      - ``trm_cpl_t``
@@ -149,11 +163,58 @@ Fence release path
 A parked operation whose fence clears is released by the ordering unit in the
 cycle after the completion that clears it. The tracker records it in its issue
 stage, where the failed-node map is read, and offers the work one cycle later.
-An initiator with nothing in flight takes an inline put or an atomic straight
-into its output register, so the header leaves six cycles after the
-acknowledgement. The tracker records the operation one cycle before the header
-is built, not in the same cycle, because the failed-node check needs that
-cycle.
+An initiator whose request output is between packets, with no built packet
+waiting for it, takes an inline put, an atomic or a put whose first packet was
+read ahead straight into its output register, so the header leaves six cycles
+after the acknowledgement. An inline put or atomic takes this path even while
+the initiator is still cutting an earlier operation into segments, because the
+two are different operations. A packet already in progress on the request
+channel is never interrupted, so a released operation that finds one waits
+for its last beat. The tracker records the operation one cycle before the
+header is built, not in the same cycle, because the failed-node check needs
+that cycle.
+
+Read-ahead of parked puts
+-------------------------
+
+The initiator has a buffer of two slots, each holding one whole first packet
+of a parked put: the header beat in flops and up to 64 payload beats in a
+128-beat two-port RAM. The ordering unit offers a notice for a put that parks
+to wait for a fence, and the initiator takes it while a slot is free. The
+first segment is cut from the notice and goes to the source read stage ahead
+of other segments, and packet build rotates its data as usual but writes the
+beats into the slot instead of the request channel. Packet build works in plan
+order, so the buffer's reads use the put-data read client and its share of the
+reorder buffer like any other read.
+
+When the released put reaches the initiator, its tag and generation are
+matched against the slots. On a hit the segmentation stage passes over the
+first segment and cuts the rest as usual. If the slot is whole and the request
+output is between packets, the header leaves in the next cycle, and the
+payload follows from the RAM at one beat per cycle after two cycles. Otherwise
+the slot joins a queue of released slots, which goes ahead of packet build at
+the next packet boundary, so the later segments of a put never pass its first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on the slot
+   * - notice taken
+     - slot allocated, first segment queued for reads
+   * - last payload beat written
+     - slot whole
+   * - work with the same tag and generation
+     - released, sent when whole
+   * - drop, or work or notice with the same tag and another generation
+     - discarded
+   * - last beat of a released slot sent, or a discarded slot whole
+     - slot free
+
+A discarded slot is freed only once it is whole, that is after every read
+issued for it has returned and been written, so no late beat can land in a
+slot that another put has taken. A source read error poisons the beats built
+from it, which are stored and sent poisoned.
 
 Power and idle
 --------------
