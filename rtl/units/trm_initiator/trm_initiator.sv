@@ -246,11 +246,10 @@ module trm_initiator
   end
 
   // Send an inline put or atomic straight to the output register when no
-  // packet is open or waiting, so that a put released by a fence leaves in
-  // the cycle after its work. Short packets queued for build go first, or
-  // packets of one get would pass one another.
-  assign direct_ready = beat_ready && !build_open_q && !build_tx_valid && !replay_claim
-      && (short_count == '0);
+  // packet is open or waiting at the output, so that a put released by a
+  // fence leaves in the cycle after its work. It may pass packets of other
+  // operations still queued for build, which are unordered against it.
+  assign direct_ready = beat_ready && !build_open_q && !build_tx_valid && !replay_claim;
   assign direct_go = direct_valid && direct_ready;
 
   assign tx_in_valid = replay_go || build_tx_go || direct_go;
