@@ -65,7 +65,8 @@ configuration, with the remote nodes emulated at the ports.
 | Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.5% | `put_beat_fill` |
 | Fetch-add to one word, four initiators, hitting the atomic cache | one per 2 cycles | one per 2.00 cycles | `atomic_add_rate` |
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
-| First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles | `fence_latency` |
+| First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
+| The same with a 256-byte or 4 KB post-fence put | 6 cycles | 417 cycles, missed until the ordering unit offers read-ahead notices (see the known issues) | `fence_latency_put`, `fence_latency_put_4k` |
 | Idle power against full load | at most 5% | 43.8%, missed (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
