@@ -706,8 +706,8 @@ module tb_trm_initiator;
   endfunction
 
   function automatic bit in_source(op_c op, longint unsigned first, longint unsigned last);
-    return op.notice_taken && first < op.cmd.local_addr + readable_length(op)
-        && last >= op.cmd.local_addr;
+    return op.notice_taken && first < op.cmd.local_addr + readable_length(op) &&
+        last >= op.cmd.local_addr;
   endfunction
 
   // Check that a read lies in the source range of a put being built
@@ -1007,7 +1007,9 @@ module tb_trm_initiator;
         ops_made++;
         // Park some puts behind a fence, and drop some of those
         if (op.cmd.opcode inside {OP_PUT, OP_PUT_SIGNAL} && parked_ops.size() < MaxParked
-            && !force_work && chance(park_percent)) begin
+            && !force_work && chance(
+                park_percent
+            )) begin
           all_ops.push_back(op);
           op.parked = 1'b1;
           op.dropped = chance(drop_percent);
@@ -1222,8 +1224,8 @@ module tb_trm_initiator;
         fail("no put was read ahead");
       end
       if (hits_timed < expect_hits) begin
-        fail($sformatf("only %0d read-ahead puts timed from idle, fewer than %0d", hits_timed,
-                       expect_hits));
+        fail($sformatf(
+             "only %0d read-ahead puts timed from idle, fewer than %0d", hits_timed, expect_hits));
       end
       if (expect_full && notices_withdrawn == 0) begin
         fail("the read-ahead buffer was never full when a put was parked");
