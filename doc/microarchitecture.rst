@@ -214,7 +214,9 @@ the next packet boundary, so the later segments of a put never pass its first.
 A discarded slot is freed only once it is whole, that is after every read
 issued for it has returned and been written, so no late beat can land in a
 slot that another put has taken. A source read error poisons the beats built
-from it, which are stored and sent poisoned.
+from it, which are stored and sent poisoned. The error is reported on
+``err_o`` when the beat is built, so it is reported even for a put that is
+dropped afterwards.
 
 Power and idle
 --------------
