@@ -353,6 +353,11 @@ module tb_trm_initiator;
       end
       return cmd;
     end
+    // End the local page number in a long run of ones now and then, so that
+    // the next page number carries far
+    if (chance(3)) begin
+      cmd.local_addr[37:12] = '1;
+    end
     // Share the lane of both addresses, or align both, now and then
     pick = $urandom_range(99);
     if (pick < 15) begin
