@@ -22,9 +22,7 @@ module trm_initiator_ahead
     // its tag whatever the generation, because that slot is stale if not its own
     input  logic     drop_valid_i,
     output logic     drop_ready_o,
-    // verilator lint_off UNUSEDSIGNAL
     input  trm_tag_t drop_i,
-    // verilator lint_on UNUSEDSIGNAL
 
     // first segments to read
     output logic         seg_valid_o,
@@ -106,6 +104,7 @@ module trm_initiator_ahead
   trm_ini_seg_t first_seg;
   logic drop_take;
   logic [AheadSlots-1:0] work_match, work_stale, drop_match, notice_stale, free_now;
+  logic [AheadSlots-1:0] drop_released;
   logic [AheadSlotW-1:0] hit_slot;
   logic work_put, take, queue_push, queue_pop;
   logic [AheadSlotW-1:0] launch_slot;
@@ -180,6 +179,7 @@ module trm_initiator_ahead
           && (tag_q[s].tag == work_i.tag.tag);
       work_stale[s] = work_match[s] && (tag_q[s].gen != work_i.tag.gen);
       drop_match[s] = used_q[s] && !released_q[s] && (tag_q[s].tag == drop_i.tag);
+      drop_released[s] = used_q[s] && released_q[s] && (tag_q[s] == drop_i);
       notice_stale[s] = used_q[s] && !released_q[s] && (tag_q[s].tag == notice_i.tag.tag);
       if (work_match[s] && !work_stale[s]) begin
         hit_slot = AheadSlotW'(s);
@@ -395,9 +395,7 @@ module trm_initiator_ahead
   `TRM_ASSERT(OneHit_A, $onehot0(work_match & ~work_stale))
   `TRM_ASSERT(BypassTaken_A, launch_bypass |-> take)
   `TRM_ASSERT(ReleasedNotDropped_A, (released_q & dropped_q) == '0)
-  `TRM_ASSERT(
-      DropNotReleased_A,
-      (drop_take && ((used_q & released_q) != '0)) |-> ((drop_match == '0) || ((released_q & drop_match) == '0)))
+  `TRM_ASSERT(DropNotReleased_A, drop_take |-> (drop_released == '0))
   `TRM_ASSERT(QueueBounded_A, 32'(queue_count_q) <= AheadSlots)
   `TRM_ASSERT(QueuePushRoom_A, queue_push |-> (32'(queue_count_q) - 32'(queue_pop) < AheadSlots))
   `TRM_ASSERT(OutRoom_A, read_pending_q |-> out_in_ready)
