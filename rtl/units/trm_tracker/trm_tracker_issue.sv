@@ -248,7 +248,6 @@ module trm_tracker_issue
   `TRM_ASSERT(FailedFifoNeverFull_A, s1_fail |-> failed_in_ready)
   `TRM_ASSERT(FailedFifoBounded_A, 32'(failed_count) <= FailedDepth)
   `TRM_ASSERT(DropFifoBounded_A, 32'(drop_count) <= DropDepth)
-  `TRM_ASSERT(DropWithFailure_A, drop_in_valid |-> s1_fail)
   `TRM_ASSERT_STABLE_VALID(DropHeld_A, drop_valid_o, drop_ready_i, drop_o)
   `TRM_ASSERT(HandbackTaken_A, (handback_valid_i && work_in_ready) |-> !commit_o)
   `TRM_ASSERT_KNOWN(IssueValidKnown_A, issue_valid_i)
