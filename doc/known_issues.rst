@@ -53,8 +53,10 @@ Targets missed
 * The ordering unit does not offer read-ahead notices yet, so a post-fence put
   that reads source data still leaves only after its source read, about 400
   cycles later with 400-cycle host reads (``fence_latency_put`` with 256 bytes
-  and ``fence_latency_put_4k`` with 4 KB). The initiator's read-ahead and the
-  tracker's drops are built and covered by the initiator testbench.
+  and ``fence_latency_put_4k`` with 4 KB). The initiator's read-ahead is
+  built and covered by its testbench, and the tracker offers the drops that
+  it needs, but no test checks the drops against the operations that end
+  without work.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes). Almost all of the idle power is the
   leakage of the 515 SRAM macros, which the platform gives as one placeholder
