@@ -1020,14 +1020,20 @@ of its remote address, at most 4,096 bytes. The initiator holds two such
 packets at a time. A put that parks while both are held is read after its
 release, as a put that did not wait. Only the first packet is read ahead, so
 the last segment of a put with signal that has several segments is still read
-only after the earlier segments are acknowledged. A quiet orders source reads
-as well, and no operation after a quiet reads its source before the quiet
-completes. Because of read-ahead, the source buffer of a put may be read at
+only after the earlier segments are acknowledged. A put with signal that ends
+before the first 4 KB boundary of its remote address is a single segment that
+carries its signal, and it is read ahead whole and sent once. A quiet orders
+source reads as well: no ring command after a quiet reads its source before
+the quiet completes. A triggered operation released while a quiet of its
+queue waits is not held by the quiet and may read its source at once. Because
+of read-ahead, the source buffer of a put may be read at
 any time between its doorbell write and its completion, and you must not
 change it in that time.
 
-A put that was read ahead and then fails at issue (its destination is marked
-failed) or is cancelled sends no packet, and its data is discarded. The engine
+A put that was read ahead and then fails at issue, because its destination is
+marked failed, sends no packet, and its data is discarded. A queue disable
+does not cancel a parked put, which completes normally as an issued operation
+does. The engine
 reuses its buffer space only after every read issued for it has returned, so
 its source may still be read after the put has completed. A source read error
 on a beat that was read ahead poisons that beat, as on any source read.

@@ -192,8 +192,11 @@ matched against the slots. On a hit the segmentation stage passes over the
 first segment and cuts the rest as usual. If the slot is whole and the request
 output is between packets, the header leaves in the next cycle, and the
 payload follows from the RAM at one beat per cycle after two cycles. Otherwise
-the slot joins a queue of released slots, which goes ahead of packet build at
-the next packet boundary, so the later segments of a put never pass its first.
+the slot joins a queue of released slots. The head of that queue claims the
+request output at a packet boundary, ahead of packet build, only once it is
+whole, so packet build is never held by a slot that waits for its own data.
+Packet build reaches a later segment of the put only after the slot's beats,
+so the later segments never pass the first.
 
 .. list-table::
    :header-rows: 1
@@ -206,12 +209,16 @@ the next packet boundary, so the later segments of a put never pass its first.
      - slot whole
    * - work with the same tag and generation
      - released, sent when whole
-   * - drop, or work or notice with the same tag and another generation
+   * - drop, or work or notice with the same tag and another generation,
+       before the release
      - discarded
    * - last beat of a released slot sent, or a discarded slot whole
      - slot free
 
-A discarded slot is freed only once it is whole, that is after every read
+A released slot is never discarded and stays in the queue of released slots
+until its packet has been sent, even if its operation has completed and its
+tag has been reused meanwhile. The tracker then ignores any response to that
+packet by its generation. A discarded slot is freed only once it is whole, that is after every read
 issued for it has returned and been written, so no late beat can land in a
 slot that another put has taken. A source read error poisons the beats built
 from it, which are stored and sent poisoned. The error is reported on

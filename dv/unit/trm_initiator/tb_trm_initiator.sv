@@ -144,6 +144,7 @@ module tb_trm_initiator;
   bit expect_full;
   bit expect_drop_reading;
   bit expect_ahead_poison;
+  bit expect_signal;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -204,6 +205,7 @@ module tb_trm_initiator;
   int unsigned reuses_after_drop;
   int unsigned ahead_packets;
   int unsigned ahead_poisoned;
+  int unsigned ahead_signals;
   int unsigned hits_timed;
 
   // ---------------------------------------------------------------------------
@@ -669,6 +671,7 @@ module tb_trm_initiator;
       check_put(op, op.next_seg, hdr, upper);
       if (op.notice_taken && op.next_seg == 0) begin
         ahead_packets++;
+        ahead_signals += hdr.flags.signal;
         foreach (packet[k]) begin
           ahead_poisoned += (k != 0 && packet[k].poison === 1'b1);
         end
@@ -1143,6 +1146,7 @@ module tb_trm_initiator;
     expect_full = $test$plusargs("expect_full");
     expect_drop_reading = $test$plusargs("expect_drop_reading");
     expect_ahead_poison = $test$plusargs("expect_ahead_poison");
+    expect_signal = $test$plusargs("expect_signal");
     $display("%s: %s mode, %0d operations, %0d tags, read latency %0d..%0d, %0d%% error blocks",
              name, mode, num_ops, NumTags, latency_min, latency_max, error_percent);
 
@@ -1225,6 +1229,8 @@ module tb_trm_initiator;
                drops_reading, reuses_after_drop);
       $display("%s: %0d read-ahead packets with %0d poisoned beats, %0d timed from idle", name,
                ahead_packets, ahead_poisoned, hits_timed);
+      $display("%s: %0d read-ahead packets carry the signal of a one-segment put with signal",
+               name, ahead_signals);
       if (notices_taken == 0 || ahead_packets == 0) begin
         fail("no put was read ahead");
       end
@@ -1237,6 +1243,9 @@ module tb_trm_initiator;
       end
       if (expect_drop_reading && (drops_reading == 0 || reuses_after_drop == 0)) begin
         fail("no drop with reads outstanding followed by another read-ahead");
+      end
+      if (expect_signal && ahead_signals == 0) begin
+        fail("no one-segment put with signal was read ahead");
       end
       if (expect_ahead_poison && ahead_poisoned == 0) begin
         fail("no poisoned beat in a read-ahead packet");
