@@ -38,6 +38,7 @@ module tb_trm_initiator;
     longint unsigned notice_cycle;
     longint unsigned release_due;
     longint unsigned work_due;
+    bit early_freed;
   endclass
 
   class handback_c;
@@ -145,6 +146,8 @@ module tb_trm_initiator;
   bit expect_drop_reading;
   bit expect_ahead_poison;
   bit expect_signal;
+  bit early_free;
+  bit expect_reuse_released;
 
   // ---------------------------------------------------------------------------
   // Model state
@@ -206,6 +209,9 @@ module tb_trm_initiator;
   int unsigned ahead_packets;
   int unsigned ahead_poisoned;
   int unsigned ahead_signals;
+  int unsigned early_freed;
+  int unsigned reuses_past_release;
+  int unsigned notices_past_release;
   int unsigned hits_timed;
 
   // ---------------------------------------------------------------------------
@@ -694,7 +700,9 @@ module tb_trm_initiator;
         check_image(op);
       end
       active.delete(hdr.tag);
-      tag_busy[op.key[TagW-1:0]] = 1'b0;
+      if (!op.early_freed) begin
+        tag_busy[op.key[TagW-1:0]] = 1'b0;
+      end
       ops_done++;
     end
   endtask
@@ -822,6 +830,19 @@ module tb_trm_initiator;
         end else begin
           active[pending_op.key] = pending_op;
           work_presented = 1'b0;
+          // Free the tag of a released read-ahead put at once now and then, as
+          // the failure sweep may complete it before its packet leaves
+          foreach (active[key]) begin
+            if (key[TagW-1:0] == pending_op.key[TagW-1:0] && key != pending_op.key
+                && active[key].notice_taken && active[key].next_seg == 0) begin
+              reuses_past_release++;
+            end
+          end
+          if (early_free && pending_op.notice_taken && chance(50)) begin
+            pending_op.early_freed = 1'b1;
+            tag_busy[pending_op.key[TagW-1:0]] = 1'b0;
+            early_freed++;
+          end
         end
         last_progress = cycle;
       end
@@ -830,6 +851,13 @@ module tb_trm_initiator;
       if (notice_valid_i && notice_ready_o) begin
         notice_op.notice_taken = 1'b1;
         notice_op.notice_cycle = cycle;
+        // Count a reused tag whose earlier put still waits to send its first packet
+        foreach (active[key]) begin
+          if (key[TagW-1:0] == notice_op.key[TagW-1:0] && active[key].notice_taken
+              && active[key].next_seg == 0) begin
+            notices_past_release++;
+          end
+        end
         notice_presented = 1'b0;
         notices_taken++;
         if (reuse_wanted) begin
@@ -964,12 +992,18 @@ module tb_trm_initiator;
         end
       end
     end
+    // Offer the notice of a parked put picked at random, as the ordering unit
+    // keeps no order among its parking slots
     if (!notice_presented) begin
+      op_c candidates[$];
       foreach (parked_ops[i]) begin
-        if (!parked_ops[i].notice_taken && !notice_presented) begin
-          notice_op = parked_ops[i];
-          notice_presented = 1'b1;
+        if (!parked_ops[i].notice_taken) begin
+          candidates.push_back(parked_ops[i]);
         end
+      end
+      if (candidates.size() != 0) begin
+        notice_op = candidates[$urandom_range(candidates.size()-1)];
+        notice_presented = 1'b1;
       end
     end
     notice_valid_i = notice_presented;
@@ -1147,6 +1181,8 @@ module tb_trm_initiator;
     expect_drop_reading = $test$plusargs("expect_drop_reading");
     expect_ahead_poison = $test$plusargs("expect_ahead_poison");
     expect_signal = $test$plusargs("expect_signal");
+    early_free = $test$plusargs("early_free");
+    expect_reuse_released = $test$plusargs("expect_reuse_released");
     $display("%s: %s mode, %0d operations, %0d tags, read latency %0d..%0d, %0d%% error blocks",
              name, mode, num_ops, NumTags, latency_min, latency_max, error_percent);
 
@@ -1243,6 +1279,12 @@ module tb_trm_initiator;
       end
       if (expect_drop_reading && (drops_reading == 0 || reuses_after_drop == 0)) begin
         fail("no drop with reads outstanding followed by another read-ahead");
+      end
+      $display(
+          "%s: %0d tags freed early, reused by %0d works and %0d notices before the first packet of their put left",
+          name, early_freed, reuses_past_release, notices_past_release);
+      if (expect_reuse_released && (reuses_past_release == 0 || notices_past_release == 0)) begin
+        fail("no tag was reused while its released put still waited for its first packet");
       end
       if (expect_signal && ahead_signals == 0) begin
         fail("no one-segment put with signal was read ahead");
