@@ -548,8 +548,9 @@ package trm_pkg;
     logic [63:0]         value;
   } trm_arsp_t;
 
-  // coherence interlock: lock a 256-byte block before writing it
-  localparam int unsigned LockIdW = 5;
+  // coherence interlock: a lock or a write ticket on a 256-byte block before
+  // writing it, up to 128 grants per writer
+  localparam int unsigned LockIdW = 7;
 
   typedef struct packed {
     logic [AddrW-1:8] block;

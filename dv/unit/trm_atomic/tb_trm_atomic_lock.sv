@@ -3,14 +3,11 @@
 module tb_trm_atomic_lock;
 
   import trm_pkg::*;
+  import trm_atomic_pkg::*;
 
-  localparam int unsigned NumWriters = 2;
   localparam int unsigned NumLines = CacheLines;
-  localparam int unsigned LineLsb = $clog2(BeatBytes);
-  localparam int unsigned BlockLsb = $clog2(MaxBurstBytes);
-  localparam int unsigned LocksPerWriter = 2 ** LockIdW;
-  localparam int unsigned NumLocks = NumWriters * LocksPerWriter;
   localparam int unsigned NumBlocks = 6;
+  localparam int unsigned TicketLimit = 2 ** TicketCountW - 1;
   localparam int unsigned WatchdogCycles = 2000;
   localparam int unsigned FastGrantCycles = 3;
   localparam int unsigned RateCycles = 400;
@@ -26,6 +23,7 @@ module tb_trm_atomic_lock;
   logic [NumWriters-1:0] gnt_valid_o;
   logic [NumWriters-1:0] gnt_ready_i;
   logic [LockIdW-1:0] gnt_id_o[NumWriters];
+  logic [NumWriters-1:0] gnt_ticket_o;
   logic [NumWriters-1:0] rel_valid_i;
   logic [NumWriters-1:0] rel_ready_o;
   logic [LockIdW-1:0] rel_id_i[NumWriters];
@@ -33,13 +31,15 @@ module tb_trm_atomic_lock;
   logic [AddrW-1:LineLsb] line_addr_i[NumLines];
   logic [NumLines-1:0] line_busy_i;
   logic [NumLines-1:0] line_inval_o;
+  logic fill_valid_i;
+  logic [AddrW-1:BlockLsb] fill_block_i;
+  logic fill_clear_o;
   logic [NumLocks-1:0] lock_active_o;
   logic [AddrW-1:BlockLsb] lock_block_o[NumLocks];
   logic busy_o;
 
   trm_atomic_lock #(
-      .NumWriters(NumWriters),
-      .NumLines  (NumLines)
+      .NumLines(NumLines)
   ) u_dut (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -50,6 +50,7 @@ module tb_trm_atomic_lock;
       .gnt_valid_o  (gnt_valid_o),
       .gnt_ready_i  (gnt_ready_i),
       .gnt_id_o     (gnt_id_o),
+      .gnt_ticket_o (gnt_ticket_o),
       .rel_valid_i  (rel_valid_i),
       .rel_ready_o  (rel_ready_o),
       .rel_id_i     (rel_id_i),
@@ -57,6 +58,9 @@ module tb_trm_atomic_lock;
       .line_addr_i  (line_addr_i),
       .line_busy_i  (line_busy_i),
       .line_inval_o (line_inval_o),
+      .fill_valid_i (fill_valid_i),
+      .fill_block_i (fill_block_i),
+      .fill_clear_o (fill_clear_o),
       .lock_active_o(lock_active_o),
       .lock_block_o (lock_block_o),
       .busy_o       (busy_o)
@@ -74,14 +78,22 @@ module tb_trm_atomic_lock;
   int unsigned requested[NumWriters];
   int unsigned granted[NumWriters];
   int unsigned released[NumWriters];
+  int unsigned ticket_grants;
+  int unsigned lock_grants;
+  int unsigned closed_locks;
   bit req_pending[NumWriters];
   bit rel_pending[NumWriters];
+  bit gnt_seen[NumWriters];
   block_t pending_blocks[NumWriters][$];
   longint pending_since[NumWriters][$];
-  bit held[NumWriters][LocksPerWriter];
-  block_t held_block[NumWriters][LocksPerWriter];
-  longint release_at[NumWriters][LocksPerWriter];
+  bit held[NumWriters][GrantsPerWriter];
+  bit fired[NumWriters][GrantsPerWriter];
+  bit held_ticket[NumWriters][GrantsPerWriter];
+  block_t held_block[NumWriters][GrantsPerWriter];
+  longint release_at[NumWriters][GrantsPerWriter];
+  int unsigned tickets[TicketBuckets];
   block_t pool[NumBlocks];
+  int unsigned pool_size;
   int unsigned req_percent;
   int unsigned busy_percent;
   int unsigned hold_cycles;
@@ -91,11 +103,24 @@ module tb_trm_atomic_lock;
   bit fast_phase;
   int unsigned slow_grants;
 
-  // What the lines looked like when the unit last decided
+  // A fill waiting for its bucket, on a line allocated to its block
+  bit fill_waiting;
+  int unsigned fill_line;
+  bit filling[NumLines];
+  int unsigned fills_issued;
+  int unsigned fills_waited;
+
+  // What the lines looked like when the unit last decided, and whether a
+  // waiting fill had closed its bucket one edge before that
   logic [NumLines-1:0] prev_valid;
   logic [NumLines-1:0] prev_busy;
   logic [NumLines-1:0] prev_inval;
   logic [AddrW-1:LineLsb] prev_addr[NumLines];
+  bit prev_filling[NumLines];
+  bit closed_now;
+  bit closed_prev;
+  logic [BucketW-1:0] closed_bucket_now;
+  logic [BucketW-1:0] closed_bucket_prev;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -109,15 +134,11 @@ module tb_trm_atomic_lock;
     end
   endtask
 
-  // A block is locked from its request until its release
+  // Operations and fills never enter a block that a lock covers or asks
+  // for, as the pipeline reads it from the interlock
   function automatic bit block_locked(block_t block);
-    for (int unsigned w = 0; w < NumWriters; w++) begin
-      foreach (pending_blocks[w][i]) begin
-        if (pending_blocks[w][i] == block) return 1'b1;
-      end
-      for (int unsigned id = 0; id < LocksPerWriter; id++) begin
-        if (held[w][id] && held_block[w][id] == block) return 1'b1;
-      end
+    for (int unsigned k = 0; k < NumLocks; k++) begin
+      if (lock_active_o[k] && lock_block_o[k] == block) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -126,14 +147,24 @@ module tb_trm_atomic_lock;
     return line_addr_i[line][AddrW-1:BlockLsb];
   endfunction
 
+  function automatic int unsigned tickets_total();
+    int unsigned total;
+    total = 0;
+    foreach (tickets[b]) total += tickets[b];
+    return total;
+  endfunction
+
   // ---------------------------------------------------------------------------
   // Monitor
   // ---------------------------------------------------------------------------
 
-  task automatic on_grant(int unsigned w);
+  // A new grant was decided at the last edge, against the lines seen then
+  task automatic on_decide(int unsigned w);
     int unsigned id;
     block_t block;
+    bit ticket;
     id = int'(gnt_id_o[w]);
+    ticket = gnt_ticket_o[w];
     if (pending_blocks[w].size() == 0) begin
       report_error($sformatf("writer %0d grant without a request", w));
       return;
@@ -144,27 +175,57 @@ module tb_trm_atomic_lock;
     end
     void'(pending_since[w].pop_front());
     if (held[w][id]) begin
-      report_error($sformatf("writer %0d lock %0d granted twice", w, id));
-    end
-    if (!lock_active_o[w*LocksPerWriter+id] || lock_block_o[w*LocksPerWriter+id] != block) begin
-      report_error($sformatf("writer %0d lock %0d names the wrong block", w, id));
+      report_error($sformatf("writer %0d grant %0d given twice", w, id));
     end
 
-    // The grant was decided at the last edge: no line of the block was busy
-    // then, and every valid one was dropped
-    for (int unsigned i = 0; i < NumLines; i++) begin
-      if (prev_valid[i] && prev_addr[i][AddrW-1:BlockLsb] == block) begin
-        if (prev_busy[i]) begin
-          report_error($sformatf("lock on %h granted with line %0d busy", block, i));
+    if (ticket) begin
+      // No line, fill or work on the block, and its bucket open with room
+      for (int unsigned i = 0; i < NumLines; i++) begin
+        if (prev_valid[i] && prev_addr[i][AddrW-1:BlockLsb] == block) begin
+          report_error($sformatf("ticket on %h with line %0d allocated", block, i));
         end
-        if (!prev_inval[i]) begin
-          report_error($sformatf("line %0d of %h left valid by the grant", i, block));
+      end
+      if (closed_prev && closed_bucket_prev == block_bucket(block)) begin
+        report_error($sformatf("ticket on %h in a closed bucket", block));
+      end
+      tickets[block_bucket(block)]++;
+      if (tickets[block_bucket(block)] > TicketLimit) begin
+        report_error($sformatf("bucket %0d holds %0d tickets", block_bucket(block),
+                               tickets[block_bucket(block)]));
+      end
+      ticket_grants++;
+    end else begin
+      bit named;
+      // No line of the block busy, and every cached one dropped
+      for (int unsigned i = 0; i < NumLines; i++) begin
+        if (prev_valid[i] && prev_addr[i][AddrW-1:BlockLsb] == block) begin
+          if (prev_busy[i]) begin
+            report_error($sformatf("lock on %h granted with line %0d busy", block, i));
+          end
+          if (!prev_inval[i] && !prev_filling[i]) begin
+            report_error($sformatf("line %0d of %h left valid by the grant", i, block));
+          end
         end
+      end
+      named = 1'b0;
+      for (int unsigned k = w * LocksPerWriter; k < (w + 1) * LocksPerWriter; k++) begin
+        if (lock_active_o[k] && lock_block_o[k] == block) named = 1'b1;
+      end
+      if (!named) report_error($sformatf("writer %0d lock on %h names no active lock", w, block));
+      lock_grants++;
+      if (closed_prev && closed_bucket_prev == block_bucket(block)) begin
+        bit cached;
+        cached = 1'b0;
+        for (int unsigned i = 0; i < NumLines; i++) begin
+          if (prev_valid[i] && prev_addr[i][AddrW-1:BlockLsb] == block) cached = 1'b1;
+        end
+        if (!cached) closed_locks++;
       end
     end
     held[w][id] = 1'b1;
+    fired[w][id] = 1'b0;
+    held_ticket[w][id] = ticket;
     held_block[w][id] = block;
-    release_at[w][id] = cycle + longint'($urandom_range(hold_cycles));
     granted[w]++;
     last_progress = cycle;
   endtask
@@ -177,14 +238,22 @@ module tb_trm_atomic_lock;
       end
     end else begin
       for (int unsigned w = 0; w < NumWriters; w++) begin
+        if (gnt_valid_o[w] && !gnt_seen[w]) begin
+          on_decide(w);
+          gnt_seen[w] = 1'b1;
+        end
         if (gnt_valid_o[w] && gnt_ready_i[w]) begin
-          on_grant(w);
+          int unsigned id;
+          id = int'(gnt_id_o[w]);
+          fired[w][id] = 1'b1;
+          release_at[w][id] = cycle + longint'($urandom_range(hold_cycles));
+          gnt_seen[w] = 1'b0;
         end
         if (req_valid_i[w] && req_ready_o[w]) begin
           int unsigned outstanding;
           outstanding = requested[w] - released[w];
-          if (outstanding >= LocksPerWriter) begin
-            report_error($sformatf("writer %0d has more than %0d locks", w, LocksPerWriter));
+          if (outstanding >= GrantsPerWriter) begin
+            report_error($sformatf("writer %0d has more than %0d grants", w, GrantsPerWriter));
           end
           pending_blocks[w].push_back(req_i[w].block);
           pending_since[w].push_back(cycle);
@@ -192,10 +261,21 @@ module tb_trm_atomic_lock;
           req_pending[w] = 1'b0;
         end
         if (rel_valid_i[w] && rel_ready_o[w]) begin
-          held[w][rel_id_i[w]] = 1'b0;
+          int unsigned id;
+          id = int'(rel_id_i[w]);
+          if (!held[w][id] || !fired[w][id]) report_error($sformatf("writer %0d releases %0d", w, id));
+          if (held_ticket[w][id]) tickets[block_bucket(held_block[w][id])]--;
+          held[w][id] = 1'b0;
+          fired[w][id] = 1'b0;
           released[w]++;
           rel_pending[w] = 1'b0;
         end
+      end
+
+      // A fill issues only when no ticket it knows of is in its bucket
+      if (fill_valid_i && fill_clear_o && tickets[block_bucket(fill_block_i)] != 0) begin
+        report_error($sformatf("fill of %h clear with %0d tickets in its bucket", fill_block_i,
+                               tickets[block_bucket(fill_block_i)]));
       end
 
       // Apply invalidation and keep what the unit saw
@@ -208,6 +288,11 @@ module tb_trm_atomic_lock;
       prev_busy  = line_busy_i;
       prev_inval = line_inval_o;
       prev_addr  = line_addr_i;
+      prev_filling = filling;
+      closed_prev = closed_now;
+      closed_bucket_prev = closed_bucket_now;
+      closed_now = fill_valid_i && !fill_clear_o;
+      closed_bucket_now = block_bucket(fill_block_i);
     end
   end
 
@@ -215,14 +300,28 @@ module tb_trm_atomic_lock;
   // Drivers
   // ---------------------------------------------------------------------------
 
-  // Lines change as the operation pipeline would change them: nothing new
-  // starts on a block that is locked or asked for
+  // Lines change as the operation pipeline would change them. A miss
+  // allocates a line at once and issues its fill once the bucket is empty
+  // and no lock covers the block, and the line is then busy.
   task automatic drive_lines();
     int unsigned line;
     block_t block;
-    line_valid_i = line_valid_i & ~prev_inval;
+    for (int unsigned i = 0; i < NumLines; i++) begin
+      if (prev_inval[i] && !filling[i]) line_valid_i[i] = 1'b0;
+    end
+    if (fill_waiting) begin
+      if (fill_clear_o && !block_locked(line_block(fill_line))) begin
+        line_busy_i[fill_line] = 1'b1;
+        filling[fill_line] = 1'b0;
+        fill_waiting = 1'b0;
+        fills_issued++;
+      end else begin
+        fills_waited++;
+      end
+    end
     if (lines_frozen) begin
       line_busy_i = '0;
+      fill_valid_i = fill_waiting;
       return;
     end
     for (int unsigned i = 0; i < NumLines; i++) begin
@@ -233,16 +332,28 @@ module tb_trm_atomic_lock;
     if (chance(busy_percent)) begin
       line = $urandom_range(NumLines - 1);
       if (!line_valid_i[line]) begin
-        block = pool[$urandom_range(NumBlocks-1)];
-        if (!block_locked(block)) begin
-          line_addr_i[line]  = {block, 2'($urandom())};
-          line_valid_i[line] = 1'b1;
-          line_busy_i[line]  = 1'b1;
+        block = pool[$urandom_range(pool_size-1)];
+        if (!fill_waiting && !block_locked(block)) begin
+          bit present;
+          present = 1'b0;
+          for (int unsigned i = 0; i < NumLines; i++) begin
+            if (line_valid_i[i] && line_block(i) == block) present = 1'b1;
+          end
+          if (!present) begin
+            line_addr_i[line] = {block, 2'($urandom())};
+            line_valid_i[line] = 1'b1;
+            line_busy_i[line] = 1'b0;
+            filling[line] = 1'b1;
+            fill_line = line;
+            fill_waiting = 1'b1;
+          end
         end
-      end else if (!line_busy_i[line] && !block_locked(line_block(line))) begin
+      end else if (!filling[line] && !line_busy_i[line] && !block_locked(line_block(line))) begin
         line_busy_i[line] = 1'b1;
       end
     end
+    fill_valid_i = fill_waiting;
+    fill_block_i = line_block(fill_line);
   endtask
 
   task automatic drive_writers();
@@ -251,14 +362,15 @@ module tb_trm_atomic_lock;
     logic [NumWriters-1:0] rel_valid;
     for (int unsigned w = 0; w < NumWriters; w++) begin
       gnt_ready[w] = chance(fast_phase ? 100 : 70);
-      if (!req_pending[w] && requested[w] < num_locks && chance(req_percent)) begin
-        req_i[w].block = pool[$urandom_range(NumBlocks-1)];
+      if (!req_pending[w] && requested[w] < num_locks
+          && (requested[w] - released[w]) < GrantsPerWriter && chance(req_percent)) begin
+        req_i[w].block = pool[$urandom_range(pool_size-1)];
         req_pending[w] = 1'b1;
       end
       req_valid[w] = req_pending[w];
       if (!rel_pending[w]) begin
-        for (int unsigned id = 0; id < LocksPerWriter; id++) begin
-          if (!rel_pending[w] && held[w][id] && release_at[w][id] <= cycle) begin
+        for (int unsigned id = 0; id < GrantsPerWriter; id++) begin
+          if (!rel_pending[w] && held[w][id] && fired[w][id] && release_at[w][id] <= cycle) begin
             rel_id_i[w] = LockIdW'(id);
             rel_pending[w] = 1'b1;
           end
@@ -273,8 +385,8 @@ module tb_trm_atomic_lock;
     rel_valid_i = rel_valid;
   endtask
 
-  // Reset in traffic: every lock and line is dropped, and both writers ask
-  // for a lock in the first cycle after reset
+  // Reset in traffic: every grant and line is dropped, and both writers ask
+  // in the first cycle after reset
   task automatic reset_in_traffic();
     $display("%s: reset in traffic at cycle %0d", name, cycle);
     rst_ni = 1'b0;
@@ -283,18 +395,25 @@ module tb_trm_atomic_lock;
       pending_since[w].delete();
       req_pending[w] = 1'b0;
       rel_pending[w] = 1'b0;
-      for (int unsigned id = 0; id < LocksPerWriter; id++) held[w][id] = 1'b0;
+      gnt_seen[w] = 1'b0;
+      for (int unsigned id = 0; id < GrantsPerWriter; id++) held[w][id] = 1'b0;
       requested[w] = granted[w];
       released[w]  = granted[w];
     end
+    foreach (tickets[b]) tickets[b] = 0;
     line_valid_i = '0;
     line_busy_i  = '0;
     prev_inval   = '0;
+    fill_waiting = 1'b0;
+    fill_valid_i = 1'b0;
+    closed_now = 1'b0;
+    closed_prev = 1'b0;
+    for (int unsigned i = 0; i < NumLines; i++) filling[i] = 1'b0;
     repeat (2) @(negedge clk_i);
     rst_ni = 1'b1;
     resets++;
     for (int unsigned w = 0; w < NumWriters; w++) begin
-      req_i[w].block = pool[$urandom_range(NumBlocks-1)];
+      req_i[w].block = pool[$urandom_range(pool_size-1)];
       req_pending[w] = 1'b1;
     end
     req_valid_i   = '1;
@@ -316,6 +435,57 @@ module tb_trm_atomic_lock;
         $fatal(1, "FAIL %s no grant for %0d cycles", name, WatchdogCycles);
       end
     end
+  endtask
+
+  // Both writers ask for tickets on one block and keep them: the bucket
+  // fills, the writers are held rather than given locks, and they go on
+  // once tickets come back
+  task automatic overflow_bucket();
+    longint stalled;
+    reset_counts();
+    lines_frozen = 1'b1;
+    fast_phase = 1'b0;
+    req_percent = 100;
+    hold_cycles = 0;
+    pool_size = 1;
+    num_locks = GrantsPerWriter;
+    lock_grants = 0;
+    ticket_grants = 0;
+    for (int unsigned w = 0; w < NumWriters; w++) begin
+      for (int unsigned id = 0; id < GrantsPerWriter; id++) release_at[w][id] = longint'(64'h3fff_ffff_ffff_ffff);
+    end
+    stalled = 0;
+    while (stalled < 100) begin
+      int unsigned granted_before;
+      granted_before = granted[0] + granted[1];
+      @(negedge clk_i);
+      for (int unsigned w = 0; w < NumWriters; w++) begin
+        for (int unsigned id = 0; id < GrantsPerWriter; id++) begin
+          if (held[w][id] && fired[w][id]) release_at[w][id] = longint'(64'h3fff_ffff_ffff_ffff);
+        end
+      end
+      drive_lines();
+      drive_writers();
+      stalled = (granted[0] + granted[1] == granted_before) ? stalled + 1 : 0;
+    end
+    $display("%s: bucket full at %0d tickets, %0d locks, %0d of %0d requests waiting", name,
+             tickets_total(), lock_grants, requested[0] + requested[1] - granted[0] - granted[1],
+             requested[0] + requested[1]);
+    if (lock_grants != 0) report_error("a full bucket gave locks instead of holding the writers");
+    if (tickets_total() + NumWriters <= TicketLimit) begin
+      report_error($sformatf("writers held with only %0d tickets out", tickets_total()));
+    end
+    if (granted[0] + granted[1] == requested[0] + requested[1]) begin
+      report_error("no writer was held by the full bucket");
+    end
+
+    // Return every ticket and let the held requests through
+    for (int unsigned w = 0; w < NumWriters; w++) begin
+      for (int unsigned id = 0; id < GrantsPerWriter; id++) release_at[w][id] = cycle;
+    end
+    last_progress = cycle;
+    run_until_done();
+    pool_size = NumBlocks;
   endtask
 
   task automatic reset_counts();
@@ -344,6 +514,25 @@ module tb_trm_atomic_lock;
     for (int unsigned b = 0; b < NumBlocks; b++) begin
       pool[b] = block_t'({$urandom(), $urandom()});
     end
+
+    // Two blocks of the pool share a bucket
+    pool[1] = pool[0] ^ block_t'(64'h0101);
+    if (block_bucket(pool[1]) != block_bucket(pool[0])) $fatal(1, "FAIL %s no collision", name);
+    pool_size = NumBlocks;
+    ticket_grants = 0;
+    lock_grants = 0;
+    closed_locks = 0;
+    fills_issued = 0;
+    fills_waited = 0;
+    fill_waiting = 1'b0;
+    fill_line = 0;
+    fill_valid_i = 1'b0;
+    fill_block_i = '0;
+    closed_now = 1'b0;
+    closed_prev = 1'b0;
+    closed_bucket_now = '0;
+    closed_bucket_prev = '0;
+    foreach (tickets[b]) tickets[b] = 0;
     clk_en_i = 1'b1;
     rst_ni = 1'b0;
     req_valid_i = '0;
@@ -358,8 +547,13 @@ module tb_trm_atomic_lock;
       rel_id_i[w] = '0;
       req_pending[w] = 1'b0;
       rel_pending[w] = 1'b0;
-      for (int unsigned id = 0; id < LocksPerWriter; id++) held[w][id] = 1'b0;
+      gnt_seen[w] = 1'b0;
+      for (int unsigned id = 0; id < GrantsPerWriter; id++) begin
+        held[w][id] = 1'b0;
+        fired[w][id] = 1'b0;
+      end
     end
+    for (int unsigned i = 0; i < NumLines; i++) filling[i] = 1'b0;
     reset_counts();
     lines_frozen = 1'b0;
     fast_phase   = 1'b0;
@@ -373,7 +567,25 @@ module tb_trm_atomic_lock;
     hold_cycles = 40;
     $display("%s: %0d locks per writer on %0d blocks with busy lines", name, num_locks, NumBlocks);
     run_until_done();
-    $display("%s: cycle %0d, %0d and %0d locks granted", name, cycle, granted[0], granted[1]);
+    $display("%s: cycle %0d, %0d and %0d granted, %0d tickets, %0d locks, %0d locks in closed buckets, %0d fills, %0d cycles of fills waiting",
+             name, cycle, granted[0], granted[1], ticket_grants, lock_grants, closed_locks,
+             fills_issued, fills_waited);
+    if (ticket_grants == 0 || lock_grants == 0 || closed_locks == 0 || fills_waited == 0) begin
+      report_error("tickets, locks, closed buckets or waiting fills not exercised");
+    end
+
+    // Wait for the last fill, then empty the cache
+    while (fill_waiting) begin
+      @(negedge clk_i);
+      drive_lines();
+      drive_writers();
+    end
+    @(negedge clk_i);
+    line_valid_i = '0;
+    line_busy_i  = '0;
+
+    // A full bucket holds the writers
+    overflow_bucket();
 
     // Idle lines and short holds: grants must come within a few cycles, one a cycle
     reset_counts();
@@ -396,7 +608,8 @@ module tb_trm_atomic_lock;
     end
 
     repeat (5) @(negedge clk_i);
-    if (busy_o) report_error("busy after every lock is released");
+    if (busy_o) report_error("busy after every grant is returned");
+    if (tickets_total() != 0) report_error("tickets left after every grant is returned");
     if (errors == 0) begin
       $display("PASS %s", name);
     end else begin

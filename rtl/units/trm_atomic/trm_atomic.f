@@ -1,4 +1,5 @@
 rtl/units/trm_atomic/trm_atomic_pkg.sv
+rtl/units/trm_atomic/trm_atomic_tickets.sv
 rtl/units/trm_atomic/trm_atomic_lock_writer.sv
 rtl/units/trm_atomic/trm_atomic_lock.sv
 rtl/units/trm_atomic/trm_atomic_lru.sv

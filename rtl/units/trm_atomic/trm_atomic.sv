@@ -130,6 +130,9 @@ module trm_atomic
   logic               [     BlockW-1:0] lock_block      [  NumLocks];
   logic                                 lock_busy;
   logic                                 inval_pending_q;
+  logic                                 fill_wait_valid;
+  logic               [     BlockW-1:0] fill_wait_block;
+  logic                                 fill_clear;
 
   trm_atomic_lookup u_lookup (
       .clk_i          (clk_i),
@@ -187,6 +190,9 @@ module trm_atomic
       .flush_i          (flush),
       .lock_active_i    (lock_active),
       .lock_block_i     (lock_block),
+      .fill_wait_valid_o(fill_wait_valid),
+      .fill_wait_block_o(fill_wait_block),
+      .fill_clear_i     (fill_clear),
       .fill_req_valid_o (fill_req_valid_o),
       .fill_req_ready_i (fill_req_ready_i),
       .fill_req_o       (fill_req_o),
@@ -263,6 +269,7 @@ module trm_atomic
   logic          [NumWriters-1:0] lock_gnt_valid;
   logic          [NumWriters-1:0] lock_gnt_ready;
   logic          [   LockIdW-1:0] lock_gnt_id    [NumWriters];
+  logic          [NumWriters-1:0] lock_gnt_ticket;
   logic          [NumWriters-1:0] lock_rel_valid;
   logic          [NumWriters-1:0] lock_rel_ready;
   logic          [   LockIdW-1:0] lock_rel_id    [NumWriters];
@@ -287,10 +294,10 @@ module trm_atomic
   assign trk_lock_gnt_id_o = lock_gnt_id[WriterTrk];
   assign trk_lock_rel_ready_o = lock_rel_ready[WriterTrk];
 
-  // A line being filled counts as present, and busy once its fill is requested
+  // A line being filled counts as present, and busy once its fill is requested.
+  // Whether a grant is a ticket matters only inside the interlock.
   trm_atomic_lock #(
-      .NumWriters(NumWriters),
-      .NumLines  (CacheLines)
+      .NumLines(CacheLines)
   ) u_lock (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -301,6 +308,7 @@ module trm_atomic
       .gnt_valid_o  (lock_gnt_valid),
       .gnt_ready_i  (lock_gnt_ready),
       .gnt_id_o     (lock_gnt_id),
+      .gnt_ticket_o (lock_gnt_ticket),
       .rel_valid_i  (lock_rel_valid),
       .rel_ready_o  (lock_rel_ready),
       .rel_id_i     (lock_rel_id),
@@ -308,6 +316,9 @@ module trm_atomic
       .line_addr_i  (line_addr),
       .line_busy_i  (line_busy),
       .line_inval_o (line_inval),
+      .fill_valid_i (fill_wait_valid),
+      .fill_block_i (fill_wait_block),
+      .fill_clear_o (fill_clear),
       .lock_active_o(lock_active),
       .lock_block_o (lock_block),
       .busy_o       (lock_busy)
@@ -383,7 +394,7 @@ module trm_atomic
   // Unused bits
   logic unused_reg;
   assign unused_reg = ^{reg_req_i.window, reg_req_i.wstrb, reg_req_i.wdata[RegDataW-1:1],
-                        line_ready};
+                        line_ready, lock_gnt_ticket};
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(TmGntHeld_A, tm_lock_gnt_valid_o, tm_lock_gnt_ready_i, tm_lock_gnt_id_o)

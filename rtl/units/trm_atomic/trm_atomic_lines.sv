@@ -36,6 +36,11 @@ module trm_atomic_lines
     input logic [NumLocks-1:0] lock_active_i,
     input logic [  BlockW-1:0] lock_block_i [NumLocks],
 
+    // Oldest fill not yet issued, and whether its ticket bucket is empty
+    output logic              fill_wait_valid_o,
+    output logic [BlockW-1:0] fill_wait_block_o,
+    input  logic              fill_clear_i,
+
     // Fill reads
     output logic         fill_req_valid_o,
     input  logic         fill_req_ready_i,
@@ -142,23 +147,55 @@ module trm_atomic_lines
 
   assign {queue_line, queue_addr} = queue_head;
 
-  // Hold a fill while an interlock lock is requested or held on its block
+  // Hold the oldest fill in a register of its own. It is allocated at least
+  // a cycle before it gets here, so it sees a ticket taken in the cycle of
+  // its allocation.
+  logic                     cand_valid_q;
+  logic [        LineW-1:0] cand_line_q;
+  trm_ato_line_addr_t       cand_addr_q;
+  logic                     cand_pop;
+
+  assign queue_pop = queue_valid && (!cand_valid_q || cand_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+    end else if (queue_pop) begin
+      cand_valid_q <= 1'b1;
+    end else if (cand_pop) begin
+      cand_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (queue_pop) begin
+      cand_line_q <= queue_line;
+      cand_addr_q <= queue_addr;
+    end
+  end
+
+  // Hold a fill while a lock is requested or held on its block, or while
+  // tickets of its bucket are out
   always_comb begin
     queue_locked = 1'b0;
     for (int unsigned k = 0; k < NumLocks; k++) begin
-      if (lock_active_i[k] && lock_block_i[k] == queue_addr[LineAddrW-1:LinesPerBlockW]) begin
+      if (lock_active_i[k] && lock_block_i[k] == cand_addr_q[LineAddrW-1:LinesPerBlockW]) begin
         queue_locked = 1'b1;
       end
     end
   end
 
+  assign fill_wait_valid_o = cand_valid_q;
+  assign fill_wait_block_o = cand_addr_q[LineAddrW-1:LinesPerBlockW];
+
   assign fill_req_fire = fill_req_valid_o && fill_req_ready_i;
-  assign queue_pop = queue_valid && !queue_locked && (!fill_req_valid_q || fill_req_fire);
+  assign cand_pop = cand_valid_q && !queue_locked && fill_clear_i
+                    && (!fill_req_valid_q || fill_req_fire);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_req_valid_q <= 1'b0;
-    end else if (queue_pop) begin
+    end else if (cand_pop) begin
       fill_req_valid_q <= 1'b1;
     end else if (fill_req_fire) begin
       fill_req_valid_q <= 1'b0;
@@ -166,8 +203,8 @@ module trm_atomic_lines
   end
 
   always_ff @(posedge clk_i) begin
-    if (queue_pop) begin
-      fill_req_q.addr  <= {queue_addr, LineLsb'(0)};
+    if (cand_pop) begin
+      fill_req_q.addr  <= {cand_addr_q, LineLsb'(0)};
       fill_req_q.beats <= BurstBeatsW'(1);
     end
   end
@@ -183,9 +220,9 @@ module trm_atomic_lines
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (queue_pop),
+      .in_valid_i (cand_pop),
       .in_ready_o (flight_ready),
-      .in_data_i  (queue_line),
+      .in_data_i  (cand_line_q),
       .out_valid_o(flight_valid),
       .out_ready_i(fill_fire),
       .out_data_o (flight_line),
@@ -265,8 +302,8 @@ module trm_atomic_lines
     end
 
     // Fills in flight
-    if (queue_pop) begin
-      fill_busy_d[queue_line] = 1'b1;
+    if (cand_pop) begin
+      fill_busy_d[cand_line_q] = 1'b1;
     end
     if (fill_fire) begin
       fill_busy_d[flight_line] = 1'b0;
@@ -412,15 +449,17 @@ module trm_atomic_lines
   assign fill_room_o = (fill_count_q != FillLimit);
   assign valid_count_o = ValidCountW'($countones(ready_q));
   assign drained_o = ((alloc_q & ~ready_q) == '0) && (idle == '1);
-  assign busy_o = (fill_count_q != '0) || (drain_q != '0) || fill_req_valid_q;
+  assign busy_o = (fill_count_q != '0) || (drain_q != '0) || fill_req_valid_q || cand_valid_q;
 
   // Checks
   `TRM_ASSERT(QueueNeverOverflows_A, alloc_i |-> queue_ready)
-  `TRM_ASSERT(FlightNeverOverflows_A, queue_pop |-> flight_ready)
+  `TRM_ASSERT(FlightNeverOverflows_A, cand_pop |-> flight_ready)
+  `TRM_ASSERT(FillIssueOnlyUnlocked_A, cand_pop |-> (fill_clear_i && !queue_locked))
   `TRM_ASSERT(AllocWithinFillLimit_A, alloc_i |-> fill_room_o)
   `TRM_ASSERT(AllocOnlyVictim_A, alloc_i |-> (victim_valid_o && alloc_line_i == victim_line_o))
   `TRM_ASSERT(FillCountMatches_A, 32'(fill_count_q) == 32'($countones(alloc_q & ~ready_q)))
-  `TRM_ASSERT(FillsBounded_A, 32'(queue_count) + 32'(flight_count) <= 32'(fill_count_q))
+  `TRM_ASSERT(FillsBounded_A,
+              32'(queue_count) + 32'(cand_valid_q) + 32'(flight_count) <= 32'(fill_count_q))
   `TRM_ASSERT(IssueOnReadyLine_A, issue_i |-> (ready_q[issue_line_i] && !drain_q[issue_line_i]))
   `TRM_ASSERT(DoneOnBusyLine_A, done_i |-> !idle[done_line_i])
   `TRM_ASSERT(WorkOnlyOnLines_A, (~idle & ~alloc_q) == '0)

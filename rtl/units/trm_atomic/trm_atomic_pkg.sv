@@ -17,10 +17,18 @@ package trm_atomic_pkg;
   localparam int unsigned BlockW = AddrW - BlockLsb;
   localparam int unsigned LinesPerBlockW = BlockLsb - LineLsb;
 
-  // Interlock locks of both writers
+  // Interlock grants and locks of both writers
   localparam int unsigned NumWriters = 2;
-  localparam int unsigned NumLocks = NumWriters * (2 ** LockIdW);
+  localparam int unsigned GrantsPerWriter = 2 ** LockIdW;
+  localparam int unsigned LocksPerWriter = 32;
+  localparam int unsigned LockSlotW = $clog2(LocksPerWriter);
+  localparam int unsigned NumLocks = NumWriters * LocksPerWriter;
   localparam int unsigned LockW = $clog2(NumLocks);
+
+  // Write tickets, counted in buckets of a block hash
+  localparam int unsigned TicketBuckets = 256;
+  localparam int unsigned BucketW = $clog2(TicketBuckets);
+  localparam int unsigned TicketCountW = 8;
 
   // Operations waiting for a line, a lock or an invalidation
   localparam int unsigned WaitEntries = (CacheLines > 8) ? 16 : 8;
@@ -40,6 +48,20 @@ package trm_atomic_pkg;
   localparam int unsigned ArspDepth = 4;
 
   typedef logic [LineAddrW-1:0] trm_ato_line_addr_t;
+
+  // Fold the block number into a bucket, so that neighbouring blocks differ
+  function automatic logic [BucketW-1:0] block_bucket(logic [BlockW-1:0] block);
+    logic [BucketW-1:0] bucket;
+    bucket = '0;
+    for (int unsigned lsb = 0; lsb < BlockW; lsb += BucketW) begin
+      for (int unsigned i = 0; i < BucketW; i++) begin
+        if (lsb + i < BlockW) begin
+          bucket[i] = bucket[i] ^ block[lsb+i];
+        end
+      end
+    end
+    return bucket;
+  endfunction
 
   // Why an operation waits
   typedef enum logic [2:0] {

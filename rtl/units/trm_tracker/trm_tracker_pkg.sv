@@ -141,11 +141,11 @@ package trm_tracker_pkg;
     logic                   poison;
   } trm_trk_burst_t;
 
-  // Write client tag: the entry and the lock that the burst holds
+  // Write client tag: the grant that the burst holds, which names its entry
+  // in the table of bursts in flight
   typedef struct packed {
-    logic [ClientTagW-TagW-LockIdW-1:0] unused;
-    logic [TagW-1:0]                    tag;
-    logic [LockIdW-1:0]                 lock;
+    logic [ClientTagW-LockIdW-1:0] unused;
+    logic [LockIdW-1:0]            lock;
   } trm_trk_wr_tag_t;
 
   // What a burst in flight retires once its write response returns

@@ -387,7 +387,6 @@ module trm_tracker_write
   assign gnt_pop = issue || drop;
 
   assign req_tag.unused = '0;
-  assign req_tag.tag = slot.tag.tag;
   assign req_tag.lock = gnt_id;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -640,7 +639,7 @@ module trm_tracker_write
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{lock_count, gnt_count, stream_count, retire_count, release_count,
-                         out_push_ready, rsp_tag.unused, rsp_tag.tag, w1_last_q};
+                         out_push_ready, rsp_tag.unused, w1_last_q};
   // verilator lint_on UNUSEDSIGNAL
 
   assign busy_o = w1_valid_q || (buf_used != '0) || lock_valid || gnt_valid || slot_valid
@@ -669,7 +668,7 @@ module trm_tracker_write
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> out_push_ready)
   `TRM_ASSERT(GrantedLockFree_A, issue |-> !flight_valid_q[gnt_id])
   `TRM_ASSERT(ResponseOfBurstInFlight_A,
-              rsp_fire |-> (flight_valid_q[rsp_tag.lock] && (rsp_flight.tag.tag == rsp_tag.tag)))
+              rsp_fire |-> flight_valid_q[rsp_tag.lock])
   `TRM_ASSERT(ResponseTakenWhenFree_A, rsp_take |-> (!rsp_valid_q || rsp_fire))
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TRM_ASSERT_KNOWN(VerdictValidKnown_A, verdict_valid_i)

@@ -1,0 +1,103 @@
+// Write ticket counts
+
+`include "trm_assert.svh"
+
+module trm_atomic_tickets
+  import trm_pkg::*;
+  import trm_atomic_pkg::*;
+#(
+    parameter int unsigned Buckets = TicketBuckets,
+    parameter int unsigned CountW = TicketCountW,
+    localparam int unsigned BucketIdxW = $clog2(Buckets)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Bucket of each writer's oldest request, and the tickets taken and returned
+    input  logic [BucketIdxW-1:0] head_bucket_i  [NumWriters],
+    output logic [NumWriters-1:0] head_closed_o,
+    output logic [NumWriters-1:0] head_room_o,
+    input  logic [NumWriters-1:0] take_i,
+    input  logic [NumWriters-1:0] return_i,
+    input  logic [BucketIdxW-1:0] return_bucket_i[NumWriters],
+
+    // Oldest fill that has not been issued
+    input  logic                  fill_valid_i,
+    input  logic [BucketIdxW-1:0] fill_bucket_i,
+    output logic                  fill_clear_o,
+
+    output logic [CountW-1:0] count_o[Buckets],
+    output logic              busy_o
+);
+
+  localparam int unsigned DeltaW = $clog2(NumWriters + 1) + 1;
+
+  // A writer is held once a ticket from every writer could overflow the count
+  localparam logic [CountW-1:0] RoomLimit = CountW'((2 ** CountW) - NumWriters);
+
+  logic [    CountW-1:0] count_q [Buckets];
+  logic [   Buckets-1:0] nonzero;
+  logic                  closed_q;
+  logic [BucketIdxW-1:0] closed_bucket_q;
+
+  // Count every bucket, several writers at once
+  for (genvar b = 0; b < Buckets; b++) begin : g_bucket
+    logic signed [DeltaW-1:0] delta;
+
+    always_comb begin
+      delta = '0;
+      for (int unsigned w = 0; w < NumWriters; w++) begin
+        if (take_i[w] && head_bucket_i[w] == BucketIdxW'(b)) begin
+          delta = delta + 1'b1;
+        end
+        if (return_i[w] && return_bucket_i[w] == BucketIdxW'(b)) begin
+          delta = delta - 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q[b] <= '0;
+      end else if (delta != '0) begin
+        count_q[b] <= count_q[b] + CountW'(delta);
+      end
+    end
+
+    assign nonzero[b] = (count_q[b] != '0);
+  end
+
+  // A fill that finds its bucket in use closes it until the fill issues
+  assign fill_clear_o = !nonzero[fill_bucket_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closed_q <= 1'b0;
+      closed_bucket_q <= '0;
+    end else begin
+      closed_q <= fill_valid_i && nonzero[fill_bucket_i];
+      closed_bucket_q <= fill_bucket_i;
+    end
+  end
+
+  for (genvar w = 0; w < NumWriters; w++) begin : g_head
+    assign head_closed_o[w] = closed_q && (closed_bucket_q == head_bucket_i[w]);
+    assign head_room_o[w]   = (count_q[head_bucket_i[w]] < RoomLimit);
+  end
+
+  assign count_o = count_q;
+  assign busy_o = (nonzero != '0);
+
+  // Checks
+  for (genvar b = 0; b < Buckets; b++) begin : g_check
+    `TRM_ASSERT(NoUnderflow_A, g_bucket[b].delta < 0 |-> 32'(count_q[b]) >= 32'(-g_bucket[b].delta))
+    `TRM_ASSERT(NoOverflow_A,
+                g_bucket[b].delta > 0 |-> 32'(count_q[b]) + 32'(g_bucket[b].delta) < 2 ** CountW)
+  end
+  for (genvar w = 0; w < NumWriters; w++) begin : g_take_check
+    `TRM_ASSERT(TakeOnlyOpen_A, take_i[w] |-> (head_room_o[w] && !head_closed_o[w]))
+  end
+  `TRM_ASSERT_KNOWN(TakeKnown_A, take_i)
+  `TRM_ASSERT_KNOWN(ReturnKnown_A, return_i)
+
+endmodule
