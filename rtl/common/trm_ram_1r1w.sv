@@ -5,6 +5,8 @@
 module trm_ram_1r1w #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 256,
+    // Place the array in macros even at the flop limit or below it
+    parameter bit Macro = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -28,7 +30,7 @@ module trm_ram_1r1w #(
 `else
   localparam bit MacrosEnabled = 1'b0;
 `endif
-  localparam bit UseMacros = MacrosEnabled && ((Width * Depth) > MaxFlopBits);
+  localparam bit UseMacros = MacrosEnabled && (Macro || ((Width * Depth) > MaxFlopBits));
 
   // Macro shapes
   function automatic int unsigned shape_words(int unsigned index);

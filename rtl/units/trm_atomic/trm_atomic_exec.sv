@@ -165,7 +165,8 @@ module trm_atomic_exec
 
     trm_ram_1r1w #(
         .Width(WordW),
-        .Depth(CacheLines)
+        .Depth(CacheLines),
+        .Macro(1'b1)
     ) u_bank (
         .clk_i  (clk_i),
         .we_i   (write),
