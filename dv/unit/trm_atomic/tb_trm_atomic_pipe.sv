@@ -3,6 +3,7 @@
 module tb_trm_atomic_pipe;
 
   import trm_pkg::*;
+  import trm_atomic_pkg::block_bucket;
 
   localparam int unsigned WordBytes = 8;
   localparam int unsigned WordsPerLine = BeatBytes / WordBytes;
@@ -12,6 +13,12 @@ module tb_trm_atomic_pipe;
   localparam int unsigned IntWords = 6;
   localparam int unsigned BlockLsb = $clog2(MaxBurstBytes);
   localparam logic [63:0] BaseAddr = 64'h0000_0040_0000_0000;
+
+  // Put stream of the hash collision test: one burst every StreamGap cycles,
+  // each written in StreamHold cycles, like puts to a hot block
+  localparam int unsigned StreamGap = 150;
+  localparam int unsigned StreamHold = 400;
+  localparam int unsigned FillWaitMargin = 64;
   localparam logic [63:0] QuietNan64 = 64'h7FF8_0000_0000_0000;
   localparam logic [31:0] QuietNan32 = 32'h7FC0_0000;
   localparam int unsigned HangCycles = 20000;
@@ -1542,6 +1549,127 @@ module tb_trm_atomic_pipe;
           report_error(
               $sformatf(
               "the fetch-add after the put fetched %h, not the put's %h", ops[seq].value, value));
+        end
+      end
+
+      // A put stream on one block keeps its ticket bucket busy, and an atomic
+      // misses on another block of the same bucket. The fill closes the
+      // bucket, so it waits for at most the tickets already out.
+      "collision": begin
+        logic [63:0] atomic_addr;
+        logic [63:0] stream_addr;
+        longint arrive;
+        longint issue;
+        int unsigned stream_grants;
+        int unsigned stream_locks;
+        int unsigned seq;
+        bit stop;
+        atomic_addr = line_addr(6) + 8;
+        stream_addr = atomic_addr ^ 64'h0001_0100;
+        stream_addr[BlockLsb-1:0] = '0;
+        if (block_bucket(atomic_addr[63:BlockLsb]) != block_bucket(stream_addr[63:BlockLsb])
+            || atomic_addr[63:BlockLsb] == stream_addr[63:BlockLsb]) begin
+          $fatal(1, "FAIL %s the two blocks do not collide", name);
+        end
+        ready_percent = 100;
+        fill_min = 20;
+        fill_max = 20;
+        stream_grants = 0;
+        stream_locks = 0;
+        stop = 1'b0;
+        arrive = 0;
+        issue = 0;
+        fork
+          // A put burst every StreamGap cycles, each returned after StreamHold
+          begin
+            longint release_due[$];
+            logic [LockIdW-1:0] release_id[$];
+            while (!stop || release_due.size() != 0) begin
+              @(negedge clk);
+              if (!stop && cycle % StreamGap == 0 && !tm_lock_req_valid) begin
+                tm_lock_req.block = stream_addr[63:BlockLsb];
+                tm_lock_req_valid = 1'b1;
+              end
+              tm_lock_gnt_ready = 1'b1;
+              if (!tm_lock_rel_valid && release_due.size() != 0 && release_due[0] <= cycle) begin
+                tm_lock_rel_id = release_id.pop_front();
+                void'(release_due.pop_front());
+                tm_lock_rel_valid = 1'b1;
+              end
+              @(posedge clk);
+              if (tm_lock_req_valid && tm_lock_req_ready) begin
+                @(negedge clk);
+                tm_lock_req_valid = 1'b0;
+                @(posedge clk);
+              end
+              if (tm_lock_gnt_valid && tm_lock_gnt_ready) begin
+                stream_grants++;
+                if (!u_dut.u_lock.gnt_ticket_o[0]) stream_locks++;
+                release_id.push_back(tm_lock_gnt_id);
+                release_due.push_back(cycle + StreamHold);
+              end
+              if (tm_lock_rel_valid && tm_lock_rel_ready) begin
+                @(negedge clk);
+                tm_lock_rel_valid = 1'b0;
+              end
+            end
+            tm_lock_gnt_ready = 1'b0;
+          end
+
+          // The atomic arrives once the bucket is never empty
+          begin
+            repeat (4 * StreamHold) @(posedge clk);
+            seq = ops.size();
+            to_send.push_back(fetch_add(atomic_addr, 64'd1, 1'b1));
+            do @(posedge clk); while (!(areq_valid && areq_ready));
+            arrive = cycle;
+            do
+            @(posedge clk);
+            while (!(fill_req_valid && fill_req_ready
+                     && fill_req.addr[63:6] == atomic_addr[63:6]));
+            issue = cycle;
+            repeat (4 * StreamHold) @(posedge clk);
+            stop = 1'b1;
+          end
+        join
+        $display("%s: %0d stream grants, %0d of them locks, fill issued %0d cycles after the miss",
+                 name, stream_grants, stream_locks, issue - arrive);
+        if (issue - arrive > longint'(StreamHold + FillWaitMargin)) begin
+          report_error($sformatf("the fill waited %0d cycles behind a %0d-cycle write latency",
+                                 issue - arrive, StreamHold));
+        end
+        wait_quiet("the atomic in the busy bucket");
+        if (ops[seq].status != ST_OK) report_error("the atomic in the busy bucket failed");
+      end
+
+      // A write ticket is granted on a block with no line, and an atomic then
+      // misses on it: its fill waits for the ticket and reads the put's data
+      "ticket_fill": begin
+        logic [63:0] addr;
+        logic [63:0] value;
+        int unsigned latency;
+        int unsigned seq;
+        longint returned;
+        addr = line_addr(7) + 24;
+        value = 64'hFEDC_BA98_7654_3210;
+        ready_percent = 100;
+        seq = ops.size();
+        returned = 0;
+        fork
+          begin
+            lock_once(1'b1, 7, latency, addr, value);
+            returned = cycle;
+          end
+          begin
+            do @(posedge clk); while (!(trk_lock_gnt_valid && trk_lock_gnt_ready));
+            if (!u_dut.u_lock.gnt_ticket_o[1]) report_error("the put on an uncached block took a lock");
+            to_send.push_back(fetch_add(addr, 64'd1, 1'b1));
+          end
+        join
+        wait_quiet("the fetch-add behind the ticket");
+        if (ops[seq].status != ST_OK || ops[seq].value != value) begin
+          report_error($sformatf("the fetch-add after the ticketed put fetched %h, not the put's %h",
+                                 ops[seq].value, value));
         end
       end
 
