@@ -11,14 +11,36 @@ const
   INPUT_DEPTH: 2;
   FILLS: 1;
   ERRORS: 1;
-  PUT_LINE: 0;
+  STORES: 1;
+  DROPS: false;
+  CHECK_PROGRESS: true;
   STORE_WORD: 1;
+  WRITES: 1;
+  WRITE_LINES: 1;
+  BUCKETS: 2;
+  BUCKET_MAX: 1;
   CAS_COMPARE: 0;
   CAS_SWAP: 1;
 
   -- False gives the interlock without the wait for fills, which grants
   -- while a fill of the locked line is still in flight.
   GRANT_WAITS_FOR_FILLS: true;
+
+  -- False issues a fill while tickets of its bucket are outstanding.
+  FILL_WAITS_FOR_BUCKET: true;
+
+  -- False decides that a block holds no line from valid lines alone, so a
+  -- ticket is granted while a fill of the block is in flight.
+  TICKET_SEES_FILLS: true;
+
+  -- False drops a granted burst without returning its ticket or lock.
+  DROP_RETURNS_GRANT: true;
+
+  -- False takes a ticket in a full bucket instead of holding the writer.
+  OVERFLOW_HOLDS_WRITER: true;
+
+  -- False leaves the bucket of a waiting fill open to new tickets.
+  FILL_CLOSES_BUCKET: true;
 
 type
   Line: 0..LINES-1;
@@ -32,6 +54,10 @@ type
   InputIndex: 0..INPUT_DEPTH-1;
   InputCount: 0..INPUT_DEPTH;
   Sequence: 0..ATOMICS;
+  Burst: 0..WRITES-1;
+  BurstCount: 0..WRITES;
+  Bucket: 0..BUCKETS-1;
+  BucketCount: 0..BUCKET_MAX+WRITES;
 
   OpKind: enum { OP_ADD, OP_CAS };
 
@@ -47,7 +73,24 @@ type
 
   LineState: enum { LINE_INVALID, LINE_FILLING, LINE_VALID };
   FillState: enum { FILL_WAITING, FILL_ISSUED, FILL_SERVED };
-  LockState: enum { LOCK_IDLE, LOCK_REQUESTED, LOCK_GRANTED, LOCK_DONE };
+  -- A burst is requested, then decided as a lock that waits or a ticket,
+  -- then granted, written and returned
+  BurstPhase: enum {
+    BURST_IDLE,
+    BURST_REQUESTED,
+    BURST_LOCK_WAIT,
+    BURST_LOCKED,
+    BURST_TICKET,
+    BURST_WRITTEN,
+    BURST_DONE
+  };
+
+  WriteBurst: record
+    phase: BurstPhase;
+    line: HostLine;
+    ticket: boolean;
+    dropped: boolean;
+  end;
   SoftwareState: enum { SW_RUNNING, SW_STORED, SW_INVALIDATING, SW_DONE };
 
   Operation: record
@@ -93,7 +136,10 @@ var
 
   -- Host memory and its other writers
   memory: array[Word] of Value;
-  lockState: LockState;
+  burst: array[Burst] of WriteBurst;
+  writesLeft: BurstCount;
+  bucketCount: array[Bucket] of BucketCount;
+  closed: array[Bucket] of boolean;
   softwareState: SoftwareState;
   arrivalsLeft: 0..ATOMICS;
   errorsLeft: 0..ERRORS;
@@ -189,9 +235,56 @@ begin
   return n;
 end;
 
+function BucketOf(h: HostLine): Bucket;
+begin
+  if h = HOST_LINES - 1 then
+    return 1;
+  else
+    return 0;
+  end;
+end;
+
 function LockCovers(h: HostLine): boolean;
 begin
-  return h = PUT_LINE & (lockState = LOCK_REQUESTED | lockState = LOCK_GRANTED);
+  for b: Burst do
+    if (burst[b].phase = BURST_LOCK_WAIT | burst[b].phase = BURST_LOCKED
+        | (burst[b].phase = BURST_WRITTEN & !burst[b].ticket))
+       & burst[b].line = h then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
+function HoldsGrant(b: Burst): boolean;
+begin
+  return burst[b].phase = BURST_LOCKED
+       | burst[b].phase = BURST_TICKET
+       | burst[b].phase = BURST_WRITTEN;
+end;
+
+function TicketsHeld(k: Bucket): BucketCount;
+var
+  n: BucketCount;
+begin
+  n := 0;
+  for b: Burst do
+    if HoldsGrant(b) & burst[b].ticket & BucketOf(burst[b].line) = k then
+      n := n + 1;
+    end;
+  end;
+  return n;
+end;
+
+-- The oldest request that has not been granted, if any
+function HeadBurst(): BurstCount;
+begin
+  for b: Burst do
+    if burst[b].phase = BURST_REQUESTED | burst[b].phase = BURST_LOCK_WAIT then
+      return b;
+    end;
+  end;
+  return WRITES;
 end;
 
 -- New operations to a held host line wait as they would behind a fill
@@ -237,7 +330,8 @@ begin
     end;
   end;
   return arrivalsLeft = 0
-       & (lockState = LOCK_IDLE | lockState = LOCK_DONE)
+       & writesLeft = 0
+       & forall b: Burst do burst[b].phase = BURST_DONE end
        & (softwareState = SW_RUNNING | softwareState = SW_DONE);
 end;
 
@@ -440,6 +534,9 @@ var
   s: Slot;
   l: Line;
   w: Word;
+  b: Burst;
+  h: HostLine;
+  k: Bucket;
 begin
   -- Read operand, forwarded from writeback on the same word
   if execute1.busy then
@@ -488,20 +585,42 @@ begin
   undefine execute1;
   execute1.busy := false;
 
-  -- Grant the interlock once the line is quiet, and invalidate it
-  if lockState = LOCK_REQUESTED then
-    if Present(PUT_LINE) then
-      l := LineOf(PUT_LINE);
-      if cache[l].state = LINE_VALID & LineIdle(l) then
-        Invalidate(l);
-        lockState := LOCK_GRANTED;
-      elsif cache[l].state = LINE_FILLING
-          & LineIdle(l)
-          & !(GRANT_WAITS_FOR_FILLS & cache[l].fill != FILL_WAITING) then
-        lockState := LOCK_GRANTED;
+  -- Decide or grant the oldest request. A block with no line, fill or work
+  -- in an open bucket with room takes a ticket, any other block a lock.
+  if HeadBurst() < WRITES then
+    b := HeadBurst();
+    h := burst[b].line;
+    k := BucketOf(h);
+    if burst[b].phase = BURST_REQUESTED then
+      if (TICKET_SEES_FILLS & !Present(h))
+         | (!TICKET_SEES_FILLS & !(Present(h) & cache[LineOf(h)].state = LINE_VALID)) then
+        if FILL_CLOSES_BUCKET & closed[k] then
+          burst[b].phase := BURST_LOCK_WAIT;
+        elsif bucketCount[k] < BUCKET_MAX | !OVERFLOW_HOLDS_WRITER then
+          bucketCount[k] := bucketCount[k] + 1;
+          burst[b].ticket := true;
+          burst[b].phase := BURST_TICKET;
+        end;
+      else
+        burst[b].phase := BURST_LOCK_WAIT;
       end;
-    else
-      lockState := LOCK_GRANTED;
+    end;
+
+    -- Grant a lock once the line is quiet, and invalidate it
+    if burst[b].phase = BURST_LOCK_WAIT then
+      if Present(h) then
+        l := LineOf(h);
+        if cache[l].state = LINE_VALID & LineIdle(l) then
+          Invalidate(l);
+          burst[b].phase := BURST_LOCKED;
+        elsif cache[l].state = LINE_FILLING
+            & LineIdle(l)
+            & !(GRANT_WAITS_FOR_FILLS & cache[l].fill != FILL_WAITING) then
+          burst[b].phase := BURST_LOCKED;
+        end;
+      else
+        burst[b].phase := BURST_LOCKED;
+      end;
     end;
   end;
 
@@ -520,11 +639,18 @@ begin
     softwareState := SW_DONE;
   end;
 
-  -- Issue fills unless the interlock holds their line
+  -- Issue fills unless a lock covers their line or their bucket holds
+  -- tickets. A fill that waits for its bucket closes it.
   for f: Line do
     if cache[f].state = LINE_FILLING then
-      if cache[f].fill = FILL_WAITING & !LockCovers(cache[f].tag) then
-        cache[f].fill := FILL_ISSUED;
+      if cache[f].fill = FILL_WAITING then
+        k := BucketOf(cache[f].tag);
+        if FILL_WAITS_FOR_BUCKET & bucketCount[k] != 0 then
+          closed[k] := true;
+        elsif !LockCovers(cache[f].tag) then
+          cache[f].fill := FILL_ISSUED;
+          closed[k] := false;
+        end;
       end;
     end;
   end;
@@ -568,7 +694,17 @@ begin
   end;
   undefine alternative;
   undefine lastWriter;
-  lockState := LOCK_IDLE;
+  undefine burst;
+  for b: Burst do
+    burst[b].phase := BURST_IDLE;
+    burst[b].ticket := false;
+    burst[b].dropped := false;
+  end;
+  writesLeft := WRITES;
+  for k: Bucket do
+    bucketCount[k] := 0;
+    closed[k] := false;
+  end;
   softwareState := SW_RUNNING;
   arrivalsLeft := ATOMICS;
   errorsLeft := ERRORS;
@@ -702,29 +838,103 @@ ruleset injectError: boolean do
   end;
 end;
 
--- Put writer and the coherence interlock
+-- Writers and the coherence interlock. Bursts are requested in order, to
+-- any host line, and write it whole.
 
-rule "put writer requests the interlock"
-  lockState = LOCK_IDLE
-==>
-begin
-  lockState := LOCK_REQUESTED;
-end;
-
-ruleset v: Value do
-  rule "put data lands and the interlock is released"
-    lockState = LOCK_GRANTED
+ruleset b: Burst; h: HostLine do
+  rule "writer requests a burst"
+    h < WRITE_LINES
+    & burst[b].phase = BURST_IDLE
+    & writesLeft = WRITES - b
   ==>
   begin
+    burst[b].phase := BURST_REQUESTED;
+    burst[b].line := h;
+    burst[b].ticket := false;
+    burst[b].dropped := false;
+    writesLeft := writesLeft - 1;
+  end;
+end;
+
+-- A fill read must not be served, or returned, under a granted write
+procedure CheckNoFillUnder(h: HostLine);
+begin
+  if Present(h) then
+    if cache[LineOf(h)].state = LINE_FILLING & cache[LineOf(h)].fill != FILL_WAITING then
+      error "fill returns data older than a granted write";
+    end;
+  end;
+end;
+
+ruleset b: Burst; v: Value do
+  rule "burst data lands"
+    (burst[b].phase = BURST_LOCKED | burst[b].phase = BURST_TICKET)
+    & !burst[b].dropped
+  ==>
+  var
+    h: HostLine;
+  begin
+    h := burst[b].line;
+    CheckNoFillUnder(h);
     for o: Offset do
-      if WordExists(PUT_LINE, o) then
-        memory[WordAt(PUT_LINE, o)] := v;
-        serial[WordAt(PUT_LINE, o)] := v;
-        undefine alternative[WordAt(PUT_LINE, o)];
-        undefine lastWriter[WordAt(PUT_LINE, o)];
+      if WordExists(h, o) then
+        memory[WordAt(h, o)] := v;
+        serial[WordAt(h, o)] := v;
+        undefine alternative[WordAt(h, o)];
+        undefine lastWriter[WordAt(h, o)];
       end;
     end;
-    lockState := LOCK_DONE;
+    burst[b].phase := BURST_WRITTEN;
+  end;
+end;
+
+procedure ReturnGrant(b: Burst);
+var
+  k: Bucket;
+begin
+  if !HoldsGrant(b) then
+    error "grant returned twice";
+  end;
+  if burst[b].ticket then
+    k := BucketOf(burst[b].line);
+    if bucketCount[k] = 0 then
+      error "grant returned twice";
+    end;
+    bucketCount[k] := bucketCount[k] - 1;
+  end;
+  burst[b].phase := BURST_DONE;
+end;
+
+ruleset b: Burst do
+  rule "write response returns the grant"
+    burst[b].phase = BURST_WRITTEN
+  ==>
+  begin
+    ReturnGrant(b);
+  end;
+
+  -- A request cannot be withdrawn, so a burst dropped before its grant is
+  -- returned as soon as it is granted
+  rule "writer drops a burst"
+    DROPS
+    & (burst[b].phase = BURST_REQUESTED | burst[b].phase = BURST_LOCK_WAIT
+     | burst[b].phase = BURST_LOCKED | burst[b].phase = BURST_TICKET)
+    & !burst[b].dropped
+  ==>
+  begin
+    burst[b].dropped := true;
+  end;
+
+  rule "dropped burst returns its grant"
+    (burst[b].phase = BURST_LOCKED | burst[b].phase = BURST_TICKET)
+    & burst[b].dropped
+  ==>
+  begin
+    if DROP_RETURNS_GRANT then
+      ReturnGrant(b);
+    else
+      burst[b].phase := BURST_DONE;
+    end;
   end;
 end;
 
@@ -732,7 +942,8 @@ end;
 
 ruleset v: Value do
   rule "processor stores to a word atomics have left"
-    softwareState = SW_RUNNING
+    STORES > 0
+    & softwareState = SW_RUNNING
     & forall s: Slot do op[s].phase = OP_FREE | op[s].word != STORE_WORD end
   ==>
   begin
@@ -778,10 +989,34 @@ invariant "at most one line per host line"
   end;
 
 invariant "no valid line inside a granted interlock"
-  lockState = LOCK_GRANTED
-    -> forall l: Line do
-         !(cache[l].state = LINE_VALID & cache[l].tag = PUT_LINE)
-       end;
+  forall b: Burst do
+    (burst[b].phase = BURST_LOCKED | burst[b].phase = BURST_TICKET)
+      -> forall l: Line do
+           !(cache[l].state = LINE_VALID & cache[l].tag = burst[b].line)
+         end
+  end;
+
+-- A granted lock or ticket excludes fills, operations and write-throughs
+-- of its host line until its data has landed
+invariant "granted write owns its host line"
+  forall b: Burst do
+    (burst[b].phase = BURST_LOCKED | burst[b].phase = BURST_TICKET)
+      -> forall l: Line do
+           (cache[l].state != LINE_INVALID & cache[l].tag = burst[b].line)
+             -> (LineIdle(l)
+                 & !(cache[l].state = LINE_FILLING & cache[l].fill != FILL_WAITING))
+         end
+  end;
+
+invariant "bucket count equals the tickets held"
+  forall k: Bucket do
+    bucketCount[k] = TicketsHeld(k)
+  end;
+
+invariant "bucket count within its limit"
+  forall k: Bucket do
+    bucketCount[k] <= BUCKET_MAX
+  end;
 
 -- Counts
 
@@ -796,4 +1031,4 @@ invariant "operation count matches the pipeline"
 -- Progress
 
 liveness "all work can drain"
-  Quiescent();
+  !CHECK_PROGRESS | Quiescent();
