@@ -2,6 +2,10 @@
 
 `include "trm_assert.svh"
 
+`ifndef TRM_PROVE
+`define TRM_PROVE(name, expr) `TRM_ASSERT(name, expr)
+`endif
+
 module trm_target_memory_put
   import trm_pkg::*;
   import trm_target_memory_pkg::*;
@@ -819,5 +823,42 @@ module trm_target_memory_put
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TRM_ASSERT_KNOWN(WrRspValidKnown_A, wr_rsp_valid_i)
   `TRM_ASSERT_KNOWN(LockGntValidKnown_A, lock_gnt_valid_i)
+
+`ifndef SYNTHESIS
+  // Every grant held is waiting for its burst, carried by exactly one burst
+  // in flight, or being returned
+  logic [MaxLocks-1:0] grant_held_q;
+  logic [MaxLocks-1:0] grant_burst_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_held_q  <= '0;
+      grant_burst_q <= '0;
+    end else begin
+      if (gnt_push) begin
+        grant_held_q[lock_gnt_id_i] <= 1'b1;
+      end
+      if (lock_rel_fire) begin
+        grant_held_q[lock_rel_id_o] <= 1'b0;
+      end
+      if (burst_load) begin
+        grant_burst_q[gnt_id] <= 1'b1;
+      end
+      if (rsp_fire) begin
+        grant_burst_q[rsp_tag.lock] <= 1'b0;
+      end
+    end
+  end
+
+  `TRM_PROVE(GrantsMatchBursts_A,
+             32'($countones(grant_held_q)) == 32'(gnt_count) + 32'($countones(grant_burst_q))
+             + 32'(rel_count))
+  `TRM_PROVE(GrantsMatchRequests_A,
+             32'(locks_out_q) >= 32'($countones(grant_held_q)))
+  `TRM_PROVE(GrantNewlyHeld_A, !gnt_push || !grant_held_q[lock_gnt_id_i])
+  `TRM_PROVE(GrantUsedOnce_A, !burst_load || !grant_burst_q[gnt_id])
+  `TRM_PROVE(ResponseOfGrantedBurst_A, !rsp_fire || grant_burst_q[rsp_tag.lock])
+  `TRM_PROVE(ReleaseOfHeldGrant_A, !lock_rel_fire || grant_held_q[lock_rel_id_o])
+`endif
 
 endmodule

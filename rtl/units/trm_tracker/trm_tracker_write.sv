@@ -2,6 +2,10 @@
 
 `include "trm_assert.svh"
 
+`ifndef TRM_PROVE
+`define TRM_PROVE(name, expr) `TRM_ASSERT(name, expr)
+`endif
+
 module trm_tracker_write
   import trm_pkg::*;
   import trm_tracker_pkg::*;
@@ -674,5 +678,32 @@ module trm_tracker_write
   `TRM_ASSERT_KNOWN(VerdictValidKnown_A, verdict_valid_i)
   `TRM_ASSERT_KNOWN(RspValidKnown_A, lw_rsp_valid_i)
   `TRM_ASSERT_KNOWN(GntValidKnown_A, lock_gnt_valid_i)
+
+`ifndef SYNTHESIS
+  // Every grant held is waiting for its burst, carried by exactly one burst
+  // in flight, or being returned after its write response or its drop
+  logic [NumLocks-1:0] grant_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_held_q <= '0;
+    end else begin
+      if (lock_gnt_valid_i && lock_gnt_ready_o) begin
+        grant_held_q[lock_gnt_id_i] <= 1'b1;
+      end
+      if (lock_rel_valid_o && lock_rel_ready_i) begin
+        grant_held_q[lock_rel_id_o] <= 1'b0;
+      end
+    end
+  end
+
+  `TRM_PROVE(GrantsMatchBursts_A,
+             32'($countones(grant_held_q)) == 32'(gnt_count) + 32'($countones(flight_valid_q))
+             + 32'(release_count))
+  `TRM_PROVE(GrantNewlyHeld_A,
+             !(lock_gnt_valid_i && lock_gnt_ready_o) || !grant_held_q[lock_gnt_id_i])
+  `TRM_PROVE(ReleaseOfHeldGrant_A,
+             !(lock_rel_valid_o && lock_rel_ready_i) || grant_held_q[lock_rel_id_o])
+`endif
 
 endmodule
