@@ -44,7 +44,7 @@ package trm_target_memory_pkg;
   endfunction
 
   // Segments with writes outstanding, and locks per writer
-  localparam int unsigned WriteSegs = 32;
+  localparam int unsigned WriteSegs = 128;
   localparam int unsigned WriteSegW = $clog2(WriteSegs);
   localparam int unsigned MaxLocks = 2 ** LockIdW;
   localparam int unsigned LockCountW = LockIdW + 1;
