@@ -8,9 +8,6 @@ fails, with the reason. A test named in an ``expected-fail`` line still runs in
 Features not complete
 ---------------------
 
-* Get data is written locally with at most 32 bursts in flight, one interlock
-  lock each, so with 400-cycle host writes a get stream is limited to about
-  20 bytes per cycle, below line rate.
 * A triggered post that walks its counter's list takes two cycles per node
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
@@ -29,8 +26,6 @@ Features not complete
   or alignment. A well-formed initiator never sends such a request, because
   its front end fails the command as malformed, but a faulty remote engine
   could, and the atomic unit only checks them with assertions.
-* The atomic cache's line data is held in flops (32 Kbit), because each of
-  its eight banks is exactly at the RAM wrapper's 4,096-bit flop limit.
 
 Test weaknesses
 ---------------

@@ -112,10 +112,13 @@ Unit streams
      - Atomics and signals in arrival order, results by slot.
    * - lock request, grant, release
      - target memory engine or tracker, atomic unit
-     - ``trm_lock_req_t``, lock number
-     - A lock covers one 256-byte block. Grants return in request order with
-       a lock number, and the writer releases the lock by number after its
-       write responses. Up to 32 locks per writer.
+     - ``trm_lock_req_t``, grant number
+     - One request per 256-byte burst. Grants return in request order with a
+       grant number, which stands for a write ticket or a lock, and the
+       writer returns each grant by number exactly once: after the burst's
+       write response, or as soon as it is granted if the burst was dropped.
+       A request is never withdrawn. Up to 128 grants per writer, of which up
+       to 32 are locks.
    * - read client
      - any reader, host memory port
      - ``trm_rd_req_t``, ``trm_rd_data_t``
@@ -127,9 +130,67 @@ Unit streams
      - A request is presented only when all its beats can follow back to
        back. One response per burst, with the client's tag. The atomic
        unit's write-throughs use one AXI ID and complete in issue order. The
-       tracker's tag is its entry number and lock number, and it keeps the
-       entry's generation per lock, so a late write response never touches a
-       reused entry.
+       tracker's tag is the burst's grant number, under which it keeps the
+       burst's entry and generation until the write response.
+
+Coherence interlock
+-------------------
+
+Each writer's requests enter a two-entry queue and are decided one at a time,
+oldest first. The oldest request is held in registers and compared with the
+tag of every allocated cache line. A block with no allocated line (so no
+cached data, no fill in flight and no operation or write-through outstanding)
+takes a write ticket: the count of its bucket goes up by one and the grant is
+offered in the next cycle. Any other block takes one of the writer's 32 locks,
+which from then on holds new operations and fills of the block, and is
+granted once no line of the block is busy. The valid lines of the block are
+invalidated as the lock is granted.
+
+The bucket of a block is an 8-bit count, one of 256, indexed by the XOR of the
+block number's 8-bit groups. A writer is held, and gets no lock either, while
+its bucket holds 254 tickets or more, so that a ticket from each writer in the
+same cycle cannot overflow the count.
+
+Fills leave the allocation queue through a register that holds the oldest
+fill not yet issued. It issues once no lock covers its block and its bucket
+is zero. While it waits on a non-zero bucket, the bucket is closed: from the
+next cycle on, a request whose block hashes to it takes a lock on its own
+block instead of a ticket. The fill therefore waits for at most the tickets
+already out, about one write latency, even behind a stream of puts to another
+block of the same bucket. A line is allocated at least one cycle before its
+fill reaches the register, so a ticket decided in the cycle of the allocation
+is already counted when the fill looks at its bucket.
+
+Grant numbers are taken from a free list of 128 per writer, and a table keeps
+for each number whether it is a ticket and its bucket or lock. A return frees
+the number at once and lowers the count or frees the lock one cycle later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Every active lock has exactly one owner: the oldest request, a held
+       grant or a return on its way
+     - ``trm_atomic_lock_writer``
+   * - The bucket counts add up to the tickets held plus those being returned
+     - ``trm_atomic_lock``
+   * - A fill issues only with its bucket zero and no lock on its block
+     - ``trm_atomic_lines``
+   * - Grants held by a writer equal its bursts waiting for a grant, in
+       flight and being returned
+     - ``trm_target_memory_put``, ``trm_tracker_write``
+
+Atomic cache storage
+--------------------
+
+The line data of the atomic cache is held in eight 64 x 64 two-port
+register-file macros, one per 8-byte word of the line, behind the two-port RAM
+wrapper. An operation reads one bank in its issue cycle, a fill writes all
+eight, and a result writes its own bank. A read of a word that the writeback
+stage writes in the same cycle returns the old data, so the operand is taken
+from the result or writeback register instead, as with flops. Without the
+macro define the wrapper builds the same banks from flops.
 
 Ordering rules inside the block
 -------------------------------
@@ -141,7 +202,10 @@ counter unit and the ordering unit, so the counter unit answers a post that it
 releases at once only when the front end accepts the release. The atomic
 unit's interlock grant waits until no operation, write-through or fill of a
 covered line is outstanding, and invalidates a line whose fill was in flight
-once the fill returns.
+once the fill returns. The model of the atomic pipeline fixed three more: a
+write ticket is given only to a block with no allocated line, filling lines
+included, a fill issues only with its bucket zero, and a dropped burst returns
+its grant.
 
 Fence release path
 ------------------
