@@ -163,6 +163,23 @@ module tb_trm_tracker;
       .clk_o    (dut_clk)
   );
 
+  // Dropped bursts, read from inside the design only to count them. A burst
+  // dropped before its grant is one whose drop waited for the grant.
+  int unsigned bursts_dropped = 0;
+  int unsigned bursts_dropped_ungranted = 0;
+  bit drop_waited = 1'b0;
+
+  always @(posedge clk) begin
+    if (u_dut.u_write.drop) begin
+      bursts_dropped++;
+      if (drop_waited) bursts_dropped_ungranted++;
+      drop_waited = 1'b0;
+    end else if (u_dut.u_write.slot_valid && u_dut.u_write.head_checked_q
+                 && u_dut.u_write.head_drop_q && !u_dut.u_write.gnt_valid) begin
+      drop_waited = 1'b1;
+    end
+  end
+
   trm_tracker u_dut (
       .clk_i           (dut_clk),
       .rst_ni          (rst_n),
@@ -1758,6 +1775,11 @@ module tb_trm_tracker;
     $display(
         "%s: %0d gets and fetches completed, %0d bursts written, %0d write errors, %0d handbacks",
         name, local_done, bursts_written, write_errors, handbacks);
+    $display("%s: %0d bursts dropped by a sweep, %0d of them before their grant", name,
+             bursts_dropped, bursts_dropped_ungranted);
+    if ($test$plusargs("expect_drops") && bursts_dropped_ungranted == 0) begin
+      report("no burst was dropped before its grant");
+    end
     if (work_stall != 0) begin
       $display("%s: longest response wait while work was stalled: %0d cycles", name,
                rsp_blocked_max);
