@@ -105,11 +105,27 @@ with its write-through's response. A fill read is served at any time between
 its issue and its return, so it can pass pending write-throughs and other
 writes. One fill is outstanding at a time.
 
-The put writer asks for the interlock on host line 0 once per run. From the
-request on, new operations to the line wait. The unit grants once the line has
-no operation, write-through or fill in flight, and invalidates it. A fill of
-the line that has not been issued waits while the interlock is held. The
-writer then writes the line and releases the interlock.
+A writer requests bursts in order, each to a whole host line. The oldest
+request is decided in the clock step, ahead of the lookup. A host line with
+no cache line (valid or filling) in an open bucket with room takes a write
+ticket, which adds one to its bucket and is granted at once. Any other host
+line, or one whose bucket a waiting fill has closed, takes a lock. From then
+on new operations to the line wait, and the lock is granted once the line has
+no operation, write-through or fill in flight, and the line is invalidated.
+Host lines 0 and 1 share bucket 0 and host line 2 has bucket 1. A bucket holds
+at most one ticket, and a request that would overflow it waits. A granted
+burst writes its line at any later time and then returns its grant. The
+writer may drop a burst at any time before it writes. A request cannot be
+withdrawn, so a dropped burst returns its grant as soon as it is granted. A
+fill that has not been issued waits while a lock covers its line or its
+bucket is not zero, and while it waits on the bucket, the bucket is closed.
+
+The model runs in two settings. The standard run has one burst per run, to
+host line 0, three atomics, the software store and invalidation, one host
+error and the progress proof. The ticket run has two bursts to host lines 0
+and 1, which collide in one bucket, and two atomics, with drops and one host
+error, but without the software store or the progress proof, which take it
+past the time limit. It is generated from the same file by ``make model``.
 
 Host memory fails one write-through or one fill per run. After a
 write-through error, the line is held, its operations and write-throughs
@@ -138,8 +154,16 @@ The model checks the following.
    * - Order
      - Operations to one host line compute in arrival order.
    * - Ownership
-     - At most one line holds a host line, and no valid line overlaps a
-       granted interlock.
+     - At most one line holds a host line. While a burst holds a lock or a
+       ticket and has not written, no valid line holds its host line, and no
+       line of it has a fill in flight or an operation or write-through
+       outstanding. A burst whose data lands while a fill of its line is in
+       flight is an error (a fill would return data older than a granted
+       write).
+   * - Grants
+     - Each bucket's count equals the tickets held in it and never passes its
+       limit. A grant returned twice, or by a burst that holds none, is an
+       error. A run ends only with every burst done and every count zero.
    * - Counts
      - A line's operation count equals the operations in its pipeline stages,
        and no count goes below zero.
@@ -176,9 +200,10 @@ prints the rules of the trace.
 Results
 -------
 
-The table gives the run of ``make model`` used for this page. It ran on an
+The table gives the runs of ``make model`` used for this page. They ran on an
 8-core machine shared with other jobs, whose load average stayed between 10
-and 20, so the times are upper bounds.
+and 20, so the times are upper bounds. The standard run of the atomic
+pipeline ran beside two simulations and took 240 of its 300 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -193,11 +218,16 @@ and 20, so the times are upper bounds.
      - 16,019,646
      - 149
      - no error
-   * - Atomic pipeline
-     - 1,586,381
-     - 5,216,441
-     - 79
+   * - Atomic pipeline, standard run
+     - 2,606,221
+     - 8,522,208
+     - 240
      - no error, liveness proved
+   * - Atomic pipeline, ticket run
+     - 1,030,034
+     - 3,205,558
+     - 57
+     - no error
 
 The fence model was also run once with two node failures, so that a second
 notice arrives during a sweep. It explored 4,972,444 states and fired
@@ -206,7 +236,9 @@ seconds on a heavier one. That is too close to the limit for the standard run,
 which keeps one failure.
 
 Each rule that the models depend on was also removed in turn, and the model
-then failed as shown.
+then failed as shown. The atomic pipeline rows were made before write
+tickets were added and have not been run again, except for the switches of
+the counterexamples below.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +290,9 @@ sustained fetch-adds and a put to the same line.
 Counterexamples
 ---------------
 
-Two rules as first written failed. Both have their fix in the model, and each
-counterexample must become a test.
+Six rules as first written failed. Each has its fix in the model, behind a
+switch that ``make model-counterexamples`` turns off, and each counterexample
+has a test.
 
 .. list-table::
    :header-rows: 1
@@ -295,7 +328,45 @@ counterexample must become a test.
        returns the fill after 200 cycles, and a put to line L asks for the
        interlock during that time. Expected: the grant comes only after the
        fill returns, and the first fetch-add to the word after the put
-       returns the put's value.
+       returns the put's value (``trm_atomic_pipe_lock_during_fill_*``).
+       With write tickets the model now reports it as a fill in flight under
+       a granted write.
+   * - An atomic misses on host line 0 and its line is allocated. A burst to
+       line 0 takes a ticket in the same cycle, and the fill issues in the
+       next one while the burst has not written.
+     - A fill issues only when its bucket is zero
+       (``FILL_WAITS_FOR_BUCKET``).
+     - Atomic-unit test (``trm_atomic_pipe_ticket_fill_full``): the tracker
+       takes a ticket on an uncached block, and a fetch-add to it then
+       misses. Expected: the grant is a ticket, no fill is issued while it is
+       held, and the fetch-add returns the put's value.
+   * - An atomic misses on host line 0 and its fill is issued. A burst to
+       line 0 finds no valid line and takes a ticket, and the fill returns
+       data older than the burst.
+     - A ticket needs a host line with no cache line at all, filling lines
+       included (``TICKET_SEES_FILLS``).
+     - Interlock test (``trm_atomic_lock_race*``): every ticket is checked
+       against the allocated lines the unit saw, and the pipeline test of
+       the first counterexample checks that a request during a fill is a
+       lock granted after it.
+   * - A burst takes a ticket and is dropped, and the ticket is never
+       returned. The bucket stays at one, and every later fill of a line in
+       the bucket waits for ever.
+     - A dropped burst returns its grant, at once if it holds one, else as
+       soon as it is granted (``DROP_RETURNS_GRANT``).
+     - Tracker tests with the failure sweep dropping bursts that wait for
+       the write channel or for their grant (``trk_sweep_local_small``,
+       ``trk_sweep_lock_delay_small``). Expected: every grant is returned
+       once and none is left at the end. Both writers also check that the
+       grants they hold equal their bursts waiting, in flight and returning.
+   * - Two bursts to host lines 0 and 1 take tickets in one bucket and the
+       count passes its limit.
+     - A request that would overflow its bucket waits
+       (``OVERFLOW_HOLDS_WRITER``).
+     - Interlock test (``trm_atomic_lock_race*``): both writers ask for
+       tickets on one block and keep them. Expected: the grants stop with
+       the bucket at its limit, no lock is given instead, and the writers go
+       on once tickets return.
 
 Decisions
 ---------
@@ -341,6 +412,19 @@ specification, or in the microarchitecture where it is internal.
    accept either.
 #. After a fill error the oldest operation waiting on the line fails, and the
    others refill the line.
+#. A burst to a block with no cache line (valid or filling) takes a write
+   ticket, one count in its bucket, unless the bucket is closed or full. A
+   closed bucket gives a lock, a full one holds the writer. Grants are given
+   in request order per writer.
+#. The decision for a ticket is made in the same step as the lookup, before
+   it. A fill looks at its bucket at least one cycle after its line was
+   allocated, so it sees a ticket decided in the cycle of the allocation.
+#. A fill issues only when no lock covers its block and its bucket is zero.
+   While it waits on a non-zero bucket, the bucket is closed, and new
+   requests that hash to it take locks. The fill then waits for at most the
+   tickets already out.
+#. Every grant is returned exactly once, at the write response or, for a
+   dropped burst, as soon as it is granted. A request is never withdrawn.
 #. The invalidate register invalidates the whole cache. It is reported done
    once no fill, operation or write-through is outstanding and every line is
    invalid. The interface specification (section Atomic unit) names only the
@@ -386,7 +470,21 @@ What the models leave out
    * - 64 lines, 8 fills and 64-bit values
      - Two lines, one fill and values modulo 2 are the smallest sizes at which
        lines collide and a lost or stale update changes a value.
-   * - Interlock requests from the tracker, and more than one per run
-     - Every requester uses the same interlock.
-   * - Starvation of an interlock request
-     - A bounded run cannot show it (see Results).
+   * - A second writer, 32 locks and 128 grants per writer, 256 buckets of
+       8 bits
+     - Every writer uses the same interlock, and two bursts in two colliding
+       host lines with a bucket of one ticket are the smallest sizes at
+       which tickets collide and overflow.
+   * - Starvation of an interlock request, and of a fill behind a stream of
+       tickets
+     - A bounded run cannot show it (see Results). Closing the bucket
+       (``FILL_CLOSES_BUCKET``) fails no property when switched off. The
+       atomic-unit test ``trm_atomic_pipe_collision_*`` streams puts to one
+       block and checks that a fill on another block of the same bucket
+       waits at most one write latency.
+   * - Software store and invalidation, and the progress proof, in the
+       ticket run
+     - The standard run covers both, with one burst.
+   * - Partial writes of a host line by a burst
+     - A burst writes its whole host line, which covers every word that a
+       cached line can hold.
