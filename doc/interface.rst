@@ -575,6 +575,17 @@ whose data lands in a cached line needs no such step, because the engine's
 own writes take the coherence interlock. While an invalidation is pending,
 every new atomic waits.
 
+The interlock delays only writes to memory that the cache holds or is
+filling. A put or get-data burst to a 256-byte block with no cached line, no
+fill and no atomic outstanding is written at once, with up to 128 bursts in
+flight for incoming puts and as many for landing get data. An atomic that
+misses waits for its fill, and the fill waits for the engine's writes already
+granted to its block and to other blocks that share its interlock bucket.
+Writes granted after the fill starts waiting take the slower locked path, so
+the wait lasts at most about one host write latency. A put to a block that
+atomics keep in the cache is written after the atomics in flight on it, and
+the block is then dropped from the cache.
+
 A failed 64-bit atomic whose update was read by a later 32-bit atomic on one
 half of the word may leave that half updated in host memory, because the
 later atomic's write-through carries only its own four bytes.
