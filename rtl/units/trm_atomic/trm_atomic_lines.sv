@@ -2,6 +2,10 @@
 
 `include "trm_assert.svh"
 
+`ifndef TRM_PROVE
+`define TRM_PROVE(name, expr) `TRM_ASSERT(name, expr)
+`endif
+
 module trm_atomic_lines
   import trm_pkg::*;
   import trm_atomic_pkg::*;
@@ -454,7 +458,7 @@ module trm_atomic_lines
   // Checks
   `TRM_ASSERT(QueueNeverOverflows_A, alloc_i |-> queue_ready)
   `TRM_ASSERT(FlightNeverOverflows_A, cand_pop |-> flight_ready)
-  `TRM_ASSERT(FillIssueOnlyUnlocked_A, cand_pop |-> (fill_clear_i && !queue_locked))
+  `TRM_PROVE(FillIssueOnlyUnlocked_A, !cand_pop || (fill_clear_i && !queue_locked))
   `TRM_ASSERT(AllocWithinFillLimit_A, alloc_i |-> fill_room_o)
   `TRM_ASSERT(AllocOnlyVictim_A, alloc_i |-> (victim_valid_o && alloc_line_i == victim_line_o))
   `TRM_ASSERT(FillCountMatches_A, 32'(fill_count_q) == 32'($countones(alloc_q & ~ready_q)))

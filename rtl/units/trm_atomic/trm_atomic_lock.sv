@@ -2,6 +2,10 @@
 
 `include "trm_assert.svh"
 
+`ifndef TRM_PROVE
+`define TRM_PROVE(name, expr) `TRM_ASSERT(name, expr)
+`endif
+
 module trm_atomic_lock
   import trm_pkg::*;
   import trm_atomic_pkg::*;
@@ -139,7 +143,7 @@ module trm_atomic_lock
     end
   end
 
-  `TRM_ASSERT(TicketsCountedOnce_A, tickets_counted == tickets_held)
+  `TRM_PROVE(TicketsCountedOnce_A, tickets_counted == tickets_held)
 `endif
 
   `TRM_ASSERT_KNOWN(FillValidKnown_A, fill_valid_i)

@@ -2,6 +2,10 @@
 
 `include "trm_assert.svh"
 
+`ifndef TRM_PROVE
+`define TRM_PROVE(name, expr) `TRM_ASSERT(name, expr)
+`endif
+
 module trm_atomic_lock_writer
   import trm_pkg::*;
   import trm_atomic_pkg::*;
@@ -379,13 +383,13 @@ module trm_atomic_lock_writer
     end
   end
 
-  `TRM_ASSERT(LockOwnedOnce_A, (slot_shared == '0) && (slot_owned == slot_active_q))
+  `TRM_PROVE(LockOwnedOnce_A, (slot_shared == '0) && (slot_owned == slot_active_q))
   `TRM_ASSERT(GrantedLocksHeld_A, (slot_granted_q & ~slot_active_q) == '0)
   `TRM_ASSERT_STABLE_VALID(GrantHeld_A, gnt_valid_o, gnt_ready_i, {gnt_id_o, gnt_ticket_o})
   `TRM_ASSERT(GrantOfFreeNumber_A, grant |-> !held_q[free_id_q])
   `TRM_ASSERT(ReleaseOfHeld_A,
               rel_fire |-> (held_q[rel_id_i] && !(gnt_valid_q && gnt_id_q == rel_id_i)))
-  `TRM_ASSERT(TicketOnlyUncached_A, grant_ticket |-> !head_cached)
+  `TRM_PROVE(TicketOnlyUncached_A, !grant_ticket || !head_cached)
   `TRM_ASSERT(OneDecision_A, !(take_ticket && take_lock))
   `TRM_ASSERT(InvalidateOnlyIdleLines_A, (line_inval_o & line_busy_i) == '0)
   `TRM_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)

@@ -2,6 +2,10 @@
 
 `include "trm_assert.svh"
 
+`ifndef TRM_PROVE
+`define TRM_PROVE(name, expr) `TRM_ASSERT(name, expr)
+`endif
+
 module trm_atomic_tickets
   import trm_pkg::*;
   import trm_atomic_pkg::*;
@@ -90,12 +94,13 @@ module trm_atomic_tickets
 
   // Checks
   for (genvar b = 0; b < Buckets; b++) begin : g_check
-    `TRM_ASSERT(NoUnderflow_A, g_bucket[b].delta < 0 |-> 32'(count_q[b]) >= 32'(-g_bucket[b].delta))
-    `TRM_ASSERT(NoOverflow_A,
-                g_bucket[b].delta > 0 |-> 32'(count_q[b]) + 32'(g_bucket[b].delta) < 2 ** CountW)
+    `TRM_PROVE(NoUnderflow_A,
+               (g_bucket[b].delta >= 0) || (32'(count_q[b]) >= 32'(-g_bucket[b].delta)))
+    `TRM_PROVE(NoOverflow_A,
+               (g_bucket[b].delta <= 0) || (32'(count_q[b]) + 32'(g_bucket[b].delta) < 2 ** CountW))
   end
   for (genvar w = 0; w < NumWriters; w++) begin : g_take_check
-    `TRM_ASSERT(TakeOnlyOpen_A, take_i[w] |-> (head_room_o[w] && !head_closed_o[w]))
+    `TRM_PROVE(TakeOnlyOpen_A, !take_i[w] || (head_room_o[w] && !head_closed_o[w]))
   end
   `TRM_ASSERT_KNOWN(TakeKnown_A, take_i)
   `TRM_ASSERT_KNOWN(ReturnKnown_A, return_i)
