@@ -265,14 +265,14 @@ module trm_atomic
 
   logic          [NumWriters-1:0] lock_req_valid;
   logic          [NumWriters-1:0] lock_req_ready;
-  trm_lock_req_t                  lock_req       [NumWriters];
+  trm_lock_req_t                  lock_req        [NumWriters];
   logic          [NumWriters-1:0] lock_gnt_valid;
   logic          [NumWriters-1:0] lock_gnt_ready;
-  logic          [   LockIdW-1:0] lock_gnt_id    [NumWriters];
+  logic          [   LockIdW-1:0] lock_gnt_id     [NumWriters];
   logic          [NumWriters-1:0] lock_gnt_ticket;
   logic          [NumWriters-1:0] lock_rel_valid;
   logic          [NumWriters-1:0] lock_rel_ready;
-  logic          [   LockIdW-1:0] lock_rel_id    [NumWriters];
+  logic          [   LockIdW-1:0] lock_rel_id     [NumWriters];
 
   assign lock_req_valid[WriterTm] = tm_lock_req_valid_i;
   assign lock_req[WriterTm] = tm_lock_req_i;

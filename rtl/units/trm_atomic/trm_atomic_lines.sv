@@ -154,10 +154,10 @@ module trm_atomic_lines
   // Hold the oldest fill in a register of its own. It is allocated at least
   // a cycle before it gets here, so it sees a ticket taken in the cycle of
   // its allocation.
-  logic                     cand_valid_q;
-  logic [        LineW-1:0] cand_line_q;
-  trm_ato_line_addr_t       cand_addr_q;
-  logic                     cand_pop;
+  logic                           cand_valid_q;
+  logic               [LineW-1:0] cand_line_q;
+  trm_ato_line_addr_t             cand_addr_q;
+  logic                           cand_pop;
 
   assign queue_pop = queue_valid && (!cand_valid_q || cand_pop);
 

@@ -60,7 +60,7 @@ module trm_atomic_lock
 
   for (genvar w = 0; w < NumWriters; w++) begin : g_writer
     logic [LocksPerWriter-1:0] active;
-    logic [AddrW-1:BlockLsb] block [LocksPerWriter];
+    logic [  AddrW-1:BlockLsb] block  [LocksPerWriter];
 
     trm_atomic_lock_writer #(
         .NumLines(NumLines)

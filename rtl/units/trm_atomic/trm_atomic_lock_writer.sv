@@ -41,8 +41,8 @@ module trm_atomic_lock_writer
     output logic               ticket_return_o,
     output logic [BucketW-1:0] ticket_return_bucket_o,
 
-    output logic [  LocksPerWriter-1:0] lock_active_o,
-    output logic [AddrW-1:BlockLsb] lock_block_o [LocksPerWriter],
+    output logic [LocksPerWriter-1:0] lock_active_o,
+    output logic [  AddrW-1:BlockLsb] lock_block_o [LocksPerWriter],
 
     // Grants held as tickets, for the count checks
     output logic [NumGrants-1:0] ticket_held_o,
@@ -69,10 +69,10 @@ module trm_atomic_lock_writer
   // Requests, decided and granted in order
   // ---------------------------------------------------------------------------
 
-  logic                          fifo_ready;
-  logic                          fifo_valid;
-  block_t                        fifo_block;
-  logic                          fifo_pop;
+  logic                            fifo_ready;
+  logic                            fifo_valid;
+  block_t                          fifo_block;
+  logic                            fifo_pop;
   logic   [$clog2(ReqDepth+1)-1:0] fifo_count;
 
   trm_fifo #(
@@ -95,34 +95,34 @@ module trm_atomic_lock_writer
 
   // Keep the oldest request in registers, so that the line compare starts
   // from a flop
-  logic                         head_valid_q;
-  block_t                       head_block_q;
-  logic         [  BucketW-1:0] head_bucket_q;
-  logic                         head_lock_q;
-  logic         [LockSlotW-1:0] head_slot_q;
-  logic                         head_leave;
-  logic                         head_load;
+  logic                   head_valid_q;
+  block_t                 head_block_q;
+  logic   [  BucketW-1:0] head_bucket_q;
+  logic                   head_lock_q;
+  logic   [LockSlotW-1:0] head_slot_q;
+  logic                   head_leave;
+  logic                   head_load;
 
-  logic         [ NumLines-1:0] head_match;
-  logic                         head_cached;
-  logic                         head_clear;
+  logic   [ NumLines-1:0] head_match;
+  logic                   head_cached;
+  logic                   head_clear;
 
-  logic                         gnt_valid_q;
-  logic         [  LockIdW-1:0] gnt_id_q;
-  logic                         gnt_ticket_q;
-  logic                         gnt_fire;
-  logic                         gnt_free;
+  logic                   gnt_valid_q;
+  logic   [  LockIdW-1:0] gnt_id_q;
+  logic                   gnt_ticket_q;
+  logic                   gnt_fire;
+  logic                   gnt_free;
 
-  logic         [NumGrants-1:0] held_q;
-  logic         [NumGrants-1:0] held_d;
-  logic         [NumGrants-1:0] ticket_q;
-  logic         [   IndexW-1:0] index_q      [NumGrants];
-  logic                         free_id_valid_q;
-  logic         [  LockIdW-1:0] free_id_q;
+  logic   [NumGrants-1:0] held_q;
+  logic   [NumGrants-1:0] held_d;
+  logic   [NumGrants-1:0] ticket_q;
+  logic   [   IndexW-1:0] index_q       [NumGrants];
+  logic                   free_id_valid;
+  logic   [  LockIdW-1:0] free_id;
 
   logic [LocksPerWriter-1:0] slot_active_q, slot_active_d;
   logic   [LocksPerWriter-1:0] slot_granted_q;
-  block_t                      slot_block_q   [LocksPerWriter];
+  block_t                      slot_block_q    [LocksPerWriter];
   logic                        free_slot_valid;
   logic   [     LockSlotW-1:0] free_slot;
 
@@ -170,7 +170,7 @@ module trm_atomic_lock_writer
   end
 
   assign head_cached = (head_match != '0);
-  assign head_clear = ((head_match & line_busy_i) == '0);
+  assign head_clear  = ((head_match & line_busy_i) == '0);
 
   // Take the lowest free lock
   always_comb begin
@@ -190,11 +190,11 @@ module trm_atomic_lock_writer
   assign gnt_free = !gnt_valid_q || gnt_fire;
 
   assign take_ticket = head_valid_q && !head_lock_q && !head_cached && !head_closed_i
-                       && head_room_i && gnt_free && free_id_valid_q;
+                       && head_room_i && gnt_free && free_id_valid;
   assign take_lock = head_valid_q && !head_lock_q && (head_cached || head_closed_i)
                      && free_slot_valid;
   assign grant_ticket = take_ticket;
-  assign grant_lock = head_valid_q && head_lock_q && head_clear && gnt_free && free_id_valid_q;
+  assign grant_lock = head_valid_q && head_lock_q && head_clear && gnt_free && free_id_valid;
   assign grant = grant_ticket || grant_lock;
   assign head_leave = grant;
 
@@ -211,7 +211,7 @@ module trm_atomic_lock_writer
       gnt_ticket_q <= 1'b0;
     end else if (grant) begin
       gnt_valid_q  <= 1'b1;
-      gnt_id_q     <= free_id_q;
+      gnt_id_q     <= free_id;
       gnt_ticket_q <= grant_ticket;
     end else if (gnt_fire) begin
       gnt_valid_q <= 1'b0;
@@ -238,58 +238,60 @@ module trm_atomic_lock_writer
   always_comb begin
     held_d = held_q;
     if (grant) begin
-      held_d[free_id_q] = 1'b1;
+      held_d[free_id] = 1'b1;
     end
     if (rel_fire) begin
       held_d[rel_id_i] = 1'b0;
     end
   end
 
-  // Pick the next grant number a cycle ahead, as if the current one is taken
-  // and as if it is not, so that no search follows the grant decision. A
-  // number released now is picked from the next cycle on.
-  logic [NumGrants-1:0] held_after_grant;
-  logic                 next_valid_taken;
-  logic [  LockIdW-1:0] next_id_taken;
-  logic                 next_valid_kept;
-  logic [  LockIdW-1:0] next_id_kept;
+  // Hand out numbers never used since reset first, then returned ones in
+  // the order they came back, so that no search follows the grant decision
+  logic [  LockIdW:0] fresh_q;
+  logic               fresh_left;
+  logic               returned_valid;
+  logic [LockIdW-1:0] returned_id;
+  logic               returned_ready;
+  logic [  LockIdW:0] returned_count;
 
-  always_comb begin
-    held_after_grant = held_q;
-    held_after_grant[free_id_q] = 1'b1;
-    next_valid_taken = 1'b0;
-    next_id_taken = '0;
-    next_valid_kept = 1'b0;
-    next_id_kept = '0;
-    for (int unsigned i = NumGrants; i > 0; i--) begin
-      if (!held_after_grant[i-1]) begin
-        next_valid_taken = 1'b1;
-        next_id_taken = LockIdW'(i - 1);
-      end
-      if (!held_q[i-1]) begin
-        next_valid_kept = 1'b1;
-        next_id_kept = LockIdW'(i - 1);
-      end
-    end
-  end
+  assign fresh_left = (fresh_q != (LockIdW + 1)'(NumGrants));
+
+  trm_fifo #(
+      .Width(LockIdW),
+      .Depth(NumGrants)
+  ) u_free_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rel_fire),
+      .in_ready_o (returned_ready),
+      .in_data_i  (rel_id_i),
+      .out_valid_o(returned_valid),
+      .out_ready_i(grant && !fresh_left),
+      .out_data_o (returned_id),
+      .count_o    (returned_count)
+  );
+
+  assign free_id_valid = fresh_left || returned_valid;
+  assign free_id = fresh_left ? fresh_q[LockIdW-1:0] : returned_id;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_q <= '0;
-      free_id_valid_q <= 1'b0;
-      free_id_q <= '0;
+      held_q  <= '0;
+      fresh_q <= '0;
     end else begin
       held_q <= held_d;
-      free_id_valid_q <= grant ? next_valid_taken : next_valid_kept;
-      free_id_q <= grant ? next_id_taken : next_id_kept;
+      if (grant && fresh_left) begin
+        fresh_q <= fresh_q + 1'b1;
+      end
     end
   end
 
   // Remember what each grant holds: a ticket's bucket or a lock
   always_ff @(posedge clk_i) begin
     if (grant) begin
-      ticket_q[free_id_q] <= grant_ticket;
-      index_q[free_id_q]  <= grant_ticket ? IndexW'(head_bucket_q) : IndexW'(head_slot_q);
+      ticket_q[free_id] <= grant_ticket;
+      index_q[free_id]  <= grant_ticket ? IndexW'(head_bucket_q) : IndexW'(head_slot_q);
     end
   end
 
@@ -349,7 +351,7 @@ module trm_atomic_lock_writer
   end
 
   assign lock_active_o = slot_active_q;
-  assign lock_block_o  = slot_block_q;
+  assign lock_block_o = slot_block_q;
   assign ticket_held_o = held_q & ticket_q;
 
   assign busy_o = fifo_valid || head_valid_q || gnt_valid_q || (held_q != '0) || return_valid_q
@@ -378,7 +380,7 @@ module trm_atomic_lock_writer
       if (held_q[i] && !ticket_q[i]) begin
         slot_shared[LockSlotW'(index_q[i])] = slot_shared[LockSlotW'(index_q[i])]
                                               || slot_owned[LockSlotW'(index_q[i])];
-        slot_owned[LockSlotW'(index_q[i])]  = 1'b1;
+        slot_owned[LockSlotW'(index_q[i])] = 1'b1;
       end
     end
   end
@@ -386,7 +388,7 @@ module trm_atomic_lock_writer
   `TRM_PROVE(LockOwnedOnce_A, (slot_shared == '0) && (slot_owned == slot_active_q))
   `TRM_ASSERT(GrantedLocksHeld_A, (slot_granted_q & ~slot_active_q) == '0)
   `TRM_ASSERT_STABLE_VALID(GrantHeld_A, gnt_valid_o, gnt_ready_i, {gnt_id_o, gnt_ticket_o})
-  `TRM_ASSERT(GrantOfFreeNumber_A, grant |-> !held_q[free_id_q])
+  `TRM_ASSERT(GrantOfFreeNumber_A, grant |-> !held_q[free_id])
   `TRM_ASSERT(ReleaseOfHeld_A,
               rel_fire |-> (held_q[rel_id_i] && !(gnt_valid_q && gnt_id_q == rel_id_i)))
   `TRM_PROVE(TicketOnlyUncached_A, !grant_ticket || !head_cached)
@@ -395,9 +397,11 @@ module trm_atomic_lock_writer
   `TRM_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)
   `TRM_ASSERT_KNOWN(RelValidKnown_A, rel_valid_i)
   `TRM_ASSERT_KNOWN(GntReadyKnown_A, gnt_ready_i)
+  `TRM_PROVE(ReturnsFitFreeList_A, !rel_fire || returned_ready)
+  `TRM_PROVE(FreeNumbersCounted_A, 32'($countones(held_q)) + 32'(returned_count) == 32'(fresh_q))
 
-  // FIFO count only sizes the FIFO
+  // FIFO counts only size the FIFOs
   logic unused_count;
-  assign unused_count = ^fifo_count;
+  assign unused_count = ^{fifo_count, returned_count};
 
 endmodule

@@ -39,7 +39,7 @@ module trm_atomic_tickets
   // A writer is held once a ticket from every writer could overflow the count
   localparam logic [CountW-1:0] RoomLimit = CountW'((2 ** CountW) - NumWriters);
 
-  logic [    CountW-1:0] count_q [Buckets];
+  logic [    CountW-1:0] count_q         [Buckets];
   logic [   Buckets-1:0] nonzero;
   logic                  closed_q;
   logic [BucketIdxW-1:0] closed_bucket_q;
@@ -90,7 +90,7 @@ module trm_atomic_tickets
   end
 
   assign count_o = count_q;
-  assign busy_o = (nonzero != '0);
+  assign busy_o  = (nonzero != '0);
 
   // Checks
   for (genvar b = 0; b < Buckets; b++) begin : g_check

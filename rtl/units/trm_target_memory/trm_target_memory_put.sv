@@ -850,11 +850,9 @@ module trm_target_memory_put
     end
   end
 
-  `TRM_PROVE(GrantsMatchBursts_A,
-             32'($countones(grant_held_q)) == 32'(gnt_count) + 32'($countones(grant_burst_q))
-             + 32'(rel_count))
-  `TRM_PROVE(GrantsMatchRequests_A,
-             32'(locks_out_q) >= 32'($countones(grant_held_q)))
+  `TRM_PROVE(GrantsMatchBursts_A, 32'($countones(grant_held_q)) == 32'(gnt_count) + 32'($countones
+             (grant_burst_q)) + 32'(rel_count))
+  `TRM_PROVE(GrantsMatchRequests_A, 32'(locks_out_q) >= 32'($countones(grant_held_q)))
   `TRM_PROVE(GrantNewlyHeld_A, !gnt_push || !grant_held_q[lock_gnt_id_i])
   `TRM_PROVE(GrantUsedOnce_A, !burst_load || !grant_burst_q[gnt_id])
   `TRM_PROVE(ResponseOfGrantedBurst_A, !rsp_fire || grant_burst_q[rsp_tag.lock])

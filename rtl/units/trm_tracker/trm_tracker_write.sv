@@ -671,8 +671,7 @@ module trm_tracker_write
   `TRM_ASSERT(ReadWithinBuffered_A, ram_read |-> (buf_used != '0))
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> out_push_ready)
   `TRM_ASSERT(GrantedLockFree_A, issue |-> !flight_valid_q[gnt_id])
-  `TRM_ASSERT(ResponseOfBurstInFlight_A,
-              rsp_fire |-> flight_valid_q[rsp_tag.lock])
+  `TRM_ASSERT(ResponseOfBurstInFlight_A, rsp_fire |-> flight_valid_q[rsp_tag.lock])
   `TRM_ASSERT(ResponseTakenWhenFree_A, rsp_take |-> (!rsp_valid_q || rsp_fire))
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TRM_ASSERT_KNOWN(VerdictValidKnown_A, verdict_valid_i)
@@ -697,9 +696,8 @@ module trm_tracker_write
     end
   end
 
-  `TRM_PROVE(GrantsMatchBursts_A,
-             32'($countones(grant_held_q)) == 32'(gnt_count) + 32'($countones(flight_valid_q))
-             + 32'(release_count))
+  `TRM_PROVE(GrantsMatchBursts_A, 32'($countones(grant_held_q)) == 32'(gnt_count) + 32'($countones
+             (flight_valid_q)) + 32'(release_count))
   `TRM_PROVE(GrantNewlyHeld_A,
              !(lock_gnt_valid_i && lock_gnt_ready_o) || !grant_held_q[lock_gnt_id_i])
   `TRM_PROVE(ReleaseOfHeldGrant_A,
