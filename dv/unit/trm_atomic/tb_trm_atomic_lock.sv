@@ -565,7 +565,7 @@ module tb_trm_atomic_lock;
     req_percent = 60;
     busy_percent = 40;
     hold_cycles = 40;
-    $display("%s: %0d locks per writer on %0d blocks with busy lines", name, num_locks, NumBlocks);
+    $display("%s: %0d grants per writer on %0d blocks with busy lines", name, num_locks, NumBlocks);
     run_until_done();
     $display("%s: cycle %0d, %0d and %0d granted, %0d tickets, %0d locks, %0d locks in closed buckets, %0d fills, %0d cycles of fills waiting",
              name, cycle, granted[0], granted[1], ticket_grants, lock_grants, closed_locks,
@@ -587,8 +587,10 @@ module tb_trm_atomic_lock;
     // A full bucket holds the writers
     overflow_bucket();
 
-    // Idle lines and short holds: grants must come within a few cycles, one a cycle
+    // An empty cache and short holds: every grant is a ticket within a few
+    // cycles, one a cycle
     reset_counts();
+    lock_grants = 0;
     lines_frozen = 1'b1;
     fast_phase   = 1'b1;
     req_percent  = 100;
@@ -597,13 +599,16 @@ module tb_trm_atomic_lock;
       longint start;
       start = cycle;
       run_until_done();
-      $display("%s: %0d uncontended locks per writer in %0d cycles, %0d slow grants", name,
+      $display("%s: %0d uncontended grants per writer in %0d cycles, %0d slow grants", name,
                num_locks, cycle - start, slow_grants);
       if (cycle - start > longint'(2 * num_locks) + longint'(RateCycles)) begin
-        report_error("locks slower than one every two cycles per writer");
+        report_error("grants slower than one every two cycles per writer");
       end
       if (slow_grants != 0) begin
         report_error($sformatf("%0d grants later than %0d cycles", slow_grants, FastGrantCycles));
+      end
+      if (lock_grants != 0) begin
+        report_error($sformatf("%0d locks given with no line in the cache", lock_grants));
       end
     end
 
