@@ -259,6 +259,13 @@ module tb_trm_target_memory;
   int unsigned             stat_poisoned;
   int unsigned             stat_locks;
 
+  // Line-rate run: long puts only, a fixed write latency, and the fewest
+  // grants that must be held at once
+  bit                      long_puts;
+  int unsigned             fixed_latency;
+  int unsigned             min_grants;
+  int unsigned             max_grants_held;
+
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
   endfunction
@@ -320,7 +327,12 @@ module tb_trm_target_memory;
     return start;
   endfunction
 
+  function automatic int unsigned write_delay();
+    return (fixed_latency != 0) ? fixed_latency : $urandom_range(max_b_latency);
+  endfunction
+
   function automatic int unsigned random_length();
+    if (long_puts) return MaxSegBytes;
     case ($urandom_range(
         9
     ))
@@ -570,7 +582,7 @@ module tb_trm_target_memory;
       held += lock_held[id];
     end
     if (held + grants.size() >= MaxLockIds) begin
-      report_error("more than 32 locks requested");
+      report_error($sformatf("more than %0d grants requested", MaxLockIds));
     end
     grants.push_back('{block: lock_req_o.block,
                      due: cycle + longint'($urandom_range(max_grant_delay))});
@@ -584,6 +596,12 @@ module tb_trm_target_memory;
     id = int'(lock_gnt_id_i);
     lock_held[id] = 1'b1;
     lock_block[id] = g.block;
+    begin
+      int unsigned held;
+      held = 0;
+      foreach (lock_held[i]) held += lock_held[i];
+      if (held > max_grants_held) max_grants_held = held;
+    end
     if (!block_held.exists(g.block)) begin
       block_held[g.block] = 0;
       block_writing[g.block] = 0;
@@ -698,7 +716,7 @@ module tb_trm_target_memory;
       void'(bursts.pop_front());
       bresps.push_back(
           '{rsp: '{tag: b.req.tag, resp: fails ? (chance(50) ? AxiSlvErr : AxiDecErr) : AxiOkay},
-          due: cycle + longint'($urandom_range(max_b_latency)), owner: b.owner, block: b.block});
+          due: cycle + longint'(write_delay()), owner: b.owner, block: b.block});
     end else begin
       bursts[0] = b;
     end
@@ -1234,6 +1252,24 @@ module tb_trm_target_memory;
     stat_read_beats = 0;
     stat_crosses = 0;
     stat_cross_errors = '{default: 0};
+    max_grants_held = 0;
+    long_puts = $test$plusargs("long_puts");
+    if ($value$plusargs("write_latency=%d", fixed_latency)) max_b_latency = fixed_latency;
+    else fixed_latency = 0;
+    if (!$value$plusargs("min_grants=%d", min_grants)) min_grants = 0;
+    if (long_puts) begin
+      poison_percent = 0;
+      error_percent = 0;
+      failed_percent = 0;
+      atomic_percent = 0;
+      inline_percent = 0;
+      get_percent = 0;
+      signal_percent = 0;
+      read_error_percent = 0;
+      ready_percent = 100;
+      valid_percent = 100;
+      max_grant_delay = 0;
+    end
     $display(
         "%s: %0d requests, ready %0d%%, valid %0d%%, write latency up to %0d, grant delay up to %0d",
         name, num_requests, ready_percent, valid_percent, max_b_latency, max_grant_delay);
@@ -1320,8 +1356,8 @@ module tb_trm_target_memory;
           "%0d error reports for %0d failed writes", err_reports, write_error_acks + read_errors_rsp
           ));
     end
-    if (stat_bursts == 0 || stat_poisoned == 0 || write_errors_sent == 0 || stat_gets == 0
-        || stat_signals_sent == 0) begin
+    if (stat_bursts == 0 || (!long_puts && (stat_poisoned == 0 || write_errors_sent == 0
+        || stat_gets == 0 || stat_signals_sent == 0))) begin
       report_error("too little traffic");
     end
     if (cross_percent != 0) begin
@@ -1342,6 +1378,11 @@ module tb_trm_target_memory;
     $display("%s: %0d requests, %0d bursts, %0d beats, %0d locks, %0d poisoned, %0d write errors",
              name, num_requests, stat_bursts, stat_beats, stat_locks, stat_poisoned,
              write_errors_sent);
+    $display("%s: at most %0d grants held at once", name, max_grants_held);
+    if (max_grants_held < min_grants) begin
+      report_error($sformatf("at most %0d grants held at once, fewer than %0d", max_grants_held,
+                             min_grants));
+    end
     if (errors == 0) begin
       $display("PASS %s", name);
     end else begin
