@@ -165,6 +165,7 @@ module tb_trm_tracker;
 
   // Dropped bursts, read from inside the design only to count them. A burst
   // dropped before its grant is one whose drop waited for the grant.
+  int unsigned max_grants_held = 0;
   int unsigned bursts_dropped = 0;
   int unsigned bursts_dropped_ungranted = 0;
   bit drop_waited = 1'b0;
@@ -247,6 +248,7 @@ module tb_trm_tracker;
   int unsigned poison_permille;
   int unsigned write_error_percent;
   int unsigned write_latency_max;
+  int unsigned write_latency_min;
   int unsigned write_ready_percent;
   int unsigned lock_delay_max;
   int unsigned work_stall;
@@ -267,6 +269,7 @@ module tb_trm_tracker;
     if (!$value$plusargs("poison_permille=%d", poison_permille)) poison_permille = 20;
     if (!$value$plusargs("write_errors=%d", write_error_percent)) write_error_percent = 3;
     if (!$value$plusargs("write_latency=%d", write_latency_max)) write_latency_max = 60;
+    if (!$value$plusargs("write_latency_min=%d", write_latency_min)) write_latency_min = 1;
     if (!$value$plusargs("write_ready=%d", write_ready_percent)) write_ready_percent = 70;
     if (!$value$plusargs("lock_delay=%d", lock_delay_max)) lock_delay_max = 20;
     if (!$value$plusargs("work_stall=%d", work_stall)) work_stall = 0;
@@ -1168,7 +1171,7 @@ module tb_trm_tracker;
     if (data_beat == burst.beats) begin
       void'(data_queue.pop_front());
       data_beat = 0;
-      burst.due = cycle + $urandom_range(1, write_latency_max);
+      burst.due = cycle + $urandom_range(write_latency_min, write_latency_max);
       answer_queue.push_back(burst);
       bursts_written++;
     end
@@ -1404,9 +1407,13 @@ module tb_trm_tracker;
         lock_wait_due.push_back(cycle + $urandom_range(0, lock_delay_max));
       end
       if (lock_gnt_valid && lock_gnt_ready) begin
+        int unsigned held;
         lock_granted[lock_offer_id] = 1'b1;
         lock_order[lock_offer_id] = grants++;
         lock_offered = 1'b0;
+        held = 0;
+        foreach (lock_granted[l]) held += lock_granted[l];
+        if (held > max_grants_held) max_grants_held = held;
       end
       if (lock_rel_valid && lock_rel_ready) begin
         progress = 1;
@@ -1777,6 +1784,15 @@ module tb_trm_tracker;
         name, local_done, bursts_written, write_errors, handbacks);
     $display("%s: %0d bursts dropped by a sweep, %0d of them before their grant", name,
              bursts_dropped, bursts_dropped_ungranted);
+    begin
+      int unsigned min_grants;
+      if (!$value$plusargs("min_grants=%d", min_grants)) min_grants = 0;
+      $display("%s: at most %0d grants held at once", name, max_grants_held);
+      if (max_grants_held < min_grants) begin
+        report($sformatf("at most %0d grants held at once, fewer than %0d", max_grants_held,
+                         min_grants));
+      end
+    end
     if ($test$plusargs("expect_drops") && bursts_dropped_ungranted == 0) begin
       report("no burst was dropped before its grant");
     end
