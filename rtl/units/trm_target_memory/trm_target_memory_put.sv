@@ -402,15 +402,41 @@ module trm_target_memory_put
   assign seg_bursts = {1'b0, wseg.last_beat[BeatIdxW-1-:BlockIdxW]
                       - wseg.first_beat[BeatIdxW-1-:BlockIdxW]} + 1'b1;
 
-  // Pick the lowest free entry of the segment table
-  always_comb begin
-    free_seg = '0;
-    free_seg_valid = 1'b0;
-    for (int unsigned i = WriteSegs; i > 0; i--) begin
-      if (!seg_busy_q[i-1]) begin
-        free_seg = WriteSegW'(i - 1);
-        free_seg_valid = 1'b1;
-      end
+  // Take entries never used since reset first, then freed ones in the order
+  // they were freed, because a search of 128 entries is too slow here
+  logic [  WriteSegW:0] fresh_seg_q;
+  logic                 fresh_seg_left;
+  logic                 freed_valid;
+  logic [WriteSegW-1:0] freed_seg;
+  logic                 freed_ready;
+  logic [  WriteSegW:0] freed_count;
+
+  assign fresh_seg_left = (fresh_seg_q != (WriteSegW + 1)'(WriteSegs));
+
+  trm_fifo #(
+      .Width(WriteSegW),
+      .Depth(WriteSegs)
+  ) u_free_seg_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (seg_free),
+      .in_ready_o (freed_ready),
+      .in_data_i  (seg_free_idx),
+      .out_valid_o(freed_valid),
+      .out_ready_i(seg_alloc && !fresh_seg_left),
+      .out_data_o (freed_seg),
+      .count_o    (freed_count)
+  );
+
+  assign free_seg_valid = fresh_seg_left || freed_valid;
+  assign free_seg = fresh_seg_left ? fresh_seg_q[WriteSegW-1:0] : freed_seg;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fresh_seg_q <= '0;
+    end else if (seg_alloc && fresh_seg_left) begin
+      fresh_seg_q <= fresh_seg_q + 1'b1;
     end
   end
 
@@ -786,7 +812,7 @@ module trm_target_memory_put
   // Strobes come from the segment's address and length, not from the beat's
   // keep, and FIFO counts are kept only where a credit needs them
   logic unused_inputs;
-  assign unused_inputs = ^{beat_i.keep, rsp_tag.unused, put_count, lock_seg_count,
+  assign unused_inputs = ^{beat_i.keep, rsp_tag.unused, put_count, lock_seg_count, freed_count,
                            gnt_count, write_seg_count, poison_count, rel_count, done_count,
                            out_fifo_ready};
 
@@ -823,6 +849,9 @@ module trm_target_memory_put
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TRM_ASSERT_KNOWN(WrRspValidKnown_A, wr_rsp_valid_i)
   `TRM_ASSERT_KNOWN(LockGntValidKnown_A, lock_gnt_valid_i)
+  `TRM_PROVE(FreedSegmentsFit_A, !seg_free || freed_ready)
+  `TRM_PROVE(SegmentsCounted_A, 32'($countones(seg_busy_q)) + 32'(freed_count) == 32'(fresh_seg_q))
+  `TRM_PROVE(AllocOfFreeSegment_A, !seg_alloc || !seg_busy_q[free_seg])
 
 `ifndef SYNTHESIS
   // Every grant held is waiting for its burst, carried by exactly one burst
