@@ -71,7 +71,9 @@ module trm_atomic_tickets
     assign nonzero[b] = (count_q[b] != '0);
   end
 
-  // A fill that finds its bucket in use closes it until the fill issues
+  // A fill that finds its bucket in use closes it until the fill issues. The
+  // bucket stays closed once it empties, while the fill may still wait for a
+  // lock or for the read request.
   assign fill_clear_o = !nonzero[fill_bucket_i];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -79,7 +81,8 @@ module trm_atomic_tickets
       closed_q <= 1'b0;
       closed_bucket_q <= '0;
     end else begin
-      closed_q <= fill_valid_i && nonzero[fill_bucket_i];
+      closed_q <= fill_valid_i
+                  && (nonzero[fill_bucket_i] || (closed_q && closed_bucket_q == fill_bucket_i));
       closed_bucket_q <= fill_bucket_i;
     end
   end
