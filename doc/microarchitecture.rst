@@ -153,9 +153,9 @@ same cycle cannot overflow the count.
 
 Fills leave the allocation queue through a register that holds the oldest
 fill not yet issued. It issues once no lock covers its block and its bucket
-is zero. While it waits on a non-zero bucket, the bucket is closed: from the
-next cycle on, a request whose block hashes to it takes a lock on its own
-block instead of a ticket. The fill therefore waits for at most the tickets
+is zero. Once it finds its bucket non-zero, the bucket is closed until the
+fill issues: from the next cycle on, a request whose block hashes to it takes
+a lock on its own block instead of a ticket. The fill therefore waits for at most the tickets
 already out, about one write latency, even behind a stream of puts to another
 block of the same bucket. A line is allocated at least one cycle before its
 fill reaches the register, so a ticket decided in the cycle of the allocation
