@@ -413,6 +413,24 @@ module trm_target_memory_put
 
   assign fresh_seg_left = (fresh_seg_q != (WriteSegW + 1)'(WriteSegs));
 
+  // Return a freed entry a cycle later, off the response lookup's path
+  logic                 seg_freed_q;
+  logic [WriteSegW-1:0] seg_freed_idx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seg_freed_q <= 1'b0;
+    end else begin
+      seg_freed_q <= seg_free;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_free) begin
+      seg_freed_idx_q <= seg_free_idx;
+    end
+  end
+
   trm_fifo #(
       .Width(WriteSegW),
       .Depth(WriteSegs)
@@ -420,9 +438,9 @@ module trm_target_memory_put
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (seg_free),
+      .in_valid_i (seg_freed_q),
       .in_ready_o (freed_ready),
-      .in_data_i  (seg_free_idx),
+      .in_data_i  (seg_freed_idx_q),
       .out_valid_o(freed_valid),
       .out_ready_i(seg_alloc && !fresh_seg_left),
       .out_data_o (freed_seg),
@@ -819,7 +837,7 @@ module trm_target_memory_put
   assign busy_o = cur_valid || lseg_valid || wseg_valid || gnt_valid || wr_req_valid_q
                   || stream_valid || read_pending_q || out_valid || (seg_busy_q != '0)
                   || rel_valid || done_valid_o || poison_valid_o || (locks_out_q != '0) || rsp_valid_q
-                  || (buf_used != '0);
+                  || (buf_used != '0) || seg_freed_q;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -849,8 +867,9 @@ module trm_target_memory_put
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TRM_ASSERT_KNOWN(WrRspValidKnown_A, wr_rsp_valid_i)
   `TRM_ASSERT_KNOWN(LockGntValidKnown_A, lock_gnt_valid_i)
-  `TRM_PROVE(FreedSegmentsFit_A, !seg_free || freed_ready)
-  `TRM_PROVE(SegmentsCounted_A, 32'($countones(seg_busy_q)) + 32'(freed_count) == 32'(fresh_seg_q))
+  `TRM_PROVE(FreedSegmentsFit_A, !seg_freed_q || freed_ready)
+  `TRM_PROVE(SegmentsCounted_A, 32'($countones(seg_busy_q)
+             ) + 32'(freed_count) + 32'(seg_freed_q) == 32'(fresh_seg_q))
   `TRM_PROVE(AllocOfFreeSegment_A, !seg_alloc || !seg_busy_q[free_seg])
 
 `ifndef SYNTHESIS
