@@ -202,8 +202,10 @@ Results
 
 The table gives the runs of ``make model`` used for this page. They ran on an
 8-core machine shared with other jobs, whose load average stayed between 10
-and 20, so the times are upper bounds. The standard run of the atomic
-pipeline ran beside two simulations and took 240 of its 300 seconds.
+and 20, so the times are upper bounds. The two atomic pipeline runs were made
+later, with a load average of about 45, and the standard run took 224 of its
+300 seconds. On a busier machine it can run out of time, and the fence model
+did in the same session.
 
 .. list-table::
    :header-rows: 1
@@ -221,12 +223,12 @@ pipeline ran beside two simulations and took 240 of its 300 seconds.
    * - Atomic pipeline, standard run
      - 2,606,221
      - 8,522,208
-     - 240
+     - 224
      - no error, liveness proved
    * - Atomic pipeline, ticket run
      - 1,030,034
      - 3,205,558
-     - 57
+     - 68
      - no error
 
 The fence model was also run once with two node failures, so that a second
