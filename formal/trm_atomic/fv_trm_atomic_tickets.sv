@@ -8,6 +8,7 @@ module fv_trm_atomic_tickets
 #(
     parameter int unsigned Buckets = 4,
     parameter int unsigned CountW = 3,
+    parameter int unsigned NumWaits = 2,
     localparam int unsigned BucketIdxW = $clog2(Buckets)
 ) (
     input logic                  clk_i,
@@ -16,7 +17,8 @@ module fv_trm_atomic_tickets
     input logic [NumWriters-1:0] take_i,
     input logic [NumWriters-1:0] return_i,
     input logic [BucketIdxW-1:0] return_bucket_i[NumWriters],
-    input logic                  fill_valid_i,
+    input logic [  NumWaits-1:0] wait_valid_i,
+    input logic [BucketIdxW-1:0] wait_bucket_i  [NumWaits],
     input logic [BucketIdxW-1:0] fill_bucket_i
 );
 
@@ -40,8 +42,9 @@ module fv_trm_atomic_tickets
   end
 
   trm_atomic_tickets #(
-      .Buckets(Buckets),
-      .CountW (CountW)
+      .Buckets (Buckets),
+      .CountW  (CountW),
+      .NumWaits(NumWaits)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -51,7 +54,8 @@ module fv_trm_atomic_tickets
       .take_i         (take_i),
       .return_i       (return_i),
       .return_bucket_i(return_bucket_i),
-      .fill_valid_i   (fill_valid_i),
+      .wait_valid_i   (wait_valid_i),
+      .wait_bucket_i  (wait_bucket_i),
       .fill_bucket_i  (fill_bucket_i),
       .fill_clear_o   (fill_clear),
       .count_o        (count),
@@ -90,22 +94,8 @@ module fv_trm_atomic_tickets
     end
   end
 
-  // A waiting fill seen one cycle ago, for the closing check
-  logic                  waiting_q;
-  logic [BucketIdxW-1:0] waiting_bucket_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiting_q <= 1'b0;
-      waiting_bucket_q <= '0;
-    end else begin
-      waiting_q <= fill_valid_i && !fill_clear;
-      waiting_bucket_q <= fill_bucket_i;
-    end
-  end
-
   // Counts equal the tickets held, a fill is clear only on an empty bucket,
-  // and a bucket a fill waited on is closed to every writer
+  // and the bucket of every waiting fill is closed to every writer
   logic [HeldW:0] total[Buckets];
 
   always_comb begin
@@ -122,8 +112,10 @@ module fv_trm_atomic_tickets
   end
   `TRM_PROVE(FillClearOnlyEmpty_A, fill_clear == (total[fill_bucket_i] == '0))
   for (genvar w = 0; w < NumWriters; w++) begin : g_writer
-    `TRM_PROVE(ClosedAfterWait_A,
-               !(waiting_q && waiting_bucket_q == head_bucket_i[w]) || head_closed[w])
+    for (genvar i = 0; i < NumWaits; i++) begin : g_wait
+      `TRM_PROVE(ClosedWhileWaiting_A,
+                 !(wait_valid_i[i] && wait_bucket_i[i] == head_bucket_i[w]) || head_closed[w])
+    end
   end
   `TRM_PROVE_COVER(BucketFull_C, !head_room[0])
   `TRM_PROVE_COVER(BucketClosed_C, head_closed[1] && head_room[1])

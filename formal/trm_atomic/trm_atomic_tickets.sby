@@ -1,4 +1,4 @@
-# Write ticket counts with 4 buckets of 3 bits and both writers
+# Write ticket counts with 4 buckets of 3 bits, two waiting fills and both writers
 
 [tasks]
 prove_4 prove
@@ -14,7 +14,7 @@ prove: abc pdr
 cover: smtbmc boolector
 
 [script]
-read_slang --top fv_trm_atomic_tickets -G Buckets=4 -G CountW=3 -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_atomic_pkg.sv trm_atomic_tickets.sv fv_trm_atomic_tickets.sv
+read_slang --top fv_trm_atomic_tickets -G Buckets=4 -G CountW=3 -G NumWaits=2 -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_atomic_pkg.sv trm_atomic_tickets.sv fv_trm_atomic_tickets.sv
 prep -top fv_trm_atomic_tickets
 
 [files]

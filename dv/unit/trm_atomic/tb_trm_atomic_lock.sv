@@ -31,10 +31,12 @@ module tb_trm_atomic_lock;
   logic [AddrW-1:LineLsb] line_addr_i[NumLines];
   logic [NumLines-1:0] line_busy_i;
   logic [NumLines-1:0] line_inval_o;
-  logic fill_valid_i;
+  logic [NumLines-1:0] fill_wait_i;
+  logic [BucketW-1:0] fill_wait_bucket_i[NumLines];
   logic [AddrW-1:BlockLsb] fill_block_i;
   logic fill_clear_o;
   logic [NumLocks-1:0] lock_active_o;
+  logic [NumLocks-1:0] lock_granted_o;
   logic [AddrW-1:BlockLsb] lock_block_o[NumLocks];
   logic busy_o;
 
@@ -58,10 +60,12 @@ module tb_trm_atomic_lock;
       .line_addr_i  (line_addr_i),
       .line_busy_i  (line_busy_i),
       .line_inval_o (line_inval_o),
-      .fill_valid_i (fill_valid_i),
-      .fill_block_i (fill_block_i),
-      .fill_clear_o (fill_clear_o),
-      .lock_active_o(lock_active_o),
+      .fill_wait_i       (fill_wait_i),
+      .fill_wait_bucket_i(fill_wait_bucket_i),
+      .fill_block_i      (fill_block_i),
+      .fill_clear_o      (fill_clear_o),
+      .lock_active_o     (lock_active_o),
+      .lock_granted_o    (lock_granted_o),
       .lock_block_o (lock_block_o),
       .busy_o       (busy_o)
   );
@@ -110,17 +114,12 @@ module tb_trm_atomic_lock;
   int unsigned fills_issued;
   int unsigned fills_waited;
 
-  // What the lines looked like when the unit last decided, and whether a
-  // waiting fill had closed its bucket one edge before that
+  // What the lines looked like when the unit last decided
   logic [NumLines-1:0] prev_valid;
   logic [NumLines-1:0] prev_busy;
   logic [NumLines-1:0] prev_inval;
   logic [AddrW-1:LineLsb] prev_addr[NumLines];
   bit prev_filling[NumLines];
-  bit closed_now;
-  bit closed_prev;
-  logic [BucketW-1:0] closed_bucket_now;
-  logic [BucketW-1:0] closed_bucket_prev;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -139,6 +138,24 @@ module tb_trm_atomic_lock;
   function automatic bit block_locked(block_t block);
     for (int unsigned k = 0; k < NumLocks; k++) begin
       if (lock_active_o[k] && lock_block_o[k] == block) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Fills hold only for granted locks on their block
+  function automatic bit block_granted(block_t block);
+    for (int unsigned k = 0; k < NumLocks; k++) begin
+      if (lock_granted_o[k] && lock_block_o[k] == block) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // A fill that waits closes its bucket
+  function automatic bit bucket_closed(block_t block);
+    for (int unsigned i = 0; i < NumLines; i++) begin
+      if (prev_filling[i] && block_bucket(prev_addr[i][AddrW-1:BlockLsb]) == block_bucket(block)) begin
+        return 1'b1;
+      end
     end
     return 1'b0;
   endfunction
@@ -185,7 +202,7 @@ module tb_trm_atomic_lock;
           report_error($sformatf("ticket on %h with line %0d allocated", block, i));
         end
       end
-      if (closed_prev && closed_bucket_prev == block_bucket(block)) begin
+      if (bucket_closed(block)) begin
         report_error($sformatf("ticket on %h in a closed bucket", block));
       end
       tickets[block_bucket(block)]++;
@@ -213,7 +230,7 @@ module tb_trm_atomic_lock;
       end
       if (!named) report_error($sformatf("writer %0d lock on %h names no active lock", w, block));
       lock_grants++;
-      if (closed_prev && closed_bucket_prev == block_bucket(block)) begin
+      if (bucket_closed(block)) begin
         bit cached;
         cached = 1'b0;
         for (int unsigned i = 0; i < NumLines; i++) begin
@@ -273,7 +290,7 @@ module tb_trm_atomic_lock;
       end
 
       // A fill issues only when no ticket it knows of is in its bucket
-      if (fill_valid_i && fill_clear_o && tickets[block_bucket(fill_block_i)] != 0) begin
+      if (fill_waiting && fill_clear_o && tickets[block_bucket(fill_block_i)] != 0) begin
         report_error($sformatf("fill of %h clear with %0d tickets in its bucket", fill_block_i,
                                tickets[block_bucket(fill_block_i)]));
       end
@@ -289,10 +306,6 @@ module tb_trm_atomic_lock;
       prev_inval = line_inval_o;
       prev_addr  = line_addr_i;
       prev_filling = filling;
-      closed_prev = closed_now;
-      closed_bucket_prev = closed_bucket_now;
-      closed_now = fill_valid_i && !fill_clear_o;
-      closed_bucket_now = block_bucket(fill_block_i);
     end
   end
 
@@ -310,7 +323,7 @@ module tb_trm_atomic_lock;
       if (prev_inval[i] && !filling[i]) line_valid_i[i] = 1'b0;
     end
     if (fill_waiting) begin
-      if (fill_clear_o && !block_locked(line_block(fill_line))) begin
+      if (fill_clear_o && !block_granted(line_block(fill_line))) begin
         line_busy_i[fill_line] = 1'b1;
         filling[fill_line] = 1'b0;
         fill_waiting = 1'b0;
@@ -321,11 +334,11 @@ module tb_trm_atomic_lock;
     end
     if (lines_frozen) begin
       line_busy_i = '0;
-      fill_valid_i = fill_waiting;
+      drive_fill_inputs();
       return;
     end
     for (int unsigned i = 0; i < NumLines; i++) begin
-      if (line_busy_i[i] && chance(20)) begin
+      if (line_busy_i[i] && !filling[i] && chance(20)) begin
         line_busy_i[i] = 1'b0;
       end
     end
@@ -342,7 +355,7 @@ module tb_trm_atomic_lock;
           if (!present) begin
             line_addr_i[line] = {block, 2'($urandom())};
             line_valid_i[line] = 1'b1;
-            line_busy_i[line] = 1'b0;
+            line_busy_i[line] = 1'b1;
             filling[line] = 1'b1;
             fill_line = line;
             fill_waiting = 1'b1;
@@ -352,7 +365,15 @@ module tb_trm_atomic_lock;
         line_busy_i[line] = 1'b1;
       end
     end
-    fill_valid_i = fill_waiting;
+    drive_fill_inputs();
+  endtask
+
+  // A filling line is allocated and busy, and its fill closes its bucket
+  task automatic drive_fill_inputs();
+    for (int unsigned i = 0; i < NumLines; i++) begin
+      fill_wait_i[i] = filling[i];
+      fill_wait_bucket_i[i] = block_bucket(line_block(i));
+    end
     fill_block_i = line_block(fill_line);
   endtask
 
@@ -405,9 +426,7 @@ module tb_trm_atomic_lock;
     line_busy_i  = '0;
     prev_inval   = '0;
     fill_waiting = 1'b0;
-    fill_valid_i = 1'b0;
-    closed_now = 1'b0;
-    closed_prev = 1'b0;
+    fill_wait_i = '0;
     for (int unsigned i = 0; i < NumLines; i++) filling[i] = 1'b0;
     repeat (2) @(negedge clk_i);
     rst_ni = 1'b1;
@@ -526,12 +545,9 @@ module tb_trm_atomic_lock;
     fills_waited = 0;
     fill_waiting = 1'b0;
     fill_line = 0;
-    fill_valid_i = 1'b0;
+    fill_wait_i = '0;
     fill_block_i = '0;
-    closed_now = 1'b0;
-    closed_prev = 1'b0;
-    closed_bucket_now = '0;
-    closed_bucket_prev = '0;
+    for (int unsigned i = 0; i < NumLines; i++) fill_wait_bucket_i[i] = '0;
     foreach (tickets[b]) tickets[b] = 0;
     clk_en_i = 1'b1;
     rst_ni = 1'b0;

@@ -37,13 +37,17 @@ module trm_atomic_lines
     input logic                  flush_i,
 
     // Blocks that the interlock covers
-    input logic [NumLocks-1:0] lock_active_i,
-    input logic [  BlockW-1:0] lock_block_i [NumLocks],
+    input logic [BlockW-1:0] lock_block_i[NumLocks],
 
-    // Oldest fill not yet issued, and whether its ticket bucket is empty
-    output logic              fill_wait_valid_o,
-    output logic [BlockW-1:0] fill_wait_block_o,
-    input  logic              fill_clear_i,
+    // Locks granted, which hold a fill of their block
+    input logic [NumLocks-1:0] lock_granted_i,
+
+    // Fills not yet issued with their ticket buckets, the oldest one's block,
+    // and whether its bucket is empty
+    output logic [CacheLines-1:0] fill_wait_o,
+    output logic [   BucketW-1:0] fill_wait_bucket_o[CacheLines],
+    output logic [    BlockW-1:0] fill_wait_block_o,
+    input  logic                  fill_clear_i,
 
     // Fill reads
     output logic         fill_req_valid_o,
@@ -178,18 +182,18 @@ module trm_atomic_lines
     end
   end
 
-  // Hold a fill while a lock is requested or held on its block, or while
-  // tickets of its bucket are out
+  // Hold a fill while a lock is granted on its block, or while tickets of its
+  // bucket are out. A lock requested later waits for the fill instead,
+  // because a filling line counts as busy.
   always_comb begin
     queue_locked = 1'b0;
     for (int unsigned k = 0; k < NumLocks; k++) begin
-      if (lock_active_i[k] && lock_block_i[k] == cand_addr_q[LineAddrW-1:LinesPerBlockW]) begin
+      if (lock_granted_i[k] && lock_block_i[k] == cand_addr_q[LineAddrW-1:LinesPerBlockW]) begin
         queue_locked = 1'b1;
       end
     end
   end
 
-  assign fill_wait_valid_o = cand_valid_q;
   assign fill_wait_block_o = cand_addr_q[LineAddrW-1:LinesPerBlockW];
 
   assign fill_req_fire = fill_req_valid_o && fill_req_ready_i;
@@ -364,13 +368,19 @@ module trm_atomic_lines
     end
   end
 
-  // Tags and owners change only on allocation
+  // Tags, owners and buckets change only on allocation
+  logic [BucketW-1:0] bucket_q[CacheLines];
+
   always_ff @(posedge clk_i) begin
     if (alloc_i) begin
       line_addr_q[alloc_line_i] <= alloc_addr_i;
       owner_q[alloc_line_i] <= alloc_owner_i;
+      bucket_q[alloc_line_i] <= block_bucket(alloc_addr_i[LineAddrW-1:LinesPerBlockW]);
     end
   end
+
+  assign fill_wait_o = alloc_q & ~ready_q & ~fill_busy_q;
+  assign fill_wait_bucket_o = bucket_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -448,7 +458,7 @@ module trm_atomic_lines
   assign line_alloc_o = alloc_q;
   assign line_ready_o = ready_q;
   assign line_hold_o = alloc_q & (~ready_q | drain_q);
-  assign line_busy_o = ~idle | fill_busy_q | decide_line_i;
+  assign line_busy_o = ~idle | (alloc_q & ~ready_q) | decide_line_i;
   assign fill_count_o = fill_count_q;
   assign fill_room_o = (fill_count_q != FillLimit);
   assign valid_count_o = ValidCountW'($countones(ready_q));

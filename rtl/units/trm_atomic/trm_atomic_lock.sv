@@ -34,14 +34,17 @@ module trm_atomic_lock
     input  logic [   NumLines-1:0] line_busy_i,
     output logic [   NumLines-1:0] line_inval_o,
 
-    // Oldest fill not yet issued, which waits for its bucket to empty
-    input  logic                    fill_valid_i,
+    // Fills not yet issued, whose buckets are closed, and the oldest of them,
+    // which waits for its bucket to empty
+    input  logic [    NumLines-1:0] fill_wait_i,
+    input  logic [     BucketW-1:0] fill_wait_bucket_i[NumLines],
     input  logic [AddrW-1:BlockLsb] fill_block_i,
     output logic                    fill_clear_o,
 
     // Blocks locked or waiting for a lock, which operations and fills must not enter
     output logic [    NumLocks-1:0] lock_active_o,
-    output logic [AddrW-1:BlockLsb] lock_block_o [NumLocks],
+    output logic [    NumLocks-1:0] lock_granted_o,
+    output logic [AddrW-1:BlockLsb] lock_block_o  [NumLocks],
 
     output logic busy_o
 );
@@ -60,7 +63,8 @@ module trm_atomic_lock
 
   for (genvar w = 0; w < NumWriters; w++) begin : g_writer
     logic [LocksPerWriter-1:0] active;
-    logic [  AddrW-1:BlockLsb] block  [LocksPerWriter];
+    logic [LocksPerWriter-1:0] granted;
+    logic [AddrW-1:BlockLsb] block[LocksPerWriter];
 
     trm_atomic_lock_writer #(
         .NumLines(NumLines)
@@ -89,18 +93,22 @@ module trm_atomic_lock
         .ticket_return_o       (ticket_return[w]),
         .ticket_return_bucket_o(ticket_return_bucket[w]),
         .lock_active_o         (active),
+        .lock_granted_o        (granted),
         .lock_block_o          (block),
         .ticket_held_o         (ticket_held[w]),
         .busy_o                (writer_busy[w])
     );
 
     for (genvar i = 0; i < LocksPerWriter; i++) begin : g_export
-      assign lock_active_o[w*LocksPerWriter+i] = active[i];
-      assign lock_block_o[w*LocksPerWriter+i]  = block[i];
+      assign lock_active_o[w*LocksPerWriter+i]  = active[i];
+      assign lock_granted_o[w*LocksPerWriter+i] = granted[i];
+      assign lock_block_o[w*LocksPerWriter+i]   = block[i];
     end
   end
 
-  trm_atomic_tickets u_tickets (
+  trm_atomic_tickets #(
+      .NumWaits(NumLines)
+  ) u_tickets (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .head_bucket_i  (head_bucket),
@@ -109,7 +117,8 @@ module trm_atomic_lock
       .take_i         (ticket_take),
       .return_i       (ticket_return),
       .return_bucket_i(ticket_return_bucket),
-      .fill_valid_i   (fill_valid_i),
+      .wait_valid_i   (fill_wait_i),
+      .wait_bucket_i  (fill_wait_bucket_i),
       .fill_bucket_i  (block_bucket(fill_block_i)),
       .fill_clear_o   (fill_clear_o),
       .count_o        (bucket_count),
@@ -146,6 +155,6 @@ module trm_atomic_lock
   `TRM_PROVE(TicketsCountedOnce_A, tickets_counted == tickets_held)
 `endif
 
-  `TRM_ASSERT_KNOWN(FillValidKnown_A, fill_valid_i)
+  `TRM_ASSERT_KNOWN(FillWaitKnown_A, fill_wait_i)
 
 endmodule

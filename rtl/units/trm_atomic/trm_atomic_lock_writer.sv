@@ -42,7 +42,8 @@ module trm_atomic_lock_writer
     output logic [BucketW-1:0] ticket_return_bucket_o,
 
     output logic [LocksPerWriter-1:0] lock_active_o,
-    output logic [  AddrW-1:BlockLsb] lock_block_o [LocksPerWriter],
+    output logic [LocksPerWriter-1:0] lock_granted_o,
+    output logic [  AddrW-1:BlockLsb] lock_block_o  [LocksPerWriter],
 
     // Grants held as tickets, for the count checks
     output logic [NumGrants-1:0] ticket_held_o,
@@ -351,6 +352,7 @@ module trm_atomic_lock_writer
   end
 
   assign lock_active_o = slot_active_q;
+  assign lock_granted_o = slot_granted_q;
   assign lock_block_o = slot_block_q;
   assign ticket_held_o = held_q & ticket_q;
 

@@ -12,6 +12,7 @@ module trm_atomic_tickets
 #(
     parameter int unsigned Buckets = TicketBuckets,
     parameter int unsigned CountW = TicketCountW,
+    parameter int unsigned NumWaits = CacheLines,
     localparam int unsigned BucketIdxW = $clog2(Buckets)
 ) (
     input logic clk_i,
@@ -25,8 +26,10 @@ module trm_atomic_tickets
     input  logic [NumWriters-1:0] return_i,
     input  logic [BucketIdxW-1:0] return_bucket_i[NumWriters],
 
-    // Oldest fill that has not been issued
-    input  logic                  fill_valid_i,
+    // Fills allocated and not yet issued, which close their buckets, and the
+    // oldest of them, which issues once its bucket is empty
+    input  logic [  NumWaits-1:0] wait_valid_i,
+    input  logic [BucketIdxW-1:0] wait_bucket_i[NumWaits],
     input  logic [BucketIdxW-1:0] fill_bucket_i,
     output logic                  fill_clear_o,
 
@@ -39,10 +42,8 @@ module trm_atomic_tickets
   // A writer is held once a ticket from every writer could overflow the count
   localparam logic [CountW-1:0] RoomLimit = CountW'((2 ** CountW) - NumWriters);
 
-  logic [    CountW-1:0] count_q         [Buckets];
-  logic [   Buckets-1:0] nonzero;
-  logic                  closed_q;
-  logic [BucketIdxW-1:0] closed_bucket_q;
+  logic [ CountW-1:0] count_q [Buckets];
+  logic [Buckets-1:0] nonzero;
 
   // Count every bucket, several writers at once
   for (genvar b = 0; b < Buckets; b++) begin : g_bucket
@@ -71,24 +72,18 @@ module trm_atomic_tickets
     assign nonzero[b] = (count_q[b] != '0);
   end
 
-  // A fill that finds its bucket in use closes it until the fill issues. The
-  // bucket stays closed once it empties, while the fill may still wait for a
-  // lock or for the read request.
+  // Every fill that waits closes its bucket from its allocation until it
+  // issues, so the buckets of all waiting fills drain at once
   assign fill_clear_o = !nonzero[fill_bucket_i];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      closed_q <= 1'b0;
-      closed_bucket_q <= '0;
-    end else begin
-      closed_q <= fill_valid_i
-                  && (nonzero[fill_bucket_i] || (closed_q && closed_bucket_q == fill_bucket_i));
-      closed_bucket_q <= fill_bucket_i;
-    end
-  end
-
   for (genvar w = 0; w < NumWriters; w++) begin : g_head
-    assign head_closed_o[w] = closed_q && (closed_bucket_q == head_bucket_i[w]);
+    logic [NumWaits-1:0] closing;
+
+    for (genvar i = 0; i < NumWaits; i++) begin : g_wait
+      assign closing[i] = wait_valid_i[i] && (wait_bucket_i[i] == head_bucket_i[w]);
+    end
+
+    assign head_closed_o[w] = (closing != '0);
     assign head_room_o[w]   = (count_q[head_bucket_i[w]] < RoomLimit);
   end
 
