@@ -1554,22 +1554,36 @@ module tb_trm_atomic_pipe;
 
       // A put stream on one block keeps its ticket bucket busy, and an atomic
       // misses on another block of the same bucket. The fill closes the
-      // bucket, so it waits for at most the tickets already out.
+      // bucket, so it waits for at most the tickets already out. With
+      // +pairs=N there are N such streams and N atomics at once, and with
+      // +same_block each stream writes the atomic's own block.
       "collision": begin
-        logic [63:0] atomic_addr;
-        logic [63:0] stream_addr;
-        longint arrive;
-        longint issue;
+        logic [63:0] atomic_addr[$];
+        logic [63:0] stream_addr[$];
+        longint arrive[$];
+        longint issue[$];
+        int unsigned pairs;
+        bit same_block;
         int unsigned stream_grants;
         int unsigned stream_locks;
-        int unsigned seq;
+        int unsigned first_seq;
         bit stop;
-        atomic_addr = line_addr(6) + 8;
-        stream_addr = atomic_addr ^ 64'h0001_0100;
-        stream_addr[BlockLsb-1:0] = '0;
-        if (block_bucket(atomic_addr[63:BlockLsb]) != block_bucket(stream_addr[63:BlockLsb])
-            || atomic_addr[63:BlockLsb] == stream_addr[63:BlockLsb]) begin
-          $fatal(1, "FAIL %s the two blocks do not collide", name);
+        if (!$value$plusargs("pairs=%d", pairs)) pairs = 1;
+        same_block = $test$plusargs("same_block");
+        for (int unsigned i = 0; i < pairs; i++) begin
+          logic [63:0] atomic;
+          logic [63:0] stream;
+          atomic = line_addr(LinesPerBlock * (6 + i)) + 8;
+          stream = same_block ? atomic : (atomic ^ 64'h0001_0100);
+          stream[BlockLsb-1:0] = '0;
+          if (block_bucket(atomic[63:BlockLsb]) != block_bucket(stream[63:BlockLsb])
+              || (!same_block && atomic[63:BlockLsb] == stream[63:BlockLsb])) begin
+            $fatal(1, "FAIL %s the two blocks of pair %0d do not collide", name, i);
+          end
+          atomic_addr.push_back(atomic);
+          stream_addr.push_back(stream);
+          arrive.push_back(0);
+          issue.push_back(0);
         end
         ready_percent = 100;
         fill_min = 20;
@@ -1577,18 +1591,21 @@ module tb_trm_atomic_pipe;
         stream_grants = 0;
         stream_locks = 0;
         stop = 1'b0;
-        arrive = 0;
-        issue = 0;
+        first_seq = ops.size();
         fork
-          // A put burst every StreamGap cycles, each returned after StreamHold
+          // A put burst to each stream block every StreamGap cycles, each
+          // returned after StreamHold
           begin
             longint release_due[$];
             logic [LockIdW-1:0] release_id[$];
+            int unsigned next_pair;
+            next_pair = 0;
             while (!stop || release_due.size() != 0) begin
               @(negedge clk);
-              if (!stop && cycle % StreamGap == 0 && !tm_lock_req_valid) begin
-                tm_lock_req.block = stream_addr[63:BlockLsb];
+              if (!stop && cycle % (StreamGap / pairs) == 0 && !tm_lock_req_valid) begin
+                tm_lock_req.block = stream_addr[next_pair][63:BlockLsb];
                 tm_lock_req_valid = 1'b1;
+                next_pair = (next_pair + 1) % pairs;
               end
               tm_lock_gnt_ready = 1'b1;
               if (!tm_lock_rel_valid && release_due.size() != 0 && release_due[0] <= cycle) begin
@@ -1616,30 +1633,46 @@ module tb_trm_atomic_pipe;
             tm_lock_gnt_ready = 1'b0;
           end
 
-          // The atomic arrives once the bucket is never empty
+          // The atomics arrive once every bucket is never empty
           begin
+            int unsigned arrived;
+            int unsigned issued;
             repeat (4 * StreamHold) @(posedge clk);
-            seq = ops.size();
-            to_send.push_back(fetch_add(atomic_addr, 64'd1, 1'b1));
-            do @(posedge clk); while (!(areq_valid && areq_ready));
-            arrive = cycle;
-            do
-            @(posedge clk);
-            while (!(fill_req_valid && fill_req_ready
-                     && fill_req.addr[63:6] == atomic_addr[63:6]));
-            issue = cycle;
+            foreach (atomic_addr[i]) to_send.push_back(fetch_add(atomic_addr[i], 64'd1, 1'b1));
+            arrived = 0;
+            issued = 0;
+            while (issued < pairs) begin
+              @(posedge clk);
+              if (areq_valid && areq_ready) begin
+                foreach (atomic_addr[i]) begin
+                  if (areq.addr == atomic_addr[i]) arrive[i] = cycle;
+                end
+              end
+              if (fill_req_valid && fill_req_ready) begin
+                foreach (atomic_addr[i]) begin
+                  if (fill_req.addr[63:6] == atomic_addr[i][63:6] && issue[i] == 0) begin
+                    issue[i] = cycle;
+                    issued++;
+                  end
+                end
+              end
+            end
             repeat (4 * StreamHold) @(posedge clk);
             stop = 1'b1;
           end
         join
-        $display("%s: %0d stream grants, %0d of them locks, fill issued %0d cycles after the miss",
-                 name, stream_grants, stream_locks, issue - arrive);
-        if (issue - arrive > longint'(StreamHold + FillWaitMargin)) begin
-          report_error($sformatf("the fill waited %0d cycles behind a %0d-cycle write latency",
-                                 issue - arrive, StreamHold));
+        $display("%s: %0d stream grants, %0d of them locks", name, stream_grants, stream_locks);
+        foreach (atomic_addr[i]) begin
+          $display("%s: fill %0d issued %0d cycles after its miss", name, i, issue[i] - arrive[i]);
+          if (issue[i] - arrive[i] > longint'(StreamHold + FillWaitMargin)) begin
+            report_error($sformatf("fill %0d waited %0d cycles behind a %0d-cycle write latency",
+                                   i, issue[i] - arrive[i], StreamHold));
+          end
         end
-        wait_quiet("the atomic in the busy bucket");
-        if (ops[seq].status != ST_OK) report_error("the atomic in the busy bucket failed");
+        wait_quiet("the atomics in the busy buckets");
+        for (int unsigned seq = first_seq; seq < ops.size(); seq++) begin
+          if (ops[seq].status != ST_OK) report_error($sformatf("atomic %0d failed", seq));
+        end
       end
 
       // A write ticket is granted on a block with no line, and an atomic then
