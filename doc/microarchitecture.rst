@@ -117,8 +117,9 @@ Unit streams
        grant number, which stands for a write ticket or a lock, and the
        writer returns each grant by number exactly once: after the burst's
        write response, or as soon as it is granted if the burst was dropped.
-       A request is never withdrawn. Up to 128 grants per writer, of which up
-       to 32 are locks.
+       A request is never withdrawn. Request, grant and return are each a
+       valid/ready stream, held until taken. Up to 128 grants per writer, of
+       which up to 32 are locks.
    * - read client
      - any reader, host memory port
      - ``trm_rd_req_t``, ``trm_rd_data_t``
@@ -142,9 +143,11 @@ tag of every allocated cache line. A block with no allocated line (so no
 cached data, no fill in flight and no operation or write-through outstanding)
 takes a write ticket: the count of its bucket goes up by one and the grant is
 offered in the next cycle. Any other block takes one of the writer's 32 locks,
-which from then on holds new operations and fills of the block, and is
-granted once no line of the block is busy. The valid lines of the block are
-invalidated as the lock is granted.
+which from then on holds new operations of the block, and is granted once no
+line of the block is busy. A line is busy while an operation is in the
+pipeline, a write-through is outstanding, or it is allocated and its fill has
+not returned, whether the fill has issued or not. The valid lines of the
+block are invalidated as the lock is granted.
 
 The bucket of a block is an 8-bit count, one of 256, indexed by the XOR of the
 block number's 8-bit groups. A writer is held, and gets no lock either, while
@@ -152,18 +155,27 @@ its bucket holds 254 tickets or more, so that a ticket from each writer in the
 same cycle cannot overflow the count.
 
 Fills leave the allocation queue through a register that holds the oldest
-fill not yet issued. It issues once no lock covers its block and its bucket
-is zero. Once it finds its bucket non-zero, the bucket is closed until the
-fill issues: from the next cycle on, a request whose block hashes to it takes
-a lock on its own block instead of a ticket. The fill therefore waits for at most the tickets
-already out, about one write latency, even behind a stream of puts to another
-block of the same bucket. A line is allocated at least one cycle before its
-fill reaches the register, so a ticket decided in the cycle of the allocation
-is already counted when the fill looks at its bucket.
+fill not yet issued. It issues once no granted lock covers its block and its
+bucket is zero. A lock on the block that is only requested does not hold the
+fill, because that lock waits for the fill to return. The fill therefore
+waits only for locks granted no later than the cycle its line was allocated. Every fill
+between allocation and issue closes its bucket: a request whose block hashes
+to the bucket of such a fill takes a lock on its own block instead of a
+ticket. The buckets of all waiting fills drain at once, so each fill waits
+for at most the tickets out at its allocation, about one write latency, even
+behind streams of puts to other blocks of the same buckets. A line is
+allocated at least one cycle before its fill reaches the register, so a
+ticket decided in the cycle of the allocation is already counted when the
+fill looks at its bucket.
 
-Grant numbers are taken from a free list of 128 per writer, and a table keeps
-for each number whether it is a ticket and its bucket or lock. A return frees
-the number at once and lowers the count or frees the lock one cycle later.
+Grant numbers are handed out from a counter of numbers not yet used since
+reset and then from a list of returned ones, 128 per writer, and a table keeps
+for each number whether it is a ticket and its bucket or lock. A return reads
+the table entry into a register in the cycle it is taken and frees the
+number, and the count is lowered or the lock freed from that register one
+cycle later, so a number given out again in that cycle cannot change which
+bucket or lock is returned. The atomic unit is not idle while any grant is
+held, any count is non-zero or any return is on its way.
 
 .. list-table::
    :header-rows: 1
@@ -175,8 +187,12 @@ the number at once and lowers the count or frees the lock one cycle later.
      - ``trm_atomic_lock_writer``
    * - The bucket counts add up to the tickets held plus those being returned
      - ``trm_atomic_lock``
-   * - A fill issues only with its bucket zero and no lock on its block
+   * - A fill issues only with its bucket zero and no granted lock on its
+       block
      - ``trm_atomic_lines``
+   * - The bucket counts equal the tickets held, and the bucket of every
+       waiting fill is closed (proved with 4 buckets, ``make formal``)
+     - ``trm_atomic_tickets``
    * - Grants held by a writer equal its bursts waiting for a grant, in
        flight and being returned
      - ``trm_target_memory_put``, ``trm_tracker_write``
@@ -202,10 +218,11 @@ counter unit and the ordering unit, so the counter unit answers a post that it
 releases at once only when the front end accepts the release. The atomic
 unit's interlock grant waits until no operation, write-through or fill of a
 covered line is outstanding, and invalidates a line whose fill was in flight
-once the fill returns. The model of the atomic pipeline fixed three more: a
+once the fill returns. The model of the atomic pipeline fixed four more: a
 write ticket is given only to a block with no allocated line, filling lines
-included, a fill issues only with its bucket zero, and a dropped burst returns
-its grant.
+included, a fill issues only with its bucket zero, a dropped burst returns
+its grant, and a fill waits only for granted locks while a lock waits for a
+filling line.
 
 Fence release path
 ------------------
