@@ -581,8 +581,9 @@ fill and no atomic outstanding is written at once, with up to 128 bursts in
 flight for incoming puts and as many for landing get data. An atomic that
 misses waits for its fill, and the fill waits for the engine's writes already
 granted to its block and to other blocks that share its interlock bucket.
-Writes granted after the fill starts waiting take the slower locked path, so
-the wait lasts at most about one host write latency. A put to a block that
+Later writes to its block wait for the fill to return, and later writes to
+the other blocks of its bucket take the slower locked path, so the wait lasts
+at most about one host write latency. A put to a block that
 atomics keep in the cache is written after the atomics in flight on it, and
 the block is then dropped from the cache.
 
