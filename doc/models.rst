@@ -111,14 +111,16 @@ no cache line (valid or filling) in an open bucket with room takes a write
 ticket, which adds one to its bucket and is granted at once. Any other host
 line, or one whose bucket a waiting fill has closed, takes a lock. From then
 on new operations to the line wait, and the lock is granted once the line has
-no operation, write-through or fill in flight, and the line is invalidated.
+no operation or write-through outstanding and is not being filled, and the
+line is invalidated.
 Host lines 0 and 1 share bucket 0 and host line 2 has bucket 1. A bucket holds
 at most one ticket, and a request that would overflow it waits. A granted
 burst writes its line at any later time and then returns its grant. The
 writer may drop a burst at any time before it writes. A request cannot be
 withdrawn, so a dropped burst returns its grant as soon as it is granted. A
-fill that has not been issued waits while a lock covers its line or its
-bucket is not zero, and while it waits on the bucket, the bucket is closed.
+fill that has not been issued waits while a granted lock covers its line or
+its bucket is not zero, and every fill that has not been issued closes its
+bucket.
 
 The model runs in two settings. The standard run has one burst per run, to
 host line 0, three atomics, the software store and invalidation, one host
@@ -203,7 +205,7 @@ Results
 The table gives the runs of ``make model`` used for this page. They ran on an
 8-core machine shared with other jobs, whose load average stayed between 10
 and 20, so the times are upper bounds. The two atomic pipeline runs were made
-later, with a load average of about 45, and the standard run took 224 of its
+later, with a load average of about 45, and the standard run took 209 of its
 300 seconds. On a busier machine it can run out of time, and the fence model
 did in the same session.
 
@@ -221,14 +223,14 @@ did in the same session.
      - 149
      - no error
    * - Atomic pipeline, standard run
-     - 2,606,221
-     - 8,522,208
-     - 224
+     - 2,815,729
+     - 9,354,067
+     - 209
      - no error, liveness proved
    * - Atomic pipeline, ticket run
-     - 1,030,034
-     - 3,205,558
-     - 68
+     - 1,240,130
+     - 4,000,811
+     - 46
      - no error
 
 The fence model was also run once with two node failures, so that a second
@@ -292,7 +294,7 @@ sustained fetch-adds and a put to the same line.
 Counterexamples
 ---------------
 
-Six rules as first written failed. Each has its fix in the model, behind a
+Seven rules as first written failed. Each has its fix in the model, behind a
 switch that ``make model-counterexamples`` turns off, and each counterexample
 has a test.
 
@@ -361,6 +363,18 @@ has a test.
        ``trk_sweep_lock_delay_small``). Expected: every grant is returned
        once and none is left at the end. Both writers also check that the
        grants they hold equal their bursts waiting, in flight and returning.
+   * - An atomic misses on host line 0, and a burst to line 0 then finds the
+       filling line and waits for a lock. The lock waits for the fill, and
+       the fill waits for the requested lock, so neither moves (rumur's
+       deadlock check). Granting the lock over a fill that has not issued
+       instead, as the first version did, lets a stream of locks on the line
+       hold the fill without bound, which a bounded run cannot show.
+     - A fill waits only for granted locks, and a lock waits while its line
+       is filling (``FILL_WAITS_ONLY_FOR_GRANTED``).
+     - Atomic-unit test (``trm_atomic_pipe_same_block_stream_full``): a put
+       every 150 cycles to the block of an atomic that misses, each written
+       in 400. Expected: the fill issues within one write latency of the
+       miss, and the puts go on after it.
    * - Two bursts to host lines 0 and 1 take tickets in one bucket and the
        count passes its limit.
      - A request that would overflow its bucket waits
@@ -421,10 +435,12 @@ specification, or in the microarchitecture where it is internal.
 #. The decision for a ticket is made in the same step as the lookup, before
    it. A fill looks at its bucket at least one cycle after its line was
    allocated, so it sees a ticket decided in the cycle of the allocation.
-#. A fill issues only when no lock covers its block and its bucket is zero.
-   While it waits on a non-zero bucket, the bucket is closed, and new
-   requests that hash to it take locks. The fill then waits for at most the
-   tickets already out.
+#. A fill issues only when no granted lock covers its block and its bucket
+   is zero. A lock waits while a line of its block is filling, whether the
+   fill has issued or not. Every fill that has not issued closes its bucket,
+   and new requests that hash to it take locks. Each fill then waits for at
+   most the tickets out at its allocation, and the fills behind it see their
+   buckets drain at the same time.
 #. Every grant is returned exactly once, at the write response or, for a
    dropped burst, as soon as it is granted. A request is never withdrawn.
 #. The invalidate register invalidates the whole cache. It is reported done
@@ -481,9 +497,9 @@ What the models leave out
        tickets
      - A bounded run cannot show it (see Results). Closing the bucket
        (``FILL_CLOSES_BUCKET``) fails no property when switched off. The
-       atomic-unit test ``trm_atomic_pipe_collision_*`` streams puts to one
-       block and checks that a fill on another block of the same bucket
-       waits at most one write latency.
+       atomic-unit tests ``trm_atomic_pipe_collision_*`` stream puts to one
+       block, or to eight blocks at once, and check that a fill on another
+       block of the same bucket waits at most one write latency.
    * - Software store and invalidation, and the progress proof, in the
        ticket run
      - The standard run covers both, with one burst.

@@ -42,6 +42,10 @@ const
   -- False leaves the bucket of a waiting fill open to new tickets.
   FILL_CLOSES_BUCKET: true;
 
+  -- False holds a fill for a lock that is only requested, while the lock
+  -- waits for the filling line.
+  FILL_WAITS_ONLY_FOR_GRANTED: true;
+
 type
   Line: 0..LINES-1;
   HostLine: 0..HOST_LINES-1;
@@ -139,7 +143,6 @@ var
   burst: array[Burst] of WriteBurst;
   writesLeft: BurstCount;
   bucketCount: array[Bucket] of BucketCount;
-  closed: array[Bucket] of boolean;
   softwareState: SoftwareState;
   arrivalsLeft: 0..ATOMICS;
   errorsLeft: 0..ERRORS;
@@ -256,6 +259,18 @@ begin
   return false;
 end;
 
+function LockGranted(h: HostLine): boolean;
+begin
+  for b: Burst do
+    if (burst[b].phase = BURST_LOCKED
+        | (burst[b].phase = BURST_WRITTEN & !burst[b].ticket))
+       & burst[b].line = h then
+      return true;
+    end;
+  end;
+  return false;
+end;
+
 function HoldsGrant(b: Burst): boolean;
 begin
   return burst[b].phase = BURST_LOCKED
@@ -274,6 +289,19 @@ begin
     end;
   end;
   return n;
+end;
+
+-- Every fill allocated and not yet issued closes its bucket
+function BucketClosed(k: Bucket): boolean;
+begin
+  for l: Line do
+    if cache[l].state = LINE_FILLING then
+      if cache[l].fill = FILL_WAITING & BucketOf(cache[l].tag) = k then
+        return true;
+      end;
+    end;
+  end;
+  return false;
 end;
 
 -- The oldest request that has not been granted, if any
@@ -594,7 +622,7 @@ begin
     if burst[b].phase = BURST_REQUESTED then
       if (TICKET_SEES_FILLS & !Present(h))
          | (!TICKET_SEES_FILLS & !(Present(h) & cache[LineOf(h)].state = LINE_VALID)) then
-        if FILL_CLOSES_BUCKET & closed[k] then
+        if FILL_CLOSES_BUCKET & BucketClosed(k) then
           burst[b].phase := BURST_LOCK_WAIT;
         elsif bucketCount[k] < BUCKET_MAX | !OVERFLOW_HOLDS_WRITER then
           bucketCount[k] := bucketCount[k] + 1;
@@ -606,16 +634,14 @@ begin
       end;
     end;
 
-    -- Grant a lock once the line is quiet, and invalidate it
+    -- Grant a lock once the line is quiet and not filling, and invalidate it
     if burst[b].phase = BURST_LOCK_WAIT then
       if Present(h) then
         l := LineOf(h);
         if cache[l].state = LINE_VALID & LineIdle(l) then
           Invalidate(l);
           burst[b].phase := BURST_LOCKED;
-        elsif cache[l].state = LINE_FILLING
-            & LineIdle(l)
-            & !(GRANT_WAITS_FOR_FILLS & cache[l].fill != FILL_WAITING) then
+        elsif cache[l].state = LINE_FILLING & LineIdle(l) & !GRANT_WAITS_FOR_FILLS then
           burst[b].phase := BURST_LOCKED;
         end;
       else
@@ -639,17 +665,16 @@ begin
     softwareState := SW_DONE;
   end;
 
-  -- Issue fills unless a lock covers their line or their bucket holds
-  -- tickets. A fill that waits for its bucket closes it.
+  -- Issue fills unless a granted lock covers their line or their bucket
+  -- holds tickets
   for f: Line do
     if cache[f].state = LINE_FILLING then
       if cache[f].fill = FILL_WAITING then
         k := BucketOf(cache[f].tag);
-        if FILL_WAITS_FOR_BUCKET & bucketCount[k] != 0 then
-          closed[k] := true;
-        elsif !LockCovers(cache[f].tag) then
+        if !(FILL_WAITS_FOR_BUCKET & bucketCount[k] != 0)
+           & !(FILL_WAITS_ONLY_FOR_GRANTED & LockGranted(cache[f].tag))
+           & !(!FILL_WAITS_ONLY_FOR_GRANTED & LockCovers(cache[f].tag)) then
           cache[f].fill := FILL_ISSUED;
-          closed[k] := false;
         end;
       end;
     end;
@@ -703,7 +728,6 @@ begin
   writesLeft := WRITES;
   for k: Bucket do
     bucketCount[k] := 0;
-    closed[k] := false;
   end;
   softwareState := SW_RUNNING;
   arrivalsLeft := ATOMICS;

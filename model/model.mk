@@ -30,11 +30,12 @@ ATOMIC_TICKETS_SETTINGS := -e 's/^  WRITES: 1;/  WRITES: 2;/' \
   -e 's/^  DROPS: false;/  DROPS: true;/' \
   -e 's/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/'
 ATOMIC_TICKETS_FIXES := FILL_WAITS_FOR_BUCKET TICKET_SEES_FILLS DROP_RETURNS_GRANT \
-  OVERFLOW_HOLDS_WRITER
+  OVERFLOW_HOLDS_WRITER FILL_WAITS_ONLY_FOR_GRANTED
 model_expect_FILL_WAITS_FOR_BUCKET := granted write owns its host line
 model_expect_TICKET_SEES_FILLS := granted write owns its host line
 model_expect_DROP_RETURNS_GRANT := bucket count equals the tickets held
 model_expect_OVERFLOW_HOLDS_WRITER := bucket count within its limit
+model_expect_FILL_WAITS_ONLY_FOR_GRANTED := deadlock
 
 .PRECIOUS: $(MODEL_OUT)/%.c $(MODEL_OUT)/%.bin $(MODEL_OUT)/%_without_fix.m $(MODEL_OUT)/%_without_fix.c
 .PHONY: model model-counterexamples $(MODEL_NAMES:%=model-run-%) $(MODEL_NAMES:%=model-counterexample-%)
@@ -120,6 +121,7 @@ model-counterexample-atomic_tickets: $(ATOMIC_TICKETS_FIXES:%=$(MODEL_OUT)/atomi
 	    TICKET_SEES_FILLS) expect="$(model_expect_TICKET_SEES_FILLS)";; \
 	    DROP_RETURNS_GRANT) expect="$(model_expect_DROP_RETURNS_GRANT)";; \
 	    OVERFLOW_HOLDS_WRITER) expect="$(model_expect_OVERFLOW_HOLDS_WRITER)";; \
+	    FILL_WAITS_ONLY_FOR_GRANTED) expect="$(model_expect_FILL_WAITS_ONLY_FOR_GRANTED)";; \
 	  esac; \
 	  echo "model: replaying the counterexample of atomic_tickets with $$fix off"; \
 	  status=0; \
