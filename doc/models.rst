@@ -88,7 +88,7 @@ per run, each a fetch-add of one or a compare-swap of 0 for 1, on any word, in
 any order, as atomics from several initiators would.
 
 Every rule of the model is one clock cycle of the unit, and host memory, the
-put writer and software act between cycles, so every latency is possible. In
+writer and software act between cycles, so every latency is possible. In
 one cycle, the operation in stage 1 reads its word from the cache, or from the
 writeback register when that holds the same word. The operation in stage 2
 computes. The writeback register writes the cache line, moves the line's
@@ -112,9 +112,9 @@ ticket, which adds one to its bucket and is granted at once. Any other host
 line, or one whose bucket a waiting fill has closed, takes a lock. From then
 on new operations to the line wait, and the lock is granted once the line has
 no operation or write-through outstanding and is not being filled, and the
-line is invalidated.
-Host lines 0 and 1 share bucket 0 and host line 2 has bucket 1. A bucket holds
-at most one ticket, and a request that would overflow it waits. A granted
+line is invalidated. Host lines 0 and 1 share bucket 0 and host line 2 has
+bucket 1. A bucket holds at most one ticket, and a request that would
+overflow it waits. A granted
 burst writes its line at any later time and then returns its grant. The
 writer may drop a burst at any time before it writes. A request cannot be
 withdrawn, so a dropped burst returns its grant as soon as it is granted. A
