@@ -8,9 +8,6 @@ fails, with the reason. A test named in an ``expected-fail`` line still runs in
 Features not complete
 ---------------------
 
-* Get data is written locally with at most 32 bursts in flight, one interlock
-  lock each, so with 400-cycle host writes a get stream is limited to about
-  20 bytes per cycle, below line rate.
 * A triggered post that walks its counter's list takes two cycles per node
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
@@ -24,10 +21,6 @@ Features not complete
 * A post released at once holds one of eight report credits until the front
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.
-
-* The atomic cache's line data is held in flops (32 Kbit), because each of
-  its eight banks is exactly at the RAM wrapper's 4,096-bit flop limit.
-
 * A put whose header passes the target's checks but whose payload breaks
   the format (a beat's keep differs from the segment's bytes, or the packet
   ends early or late) is answered ``POISON`` rather than with a status of its

@@ -130,6 +130,11 @@ module trm_atomic
   logic               [     BlockW-1:0] lock_block      [  NumLocks];
   logic                                 lock_busy;
   logic                                 inval_pending_q;
+  logic               [ CacheLines-1:0] fill_wait;
+  logic               [    BucketW-1:0] fill_wait_bucket[CacheLines];
+  logic               [     BlockW-1:0] fill_wait_block;
+  logic                                 fill_clear;
+  logic               [   NumLocks-1:0] lock_granted;
 
   trm_atomic_lookup u_lookup (
       .clk_i          (clk_i),
@@ -170,48 +175,52 @@ module trm_atomic
   // ---------------------------------------------------------------------------
 
   trm_atomic_lines u_lines (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clk_en_i         (clk_en_i),
-      .alloc_i          (alloc),
-      .alloc_line_i     (alloc_line),
-      .alloc_addr_i     (alloc_addr),
-      .alloc_owner_i    (alloc_owner),
-      .issue_i          (issue),
-      .issue_line_i     (decide.ctx.line),
-      .decide_line_i    (decide_line),
-      .done_i           (done),
-      .done_line_i      (done_line),
-      .done_error_i     (done_error),
-      .lock_inval_i     (line_inval),
-      .flush_i          (flush),
-      .lock_active_i    (lock_active),
-      .lock_block_i     (lock_block),
-      .fill_req_valid_o (fill_req_valid_o),
-      .fill_req_ready_i (fill_req_ready_i),
-      .fill_req_o       (fill_req_o),
-      .fill_data_valid_i(fill_data_valid_i),
-      .fill_data_ready_o(fill_data_ready_o),
-      .fill_data_i      (fill_data_i),
-      .writeback_busy_i (writeback_busy),
-      .fill_write_o     (fill_write),
-      .fill_line_o      (fill_line),
-      .fill_data_o      (fill_data),
-      .fill_waiting_o   (fill_waiting),
-      .fill_error_o     (fill_error),
-      .fill_owner_o     (fill_owner),
-      .line_addr_o      (line_addr),
-      .line_alloc_o     (line_alloc),
-      .line_ready_o     (line_ready),
-      .line_hold_o      (line_hold),
-      .line_busy_o      (line_busy),
-      .victim_valid_o   (victim_valid),
-      .victim_line_o    (victim_line),
-      .fill_count_o     (fill_count),
-      .fill_room_o      (fill_room),
-      .valid_count_o    (valid_count),
-      .drained_o        (drained),
-      .busy_o           (lines_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clk_en_i          (clk_en_i),
+      .alloc_i           (alloc),
+      .alloc_line_i      (alloc_line),
+      .alloc_addr_i      (alloc_addr),
+      .alloc_owner_i     (alloc_owner),
+      .issue_i           (issue),
+      .issue_line_i      (decide.ctx.line),
+      .decide_line_i     (decide_line),
+      .done_i            (done),
+      .done_line_i       (done_line),
+      .done_error_i      (done_error),
+      .lock_inval_i      (line_inval),
+      .flush_i           (flush),
+      .lock_block_i      (lock_block),
+      .lock_granted_i    (lock_granted),
+      .fill_wait_o       (fill_wait),
+      .fill_wait_bucket_o(fill_wait_bucket),
+      .fill_wait_block_o (fill_wait_block),
+      .fill_clear_i      (fill_clear),
+      .fill_req_valid_o  (fill_req_valid_o),
+      .fill_req_ready_i  (fill_req_ready_i),
+      .fill_req_o        (fill_req_o),
+      .fill_data_valid_i (fill_data_valid_i),
+      .fill_data_ready_o (fill_data_ready_o),
+      .fill_data_i       (fill_data_i),
+      .writeback_busy_i  (writeback_busy),
+      .fill_write_o      (fill_write),
+      .fill_line_o       (fill_line),
+      .fill_data_o       (fill_data),
+      .fill_waiting_o    (fill_waiting),
+      .fill_error_o      (fill_error),
+      .fill_owner_o      (fill_owner),
+      .line_addr_o       (line_addr),
+      .line_alloc_o      (line_alloc),
+      .line_ready_o      (line_ready),
+      .line_hold_o       (line_hold),
+      .line_busy_o       (line_busy),
+      .victim_valid_o    (victim_valid),
+      .victim_line_o     (victim_line),
+      .fill_count_o      (fill_count),
+      .fill_room_o       (fill_room),
+      .valid_count_o     (valid_count),
+      .drained_o         (drained),
+      .busy_o            (lines_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -259,13 +268,14 @@ module trm_atomic
 
   logic          [NumWriters-1:0] lock_req_valid;
   logic          [NumWriters-1:0] lock_req_ready;
-  trm_lock_req_t                  lock_req       [NumWriters];
+  trm_lock_req_t                  lock_req        [NumWriters];
   logic          [NumWriters-1:0] lock_gnt_valid;
   logic          [NumWriters-1:0] lock_gnt_ready;
-  logic          [   LockIdW-1:0] lock_gnt_id    [NumWriters];
+  logic          [   LockIdW-1:0] lock_gnt_id     [NumWriters];
+  logic          [NumWriters-1:0] lock_gnt_ticket;
   logic          [NumWriters-1:0] lock_rel_valid;
   logic          [NumWriters-1:0] lock_rel_ready;
-  logic          [   LockIdW-1:0] lock_rel_id    [NumWriters];
+  logic          [   LockIdW-1:0] lock_rel_id     [NumWriters];
 
   assign lock_req_valid[WriterTm] = tm_lock_req_valid_i;
   assign lock_req[WriterTm] = tm_lock_req_i;
@@ -287,30 +297,36 @@ module trm_atomic
   assign trk_lock_gnt_id_o = lock_gnt_id[WriterTrk];
   assign trk_lock_rel_ready_o = lock_rel_ready[WriterTrk];
 
-  // A line being filled counts as present, and busy once its fill is requested
+  // A line being filled counts as present, and busy once its fill is requested.
+  // Whether a grant is a ticket matters only inside the interlock.
   trm_atomic_lock #(
-      .NumWriters(NumWriters),
-      .NumLines  (CacheLines)
+      .NumLines(CacheLines)
   ) u_lock (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clk_en_i     (clk_en_i),
-      .req_valid_i  (lock_req_valid),
-      .req_ready_o  (lock_req_ready),
-      .req_i        (lock_req),
-      .gnt_valid_o  (lock_gnt_valid),
-      .gnt_ready_i  (lock_gnt_ready),
-      .gnt_id_o     (lock_gnt_id),
-      .rel_valid_i  (lock_rel_valid),
-      .rel_ready_o  (lock_rel_ready),
-      .rel_id_i     (lock_rel_id),
-      .line_valid_i (line_alloc),
-      .line_addr_i  (line_addr),
-      .line_busy_i  (line_busy),
-      .line_inval_o (line_inval),
-      .lock_active_o(lock_active),
-      .lock_block_o (lock_block),
-      .busy_o       (lock_busy)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clk_en_i          (clk_en_i),
+      .req_valid_i       (lock_req_valid),
+      .req_ready_o       (lock_req_ready),
+      .req_i             (lock_req),
+      .gnt_valid_o       (lock_gnt_valid),
+      .gnt_ready_i       (lock_gnt_ready),
+      .gnt_id_o          (lock_gnt_id),
+      .gnt_ticket_o      (lock_gnt_ticket),
+      .rel_valid_i       (lock_rel_valid),
+      .rel_ready_o       (lock_rel_ready),
+      .rel_id_i          (lock_rel_id),
+      .line_valid_i      (line_alloc),
+      .line_addr_i       (line_addr),
+      .line_busy_i       (line_busy),
+      .line_inval_o      (line_inval),
+      .fill_wait_i       (fill_wait),
+      .fill_wait_bucket_i(fill_wait_bucket),
+      .fill_block_i      (fill_wait_block),
+      .fill_clear_o      (fill_clear),
+      .lock_active_o     (lock_active),
+      .lock_granted_o    (lock_granted),
+      .lock_block_o      (lock_block),
+      .busy_o            (lock_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -383,7 +399,7 @@ module trm_atomic
   // Unused bits
   logic unused_reg;
   assign unused_reg = ^{reg_req_i.window, reg_req_i.wstrb, reg_req_i.wdata[RegDataW-1:1],
-                        line_ready};
+                        line_ready, lock_gnt_ticket};
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(TmGntHeld_A, tm_lock_gnt_valid_o, tm_lock_gnt_ready_i, tm_lock_gnt_id_o)
