@@ -68,12 +68,9 @@ Targets missed
   value per macro. The standard cells alone fall to 0.40% of their full-load
   power when idle.
 
-* Engine to engine, the target's host write channel carries put data in
-  30.7% of cycles against the target of 95% (``e2e_put_fill``), and the
-  initiator's host write channel carries get data in 31.1% of cycles
-  (``e2e_get_fill``). The target memory engine and the tracker each hold at
-  most 32 interlock locks, one per 256-byte burst until its write response,
-  so with 400-cycle host writes each writer moves about 20 bytes per cycle.
+* Engine to engine, the initiator's host write channel carries get data in
+  68.3% of cycles against the target of 95% (``e2e_get_fill``). What limits
+  it has not been found yet.
 
 Checks not rerun
 ----------------
@@ -101,10 +98,6 @@ Failing tests
 
 * ``fence_latency_put`` and ``fence_latency_put_4k`` fail because the ordering
   unit offers no read-ahead notices yet.
-
-.. expected-fail: e2e_put_fill
-
-* ``e2e_put_fill`` fails for the reason under Targets missed.
 
 .. expected-fail: e2e_get_fill
 
