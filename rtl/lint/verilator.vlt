@@ -13,3 +13,7 @@ lint_off -rule SYMRSVDWORD
 // The synchronized reset drives the units' asynchronous resets and also the
 // disable condition of their clocked assertions
 lint_off -rule SYNCASYNCNET -file "*rtl/common/trm_rst_sync.sv"
+
+// The initiator has no read-ahead input yet, so the ordering unit's notices of
+// parked puts are left unconnected at the top
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/trm_rma.sv" -match "*prefetch*"

@@ -439,6 +439,16 @@ package trm_pkg;
   // Issue path
   // ---------------------------------------------------------------------------
 
+  // replay epoch of a queue, and the ordering unit's reports to the front end
+  localparam int unsigned EpochW = 2;
+  localparam int unsigned ResumeWays = 3;
+
+  typedef struct packed {
+    logic [QueueW-1:0] queue;
+    logic              taken;   // the oldest untaken command of the queue took effect
+    logic              rewind;  // later commands of the queue in flight are stale
+  } trm_ord_report_t;
+
   // decoded operation, front end to ordering unit and on to the initiator
   typedef struct packed {
     trm_cmd_t              cmd;
@@ -447,6 +457,7 @@ package trm_pkg;
     logic                  released;  // triggered operation released by a counter
     trm_status_e           status;    // not ST_OK: complete at once as failed
     trm_event_type_e       event_type;  // queue-level events carry no operation
+    logic [EpochW-1:0]     epoch;       // replay epoch of the queue when it was read
   } trm_op_t;
 
   typedef struct packed {

@@ -159,6 +159,13 @@ module trm_rma
   logic op_valid;
   logic op_ready;
   trm_op_t op;
+  logic rel_valid;
+  logic rel_ready;
+  trm_op_t rel_op;
+  logic ord_report_valid;
+  trm_ord_report_t ord_report;
+  logic [ResumeWays-1:0] resume_valid;
+  logic [ResumeWays-1:0][QueueW-1:0] resume_queue;
 
   // counter commands, post credits and releases
   logic ctr_cmd_valid;
@@ -308,8 +315,8 @@ module trm_rma
   // target memory engine for its slot.
 
   assign unit_wake[UNIT_FRONTEND]        = rd_data_valid[RdFetch] | post_done_valid
-                                           | release_valid;
-  assign unit_wake[UNIT_ORDERING]        = op_valid | trk_cpl_valid;
+                                           | release_valid | ord_report_valid | (|resume_valid);
+  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_cpl_valid;
   assign unit_wake[UNIT_TRACKER]         = op_valid | issue_valid | rsp_rx_valid | fail_valid_i
                                            | wr_rsp_valid[WrLocal] | trk_lock_gnt_valid;
   assign unit_wake[UNIT_INITIATOR]       = work_valid | rd_data_valid[RdPutData] | park_busy;
@@ -394,7 +401,14 @@ module trm_rma
     .post_done_queue_i    (post_done_queue),
     .release_valid_i      (release_valid),
     .release_ready_o      (release_ready),
-    .release_i            (release_op)
+    .release_i            (release_op),
+    .rel_valid_o          (rel_valid),
+    .rel_ready_i          (rel_ready),
+    .rel_o                (rel_op),
+    .report_valid_i       (ord_report_valid),
+    .report_i             (ord_report),
+    .resume_valid_i       (resume_valid),
+    .resume_queue_i       (resume_queue)
   );
 
   // ---------------------------------------------------------------------------
@@ -415,6 +429,13 @@ module trm_rma
     .op_valid_i       (op_valid),
     .op_ready_o       (op_ready),
     .op_i             (op),
+    .rel_valid_i      (rel_valid),
+    .rel_ready_o      (rel_ready),
+    .rel_i            (rel_op),
+    .report_valid_o   (ord_report_valid),
+    .report_o         (ord_report),
+    .resume_valid_o   (resume_valid),
+    .resume_queue_o   (resume_queue),
     .tag_valid_i      (tag_valid),
     .tag_ready_o      (tag_ready),
     .tag_i            (tag),
@@ -430,6 +451,11 @@ module trm_rma
     .evt_cpl_valid_o  (evt_cpl_valid),
     .evt_cpl_ready_i  (evt_cpl_ready),
     .evt_cpl_o        (evt_cpl),
+    // The initiator has no read-ahead input yet, so the notices of parked puts
+    // go nowhere and are never taken
+    .prefetch_valid_o (),
+    .prefetch_ready_i (1'b0),
+    .prefetch_o       (),
     .park_busy_o      (park_busy)
   );
 

@@ -53,6 +53,13 @@ module trm_frontend_tb;
   logic release_valid;
   logic release_ready;
   trm_release_t release_op;
+  logic rel_valid;
+  logic rel_ready;
+  trm_op_t rel;
+  logic report_valid;
+  trm_ord_report_t report_value;
+  logic [ResumeWays-1:0] resume_valid;
+  logic [ResumeWays-1:0][QueueW-1:0] resume_queue;
 
   trm_frontend u_dut (
       .clk_i             (dut_clk),
@@ -82,7 +89,14 @@ module trm_frontend_tb;
       .post_done_queue_i (post_done_queue),
       .release_valid_i   (release_valid),
       .release_ready_o   (release_ready),
-      .release_i         (release_op)
+      .release_i         (release_op),
+      .rel_valid_o       (rel_valid),
+      .rel_ready_i       (rel_ready),
+      .rel_o             (rel),
+      .report_valid_i    (report_valid),
+      .report_i          (report_value),
+      .resume_valid_i    (resume_valid),
+      .resume_queue_i    (resume_queue)
   );
 
   // ---------------------------------------------------------------------------
@@ -145,6 +159,15 @@ module trm_frontend_tb;
   longint done_index;
   bit open_posts[longint];
 
+  // Ordering unit model: epochs, queues told to wait, and what is still to
+  // be reported to the front end
+  int unsigned ord_epoch[Queues];
+  bit ord_waiting[Queues];
+  longint ord_resume_at[Queues];
+  longint ord_stopped_at[Queues];
+  trm_ord_report_t reports[$];
+  int resumes[$];
+
   // Knobs
   int unsigned op_ready_pct = 80;
   int unsigned ctr_ready_pct = 80;
@@ -154,6 +177,9 @@ module trm_frontend_tb;
   int unsigned max_latency = 40;
   int unsigned error_per_mille = 0;
   int unsigned release_pct = 0;
+  int unsigned rel_ready_pct = 80;
+  int unsigned block_pct = 10;
+  int unsigned park_pct = 10;
   int unsigned post_delay_max = 30;
 
   // Statistics
@@ -170,6 +196,10 @@ module trm_frontend_tb;
   int unsigned beats_sent = 0;
   int unsigned reads_seen = 0;
   int unsigned fetch_errors_seen = 0;
+  int unsigned blocks_made = 0;
+  int unsigned parks_made = 0;
+  int unsigned stale_seen = 0;
+  int unsigned event_blocks = 0;
 
   function automatic longint key(int queue, longint index);
     return (longint'(queue) << 40) | (index & 64'hff_ffff_ffff);
@@ -485,6 +515,12 @@ module trm_frontend_tb;
       end
       q_reads[queue]++;
       if (q_reads[queue] > ReadsCap) fail($sformatf("queue %0d has five reads out", queue));
+      // a queue that has waited a while fetches only below a few commands
+      if (ord_waiting[queue] && !q_draining[queue] && (cycle > ord_stopped_at[queue] + 8) &&
+          (q_fetch[queue] - q_emitted[queue] >= 4)) begin
+        fail($sformatf("waiting queue %0d fetches with %0d commands held", queue,
+                       q_fetch[queue] - q_emitted[queue]));
+      end
       if (q_fetch[queue] + fetch_req.beats - q_emitted[queue] > PerQueueCap + OutputSlack) begin
         fail($sformatf("queue %0d holds too many commands", queue));
       end
@@ -561,6 +597,80 @@ module trm_frontend_tb;
       end else begin
         beat_index++;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Ordering unit model
+  // ---------------------------------------------------------------------------
+
+  // The model takes each ring command, or parks it and stops its queue, or
+  // blocks its queue without taking it. A stopped queue is told to go on
+  // after a random time. Reports and resumes reach the front end only while
+  // its clock runs, as they do behind the control unit's gating.
+
+  function automatic bit is_ring_op(trm_op_t value);
+    return !value.released && (value.event_type == EV_COMPLETION);
+  endfunction
+
+  // What the model does with a command it takes: 0 take, 1 park, 2 block
+  function automatic int ord_choose(trm_op_t value);
+    int pick;
+    if (q_draining[value.queue] || value.status != ST_OK) return 0;
+    if (!(value.cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_ATOMIC, OP_FENCE,
+                                   OP_QUIET})) begin
+      return 0;
+    end
+    pick = $urandom_range(99);
+    if (pick < block_pct) return 2;
+    if (pick < block_pct + park_pct) return 1;
+    return 0;
+  endfunction
+
+  task automatic ord_stop(int queue);
+    ord_waiting[queue] = 1'b1;
+    ord_stopped_at[queue] = cycle;
+    ord_resume_at[queue] = cycle + $urandom_range(4, 80);
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reports.delete();
+      resumes.delete();
+      for (int queue = 0; queue < Queues; queue++) begin
+        ord_epoch[queue] = 0;
+        ord_waiting[queue] = 1'b0;
+      end
+    end else begin
+      // the front end takes what it sees with its clock running
+      if (clk_en) begin
+        if (report_valid) void'(reports.pop_front());
+        for (int way = 0; way < ResumeWays; way++) begin
+          if (resume_valid[way]) void'(resumes.pop_front());
+        end
+      end
+      for (int queue = 0; queue < Queues; queue++) begin
+        if (ord_waiting[queue] && (ord_resume_at[queue] <= cycle)) begin
+          ord_waiting[queue] = 1'b0;
+          resumes.push_back(queue);
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      report_valid <= 1'b0;
+      resume_valid <= '0;
+      rel_ready <= 1'b0;
+    end else begin
+      report_valid <= (reports.size() != 0);
+      if (reports.size() != 0) report_value <= reports[0];
+      for (int way = 0; way < ResumeWays; way++) begin
+        resume_valid[way] <= (resumes.size() > way);
+        if (resumes.size() > way) resume_queue[way] <= QueueW'(resumes[way]);
+      end
+      rel_ready <= $urandom_range(99) < rel_ready_pct;
     end
   end
 
@@ -678,35 +788,49 @@ module trm_frontend_tb;
     cycle++;
     if (!rst_n) begin
       if (reg_req_ready || reg_rsp_valid || fetch_req_valid || fetch_data_ready || op_valid ||
-          ctr_valid || post_done_ready || release_ready || err.valid) begin
+          ctr_valid || post_done_ready || release_ready || rel_valid || err.valid) begin
         fail("a valid or ready is high in reset");
       end
     end else if (!clk_en) begin
       if (reg_req_ready || reg_rsp_valid || fetch_req_valid || fetch_data_ready || op_valid ||
-          ctr_valid || post_done_ready || release_ready) begin
+          ctr_valid || post_done_ready || release_ready || rel_valid) begin
         fail("a valid or ready is high with the clock enable low");
       end
     end else begin
       // Nothing is outstanding while the unit says it is idle
-      if (idle && (host_reads.size() != 0 || op_valid || ctr_valid || fetch_req_valid)) begin
+      if (idle && (host_reads.size() != 0 || op_valid || ctr_valid || rel_valid ||
+                   fetch_req_valid)) begin
         fail("idle with work outstanding");
+      end
+
+      if (rel_valid && rel_ready) begin
+        trm_release_t expected;
+        last_progress = cycle;
+        if (releases_sent.size() == 0) fail("released operation that was never sent");
+        expected = releases_sent.pop_front();
+        if (rel.cmd !== expected.cmd || rel.queue !== expected.queue ||
+            rel.ring_index !== expected.ring_index || rel.status != ST_OK ||
+            rel.event_type != EV_COMPLETION || !rel.released) begin
+          fail("released operation differs from the release");
+        end
+        released_seen++;
       end
 
       if (op_valid && op_ready) begin
         int queue;
+        int choice;
         last_progress = cycle;
         ops_seen++;
         queue = int'(op.queue);
+        choice = 0;
         if (op.released) begin
-          trm_release_t expected;
-          if (releases_sent.size() == 0) fail("released operation that was never sent");
-          expected = releases_sent.pop_front();
-          if (op.cmd !== expected.cmd || op.queue !== expected.queue ||
-              op.ring_index !== expected.ring_index || op.status != ST_OK ||
-              op.event_type != EV_COMPLETION) begin
-            fail("released operation differs from the release");
-          end
-          released_seen++;
+          fail("a released operation on the ring command stream");
+        end else if (is_ring_op(op) && (int'(op.epoch) != ord_epoch[queue])) begin
+          // stale, dropped by the ordering unit
+          stale_seen++;
+          choice = -1;
+        end else if (is_ring_op(op) && ord_waiting[queue] && !q_draining[queue]) begin
+          fail($sformatf("queue %0d sent a command while it waits", queue));
         end else if (op.event_type == EV_QUEUE_ERROR) begin
           queue_events_seen++;
           if (!q_error_pending[queue]) fail($sformatf("queue %0d error event unexpected", queue));
@@ -717,8 +841,16 @@ module trm_frontend_tb;
           end
           if (ops_left(queue, q_error_index[queue])) fail("error event ahead of earlier commands");
           q_error_pending[queue] = 1'b0;
+        end else if ((op.event_type == EV_QUEUE_DISABLED) && ord_waiting[queue]) begin
+          fail($sformatf("queue %0d sent its disabled event while it waits", queue));
+        end else if ((op.event_type == EV_QUEUE_DISABLED) && ($urandom_range(99) < block_pct)) begin
+          // the queue still has operations in flight, so the event waits
+          event_blocks++;
+          reports.push_back('{queue: op.queue, taken: 1'b0, rewind: 1'b1});
+          ord_stop(queue);
         end else if (op.event_type == EV_QUEUE_DISABLED) begin
           queue_events_seen++;
+          reports.push_back('{queue: op.queue, taken: 1'b1, rewind: 1'b0});
           if (!q_draining[queue]) fail($sformatf("queue %0d disabled event unexpected", queue));
           if (q_error_pending[queue]) fail("disabled event before the error event");
           if (op.status != ST_OK || op.cmd.event_queue != q_eq[queue] ||
@@ -730,7 +862,21 @@ module trm_frontend_tb;
           q_draining[queue] = 1'b0;
           q_enabled[queue]  = 1'b0;
         end else if (op.event_type == EV_COMPLETION) begin
-          check_command(queue, op.ring_index, op.cmd, 1'b0, KindOp, op.status);
+          choice = ord_choose(op);
+          if (choice == 2) begin
+            blocks_made++;
+            reports.push_back('{queue: op.queue, taken: 1'b0, rewind: 1'b1});
+            ord_epoch[queue] = (ord_epoch[queue] + 1) % (1 << EpochW);
+            ord_stop(queue);
+          end else begin
+            check_command(queue, op.ring_index, op.cmd, 1'b0, KindOp, op.status);
+            if (choice == 1) begin
+              parks_made++;
+              ord_epoch[queue] = (ord_epoch[queue] + 1) % (1 << EpochW);
+              ord_stop(queue);
+            end
+            reports.push_back('{queue: op.queue, taken: 1'b1, rewind: (choice == 1)});
+          end
         end else begin
           fail("unknown event type on the op stream");
         end
@@ -741,6 +887,10 @@ module trm_frontend_tb;
         last_progress = cycle;
         ctrs_seen++;
         kind = (ctr.kind == CTR_CMD_ADD) ? KindAdd : (ctr.kind == CTR_CMD_SET) ? KindSet : KindPost;
+        if (ops_left(int'(ctr.queue), unwrap(int'(ctr.queue), ctr.ring_index))) begin
+          fail($sformatf("queue %0d counter command at %0d left before an earlier command was taken",
+                         ctr.queue, unwrap(int'(ctr.queue), ctr.ring_index)));
+        end
         check_command(int'(ctr.queue), ctr.ring_index, ctr.cmd, 1'b1, kind, ST_OK);
         if (kind == KindPost) begin
           q_posts_open[ctr.queue]++;
@@ -933,7 +1083,9 @@ module trm_frontend_tb;
     do begin
       @(posedge clk);
       quiet = (host_reads.size() == 0) && (releases_sent.size() == 0) && !release_valid &&
-          (post_queue.size() == 0) && !post_done_valid;
+          (post_queue.size() == 0) && !post_done_valid && (reports.size() == 0) &&
+          (resumes.size() == 0);
+      for (int queue = 0; queue < Queues && quiet; queue++) quiet = !ord_waiting[queue];
       for (int queue = 0; queue < Queues && quiet; queue++) quiet = queue_quiet(queue);
       if (cycle - start > 200000) fail($sformatf("%s never went quiet", what));
     end while (!quiet);
@@ -941,9 +1093,8 @@ module trm_frontend_tb;
     if (!idle) begin
       $display("credits %0d fetch idle %0d issue idle %0d l1 %0d reg %0d", u_dut.credits_q,
                u_dut.fetch_idle, u_dut.issue_idle, u_dut.l1_valid_q, u_dut.reg_state_q);
-      $display("pending %b active %b en %b tr %b tq %b rv %b", u_dut.u_fetch.pending_q,
-               u_dut.queue_active, clk_en, u_dut.u_issue.take_release, u_dut.u_issue.take_queue,
-               release_valid);
+      $display("pending %b active %b en %b tq %b rv %b", u_dut.u_fetch.pending_q,
+               u_dut.queue_active, clk_en, u_dut.u_issue.take_queue, release_valid);
       $display("ready %b b %0d c %0d op %0d ctr %0d", u_dut.u_issue.ready, u_dut.u_issue.b_valid_q,
                u_dut.u_issue.c_valid_q, u_dut.u_issue.op_count, u_dut.u_issue.ctr_count);
       fail($sformatf("%s: not idle once quiet", what));
@@ -1128,11 +1279,15 @@ module trm_frontend_tb;
         probe_fence_became_ready = u_dut.u_issue.cmd_ready[probe_queue] && !probe_ready_before;
       end
       probe_ready_before = u_dut.u_issue.cmd_ready[probe_queue];
+      if (rel_valid && rel_ready) begin
+        probe_op_order++;
+        if (int'(rel.queue) == probe_queue && rel.cmd === probe_release_cmd) begin
+          probe_release_order = probe_op_order;
+        end
+      end
       if (op_valid && op_ready) begin
         probe_op_order++;
-        if (int'(op.queue) == probe_queue && op.released && op.cmd === probe_release_cmd) begin
-          probe_release_order = probe_op_order;
-        end else if (int'(op.queue) == probe_queue && !op.released) begin
+        if (int'(op.queue) == probe_queue) begin
           if (op.ring_index == 16'(probe_fence_index)) begin
             probe_fence_order = probe_op_order;
           end
@@ -1332,6 +1487,8 @@ module trm_frontend_tb;
     queues = (Queues >= 32) ? 32 : Queues;
     $display("[%0d] issue rate over %0d queues", cycle, queues);
     puts_only = 1'b1;
+    block_pct = 0;
+    park_pct = 0;
     min_latency = 2;
     max_latency = 6;
     data_valid_pct = 100;
@@ -1374,6 +1531,8 @@ module trm_frontend_tb;
     $display("[%0d] %0d commands in 2000 cycles", cycle, count);
     if (count < 1800) fail($sformatf("issue rate %0d in 2000 cycles", count));
     puts_only = 1'b0;
+    block_pct = 10;
+    park_pct = 10;
     min_latency = 4;
     max_latency = 40;
     data_valid_pct = 85;
@@ -1484,6 +1643,11 @@ module trm_frontend_tb;
              fences_seen, cancels_seen, malformed_seen, reads_seen, beats_sent);
     $display("[%0d] %0d fetch errors, %0d cycles checked idle after reset", cycle,
              fetch_errors_seen, fresh_cycles);
+    $display("[%0d] %0d blocks, %0d parks, %0d stale commands, %0d disabled events held", cycle,
+             blocks_made, parks_made, stale_seen, event_blocks);
+    if (blocks_made == 0 || parks_made == 0 || stale_seen == 0 || event_blocks == 0) begin
+      fail("a block, park, stale command or held disabled event was never seen");
+    end
     if (cancels_seen == 0 || malformed_seen == 0 || released_seen == 0 || fences_seen == 0 ||
         fetch_errors_seen == 0) begin
       fail("a class of commands was never seen");

@@ -21,6 +21,8 @@ module tb_trm_ordering;
     bit          ordered;
     bit          issued;
     bit          completed;
+    bit          noticed;
+    trm_tag_t    notice_tag;
     bit          want_ctr;
     bit          want_evt;
     bit          seen_ctr;
@@ -53,6 +55,16 @@ module tb_trm_ordering;
   logic op_valid;
   logic op_ready;
   trm_op_t op;
+  logic rel_valid;
+  logic rel_ready;
+  trm_op_t rel;
+  logic report_valid;
+  trm_ord_report_t report_value;
+  logic [ResumeWays-1:0] resume_valid;
+  logic [ResumeWays-1:0][QueueW-1:0] resume_queue;
+  logic prefetch_valid;
+  logic prefetch_ready;
+  trm_issue_t prefetch;
   logic tag_valid;
   logic tag_ready;
   trm_tag_t tag;
@@ -91,6 +103,16 @@ module tb_trm_ordering;
       .op_valid_i     (op_valid),
       .op_ready_o     (op_ready),
       .op_i           (op),
+      .rel_valid_i    (rel_valid),
+      .rel_ready_o    (rel_ready),
+      .rel_i          (rel),
+      .report_valid_o (report_valid),
+      .report_o       (report_value),
+      .resume_valid_o (resume_valid),
+      .resume_queue_o (resume_queue),
+      .prefetch_valid_o(prefetch_valid),
+      .prefetch_ready_i(prefetch_ready),
+      .prefetch_o     (prefetch),
       .tag_valid_i    (tag_valid),
       .tag_ready_o    (tag_ready),
       .tag_i          (tag),
@@ -124,6 +146,8 @@ module tb_trm_ordering;
   int unsigned ready_percent;
   int unsigned max_delay;
   int unsigned min_delay;
+  int unsigned blockers;
+  int unsigned slow_delay;
   bit gating;
   bit throughput;
   bit latency;
@@ -140,6 +164,8 @@ module tb_trm_ordering;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 75;
     if (!$value$plusargs("delay=%d", max_delay)) max_delay = 40;
     if (!$value$plusargs("min_delay=%d", min_delay)) min_delay = 1;
+    if (!$value$plusargs("blockers=%d", blockers)) blockers = 0;
+    if (!$value$plusargs("slow_delay=%d", slow_delay)) slow_delay = 0;
     gating = $test$plusargs("gating");
     throughput = $test$plusargs("throughput");
     latency = $test$plusargs("latency");
@@ -152,6 +178,22 @@ module tb_trm_ordering;
   // ---------------------------------------------------------------------------
 
   op_t ops[int unsigned];
+
+  // The front end as the test drives it: commands of each queue not yet taken,
+  // how many of them were sent since the queue last rewound, its epoch, and
+  // whether it waits for the ordering unit to let it go on
+  trm_op_t ring_cmds[NumQueues][$];
+  int unsigned ring_sent[NumQueues];
+  int unsigned fe_epoch[NumQueues];
+  bit fe_paused[NumQueues];
+  trm_op_t rel_cmds[$];
+  flight_t rel_entering[$];
+  int unsigned generated;
+  int unsigned taken_count;
+  int unsigned rewinds;
+  int unsigned resumes;
+  int unsigned stale_sent;
+  int unsigned notices;
   int unsigned queue_seq[NumQueues];
   int unsigned queue_epoch[NumQueues];
   int unsigned fences_done[NumQueues];
@@ -165,6 +207,7 @@ module tb_trm_ordering;
   int unsigned cycle;
   int unsigned accepted;
   int unsigned issued;
+  int unsigned issued_stream;
   int unsigned completed;
   int unsigned outputs;
   int unsigned untracked;
@@ -313,7 +356,7 @@ module tb_trm_ordering;
     end else begin
       idle_run <= idle ? idle_run + 1 : 0;
       gated_cycles <= gated_cycles + int'(!clk_en);
-      if (op_valid || tag_valid || trk_cpl_valid || reg_req_valid) begin
+      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && chance(30)) begin
         clk_en <= 1'b0;
@@ -465,6 +508,7 @@ module tb_trm_ordering;
   int unsigned release_key;
   bit release_timing;
   int unsigned next_queue;
+  int unsigned send_queue;
   int unsigned accept_cycle[int unsigned];
   int unsigned tracker_sleep;
 
@@ -515,8 +559,65 @@ module tb_trm_ordering;
     end
   endtask
 
+  // Enter a command into the model when the ordering unit takes it
+  task automatic enter_model(trm_op_t value);
+    op_t item;
+    int unsigned key;
+    accepted++;
+    item.op = value;
+    item.seq = queue_seq[value.queue]++;
+    item.takes_tag = is_tag_op(value);
+    item.ordered = is_tag_op(value) && !value.released;
+    item.issued = 0;
+    item.completed = 0;
+    item.noticed = 0;
+    item.seen_ctr = 0;
+    item.seen_evt = 0;
+    item.passed = cycle;
+    if (is_kind(value, OP_FENCE)) begin
+      queue_epoch[value.queue]++;
+    end
+    item.epoch = queue_epoch[value.queue];
+    // a released operation meets the table as it stands, so it is held
+    // only by fences already seen to complete
+    item.after = value.released ? fences_done[value.queue] : item.epoch;
+    if (!item.takes_tag) begin
+      item.cpl = own_cpl(value);
+      item.want_ctr = wants_ctr(item.cpl);
+      item.want_evt = wants_evt(item.cpl);
+      // a completion that neither stream carries cannot be seen
+      item.completed = !item.want_ctr && !item.want_evt;
+    end
+    key = key_of(value.queue, value.ring_index);
+    if (ops.exists(key)) report("ring index used twice");
+    ops[key] = item;
+    accept_cycle[key] = cycle;
+  endtask
+
+  // Whether a command of the queue may be sent now
+  function automatic bit can_send(int unsigned queue);
+    if (fe_paused[queue] || (ring_sent[queue] >= ring_cmds[queue].size())) return 0;
+    // a queue event leaves only when nothing of its queue is open
+    if (ring_cmds[queue][ring_sent[queue]].event_type != EV_COMPLETION) begin
+      return (ring_sent[queue] == 0);
+    end
+    return 1;
+  endfunction
+
+  function automatic bit is_ring(trm_op_t value);
+    return !value.released && (value.event_type == EV_COMPLETION);
+  endfunction
+
   task automatic reset_model();
     ops.delete();
+    rel_cmds.delete();
+    rel_entering.delete();
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      ring_cmds[q].delete();
+      ring_sent[q] = 0;
+      fe_epoch[q] = 0;
+      fe_paused[q] = 0;
+    end
     accept_cycle.delete();
     flight.delete();
     free_tags.delete();
@@ -539,6 +640,9 @@ module tb_trm_ordering;
 
   task automatic drive_idle();
     op_valid <= 1'b0;
+    rel_valid <= 1'b0;
+    rel <= '0;
+    prefetch_ready <= 1'b0;
     tag_valid <= 1'b0;
     trk_cpl_valid <= 1'b0;
     reg_req_valid <= 1'b0;
@@ -584,39 +688,80 @@ module tb_trm_ordering;
         reg_waiting = 1;
       end
 
-      // operations in
+      // operations in: a queue event is not reported and enters the model
+      // when it is sent, and a ring command enters when it is taken
       if (op_valid && op_ready) begin
-        op_t item;
-        int unsigned key;
         progress = 1;
-        accepted++;
-        item.op = op;
-        item.seq = queue_seq[op.queue]++;
-        item.takes_tag = is_tag_op(op);
-        item.ordered = is_tag_op(op) && !op.released;
-        item.issued = 0;
-        item.completed = 0;
-        item.seen_ctr = 0;
-        item.seen_evt = 0;
-        item.passed = cycle;
-        if (is_kind(op, OP_FENCE)) begin
-          queue_epoch[op.queue]++;
+        if (!is_ring(op)) begin
+          void'(ring_cmds[op.queue].pop_front());
+          if (ring_sent[op.queue] != 1) report("a queue event was sent behind open commands");
+          ring_sent[op.queue]--;
+          enter_model(op);
         end
-        item.epoch = queue_epoch[op.queue];
-        // a released operation meets the table as it stands, so it is held
-        // only by fences already seen to complete
-        item.after = op.released ? fences_done[op.queue] : item.epoch;
-        if (!item.takes_tag) begin
-          item.cpl = own_cpl(op);
-          item.want_ctr = wants_ctr(item.cpl);
-          item.want_evt = wants_evt(item.cpl);
-          // a completion that neither stream carries cannot be seen
-          item.completed = !item.want_ctr && !item.want_evt;
+      end
+      // a released operation is decided in the cycle after it is taken, so
+      // the model enters it when a report of that decision would arrive
+      if (rel_valid && rel_ready) begin
+        progress = 1;
+        rel_entering.push_back('{issue: '{op: rel, tag: '0, dest_slot: '0, tracked: 1'b0},
+                                 due: cycle + 2});
+        void'(rel_cmds.pop_front());
+      end
+
+      // reports from the decision stage, then queues that may go on
+      if (report_valid) begin
+        int unsigned queue;
+        queue = report_value.queue;
+        progress = 1;
+        if (report_value.taken) begin
+          if ((ring_sent[queue] == 0) || (ring_cmds[queue].size() == 0)) begin
+            report($sformatf("queue %0d reported a command taken that was not sent", queue));
+          end else begin
+            trm_op_t value;
+            value = ring_cmds[queue].pop_front();
+            value.epoch = EpochW'(fe_epoch[queue]);
+            ring_sent[queue]--;
+            taken_count++;
+            enter_model(value);
+          end
         end
-        key = key_of(op.queue, op.ring_index);
-        if (ops.exists(key)) report("ring index used twice");
-        ops[key] = item;
-        accept_cycle[key] = cycle;
+        if (report_value.rewind) begin
+          if (fe_paused[queue]) report($sformatf("queue %0d rewound while it waits", queue));
+          stale_sent += ring_sent[queue];
+          ring_sent[queue] = 0;
+          fe_epoch[queue] = (fe_epoch[queue] + 1) % (1 << EpochW);
+          fe_paused[queue] = 1;
+          rewinds++;
+        end
+      end
+      while ((rel_entering.size() > 0) && (rel_entering[0].due <= cycle)) begin
+        enter_model(rel_entering[0].issue.op);
+        void'(rel_entering.pop_front());
+      end
+      for (int way = 0; way < ResumeWays; way++) begin
+        if (resume_valid[way]) begin
+          progress = 1;
+          if (!fe_paused[resume_queue[way]]) begin
+            report($sformatf("queue %0d told to go on while it does not wait", resume_queue[way]));
+          end
+          fe_paused[resume_queue[way]] = 0;
+          resumes++;
+        end
+      end
+
+      // read-ahead notices name a parked put that has not left
+      if (prefetch_valid && prefetch_ready) begin
+        int unsigned key;
+        key = key_of(prefetch.op.queue, prefetch.op.ring_index);
+        notices++;
+        if (!ops.exists(key) || ops[key].issued || !ops[key].takes_tag
+            || !((prefetch.op.cmd.opcode == OP_PUT) || (prefetch.op.cmd.opcode == OP_PUT_SIGNAL))) begin
+          report($sformatf("notice for queue %0d ring %0d, which is no parked put",
+                           prefetch.op.queue, prefetch.op.ring_index));
+        end else begin
+          ops[key].noticed = 1;
+          ops[key].notice_tag = prefetch.tag;
+        end
       end
 
       // tags handed over
@@ -629,6 +774,7 @@ module tb_trm_ordering;
         int unsigned key;
         progress = 1;
         issued++;
+        if (issue.op.queue >= blockers) issued_stream++;
         key = key_of(issue.op.queue, issue.op.ring_index);
         if (!ops.exists(key) || !ops[key].takes_tag || ops[key].issued) begin
           report($sformatf(
@@ -638,6 +784,9 @@ module tb_trm_ordering;
                  ));
         end else begin
           if (issue.op !== ops[key].op) report("issued operation differs from the one sent");
+          if (ops[key].noticed && (issue.tag !== ops[key].notice_tag)) begin
+            report("a parked put leaves with another tag than its notice");
+          end
           if ((issue.tag.tag >= TestTags) || tag_busy[issue.tag.tag]) begin
             report($sformatf("tag %0d issued while in use", issue.tag.tag));
           end else begin
@@ -661,7 +810,9 @@ module tb_trm_ordering;
           ops[key].passed = cycle;
           ops[key].cpl.tracked = issue.tracked;
           ops[key].cpl.dest_slot = issue.dest_slot;
-          flight.push_back('{issue: issue, due: cycle + $urandom_range(min_delay, max_delay)});
+          flight.push_back('{issue: issue,
+                             due: cycle + $urandom_range(min_delay, max_delay)
+                                  + ((issue.op.queue < blockers) ? slow_delay : 0)});
         end
         if (release_timing && (key == release_key)) begin
           if (cycle - release_wait_start > worst_release)
@@ -732,23 +883,63 @@ module tb_trm_ordering;
 
       // ---- drive the next cycle
 
-      if (!(op_valid && !op_ready)) begin
-        op_valid <= 1'b0;
-        if (!draining && (accepted < num_ops) && chance(throughput ? 100 : 60)) begin
-          trm_op_t next_op;
-          int unsigned queue;
-          if (throughput) begin
-            queue = next_queue % num_queues;
-            next_queue++;
-          end else begin
-            queue = $urandom_range(num_queues - 1);
-          end
-          next_op = random_op(queue);
+      // software writes commands, a few per queue at a time, and with gating
+      // it pauses now and then so that the unit goes idle
+      if (!draining && (generated < num_ops) && chance(throughput ? 100 : 60)
+          && !(gating && ((cycle % 400) >= 250))) begin
+        trm_op_t next_op;
+        int unsigned queue;
+        if (throughput) begin
+          queue = next_queue % num_queues;
+          next_queue++;
+        end else begin
+          queue = $urandom_range(num_queues - 1);
+        end
+        next_op = random_op(queue);
+        // every queue event in this test is an error event
+        if (next_op.event_type == EV_QUEUE_DISABLED) begin
+          next_op.event_type = EV_QUEUE_ERROR;
+          next_op.status = ST_FETCH;
+        end
+        if (next_op.released ? (rel_cmds.size() < 8) : (ring_cmds[queue].size() < 8)) begin
           queue_ring[queue]++;
-          op <= next_op;
-          op_valid <= 1'b1;
+          generated++;
+          if (next_op.released) rel_cmds.push_back(next_op);
+          else ring_cmds[queue].push_back(next_op);
         end
       end
+
+      // the front end sends the next command of a queue that may go on
+      if (!(op_valid && !op_ready)) begin
+        op_valid <= 1'b0;
+        if (chance(throughput ? 100 : 70)) begin
+          int unsigned start;
+          start = throughput ? send_queue : $urandom_range(num_queues - 1);
+          for (int unsigned i = 0; i < num_queues; i++) begin
+            int unsigned queue;
+            queue = (start + i) % num_queues;
+            if (can_send(queue)) begin
+              trm_op_t next_op;
+              next_op = ring_cmds[queue][ring_sent[queue]];
+              next_op.epoch = EpochW'(fe_epoch[queue]);
+              ring_sent[queue]++;
+              op <= next_op;
+              op_valid <= 1'b1;
+              send_queue = queue + 1;
+              break;
+            end
+          end
+        end
+      end
+
+      if (!(rel_valid && !rel_ready)) begin
+        rel_valid <= 1'b0;
+        if ((rel_cmds.size() > 0) && chance(50)) begin
+          rel <= rel_cmds[0];
+          rel_valid <= 1'b1;
+        end
+      end
+      prefetch_ready <= chance(60);
 
       // the tracker model sleeps now and then, as a gated tracker does, and
       // wakes on an issue
@@ -832,6 +1023,7 @@ module tb_trm_ordering;
     cycle = 0;
     accepted = 0;
     issued = 0;
+    issued_stream = 0;
     completed = 0;
     outputs = 0;
     untracked = 0;
@@ -843,6 +1035,13 @@ module tb_trm_ordering;
     finished = 0;
     draining = 0;
     next_queue = 0;
+    send_queue = 0;
+    generated = 0;
+    taken_count = 0;
+    rewinds = 0;
+    resumes = 0;
+    stale_sent = 0;
+    notices = 0;
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -859,6 +1058,7 @@ module tb_trm_ordering;
       repeat (3) @(negedge clk);
       reset_model();
       accepted = 0;
+      generated = 0;
       resets_done++;
       rst_n = 1'b1;
     end
@@ -868,10 +1068,11 @@ module tb_trm_ordering;
       real rate;
       wait (accepted >= num_ops / 10);
       start_cycle  = cycle;
-      start_issued = issued;
+      start_issued = issued_stream;
       wait (accepted >= num_ops * 9 / 10);
-      rate = real'(issued - start_issued) / real'(cycle - start_cycle);
-      $display("%s: %0.3f operations issued per cycle", name, rate);
+      rate = real'(issued_stream - start_issued) / real'(cycle - start_cycle);
+      $display("%s: %0.3f operations of queues %0d and up issued per cycle, %0d rewinds", name,
+               rate, blockers, rewinds);
       if (rate < 0.95) report($sformatf("issue rate %0.3f is below 0.95 per cycle", rate));
     end
     while (accepted < num_ops) begin
@@ -889,7 +1090,12 @@ module tb_trm_ordering;
       while (open && (waited < 50000)) begin
         @(posedge clk);
         waited++;
-        open = op_valid || (flight.size() != 0) || trk_cpl_valid || park_busy || !idle;
+        open = op_valid || rel_valid || (rel_cmds.size() != 0) || (rel_entering.size() != 0)
+               || (flight.size() != 0)
+               || trk_cpl_valid || park_busy || !idle;
+        for (int unsigned q = 0; q < NumQueues; q++) begin
+          if (ring_cmds[q].size() != 0) open = 1;
+        end
         foreach (ops[key]) begin
           if ((ops[key].takes_tag && !ops[key].completed) || (ops[key].seen_ctr != ops[key].want_ctr)
               || (ops[key].seen_evt != ops[key].want_evt)) begin
@@ -913,6 +1119,8 @@ module tb_trm_ordering;
       end
     end
     $display("%s: %0d cycles gated", name, gated_cycles);
+    $display("%s: %0d taken, %0d rewinds, %0d resumes, %0d stale commands sent, %0d notices",
+             name, taken_count, rewinds, resumes, stale_sent, notices);
     if (gating && (gated_cycles == 0)) report("the clock was never gated");
     if (errors != 0) begin
       $fatal(1, "FAIL %s %0d errors", name, errors);

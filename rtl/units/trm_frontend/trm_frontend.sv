@@ -30,6 +30,15 @@ module trm_frontend
     input  logic    op_ready_i,
     output trm_op_t op_o,
 
+    output logic    rel_valid_o,
+    input  logic    rel_ready_i,
+    output trm_op_t rel_o,
+
+    input logic                                         report_valid_i,
+    input trm_ord_report_t                              report_i,
+    input logic            [ResumeWays-1:0]             resume_valid_i,
+    input logic            [ResumeWays-1:0][QueueW-1:0] resume_queue_i,
+
     output logic         ctr_cmd_valid_o,
     input  logic         ctr_cmd_ready_i,
     output trm_ctr_cmd_t ctr_cmd_o,
@@ -74,6 +83,9 @@ module trm_frontend
   logic [NumQueues-1:0] queue_draining;
   logic [NumQueues-1:0] event_ready;
   logic [NumQueues-1:0][CmdCountW-1:0] queue_held;
+  logic [NumQueues-1:0] queue_waiting;
+  logic disabled_valid;
+  logic [QueueW-1:0] disabled_queue;
   logic [NumQueues-1:0][7:0] queue_event_queue;
   logic [NumQueues-1:0][RingIndexW-1:0] queue_consumer;
 
@@ -173,6 +185,7 @@ module trm_frontend
       .clk_en_i         (enable),
       .queue_active_i   (queue_active),
       .queue_held_i     (queue_held),
+      .queue_waiting_i  (queue_waiting),
       .free_credits_i   (credits_q),
       .commit_valid_o   (commit_valid),
       .commit_queue_o   (commit_queue),
@@ -285,12 +298,22 @@ module trm_frontend
       .event_error_o      (event_error),
       .pop_valid_o        (pop_valid),
       .pop_queue_o        (pop_queue),
+      .queue_waiting_o    (queue_waiting),
+      .disabled_valid_o   (disabled_valid),
+      .disabled_queue_o   (disabled_queue),
       .release_valid_i    (release_valid_i),
       .release_ready_o    (release_ready_o),
       .release_i          (release_i),
       .op_valid_o         (op_valid_o),
       .op_ready_i         (op_ready_i),
       .op_o               (op_o),
+      .rel_valid_o        (rel_valid_o),
+      .rel_ready_i        (rel_ready_i),
+      .rel_o              (rel_o),
+      .report_valid_i     (report_valid_i),
+      .report_i           (report_i),
+      .resume_valid_i     (resume_valid_i),
+      .resume_queue_i     (resume_queue_i),
       .ctr_cmd_valid_o    (ctr_cmd_valid_o),
       .ctr_cmd_ready_i    (ctr_cmd_ready_i),
       .ctr_cmd_o          (ctr_cmd_o),
@@ -304,8 +327,9 @@ module trm_frontend
   // Queue state
   // ---------------------------------------------------------------------------
 
-  // Slots are reserved when a read is sent and returned when a command
-  // leaves the buffer or its beat is dropped
+  // Slots are reserved when a read is sent and returned when the ordering
+  // unit takes a command, a counter command or post leaves, or a beat is
+  // dropped
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q <= AllCredits;
@@ -354,13 +378,13 @@ module trm_frontend
           end
         end
 
-        // Queue events leave the issue stage
-        if (event_take && event_queue == QueueW'(queue)) begin
-          if (event_error) begin
-            error_pending_q[queue] <= 1'b0;
-          end else begin
-            state_q[queue] <= QST_DISABLED;
-          end
+        // Queue events leave the issue stage, and a drained queue is disabled
+        // once the ordering unit has completed its disabled event
+        if (event_take && event_error && event_queue == QueueW'(queue)) begin
+          error_pending_q[queue] <= 1'b0;
+        end
+        if (disabled_valid && disabled_queue == QueueW'(queue)) begin
+          state_q[queue] <= QST_DISABLED;
         end
 
         // Register writes

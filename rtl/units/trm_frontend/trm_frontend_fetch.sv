@@ -12,6 +12,7 @@ module trm_frontend_fetch
 
     input logic [NumQueues-1:0]                queue_active_i,
     input logic [NumQueues-1:0][CmdCountW-1:0] queue_held_i,
+    input logic [NumQueues-1:0]                queue_waiting_i,
     input logic [  CreditW-1:0]                free_credits_i,
 
     output logic                   commit_valid_o,
@@ -112,13 +113,15 @@ module trm_frontend_fetch
   // Queue choice
   // ---------------------------------------------------------------------------
 
-  // Queues in flight in the pipeline wait their turn
+  // Queues in flight in the pipeline wait their turn, and a waiting queue
+  // fetches only while it holds fewer than a few commands
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
       busy[queue] = (f1_valid_q && f1_queue_q == QueueW'(queue)) ||
           (f2_valid_q && f2_queue_q == QueueW'(queue));
       request[queue] = queue_active_i[queue] && pending_q[queue] && !busy[queue] &&
-          (reads_q[queue] < MaxReads) && (queue_held_i[queue] < MaxHeld);
+          (reads_q[queue] < MaxReads) && (queue_held_i[queue] < MaxHeld) &&
+          !(queue_waiting_i[queue] && (queue_held_i[queue] >= CmdCountW'(WaitSlots)));
     end
   end
 

@@ -27,6 +27,11 @@ module trm_frontend_issue
     output logic              pop_valid_o,
     output logic [QueueW-1:0] pop_queue_o,
 
+    // queues that wait, and drained queues whose disabled event took effect
+    output logic [NumQueues-1:0] queue_waiting_o,
+    output logic                 disabled_valid_o,
+    output logic [   QueueW-1:0] disabled_queue_o,
+
     input  logic         release_valid_i,
     output logic         release_ready_o,
     input  trm_release_t release_i,
@@ -34,6 +39,15 @@ module trm_frontend_issue
     output logic    op_valid_o,
     input  logic    op_ready_i,
     output trm_op_t op_o,
+
+    output logic    rel_valid_o,
+    input  logic    rel_ready_i,
+    output trm_op_t rel_o,
+
+    input logic                                         report_valid_i,
+    input trm_ord_report_t                              report_i,
+    input logic            [ResumeWays-1:0]             resume_valid_i,
+    input logic            [ResumeWays-1:0][QueueW-1:0] resume_queue_i,
 
     output logic         ctr_cmd_valid_o,
     input  logic         ctr_cmd_ready_i,
@@ -48,25 +62,36 @@ module trm_frontend_issue
 
   localparam int unsigned OutFifoDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutFifoDepth + 1);
+  localparam int unsigned RelOpenW = $clog2(OutFifoDepth + 2);
   localparam logic [CmdSlotW:0] AllSlots = (CmdSlotW + 1)'(CmdSlots);
 
-  typedef enum logic [1:0] {
+  typedef enum logic {
     ISSUE_CMD,
-    ISSUE_EVENT,
-    ISSUE_RELEASE
+    ISSUE_EVENT
   } issue_type_e;
 
-  // Per-queue lists of buffered slots, in ring order
+  // Per-queue lists of buffered slots, in ring order. Slots from the head up
+  // to the read pointer have been sent and wait for the ordering unit to take
+  // them. Slots from the read pointer on have not been sent.
   logic [CmdSlotW-1:0] head_q[NumQueues];
   logic [CmdSlotW-1:0] tail_q[NumQueues];
+  logic [CmdSlotW-1:0] read_q[NumQueues];
   logic [CmdCountW-1:0] linked_q[NumQueues];
+  logic [CmdCountW-1:0] unread_q[NumQueues];
   logic [CmdCountW-1:0] issuable_q[NumQueues];
+  logic [EpochW-1:0] epoch_q[NumQueues];
   logic [NumQueues-1:0] fence_wait_q;
+  logic [NumQueues-1:0] counter_wait_q;
+  logic [NumQueues-1:0] blocked_q;
+  logic [NumQueues-1:0] parked_q;
+  logic [NumQueues-1:0] disable_sent_q;
   logic [PostCountW-1:0] posts_q[NumQueues];
+  logic [RelOpenW-1:0] rel_open_q[NumQueues];
   logic [NumQueues-1:0] posts_zero;
   logic [CmdSlotW-1:0] next_q[CmdSlots];
   logic [CmdSlots-1:0] slot_fence_q;
   logic [CmdSlots-1:0] slot_post_q;
+  logic [CmdSlots-1:0] slot_counter_q;
 
   // Slot supply
   logic [CmdSlotW:0] fresh_q;
@@ -74,7 +99,14 @@ module trm_frontend_issue
   logic [CmdSlotW-1:0] alloc_slot;
   logic free_out_valid;
   logic [CmdSlotW-1:0] free_out;
-  logic append_to_empty;
+  logic free_push;
+  logic [CmdSlotW-1:0] free_slot;
+
+  // Reports
+  logic report_event;
+  logic report_taken;
+  logic report_rewind;
+  logic [QueueW-1:0] report_queue;
 
   // Stage A
   logic [NumQueues-1:0] cmd_ready;
@@ -86,7 +118,6 @@ module trm_frontend_issue
   logic [OutCountW-1:0] op_count;
   logic [OutCountW-1:0] ctr_count;
   logic space;
-  logic take_release;
   logic take_queue;
   logic take_cmd;
 
@@ -94,24 +125,30 @@ module trm_frontend_issue
   logic b_valid_q;
   issue_type_e b_type_q;
   logic [QueueW-1:0] b_queue_q;
+  logic [EpochW-1:0] b_epoch_q;
   logic b_event_error_q;
-  trm_release_t b_release_q;
   logic [CmdSlotW-1:0] b_slot;
-  logic b_blocked;
-  logic b_pop;
+  logic b_cmd;
+  logic b_stale;
+  logic b_counter;
+  logic b_fence_hold;
+  logic b_counter_hold;
+  logic b_free_hold;
   logic b_restore;
+  logic b_pop;
   logic b_post;
+  logic b_free;
   logic [CmdSlotW-1:0] b_next;
 
   // Stage C
   logic c_valid_q;
   issue_type_e c_type_q;
   logic [QueueW-1:0] c_queue_q;
+  logic [EpochW-1:0] c_epoch_q;
   logic c_cancel_q;
   logic c_event_error_q;
   logic [7:0] c_event_queue_q;
   logic [RingIndexW-1:0] c_event_index_q;
-  trm_release_t c_release_q;
   trm_fe_entry_t c_entry;
 
   // Outputs
@@ -125,18 +162,44 @@ module trm_frontend_issue
   logic ctr_push;
   trm_ctr_cmd_t ctr_in;
   logic ctr_out_valid;
+  logic rel_in_ready;
+  logic rel_out_valid;
+  logic rel_push;
+  logic rel_take;
+  trm_op_t rel_in;
+  logic [OutCountW-1:0] rel_count;
+
+  // ---------------------------------------------------------------------------
+  // Reports from the ordering unit
+  // ---------------------------------------------------------------------------
+
+  // A report for a queue whose disabled event was sent is about that event,
+  // because the event leaves only once every command of the queue is taken
+  assign report_queue = report_i.queue;
+  assign report_event = report_valid_i && clk_en_i && disable_sent_q[report_queue];
+  assign report_taken = report_valid_i && clk_en_i && !report_event && report_i.taken;
+  assign report_rewind = report_valid_i && clk_en_i && !report_event && report_i.rewind;
+
+  assign disabled_valid_o = report_event && report_i.taken;
+  assign disabled_queue_o = report_queue;
 
   // ---------------------------------------------------------------------------
   // Stage A: queue choice
   // ---------------------------------------------------------------------------
 
+  logic [NumQueues-1:0] event_hold;
+
+  assign queue_waiting_o = blocked_q | parked_q;
+  assign event_hold = disable_sent_q | blocked_q;
+
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
-      cmd_ready[queue] = (issuable_q[queue] != '0) && !fence_wait_q[queue];
+      cmd_ready[queue] = (issuable_q[queue] != '0) && !fence_wait_q[queue] &&
+          !counter_wait_q[queue] && (!queue_waiting_o[queue] || queue_draining_i[queue]);
     end
   end
 
-  assign ready = cmd_ready | event_ready_i;
+  assign ready = cmd_ready | (event_ready_i & ~event_hold);
 
   trm_frontend_arb #(
       .N        (NumQueues),
@@ -156,10 +219,7 @@ module trm_frontend_issue
   assign space = (32'(op_count) + 32'(in_flight) < OutFifoDepth) &&
       (32'(ctr_count) + 32'(in_flight) < OutFifoDepth);
 
-  // Released operations go ahead of queued commands
-  assign release_ready_o = clk_en_i && space;
-  assign take_release = release_valid_i && release_ready_o;
-  assign take_queue = grant_valid && space && !release_valid_i;
+  assign take_queue = clk_en_i && grant_valid && space;
   assign take_cmd = take_queue && ((grant_onehot & cmd_ready) != '0);
 
   assign event_take_o = take_queue && !take_cmd;
@@ -171,23 +231,16 @@ module trm_frontend_issue
       b_valid_q <= 1'b0;
       b_type_q <= ISSUE_CMD;
       b_queue_q <= '0;
+      b_epoch_q <= '0;
       b_event_error_q <= 1'b0;
     end else begin
-      b_valid_q <= take_release || take_queue;
-      if (take_release) begin
-        b_type_q  <= ISSUE_RELEASE;
-        b_queue_q <= release_i.queue;
-      end else if (take_queue) begin
+      b_valid_q <= take_queue;
+      if (take_queue) begin
         b_type_q <= take_cmd ? ISSUE_CMD : ISSUE_EVENT;
         b_queue_q <= grant_queue;
+        b_epoch_q <= epoch_q[grant_queue];
         b_event_error_q <= event_error_i[grant_queue];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (take_release) begin
-      b_release_q <= release_i;
     end
   end
 
@@ -195,33 +248,45 @@ module trm_frontend_issue
   // Stage B: buffer read
   // ---------------------------------------------------------------------------
 
-  // A fence or quiet at the head waits for the posts before it, without
-  // leaving the buffer, and its queue sleeps until they are done
-  assign b_slot = head_q[b_queue_q];
+  // A command chosen before its queue was rewound is stale and is dropped here
+  // without moving the read pointer. A fence or quiet waits for the posts and
+  // releases before it, and a counter command or post waits until every
+  // earlier command of its queue is taken, because it takes effect as it
+  // leaves. Both go back to the buffer, and their queue sleeps until then.
+  assign b_slot = read_q[b_queue_q];
   assign b_next = next_q[b_slot];
-  assign b_blocked = (b_type_q == ISSUE_CMD) && slot_fence_q[b_slot] && !posts_zero[b_queue_q] &&
-      !queue_draining_i[b_queue_q];
-  assign b_pop = b_valid_q && (b_type_q == ISSUE_CMD) && !b_blocked;
-  assign b_restore = b_valid_q && (b_type_q == ISSUE_CMD) && b_blocked;
-  assign b_post = b_pop && slot_post_q[b_slot] && !queue_draining_i[b_queue_q];
+  assign b_cmd = b_valid_q && (b_type_q == ISSUE_CMD);
+  assign b_stale = b_cmd && ((b_epoch_q != epoch_q[b_queue_q]) ||
+                             (report_rewind && (report_queue == b_queue_q)));
+  assign b_counter = slot_counter_q[b_slot] && !queue_draining_i[b_queue_q];
+  assign b_fence_hold = slot_fence_q[b_slot] && !queue_draining_i[b_queue_q] &&
+      (!posts_zero[b_queue_q] || (rel_open_q[b_queue_q] != '0));
+  assign b_counter_hold = b_counter && (linked_q[b_queue_q] != unread_q[b_queue_q]);
 
-  assign pop_valid_o = b_pop;
-  assign pop_queue_o = b_queue_q;
+  // One slot is freed a cycle, so a counter command waits for a cycle with no
+  // taken report
+  assign b_free_hold = b_counter && report_taken;
+  assign b_restore = b_cmd && !b_stale && (b_fence_hold || b_counter_hold || b_free_hold);
+  assign b_pop = b_cmd && !b_stale && !b_restore;
+  assign b_post = b_pop && slot_post_q[b_slot] && !queue_draining_i[b_queue_q];
+  assign b_free = b_pop && b_counter;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       c_valid_q <= 1'b0;
       c_type_q <= ISSUE_CMD;
       c_queue_q <= '0;
+      c_epoch_q <= '0;
       c_cancel_q <= 1'b0;
       c_event_error_q <= 1'b0;
       c_event_queue_q <= '0;
       c_event_index_q <= '0;
     end else begin
-      c_valid_q <= b_valid_q && !b_restore;
-      if (b_valid_q && !b_restore) begin
+      c_valid_q <= b_pop || (b_valid_q && (b_type_q == ISSUE_EVENT));
+      if (b_valid_q) begin
         c_type_q   <= b_type_q;
         c_queue_q  <= b_queue_q;
+        c_epoch_q  <= b_epoch_q;
         c_cancel_q <= queue_draining_i[b_queue_q];
       end
       if (b_valid_q && b_type_q == ISSUE_EVENT) begin
@@ -229,12 +294,6 @@ module trm_frontend_issue
         c_event_queue_q <= queue_event_queue_i[b_queue_q];
         c_event_index_q <= queue_consumer_i[b_queue_q];
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (b_valid_q && b_type_q == ISSUE_RELEASE) begin
-      c_release_q <= b_release_q;
     end
   end
 
@@ -263,6 +322,7 @@ module trm_frontend_issue
     op_in.queue = c_queue_q;
     op_in.event_type = EV_COMPLETION;
     op_in.status = ST_OK;
+    op_in.epoch = c_epoch_q;
     ctr_in.queue = c_queue_q;
     ctr_in.cmd = c_entry.cmd;
     ctr_in.ring_index = c_entry.ring_index;
@@ -287,19 +347,12 @@ module trm_frontend_issue
             endcase
           end
         end
-        ISSUE_EVENT: begin
+        default: begin
           op_push = 1'b1;
           op_in.cmd.event_queue = c_event_queue_q;
           op_in.ring_index = c_event_index_q;
           op_in.status = c_event_error_q ? ST_FETCH : ST_OK;
           op_in.event_type = c_event_error_q ? EV_QUEUE_ERROR : EV_QUEUE_DISABLED;
-        end
-        default: begin
-          op_push = 1'b1;
-          op_in.cmd = c_release_q.cmd;
-          op_in.queue = c_release_q.queue;
-          op_in.ring_index = c_release_q.ring_index;
-          op_in.released = 1'b1;
         end
       endcase
     end
@@ -341,12 +394,50 @@ module trm_frontend_issue
   assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
+  // Released operations
+  // ---------------------------------------------------------------------------
+
+  // Released operations go to the ordering unit on a stream of their own, so
+  // that one waiting for a kept parking slot never holds up ring commands
+  always_comb begin
+    rel_in = '0;
+    rel_in.cmd = release_i.cmd;
+    rel_in.queue = release_i.queue;
+    rel_in.ring_index = release_i.ring_index;
+    rel_in.released = 1'b1;
+    rel_in.status = ST_OK;
+    rel_in.event_type = EV_COMPLETION;
+  end
+
+  assign release_ready_o = rel_in_ready && clk_en_i;
+  assign rel_push = release_valid_i && release_ready_o;
+  assign rel_take = rel_valid_o && rel_ready_i;
+
+  trm_fifo #(
+      .Width($bits(trm_op_t)),
+      .Depth(OutFifoDepth)
+  ) u_rel_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rel_push),
+      .in_ready_o (rel_in_ready),
+      .in_data_i  (rel_in),
+      .out_valid_o(rel_out_valid),
+      .out_ready_i(rel_ready_i && clk_en_i),
+      .out_data_o (rel_o),
+      .count_o    (rel_count)
+  );
+
+  assign rel_valid_o = rel_out_valid && clk_en_i;
+
+  // ---------------------------------------------------------------------------
   // Slot supply
   // ---------------------------------------------------------------------------
 
   // Slots never used since reset come first, then freed slots
-  assign use_fresh = (fresh_q != AllSlots);
-  assign alloc_slot = use_fresh ? fresh_q[CmdSlotW-1:0] : free_out;
+  assign use_fresh   = (fresh_q != AllSlots);
+  assign alloc_slot  = use_fresh ? fresh_q[CmdSlotW-1:0] : free_out;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -356,6 +447,11 @@ module trm_frontend_issue
     end
   end
 
+  // A slot is freed when the ordering unit takes its command, or when a
+  // counter command or post leaves
+  assign free_push = report_taken || b_free;
+  assign free_slot = b_free ? b_slot : head_q[report_queue];
+
   trm_fifo #(
       .Width(CmdSlotW),
       .Depth(CmdSlots)
@@ -363,30 +459,30 @@ module trm_frontend_issue
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (b_pop),
+      .in_valid_i (free_push),
       .in_ready_o (free_in_ready),
-      .in_data_i  (b_slot),
+      .in_data_i  (free_slot),
       .out_valid_o(free_out_valid),
       .out_ready_i(append_valid_i && !use_fresh),
       .out_data_o (free_out),
       .count_o    (free_count)
   );
 
+  assign pop_valid_o = free_push;
+  assign pop_queue_o = b_free ? b_queue_q : report_queue;
+
   // ---------------------------------------------------------------------------
   // Lists, counts and posts
   // ---------------------------------------------------------------------------
 
-  // The only slot of a queue may leave in the cycle a new one lands
-  assign append_to_empty = (linked_q[append_queue_i] == '0) ||
-      ((linked_q[append_queue_i] == CmdCountW'(1)) && b_pop && (b_queue_q == append_queue_i));
-
   always_ff @(posedge clk_i) begin
     if (append_valid_i) begin
-      if (!append_to_empty) begin
+      if (linked_q[append_queue_i] != '0) begin
         next_q[tail_q[append_queue_i]] <= alloc_slot;
       end
       slot_fence_q[alloc_slot] <= append_fence_i;
-      slot_post_q[alloc_slot]  <= (append_entry_i.kind == KIND_POST);
+      slot_post_q[alloc_slot] <= (append_entry_i.kind == KIND_POST);
+      slot_counter_q[alloc_slot] <= (append_entry_i.kind != KIND_OP);
     end
   end
 
@@ -395,50 +491,127 @@ module trm_frontend_issue
       for (int queue = 0; queue < NumQueues; queue++) begin
         head_q[queue] <= '0;
         tail_q[queue] <= '0;
+        read_q[queue] <= '0;
         linked_q[queue] <= '0;
+        unread_q[queue] <= '0;
         issuable_q[queue] <= '0;
+        epoch_q[queue] <= '0;
         posts_q[queue] <= '0;
+        rel_open_q[queue] <= '0;
       end
       fence_wait_q <= '0;
+      counter_wait_q <= '0;
+      blocked_q <= '0;
+      parked_q <= '0;
+      disable_sent_q <= '0;
     end else begin
       for (int queue = 0; queue < NumQueues; queue++) begin
         logic append;
         logic pop;
+        logic taken;
+        logic freed;
+        logic rewind;
+        logic resume;
         logic grant;
         logic restore;
         logic post_up;
         logic post_down;
+        logic [CmdSlotW-1:0] head;
+        logic [CmdCountW-1:0] linked;
+        logic [CmdCountW-1:0] unread;
         append = append_valid_i && (append_queue_i == QueueW'(queue));
         pop = b_pop && (b_queue_q == QueueW'(queue));
+        taken = report_taken && (report_queue == QueueW'(queue));
+        freed = (taken || (b_free && (b_queue_q == QueueW'(queue))));
+        rewind = report_rewind && (report_queue == QueueW'(queue));
         restore = b_restore && (b_queue_q == QueueW'(queue));
         grant = take_cmd && grant_onehot[queue];
         post_up = b_post && (b_queue_q == QueueW'(queue));
         post_down = post_done_valid_i && clk_en_i && (post_done_queue_i == QueueW'(queue));
-
-        // Head and tail
-        if (pop) begin
-          head_q[queue] <= b_next;
-        end
-        if (append) begin
-          tail_q[queue] <= alloc_slot;
-          if (append_to_empty) begin
-            head_q[queue] <= alloc_slot;
+        resume = 1'b0;
+        for (int way = 0; way < ResumeWays; way++) begin
+          if (resume_valid_i[way] && clk_en_i && (resume_queue_i[way] == QueueW'(queue))) begin
+            resume = 1'b1;
           end
         end
 
-        // Counts, loaded only when they change
-        if (append || pop) begin
-          linked_q[queue] <= linked_q[queue] + CmdCountW'(append) - CmdCountW'(pop);
+        // Head, freed in ring order, and a slot that lands in an empty list
+        head   = head_q[queue];
+        linked = linked_q[queue] - CmdCountW'(freed);
+        if (freed) begin
+          head = next_q[head_q[queue]];
         end
-        if (append || restore || grant) begin
-          issuable_q[queue] <= issuable_q[queue] + CmdCountW'(append) + CmdCountW'(restore) -
-              CmdCountW'(grant);
+        if (append && (linked == '0)) begin
+          head = alloc_slot;
         end
+        linked = linked + CmdCountW'(append);
+        head_q[queue]   <= head;
+        linked_q[queue] <= linked;
+        if (append) begin
+          tail_q[queue] <= alloc_slot;
+        end
+
+        // Read pointer, which a rewind moves back to the head
+        unread = unread_q[queue] - CmdCountW'(pop);
+        if (rewind) begin
+          read_q[queue] <= head;
+          unread_q[queue] <= linked;
+          issuable_q[queue] <= linked;
+        end else begin
+          if (pop) begin
+            read_q[queue] <= b_next;
+          end
+          if (append && (unread == '0)) begin
+            read_q[queue] <= alloc_slot;
+          end
+          unread_q[queue] <= unread + CmdCountW'(append);
+          if (append || restore || grant) begin
+            issuable_q[queue] <= issuable_q[queue] + CmdCountW'(append) +
+                CmdCountW'(restore) - CmdCountW'(grant);
+          end
+        end
+
+        // Epoch and waiting state
+        if (rewind) begin
+          epoch_q[queue] <= epoch_q[queue] + 1'b1;
+          if (report_i.taken) begin
+            parked_q[queue] <= 1'b1;
+          end else begin
+            blocked_q[queue] <= 1'b1;
+          end
+        end
+        if (resume) begin
+          parked_q[queue]  <= 1'b0;
+          blocked_q[queue] <= 1'b0;
+        end
+
+        // Disabled event, which the ordering unit holds until the queue drains
+        if (event_take_o && !event_error_o && (event_queue_o == QueueW'(queue))) begin
+          disable_sent_q[queue] <= 1'b1;
+        end
+        if (report_event && (report_queue == QueueW'(queue))) begin
+          disable_sent_q[queue] <= 1'b0;
+          if (report_i.rewind) begin
+            blocked_q[queue] <= 1'b1;
+          end
+        end
+
+        // Posts and releases a fence or quiet waits for
         if (post_up != post_down) begin
           posts_q[queue] <= post_up ? posts_q[queue] + 1'b1 : posts_q[queue] - 1'b1;
         end
-        if (restore || fence_wait_q[queue]) begin
-          fence_wait_q[queue] <= restore || (!posts_zero[queue] && !queue_draining_i[queue]);
+        if ((rel_push && (release_i.queue == QueueW'(queue))) !=
+            (rel_take && (rel_o.queue == QueueW'(queue)))) begin
+          rel_open_q[queue] <= (rel_push && (release_i.queue == QueueW'(queue))) ?
+              rel_open_q[queue] + 1'b1 : rel_open_q[queue] - 1'b1;
+        end
+        if (rewind || (restore && b_fence_hold) || fence_wait_q[queue]) begin
+          fence_wait_q[queue] <= !rewind && ((restore && b_fence_hold) ||
+              ((!posts_zero[queue] || (rel_open_q[queue] != '0)) && !queue_draining_i[queue]));
+        end
+        if (rewind || (restore && b_counter_hold) || counter_wait_q[queue]) begin
+          counter_wait_q[queue] <= !rewind && ((restore && b_counter_hold) ||
+              ((linked_q[queue] != unread_q[queue]) && !queue_draining_i[queue]));
         end
       end
     end
@@ -453,58 +626,39 @@ module trm_frontend_issue
   assign post_done_ready_o = clk_en_i;
 
   assign idle_o = !b_valid_q && !c_valid_q && (op_count == '0) && (ctr_count == '0) &&
-      (ready == '0);
+      (rel_count == '0) && (ready == '0) && (blocked_q == '0) && (parked_q == '0) &&
+      (disable_sent_q == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
 
-  // A release taken before a fence or quiet of its queue is chosen must reach
-  // the op FIFO ahead of it, so only a release taken since may still be in
-  // stage B when the fence is pushed
-`ifndef SYNTHESIS
-  logic [1:0] releases_open_q[NumQueues];
-  logic c_fence_q;
-  logic c_fence_push;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c_fence_q <= 1'b0;
-      for (int queue = 0; queue < NumQueues; queue++) begin
-        releases_open_q[queue] <= '0;
-      end
-    end else begin
-      c_fence_q <= b_pop && slot_fence_q[b_slot];
-      for (int queue = 0; queue < NumQueues; queue++) begin
-        releases_open_q[queue] <= releases_open_q[queue] +
-            2'(take_release && (release_i.queue == QueueW'(queue))) -
-            2'(c_valid_q && (c_type_q == ISSUE_RELEASE) && (c_release_q.queue == QueueW'(queue)));
-      end
-    end
-  end
-
-  assign c_fence_push = c_valid_q && (c_type_q == ISSUE_CMD) && c_fence_q && op_push;
-`endif
-
   `TRM_ASSERT_STABLE_VALID(OpHeld_A, op_valid_o, op_ready_i, op_o)
+  `TRM_ASSERT_STABLE_VALID(RelHeld_A, rel_valid_o, rel_ready_i, rel_o)
   `TRM_ASSERT_STABLE_VALID(CtrCmdHeld_A, ctr_cmd_valid_o, ctr_cmd_ready_i, ctr_cmd_o)
   `TRM_ASSERT(OpFifoNoOverflow_A, op_push |-> op_in_ready)
   `TRM_ASSERT(CtrFifoNoOverflow_A, ctr_push |-> ctr_in_ready)
-  `TRM_ASSERT(FreeFifoNoOverflow_A, b_pop |-> free_in_ready)
+  `TRM_ASSERT(FreeFifoNoOverflow_A, free_push |-> free_in_ready)
+  `TRM_ASSERT(OneFreePerCycle_A, !(report_taken && b_free))
   `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(CmdSlots) - 32'(fresh_q) <= CmdSlots)
   `TRM_ASSERT(SlotAvailable_A, append_valid_i |-> (use_fresh || free_out_valid))
-  `TRM_ASSERT(PopHasSlot_A, b_pop |-> (linked_q[b_queue_q] != '0))
+  `TRM_ASSERT(PopHasSlot_A, b_pop |-> (unread_q[b_queue_q] != '0))
+  `TRM_ASSERT(TakenWasSent_A, report_taken |-> (linked_q[report_queue] != unread_q[report_queue]))
+  `TRM_ASSERT(CounterOnlyAtHead_A, b_free |-> (read_q[b_queue_q] == head_q[b_queue_q]))
   `TRM_ASSERT(
       PostDoneExpected_A,
       (post_done_valid_i && clk_en_i) |-> (posts_q[post_done_queue_i] != '0) || b_post && (b_queue_q == post_done_queue_i))
   `TRM_ASSERT(EventNotWithCommand_A, event_take_o |-> !cmd_ready[grant_queue])
-  `TRM_ASSERT(OneIssuePerCycle_A, !(take_release && take_queue))
   `TRM_ASSERT(
-      ReleaseAheadOfFence_A,
-      c_fence_push |-> (releases_open_q[c_queue_q] == 2'(b_valid_q && (b_type_q == ISSUE_RELEASE) && (b_queue_q == c_queue_q))))
+      ResumeAfterRewind_A,
+      (report_rewind && (resume_valid_i != '0) && clk_en_i) |-> !(((resume_valid_i[0]) && (resume_queue_i[0] == report_queue)) || ((resume_valid_i[1]) && (resume_queue_i[1] == report_queue)) || ((resume_valid_i[2]) && (resume_queue_i[2] == report_queue))))
+  `TRM_COVER(StaleDropped_C, b_stale)
+  `TRM_COVER(CounterWaits_C, b_restore && b_counter_hold)
+  `TRM_COVER(RewindBesidePop_C, b_pop && report_rewind)
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(LinkedInRange_A, linked_q[queue] <= CmdCountW'(CmdPerQueue))
-    `TRM_ASSERT(IssuableWithinLinked_A, issuable_q[queue] <= linked_q[queue])
+    `TRM_ASSERT(UnreadWithinLinked_A, unread_q[queue] <= linked_q[queue])
+    `TRM_ASSERT(IssuableWithinUnread_A, issuable_q[queue] <= unread_q[queue])
   end
 
 endmodule

@@ -10,6 +10,9 @@ package trm_frontend_pkg;
   localparam int unsigned CreditW = $clog2(CmdSlots + 1);
   localparam int unsigned FetchCountW = $clog2(CmdsPerFetch + 1);
 
+  // commands a waiting or blocked queue may hold before it stops fetching
+  localparam int unsigned WaitSlots = 4;
+
   // fetch reads in flight over all queues
   localparam int unsigned OutstandingReads = 64;
 

@@ -19,10 +19,20 @@ module trm_ordering
     output logic         reg_rsp_valid_o,
     output trm_reg_rsp_t reg_rsp_o,
 
-    // operations from the front end
+    // ring commands and released operations from the front end
     input  logic    op_valid_i,
     output logic    op_ready_o,
     input  trm_op_t op_i,
+    input  logic    rel_valid_i,
+    output logic    rel_ready_o,
+    input  trm_op_t rel_i,
+
+    // what the decision stage did with each ring command, and queues that
+    // may go on
+    output logic                                         report_valid_o,
+    output trm_ord_report_t                              report_o,
+    output logic            [ResumeWays-1:0]             resume_valid_o,
+    output logic            [ResumeWays-1:0][QueueW-1:0] resume_queue_o,
 
     // free tags and issue to the tracker
     input  logic       tag_valid_i,
@@ -43,13 +53,19 @@ module trm_ordering
     input  logic     evt_cpl_ready_i,
     output trm_cpl_t evt_cpl_o,
 
+    // read-ahead notices of parked puts
+    output logic       prefetch_valid_o,
+    input  logic       prefetch_ready_i,
+    output trm_issue_t prefetch_o,
+
     output logic park_busy_o
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
 
   typedef enum logic [2:0] {
-    DecideTurn,
+    DecideDrop,
+    DecideBlock,
     DecideIssue,
     DecideParkEntry,
     DecideParkQueue,
@@ -110,16 +126,10 @@ module trm_ordering
   // Parking slots
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned HeldW = $clog2(HeldOps);
-
   logic reserve_avail;
   logic [SlotW-1:0] reserve_slot;
-  logic [HeldW-1:0] reserve_held;
-  logic replay_valid;
-  logic [SlotW-1:0] replay_slot;
-  trm_op_t replay_op;
-  logic queue_waiting;
-  logic fence_waiting;
+  logic ring_avail;
+  logic [SlotW-1:0] ring_slot;
   logic release_valid;
   logic release_go;
   trm_issue_t release_issue;
@@ -128,21 +138,23 @@ module trm_ordering
   logic done_go;
   trm_op_t done_op;
   logic [SlotW:0] park_used;
+  logic [1:0] slot_resume;
+  logic [1:0][QueueW-1:0] slot_resume_queue;
+  logic prefetch_valid;
 
   logic b_valid_q;
   logic b_go;
-  logic b_replay_q;
   logic [SlotW-1:0] b_slot_q;
-  logic [HeldW-1:0] b_held_q;
   trm_op_t b_op_q;
   decide_e decide;
   logic park;
+  logic [SlotW-1:0] park_slot;
   park_kind_e park_kind;
   logic [DestSlotW-1:0] sel_index;
   count_t park_count;
   logic counts_op;
   logic advance;
-  logic take_replay;
+  logic take_release;
   logic take_new;
   logic cpl_accept;
   logic fence_applied;
@@ -150,27 +162,24 @@ module trm_ordering
   logic [QueueW-1:0] unfence_queue_q;
   logic [DestSlotW-1:0] unfence_entry_q;
   logic unfence_waited;
+  logic clear_q;
+  logic [QueueW-1:0] clear_queue_q;
+  logic [DestSlotW-1:0] clear_entry_q;
 
   trm_ordering_park u_park (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .reserve_avail_o  (reserve_avail),
       .reserve_slot_o   (reserve_slot),
-      .reserve_held_o   (reserve_held),
-      .reserve_i        (take_new),
-      .replay_valid_o   (replay_valid),
-      .replay_slot_o    (replay_slot),
-      .replay_op_o      (replay_op),
-      .replay_take_i    (take_replay),
-      .decide_queue_i   (b_op_q.queue),
-      .queue_waiting_o  (queue_waiting),
-      .fence_waiting_o  (fence_waiting),
+      .reserve_i        (take_release),
+      .ring_avail_o     (ring_avail),
+      .ring_slot_o      (ring_slot),
       .decide_i         (b_go),
-      .replay_i         (b_replay_q),
-      .decide_slot_i    (b_slot_q),
-      .decide_held_i    (b_held_q),
+      .released_i       (b_op_q.released),
+      .reserved_slot_i  (b_slot_q),
       .park_i           (park),
       .park_kind_i      (park_kind),
+      .park_slot_i      (park_slot),
       .park_op_i        (b_op_q),
       .park_tag_i       (tag_head),
       .park_entry_i     (sel_index),
@@ -193,19 +202,28 @@ module trm_ordering
       .done_valid_o     (done_valid),
       .done_ready_i     (done_go),
       .done_op_o        (done_op),
+      .resume_valid_o   (slot_resume),
+      .resume_queue_o   (slot_resume_queue),
+      .prefetch_valid_o (prefetch_valid),
+      .prefetch_ready_i (prefetch_ready_i && clk_en_i),
+      .prefetch_o       (prefetch_o),
       .busy_o           (park_busy_o),
       .used_o           (park_used)
   );
+
+  assign prefetch_valid_o = prefetch_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
   // Table read
   // ---------------------------------------------------------------------------
 
-  // Heads of waiting queues go before new operations, which need a slot in hand
-  assign advance = (!b_valid_q || b_go) && (replay_valid || (a_valid && reserve_avail));
-  assign take_replay = advance && replay_valid;
-  assign take_new = advance && !replay_valid;
+  // A released operation goes first when a kept slot is free, so that it
+  // always has a slot to wait in and never stops ring commands
+  assign advance = (!b_valid_q || b_go) && ((rel_valid_i && clk_en_i && reserve_avail) || a_valid);
+  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail;
+  assign take_new = advance && !take_release;
   assign a_ready = take_new;
+  assign rel_ready_o = take_release;
 
   logic table_re;
   logic [QueueW-1:0] table_raddr;
@@ -221,8 +239,8 @@ module trm_ordering
   // Read again while the decision stage waits, so retirements are never missed
   assign table_re = advance || (b_valid_q && !b_go);
   always_comb begin
-    if (take_replay) begin
-      table_raddr = replay_op.queue;
+    if (take_release) begin
+      table_raddr = rel_i.queue;
     end else if (take_new) begin
       table_raddr = a_op.queue;
     end else begin
@@ -320,10 +338,8 @@ module trm_ordering
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      b_op_q <= take_replay ? replay_op : a_op;
-      b_replay_q <= take_replay;
-      b_slot_q <= take_replay ? replay_slot : reserve_slot;
-      b_held_q <= reserve_held;
+      b_op_q   <= take_release ? rel_i : a_op;
+      b_slot_q <= reserve_slot;
     end
   end
 
@@ -385,14 +401,19 @@ module trm_ordering
 
   // Operation kinds
   logic is_op;
+  logic is_ring;
   logic needs_tag;
   logic is_counted;
   logic is_fence;
   logic is_quiet;
-  logic held;
+  logic is_disable;
+  logic stale;
+  logic must_wait;
   logic [DestEntries-1:0] sel;
+  park_kind_e wait_kind;
 
   assign is_op = (b_op_q.status == ST_OK) && (b_op_q.event_type == EV_COMPLETION);
+  assign is_ring = !b_op_q.released && (b_op_q.event_type == EV_COMPLETION);
   assign needs_tag = is_op && ((b_op_q.cmd.opcode == OP_PUT)
                                || (b_op_q.cmd.opcode == OP_PUT_INLINE)
                                || (b_op_q.cmd.opcode == OP_PUT_SIGNAL)
@@ -401,28 +422,50 @@ module trm_ordering
   assign is_counted = needs_tag && (b_op_q.cmd.opcode != OP_GET);
   assign is_fence = is_op && (b_op_q.cmd.opcode == OP_FENCE);
   assign is_quiet = is_op && (b_op_q.cmd.opcode == OP_QUIET);
+  assign is_disable = (b_op_q.event_type == EV_QUEUE_DISABLED);
 
-  // A released operation passes its queue, except a put or atomic behind a
-  // fence that waits for the whole queue
-  assign held = !b_replay_q && (b_op_q.released ? (is_counted && fence_waiting) : queue_waiting);
+  // Replay epochs, one per queue
+  logic [NumQueues-1:0][EpochW-1:0] epoch_q;
 
+  assign stale = is_ring && (b_op_q.epoch != epoch_q[b_op_q.queue]);
+
+  // What the operation must wait for, if anything
   always_comb begin
-    decide = DecideComplete;
+    must_wait = 1'b0;
+    wait_kind = ParkEntry;
     sel = '0;
-    if (held) begin
-      decide = DecideTurn;
-    end else if (is_counted && hit) begin
-      decide = hit_fenced ? DecideParkEntry : DecideIssue;
+    if (is_counted && hit) begin
+      must_wait = hit_fenced;
       sel = match;
     end else if (is_counted && any_free) begin
-      decide = DecideIssue;
       sel = free_pick;
+    end else if (is_fence && overflow_q[b_op_q.queue] && (total != '0)) begin
+      must_wait = 1'b1;
+      wait_kind = ParkFence;
+    end else if ((is_quiet || is_disable) && (total != '0)) begin
+      must_wait = 1'b1;
+      wait_kind = ParkQueue;
+    end
+  end
+
+  // A released operation always has its kept slot. A ring command that must
+  // wait takes a free ring slot, or else blocks its queue without taking
+  // effect. A queue's disabled event waits for its queue in a ring slot too.
+  always_comb begin
+    if (stale) begin
+      decide = DecideDrop;
+    end else if (must_wait && is_ring && !ring_avail) begin
+      decide = DecideBlock;
+    end else if (must_wait && (wait_kind == ParkEntry)) begin
+      decide = DecideParkEntry;
+    end else if (must_wait && (wait_kind == ParkFence)) begin
+      decide = DecideParkFence;
+    end else if (must_wait) begin
+      decide = DecideParkQueue;
     end else if (needs_tag) begin
       decide = DecideIssue;
-    end else if (is_fence && overflow_q[b_op_q.queue] && (total != '0)) begin
-      decide = DecideParkFence;
-    end else if (is_quiet && (total != '0)) begin
-      decide = DecideParkQueue;
+    end else begin
+      decide = DecideComplete;
     end
   end
 
@@ -436,33 +479,43 @@ module trm_ordering
   end
 
   // Move on once every outlet the kind can use is free, with no term of this
-  // cycle's retirement so that the tracker's completion stays off this path
+  // cycle's retirement so that the tracker's completion stays off this path.
+  // A stale operation and a block need no outlet.
   logic b_issue_ready;
   logic merge_ready;
   logic b_cpl_ready;
   logic b_issue;
   logic b_complete;
+  logic b_block;
+  logic b_wait;
+  logic park_want;
 
-  assign b_go = b_valid_q && (!needs_tag || (tag_avail && b_issue_ready))
-                && (needs_tag || b_cpl_ready);
+  assign b_go = b_valid_q && (stale || (decide == DecideBlock)
+                              || ((!needs_tag || (tag_avail && b_issue_ready))
+                                  && (needs_tag || b_cpl_ready)
+                                  && (!park_want || b_op_q.released || ring_avail)));
 
   assign b_issue = b_go && (decide == DecideIssue);
-  assign fence_applied = b_go && !held && is_fence;
+  assign b_block = b_go && (decide == DecideBlock);
+  assign fence_applied = b_go && !stale && (decide != DecideBlock) && is_fence;
   assign b_complete = b_go && (decide == DecideComplete);
   assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
   assign tag_take = counts_op;
-  assign park = b_go && (decide != DecideIssue) && (decide != DecideComplete);
+  assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
+                     || (decide == DecideParkQueue);
+  assign park = b_go && park_want;
+  assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
+  assign b_wait = b_go && is_ring && (park || b_block);
 
   always_comb begin
     case (decide)
-      DecideTurn: park_kind = ParkTurn;
       DecideParkEntry: park_kind = ParkEntry;
       DecideParkFence: park_kind = ParkFence;
       default: park_kind = ParkQueue;
     endcase
   end
 
-  assign park_count = (decide == DecideParkEntry) ? count[sel_index] : total;
+  assign park_count = (wait_kind == ParkEntry) ? count[sel_index] : total;
 
   // Count the operation in its queue and entry
   always_comb begin
@@ -478,16 +531,131 @@ module trm_ordering
 
   assign table_we = counts_op;
 
-  // Clear the fenced bit of a released entry one cycle later, to keep the
-  // completion that released it off the fenced bits. A decision in between
-  // sees the entry still fenced and at worst parks behind the released one,
-  // and the bit stays while such an operation waits.
+  // A waiting ring command makes the later commands of its queue stale
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (b_wait) begin
+      epoch_q[b_op_q.queue] <= epoch_q[b_op_q.queue] + 1'b1;
+    end
+  end
+
+  // Tell the front end what became of each ring command
+  logic report_valid_q;
+  trm_ord_report_t report_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= b_go && is_ring && !stale;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_go && is_ring && !stale) begin
+      report_q.queue  <= b_op_q.queue;
+      report_q.taken  <= !b_block;
+      report_q.rewind <= b_wait;
+    end
+  end
+
+  assign report_valid_o = report_valid_q && clk_en_i;
+  assign report_o = report_q;
+
+  // ---------------------------------------------------------------------------
+  // Blocked queues
+  // ---------------------------------------------------------------------------
+
+  // A blocked queue counts down what it waits for from the retirements, and is
+  // told to go on when that count is zero. The count is armed net of the
+  // retirement in stage 1, which the decision already took off.
+  logic [NumQueues-1:0] blocked_q;
+  logic [NumQueues-1:0] blocked_total_q;
+  logic [NumQueues-1:0][DestSlotW-1:0] blocked_entry_q;
+  count_t [NumQueues-1:0] blocked_count_q;
+  logic blocked_hit;
+  logic blocked_add;
+  count_t blocked_next;
+  logic unblock_q;
+  logic [QueueW-1:0] unblock_queue_q;
+
+  assign blocked_hit = c1_valid_q && blocked_q[c1_queue_q]
+                       && (blocked_total_q[c1_queue_q]
+                           || (c1_tracked_q && (blocked_entry_q[c1_queue_q] == c1_entry_q)));
+  assign blocked_next = blocked_count_q[c1_queue_q] - 1'b1;
+
+  // A release counted while its queue waits for the whole count adds to it
+  assign blocked_add = counts_op && blocked_q[b_op_q.queue] && blocked_total_q[b_op_q.queue];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      blocked_q <= '0;
+      unblock_q <= 1'b0;
+      unblock_queue_q <= '0;
+    end else begin
+      unblock_q <= 1'b0;
+      if (blocked_hit && (blocked_next == '0)
+          && !(blocked_add && (b_op_q.queue == c1_queue_q))) begin
+        blocked_q[c1_queue_q] <= 1'b0;
+        unblock_q <= 1'b1;
+        unblock_queue_q <= c1_queue_q;
+      end
+      if (b_block) begin
+        blocked_q[b_op_q.queue] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (blocked_hit) begin
+      blocked_count_q[c1_queue_q] <= blocked_next;
+    end
+    if (blocked_add) begin
+      blocked_count_q[b_op_q.queue] <= blocked_count_q[b_op_q.queue] + 1'b1
+                                       - count_t'(blocked_hit && (b_op_q.queue == c1_queue_q));
+    end
+    if (b_block) begin
+      blocked_total_q[b_op_q.queue] <= (wait_kind != ParkEntry);
+      blocked_entry_q[b_op_q.queue] <= sel_index;
+      blocked_count_q[b_op_q.queue] <= park_count;
+    end
+  end
+
+  // Queues that may go on, registered so that a resume always follows the
+  // report of its block
+  logic [ResumeWays-1:0] resume_q;
+  logic [ResumeWays-1:0][QueueW-1:0] resume_queue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_q <= '0;
+    end else begin
+      resume_q <= {unblock_q, slot_resume};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    resume_queue_q <= {unblock_queue_q, slot_resume_queue};
+  end
+
+  assign resume_valid_o = resume_q & {ResumeWays{clk_en_i}};
+  assign resume_queue_o = resume_queue_q;
+
+  // Clear the fenced bit of a released entry two cycles later, to keep the
+  // completion that released it and the slot contents off the fenced bits. A
+  // decision in between sees the entry still fenced and at worst parks or
+  // blocks behind the released one, and the bit stays while such an operation
+  // waits.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       unfence_q <= 1'b0;
+      clear_q   <= 1'b0;
     end else begin
       unfence_q <= release_go && release_unfence;
+      clear_q   <= unfence_q && !unfence_waited
+                   && !(park && (park_kind == ParkEntry) && (b_op_q.queue == unfence_queue_q)
+                        && (sel_index == unfence_entry_q));
     end
   end
 
@@ -495,6 +663,10 @@ module trm_ordering
     if (release_go && release_unfence) begin
       unfence_queue_q <= release_issue.op.queue;
       unfence_entry_q <= release_issue.dest_slot;
+    end
+    if (unfence_q) begin
+      clear_queue_q <= unfence_queue_q;
+      clear_entry_q <= unfence_entry_q;
     end
   end
 
@@ -505,8 +677,8 @@ module trm_ordering
   always_comb begin
     fenced_d   = fenced_q;
     overflow_d = overflow_q;
-    if (unfence_q && !unfence_waited) begin
-      fenced_d[unfence_queue_q][unfence_entry_q] = 1'b0;
+    if (clear_q) begin
+      fenced_d[clear_queue_q][clear_entry_q] = 1'b0;
     end
     if (park && (decide == DecideParkEntry)) begin
       fenced_d[b_op_q.queue][sel_index] = 1'b1;
@@ -754,7 +926,8 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && !b_out_valid
-                  && !unfence_q
+                  && !unfence_q && !clear_q && !report_valid_q && (resume_q == '0)
+                  && !unblock_q && (blocked_q == '0)
                   && !release_valid_q && merge_idle && !rsp_valid_q;
   assign err_o = '0;
 
@@ -767,12 +940,98 @@ module trm_ordering
   `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
   `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))
-  `TRM_ASSERT(ReplayNeverHeld_A, (b_valid_q && b_replay_q) |-> (decide != DecideTurn))
+  `TRM_ASSERT(ReleaseNeverDropped_A, (b_valid_q && b_op_q.released) |-> !stale && !b_block)
+  `TRM_ASSERT(BlockOnlyRing_A, b_block |-> is_ring && !ring_avail)
+  `TRM_ASSERT(BlockedQueueQuiet_A,
+              (b_go && is_ring && !stale) |-> !blocked_q[b_op_q.queue] || (b_op_q.status != ST_OK))
+  `TRM_ASSERT(
+      ResumeAfterReport_A,
+      (resume_q[ResumeWays-1] && report_valid_q) |-> (report_q.queue != resume_queue_q[ResumeWays-1]) || !report_q.rewind)
+  `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
+  `TRM_COVER(Block_C, b_block)
+  `TRM_COVER(StaleDropped_C, b_go && stale)
+  `TRM_COVER(UnblockBesideBlock_C, b_block && unblock_q)
   `TRM_ASSERT(OneResponse_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
   `TRM_COVER(CountBesideRetire_C,
              counts_op && c1_same_queue && c1_tracked_q && (c1_entry_q == sel_index) && (|sel))
   `TRM_COVER(ReleaseOnRetire_C, release_go && cpl_accept)
   `TRM_COVER(TableFull_C, counts_op && is_counted && !hit && !any_free)
+
+  // Independent counts for the fence and retirement properties. An entry's
+  // pre-fence number counts the operations issued to it before the queue's
+  // latest fence and not yet retired. A retirement is taken off it first,
+  // because while it is nonzero nothing later may have issued to the entry. A
+  // parked operation counts as issued when it leaves its slot.
+`ifndef SYNTHESIS
+  count_t pre_fence[NumQueues][DestEntries];
+  count_t since_fence[NumQueues][DestEntries];
+  count_t outstanding[NumQueues];
+  logic retire_tracked;
+  logic issue_here;
+  logic release_here;
+  logic issue_passes;
+  logic release_passes;
+
+  assign retire_tracked = cpl_accept && trk_cpl_i.tracked;
+  assign issue_here = retire_tracked && (trk_cpl_i.queue == b_op_q.queue)
+                      && (trk_cpl_i.dest_slot == sel_index);
+  assign release_here = retire_tracked && (trk_cpl_i.queue == release_issue.op.queue)
+                        && (trk_cpl_i.dest_slot == release_issue.dest_slot);
+  assign issue_passes = b_issue && (|sel)
+                        && (pre_fence[b_op_q.queue][sel_index] > count_t'(issue_here));
+  assign release_passes = release_go
+      && (pre_fence[release_issue.op.queue][release_issue.dest_slot] > count_t'(release_here));
+
+  // The counts are updated in order within the cycle, so they use blocking
+  // assignments
+  // verilator lint_off BLKSEQ
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        outstanding[q] = '0;
+        for (int unsigned e = 0; e < DestEntries; e++) begin
+          pre_fence[q][e]   = '0;
+          since_fence[q][e] = '0;
+        end
+      end
+    end else begin
+      if (retire_tracked) begin
+        if (pre_fence[trk_cpl_i.queue][trk_cpl_i.dest_slot] != '0) begin
+          pre_fence[trk_cpl_i.queue][trk_cpl_i.dest_slot]--;
+        end else begin
+          since_fence[trk_cpl_i.queue][trk_cpl_i.dest_slot]--;
+        end
+      end
+      if (b_issue && (|sel)) begin
+        since_fence[b_op_q.queue][sel_index]++;
+      end
+      if (release_go) begin
+        since_fence[release_issue.op.queue][release_issue.dest_slot]++;
+      end
+      if (fence_applied) begin
+        for (int unsigned e = 0; e < DestEntries; e++) begin
+          pre_fence[b_op_q.queue][e] += since_fence[b_op_q.queue][e];
+          since_fence[b_op_q.queue][e] = '0;
+        end
+      end
+      if (counts_op) begin
+        outstanding[b_op_q.queue]++;
+      end
+      if (cpl_accept) begin
+        outstanding[trk_cpl_i.queue]--;
+      end
+    end
+  end
+  // verilator lint_on BLKSEQ
+
+  // Nothing passes a fence to a fenced destination
+  `TRM_ASSERT(NothingPassesFence_A, !issue_passes && !release_passes)
+
+  // Every counted operation retires exactly once
+  `TRM_ASSERT(RetireOnlyIssued_A, !cpl_accept || (outstanding[trk_cpl_i.queue] != '0))
+  `TRM_ASSERT(CountMatchesIssued_A, !b_valid_q || (total == outstanding[b_op_q.queue]))
+`endif
+
   `TRM_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)
   `TRM_ASSERT_KNOWN(CplValidKnown_A, trk_cpl_valid_i)
   `TRM_ASSERT_KNOWN(IssueReadyKnown_A, issue_ready_i)

@@ -6,14 +6,13 @@ package trm_ordering_pkg;
 
   // how a parked operation waits
   typedef enum logic [1:0] {
-    ParkTurn,   // behind an earlier operation of its queue
     ParkEntry,  // for its destination entry to drain
     ParkQueue,  // quiet, for the whole queue to drain
     ParkFence   // fence on an overflowed table, for the whole queue to drain
   } park_kind_e;
 
-  // operations held behind the waiting head of their queue
-  localparam int unsigned HeldOps = 4 * NumParking;
+  // parking slots kept for released operations
+  localparam int unsigned KeptSlots = NumParking / 4;
 
   // count of incomplete operations, modulo 2^11
   localparam int unsigned CountW = 11;
