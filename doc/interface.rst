@@ -979,7 +979,10 @@ Counter add and counter set change the success count of the counter in their
 counter field. They complete without an event or counter update of their own.
 They are issued in ring order with the queue's other commands, but they reach
 the counters on a path of their own, so their order against the completions of
-earlier operations of the queue is free.
+earlier operations of the queue is free. A counter command or a triggered post
+leaves for the counter unit only once every earlier command of its queue has
+been taken by the ordering unit, so it takes effect exactly once even when its
+queue is replayed (see Blocked queues).
 
 Fence and quiet
 ~~~~~~~~~~~~~~~
@@ -1003,14 +1006,41 @@ reached) is ordered at the post, so every later fence and quiet of its queue
 covers it. One stored in a list and released later is ordered after every
 fence and quiet of its queue that executed before its release. A fence or
 quiet therefore waits until each earlier post of its queue has been stored in
-its counter's list, or released and passed into the issue pipeline ahead of
-the fence or quiet. Once released, an operation is checked against its
-queue's destination table as it stands then, and if it must wait for a fence
-it does so without holding back its queue.
+its counter's list, or released and taken by the ordering unit ahead of the
+fence or quiet. Once released, an operation is checked against its queue's
+destination table as it stands then, and if it must wait for a fence it does
+so without holding back its queue. A released operation counts in its queue
+from then on, so a fence or quiet that is still waiting for its queue to
+drain also waits for it.
 
 When a fenced destination's count reaches zero, the waiting queue head and any
 parked operation to that destination are released with no order between
 them, because all of them follow the same fence.
+
+Blocked queues
+~~~~~~~~~~~~~~
+
+A command that must wait (a put or atomic to a fenced destination, a quiet,
+or a fence on a queue with more than 16 destinations in use) waits in one of
+the ordering unit's parking slots, and its queue stops behind it. When no slot
+is free, the queue is blocked instead: the command does not take effect, and
+once the count it waits for reaches zero the queue is offered again from that
+command. Every later command of the queue that was already on its way to the
+ordering unit is discarded and is offered again after it. A command takes
+effect exactly once either way, and commands of one queue take effect in ring
+order.
+
+Other queues are not held by a waiting or blocked queue, and go on at one
+command per cycle in all. Twelve of the 16 parking slots (three of four in the
+reduced configuration) are for queue heads, and four (one) are kept for
+released triggered operations, which are never blocked or discarded. A
+released operation that finds no kept slot free waits at the counter unit's
+release output without holding up ring commands. A waiting or blocked queue
+fetches no more commands while it holds four or more, so waiting queues
+cannot fill the command buffer.
+
+The ``PARKED`` register counts the parking slots in use. A blocked queue
+holds no slot, and its ``STATUS`` bit 8 stays set while it holds commands.
 
 Triggered operations
 ~~~~~~~~~~~~~~~~~~~~
@@ -1046,6 +1076,8 @@ After node N is marked failed, by the transport or by ``FAIL_SET``, every
 operation to N that has not completed completes with ``DEST_FAILED`` (its data
 may already have been written at N), and every
 later operation to N completes with ``DEST_FAILED`` without sending a packet.
+A queue that waits or is blocked behind operations to N goes on once they have
+completed this way.
 An operation whose local get-data or fetched-value writes have been issued
 completes after their write responses, so no write of a completed operation
 lands later. The queue goes on serving other destinations. A failure notice
@@ -1055,10 +1087,12 @@ Queue disable
 ~~~~~~~~~~~~~
 
 Clearing a queue's enable bit stops its fetches. Commands that are buffered
-but not issued complete with ``CANCELLED``. Issued operations complete
-normally. When nothing of the queue is buffered or in flight, the queue's
-state becomes disabled and a queue disabled event is written to its error
-event queue.
+but not issued complete with ``CANCELLED``, including a command that blocks
+its queue and the commands behind it. Issued operations complete normally,
+including one that waits for a fence in a parking slot. When nothing of the
+queue is buffered or in flight, the queue's state becomes disabled and a
+queue disabled event is written to its error event queue. Until then the
+state reads draining.
 
 Errors
 ~~~~~~

@@ -43,11 +43,35 @@ Unit streams
    * - ``op``
      - front end, ordering unit
      - ``trm_op_t``
-     - One entry per fetched command that is not a counter command or a post,
-       per queue in ring order, and one per released triggered command
-       (``released`` set). A status other than ``ST_OK`` means complete at
-       once as failed. ``event_type`` other than ``EV_COMPLETION`` is a
-       queue-level event.
+     - Ring commands that are not counter commands or posts, per queue in
+       ring order, each with its queue's replay epoch, and queue-level events.
+       A command may appear more than once when its queue is rewound. A
+       status other than ``ST_OK`` means complete at once as failed.
+       ``event_type`` other than ``EV_COMPLETION`` is a queue-level event.
+   * - ``rel``
+     - front end, ordering unit
+     - ``trm_op_t``
+     - Released triggered commands (``released`` set). The ordering unit takes
+       one only when a kept parking slot is free, so a waiting release never
+       holds up ring commands.
+   * - ``report``
+     - ordering unit, front end
+     - ``trm_ord_report_t``
+     - One per ring command that the decision stage did not drop, in the
+       cycle after its decision: whether it was taken, and whether the later
+       commands of its queue are stale (rewind). Also one for each queue
+       disabled event. No ready.
+   * - ``resume``
+     - ordering unit, front end
+     - three queue numbers, each with a valid
+     - Queues that may go on: a ring command left its parking slot by release
+       or completion, or a blocked queue's count reached zero. No ready.
+   * - ``prefetch``
+     - ordering unit, initiator
+     - ``trm_issue_t``
+     - Read-ahead notice of each parked put that reads source data, held
+       until taken or until the put leaves its slot, so its valid may fall
+       without a transfer. The ordering unit never waits on it.
    * - ``tag``
      - tracker, ordering unit
      - ``trm_tag_t``
@@ -143,11 +167,83 @@ unit's interlock grant waits until no operation, write-through or fill of a
 covered line is outstanding, and invalidates a line whose fill was in flight
 once the fill returns.
 
+Blocked-queue replay
+--------------------
+
+A ring command takes effect in exactly one place, the decision stage of the
+ordering unit. The front end keeps every command in its buffer until that
+stage reports it taken, and only then frees the slot. A counter command or a
+post takes effect as it leaves the front end, so it leaves only when every
+earlier command of its queue has been reported taken. It then frees its slot
+at once.
+
+Each queue has a two-bit replay epoch, kept in both units, and every ring
+command carries the epoch that its queue had when the front end read it. When
+a ring command must wait, the decision stage bumps the queue's epoch and
+reports a rewind. From then on the decision stage drops every command of the
+queue whose epoch is stale, without a report. The front end bumps its own
+copy of the epoch, moves the queue's read pointer back to its oldest untaken
+command and stops offering the queue. Commands of the queue that are in its
+own stage B when the rewind arrives are dropped there. Two bits are enough,
+because commands of one queue stay in order from the buffer to the decision
+stage, so every stale command has left before a command with the new epoch
+can block the queue again.
+
+A ring command that must wait is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Decision stage
+     - Report
+     - Queue goes on when
+   * - A ring parking slot is free
+     - parks the command with its tag, counts it in its entry and the queue
+     - taken, rewind
+     - the command leaves its slot (``resume`` ways 0 and 1)
+   * - No ring parking slot is free
+     - does not take the command, records what the queue waits for
+     - not taken, rewind
+     - that count reaches zero (``resume`` way 2)
+   * - Queue disabled event with operations in flight
+     - records a wait for the whole count
+     - not taken, rewind
+     - the whole count reaches zero, and the front end sends the event again
+
+A blocked queue waits for its entry's count (a put or atomic behind a fence)
+or its whole count (a quiet, a fence on an overflowed table, or the disabled
+event). The ordering unit keeps one such wait per queue in flops: a flag, the
+kind, the entry and an 11-bit count. The count is armed with the count that
+the decision saw, is lowered by each retirement of the queue in completion
+stage 1, and is raised by a released operation counted while the queue waits
+for its whole count. At zero the unit reports the queue on ``resume``. The
+resume is registered, so it always arrives after the report of the block.
+
+Parking slots are split. The lowest 12 of the 16 (three of four in the reduced
+configuration) are for ring commands, and the other four (one) are kept for
+released operations. A released operation enters the decision stage only with
+a kept slot reserved, so it never needs a ring slot and is never dropped. A
+release that must wait for a fence parks in its slot without stopping its
+queue.
+
+A queue that waits, parked or blocked, fetches no more commands while it
+holds four or more. It keeps those it already holds. Other queues go on at one
+command per cycle.
+
+A queue being disabled is read again while it waits, so that its untaken
+commands complete as cancelled. Its disabled event goes through the decision
+stage and waits there for the queue's whole count, and the front end sets the
+queue's state to disabled only when that event is reported taken.
+
 Fence release path
 ------------------
 
 A parked operation whose fence clears is released by the ordering unit in the
-cycle after the completion that clears it. The tracker records it in its issue
+cycle after the completion that clears it. The fenced bit of its entry is
+cleared two cycles after the release, from registers only, to keep the slot
+contents and the release off the 4,096 fenced bits. A decision in between sees
+the entry still fenced and waits behind the released operation. The tracker records it in its issue
 stage, where the failed-node map is read, and offers the work one cycle later.
 An initiator with nothing in flight takes an inline put or an atomic straight
 into its output register, so the header leaves six cycles after the

@@ -13,18 +13,26 @@ model_deadlock_fence_quiet := stuck
 model_deadlock_atomic_pipe := stuttering
 
 # Each counterexample comes back when its fix is switched off
-model_fix_fence_quiet := FENCE_WAITS_FOR_RELEASED
-model_expect_fence_quiet := post-fence write lands before a pre-fence write
-model_fix_atomic_pipe := GRANT_WAITS_FOR_FILLS
-model_expect_atomic_pipe := no valid line inside a granted interlock
+model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STALE_EPOCH_DROPPED \
+  RELEASES_KEPT
+model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS
+model_expect_FENCE_WAITS_FOR_RELEASED := post-fence write lands before a pre-fence write
+model_expect_COUNTER_WAITS_FOR_TAKEN := counter command takes effect twice
+model_expect_STALE_EPOCH_DROPPED := a command is taken out of ring order
+model_expect_RELEASES_KEPT := queue total matches counted operations
+model_expect_GRANT_WAITS_FOR_FILLS := no valid line inside a granted interlock
 
-.PRECIOUS: $(MODEL_OUT)/%.c $(MODEL_OUT)/%.bin $(MODEL_OUT)/%_without_fix.m $(MODEL_OUT)/%_without_fix.c
-.PHONY: model model-counterexamples $(MODEL_NAMES:%=model-run-%) $(MODEL_NAMES:%=model-counterexample-%)
+# One check per model and fix, named <model>-<fix>
+MODEL_COUNTEREXAMPLES := $(foreach m,$(MODEL_NAMES),$(addprefix $(m)-,$(model_fixes_$(m))))
+
+.PRECIOUS: $(MODEL_OUT)/%.c $(MODEL_OUT)/%.bin $(MODEL_OUT)/%.m
+.PHONY: model model-counterexamples $(MODEL_NAMES:%=model-run-%) \
+  $(MODEL_COUNTEREXAMPLES:%=model-counterexample-%)
 
 model: $(MODEL_NAMES:%=model-run-%)
 	@echo "model: all models passed"
 
-model-counterexamples: $(MODEL_NAMES:%=model-counterexample-%)
+model-counterexamples: $(MODEL_COUNTEREXAMPLES:%=model-counterexample-%)
 	@echo "model: every counterexample reproduced"
 
 # Generate and compile
@@ -54,23 +62,27 @@ $(MODEL_NAMES:%=model-run-%): model-run-%: $(MODEL_OUT)/%.bin
 	fi
 	@echo "model: $* passed"
 
-# Replay each counterexample on one thread, so the trace is a shortest one
-
-$(MODEL_OUT)/%_without_fix.m: $(MODEL_SRC)/%.m $(MODEL_SRC)/model.mk
+# Replay each counterexample on one thread, so the trace is a shortest one.
+# $(1) model, $(2) fix
+define model_counterexample
+$(MODEL_OUT)/$(1)-$(2).m: $(MODEL_SRC)/$(1).m $(MODEL_SRC)/model.mk
 	@mkdir -p $(MODEL_OUT)
-	sed 's/$(model_fix_$*): true/$(model_fix_$*): false/' $< > $@
-	@grep -q "$(model_fix_$*): false" $@ || { echo "model: no switch $(model_fix_$*) in $<"; exit 1; }
+	sed 's/$(2): true/$(2): false/' $$< > $$@
+	@grep -q "$(2): false" $$@ || { echo "model: no switch $(2) in $$<"; exit 1; }
 
-$(MODEL_OUT)/%_without_fix.c: $(MODEL_OUT)/%_without_fix.m
-	@echo "model: generating $@"
-	rumur $(MODEL_RUMUR_FLAGS) --threads 1 --deadlock-detection $(model_deadlock_$*) --output $@ $<
+$(MODEL_OUT)/$(1)-$(2).c: $(MODEL_OUT)/$(1)-$(2).m
+	@echo "model: generating $$@"
+	rumur $(MODEL_RUMUR_FLAGS) --threads 1 --deadlock-detection $(model_deadlock_$(1)) --output $$@ $$<
 
-$(MODEL_NAMES:%=model-counterexample-%): model-counterexample-%: $(MODEL_OUT)/%_without_fix.bin
-	@echo "model: replaying the counterexample of $* with $(model_fix_$*) off"
+model-counterexample-$(1)-$(2): $(MODEL_OUT)/$(1)-$(2).bin
+	@echo "model: replaying the counterexample of $(1) with $(2) off"
 	@status=0; \
-	timeout $(MODEL_TIMEOUT) ./$< > $(MODEL_OUT)/$*_without_fix.log 2>&1 || status=$$?; \
-	if [ $$status -ne 1 ] || ! grep -q "$(model_expect_$*)" $(MODEL_OUT)/$*_without_fix.log; then \
-	  echo "model: $* did not reproduce: $(model_expect_$*)"; exit 1; \
+	timeout $(MODEL_TIMEOUT) ./$$< > $(MODEL_OUT)/$(1)-$(2).log 2>&1 || status=$$$$?; \
+	if [ $$$$status -ne 1 ] || ! grep -q "$(model_expect_$(2))" $(MODEL_OUT)/$(1)-$(2).log; then \
+	  echo "model: $(1) did not reproduce: $(model_expect_$(2))"; exit 1; \
 	fi
-	@grep -E "^Rule" $(MODEL_OUT)/$*_without_fix.log | sed 's/^/model: $*: /'
-	@echo "model: $* reproduced: $(model_expect_$*)"
+	@grep -E "^Rule" $(MODEL_OUT)/$(1)-$(2).log | sed 's/^/model: $(1): /'
+	@echo "model: $(1) reproduced: $(model_expect_$(2))"
+endef
+
+$(foreach m,$(MODEL_NAMES),$(foreach f,$(model_fixes_$(m)),$(eval $(call model_counterexample,$(m),$(f)))))
