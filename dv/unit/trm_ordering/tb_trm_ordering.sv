@@ -148,6 +148,7 @@ module tb_trm_ordering;
   int unsigned min_delay;
   int unsigned blockers;
   int unsigned slow_delay;
+  bit blockers_fence;
   bit gating;
   bit throughput;
   bit latency;
@@ -301,7 +302,17 @@ module tb_trm_ordering;
     if (throughput) begin
       kind = 0;
     end
-    if (kind < 40) begin
+    // a blocking queue sends puts and fences to one slow node, and the other
+    // queues stream puts to the other nodes
+    if (throughput && (blockers != 0)) begin
+      value.cmd.dest = NodeW'(16'h0201 + $urandom_range(num_dests - 2));
+    end
+    if (throughput && (queue < blockers) && blockers_fence) begin
+      value.cmd.dest = NodeW'(16'h0200);
+    end
+    if (throughput && (queue < blockers) && blockers_fence && chance(30)) begin
+      value.cmd.opcode = OP_FENCE;
+    end else if (kind < 40) begin
       value.cmd.opcode = OP_PUT;
     end else if (kind < 47) begin
       value.cmd.opcode = OP_PUT_INLINE;
@@ -812,7 +823,7 @@ module tb_trm_ordering;
           ops[key].cpl.dest_slot = issue.dest_slot;
           flight.push_back('{issue: issue,
                              due: cycle + $urandom_range(min_delay, max_delay)
-                                  + ((issue.op.queue < blockers) ? slow_delay : 0)});
+                                  + ((issue.op.cmd.dest == 16'h0200) ? slow_delay : 0)});
         end
         if (release_timing && (key == release_key)) begin
           if (cycle - release_wait_start > worst_release)
@@ -974,8 +985,14 @@ module tb_trm_ordering;
         trk_cpl_valid <= 1'b0;
         if (flight.size() > 0) begin
           int unsigned pick;
-          pick = $urandom_range(flight.size() - 1);
-          if (chance(50)) pick = 0;
+          int unsigned due[$];
+          // complete a random one of the operations that are due
+          due.delete();
+          foreach (flight[i]) begin
+            if (flight[i].due <= cycle) due.push_back(i);
+          end
+          pick = (due.size() > 0) ? due[$urandom_range(due.size() - 1)] : 0;
+          if (chance(50) && (due.size() > 0)) pick = due[0];
           if ((flight[pick].due <= cycle) && (throughput || chance(70))) begin
             trm_cpl_t   value;
             trm_issue_t done;
@@ -1035,6 +1052,7 @@ module tb_trm_ordering;
     finished = 0;
     draining = 0;
     next_queue = 0;
+    blockers_fence = 0;
     send_queue = 0;
     generated = 0;
     taken_count = 0;
@@ -1064,21 +1082,48 @@ module tb_trm_ordering;
     end
 
     // measure the issue rate between a tenth and nine tenths of the operations
-    if (throughput) begin
+    if (throughput && (blockers == 0)) begin
       real rate;
       wait (accepted >= num_ops / 10);
       start_cycle  = cycle;
       start_issued = issued_stream;
       wait (accepted >= num_ops * 9 / 10);
       rate = real'(issued_stream - start_issued) / real'(cycle - start_cycle);
-      $display("%s: %0.3f operations of queues %0d and up issued per cycle, %0d rewinds", name,
-               rate, blockers, rewinds);
+      $display("%s: %0.3f operations issued per cycle", name, rate);
       if (rate < 0.95) report($sformatf("issue rate %0.3f is below 0.95 per cycle", rate));
+    end
+
+    // The first queues send puts to a fast node, and then puts and fences to
+    // a node that acknowledges slowly. The other queues' rate in the second
+    // half must stay within a tenth of their rate in the first.
+    if (throughput && (blockers != 0)) begin
+      real plain_rate;
+      real fenced_rate;
+      wait (accepted >= num_ops / 10);
+      start_cycle  = cycle;
+      start_issued = issued_stream;
+      wait (accepted >= num_ops * 4 / 10);
+      plain_rate = real'(issued_stream - start_issued) / real'(cycle - start_cycle);
+      blockers_fence = 1;
+      $display("%s: queues below %0d now fence behind a slow node at cycle %0d", name, blockers,
+               cycle);
+      wait (accepted >= num_ops * 6 / 10);
+      start_cycle  = cycle;
+      start_issued = issued_stream;
+      wait (accepted >= num_ops * 9 / 10);
+      fenced_rate = real'(issued_stream - start_issued) / real'(cycle - start_cycle);
+      $display("%s: queues %0d and up issue %0.3f per cycle alone and %0.3f beside %0d rewinds",
+               name, blockers, plain_rate, fenced_rate, rewinds);
+      if (fenced_rate < 0.9 * plain_rate) begin
+        report($sformatf("rate %0.3f beside fenced queues is below 0.9 of %0.3f", fenced_rate,
+                         plain_rate));
+      end
+      if (rewinds == 0) report("no queue was blocked or parked");
     end
     while (accepted < num_ops) begin
       repeat (500) @(posedge clk);
-      $display("%s: cycle %0d, %0d accepted, %0d issued, %0d completed, %0d untracked", name,
-               cycle, accepted, issued, completed, untracked);
+      $display("%s: cycle %0d, %0d accepted, %0d issued, %0d completed, %0d untracked, %0d tags free",
+               name, cycle, accepted, issued, completed, untracked, free_tags.size());
     end
 
     draining = 1;
