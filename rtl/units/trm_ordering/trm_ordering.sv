@@ -141,6 +141,7 @@ module trm_ordering
   logic [1:0] slot_resume;
   logic [1:0][QueueW-1:0] slot_resume_queue;
   logic prefetch_valid;
+  logic park_quiet;
 
   logic b_valid_q;
   logic b_go;
@@ -184,6 +185,7 @@ module trm_ordering
       .park_tag_i       (tag_head),
       .park_entry_i     (sel_index),
       .park_count_i     (park_count),
+      .park_quiet_i     (park_quiet),
       .count_i          (counts_op),
       .count_queue_i    (b_op_q.queue),
       .fence_i          (fence_applied),
@@ -587,6 +589,7 @@ module trm_ordering
 
   // A release counted while its queue waits for the whole count adds to it
   assign blocked_add = counts_op && blocked_q[b_op_q.queue] && blocked_total_q[b_op_q.queue];
+  assign park_quiet = blocked_q[b_op_q.queue] && blocked_total_q[b_op_q.queue];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -31,6 +31,7 @@ module trm_ordering_park
     input trm_tag_t                   park_tag_i,
     input logic       [DestSlotW-1:0] park_entry_i,
     input count_t                     park_count_i,
+    input logic                       park_quiet_i,
     input logic                       count_i,
     input logic       [   QueueW-1:0] count_queue_i,
 
@@ -110,6 +111,7 @@ module trm_ordering_park
   logic arm_hit;
   count_t arm_count;
   logic reads_source;
+  logic queue_drains;
 
   // Lowest set bit and its index
   function automatic logic [NumParking-1:0] lowest(input logic [NumParking-1:0] bits);
@@ -211,8 +213,21 @@ module trm_ordering_park
   assign prefetch_o.tracked = 1'b1;
   assign notice_take = prefetch_ready_i ? notice_pick : '0;
 
-  // Puts whose source is read, not inline data
-  assign reads_source = (park_op_i.cmd.opcode == OP_PUT) || (park_op_i.cmd.opcode == OP_PUT_SIGNAL);
+  // Puts whose source is read, not inline data. No notice goes out while the
+  // put's queue waits for its whole count, because a quiet also orders the
+  // source reads of later operations.
+  always_comb begin
+    queue_drains = park_quiet_i;
+    for (int unsigned s = 0; s < NumParking; s++) begin
+      if (((state_q[s] == SlotWaitQueue) || (state_q[s] == SlotQueueDone))
+          && (op_q[s].queue == park_op_i.queue)) begin
+        queue_drains = 1'b1;
+      end
+    end
+  end
+
+  assign reads_source = ((park_op_i.cmd.opcode == OP_PUT) || (park_op_i.cmd.opcode == OP_PUT_SIGNAL))
+                        && !queue_drains;
 
   // A retirement in the arming cycle is counted here, off the decision path
   assign arm_hit = retire_i && (retire_queue_i == park_op_i.queue)
