@@ -167,6 +167,9 @@ module trm_frontend_tb;
   longint ord_stopped_at[Queues];
   trm_ord_report_t reports[$];
   int resumes[$];
+  int force_block_queue = -1;
+  longint force_block_index;
+  int forced_blocks = 0;
 
   // Knobs
   int unsigned op_ready_pct = 80;
@@ -515,12 +518,7 @@ module trm_frontend_tb;
       end
       q_reads[queue]++;
       if (q_reads[queue] > ReadsCap) fail($sformatf("queue %0d has five reads out", queue));
-      // a queue that has waited a while fetches only below a few commands
-      if (ord_waiting[queue] && !q_draining[queue] && (cycle > ord_stopped_at[queue] + 8) &&
-          (q_fetch[queue] - q_emitted[queue] >= 4)) begin
-        fail($sformatf("waiting queue %0d fetches with %0d commands held", queue,
-                       q_fetch[queue] - q_emitted[queue]));
-      end
+
       if (q_fetch[queue] + fetch_req.beats - q_emitted[queue] > PerQueueCap + OutputSlack) begin
         fail($sformatf("queue %0d holds too many commands", queue));
       end
@@ -616,6 +614,11 @@ module trm_frontend_tb;
   // What the model does with a command it takes: 0 take, 1 park, 2 block
   function automatic int ord_choose(trm_op_t value);
     int pick;
+    if ((int'(value.queue) == force_block_queue) && (forced_blocks != 0) &&
+        (unwrap(int'(value.queue), value.ring_index) == force_block_index)) begin
+      forced_blocks--;
+      return 2;
+    end
     if (q_draining[value.queue] || value.status != ST_OK) return 0;
     if (!(value.cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_ATOMIC, OP_FENCE,
                                    OP_QUIET})) begin
@@ -671,6 +674,20 @@ module trm_frontend_tb;
         if (resumes.size() > way) resume_queue[way] <= QueueW'(resumes[way]);
       end
       rel_ready <= $urandom_range(99) < rel_ready_pct;
+    end
+  end
+
+  // A queue that has waited a while commits a fetch only while it holds fewer
+  // than four commands. Reads committed earlier may still be presented later.
+  always @(posedge clk) begin
+    if (rst_n && clk_en && u_dut.commit_valid) begin
+      int queue;
+      queue = int'(u_dut.commit_queue);
+      if (ord_waiting[queue] && !q_draining[queue] && (cycle > ord_stopped_at[queue] + 8) &&
+          (u_dut.held_q[queue] >= 4)) begin
+        fail($sformatf("waiting queue %0d fetches with %0d commands held", queue,
+                       u_dut.held_q[queue]));
+      end
     end
   end
 
@@ -1404,6 +1421,71 @@ module trm_frontend_tb;
     release_pct = 5;
   endtask
 
+  // A put blocks its queue three times with a malformed command, an inline
+  // put, a counter add and a post behind it. None of them may take effect before the put
+  // is taken, and each takes effect exactly once.
+  task automatic test_block_replay();
+    int queue;
+    int ctrs_before;
+    int malformed_before;
+    int stale_before;
+    longint first;
+    longint start;
+    logic [511:0] c;
+    $display("[%0d] blocked put with commands, a counter add and a post behind", cycle);
+    release_pct = 0;
+    block_pct = 0;
+    park_pct = 0;
+    wait_quiet("before the blocked put");
+    do queue = random_queue(); while (q_enabled[queue]);
+    enable_queue(queue, 5);
+    first = q_producer[queue];
+    c = '0;
+    c[7:0] = 8'h01;
+    c[63:32] = 64;
+    ring_mem[key(queue, first%(1<<q_size[queue]))] = c;
+    c = '0;
+    c[7:0] = 8'hff;
+    ring_mem[key(queue, (first+1)%(1<<q_size[queue]))] = c;
+    c = '0;
+    c[7:0] = 8'h02;
+    c[63:32] = 8;
+    ring_mem[key(queue, (first+2)%(1<<q_size[queue]))] = c;
+    c = '0;
+    c[7:0] = 8'h08;
+    c[463:448] = 16'h0005;
+    ring_mem[key(queue, (first+3)%(1<<q_size[queue]))] = c;
+    c = '0;
+    c[7:0] = 8'h01;
+    c[9] = 1'b1;
+    c[63:32] = 64;
+    ring_mem[key(queue, (first+4)%(1<<q_size[queue]))] = c;
+    ctrs_before = ctrs_seen;
+    malformed_before = malformed_seen;
+    stale_before = stale_seen;
+    force_block_queue = queue;
+    force_block_index = first;
+    forced_blocks = 3;
+    q_producer[queue] += 5;
+    reg_write(WIN_DOORBELL, 20'(queue << 12), 32'(q_producer[queue] & 16'hffff));
+    start = cycle;
+    while (forced_blocks != 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail("the put was not offered three times");
+    end
+    wait_quiet("blocked put");
+    force_block_queue = -1;
+    $display("[%0d] %0d counter commands, %0d malformed, %0d stale commands since the block",
+             cycle, ctrs_seen - ctrs_before, malformed_seen - malformed_before,
+             stale_seen - stale_before);
+    if (ctrs_seen - ctrs_before != 2) fail("the counter add and the post did not leave once each");
+    if (malformed_seen - malformed_before != 1) fail("the malformed command was not taken once");
+    if (stale_seen == stale_before) fail("no command behind the blocked put became stale");
+    block_pct = 10;
+    park_pct = 10;
+    release_pct = 5;
+  endtask
+
   // Fetch errors stop a queue until it is disabled and enabled again
   task automatic test_errors(int queues);
     int chosen[$];
@@ -1615,6 +1697,7 @@ module trm_frontend_tb;
     test_traffic(traffic_queues, 300, "traffic");
     test_fence_cap();
     test_release_fence();
+    test_block_replay();
     fork
       test_clock_gate();
       begin
