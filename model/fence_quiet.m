@@ -1,43 +1,65 @@
--- Fence, quiet and failure protocol
+-- Fence, quiet, failure and replay protocol
 
 const
   QUEUES: 2;
   NODES: 2;
   OPS: 3;
-  COMMANDS: 4;
+  COMMANDS: 3;
   FAILURES: 1;
+  DISABLES: 1;
+  RING_LEN: 2;
+  PIPE_LEN: 1;
+  EPOCHS: 2;
 
   -- False gives the fence rule without the wait for released operations,
   -- which lets a triggered put released before a fence pass it on its way
   -- to the ordering unit.
   FENCE_WAITS_FOR_RELEASED: true;
 
+  -- False lets a counter command or post leave the front end as soon as it
+  -- is read, before the operations ahead of it in its queue are taken.
+  COUNTER_WAITS_FOR_TAKEN: true;
+
+  -- False lets the decision stage take an operation whose epoch is stale.
+  STALE_EPOCH_DROPPED: true;
+
+  -- False drops released operations of a queue with its stale operations.
+  RELEASES_KEPT: true;
+
 type
   Queue: scalarset(QUEUES);
   Node: scalarset(NODES);
   OpId: scalarset(OPS);
+  CmdId: scalarset(COMMANDS);
   Count: 0..OPS;
   Budget: 0..COMMANDS;
-  Potential: 0..(COMMANDS * 10 + OPS * 9 + QUEUES + FAILURES * (OPS + 2) + NODES * (OPS + 1) + OPS);
+  Epoch: 0..(EPOCHS - 1);
+  RingCount: 0..RING_LEN;
+  RingPos: 0..(RING_LEN - 1);
+  PipeCount: 0..PIPE_LEN;
+  PipePos: 0..(PIPE_LEN - 1);
 
-  OpKind: enum { OP_PUT, OP_FETCH, OP_TRIGGERED };
+  OpKind: enum { OP_PUT, OP_TRIGGERED };
 
   -- Where an operation is, from command to retirement
   Phase: enum {
     PH_IDLE,
-    PH_HEAD,
+    PH_RING,
     PH_POSTED,
     PH_STORED,
     PH_RELEASED,
     PH_PARKED,
     PH_ISSUED,
-    PH_ACTIVE,
-    PH_RESULT_WRITE
+    PH_ACTIVE
   };
 
-  HeadKind: enum { HEAD_NONE, HEAD_OP, HEAD_FENCE, HEAD_QUIET };
+  CmdKind: enum { CMD_OP, CMD_FENCE, CMD_QUIET, CMD_ADD, CMD_POST, CMD_BAD };
+  CmdPhase: enum { CMD_FREE, CMD_RING, CMD_DONE };
+
+  -- What a waiting ring command of a queue waits for
+  WaitKind: enum { WAIT_NONE, WAIT_ENTRY, WAIT_FENCE, WAIT_QUIET };
+
   PacketKind: enum { PKT_NONE, PKT_REQUEST, PKT_ACK };
-  TargetPhase: enum { TGT_IDLE, TGT_LANDED };
 
   Operation: record
     phase: Phase;
@@ -45,23 +67,55 @@ type
     queue: Queue;
     node: Node;
     tracked: boolean;
-    failed: boolean;
+    -- released from a counter's list after its post
+    late: boolean;
     -- ghost state for the checks
     settled: boolean;
     preFence: boolean;
     after: array[OpId] of boolean;
   end;
 
+  Command: record
+    phase: CmdPhase;
+    kind: CmdKind;
+    queue: Queue;
+    p: OpId;
+    -- ghost: a counter command has changed its counter
+    applied: boolean;
+  end;
+
+  -- A command read from the front end's buffer, on its way to the decision
+  -- stage, with the epoch its queue had when it was read
+  InFlight: record
+    c: CmdId;
+    epoch: Epoch;
+  end;
+
   QueueState: record
-    headKind: HeadKind;
-    headOp: OpId;
+    -- front end
+    ring: array[RingPos] of CmdId;
+    length: RingCount;
+    read: RingCount;
+    feEpoch: Epoch;
+    paused: boolean;
+    disabled: boolean;
+    pipe: array[PipePos] of InFlight;
+    inFlight: PipeCount;
+    -- reports from the ordering unit to the front end, in order
+    rewindReport: boolean;
+    resumeReport: boolean;
+    -- ordering unit
+    epoch: Epoch;
+    wait: WaitKind;
+    waitNode: Node;
+    parked: boolean;
     entryNode: Node;
     entryCount: Count;
     entryFenced: boolean;
     overflow: boolean;
     total: Count;
     postsPending: Count;
-    -- ghost: operations the quiet at the head must outlast
+    -- ghost: operations the quiet in progress must outlast
     quietNeeds: array[OpId] of boolean;
   end;
 
@@ -71,17 +125,13 @@ type
     node: Node;
   end;
 
-  TargetSlot: record
-    phase: TargetPhase;
-    node: Node;
-  end;
-
 var
   budget: Budget;
+  disables: 0..DISABLES;
+  cmd: array[CmdId] of Command;
   op: array[OpId] of Operation;
   queue: array[Queue] of QueueState;
   net: array[OpId] of Packet;
-  target: array[OpId] of TargetSlot;
   transportFailed: array[Node] of boolean;
   notice: array[Node] of boolean;
   failedMap: array[Node] of boolean;
@@ -89,8 +139,8 @@ var
   sweepActive: boolean;
   sweepNode: Node;
   sweepPending: array[OpId] of boolean;
-  localWrite: array[OpId] of boolean;
-  potential: Potential;
+  -- ghost: triggered operations posted and not yet completed
+  triggeredOpen: 0..OPS;
 
 -- Helpers
 
@@ -99,10 +149,11 @@ begin
   return op[p].phase != PH_IDLE;
 end;
 
+-- Released operations of the queue that have not yet been counted in its table
 function HasReleasedUnissued(q: Queue; parkedOnly: boolean): boolean;
 begin
   for p: OpId do
-    if op[p].phase = PH_PARKED & op[p].queue = q then
+    if op[p].phase = PH_PARKED & op[p].queue = q & op[p].kind = OP_TRIGGERED then
       return true;
     end;
     if !parkedOnly & op[p].phase = PH_RELEASED & op[p].queue = q then
@@ -117,6 +168,27 @@ begin
   return queue[q].entryCount > 0
        & queue[q].entryNode = n
        & queue[q].entryFenced;
+end;
+
+-- The model counts a parked release in no table entry, so a later fence
+-- waits for it as it waits on an overflowed queue
+function FenceMustWait(q: Queue): boolean;
+begin
+  return (queue[q].overflow & queue[q].total > 0) | HasReleasedUnissued(q, true);
+end;
+
+function WaitOver(q: Queue): boolean;
+begin
+  switch queue[q].wait
+  case WAIT_ENTRY:
+    return !EntryBlocks(q, queue[q].waitNode);
+  case WAIT_FENCE:
+    return !FenceMustWait(q);
+  case WAIT_QUIET:
+    return queue[q].total = 0;
+  else
+    return false;
+  end;
 end;
 
 function SweepBusy(): boolean;
@@ -160,7 +232,7 @@ end;
 procedure ForgetForQuiets(p: OpId);
 begin
   for q: Queue do
-    if queue[q].headKind = HEAD_QUIET then
+    if queue[q].wait = WAIT_QUIET then
       queue[q].quietNeeds[p] := false;
     end;
   end;
@@ -188,6 +260,43 @@ procedure Drop(p: OpId);
 begin
   undefine net[p];
   net[p].kind := PKT_NONE;
+end;
+
+-- Front end
+
+-- Take the oldest command of the queue out of the buffer
+procedure RemoveOldest(q: Queue);
+begin
+  for i: RingPos do
+    if i + 1 < queue[q].length then
+      queue[q].ring[i] := queue[q].ring[i + 1];
+    end;
+  end;
+  undefine queue[q].ring[queue[q].length - 1];
+  queue[q].length := queue[q].length - 1;
+  if queue[q].read > 0 then
+    queue[q].read := queue[q].read - 1;
+  end;
+end;
+
+procedure PopPipe(q: Queue);
+begin
+  for i: PipePos do
+    if i + 1 < queue[q].inFlight then
+      queue[q].pipe[i] := queue[q].pipe[i + 1];
+    end;
+  end;
+  undefine queue[q].pipe[queue[q].inFlight - 1];
+  queue[q].inFlight := queue[q].inFlight - 1;
+end;
+
+procedure Finish(c: CmdId);
+begin
+  if cmd[c].phase != CMD_RING then
+    error "command takes effect twice";
+  end;
+  undefine cmd[c];
+  cmd[c].phase := CMD_DONE;
 end;
 
 -- Ordering unit
@@ -220,14 +329,11 @@ procedure Retire(p: OpId; success: boolean);
 var
   q: Queue;
 begin
-  if !(op[p].phase = PH_ISSUED | op[p].phase = PH_ACTIVE | op[p].phase = PH_RESULT_WRITE) then
+  if !(op[p].phase = PH_ISSUED | op[p].phase = PH_ACTIVE) then
     error "operation completes from a state that cannot complete";
   end;
-  if net[p].kind != PKT_NONE | target[p].phase != TGT_IDLE then
+  if net[p].kind != PKT_NONE then
     error "operation completes while its packet is still in the fabric";
-  end;
-  if localWrite[p] then
-    error "operation completes while its local result write is in flight";
   end;
   if success & !op[p].settled then
     error "operation completes before its write landed";
@@ -235,6 +341,9 @@ begin
 
   -- Update counts
   q := op[p].queue;
+  if op[p].kind = OP_TRIGGERED then
+    triggeredOpen := triggeredOpen - 1;
+  end;
   if op[p].tracked then
     queue[q].entryCount := queue[q].entryCount - 1;
     if queue[q].entryCount = 0 then
@@ -253,6 +362,65 @@ begin
   op[p].phase := PH_IDLE;
 end;
 
+-- Give back the tag of a ring operation that never issued
+procedure Discard(p: OpId);
+begin
+  ForgetPredecessor(p);
+  ForgetForQuiets(p);
+  undefine op[p];
+  op[p].phase := PH_IDLE;
+end;
+
+-- Everything of this queue ordered so far is now before its fence
+procedure MarkPreFence(q: Queue);
+begin
+  for p: OpId do
+    if IsLive(p) then
+      if op[p].queue = q & op[p].phase != PH_STORED & op[p].phase != PH_RING
+       & !(op[p].phase = PH_RELEASED & op[p].late) then
+        op[p].preFence := true;
+      end;
+    end;
+  end;
+end;
+
+-- Note every counted operation of the queue for its quiet
+procedure CaptureQuiet(q: Queue);
+begin
+  for p: OpId do
+    queue[q].quietNeeds[p] := false;
+    if IsLive(p) then
+      if op[p].queue = q & op[p].phase != PH_STORED & op[p].phase != PH_RING
+       & op[p].phase != PH_POSTED & !(op[p].phase = PH_RELEASED & op[p].late) then
+        queue[q].quietNeeds[p] := true;
+      end;
+    end;
+  end;
+end;
+
+procedure CheckQuiet(q: Queue);
+begin
+  for p: OpId do
+    if queue[q].quietNeeds[p] then
+      error "quiet completes before an earlier operation of its queue";
+    end;
+  end;
+  undefine queue[q].quietNeeds;
+end;
+
+-- A waiting ring command stops its queue and makes every later command of
+-- the queue in flight stale
+procedure Block(q: Queue; kind: WaitKind; inSlot: boolean);
+begin
+  if queue[q].wait != WAIT_NONE then
+    error "a queue blocks while it already waits";
+  end;
+  queue[q].wait := kind;
+  queue[q].parked := inSlot;
+  queue[q].epoch := (queue[q].epoch + 1) % EPOCHS;
+  queue[q].rewindReport := true;
+end;
+
 function Quiescent(): boolean;
 begin
   for p: OpId do
@@ -261,7 +429,8 @@ begin
     end;
   end;
   for q: Queue do
-    if queue[q].headKind != HEAD_NONE then
+    if queue[q].length != 0 | queue[q].inFlight != 0 | queue[q].wait != WAIT_NONE
+     | queue[q].rewindReport | queue[q].resumeReport | queue[q].paused then
       return false;
     end;
   end;
@@ -273,84 +442,29 @@ begin
   return budget = 0 & !sweepActive;
 end;
 
--- Progress measure
-
--- Steps an operation may still take before it retires
-function Remaining(p: OpId): 0..9;
-begin
-  switch op[p].phase
-  case PH_IDLE:
-    return 0;
-  case PH_RESULT_WRITE:
-    return 1;
-  case PH_ACTIVE:
-    if net[p].kind = PKT_REQUEST then
-      return 4;
-    elsif target[p].phase = TGT_LANDED then
-      return 3;
-    elsif net[p].kind = PKT_ACK then
-      return 2;
-    else
-      return 1;
-    end;
-  case PH_ISSUED:
-    return 5;
-  case PH_HEAD, PH_PARKED:
-    return 6;
-  case PH_RELEASED:
-    return 7;
-  case PH_STORED:
-    return 8;
-  case PH_POSTED:
-    return 9;
-  end;
-end;
-
--- Every step but the final idle one must lower this, so no run can cycle
-function PotentialOf(): Potential;
-var
-  total: Potential;
-begin
-  total := budget * 10 + (FAILURES - failures) * (OPS + 2);
-  for p: OpId do
-    total := total + Remaining(p);
-    if sweepPending[p] then
-      total := total + 1;
-    end;
-  end;
-  for q: Queue do
-    if queue[q].headKind = HEAD_FENCE | queue[q].headKind = HEAD_QUIET then
-      total := total + 1;
-    end;
-  end;
-  for n: Node do
-    if notice[n] then
-      total := total + OPS + 1;
-    end;
-  end;
-  return total;
-end;
-
-procedure Step();
-var
-  next: Potential;
-begin
-  next := PotentialOf();
-  if next >= potential then
-    error "a step makes no progress";
-  end;
-  potential := next;
-end;
-
 startstate "reset"
 begin
+  undefine cmd;
+  for c: CmdId do
+    cmd[c].phase := CMD_FREE;
+  end;
   undefine op;
   for p: OpId do
     op[p].phase := PH_IDLE;
   end;
   undefine queue;
   for q: Queue do
-    queue[q].headKind := HEAD_NONE;
+    queue[q].length := 0;
+    queue[q].read := 0;
+    queue[q].feEpoch := 0;
+    queue[q].paused := false;
+    queue[q].disabled := false;
+    queue[q].inFlight := 0;
+    queue[q].rewindReport := false;
+    queue[q].resumeReport := false;
+    queue[q].epoch := 0;
+    queue[q].wait := WAIT_NONE;
+    queue[q].parked := false;
     queue[q].entryCount := 0;
     queue[q].entryFenced := false;
     queue[q].overflow := false;
@@ -358,12 +472,9 @@ begin
     queue[q].postsPending := 0;
   end;
   undefine net;
-  undefine target;
   for p: OpId do
     net[p].kind := PKT_NONE;
-    target[p].phase := TGT_IDLE;
     sweepPending[p] := false;
-    localWrite[p] := false;
   end;
   for n: Node do
     transportFailed[n] := false;
@@ -371,141 +482,302 @@ begin
     failedMap[n] := false;
   end;
   budget := COMMANDS;
+  triggeredOpen := 0;
+  disables := 0;
   failures := 0;
   sweepActive := false;
   undefine sweepNode;
-  potential := PotentialOf();
 end;
 
--- Software writes commands
+-- Software writes commands into a ring
 
-ruleset q: Queue; n: Node; p: OpId; fetching: boolean do
-  rule "put or atomic reaches the queue head"
-    queue[q].headKind = HEAD_NONE
-    & budget > 0
-    & op[p].phase = PH_IDLE
+procedure Append(q: Queue; c: CmdId; k: CmdKind);
+begin
+  cmd[c].phase := CMD_RING;
+  cmd[c].kind := k;
+  cmd[c].queue := q;
+  cmd[c].applied := false;
+  queue[q].ring[queue[q].length] := c;
+  queue[q].length := queue[q].length + 1;
+  budget := budget - 1;
+end;
+
+ruleset q: Queue; c: CmdId; n: Node; p: OpId do
+  rule "software writes a put or atomic"
+    budget > 0 & !queue[q].disabled & queue[q].length < RING_LEN
+    & cmd[c].phase = CMD_FREE & op[p].phase = PH_IDLE
   ==>
   begin
-    op[p].phase := PH_HEAD;
-    op[p].kind := (fetching ? OP_FETCH : OP_PUT);
+    Append(q, c, CMD_OP);
+    cmd[c].p := p;
+    op[p].phase := PH_RING;
+    op[p].kind := OP_PUT;
     op[p].queue := q;
     op[p].node := n;
     op[p].settled := false;
     op[p].preFence := false;
-    CaptureAfter(p);
-    queue[q].headKind := HEAD_OP;
-    queue[q].headOp := p;
-    budget := budget - 1;
-    Step();
+    for i: OpId do
+      op[p].after[i] := false;
+    end;
   end;
 end;
 
--- A post never waits, because posts go to the counter unit on credit
-ruleset q: Queue; n: Node; p: OpId do
-  rule "triggered put is posted"
-    queue[q].headKind = HEAD_NONE
-    & budget > 0
-    & op[p].phase = PH_IDLE
+ruleset q: Queue; c: CmdId; n: Node; p: OpId do
+  rule "software writes a triggered put"
+    budget > 0 & !queue[q].disabled & queue[q].length < RING_LEN
+    & cmd[c].phase = CMD_FREE & op[p].phase = PH_IDLE
   ==>
   begin
-    op[p].phase := PH_POSTED;
+    Append(q, c, CMD_POST);
+    cmd[c].p := p;
+    op[p].phase := PH_RING;
     op[p].kind := OP_TRIGGERED;
     op[p].queue := q;
     op[p].node := n;
     op[p].settled := false;
     op[p].preFence := false;
-    CaptureAfter(p);
-    queue[q].postsPending := queue[q].postsPending + 1;
-    budget := budget - 1;
-    Step();
+    for i: OpId do
+      op[p].after[i] := false;
+    end;
+  end;
+end;
+
+ruleset q: Queue; c: CmdId; k: CmdKind do
+  rule "software writes a command without a tag"
+    budget > 0 & !queue[q].disabled & queue[q].length < RING_LEN
+    & cmd[c].phase = CMD_FREE
+    & (k = CMD_FENCE | k = CMD_QUIET | k = CMD_ADD | k = CMD_BAD)
+  ==>
+  begin
+    Append(q, c, k);
   end;
 end;
 
 ruleset q: Queue do
-  rule "fence reaches the queue head"
-    queue[q].headKind = HEAD_NONE
-    & budget > 0
+  rule "software disables a queue"
+    disables < DISABLES & !queue[q].disabled
   ==>
   begin
-    queue[q].headKind := HEAD_FENCE;
-    budget := budget - 1;
-    Step();
-  end;
-
-  rule "quiet reaches the queue head"
-    queue[q].headKind = HEAD_NONE
-    & budget > 0
-  ==>
-  begin
-    queue[q].headKind := HEAD_QUIET;
-    budget := budget - 1;
-
-    -- Note every earlier operation, and posts not yet seen by the counter unit
-    for p: OpId do
-      queue[q].quietNeeds[p] := false;
-      if IsLive(p) then
-        if op[p].queue = q & op[p].phase != PH_STORED then
-          queue[q].quietNeeds[p] := true;
-        end;
-      end;
-    end;
-    Step();
+    disables := disables + 1;
+    queue[q].disabled := true;
   end;
 end;
 
--- Ordering unit
+-- Front end
+
+-- Whether the front end may send the next command of a queue
+function CanRead(q: Queue): boolean;
+var
+  k: CmdKind;
+begin
+  if queue[q].read >= queue[q].length | queue[q].inFlight >= PIPE_LEN then
+    return false;
+  end;
+
+  -- A disabled queue is read again to cancel what it holds
+  if queue[q].disabled then
+    return true;
+  end;
+  if queue[q].paused then
+    return false;
+  end;
+  k := cmd[queue[q].ring[queue[q].read]].kind;
+  if k = CMD_ADD | k = CMD_POST then
+    return queue[q].read = 0 | !COUNTER_WAITS_FOR_TAKEN;
+  end;
+  if k = CMD_FENCE | k = CMD_QUIET then
+    return queue[q].postsPending = 0 & !HasReleasedUnissued(q, !FENCE_WAITS_FOR_RELEASED);
+  end;
+  return true;
+end;
+
+procedure SendCommand(q: Queue; c: CmdId);
+begin
+  queue[q].pipe[queue[q].inFlight].c := c;
+  queue[q].pipe[queue[q].inFlight].epoch := queue[q].feEpoch;
+  queue[q].inFlight := queue[q].inFlight + 1;
+  queue[q].read := queue[q].read + 1;
+end;
 
 ruleset q: Queue do
-  rule "put or atomic passes ordering"
-    queue[q].headKind = HEAD_OP
-    & !EntryBlocks(q, op[queue[q].headOp].node)
+  rule "front end reads a command"
+    CanRead(q)
   ==>
+  var
+    c: CmdId;
+    k: CmdKind;
+    p: OpId;
   begin
-    EnterTable(queue[q].headOp);
-    queue[q].total := queue[q].total + 1;
-    queue[q].headKind := HEAD_NONE;
-    undefine queue[q].headOp;
-    Step();
+    c := queue[q].ring[queue[q].read];
+    k := cmd[c].kind;
+    if (k = CMD_ADD | k = CMD_POST) & !queue[q].disabled then
+      -- A counter command or post takes effect as it leaves
+      if k = CMD_POST then
+        p := cmd[c].p;
+        if op[p].phase != PH_RING then
+          error "post takes effect twice";
+        end;
+        op[p].phase := PH_POSTED;
+        CaptureAfter(p);
+        queue[q].postsPending := queue[q].postsPending + 1;
+        triggeredOpen := triggeredOpen + 1;
+      else
+        if cmd[c].applied then
+          error "counter command takes effect twice";
+        end;
+        cmd[c].applied := true;
+      end;
+      if queue[q].read = 0 then
+        Finish(c);
+        RemoveOldest(q);
+      else
+        -- It stays in the buffer until the decision stage takes a marker
+        SendCommand(q, c);
+      end;
+    else
+      SendCommand(q, c);
+    end;
   end;
 
-  rule "fence executes"
-    queue[q].headKind = HEAD_FENCE
-    & queue[q].postsPending = 0
-    & !HasReleasedUnissued(q, !FENCE_WAITS_FOR_RELEASED)
-    & (!queue[q].overflow | queue[q].total = 0)
+  rule "front end rewinds a queue"
+    queue[q].rewindReport
   ==>
   begin
-    queue[q].overflow := false;
-    if queue[q].entryCount > 0 then
-      queue[q].entryFenced := true;
-    end;
+    queue[q].rewindReport := false;
+    queue[q].feEpoch := (queue[q].feEpoch + 1) % EPOCHS;
+    queue[q].read := 0;
+    queue[q].paused := true;
+  end;
 
-    -- Everything of this queue ordered so far is now pre-fence
-    for p: OpId do
-      if IsLive(p) then
-        if op[p].queue = q & op[p].phase != PH_STORED then
-          op[p].preFence := true;
+  rule "front end resumes a queue"
+    queue[q].resumeReport & !queue[q].rewindReport
+  ==>
+  begin
+    queue[q].resumeReport := false;
+    queue[q].paused := false;
+  end;
+end;
+
+-- Ordering unit: decision stage
+
+ruleset q: Queue; slotFree: boolean do
+  rule "decision stage takes a ring command"
+    queue[q].inFlight > 0
+  ==>
+  var
+    c: CmdId;
+    p: OpId;
+    k: CmdKind;
+    cancel: boolean;
+    taken: boolean;
+  begin
+    c := queue[q].pipe[0].c;
+    k := cmd[c].kind;
+    if queue[q].pipe[0].epoch != queue[q].epoch & STALE_EPOCH_DROPPED then
+      PopPipe(q);
+    else
+      if queue[q].length = 0 | queue[q].ring[0] != c then
+        error "a command is taken out of ring order";
+      end;
+      cancel := queue[q].disabled;
+      taken := true;
+      if cancel | k = CMD_BAD then
+        -- completes at once as failed
+        if k = CMD_OP | k = CMD_POST then
+          if op[cmd[c].p].phase != PH_RING then
+            error "command takes effect twice";
+          end;
+          Discard(cmd[c].p);
+        end;
+      elsif k = CMD_ADD | k = CMD_POST then
+        -- the marker of a counter command that already left
+      elsif k = CMD_OP then
+        p := cmd[c].p;
+        if op[p].phase != PH_RING then
+          error "operation takes effect twice";
+        end;
+        if !EntryBlocks(q, op[p].node) then
+          CaptureAfter(p);
+          EnterTable(p);
+          queue[q].total := queue[q].total + 1;
+        elsif slotFree then
+          CaptureAfter(p);
+          op[p].phase := PH_PARKED;
+          queue[q].total := queue[q].total + 1;
+          Block(q, WAIT_ENTRY, true);
+          queue[q].waitNode := op[p].node;
+        else
+          taken := false;
+          Block(q, WAIT_ENTRY, false);
+          queue[q].waitNode := op[p].node;
+        end;
+      elsif k = CMD_FENCE then
+        if !FenceMustWait(q) then
+          queue[q].overflow := false;
+          if queue[q].entryCount > 0 then
+            queue[q].entryFenced := true;
+          end;
+          MarkPreFence(q);
+        elsif slotFree then
+          -- waits in a slot for the whole count, then takes effect
+          Block(q, WAIT_FENCE, true);
+        else
+          taken := false;
+          Block(q, WAIT_FENCE, false);
+        end;
+      else
+        if queue[q].total = 0 then
+          CaptureQuiet(q);
+          CheckQuiet(q);
+        else
+          CaptureQuiet(q);
+          if !slotFree then
+            taken := false;
+          end;
+          Block(q, WAIT_QUIET, slotFree);
         end;
       end;
-    end;
-    queue[q].headKind := HEAD_NONE;
-    Step();
-  end;
-
-  rule "quiet completes"
-    queue[q].headKind = HEAD_QUIET
-    & queue[q].postsPending = 0
-    & queue[q].total = 0
-  ==>
-  begin
-    for p: OpId do
-      if queue[q].quietNeeds[p] then
-        error "quiet completes before an earlier operation of its queue";
+      PopPipe(q);
+      if taken then
+        Finish(c);
+        RemoveOldest(q);
       end;
     end;
-    undefine queue[q].quietNeeds;
-    queue[q].headKind := HEAD_NONE;
-    Step();
+  end;
+end;
+
+-- A waiting command leaves its slot, or a blocked queue is told to go on
+ruleset q: Queue do
+  rule "wait of a queue ends"
+    queue[q].wait != WAIT_NONE & WaitOver(q)
+  ==>
+  var
+    p: OpId;
+  begin
+    if queue[q].parked then
+      switch queue[q].wait
+      case WAIT_ENTRY:
+        for i: OpId do
+          if op[i].phase = PH_PARKED & op[i].queue = q & op[i].kind != OP_TRIGGERED then
+            EnterTable(i);
+          end;
+        end;
+      case WAIT_FENCE:
+        queue[q].overflow := false;
+        if queue[q].entryCount > 0 then
+          queue[q].entryFenced := true;
+        end;
+        MarkPreFence(q);
+      case WAIT_QUIET:
+        CheckQuiet(q);
+      end;
+    elsif queue[q].wait = WAIT_QUIET then
+      undefine queue[q].quietNeeds;
+    end;
+    queue[q].wait := WAIT_NONE;
+    undefine queue[q].waitNode;
+    queue[q].parked := false;
+    queue[q].resumeReport := true;
   end;
 end;
 
@@ -522,6 +794,7 @@ ruleset p: OpId; thresholdPassed: boolean do
     queue[q].postsPending := queue[q].postsPending - 1;
     if thresholdPassed then
       op[p].phase := PH_RELEASED;
+      op[p].late := false;
       queue[q].total := queue[q].total + 1;
     else
       -- A stored post is ordered at its release, not at its post
@@ -530,40 +803,52 @@ ruleset p: OpId; thresholdPassed: boolean do
       ForgetPredecessor(p);
       ForgetForQuiets(p);
     end;
-    Step();
   end;
 end;
 
 ruleset p: OpId do
+  -- One released from a list is ordered when the ordering unit takes it
   rule "counter update releases a stored operation"
     op[p].phase = PH_STORED
   ==>
   begin
     op[p].phase := PH_RELEASED;
-    queue[op[p].queue].total := queue[op[p].queue].total + 1;
-    CaptureAfter(p);
-    Step();
+    op[p].late := true;
   end;
 
+  -- A released operation that must wait takes a slot kept for releases
   rule "released operation enters ordering"
     op[p].phase = PH_RELEASED
   ==>
   begin
+    if op[p].late then
+      queue[op[p].queue].total := queue[op[p].queue].total + 1;
+      CaptureAfter(p);
+    end;
     if EntryBlocks(op[p].queue, op[p].node) then
       op[p].phase := PH_PARKED;
     else
       EnterTable(p);
     end;
-    Step();
   end;
 
-  rule "parked operation leaves its slot"
-    op[p].phase = PH_PARKED
+  rule "parked release leaves its slot"
+    op[p].phase = PH_PARKED & op[p].kind = OP_TRIGGERED
     & !EntryBlocks(op[p].queue, op[p].node)
   ==>
   begin
     EnterTable(p);
-    Step();
+  end;
+end;
+
+-- Without the fix, a block also drops the queue's released operations that
+-- are on their way into the ordering unit
+ruleset p: OpId do
+  rule "block drops a released operation"
+    !RELEASES_KEPT & op[p].phase = PH_RELEASED & queue[op[p].queue].rewindReport
+  ==>
+  begin
+    Discard(p);
   end;
 end;
 
@@ -582,35 +867,20 @@ ruleset p: OpId do
       Retire(p, false);
     else
       op[p].phase := PH_ACTIVE;
-      op[p].failed := false;
       if transportFailed[n] then
         Settle(p);
       else
         Send(PKT_REQUEST, p, n);
       end;
     end;
-    Step();
-  end;
-
-  rule "fetched value lands locally"
-    localWrite[p]
-  ==>
-  begin
-    localWrite[p] := false;
-    if op[p].phase != PH_RESULT_WRITE then
-      error "local result write lands after its operation completed";
-    end;
-    Retire(p, !op[p].failed);
-    Step();
   end;
 
   rule "fabric delivers request and the data lands"
     net[p].kind = PKT_REQUEST
   ==>
+  var
+    n: Node;
   begin
-    if target[p].phase != TGT_IDLE then
-      error "request for a tag the target is still serving";
-    end;
     if op[p].phase != PH_ACTIVE then
       error "request delivered for an operation not in flight";
     end;
@@ -620,10 +890,9 @@ ruleset p: OpId do
       end;
     end;
     Settle(p);
-    target[p].phase := TGT_LANDED;
-    target[p].node := net[p].node;
+    n := net[p].node;
     Drop(p);
-    Step();
+    Send(PKT_ACK, p, n);
   end;
 
   rule "fabric delivers acknowledgement"
@@ -637,27 +906,7 @@ ruleset p: OpId do
     if !op[p].settled then
       error "acknowledgement before the write landed";
     end;
-    if op[p].kind = OP_FETCH then
-      op[p].phase := PH_RESULT_WRITE;
-      localWrite[p] := true;
-    else
-      Retire(p, true);
-    end;
-    Step();
-  end;
-end;
-
--- Target
-
-ruleset p: OpId do
-  rule "target sends acknowledgement"
-    target[p].phase = TGT_LANDED
-  ==>
-  begin
-    Send(PKT_ACK, p, target[p].node);
-    undefine target[p];
-    target[p].phase := TGT_IDLE;
-    Step();
+    Retire(p, true);
   end;
 end;
 
@@ -672,7 +921,7 @@ ruleset n: Node do
     transportFailed[n] := true;
     notice[n] := true;
 
-    -- Drop packets to and from the node, and its pending writes
+    -- Drop packets to and from the node
     for p: OpId do
       if net[p].kind != PKT_NONE then
         if net[p].node = n then
@@ -682,14 +931,7 @@ ruleset n: Node do
           Drop(p);
         end;
       end;
-      if target[p].phase != TGT_IDLE then
-        if target[p].node = n then
-          undefine target[p];
-          target[p].phase := TGT_IDLE;
-        end;
-      end;
     end;
-    Step();
   end;
 
   rule "tracker accepts failure notice"
@@ -703,7 +945,6 @@ ruleset n: Node do
     for p: OpId do
       sweepPending[p] := true;
     end;
-    Step();
   end;
 end;
 
@@ -718,8 +959,6 @@ ruleset p: OpId do
       if op[p].node = sweepNode then
         if op[p].phase = PH_ACTIVE then
           Retire(p, false);
-        elsif op[p].phase = PH_RESULT_WRITE then
-          op[p].failed := true;
         end;
       end;
     end;
@@ -727,7 +966,6 @@ ruleset p: OpId do
       sweepActive := false;
       undefine sweepNode;
     end;
-    Step();
   end;
 end;
 
@@ -735,6 +973,9 @@ rule "all work done"
   Quiescent()
 ==>
 begin
+  if triggeredOpen != 0 then
+    error "a posted triggered operation never completes";
+  end;
 end;
 
 -- Count consistency
@@ -747,7 +988,7 @@ begin
   for p: OpId do
     if IsLive(p) then
       if op[p].queue = q
-       & (op[p].phase = PH_ISSUED | op[p].phase = PH_ACTIVE | op[p].phase = PH_RESULT_WRITE)
+       & (op[p].phase = PH_ISSUED | op[p].phase = PH_ACTIVE)
        & op[p].tracked then
         c := c + 1;
       end;
@@ -764,9 +1005,10 @@ begin
   for p: OpId do
     if IsLive(p) then
       if op[p].queue = q
-       & op[p].phase != PH_HEAD
+       & op[p].phase != PH_RING
        & op[p].phase != PH_POSTED
-       & op[p].phase != PH_STORED then
+       & op[p].phase != PH_STORED
+       & !(op[p].phase = PH_RELEASED & op[p].late) then
         c := c + 1;
       end;
     end;
@@ -787,4 +1029,10 @@ invariant "queue total matches counted operations"
 invariant "fenced bit only on a busy entry"
   forall q: Queue do
     queue[q].entryFenced -> queue[q].entryCount > 0
+  end;
+
+invariant "a waiting queue is paused or about to be"
+  forall q: Queue do
+    (queue[q].wait != WAIT_NONE & !queue[q].disabled)
+      -> (queue[q].paused | queue[q].rewindReport)
   end;

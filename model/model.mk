@@ -4,6 +4,7 @@ MODEL_SRC := model
 MODEL_OUT := build/model
 MODEL_NAMES := fence_quiet atomic_pipe
 MODEL_TIMEOUT := 300
+MODEL_REPLAY_TIMEOUT := 900
 MODEL_CC := cc
 MODEL_CFLAGS := -O2 -mcx16 -pthread
 MODEL_RUMUR_FLAGS := --pack-state off --set-capacity 2147483648
@@ -17,7 +18,7 @@ model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STAL
   RELEASES_KEPT
 model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS
 model_expect_FENCE_WAITS_FOR_RELEASED := post-fence write lands before a pre-fence write
-model_expect_COUNTER_WAITS_FOR_TAKEN := counter command takes effect twice
+model_expect_COUNTER_WAITS_FOR_TAKEN := takes effect twice
 model_expect_STALE_EPOCH_DROPPED := a command is taken out of ring order
 model_expect_RELEASES_KEPT := queue total matches counted operations
 model_expect_GRANT_WAITS_FOR_FILLS := no valid line inside a granted interlock
@@ -62,7 +63,8 @@ $(MODEL_NAMES:%=model-run-%): model-run-%: $(MODEL_OUT)/%.bin
 	fi
 	@echo "model: $* passed"
 
-# Replay each counterexample on one thread, so the trace is a shortest one.
+# Replay each counterexample on one thread, so the trace is a shortest one,
+# with a longer limit because one thread explores more slowly.
 # $(1) model, $(2) fix
 define model_counterexample
 $(MODEL_OUT)/$(1)-$(2).m: $(MODEL_SRC)/$(1).m $(MODEL_SRC)/model.mk
@@ -77,7 +79,7 @@ $(MODEL_OUT)/$(1)-$(2).c: $(MODEL_OUT)/$(1)-$(2).m
 model-counterexample-$(1)-$(2): $(MODEL_OUT)/$(1)-$(2).bin
 	@echo "model: replaying the counterexample of $(1) with $(2) off"
 	@status=0; \
-	timeout $(MODEL_TIMEOUT) ./$$< > $(MODEL_OUT)/$(1)-$(2).log 2>&1 || status=$$$$?; \
+	timeout $(MODEL_REPLAY_TIMEOUT) ./$$< > $(MODEL_OUT)/$(1)-$(2).log 2>&1 || status=$$$$?; \
 	if [ $$$$status -ne 1 ] || ! grep -q "$(model_expect_$(2))" $(MODEL_OUT)/$(1)-$(2).log; then \
 	  echo "model: $(1) did not reproduce: $(model_expect_$(2))"; exit 1; \
 	fi
