@@ -1003,8 +1003,10 @@ is reported after the completions of those operations.
 A triggered operation belongs to the queue that posted it and is ordered when
 the counter unit releases it. One released at its post (its threshold already
 reached) is ordered at the post, so every later fence and quiet of its queue
-covers it. One stored in a list and released later is ordered after every
-fence and quiet of its queue that executed before its release. A fence or
+covers it. One stored in a list and released later is ordered when the
+ordering unit takes it, a few cycles after its release, so it follows every
+fence and quiet of its queue that the ordering unit executed before then, and
+a fence or quiet executed in between does not cover it. A fence or
 quiet therefore waits until each earlier post of its queue has been stored in
 its counter's list, or released and taken by the ordering unit ahead of the
 fence or quiet. Once released, an operation is checked against its queue's

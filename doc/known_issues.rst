@@ -15,12 +15,17 @@ Features not complete
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
   read and a compare in separate cycles.
-* Operations that wait for a fence are held inside the ordering unit, in
-  parking slots and a list of 64 behind them (16 in the reduced
-  configuration). When that list is full, or every parking slot holds a
-  waiting queue, every queue stalls until a fence clears. The plan has a
-  blocked queue replay its operations from the front end, which needs a path
-  from the ordering unit back to the front end that the top does not have yet.
+* A queue that starts to wait while it holds more than four commands keeps
+  them until it moves, because the consumer index counts commands that have
+  arrived and they cannot be fetched again. Only new fetches stop, so
+  sixteen queues that each fill their 16 commands before they wait can still
+  fill the command buffer.
+* The ordering unit's read-ahead notices of parked puts are not connected at
+  the top, because the initiator has no input for them yet.
+* A released operation counts in its queue when the ordering unit takes it,
+  so a fence on an overflowed table or a quiet that waits for its whole count
+  also waits for releases taken while it waits. A steady stream of releases
+  to the queue can delay it for as long as the stream lasts.
 * A post released at once holds one of eight report credits until the front
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.

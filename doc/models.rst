@@ -12,40 +12,59 @@ Fence, quiet and failure model
 ------------------------------
 
 The model (``model/fence_quiet.m``) holds two queues, two destination nodes
-and three tags shared by both queues. Software writes four commands in all,
-chosen freely among put, fetching atomic, triggered put, fence and quiet, to
-either queue and either node. A non-fetching atomic behaves as a put here.
+and three tags shared by both queues. Software writes three commands in all,
+chosen freely among put, triggered put, fence, quiet, counter add and a
+malformed command, to either queue and either node, and it may disable one
+queue at any time. An atomic behaves as a put here.
 
-Each queue has a one-entry destination table, a whole count, an overflow mark
-and a count of posts that the counter unit has not answered. A put or atomic
-at the queue head is counted in the table entry, or issues untracked and
-marks the queue overflowed when the entry holds another node. It waits at the
-head while its entry is fenced, and the queue waits behind it. A fence waits
-for unanswered posts and for released operations of its queue that have not
-left the ordering unit, and on an overflowed queue for a whole count of zero.
-It then sets the fenced bit of a busy entry. A quiet waits for unanswered
-posts and a whole count of zero.
+Each queue has a front end part and an ordering unit part. The front end
+keeps the queue's commands that the ordering unit has not taken, up to two, in
+ring order, with a read pointer and the queue's replay epoch. It sends the
+next unread command into a one-place pipe to the ordering unit, stamped with
+its epoch, unless the queue waits. A fence or quiet is sent only when no post
+of its queue is unanswered and no released operation of its queue is on its
+way to the ordering unit. A counter add or a post takes effect as it leaves
+the front end, and leaves only when every earlier command of its queue has
+been taken. A disabled queue is read again while it waits, and its commands
+are cancelled.
+
+The decision stage takes the head of a queue's pipe. A command with a stale
+epoch is dropped. Otherwise a malformed or cancelled command completes at
+once, a fence executes and a quiet completes when nothing holds them, and a
+put to a fenced entry, a quiet with a whole count above zero, or a fence on an
+overflowed queue must wait. Whether a ring parking slot is free is chosen
+freely at each decision. With a slot, the command is taken and parked. Without
+one, the queue is blocked and the command is not taken. Either way the
+queue's epoch is bumped and a rewind is reported, and once what the queue
+waits for has cleared, the parked command leaves its slot and the queue is
+reported free to go on. The front end applies the reports in order: a rewind
+bumps its epoch, moves the read pointer back to the oldest untaken command
+and stops the queue, and a resume lets it go on. Each queue has a one-entry
+destination table, a whole count, an overflow mark and a count of posts that
+the counter unit has not answered. A put is counted in the table entry, or
+issues untracked and marks the queue overflowed when the entry holds another
+node.
 
 The counter unit answers a post either by releasing it at once (its threshold
 has passed) or by storing it, and it releases a stored post at any later time.
-A released operation counts in its queue's whole count from its release,
-enters the ordering unit through its own input, and parks without holding its
-queue when its entry is fenced. The release queue is modelled without order,
-which covers every order the hardware can produce.
+A released operation enters the ordering unit through its own input, never
+carries an epoch and is never dropped, and parks in a slot kept for releases
+when its entry is fenced, without holding its queue. One released at its post
+counts in its queue's whole count from its post. One released from a list
+counts, and is ordered, from the moment the ordering unit takes it. The model
+counts a parked release in no table entry, so a fence of its queue waits for
+it as a fence on an overflowed queue does.
 
 The tracker records an issued operation, or completes it at once as failed
 when its node is in the failed map. The fabric is a multiset of requests and
 acknowledgements, at most one per tag, delivered in any order. A request's
-data lands at the target when it is delivered, and the target sends the
-acknowledgement in a later step. A fetching atomic completes only when its
-fetched value has landed locally.
+data lands at the target when it is delivered, and the target's
+acknowledgement is sent in the same step.
 
 The transport can fail one node. From then on it drops every packet to and
-from that node, and the node's own pending acknowledgements are lost. The
-tracker accepts the failure notice when no sweep is running, sets the failed
-map, and sweeps every entry, in any order. A swept put completes as failed at
-once. A swept fetching atomic whose result write is in flight completes as
-failed when that write responds.
+from that node. The tracker accepts the failure notice when no sweep is
+running, sets the failed map, and sweeps every entry, in any order. A swept
+put completes as failed at once.
 
 The model checks the following.
 
@@ -57,11 +76,15 @@ The model checks the following.
    * - Fence order
      - When a write lands, no write to the same node that was ordered before
        a fence of the same queue, and that this write follows, is still
-       unlanded. Operations are ordered when they reach the queue head, and
-       triggered operations when the counter unit releases them.
+       unlanded. Ring operations are ordered when the decision stage takes
+       them, and triggered operations when they are released at their post or
+       taken by the ordering unit.
    * - Exactly once
-     - Every completion comes from a live tag with no packet or local write in
-       flight. A second completion finds the tag free and is an error.
+     - Every completion comes from a live tag with no packet in flight. A
+       second completion finds the tag free and is an error. A command that
+       takes effect a second time, a counter add applied twice, a post made
+       twice and a command taken out of ring order are errors. A posted
+       triggered operation that never completes is an error at the end.
    * - Quiet
      - A quiet completes only after every operation ordered before it has
        completed, including a post answered by release.
@@ -70,12 +93,13 @@ The model checks the following.
        is an error.
    * - Counts
      - The table count and the whole count equal the number of live
-       operations that they stand for.
+       operations that they stand for. A queue that waits and is not disabled
+       is stopped at the front end or about to be.
    * - Progress
-     - Every step but the final idle one lowers a bounded measure of the work
-       left, so no run can cycle. Rumur's deadlock check shows that every
-       state in which work remains has a step, so every run ends with every
-       operation and every quiet completed.
+     - Rumur's deadlock check shows that every state in which work remains
+       has a step, and the liveness property shows that from every state a
+       state with every command, operation and quiet completed can be
+       reached.
 
 Atomic pipeline model
 ---------------------
@@ -176,9 +200,10 @@ prints the rules of the trace.
 Results
 -------
 
-The table gives the run of ``make model`` used for this page. It ran on an
+The table gives the runs of ``make model`` used for this page. They ran on an
 8-core machine shared with other jobs, whose load average stayed between 10
-and 20, so the times are upper bounds.
+and 20 for the atomic pipeline model and near 42 for the fence model, so the
+times are upper bounds.
 
 .. list-table::
    :header-rows: 1
@@ -189,9 +214,9 @@ and 20, so the times are upper bounds.
      - Seconds
      - Result
    * - Fence, quiet and failure
-     - 3,057,073
-     - 16,019,646
-     - 149
+     - 1,725,952
+     - 9,502,973
+     - 232
      - no error
    * - Atomic pipeline
      - 1,586,381
@@ -199,14 +224,18 @@ and 20, so the times are upper bounds.
      - 79
      - no error, liveness proved
 
-The fence model was also run once with two node failures, so that a second
-notice arrives during a sweep. It explored 4,972,444 states and fired
-28,717,810 rules with no error, in 102 seconds on a lighter load and 222
-seconds on a heavier one. That is too close to the limit for the standard run,
-which keeps one failure.
+The fence model before the replay was added (no front end, four commands,
+fetching atomics and a separate target step) was also run once with two node
+failures, so that a second notice arrives during a sweep. It explored
+4,972,444 states and fired 28,717,810 rules with no error. The model with the
+replay was run twice in larger sizes, with two places in the pipe and three
+in the buffer, and with four commands and a two-command buffer. Neither
+finished within fifteen minutes, and neither had reported an error when it
+was stopped.
 
 Each rule that the models depend on was also removed in turn, and the model
-then failed as shown.
+then failed as shown. The rows of the fence model before the last four were
+found before the replay was added, and were not run again since.
 
 .. list-table::
    :header-rows: 1
@@ -258,8 +287,10 @@ sustained fetch-adds and a put to the same line.
 Counterexamples
 ---------------
 
-Two rules as first written failed. Both have their fix in the model, and each
-counterexample must become a test.
+Five rules as first written failed. Four have a switch in the model, and each
+counterexample has a test. The replay ones were found with the model in the
+form it has now, and their traces are those of ``make
+model-counterexamples``.
 
 .. list-table::
    :header-rows: 1
@@ -296,6 +327,48 @@ counterexample must become a test.
        interlock during that time. Expected: the grant comes only after the
        fill returns, and the first fetch-add to the word after the put
        returns the put's value.
+   * - Queue Q holds put X, quiet S and triggered put T. X issues, S must wait
+       with no slot free and blocks Q, and T is read before the rewind reaches
+       the front end, so it is posted. Q is then disabled and read again, and
+       T is cancelled although it was posted (with a counter add in place of
+       T, the add is applied twice once Q goes on).
+     - A counter command or post leaves the front end only when every earlier
+       command of its queue has been taken (switch
+       ``COUNTER_WAITS_FOR_TAKEN``).
+     - Front-end unit test ``test_block_replay`` in ``trm_frontend_small`` and
+       ``trm_frontend_full``: a put blocks its queue three times with a
+       malformed command, an inline put, a counter add and a post behind it.
+       Expected: the add and the post leave once each and only after the put
+       is taken, and the commands behind the put are sent stale and again.
+       Every counter command of the random traffic is checked the same way.
+   * - Queue Q blocks on a quiet while the command behind it is already on
+       its way to the ordering unit, and the decision stage takes that
+       command, out of ring order and before the replayed quiet.
+     - Every ring command carries its queue's replay epoch, and the decision
+       stage drops a command whose epoch is stale (switch
+       ``STALE_EPOCH_DROPPED``).
+     - Ordering-unit tests ``ord_random_small`` and the other random rows:
+       the testbench rewinds its queues on every report and checks that each
+       taken report names the oldest command it sent and that nothing is
+       issued that it did not see taken.
+   * - Queue Q holds triggered put T stored in a list, put X and quiet S. S
+       blocks Q, and T is released and reaches the ordering unit while the
+       rewind is in flight, is dropped with Q's stale commands and never
+       completes.
+     - Released operations come through their own input, carry no epoch and
+       are never dropped (switch ``RELEASES_KEPT``).
+     - Ordering-unit test ``ord_released_small``: releases on their own
+       stream beside blocked and rewound queues. Expected: every release is
+       issued or completed before the run drains.
+   * - Queue Q holds triggered put T stored in a list, fence F and put P to
+       T's node. F leaves the front end, T is released, F executes before T
+       reaches the ordering unit and sets no fenced bit for it, and P lands
+       before T, although T was released before F executed.
+     - A triggered operation released from a list is ordered when the
+       ordering unit takes it, not when the counter unit releases it. No
+       switch: the rule is the model's definition of order.
+     - None beyond the specification (section Fence and quiet), because the
+       ordering unit already behaves so.
 
 Decisions
 ---------
@@ -303,13 +376,22 @@ Decisions
 The models needed the following rules. Each must be stated in the interface
 specification, or in the microarchitecture where it is internal.
 
-#. A triggered operation is ordered when the counter unit releases it. One
-   released at its post is ordered at the post, and every later fence and
-   quiet of its queue covers it. One stored and released later is ordered
-   after every fence and quiet of its queue that executed before its release.
+#. A triggered operation released at its post is ordered at the post, and
+   every later fence and quiet of its queue covers it. One stored and
+   released later is ordered when the ordering unit takes it, after every
+   fence and quiet of its queue that executed before then.
 #. A quiet covers every operation of its queue that was ordered before the
-   quiet reached the queue head, and every post the counter unit has not yet
+   decision stage took the quiet, and every post the counter unit has not yet
    answered. A post answered by storing drops out.
+#. A ring command takes effect only where the decision stage takes it. A
+   counter command or post takes effect as it leaves the front end, and
+   leaves only when every earlier command of its queue has been taken.
+#. A queue whose command must wait stops at the front end, parked or
+   blocked, and every later command of it already on its way is dropped by
+   its stale epoch. Released operations never carry an epoch.
+#. A disabled queue is read again while it waits, and its untaken commands
+   complete as cancelled. A command parked before the disable completes
+   normally.
 #. When a fenced entry's count reaches zero, the waiting queue head and any
    parked operation to that node are released with no order between them,
    because all of them follow the same fence.
@@ -358,15 +440,33 @@ What the models leave out
 
    * - Left out
      - Reason
-   * - Gets, put-with-signal and multi-segment puts
+   * - Gets, fetching atomics, put-with-signal and multi-segment puts
      - Gets are never held by a fence and count in the whole count as puts
-       do, and their local data writes behave as the fetched value's write,
-       which is modelled. Segments and signals add steps that change no count.
-   * - The limit of 16 parking slots and the blocked-queue replay
-     - Slots are unlimited in the model. The replay path needs a test of its
-       own in the ordering unit.
+       do. A fetching atomic's result write only delays its retirement, and
+       the sweep's wait for it was checked by this model before the replay was
+       added and is covered by the top-level failure tests. Segments and
+       signals add steps that change no count.
+   * - More than three commands, a buffer of more than two commands and a
+       pipe of more than one
+     - With more the run does not finish within the limit (see Results).
+       Three commands reach every counterexample, because a quiet behind a
+       put blocks its queue as a put behind a fence does.
+   * - A target step between the landing of a write and its acknowledgement
+     - The order in which writes land is what the checks look at, and an
+       acknowledgement sent later only adds interleavings of the same order.
+   * - The number of parking slots
+     - Whether a ring slot is free is chosen freely at each decision, which
+       covers every number. A kept slot is always free for a release, which
+       the ordering unit makes true by taking a release only with a kept slot
+       reserved.
+   * - Livelock of a replayed queue
+     - The model shows that no state with work left is stuck, not that a
+       queue cannot be blocked and replayed without end. A queue is blocked
+       again only when a release refences or refills what it waits for, and
+       the unit testbenches' progress watchdogs cover the rest.
    * - A second node failure in the standard run
-     - It was run once (see Results) and takes too long for the limit.
+     - It was run once before the replay was added (see Results) and takes
+       too long for the limit.
    * - Tag allocation of triggered operations at the ordering unit
      - A triggered put holds one of the three tags from its post in the
        model. This only lowers the number of other operations in flight.
@@ -377,8 +477,7 @@ What the models leave out
      - The transport drops every packet from a failed node, so no stale
        acknowledgement can arrive. Any acknowledgement the tracker does not
        expect is an error in the model.
-   * - Queue disable, malformed commands and software changes to the failed
-       map
+   * - Software changes to the failed map
      - They retire operations through the same completion path as a failure.
    * - Floating-point, 32-bit and other integer atomics
      - Every atomic is a read-modify-write of one word on the same stages and
