@@ -84,6 +84,7 @@ module trm_frontend
   logic [NumQueues-1:0] event_ready;
   logic [NumQueues-1:0][CmdCountW-1:0] queue_held;
   logic [NumQueues-1:0] queue_waiting;
+  logic [NumQueues-1:0] disable_sent;
   logic disabled_valid;
   logic [QueueW-1:0] disabled_queue;
   logic [NumQueues-1:0][7:0] queue_event_queue;
@@ -299,6 +300,7 @@ module trm_frontend
       .pop_valid_o        (pop_valid),
       .pop_queue_o        (pop_queue),
       .queue_waiting_o    (queue_waiting),
+      .disable_sent_o     (disable_sent),
       .disabled_valid_o   (disabled_valid),
       .disabled_queue_o   (disabled_queue),
       .release_valid_i    (release_valid_i),
@@ -497,7 +499,9 @@ module trm_frontend
             QRegConsumer: rsp_d.rdata = RegDataW'(consumer_q[reg_queue]);
             QRegStatus: begin
               rsp_d.rdata[1:0] = state_q[reg_queue];
-              rsp_d.rdata[8]   = (held_q[reg_queue] != '0);
+              // A draining queue also counts what waits in the ordering unit
+              rsp_d.rdata[8] = (held_q[reg_queue] != '0) || queue_waiting[reg_queue] ||
+                  disable_sent[reg_queue];
             end
             default: rsp_d.error = 1'b1;
           endcase

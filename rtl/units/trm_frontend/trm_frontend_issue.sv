@@ -29,6 +29,7 @@ module trm_frontend_issue
 
     // queues that wait, and drained queues whose disabled event took effect
     output logic [NumQueues-1:0] queue_waiting_o,
+    output logic [NumQueues-1:0] disable_sent_o,
     output logic                 disabled_valid_o,
     output logic [   QueueW-1:0] disabled_queue_o,
 
@@ -190,6 +191,7 @@ module trm_frontend_issue
   logic [NumQueues-1:0] event_hold;
 
   assign queue_waiting_o = blocked_q | parked_q;
+  assign disable_sent_o = disable_sent_q;
   assign event_hold = disable_sent_q | blocked_q;
 
   always_comb begin
