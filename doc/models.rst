@@ -234,8 +234,9 @@ finished within fifteen minutes, and neither had reported an error when it
 was stopped.
 
 Each rule that the models depend on was also removed in turn, and the model
-then failed as shown. The rows of the fence model before the last four were
-found before the replay was added, and were not run again since.
+then failed as shown. The first eight rows were found with the fence model
+before the replay was added, and were not run again since. The next three
+are the replay's switches, run with the model as it is now.
 
 .. list-table::
    :header-rows: 1
@@ -258,6 +259,12 @@ found before the replay was added, and were not run again since.
      - completion with a local write in flight
    * - Tracker checks the failed map at allocation
      - deadlock
+   * - Counter command or post leaves only once earlier commands are taken
+     - command takes effect twice
+   * - Decision stage drops commands with a stale epoch
+     - command taken out of ring order
+   * - Released operations are never dropped
+     - whole count no longer matches its operations
    * - Stage 1 forwards from the writeback register
      - fetched value fits no serial order
    * - One bubble between operations on one word
@@ -351,10 +358,10 @@ model-counterexamples``.
        the testbench rewinds its queues on every report and checks that each
        taken report names the oldest command it sent and that nothing is
        issued that it did not see taken.
-   * - Queue Q holds triggered put T stored in a list, put X and quiet S. S
-       blocks Q, and T is released and reaches the ordering unit while the
-       rewind is in flight, is dropped with Q's stale commands and never
-       completes.
+   * - Queue Q holds put X, quiet S and triggered put T. S parks and stops
+       Q, T is posted before the rewind reaches the front end and is released
+       at once, and it is dropped with Q's stale commands, so Q's whole count
+       no longer matches its operations.
      - Released operations come through their own input, carry no epoch and
        are never dropped (switch ``RELEASES_KEPT``).
      - Ordering-unit test ``ord_released_small``: releases on their own
