@@ -193,9 +193,11 @@ again, run::
 
    make model-counterexamples
 
-This builds each model with its fix switched off, runs it on one thread so
-that the trace is a shortest one, checks that the expected property fails, and
-prints the rules of the trace.
+This builds each model once for every fix with that fix switched off, runs it
+on one thread so that the trace is a shortest one, with a limit of fifteen
+minutes, checks that the expected property fails, and prints the rules of the
+trace. A single one runs as ``make
+model-counterexample-fence_quiet-STALE_EPOCH_DROPPED``, for example.
 
 Results
 -------
@@ -232,6 +234,13 @@ replay was run twice in larger sizes, with two places in the pipe and three
 in the buffer, and with four commands and a two-command buffer. Neither
 finished within fifteen minutes, and neither had reported an error when it
 was stopped.
+
+With each replay switch off in turn, the fence model failed on one thread
+after 431 seconds (``COUNTER_WAITS_FOR_TAKEN``), 23 seconds
+(``STALE_EPOCH_DROPPED``), 48 seconds (``RELEASES_KEPT``) and 151 seconds
+(``FENCE_WAITS_FOR_RELEASED``), at a load average near 42. The second ran
+through its make target. The others ran with the same generator and compiler
+options outside it.
 
 Each rule that the models depend on was also removed in turn, and the model
 then failed as shown. The first eight rows were found with the fence model
