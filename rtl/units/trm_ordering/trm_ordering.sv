@@ -160,8 +160,8 @@ module trm_ordering
   logic cpl_accept;
   logic fence_applied;
   logic unfence_q;
-  logic [QueueW-1:0] unfence_queue_q;
-  logic [DestSlotW-1:0] unfence_entry_q;
+  logic [QueueW-1:0] unfence_queue;
+  logic [DestSlotW-1:0] unfence_entry;
   logic unfence_waited;
   logic clear_q;
   logic [QueueW-1:0] clear_queue_q;
@@ -198,8 +198,8 @@ module trm_ordering
       .release_ready_i  (release_go),
       .release_o        (release_issue),
       .release_unfence_o(release_unfence),
-      .unfence_queue_i  (unfence_queue_q),
-      .unfence_entry_i  (unfence_entry_q),
+      .unfence_queue_i  (unfence_queue),
+      .unfence_entry_i  (unfence_entry),
       .unfence_waited_o (unfence_waited),
       .done_valid_o     (done_valid),
       .done_ready_i     (done_go),
@@ -657,19 +657,15 @@ module trm_ordering
     end else begin
       unfence_q <= release_go && release_unfence;
       clear_q   <= unfence_q && !unfence_waited
-                   && !(park && (park_kind == ParkEntry) && (b_op_q.queue == unfence_queue_q)
-                        && (sel_index == unfence_entry_q));
+                   && !(park && (park_kind == ParkEntry) && (b_op_q.queue == unfence_queue)
+                        && (sel_index == unfence_entry));
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (release_go && release_unfence) begin
-      unfence_queue_q <= release_issue.op.queue;
-      unfence_entry_q <= release_issue.dest_slot;
-    end
     if (unfence_q) begin
-      clear_queue_q <= unfence_queue_q;
-      clear_entry_q <= unfence_entry_q;
+      clear_queue_q <= unfence_queue;
+      clear_entry_q <= unfence_entry;
     end
   end
 
@@ -719,6 +715,11 @@ module trm_ordering
   logic b_out_ready;
   logic release_valid_q;
   trm_issue_t release_q;
+
+  // The release register still holds the release in the cycle after it, when
+  // its entry is looked up for the fenced bit
+  assign unfence_queue = release_q.op.queue;
+  assign unfence_entry = release_q.dest_slot;
   logic show_release;
   logic release_taken;
   logic hold_q;
