@@ -195,6 +195,7 @@ module tb_trm_ordering;
   int unsigned resumes;
   int unsigned stale_sent;
   int unsigned notices;
+  int unsigned disabled_waits;
   int unsigned queue_seq[NumQueues];
   int unsigned queue_epoch[NumQueues];
   int unsigned fences_done[NumQueues];
@@ -474,7 +475,7 @@ module tb_trm_ordering;
              on_ctr ? "counter" : "event"
              ));
     end
-    if (is_kind(ops[key].op, OP_QUIET)) begin
+    if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type == EV_QUEUE_DISABLED)) begin
       check_quiet(ops[key], on_ctr);
     end
     if (is_kind(ops[key].op, OP_FENCE) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
@@ -608,6 +609,8 @@ module tb_trm_ordering;
   // Whether a command of the queue may be sent now
   function automatic bit can_send(int unsigned queue);
     if (fe_paused[queue] || (ring_sent[queue] >= ring_cmds[queue].size())) return 0;
+    // nothing follows a disabled event, as nothing of a disabled queue is left
+    if ((ring_sent[queue] != 0) && (ring_cmds[queue][0].event_type == EV_QUEUE_DISABLED)) return 0;
     // a queue event leaves only when nothing of its queue is open
     if (ring_cmds[queue][ring_sent[queue]].event_type != EV_COMPLETION) begin
       return (ring_sent[queue] == 0);
@@ -617,6 +620,12 @@ module tb_trm_ordering;
 
   function automatic bit is_ring(trm_op_t value);
     return !value.released && (value.event_type == EV_COMPLETION);
+  endfunction
+
+  // A queue's disabled event is reported as a ring command is, but carries no
+  // epoch
+  function automatic bit is_reported(trm_op_t value);
+    return is_ring(value) || (value.event_type == EV_QUEUE_DISABLED);
   endfunction
 
   task automatic reset_model();
@@ -703,7 +712,7 @@ module tb_trm_ordering;
       // when it is sent, and a ring command enters when it is taken
       if (op_valid && op_ready) begin
         progress = 1;
-        if (!is_ring(op)) begin
+        if (!is_reported(op)) begin
           void'(ring_cmds[op.queue].pop_front());
           if (ring_sent[op.queue] != 1) report("a queue event was sent behind open commands");
           ring_sent[op.queue]--;
@@ -722,8 +731,11 @@ module tb_trm_ordering;
       // reports from the decision stage, then queues that may go on
       if (report_valid) begin
         int unsigned queue;
+        bit for_event;
         queue = report_value.queue;
         progress = 1;
+        for_event = (ring_cmds[queue].size() != 0)
+                    && (ring_cmds[queue][0].event_type == EV_QUEUE_DISABLED);
         if (report_value.taken) begin
           if ((ring_sent[queue] == 0) || (ring_cmds[queue].size() == 0)) begin
             report($sformatf("queue %0d reported a command taken that was not sent", queue));
@@ -739,8 +751,13 @@ module tb_trm_ordering;
         if (report_value.rewind) begin
           if (fe_paused[queue]) report($sformatf("queue %0d rewound while it waits", queue));
           stale_sent += ring_sent[queue];
+          // a disabled event that waits for its queue bumps no epoch
+          if (!for_event) begin
+            fe_epoch[queue] = (fe_epoch[queue] + 1) % (1 << EpochW);
+          end else begin
+            disabled_waits++;
+          end
           ring_sent[queue] = 0;
-          fe_epoch[queue] = (fe_epoch[queue] + 1) % (1 << EpochW);
           fe_paused[queue] = 1;
           rewinds++;
         end
@@ -888,6 +905,12 @@ module tb_trm_ordering;
 
       stuck = progress ? 0 : stuck + 1;
       if (stuck > WatchdogCycles) begin
+        for (int unsigned q = 0; q < NumQueues; q++) begin
+          if (ring_cmds[q].size() != 0) begin
+            $display("%s: queue %0d holds %0d commands, %0d sent, waiting %0d, head %p", name, q,
+                     ring_cmds[q].size(), ring_sent[q], fe_paused[q], ring_cmds[q][0].event_type);
+          end
+        end
         $fatal(1, "FAIL %s no progress for %0d cycles (%0d operations open, %0d in flight)", name,
                WatchdogCycles, ops.size(), flight.size());
       end
@@ -907,11 +930,6 @@ module tb_trm_ordering;
           queue = $urandom_range(num_queues - 1);
         end
         next_op = random_op(queue);
-        // every queue event in this test is an error event
-        if (next_op.event_type == EV_QUEUE_DISABLED) begin
-          next_op.event_type = EV_QUEUE_ERROR;
-          next_op.status = ST_FETCH;
-        end
         if (next_op.released ? (rel_cmds.size() < 8) : (ring_cmds[queue].size() < 8)) begin
           queue_ring[queue]++;
           generated++;
@@ -1060,6 +1078,7 @@ module tb_trm_ordering;
     resumes = 0;
     stale_sent = 0;
     notices = 0;
+    disabled_waits = 0;
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1166,6 +1185,7 @@ module tb_trm_ordering;
     $display("%s: %0d cycles gated", name, gated_cycles);
     $display("%s: %0d taken, %0d rewinds, %0d resumes, %0d stale commands sent, %0d notices",
              name, taken_count, rewinds, resumes, stale_sent, notices);
+    $display("%s: %0d disabled events held for their queue", name, disabled_waits);
     if (gating && (gated_cycles == 0)) report("the clock was never gated");
     if (errors != 0) begin
       $fatal(1, "FAIL %s %0d errors", name, errors);

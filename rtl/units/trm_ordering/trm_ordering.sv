@@ -452,11 +452,12 @@ module trm_ordering
 
   // A released operation always has its kept slot. A ring command that must
   // wait takes a free ring slot, or else blocks its queue without taking
-  // effect. A queue's disabled event waits for its queue in a ring slot too.
+  // effect. A queue's disabled event never parks. It blocks its queue until
+  // the whole count is zero, and the front end sends it again.
   always_comb begin
     if (stale) begin
       decide = DecideDrop;
-    end else if (must_wait && is_ring && !ring_avail) begin
+    end else if (must_wait && ((is_ring && !ring_avail) || is_disable)) begin
       decide = DecideBlock;
     end else if (must_wait && (wait_kind == ParkEntry)) begin
       decide = DecideParkEntry;
@@ -491,6 +492,7 @@ module trm_ordering
   logic b_block;
   logic b_wait;
   logic park_want;
+  logic reported;
 
   assign b_go = b_valid_q && (stale || (decide == DecideBlock)
                               || ((!needs_tag || (tag_avail && b_issue_ready))
@@ -508,6 +510,7 @@ module trm_ordering
   assign park = b_go && park_want;
   assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
   assign b_wait = b_go && is_ring && (park || b_block);
+  assign reported = (is_ring && !stale) || is_disable;
 
   always_comb begin
     case (decide)
@@ -550,15 +553,15 @@ module trm_ordering
     if (!rst_ni) begin
       report_valid_q <= 1'b0;
     end else begin
-      report_valid_q <= b_go && is_ring && !stale;
+      report_valid_q <= b_go && reported;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (b_go && is_ring && !stale) begin
+    if (b_go && reported) begin
       report_q.queue  <= b_op_q.queue;
       report_q.taken  <= !b_block;
-      report_q.rewind <= b_wait;
+      report_q.rewind <= b_wait || b_block;
     end
   end
 
@@ -945,7 +948,8 @@ module trm_ordering
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
   `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))
   `TRM_ASSERT(ReleaseNeverDropped_A, (b_valid_q && b_op_q.released) |-> !stale && !b_block)
-  `TRM_ASSERT(BlockOnlyRing_A, b_block |-> is_ring && !ring_avail)
+  `TRM_ASSERT(BlockOnlyRing_A, b_block |-> (is_ring && !ring_avail) || is_disable)
+  `TRM_ASSERT(EventNeverParks_A, park |-> !is_disable)
   `TRM_ASSERT(BlockedQueueQuiet_A,
               (b_go && is_ring && !stale) |-> !blocked_q[b_op_q.queue] || (b_op_q.status != ST_OK))
   `TRM_ASSERT(
