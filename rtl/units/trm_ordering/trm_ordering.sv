@@ -138,8 +138,10 @@ module trm_ordering
   logic done_go;
   trm_op_t done_op;
   logic [SlotW:0] park_used;
-  logic [1:0] slot_resume;
-  logic [1:0][QueueW-1:0] slot_resume_queue;
+  logic slot_resume;
+  logic [QueueW-1:0] slot_resume_queue;
+  logic release_resume;
+  logic [QueueW-1:0] release_resume_queue;
   logic prefetch_valid;
   logic park_quiet;
 
@@ -637,12 +639,12 @@ module trm_ordering
     if (!rst_ni) begin
       resume_q <= '0;
     end else begin
-      resume_q <= {unblock_q, slot_resume};
+      resume_q <= {unblock_q, slot_resume, release_resume};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    resume_queue_q <= {unblock_queue_q, slot_resume_queue};
+    resume_queue_q <= {unblock_queue_q, slot_resume_queue, release_resume_queue};
   end
 
   assign resume_valid_o = resume_q & {ResumeWays{clk_en_i}};
@@ -652,16 +654,31 @@ module trm_ordering
   // completion that released it and the slot contents off the fenced bits. A
   // decision in between sees the entry still fenced and at worst parks or
   // blocks behind the released one, and the bit stays while such an operation
-  // waits.
+  // waits. A fence of the queue in the release cycle or the next cancels the
+  // clear, because it has set the bit again for the released operation. A
+  // fence in the cycle of the clear sets the bit after it.
+  logic fence_prev_q;
+  logic [QueueW-1:0] fence_prev_queue_q;
+  logic fence_since;
+
+  assign fence_since = (fence_prev_q && (fence_prev_queue_q == unfence_queue))
+                       || (fence_applied && (b_op_q.queue == unfence_queue));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unfence_q <= 1'b0;
-      clear_q   <= 1'b0;
+      clear_q <= 1'b0;
+      fence_prev_q <= 1'b0;
+      fence_prev_queue_q <= '0;
     end else begin
       unfence_q <= release_go && release_unfence;
-      clear_q   <= unfence_q && !unfence_waited
-                   && !(park && (park_kind == ParkEntry) && (b_op_q.queue == unfence_queue)
-                        && (sel_index == unfence_entry));
+      clear_q <= unfence_q && !unfence_waited && !fence_since
+                 && !(park && (park_kind == ParkEntry) && (b_op_q.queue == unfence_queue)
+                      && (sel_index == unfence_entry));
+      fence_prev_q <= fence_applied;
+      if (fence_applied) begin
+        fence_prev_queue_q <= b_op_q.queue;
+      end
     end
   end
 
@@ -727,6 +744,7 @@ module trm_ordering
   logic release_taken;
   logic hold_q;
   logic hold_release_q;
+  logic release_behind;
 
   assign b_issue_data.op = b_op_q;
   assign b_issue_data.tag = tag_head;
@@ -776,7 +794,16 @@ module trm_ordering
     end
   end
 
-  assign show_release = hold_q ? hold_release_q : release_valid_q;
+  // A released ring command may not pass an earlier command of its queue that
+  // waits in the issue register, so that a queue issues in ring order
+  // A released ring command lets its queue go on once the tracker takes it, so
+  // that nothing later of the queue reaches this register before it
+  assign release_resume = release_taken && !release_q.op.released;
+  assign release_resume_queue = release_q.op.queue;
+
+  assign release_behind = b_out_valid && !b_out.op.released && !release_q.op.released
+                          && (b_out.op.queue == release_q.op.queue);
+  assign show_release = hold_q ? hold_release_q : (release_valid_q && !release_behind);
   assign issue_valid_o = clk_en_i && (show_release ? release_valid_q : b_out_valid);
   assign issue_o = show_release ? release_q : b_out;
   assign b_out_ready = clk_en_i && issue_ready_i && !show_release;
@@ -959,6 +986,7 @@ module trm_ordering
   `TRM_COVER(Block_C, b_block)
   `TRM_COVER(StaleDropped_C, b_go && stale)
   `TRM_COVER(UnblockBesideBlock_C, b_block && unblock_q)
+  `TRM_COVER(FenceCancelsClear_C, unfence_q && fence_since)
   `TRM_ASSERT(OneResponse_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
   `TRM_COVER(CountBesideRetire_C,
              counts_op && c1_same_queue && c1_tracked_q && (c1_entry_q == sel_index) && (|sel))

@@ -61,9 +61,9 @@ module trm_ordering_park
     input  logic    done_ready_i,
     output trm_op_t done_op_o,
 
-    // ring commands that leave their slot, by release and by completion
-    output logic [1:0]             resume_valid_o,
-    output logic [1:0][QueueW-1:0] resume_queue_o,
+    // a drained quiet or fence that leaves its slot
+    output logic              resume_valid_o,
+    output logic [QueueW-1:0] resume_queue_o,
 
     // read-ahead notices of parked puts
     output logic       prefetch_valid_o,
@@ -197,11 +197,10 @@ module trm_ordering_park
   assign done_slot = index_of(lowest(done_cand));
   assign done_op_o = op_q[done_slot];
 
-  // Ring commands that leave let their queue go on
-  assign resume_valid_o[0] = |(release_grant & RingMask);
-  assign resume_queue_o[0] = op_q[release_slot].queue;
-  assign resume_valid_o[1] = |(done_grant & RingMask);
-  assign resume_queue_o[1] = op_q[done_slot].queue;
+  // A quiet or fence that leaves lets its queue go on. A released ring command
+  // does so only once the tracker has taken it, outside this module.
+  assign resume_valid_o = |(done_grant & RingMask);
+  assign resume_queue_o = op_q[done_slot].queue;
 
   // Offer the read-ahead notice of the lowest parked put
   assign notice_pick = lowest(notice_q);
@@ -348,6 +347,5 @@ module trm_ordering_park
   `TRM_COVER(ArmOnRetire_C, park_i && (park_kind_i == ParkEntry) && arm_hit)
   `TRM_COVER(KeptSlotsFull_C, (free_slot & ~RingMask) == '0)
   `TRM_COVER(RingSlotsFull_C, (free_slot & RingMask) == '0)
-  `TRM_COVER(TwoResumes_C, &resume_valid_o)
 
 endmodule
