@@ -814,9 +814,12 @@ module trm_frontend_tb;
         fail("a valid or ready is high with the clock enable low");
       end
     end else begin
-      // Nothing is outstanding while the unit says it is idle
+      // Nothing is outstanding while the unit says it is idle, and a queue that
+      // waits for a report or a resume keeps the unit awake, because neither
+      // stream has a ready
       if (idle && (host_reads.size() != 0 || op_valid || ctr_valid || rel_valid ||
-                   fetch_req_valid)) begin
+                   fetch_req_valid || reports.size() != 0 || resumes.size() != 0 ||
+                   (ord_waiting.find_first_index(x) with (x) != {}))) begin
         fail("idle with work outstanding");
       end
 
