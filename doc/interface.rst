@@ -1015,9 +1015,15 @@ so without holding back its queue. A released operation counts in its queue
 from then on, so a fence or quiet that is still waiting for its queue to
 drain also waits for it.
 
+An operation that waits for a fence is counted in its queue and in its
+destination's count from the moment it starts to wait. A later fence of the
+queue therefore covers it, and a later operation to the same destination
+waits for it to complete.
+
 When a fenced destination's count reaches zero, the waiting queue head and any
-parked operation to that destination are released with no order between
-them, because all of them follow the same fence.
+parked operation to that destination that started to wait before the same
+fence are released with no order between them, because all of them follow
+that fence.
 
 Blocked queues
 ~~~~~~~~~~~~~~
@@ -1038,8 +1044,9 @@ reduced configuration) are for queue heads, and four (one) are kept for
 released triggered operations, which are never blocked or discarded. A
 released operation that finds no kept slot free waits at the counter unit's
 release output without holding up ring commands. A waiting or blocked queue
-fetches no more commands while it holds four or more, so waiting queues
-cannot fill the command buffer.
+fetches no more commands while it holds four or more. It keeps the commands
+it already holds, so queues that fill their share before they wait can still
+fill the command buffer (see the known issues).
 
 The ``PARKED`` register counts the parking slots in use. A blocked queue
 holds no slot, and its ``STATUS`` bit 8 stays set while it holds commands.
@@ -1094,7 +1101,7 @@ its queue and the commands behind it. Issued operations complete normally,
 including one that waits for a fence in a parking slot. When nothing of the
 queue is buffered or in flight, the queue's state becomes disabled and a
 queue disabled event is written to its error event queue. Until then the
-state reads draining.
+state reads draining, with ``STATUS`` bit 8 set.
 
 Errors
 ~~~~~~

@@ -201,7 +201,8 @@ A ring command that must wait is handled as follows.
    * - A ring parking slot is free
      - parks the command with its tag, counts it in its entry and the queue
      - taken, rewind
-     - the command leaves its slot (``resume`` ways 0 and 1)
+     - the released command is taken by the tracker (``resume`` way 0), or a
+       quiet or fence completes (way 1)
    * - No ring parking slot is free
      - does not take the command, records what the queue waits for
      - not taken, rewind
@@ -211,14 +212,35 @@ A ring command that must wait is handled as follows.
      - not taken, rewind
      - the whole count reaches zero, and the front end sends the event again
 
+A parked operation, ring command or release, is counted in its entry and in
+its queue when it parks, as an issued one is. It waits on its own count, the
+entry's count at the decision, which is lowered by each retirement of that
+entry and never includes itself, so the entry's count need not reach zero for
+it to leave. A later fence of the queue sets the entry's fenced bit because
+the count is not zero, and every later operation to that node waits for the
+parked one to complete.
+
 A blocked queue waits for its entry's count (a put or atomic behind a fence)
 or its whole count (a quiet, a fence on an overflowed table, or the disabled
 event). The ordering unit keeps one such wait per queue in flops: a flag, the
 kind, the entry and an 11-bit count. The count is armed with the count that
-the decision saw, is lowered by each retirement of the queue in completion
-stage 1, and is raised by a released operation counted while the queue waits
-for its whole count. At zero the unit reports the queue on ``resume``. The
-resume is registered, so it always arrives after the report of the block.
+the decision saw, which already leaves out the retirement in completion stage
+1 of that cycle. From the next cycle it is lowered in stage 1 by each
+retirement of the entry (entry kind) or of the queue (whole kind), and raised
+by a released operation counted while the queue waits for its whole count.
+An operation only waits on a busy entry, so the count is never armed at zero.
+At zero the unit reports the queue on ``resume``. The resume is registered, so
+it always arrives after the report of the block. A new block of the queue
+replaces its wait: this happens only for the disabled event of a queue that
+was blocked before its commands were cancelled, and the event's wait for the
+whole count covers the old one. A stale resume that arrives after such a
+replacement makes the front end send the event again, and it blocks again.
+
+A released ring command lets its queue go on only once the tracker has taken
+it from the release register, and the release register waits behind an
+earlier command of the same queue in the issue register. Later commands of
+the queue therefore reach the tracker after it, and every queue issues in
+ring order.
 
 Parking slots are split. The lowest 12 of the 16 (three of four in the reduced
 configuration) are for ring commands, and the other four (one) are kept for
@@ -231,10 +253,19 @@ A queue that waits, parked or blocked, fetches no more commands while it
 holds four or more. It keeps those it already holds. Other queues go on at one
 command per cycle.
 
+Neither ``report`` nor ``resume`` has a ready, so the front end must be awake
+whenever one can arrive. It is not idle while it holds a command that the
+ordering unit has not taken, while a queue is parked or blocked, and while a
+queue's disabled event has not been reported, and the ordering unit is not
+idle while a report or resume is pending or a queue is blocked.
+
 A queue being disabled is read again while it waits, so that its untaken
 commands complete as cancelled. Its disabled event goes through the decision
 stage and waits there for the queue's whole count, and the front end sets the
-queue's state to disabled only when that event is reported taken.
+queue's state to disabled only when that event is reported taken. The
+ordering unit never cancels a parked operation. Every one leaves its slot for
+the tracker when its wait ends, also after its queue was disabled, so a
+read-ahead put is never cancelled in the ordering unit.
 
 Fence release path
 ------------------
@@ -243,7 +274,15 @@ A parked operation whose fence clears is released by the ordering unit in the
 cycle after the completion that clears it. The fenced bit of its entry is
 cleared two cycles after the release, from registers only, to keep the slot
 contents and the release off the 4,096 fenced bits. A decision in between sees
-the entry still fenced and waits behind the released operation. The tracker records it in its issue
+the entry still fenced and waits behind the released operation. The clear is
+cancelled when a fence of the queue executes in the release cycle or the
+next, and a fence in the cycle of the clear sets the bit again after it,
+because the released operation is counted in the entry. It is also skipped
+while another operation waits on the entry or a later fence covered the
+released one. An entry whose bit is never cleared this way (nothing was
+parked on it) keeps its bit until its count is zero and a new destination
+takes the entry, which clears it. No operation waits on an entry whose count
+is zero, because only a busy entry can match. The tracker records it in its issue
 stage, where the failed-node map is read, and offers the work one cycle later.
 An initiator with nothing in flight takes an inline put or an atomic straight
 into its output register, so the header leaves six cycles after the
