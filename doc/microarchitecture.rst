@@ -261,8 +261,9 @@ idle while a report or resume is pending or a queue is blocked.
 
 A queue being disabled is read again while it waits, so that its untaken
 commands complete as cancelled. Its disabled event goes through the decision
-stage and waits there for the queue's whole count, and the front end sets the
-queue's state to disabled only when that event is reported taken. The
+stage, which blocks the queue until its whole count is zero, and the front
+end then sends the event again. The front end sets the queue's state to
+disabled only when the event is reported taken. The
 ordering unit never cancels a parked operation. Every one leaves its slot for
 the tracker when its wait ends, also after its queue was disabled, so a
 read-ahead put is never cancelled in the ordering unit.

@@ -53,7 +53,12 @@ when its entry is fenced, without holding its queue. One released at its post
 counts in its queue's whole count from its post. One released from a list
 counts, and is ordered, from the moment the ordering unit takes it. The model
 counts a parked release in no table entry, so a fence of its queue waits for
-it as a fence on an overflowed queue does.
+it as a fence on an overflowed queue does. The ordering unit instead counts a
+parked operation in its entry when it parks, so that a later fence sets the
+entry's fenced bit and later operations to the node wait for it. Both make a
+later operation wait for the parked one, but the model does not check the
+ordering unit's way, and the model clears a fenced bit in the step of the
+retirement, not two cycles after a release.
 
 The tracker records an issued operation, or completes it at once as failed
 when its node is in the failed map. The fabric is a multiset of requests and
