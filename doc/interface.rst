@@ -1042,8 +1042,9 @@ Other queues are not held by a waiting or blocked queue, and go on at one
 command per cycle in all. Twelve of the 16 parking slots (three of four in the
 reduced configuration) are for queue heads, and four (one) are kept for
 released triggered operations, which are never blocked or discarded. A
-released operation that finds no kept slot free waits at the counter unit's
-release output without holding up ring commands. A waiting or blocked queue
+released operation takes a queue-head slot when every kept one is in use and
+two queue-head slots are free. Only one that finds no slot this way waits at
+the counter unit's release output, without holding up ring commands. A waiting or blocked queue
 fetches no more commands while it holds four or more. It keeps the commands
 it already holds, so queues that fill their share before they wait can still
 fill the command buffer (see the known issues).

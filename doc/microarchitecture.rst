@@ -52,8 +52,8 @@ Unit streams
      - front end, ordering unit
      - ``trm_op_t``
      - Released triggered commands (``released`` set). The ordering unit takes
-       one only when a kept parking slot is free, so a waiting release never
-       holds up ring commands.
+       one only when a parking slot is free, so a waiting release never holds
+       up ring commands.
    * - ``report``
      - ordering unit, front end
      - ``trm_ord_report_t``
@@ -245,9 +245,12 @@ ring order.
 Parking slots are split. The lowest 12 of the 16 (three of four in the reduced
 configuration) are for ring commands, and the other four (one) are kept for
 released operations. A released operation enters the decision stage only with
-a kept slot reserved, so it never needs a ring slot and is never dropped. A
+a slot reserved, a kept one if any is free and otherwise the highest free
+ring slot while two are free (a ring command may take the lowest in the same
+cycle), so it is never dropped and waits at its input only while nearly all
+slots are in use. A
 release that must wait for a fence parks in its slot without stopping its
-queue.
+queue, and one that need not wait gives its slot back at once.
 
 A queue that waits, parked or blocked, fetches no more commands while it
 holds four or more. It keeps those it already holds. Other queues go on at one

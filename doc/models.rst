@@ -477,8 +477,8 @@ What the models leave out
        acknowledgement sent later only adds interleavings of the same order.
    * - The number of parking slots
      - Whether a ring slot is free is chosen freely at each decision, which
-       covers every number. A kept slot is always free for a release, which
-       the ordering unit makes true by taking a release only with a kept slot
+       covers every number. A slot is always free for a release, which the
+       ordering unit makes true by taking a release only with a slot
        reserved.
    * - Livelock of a replayed queue
      - The model shows that no state with work left is stuck, not that a

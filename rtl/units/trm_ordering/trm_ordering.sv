@@ -221,7 +221,7 @@ module trm_ordering
   // Table read
   // ---------------------------------------------------------------------------
 
-  // A released operation goes first when a kept slot is free, so that it
+  // A released operation goes first when a parking slot is free, so that it
   // always has a slot to wait in and never stops ring commands
   assign advance = (!b_valid_q || b_go) && ((rel_valid_i && clk_en_i && reserve_avail) || a_valid);
   assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail;

@@ -95,6 +95,9 @@ module trm_ordering_park
   trm_tag_t [NumParking-1:0] tag_q;
 
   logic [NumParking-1:0] free_slot;
+  logic [NumParking-1:0] ring_free;
+  logic [NumParking-1:0] kept_free;
+  logic ring_spare;
   logic [NumParking-1:0] occupied;
   logic [NumParking-1:0] hit;
   logic [NumParking-1:0] add;
@@ -118,6 +121,18 @@ module trm_ordering_park
     return bits & (~bits + 1'b1);
   endfunction
 
+  function automatic logic [NumParking-1:0] highest(input logic [NumParking-1:0] bits);
+    logic [NumParking-1:0] top;
+    top = '0;
+    for (int unsigned s = 0; s < NumParking; s++) begin
+      if (bits[s]) begin
+        top = '0;
+        top[s] = 1'b1;
+      end
+    end
+    return top;
+  endfunction
+
   function automatic logic [SlotW-1:0] index_of(input logic [NumParking-1:0] onehot);
     logic [SlotW-1:0] index;
     index = '0;
@@ -135,10 +150,15 @@ module trm_ordering_park
     assign occupied[s]  = (state_q[s] != SlotFree) && (state_q[s] != SlotReserved);
   end
 
-  // Offer the lowest free slot of each kind
-  assign reserve_avail_o = |(free_slot & ~RingMask);
-  assign reserve_slot_o = index_of(lowest(free_slot & ~RingMask));
-  assign ring_avail_o = |(free_slot & RingMask);
+  // A released operation takes a kept slot, or the highest free ring slot when
+  // every kept one is in use. It takes a ring slot only while two are free,
+  // because a ring command may take the lowest one in the same cycle.
+  assign ring_free = free_slot & RingMask;
+  assign ring_spare = (ring_free & (ring_free - 1'b1)) != '0;
+  assign kept_free = free_slot & ~RingMask;
+  assign reserve_avail_o = (|kept_free) || ring_spare;
+  assign reserve_slot_o = (|kept_free) ? index_of(lowest(kept_free)) : index_of(highest(ring_free));
+  assign ring_avail_o = |ring_free;
   assign ring_slot_o = index_of(lowest(free_slot & RingMask));
 
   // Retirements and new counts that move the waiting counts
@@ -325,9 +345,7 @@ module trm_ordering_park
     `TRM_ASSERT(NoLostRetire_A, hit[s] |-> (count_q[s] != '0))
     `TRM_ASSERT(WaitingCountsNonzero_A, (state_q[s] == SlotWaitQueue) |-> (count_q[s] != '0))
     `TRM_ASSERT(NoticeOnlyParked_A, notice_q[s] |-> (state_q[s] == SlotWaitEntry))
-    if (s < RingSlots) begin : g_ring
-      `TRM_ASSERT(RingSlotNotReserved_A, state_q[s] != SlotReserved)
-    end else begin : g_kept
+    if (s >= RingSlots) begin : g_kept
       `TRM_ASSERT(KeptSlotOnlyReleases_A, occupied[s] |-> op_q[s].released)
     end
   end
