@@ -176,12 +176,36 @@ module trm_frontend_issue
 
   // A report for a queue whose disabled event was sent is about that event,
   // because the event leaves only once every command of the queue is taken
-  assign report_queue = report_i.queue;
-  assign report_event = report_valid_i && clk_en_i && disable_sent_q[report_queue];
-  assign report_taken = report_valid_i && clk_en_i && !report_event && report_i.taken;
-  assign report_rewind = report_valid_i && clk_en_i && !report_event && report_i.rewind;
+  // Register the reports and resumes first, to keep the ordering unit's
+  // registers off the per-queue updates. Both keep their order.
+  logic report_valid_q;
+  trm_ord_report_t report_q;
+  logic [ResumeWays-1:0] resume_valid_q;
+  logic [ResumeWays-1:0][QueueW-1:0] resume_queue_q;
 
-  assign disabled_valid_o = report_event && report_i.taken;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+      resume_valid_q <= '0;
+    end else begin
+      report_valid_q <= report_valid_i && clk_en_i;
+      resume_valid_q <= resume_valid_i & {ResumeWays{clk_en_i}};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (report_valid_i && clk_en_i) begin
+      report_q <= report_i;
+    end
+    resume_queue_q <= resume_queue_i;
+  end
+
+  assign report_queue = report_q.queue;
+  assign report_event = report_valid_q && clk_en_i && disable_sent_q[report_queue];
+  assign report_taken = report_valid_q && clk_en_i && !report_event && report_q.taken;
+  assign report_rewind = report_valid_q && clk_en_i && !report_event && report_q.rewind;
+
+  assign disabled_valid_o = report_event && report_q.taken;
   assign disabled_queue_o = report_queue;
 
   // ---------------------------------------------------------------------------
@@ -532,7 +556,7 @@ module trm_frontend_issue
         post_down = post_done_valid_i && clk_en_i && (post_done_queue_i == QueueW'(queue));
         resume = 1'b0;
         for (int way = 0; way < ResumeWays; way++) begin
-          if (resume_valid_i[way] && clk_en_i && (resume_queue_i[way] == QueueW'(queue))) begin
+          if (resume_valid_q[way] && clk_en_i && (resume_queue_q[way] == QueueW'(queue))) begin
             resume = 1'b1;
           end
         end
@@ -576,7 +600,7 @@ module trm_frontend_issue
         // Epoch and waiting state
         if (rewind) begin
           epoch_q[queue] <= epoch_q[queue] + 1'b1;
-          if (report_i.taken) begin
+          if (report_q.taken) begin
             parked_q[queue] <= 1'b1;
           end else begin
             blocked_q[queue] <= 1'b1;
@@ -593,7 +617,7 @@ module trm_frontend_issue
         end
         if (report_event && (report_queue == QueueW'(queue))) begin
           disable_sent_q[queue] <= 1'b0;
-          if (report_i.rewind) begin
+          if (report_q.rewind) begin
             blocked_q[queue] <= 1'b1;
           end
         end
@@ -629,7 +653,7 @@ module trm_frontend_issue
 
   assign idle_o = !b_valid_q && !c_valid_q && (op_count == '0) && (ctr_count == '0) &&
       (rel_count == '0) && (ready == '0) && (blocked_q == '0) && (parked_q == '0) &&
-      (disable_sent_q == '0);
+      (disable_sent_q == '0) && !report_valid_q && (resume_valid_q == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions
@@ -653,7 +677,7 @@ module trm_frontend_issue
   `TRM_ASSERT(EventNotWithCommand_A, event_take_o |-> !cmd_ready[grant_queue])
   `TRM_ASSERT(
       ResumeAfterRewind_A,
-      (report_rewind && (resume_valid_i != '0) && clk_en_i) |-> !(((resume_valid_i[0]) && (resume_queue_i[0] == report_queue)) || ((resume_valid_i[1]) && (resume_queue_i[1] == report_queue)) || ((resume_valid_i[2]) && (resume_queue_i[2] == report_queue))))
+      (report_rewind && (resume_valid_q != '0) && clk_en_i) |-> !(((resume_valid_q[0]) && (resume_queue_q[0] == report_queue)) || ((resume_valid_q[1]) && (resume_queue_q[1] == report_queue)) || ((resume_valid_q[2]) && (resume_queue_q[2] == report_queue))))
   `TRM_COVER(StaleDropped_C, b_stale)
   `TRM_COVER(CounterWaits_C, b_restore && b_counter_hold)
   `TRM_COVER(RewindBesidePop_C, b_pop && report_rewind)
