@@ -22,6 +22,13 @@ Features not complete
   fill the command buffer.
 * The ordering unit's read-ahead notices of parked puts are not connected at
   the top, because the initiator has no input for them yet.
+* A released operation waits at the front end's release output when no kept
+  slot is free and fewer than two queue-head slots are. A post that the
+  counter unit released at once stays unanswered while it waits, so the fence
+  or quiet behind it in its queue waits too.
+* The ordering unit's properties that nothing passes a fence to a fenced
+  destination and that every counted operation retires exactly once run as
+  assertions in every simulation, but have no formal proof yet.
 * A released operation counts in its queue when the ordering unit takes it,
   so a fence on an overflowed table or a quiet that waits for its whole count
   also waits for releases taken while it waits. A steady stream of releases

@@ -60,7 +60,8 @@ Unit streams
      - One per ring command that the decision stage did not drop, in the
        cycle after its decision: whether it was taken, and whether the later
        commands of its queue are stale (rewind). Also one for each queue
-       disabled event. No ready.
+       disabled event. No ready. The front end registers it, and the resumes,
+       before it applies them.
    * - ``resume``
      - ordering unit, front end
      - three queue numbers, each with a valid
