@@ -102,6 +102,7 @@ module trm_frontend_issue
   logic [CmdSlotW-1:0] free_out;
   logic free_push;
   logic [CmdSlotW-1:0] free_slot;
+  logic [CmdSlotW-1:0] free_next;
 
   // Reports
   logic report_event;
@@ -478,6 +479,10 @@ module trm_frontend_issue
   assign free_push = report_taken || b_free;
   assign free_slot = b_free ? b_slot : head_q[report_queue];
 
+  // The one slot freed this cycle is its queue's head, so one lookup of its
+  // successor serves every queue
+  assign free_next = next_q[free_slot];
+
   trm_fifo #(
       .Width(CmdSlotW),
       .Depth(CmdSlots)
@@ -565,7 +570,7 @@ module trm_frontend_issue
         head   = head_q[queue];
         linked = linked_q[queue] - CmdCountW'(freed);
         if (freed) begin
-          head = next_q[head_q[queue]];
+          head = free_next;
         end
         if (append && (linked == '0)) begin
           head = alloc_slot;
