@@ -1000,9 +1000,8 @@ which means remotely visible for puts and atomics and landed locally for gets
 and fetched values. The quiet's own completion (its counter update and event)
 is reported after the completions of those operations.
 
-A triggered operation belongs to the queue that posted it and is ordered when
-the counter unit releases it. One released at its post (its threshold already
-reached) is ordered at the post, so every later fence and quiet of its queue
+A triggered operation belongs to the queue that posted it. One released at
+its post (its threshold already reached) is ordered at the post, so every later fence and quiet of its queue
 covers it. One stored in a list and released later is ordered when the
 ordering unit takes it, a few cycles after its release, so it follows every
 fence and quiet of its queue that the ordering unit executed before then, and
