@@ -210,7 +210,10 @@ Results
 The table gives the runs of ``make model`` used for this page. They ran on an
 8-core machine shared with other jobs, whose load average stayed between 10
 and 20 for the atomic pipeline model and near 42 for the fence model, so the
-times are upper bounds.
+times are upper bounds. A later ``make model`` at a load average near 11 took
+61 seconds for the fence model and 53 for the atomic pipeline model, and
+``make model-counterexamples`` reproduced all five counterexamples in about
+four minutes.
 
 .. list-table::
    :header-rows: 1
