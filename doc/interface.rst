@@ -1098,7 +1098,9 @@ Queue disable
 Clearing a queue's enable bit stops its fetches. Commands that are buffered
 but not issued complete with ``CANCELLED``, including a command that blocks
 its queue and the commands behind it. Issued operations complete normally,
-including one that waits for a fence in a parking slot. When nothing of the
+including one that waits for a fence in a parking slot. A cancelled quiet is
+still reported after the completions of the earlier operations of its queue.
+When nothing of the
 queue is buffered or in flight, the queue's state becomes disabled and a
 queue disabled event is written to its error event queue. Until then the
 state reads draining, with ``STATUS`` bit 8 set.

@@ -263,8 +263,10 @@ ordering unit has not taken, while a queue is parked or blocked, and while a
 queue's disabled event has not been reported, and the ordering unit is not
 idle while a report or resume is pending or a queue is blocked.
 
-A queue being disabled is read again while it waits, so that its untaken
-commands complete as cancelled. Its disabled event goes through the decision
+A queue being disabled is read again while it waits in a parking slot, so
+that its untaken commands complete as cancelled. A blocked queue being
+disabled waits for its resume first, because its head would only block again.
+A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
 stage, which blocks the queue until its whole count is zero, and the front
 end then sends the event again. The front end sets the queue's state to
 disabled only when the event is reported taken. The

@@ -221,8 +221,11 @@ module trm_frontend_issue
 
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
+      // A draining queue goes on behind a parked command to cancel the rest,
+      // but a blocked one waits, because its head would only block again
       cmd_ready[queue] = (issuable_q[queue] != '0) && !fence_wait_q[queue] &&
-          !counter_wait_q[queue] && (!queue_waiting_o[queue] || queue_draining_i[queue]);
+          !counter_wait_q[queue] && !blocked_q[queue] &&
+          (!parked_q[queue] || queue_draining_i[queue]);
     end
   end
 

@@ -425,7 +425,10 @@ module trm_ordering
                                || (b_op_q.cmd.opcode == OP_ATOMIC));
   assign is_counted = needs_tag && (b_op_q.cmd.opcode != OP_GET);
   assign is_fence = is_op && (b_op_q.cmd.opcode == OP_FENCE);
-  assign is_quiet = is_op && (b_op_q.cmd.opcode == OP_QUIET);
+  // A quiet cancelled by a queue disable still waits, so that its completion
+  // is reported after those of the earlier operations of its queue
+  assign is_quiet = (b_op_q.event_type == EV_COMPLETION) && (b_op_q.cmd.opcode == OP_QUIET)
+                    && ((b_op_q.status == ST_OK) || (b_op_q.status == ST_CANCELLED));
   assign is_disable = (b_op_q.event_type == EV_QUEUE_DISABLED);
 
   // Replay epochs, one per queue
