@@ -503,6 +503,11 @@ What the models leave out
        expect is an error in the model.
    * - Software changes to the failed map
      - They retire operations through the same completion path as a failure.
+   * - The wait of a cancelled quiet and of a blocked queue being disabled
+     - In the model a cancelled quiet completes at once and a disabled queue is
+       read again while it is blocked. The ordering unit holds a cancelled
+       quiet for its queue's whole count, and the front end reads a blocked
+       queue again only after its resume, which are stricter orders.
    * - Floating-point, 32-bit and other integer atomics
      - Every atomic is a read-modify-write of one word on the same stages and
        forwarding path. Fetch-add and compare-swap stand for them.
