@@ -19,7 +19,9 @@ Features not complete
   them until it moves, because the consumer index counts commands that have
   arrived and they cannot be fetched again. Only new fetches stop, so
   sixteen queues that each fill their 16 commands before they wait can still
-  fill the command buffer.
+  fill the command buffer, and so can a few hundred waiting queues that hold
+  one to four commands each. Queues that stream beside them then find no free
+  command slot and stop.
 * The ordering unit's read-ahead notices of parked puts are not connected at
   the top, because the initiator has no input for them yet.
 * A released operation waits at the front end's release output when no kept
