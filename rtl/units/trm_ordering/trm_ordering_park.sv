@@ -271,7 +271,11 @@ module trm_ordering_park
       if ((state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitQueue)) begin
         count_d[s] = count_q[s] - count_t'(hit[s]) + count_t'(add[s]);
       end
-      if ((state_q[s] == SlotWaitQueue) && (count_d[s] == '0)) begin
+      // The count reaches zero, decided from the old count so that the
+      // retirement input only meets a few gates
+      if ((state_q[s] == SlotWaitQueue)
+          && (((count_q[s] == '0) && (hit[s] == add[s]))
+              || ((count_q[s] == count_t'(1)) && hit[s] && !add[s]))) begin
         state_d[s] = SlotQueueDone;
       end
 
