@@ -1014,7 +1014,10 @@ Counter add and counter set change the success count of the counter in their
 counter field. They complete without an event or counter update of their own.
 They are issued in ring order with the queue's other commands, but they reach
 the counters on a path of their own, so their order against the completions of
-earlier operations of the queue is free.
+earlier operations of the queue is free. A counter command or a triggered post
+leaves for the counter unit only once every earlier command of its queue has
+been taken by the ordering unit, so it takes effect exactly once even when its
+queue is replayed (see Blocked queues).
 
 Fence and quiet
 ~~~~~~~~~~~~~~~
@@ -1032,20 +1035,56 @@ which means remotely visible for puts and atomics and landed locally for gets
 and fetched values. The quiet's own completion (its counter update and event)
 is reported after the completions of those operations.
 
-A triggered operation belongs to the queue that posted it and is ordered when
-the counter unit releases it. One released at its post (its threshold already
-reached) is ordered at the post, so every later fence and quiet of its queue
-covers it. One stored in a list and released later is ordered after every
-fence and quiet of its queue that executed before its release. A fence or
+A triggered operation belongs to the queue that posted it. One released at
+its post (its threshold already reached) is ordered at the post, so every later fence and quiet of its queue
+covers it. One stored in a list and released later is ordered when the
+ordering unit takes it, a few cycles after its release, so it follows every
+fence and quiet of its queue that the ordering unit executed before then, and
+a fence or quiet executed in between does not cover it. A fence or
 quiet therefore waits until each earlier post of its queue has been stored in
-its counter's list, or released and passed into the issue pipeline ahead of
-the fence or quiet. Once released, an operation is checked against its
-queue's destination table as it stands then, and if it must wait for a fence
-it does so without holding back its queue.
+its counter's list, or released and taken by the ordering unit ahead of the
+fence or quiet. Once released, an operation is checked against its queue's
+destination table as it stands then, and if it must wait for a fence it does
+so without holding back its queue. A released operation counts in its queue
+from then on, so a fence or quiet that is still waiting for its queue to
+drain also waits for it.
+
+An operation that waits for a fence is counted in its queue and in its
+destination's count from the moment it starts to wait. A later fence of the
+queue therefore covers it, and a later operation to the same destination
+waits for it to complete.
 
 When a fenced destination's count reaches zero, the waiting queue head and any
-parked operation to that destination are released with no order between
-them, because all of them follow the same fence.
+parked operation to that destination that started to wait before the same
+fence are released with no order between them, because all of them follow
+that fence.
+
+Blocked queues
+~~~~~~~~~~~~~~
+
+A command that must wait (a put or atomic to a fenced destination, a quiet,
+or a fence on a queue with more than 16 destinations in use) waits in one of
+the ordering unit's parking slots, and its queue stops behind it. When no slot
+is free, the queue is blocked instead: the command does not take effect, and
+once the count it waits for reaches zero the queue is offered again from that
+command. Every later command of the queue that was already on its way to the
+ordering unit is discarded and is offered again after it. A command takes
+effect exactly once either way, and commands of one queue take effect in ring
+order.
+
+Other queues are not held by a waiting or blocked queue, and go on at one
+command per cycle in all. Twelve of the 16 parking slots (three of four in the
+reduced configuration) are for queue heads, and four (one) are kept for
+released triggered operations, which are never blocked or discarded. A
+released operation takes a queue-head slot when every kept one is in use and
+two queue-head slots are free. Only one that finds no slot this way waits at
+the counter unit's release output, without holding up ring commands. A waiting or blocked queue
+fetches no more commands while it holds four or more. It keeps the commands
+it already holds, so queues that fill their share before they wait can still
+fill the command buffer (see the known issues).
+
+The ``PARKED`` register counts the parking slots in use. A blocked queue
+holds no slot, and its ``STATUS`` bit 8 stays set while it holds commands.
 
 A fence orders the writes that puts and atomics make at their destinations,
 not the engine's reads of local source data. A put that carries source data
@@ -1107,6 +1146,8 @@ After node N is marked failed, by the transport or by ``FAIL_SET``, every
 operation to N that has not completed completes with ``DEST_FAILED`` (its data
 may already have been written at N), and every
 later operation to N completes with ``DEST_FAILED`` without sending a packet.
+A queue that waits or is blocked behind operations to N goes on once they have
+completed this way.
 An operation whose local get-data or fetched-value writes have been issued
 completes after their write responses, so no write of a completed operation
 lands later. The queue goes on serving other destinations. A failure notice
@@ -1116,10 +1157,14 @@ Queue disable
 ~~~~~~~~~~~~~
 
 Clearing a queue's enable bit stops its fetches. Commands that are buffered
-but not issued complete with ``CANCELLED``. Issued operations complete
-normally. When nothing of the queue is buffered or in flight, the queue's
-state becomes disabled and a queue disabled event is written to its error
-event queue.
+but not issued complete with ``CANCELLED``, including a command that blocks
+its queue and the commands behind it. Issued operations complete normally,
+including one that waits for a fence in a parking slot. A cancelled quiet is
+still reported after the completions of the earlier operations of its queue.
+When nothing of the
+queue is buffered or in flight, the queue's state becomes disabled and a
+queue disabled event is written to its error event queue. Until then the
+state reads draining, with ``STATUS`` bit 8 set.
 
 Errors
 ~~~~~~

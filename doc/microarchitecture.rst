@@ -43,11 +43,36 @@ Unit streams
    * - ``op``
      - front end, ordering unit
      - ``trm_op_t``
-     - One entry per fetched command that is not a counter command or a post,
-       per queue in ring order, and one per released triggered command
-       (``released`` set). A status other than ``ST_OK`` means complete at
-       once as failed. ``event_type`` other than ``EV_COMPLETION`` is a
-       queue-level event.
+     - Ring commands that are not counter commands or posts, per queue in
+       ring order, each with its queue's replay epoch, and queue-level events.
+       A command may appear more than once when its queue is rewound. A
+       status other than ``ST_OK`` means complete at once as failed.
+       ``event_type`` other than ``EV_COMPLETION`` is a queue-level event.
+   * - ``rel``
+     - front end, ordering unit
+     - ``trm_op_t``
+     - Released triggered commands (``released`` set). The ordering unit takes
+       one only when a parking slot is free, so a waiting release never holds
+       up ring commands.
+   * - ``report``
+     - ordering unit, front end
+     - ``trm_ord_report_t``
+     - One per ring command that the decision stage did not drop, in the
+       cycle after its decision: whether it was taken, and whether the later
+       commands of its queue are stale (rewind). Also one for each queue
+       disabled event. No ready. The front end registers it, and the resumes,
+       before it applies them.
+   * - ``resume``
+     - ordering unit, front end
+     - three queue numbers, each with a valid
+     - Queues that may go on: a ring command left its parking slot by release
+       or completion, or a blocked queue's count reached zero. No ready.
+   * - ``prefetch``
+     - ordering unit, initiator
+     - ``trm_issue_t``
+     - Read-ahead notice of each parked put that reads source data, held
+       until taken or until the put leaves its slot, so its valid may fall
+       without a transfer. The ordering unit never waits on it.
    * - ``tag``
      - tracker, ordering unit
      - ``trm_tag_t``
@@ -241,11 +266,128 @@ included, a fill issues only with its bucket zero, a dropped burst returns
 its grant, and a fill waits only for granted locks while a lock waits for a
 filling line.
 
+Blocked-queue replay
+--------------------
+
+A ring command takes effect in exactly one place, the decision stage of the
+ordering unit. The front end keeps every command in its buffer until that
+stage reports it taken, and only then frees the slot. A counter command or a
+post takes effect as it leaves the front end, so it leaves only when every
+earlier command of its queue has been reported taken. It then frees its slot
+at once.
+
+Each queue has a two-bit replay epoch, kept in both units, and every ring
+command carries the epoch that its queue had when the front end read it. When
+a ring command must wait, the decision stage bumps the queue's epoch and
+reports a rewind. From then on the decision stage drops every command of the
+queue whose epoch is stale, without a report. The front end bumps its own
+copy of the epoch, moves the queue's read pointer back to its oldest untaken
+command and stops offering the queue. Commands of the queue that are in its
+own stage B when the rewind arrives are dropped there. Two bits are enough,
+because commands of one queue stay in order from the buffer to the decision
+stage, so every stale command has left before a command with the new epoch
+can block the queue again.
+
+A ring command that must wait is handled as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Decision stage
+     - Report
+     - Queue goes on when
+   * - A ring parking slot is free
+     - parks the command with its tag, counts it in its entry and the queue
+     - taken, rewind
+     - the released command is taken by the tracker (``resume`` way 0), or a
+       quiet or fence completes (way 1)
+   * - No ring parking slot is free
+     - does not take the command, records what the queue waits for
+     - not taken, rewind
+     - that count reaches zero (``resume`` way 2)
+   * - Queue disabled event with operations in flight
+     - records a wait for the whole count
+     - not taken, rewind
+     - the whole count reaches zero, and the front end sends the event again
+
+A parked operation, ring command or release, is counted in its entry and in
+its queue when it parks, as an issued one is. It waits on its own count, the
+entry's count at the decision, which is lowered by each retirement of that
+entry and never includes itself, so the entry's count need not reach zero for
+it to leave. A later fence of the queue sets the entry's fenced bit because
+the count is not zero, and every later operation to that node waits for the
+parked one to complete.
+
+A blocked queue waits for its entry's count (a put or atomic behind a fence)
+or its whole count (a quiet, a fence on an overflowed table, or the disabled
+event). The ordering unit keeps one such wait per queue in flops: a flag, the
+kind, the entry and an 11-bit count. The count is armed with the count that
+the decision saw, which already leaves out the retirement in completion stage
+1 of that cycle. From the next cycle it is lowered in stage 1 by each
+retirement of the entry (entry kind) or of the queue (whole kind), and raised
+by a released operation counted while the queue waits for its whole count.
+An operation only waits on a busy entry, so the count is never armed at zero.
+At zero the unit reports the queue on ``resume``. The resume is registered, so
+it always arrives after the report of the block. A new block of the queue
+replaces its wait: this happens only for the disabled event of a queue that
+was blocked before its commands were cancelled, and the event's wait for the
+whole count covers the old one. A stale resume that arrives after such a
+replacement makes the front end send the event again, and it blocks again.
+
+A released ring command lets its queue go on only once the tracker has taken
+it from the release register, and the release register waits behind an
+earlier command of the same queue in the issue register. Later commands of
+the queue therefore reach the tracker after it, and every queue issues in
+ring order.
+
+Parking slots are split. The lowest 12 of the 16 (three of four in the reduced
+configuration) are for ring commands, and the other four (one) are kept for
+released operations. A released operation enters the decision stage only with
+a slot reserved, a kept one if any is free and otherwise the highest free
+ring slot while two are free (a ring command may take the lowest in the same
+cycle), so it is never dropped and waits at its input only while nearly all
+slots are in use. A
+release that must wait for a fence parks in its slot without stopping its
+queue, and one that need not wait gives its slot back at once.
+
+A queue that waits, parked or blocked, fetches no more commands while it
+holds four or more. It keeps those it already holds. Other queues go on at one
+command per cycle.
+
+Neither ``report`` nor ``resume`` has a ready, so the front end must be awake
+whenever one can arrive. It is not idle while it holds a command that the
+ordering unit has not taken, while a queue is parked or blocked, and while a
+queue's disabled event has not been reported, and the ordering unit is not
+idle while a report or resume is pending or a queue is blocked.
+
+A queue being disabled is read again while it waits in a parking slot, so
+that its untaken commands complete as cancelled. A blocked queue being
+disabled waits for its resume first, because its head would only block again.
+A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
+stage, which blocks the queue until its whole count is zero, and the front
+end then sends the event again. The front end sets the queue's state to
+disabled only when the event is reported taken. The
+ordering unit never cancels a parked operation. Every one leaves its slot for
+the tracker when its wait ends, also after its queue was disabled, so a
+read-ahead put is never cancelled in the ordering unit.
+
 Fence release path
 ------------------
 
 A parked operation whose fence clears is released by the ordering unit in the
-cycle after the completion that clears it. The tracker records it in its issue
+cycle after the completion that clears it. The fenced bit of its entry is
+cleared two cycles after the release, from registers only, to keep the slot
+contents and the release off the 4,096 fenced bits. A decision in between sees
+the entry still fenced and waits behind the released operation. The clear is
+cancelled when a fence of the queue executes in the release cycle or the
+next, and a fence in the cycle of the clear sets the bit again after it,
+because the released operation is counted in the entry. It is also skipped
+while another operation waits on the entry or a later fence covered the
+released one. An entry whose bit is never cleared this way (nothing was
+parked on it) keeps its bit until its count is zero and a new destination
+takes the entry, which clears it. No operation waits on an entry whose count
+is zero, because only a busy entry can match. The tracker records it in its issue
 stage, where the failed-node map is read, and offers the work one cycle later.
 An initiator whose request output is between packets, with no built packet
 waiting for it, takes an inline put, an atomic or a put whose first packet was

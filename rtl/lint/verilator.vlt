@@ -13,3 +13,4 @@ lint_off -rule SYMRSVDWORD
 // The synchronized reset drives the units' asynchronous resets and also the
 // disable condition of their clocked assertions
 lint_off -rule SYNCASYNCNET -file "*rtl/common/trm_rst_sync.sv"
+
