@@ -19,8 +19,6 @@ Features not complete
   fill the command buffer, and so can a few hundred waiting queues that hold
   one to four commands each. Queues that stream beside them then find no free
   command slot and stop.
-* The ordering unit's read-ahead notices of parked puts are not connected at
-  the top, because the initiator has no input for them yet.
 * A released operation waits at the front end's release output when no kept
   slot is free and fewer than two queue-head slots are. A post that the
   counter unit released at once stays unanswered while it waits, so the fence
@@ -69,13 +67,6 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The ordering unit does not offer read-ahead notices yet, so a post-fence put
-  that reads source data still leaves only after its source read, about 400
-  cycles later with 400-cycle host reads (``fence_latency_put`` with 256 bytes
-  and ``fence_latency_put_4k`` with 4 KB). The initiator's read-ahead is
-  built and covered by its testbench, and the tracker offers the drops that
-  it needs, but no test checks the drops against the operations that end
-  without work.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes). Almost all of the idle power is the
   leakage of the 515 SRAM macros, which the platform gives as one placeholder
@@ -103,47 +94,23 @@ Checks not rerun
 Failing tests
 -------------
 
-.. expected-fail: fence_latency_put
-.. expected-fail: queue_disable_drain
 .. expected-fail: mixed_random_1
 .. expected-fail: mixed_random_2
 .. expected-fail: mixed_random_3
-.. expected-fail: fence_latency_put_4k
-
-* ``fence_latency_put`` and ``fence_latency_put_4k`` fail because the ordering
-  unit offers no read-ahead notices yet.
 
 .. expected-fail: e2e_get_fill
 
 * ``e2e_get_fill`` fails for the reason under Targets missed.
 
-.. expected-fail: replay_many_blocks
-
-* ``replay_many_blocks`` fails because every queue stops while each parking
-  slot holds a waiting queue, so the test's queue never waits and moves again
-  while the slots are full.
-
-.. expected-fail: replay_release_blocked
-
-* ``replay_release_blocked`` fails because the other queues' puts stop while
-  every parking slot holds a waiting queue.
-
-.. expected-fail: replay_readahead_failure
-
-* ``replay_readahead_failure`` fails because the source of a parked put is
-  not read ahead, and because a disabled queue reports its drain while a put
-  of it still waits in a parking slot.
-
 .. expected-fail: replay_fenced_rate
 
-* ``replay_fenced_rate`` fails because queues that wait for fences fill the
-  parking slots and the command buffer, so the other queues stop issuing
-  until the slow destination answers.
+* ``replay_fenced_rate`` fails because queues that wait for fences keep the
+  commands they hold, so 200 of them fill the command buffer and the
+  streaming queues stop issuing until the slow destination answers (see
+  Features not complete).
 
-* ``queue_disable_drain`` fails because a queue reads disabled as soon as its
-  enable bit is cleared, with operations still in flight. Its commands that
-  wait behind a fence are issued afterwards instead of being cancelled, and
-  the queue disabled event is written only after they complete.
-* ``mixed_random_1`` to ``mixed_random_3`` fail for the same reason when they
-  disable a queue under traffic. ``mixed_random_keep_queues`` runs the same
-  traffic without the disable.
+* ``mixed_random_1`` to ``mixed_random_3`` fail when they disable a queue
+  under traffic: they expect a completion for ring commands that were never
+  fetched before the enable bit was cleared, which the specification does not
+  give. ``mixed_random_keep_queues`` runs the same traffic without the
+  disable.
