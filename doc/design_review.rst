@@ -4,7 +4,9 @@ Design review
 The microarchitecture was reviewed before design work by reviewers who had
 only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan found R12
-to R17, and the protocol models found R18 and R19. Each row gives the failing case, its severity, the fix or
+to R17, and the protocol models found R18 and R19. A review of the revised
+plan found R20 to R24, and a review of the revised design, worked from its
+documents and models, found R25 to R35. Each row gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. A row that says "not
 yet covered" names the test that will cover it, and that test is listed in the
 known issues until it exists.
@@ -199,3 +201,175 @@ known issues until it exists.
      - The grant waits until no fill of a covered line is in flight, and the
        line is invalidated with the others.
      - ``atomic_fill_put_race`` and the atomic-unit lock tests
+   * - R20
+     - Queue Q issues put A to a fenced destination, then counter add C. C is
+       applied at once, A then finds no parking slot, Q rewinds to A, and C
+       is applied again on replay. A released triggered operation in flight
+       is dropped with Q's commands, and a command still in the front end
+       passes the replayed A.
+     - data corruption
+     - A ring command takes effect only in the ordering unit's decision stage,
+       and the front end frees its slot only when that stage reports it
+       taken. Counter commands and posts leave the front end only after every
+       earlier command of their queue is taken. Ring commands carry a replay
+       epoch and stale ones are dropped. Releases come on their own stream
+       and are never dropped.
+     - ``replay_no_slot``, ``replay_many_blocks``,
+       ``replay_release_blocked``, ``replay_quiet_disable``,
+       ``trm_frontend_small`` and ``trm_frontend_full`` (block and replay),
+       ``ord_random_small``, ``ord_released_small``, the replay switches of
+       the fence model
+   * - R21
+     - Sixteen queues run put, fence, put with full rings, their post-fence
+       puts fill the parking slots and each keeps its commands, so the
+       command buffer is full and other queues cannot fetch for a round trip
+       at every fence. A release to a fenced destination stalls the shared
+       issue pipeline.
+     - performance, starvation
+     - A queue with no free parking slot is blocked and replayed instead of
+       stopping the pipeline, and releases wait in slots kept for them. A
+       waiting queue stops fetching at four commands but keeps the commands
+       it already holds, so many waiting queues can still fill the command
+       buffer. Not fully fixed, see the known issues.
+     - ``ord_rate_beside_blocked_small``, ``ord_rate_beside_blocked_full``
+       (issue rate of other queues within 10%), ``replay_fenced_rate``
+       (fails, listed in the known issues)
+   * - R22
+     - A parked put's read-ahead reads are in flight when its destination
+       fails. The put fails and frees its buffer space, another parked put
+       takes the space, and the late beats of the first land in it and are
+       sent to the wrong destination without poison.
+     - data corruption
+     - The tracker offers a drop for every put that ends without work. A
+       read-ahead slot that is dropped, or matched by a stale tag, is
+       discarded and freed only once every beat read for it has arrived, and
+       its data is never sent. A released slot is never discarded.
+     - ``trm_initiator_ahead_drop`` (drops with 400-cycle reads out, then a
+       new read-ahead into the freed space), ``trm_initiator_ahead_reuse``,
+       ``trm_initiator_ahead_random``, ``replay_readahead_failure``
+   * - R23
+     - The tracker holds a write ticket for a get-data burst that the
+       failure sweep then drops. The ticket is never returned, its bucket
+       stays non-zero, and every later fill that hashes to it waits for ever,
+       so the fill slots run out and the target stops.
+     - hang
+     - Every grant is returned exactly once, at the write response or, for a
+       dropped burst, as soon as it is granted. A request is never withdrawn.
+       Both writers check that grants held equal bursts waiting, in flight or
+       returning.
+     - ``trk_sweep_local_small``, ``trk_sweep_lock_delay_small``,
+       ``ticket_failed_gets``, the ticket run of the pipeline model
+   * - R24
+     - A hot block receives a put every 150 cycles and each ticket lives 400
+       cycles, so its bucket never reaches zero. An atomic to another block of
+       the same bucket misses, and its fill waits for as long as the stream
+       lasts.
+     - starvation
+     - Every fill between allocation and issue closes its bucket, and new
+       bursts that hash to it take a lock on their own block until the fill
+       issues.
+     - ``trm_atomic_pipe_collision_small``, ``trm_atomic_pipe_collision_full``,
+       ``trm_atomic_pipe_collision_many_full``, the ticket proof of
+       ``make formal``
+   * - R25
+     - A parked triggered put T is released, and a fence of its queue
+       executes in the two cycles before the delayed clear of the entry's
+       fenced bit. The clear wipes the bit that the fence set, and a later
+       put to the same node lands before T.
+     - data corruption
+     - A fence of the queue in the release cycle or the next cancels the
+       delayed clear, and a fence in the clear cycle sets the bit after it.
+     - ``ord_release_fence_small``, ``ord_release_fence_small_seed2``
+   * - R26
+     - A triggered put T waits in a kept slot behind a fence, and a second
+       fence of its queue sets no bit for T, so a later put to the same node
+       can be released together with T and land first.
+     - data corruption
+     - A parked operation is counted in its entry and queue when it parks,
+       so a later fence sets the entry's bit and later puts wait for T. The
+       specification states it.
+     - ``ord_random_small`` and the other ordering random tests, with the
+       assertion that nothing passes a fence
+   * - R27
+     - The resume and report outputs of the ordering unit have no ready. A
+       front end that has gone idle while a queue waits misses the resume,
+       and the queue stays paused.
+     - hang
+     - The front end is not idle while any queue is parked, blocked or has
+       its disabled event unreported.
+     - ``trm_frontend_small`` (idle check while a queue waits for a report or
+       a resume)
+   * - R28
+     - A waiting queue keeps the sixteen commands it already holds, so
+       sixteen fenced queues fill the command buffer and other queues starve
+       for a round trip.
+     - performance, starvation
+     - Not fixed. It needs the consumer index to count commands taken rather
+       than commands fetched, so that a waiting queue can give back and
+       refetch its commands. Listed in the known issues.
+     - ``replay_fenced_rate`` (fails, listed)
+   * - R29
+     - Four releases parked behind one queue's fence fill the kept slots, so
+       every other queue's releases wait a round trip, and a post whose
+       threshold has passed does not issue at once.
+     - performance, requirement missed
+     - A release takes a free ring slot when the kept slots are full and at
+       least two ring slots are free. The release stream still waits when
+       neither can be had. Listed in the known issues.
+     - ``replay_release_blocked``, ``ord_released_small``
+   * - R30
+     - A put-with-signal of one segment is read ahead while it waits for a
+       fence. Its segment is both read ahead and handed back by the tracker,
+       so it is sent twice and the signal is added twice, or the slot stays
+       taken until its tag is reused.
+     - data corruption
+     - Only the first packet of a put is read ahead. A put with signal of
+       one segment is read ahead whole with its signal and sent once, and
+       the held last segment of a longer one is never read ahead. The
+       interface states it.
+     - ``trm_initiator_ahead_random`` (one-segment puts with signal read
+       ahead and sent once)
+   * - R31
+     - A triggered put released while a quiet of its queue waits reads its
+       source at once, although the specification said that nothing after a
+       quiet reads its source before the quiet completes.
+     - requirement missed against the specification
+     - The rule is narrowed to ring commands. A released triggered operation
+       may read its source at once.
+     - specification change, ``triggered_quiet``
+   * - R32
+     - A lock on a block whose fill waits to issue either waits for that fill
+       while the fill waits for the lock, or is granted at once, so a stream
+       of writes to the block starves the fill and every fill behind it.
+     - hang, starvation
+     - A filling line is busy, so a lock requested after the fill waits for
+       the fill to return, and the fill waits only for locks granted before
+       it.
+     - ``trm_atomic_pipe_same_block_stream_full``, the ticket run of the
+       pipeline model
+   * - R33
+     - Fills issue in order from one register and only that fill closes its
+       bucket, so the k-th waiting fill can wait k write latencies.
+     - performance
+     - Every waiting fill closes its bucket, so each fill waits at most
+       about one write latency from its allocation. Fills still issue in
+       order, so a fill whose bucket is empty can wait behind an older one.
+     - ``trm_atomic_pipe_collision_many_full`` (eight fills behind eight
+       colliding put streams, each issued within 402 cycles of its miss)
+   * - R34
+     - A released read-ahead slot that is not yet whole takes the request
+       output at a packet boundary, while the beats it waits for come only
+       after packets that need that output.
+     - hang
+     - A released slot takes the output only when it is whole.
+     - ``trm_initiator_ahead_random``, ``trm_initiator_ahead_drop``
+   * - R35
+     - A released read-ahead slot is discarded after its tag is reused and
+       freed, another parked put reads ahead into it, and the stale entry of
+       the released queue sends that put's first packet before its fence
+       clears.
+     - data corruption
+     - A released slot is never discarded. It is sent, and a later notice or
+       work item with the same tag waits for another slot.
+     - ``trm_initiator_ahead_reuse`` (tag reuse while a released put's first
+       packet waits)
