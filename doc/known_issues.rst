@@ -35,10 +35,6 @@ Features not complete
 Test weaknesses
 ---------------
 
-* The tracker testbench stops on its own check failures but not on failed
-  assertions, and its watchdog counts any handshake as progress, so a fault
-  that breaks the tracker's invariants can run until the wall-clock limit
-  instead of ending at a cycle limit.
 * Mutant M24 is waived, not proved: its effect is masked inside the get path
   only for segments that follow the rule that a get is cut at 4 KB boundaries
   of both addresses, which the sending engine enforces.

@@ -1,3 +1,4 @@
++define+TRM_STOP_ON_ASSERT
 +incdir+rtl/common
 rtl/pkg/trm_pkg.sv
 -f rtl/common/common.f

@@ -1188,6 +1188,7 @@ module tb_trm_tracker;
       // nothing to sample
     end else begin
       bit progress;
+      bit awaiting;
       progress = 0;
 
       // outputs of a gated unit stay low
@@ -1285,7 +1286,6 @@ module tb_trm_tracker;
       // issue
       if (issue_valid && issue_ready) begin
         int unsigned index;
-        progress = 1;
         issued++;
         index = int'(issue.tag.tag);
         void'(held.pop_front());
@@ -1319,7 +1319,6 @@ module tb_trm_tracker;
       // work, answered by the fabric
       if (work_valid && work_ready) begin
         int unsigned index;
-        progress = 1;
         index = int'(work.tag.tag);
         if (work.cmd.flags.reserved[0]) begin
           // a handed-back last segment, which a failure may already have written off
@@ -1392,7 +1391,6 @@ module tb_trm_tracker;
         lock_offered = 1'b0;
       end
       if (lock_rel_valid && lock_rel_ready) begin
-        progress = 1;
         if (!lock_busy[lock_rel_id] || !lock_granted[lock_rel_id]) begin
           report($sformatf("release of lock %0d, which is not granted", lock_rel_id));
         end else if (lock_used[lock_rel_id] && !lock_burst[lock_rel_id].answered) begin
@@ -1406,14 +1404,12 @@ module tb_trm_tracker;
 
       // host writes
       if (lw_req_valid && lw_req_ready) begin
-        progress = 1;
         take_write_request(lw_req);
       end
       if (lw_data_valid && lw_data_ready) begin
         take_write_beat(lw_data);
       end
       if (lw_rsp_valid && lw_rsp_ready) begin
-        progress = 1;
         take_write_response(rsp_burst);
         rsp_offered = 1'b0;
       end
@@ -1444,10 +1440,12 @@ module tb_trm_tracker;
         rsp_blocked = 0;
       end
 
-      // watchdog
-      stuck = progress ? 0 : stuck + 1;
+      // Count cycles without a completion or register response while one is owed
+      awaiting = (live.size() != 0) || (expect_cpl.size() != 0) || (expect_local.size() != 0)
+                 || issue_valid || reg_pending || reg_waiting;
+      stuck = (progress || !awaiting) ? 0 : stuck + 1;
       if (stuck > WatchdogCycles) begin
-        $fatal(1, "FAIL %s no progress for %0d cycles (%0d live, %0d packets, %0d held tags)",
+        $fatal(1, "FAIL %s no completion for %0d cycles (%0d live, %0d packets, %0d held tags)",
                name, WatchdogCycles, live.size(), pool.size(), held.size());
       end
 
