@@ -28,6 +28,7 @@ DEFINES_small := +define+TRM_SMALL
 include tools/tools.mk
 -include model/model.mk
 include dv/mutants/mutants.mk
+include formal/formal.mk
 -include syn/syn.mk
 -include syn/power/power.mk
 
