@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import os
 import re
 import shlex
@@ -184,7 +185,7 @@ def judge(test, status, overrun, log):
 class Poppy:
     """Compiles and runs each test in one call."""
 
-    def __init__(self, out_dir, threads, _build_flags):
+    def __init__(self, out_dir, threads, _build_flags, coverage=False):
         self.out_dir = out_dir
         self.threads = threads
 
@@ -212,36 +213,72 @@ class Poppy:
 
 
 class Verilator:
-    """Builds each test into its own folder, then runs the binary."""
+    """Builds each testbench configuration once, then runs its tests from that build."""
 
-    def __init__(self, out_dir, threads, build_flags):
+    def __init__(self, out_dir, threads, build_flags, coverage=False):
         self.out_dir = out_dir
         self.threads = threads
         self.build_flags = build_flags
+        self.coverage = coverage
+        self.builds = {}
+
+    @staticmethod
+    def build_key(test):
+        return (test.top, test.file_list, tuple(test.defines), tuple(test.params), bool(test.random_init))
+
+    def build_dir(self, key):
+        digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+        return self.out_dir / "builds" / f"{key[0]}-{digest}"
+
+    def build(self, key, wall_seconds):
+        top, file_list, defines, params, random_init = key
+        build_dir = self.build_dir(key)
+        log = build_dir.with_suffix(".log")
+        log.parent.mkdir(parents=True, exist_ok=True)
+        log.unlink(missing_ok=True)
+        command = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
+        command += ["--top-module", top, "-f", file_list]
+        command += ["-Mdir", str(build_dir), "-o", "sim", "--build-jobs", str(self.threads)]
+        command += list(defines) + list(params) + self.build_flags
+        if self.coverage:
+            command += ["--coverage-line", "--coverage-user"]
+        if random_init:
+            command += ["--x-initial", "unique"]
+
+        # Keep the build's own make off the job server of the caller
+        env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
+        build_seconds = max(BUILD_SECONDS, wall_seconds)
+        started = time.monotonic()
+        status, timed_out = run_logged(command, log, build_seconds, env=env)
+        if timed_out:
+            reason = f"no build within {build_seconds} s"
+        elif status != 0:
+            reason = "no build"
+        else:
+            reason = ""
+        self.builds[key] = (reason, log)
+        return key, reason, log, time.monotonic() - started
 
     def run(self, test):
         log = self.out_dir / f"{test.name}.log"
         log.unlink(missing_ok=True)
-        build_dir = self.out_dir / test.name
-        build = ["verilator", "--binary", "--assert", "--timing", "-Wno-fatal", "-Wno-lint", "-Wno-style"]
-        build += ["--top-module", test.top, "-f", test.file_list]
-        build += ["-Mdir", str(build_dir), "-o", "sim", "--build-jobs", str(self.threads)]
-        build += test.defines + test.params + self.build_flags
-        if test.random_init:
-            build += ["--x-initial", "unique"]
+        key = self.build_key(test)
+        reason, build_log = self.builds.get(key, ("not built", None))
+        with open(log, "w") as handle:
+            handle.write(f"build log: {os.path.relpath(build_log, ROOT) if build_log else 'none'}\n")
+        if reason:
+            if build_log is not None and build_log.is_file():
+                with open(log, "a") as handle:
+                    handle.write(build_log.read_text(errors="replace"))
+            return log, 1, reason
 
-        # Keep the build's own make off the job server of the caller
-        env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-        build_seconds = max(BUILD_SECONDS, test.wall_seconds)
-        status, timed_out = run_logged(build, log, build_seconds, env=env)
-        if timed_out:
-            return log, status, f"no build within {build_seconds} s"
-        if status != 0:
-            return log, status, "no build"
-
-        command = [str(build_dir / "sim"), f"+verilator+seed+{test.seed}"]
+        command = [str(self.build_dir(key) / "sim"), f"+verilator+seed+{test.seed}"]
         if test.random_init:
             command += ["+verilator+rand+reset+2"]
+        if self.coverage:
+            data = self.out_dir / f"{test.name}.dat"
+            data.unlink(missing_ok=True)
+            command += [f"+verilator+coverage+file+{data}"]
         command += [f"+testname={test.name}"] + test.plusargs
         status, timed_out = run_logged(command, log, test.wall_seconds)
         return log, status, f"no finish within {test.wall_seconds} s" if timed_out else ""
@@ -263,6 +300,7 @@ def main():
     parser.add_argument("--out", type=Path, default=Path("build/test"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-flags", default="", help="extra options of each build")
+    parser.add_argument("--coverage", action="store_true", help="Verilator only: build with line and user coverage and keep each run's data")
     args = parser.parse_args()
 
     # Read the list and the expected failures
@@ -298,11 +336,33 @@ def main():
     threads = max(1, cores // jobs)
     out_dir = args.out if args.out.is_absolute() else ROOT / args.out
     out_dir.mkdir(parents=True, exist_ok=True)
-    simulator = SIMULATORS[args.simulator](out_dir, threads, shlex.split(args.build_flags))
+    if args.coverage and args.simulator != "verilator":
+        print_now("--coverage needs --simulator verilator")
+        return 1
+    started = time.monotonic()
+    if args.simulator == "verilator":
+        # Build every testbench configuration once, the largest first, one core each
+        keys = {}
+        for test in tests:
+            keys.setdefault(Verilator.build_key(test), max(test.wall_seconds, keys.get(Verilator.build_key(test), 0)))
+        threads = max(1, args.jobs // len(keys))
+        simulator = Verilator(out_dir, threads, shlex.split(args.build_flags), args.coverage)
+        order = sorted(keys, key=lambda k: (k[0] != "tb_trm_rma", -len(k[2]), k))
+        print_now(f"Building {len(keys)} testbench configurations, {min(args.jobs, len(keys))} at a time")
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(keys)))) as pool:
+            for future in concurrent.futures.as_completed([pool.submit(simulator.build, k, keys[k]) for k in order]):
+                key, reason, log, seconds = future.result()
+                label = " ".join([key[0]] + [d.split("+")[-1] for d in key[2]] + list(key[3]))
+                shown_log = os.path.relpath(log, Path.cwd())
+                if reason:
+                    print_now(f"FAIL build {label} ({reason}, see {shown_log})")
+                else:
+                    print_now(f"BUILT {label} in {seconds:.0f} s")
+    else:
+        simulator = SIMULATORS[args.simulator](out_dir, threads, shlex.split(args.build_flags))
     print_now(f"Running {len(tests)} tests from {args.list}, {jobs} at a time")
 
     outcomes = []
-    started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         futures = {pool.submit(simulator.run, test): test for test in tests}
         try:
