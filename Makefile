@@ -29,6 +29,7 @@ include tools/tools.mk
 -include model/model.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include syn/power/power.mk
 

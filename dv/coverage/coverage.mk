@@ -1,0 +1,23 @@
+# Line, branch and cover point coverage
+
+COVERAGE_LIST = $(TEST_LIST)
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
+TEST_PLAN := doc/test_plan.rst
+COVERAGE_GOAL := 90
+
+.PHONY: coverage coverage-report
+
+# Run every test in Verilator with coverage, then merge and check the data
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	@rm -f $(BUILD)/coverage/*.dat
+	@status=0; \
+	$(RUN_TESTS_VERILATOR) --coverage --list $(COVERAGE_LIST) --known-issues $(KNOWN_ISSUES) \
+	  --out $(BUILD)/coverage --jobs $(JOBS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS) || status=1; \
+	$(MAKE) --no-print-directory coverage-report || status=1; \
+	exit $$status
+
+# Report the data of the last coverage run again
+coverage-report:
+	python3 dv/coverage/coverage.py --data $(BUILD)/coverage --exclusions $(COVERAGE_EXCLUSIONS) \
+	  --plan $(TEST_PLAN) --goal $(COVERAGE_GOAL)
