@@ -4,7 +4,9 @@
 
 module trm_tracker_tags
   import trm_pkg::*;
-(
+#(
+    parameter int unsigned Tags = NumTags
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clk_en_i,
@@ -20,8 +22,8 @@ module trm_tracker_tags
 );
 
   localparam int unsigned FreshW = TagW + 1;
-  localparam logic [FreshW-1:0] FreshEnd = FreshW'(NumTags);
-  localparam int unsigned FreeCountW = $clog2(NumTags + 1);
+  localparam logic [FreshW-1:0] FreshEnd = FreshW'(Tags);
+  localparam int unsigned FreeCountW = $clog2(Tags + 1);
 
   logic [FreshW-1:0] fresh_q, fresh_d;
   logic tag_valid_q, tag_valid_d;
@@ -39,7 +41,7 @@ module trm_tracker_tags
   // Returned tags wait here in the order they came back
   trm_fifo_ram #(
       .Width($bits(trm_tag_t)),
-      .Depth(NumTags)
+      .Depth(Tags)
   ) u_returned (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -94,9 +96,46 @@ module trm_tracker_tags
 
   // Checks
   `TRM_ASSERT(ReturnNeverOverflows_A, free_valid_i |-> returned_push_ready)
-  `TRM_ASSERT(ReturnedBounded_A, 32'(returned_count) <= NumTags)
+  `TRM_ASSERT(ReturnedBounded_A, 32'(returned_count) <= Tags)
   `TRM_ASSERT(FreshInRange_A, fresh_q <= FreshEnd)
   `TRM_ASSERT_STABLE_VALID(TagHeld_A, tag_valid_o, tag_ready_i, tag_o)
   `TRM_ASSERT_KNOWN(FreeValidKnown_A, free_valid_i)
+
+  // Tag ownership, also proved formally
+`ifndef SYNTHESIS
+  logic [Tags-1:0] owned_q;
+  logic [1:0] offer_wait_q;
+  logic handed;
+  logic tag_left;
+
+  // Mark a tag owned from its return or first offer until it is handed out
+  assign handed = tag_valid_o && tag_ready_i;
+  assign tag_left = (fresh_q != FreshEnd) || (returned_count != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owned_q <= '0;
+      offer_wait_q <= '0;
+    end else begin
+      if (handed) begin
+        owned_q[tag_o.tag] <= 1'b0;
+      end
+      if (take_fresh) begin
+        owned_q[fresh_q[TagW-1:0]] <= 1'b1;
+      end
+      if (free_valid_i) begin
+        owned_q[free_i.tag] <= 1'b1;
+      end
+      offer_wait_q <= (tag_left && !tag_valid_q) ? offer_wait_q + 2'd1 : 2'd0;
+    end
+  end
+`endif
+
+  `TRM_PROVE(ReturnedTagWasOut_A,
+             !free_valid_i || (!owned_q[free_i.tag] && ({1'b0, free_i.tag} < fresh_q)))
+  `TRM_PROVE(HandedTagOwned_A, !handed || owned_q[tag_o.tag])
+  `TRM_PROVE(OwnedTagsHeld_A,
+             32'($countones(owned_q)) == 32'(returned_count) + 32'(tag_valid_q))
+  `TRM_PROVE(OfferWithinOneCycle_A, offer_wait_q <= 2'd1)
 
 endmodule
