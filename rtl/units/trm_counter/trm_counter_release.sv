@@ -5,7 +5,9 @@
 module trm_counter_release
   import trm_pkg::*;
   import trm_counter_pkg::*;
-(
+#(
+    parameter int unsigned Slots = NumTriggered
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -39,11 +41,11 @@ module trm_counter_release
     output logic active_o
 );
 
-  localparam int unsigned FreshW = $clog2(NumTriggered + 1);
-  localparam int unsigned QueueCountW = $clog2(NumTriggered + 1);
+  localparam int unsigned FreshW = $clog2(Slots + 1);
+  localparam int unsigned QueueCountW = $clog2(Slots + 1);
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam logic [FreshW-1:0] AllFresh = FreshW'(NumTriggered);
+  localparam logic [FreshW-1:0] AllFresh = FreshW'(Slots);
 
   typedef struct packed {
     logic  answer;
@@ -104,7 +106,7 @@ module trm_counter_release
 
   trm_fifo_ram #(
       .Width(TrigSlotW),
-      .Depth(NumTriggered)
+      .Depth(Slots)
   ) u_recycle (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -124,7 +126,7 @@ module trm_counter_release
 
   trm_ram_1r1w #(
       .Width($bits(trm_release_t)),
-      .Depth(NumTriggered)
+      .Depth(Slots)
   ) u_commands (
       .clk_i  (clk_i),
       .we_i   (store_i),
@@ -142,7 +144,7 @@ module trm_counter_release
 
   trm_fifo_ram #(
       .Width($bits(entry_t)),
-      .Depth(NumTriggered)
+      .Depth(Slots)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -214,8 +216,8 @@ module trm_counter_release
   // Checks
 `ifndef SYNTHESIS
   // Track every slot from its allocation to its release
-  logic [NumTriggered-1:0] in_use_q;
-  logic [NumTriggered-1:0] queued_q;
+  logic [Slots-1:0] in_use_q;
+  logic [Slots-1:0] queued_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -230,17 +232,18 @@ module trm_counter_release
   end
 `endif
 
-  `TRM_ASSERT(AllocOnlyFree_A, alloc_take_i |-> alloc_valid_o && !in_use_q[alloc_slot_o])
-  `TRM_ASSERT(StoreOnlyInUse_A, store_i |-> in_use_q[store_slot_i])
-  `TRM_ASSERT(ReleaseOnlyInUse_A,
-              queue_push |-> in_use_q[queue_push_entry.slot] && !queued_q[queue_push_entry.slot])
-  `TRM_ASSERT(OneReleasePush_A, !(pipeline_valid_i && engine_valid_i))
-  `TRM_ASSERT(QueueRoom_A, queue_push |-> queue_ready)
-  `TRM_ASSERT(RecycleRoom_A, out_pop |-> recycle_ready)
-  `TRM_ASSERT(OutputRoom_A, read_q |-> out_ready)
-  `TRM_ASSERT(SlotsAddUp_A, 32'($countones(in_use_q)) + 32'(recycle_count) == 32'(fresh_q))
-  `TRM_ASSERT(QueuedAddUp_A, 32'($countones(queued_q)
-              ) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
+  `TRM_PROVE(AllocOnlyFree_A, !alloc_take_i || (alloc_valid_o && !in_use_q[alloc_slot_o]))
+  `TRM_PROVE(StoreOnlyInUse_A, !store_i || in_use_q[store_slot_i])
+  `TRM_PROVE(ReleaseOnlyInUse_A,
+             !queue_push || (in_use_q[queue_push_entry.slot] && !queued_q[queue_push_entry.slot]))
+  `TRM_PROVE(OneReleasePush_A, !(pipeline_valid_i && engine_valid_i))
+  `TRM_PROVE(QueueRoom_A, !queue_push || queue_ready)
+  `TRM_PROVE(RecycleRoom_A, !out_pop || recycle_ready)
+  `TRM_PROVE(OutputRoom_A, !read_q || out_ready)
+  `TRM_PROVE(SlotsAddUp_A, 32'($countones(in_use_q)) + 32'(recycle_count) == 32'(fresh_q))
+  `TRM_PROVE(QueuedAddUp_A,
+             32'($countones(queued_q)) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
+  `TRM_PROVE(ReadWhileOutputEmpty_A, !queue_valid || (out_count != '0) || read_q || read)
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
   `TRM_ASSERT_KNOWN(ReleaseReadyKnown_A, release_ready_i)
 
