@@ -5,7 +5,9 @@
 module trm_target_memory
   import trm_pkg::*;
   import trm_target_memory_pkg::*;
-(
+#(
+    parameter int unsigned Slots = RspSlots
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clk_en_i,
@@ -79,7 +81,7 @@ module trm_target_memory
 );
 
   localparam int unsigned SlotCountW = RspSlotW + 1;
-  localparam logic [SlotCountW-1:0] AllSlots = SlotCountW'(RspSlots);
+  localparam logic [SlotCountW-1:0] AllSlots = SlotCountW'(Slots);
 
   // ---------------------------------------------------------------------------
   // Free response slots
@@ -124,7 +126,7 @@ module trm_target_memory
 
   trm_fifo #(
       .Width(RspSlotW),
-      .Depth(RspSlots)
+      .Depth(Slots)
   ) u_free_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -464,7 +466,7 @@ module trm_target_memory
   `TRM_ASSERT(SignalNotInline_A, signal_write |-> !treq_i.hdr.flags.inline_data)
   `TRM_ASSERT(InFlightInRange_A, in_flight_q <= AllSlots)
   `TRM_ASSERT(FreeListNeverOverflows_A, slot_free |-> free_fifo_ready)
-  `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(in_flight_q) <= RspSlots)
+  `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(in_flight_q) <= Slots)
   `TRM_ASSERT(KnownTypePassed_A,
               (treq_fire && passed) |-> (treq_i.hdr.pkt_type inside {PKT_PUT, PKT_GET, PKT_ATOMIC}))
   `TRM_ASSERT(
@@ -480,5 +482,30 @@ module trm_target_memory
   `TRM_ASSERT_KNOWN(SlotReadyKnown_A, slot_ready_i)
   `TRM_ASSERT_KNOWN(RegReqValidKnown_A, reg_req_valid_i)
   `TRM_ASSERT_KNOWN(IdleKnown_A, idle_o)
+
+  // Response slot ownership, also proved formally
+`ifndef SYNTHESIS
+  logic [Slots-1:0] slot_out_q;
+
+  // Mark a slot out from its hand-out until its response frees it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_out_q <= '0;
+    end else begin
+      if (slot_free) begin
+        slot_out_q[slot_free_id] <= 1'b0;
+      end
+      if (slot_fire) begin
+        slot_out_q[slot_o] <= 1'b1;
+      end
+    end
+  end
+`endif
+
+  `TRM_PROVE(HandedSlotFree_A, !slot_fire || !slot_out_q[slot_o])
+  `TRM_PROVE(FreedSlotWasOut_A, !slot_free || slot_out_q[slot_free_id])
+  `TRM_PROVE(RequestSlotOut_A, !treq_fire || slot_out_q[treq_i.slot])
+  `TRM_PROVE(SlotsAccounted_A,
+             32'($countones(slot_out_q)) + 32'(free_count) + 32'(AllSlots - init_count_q) == Slots)
 
 endmodule
