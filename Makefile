@@ -20,6 +20,9 @@ VERILATOR := verilator
 SLANG := slang
 VERILATOR_BUILD_FLAGS :=
 
+# Checks run on every change, in this order
+CI_CHECKS := lint test elab coverage formal mutants
+
 # Configurations
 CONFIGS := full small
 DEFINES_full :=
@@ -56,9 +59,21 @@ else \
 fi
 endef
 
-.PHONY: all lint test test-verilator elab model check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
+.PHONY: all ci lint test test-verilator elab model check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
 
 all: lint test elab
+
+# Run every check of CI in turn and fail if any of them failed
+ci:
+	@failed=""; \
+	for check in $(CI_CHECKS); do \
+	  echo "== make $$check"; \
+	  started=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$check || failed="$$failed $$check"; \
+	  echo "== make $$check took $$(( $$(date +%s) - started )) s"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "FAIL ci:$$failed"; exit 1; fi; \
+	echo "PASS ci"
 
 # Lint every configuration with both tools
 lint:
@@ -88,7 +103,7 @@ $(ELAB_RUNS): elab-%:
 
 # Report the commands that the build needs
 check-tools:
-	@for command in $(TOOL_COMMANDS) $(VERILATOR) $(SLANG) python3; do \
+	@for command in $(TOOL_COMMANDS) $(VERILATOR) $(SLANG) $(COVERAGE_COMMANDS) $(FORMAL_COMMANDS) python3; do \
 	  if ! path=$$(command -v $$command); then \
 	    echo "missing command: $$command is not on PATH"; \
 	    exit 1; \
@@ -104,4 +119,4 @@ model:
 endif
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/syn
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/syn $(BUILD)/coverage $(BUILD)/formal

@@ -1,6 +1,7 @@
 # Formal proofs
 
 FORMAL_SECONDS := 900
+FORMAL_COMMANDS := sby yosys yosys-abc yosys-smtbmc boolector
 
 .PHONY: formal
 

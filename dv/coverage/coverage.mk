@@ -4,6 +4,7 @@ COVERAGE_LIST = $(TEST_LIST)
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 TEST_PLAN := doc/test_plan.rst
 COVERAGE_GOAL := 90
+COVERAGE_COMMANDS := verilator_coverage perl
 
 .PHONY: coverage coverage-report
 
