@@ -200,19 +200,34 @@ module trm_atomic_lock_writer
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(GrantHeld_A, gnt_valid_o, gnt_ready_i, gnt_id_o)
-  `TRM_ASSERT(OrderNeverOverflows_A, req_fire |-> order_ready)
-  `TRM_ASSERT(OrderMatchesPending_A, 32'(order_count) == 32'($countones(active_q & ~granted_q)))
-  `TRM_ASSERT(
+  `TRM_PROVE(OrderNeverOverflows_A, !req_fire || order_ready)
+  `TRM_PROVE(OrderMatchesPending_A, 32'(order_count) == 32'($countones(active_q & ~granted_q)))
+  `TRM_PROVE(
       ReleaseOfGranted_A,
-      rel_fire |-> (active_q[rel_id_i] && granted_q[rel_id_i] && !(gnt_valid_q && gnt_id_q == rel_id_i)))
+      !rel_fire || (active_q[rel_id_i] && granted_q[rel_id_i] && !(gnt_valid_q && gnt_id_q == rel_id_i)))
   `TRM_ASSERT(
       HeadMatchesOrder_A,
       order_valid |-> (head_id_q == order_q[order_read_q[LockIdW-1:0]] && head_block_q == block_q[head_id_q]))
-  `TRM_ASSERT(GrantOfPending_A, grant |-> (active_q[head_id] && !granted_q[head_id]))
-  `TRM_ASSERT(GrantedOnlyActive_A, (granted_q & ~active_q) == '0)
-  `TRM_ASSERT(InvalidateOnlyIdleLines_A, (line_inval_o & line_busy_i) == '0)
+  `TRM_PROVE(GrantOfPending_A, !grant || (active_q[head_id] && !granted_q[head_id]))
+  `TRM_PROVE(GrantedOnlyActive_A, (granted_q & ~active_q) == '0)
+  `TRM_PROVE(InvalidateOnlyIdleLines_A, (line_inval_o & line_busy_i) == '0)
   `TRM_ASSERT_KNOWN(ReqValidKnown_A, req_valid_i)
   `TRM_ASSERT_KNOWN(RelValidKnown_A, rel_valid_i)
   `TRM_ASSERT_KNOWN(GntReadyKnown_A, gnt_ready_i)
+
+  // Grants taken and not yet released, one burst each
+`ifndef SYNTHESIS
+  logic [LockIdW:0] bursts_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bursts_q <= '0;
+    end else begin
+      bursts_q <= bursts_q + (LockIdW + 1)'(gnt_fire) - (LockIdW + 1)'(rel_fire);
+    end
+  end
+`endif
+
+  `TRM_PROVE(GrantsMatchBursts_A, 32'($countones(granted_q)) == 32'(bursts_q) + 32'(gnt_valid_q))
 
 endmodule

@@ -1,0 +1,27 @@
+# Interlock locks of one writer, 32 locks and 2 cache lines
+#
+# The writer's check that it releases only granted locks is assumed.
+
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 40
+
+[engines]
+prove: abc pdr
+bmc: smtbmc bitwuzla
+
+[script]
+read_slang --top fv_trm_atomic_lock_writer -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_atomic_lock_writer.sv fv_trm_atomic_lock_writer.sv
+prep -top fv_trm_atomic_lock_writer
+chformal -assert2assume c:*ReleaseOfGranted_A
+
+[files]
+rtl/common/trm_assert.svh
+rtl/pkg/trm_pkg.sv
+rtl/units/trm_atomic/trm_atomic_lock_writer.sv
+formal/trm_atomic/fv_trm_atomic_lock_writer.sv
