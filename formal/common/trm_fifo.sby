@@ -1,22 +1,27 @@
-# FIFO and skid buffer proofs, unbounded
+# FIFO and skid buffer proofs, unbounded, with a cover run that fills the RAM FIFO
 
 [tasks]
-flop_d3
-flop_d4
-ram_d4
-skid
+flop_d3 prove
+flop_d4 prove
+ram_d4 prove
+skid prove
+cover_ram_d4 cover
 
 [options]
-mode prove
+prove: mode prove
+cover: mode cover
+cover: depth 12
 
 [engines]
-abc pdr
+prove: abc pdr
+cover: smtbmc boolector
 
 [script]
-flop_d3: read_slang --top fv_trm_fifo -G Kind=0 -G Depth=3 -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
-flop_d4: read_slang --top fv_trm_fifo -G Kind=0 -G Depth=4 -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
-ram_d4: read_slang --top fv_trm_fifo -G Kind=1 -G Depth=4 -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
-skid: read_slang --top fv_trm_fifo -G Kind=2 -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
+flop_d3: read_slang --top fv_trm_fifo -G Kind=0 -G Depth=3 -U SYNTHESIS -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
+flop_d4: read_slang --top fv_trm_fifo -G Kind=0 -G Depth=4 -U SYNTHESIS -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
+ram_d4: read_slang --top fv_trm_fifo -G Kind=1 -G Depth=4 -U SYNTHESIS -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
+cover_ram_d4: read_slang --top fv_trm_fifo -G Kind=1 -G Depth=4 -U SYNTHESIS -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
+skid: read_slang --top fv_trm_fifo -G Kind=2 -U SYNTHESIS -D TRM_FORMAL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_skid.sv fv_trm_fifo.sv
 prep -top fv_trm_fifo
 
 [files]
