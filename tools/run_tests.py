@@ -215,23 +215,24 @@ class Poppy:
 class Verilator:
     """Builds each testbench configuration once, then runs its tests from that build."""
 
-    def __init__(self, out_dir, threads, build_flags, coverage=False):
+    def __init__(self, out_dir, threads, build_flags, coverage=False, build_seconds=BUILD_SECONDS):
         self.out_dir = out_dir
         self.threads = threads
         self.build_flags = build_flags
         self.coverage = coverage
+        self.build_seconds = build_seconds
         self.builds = {}
 
     @staticmethod
     def build_key(test):
-        return (test.top, test.file_list, tuple(test.defines), tuple(test.params), bool(test.random_init))
+        return (test.top, test.file_list, tuple(test.defines), tuple(test.params))
 
     def build_dir(self, key):
         digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
         return self.out_dir / "builds" / f"{key[0]}-{digest}"
 
     def build(self, key, wall_seconds):
-        top, file_list, defines, params, random_init = key
+        top, file_list, defines, params = key
         build_dir = self.build_dir(key)
         log = build_dir.with_suffix(".log")
         log.parent.mkdir(parents=True, exist_ok=True)
@@ -242,12 +243,14 @@ class Verilator:
         command += list(defines) + list(params) + self.build_flags
         if self.coverage:
             command += ["--coverage-line", "--coverage-user"]
-        if random_init:
-            command += ["--x-initial", "unique"]
+
+        # Unique initial values are the default and change nothing without the
+        # run option, so tests with and without a random start share a build
+        command += ["--x-initial", "unique"]
 
         # Keep the build's own make off the job server of the caller
         env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
-        build_seconds = max(BUILD_SECONDS, wall_seconds)
+        build_seconds = max(self.build_seconds, wall_seconds)
         started = time.monotonic()
         status, timed_out = run_logged(command, log, build_seconds, env=env)
         if timed_out:
@@ -300,6 +303,7 @@ def main():
     parser.add_argument("--out", type=Path, default=Path("build/test"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-flags", default="", help="extra options of each build")
+    parser.add_argument("--build-seconds", type=int, default=BUILD_SECONDS, help="Verilator only: limit of each build")
     parser.add_argument("--coverage", action="store_true", help="Verilator only: build with line and user coverage and keep each run's data")
     args = parser.parse_args()
 
@@ -346,7 +350,7 @@ def main():
         for test in tests:
             keys.setdefault(Verilator.build_key(test), max(test.wall_seconds, keys.get(Verilator.build_key(test), 0)))
         threads = max(1, args.jobs // len(keys))
-        simulator = Verilator(out_dir, threads, shlex.split(args.build_flags), args.coverage)
+        simulator = Verilator(out_dir, threads, shlex.split(args.build_flags), args.coverage, args.build_seconds)
         order = sorted(keys, key=lambda k: (k[0] != "tb_trm_rma", -len(k[2]), k))
         print_now(f"Building {len(keys)} testbench configurations, {min(args.jobs, len(keys))} at a time")
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(keys)))) as pool:
