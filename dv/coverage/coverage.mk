@@ -4,6 +4,7 @@ COVERAGE_LIST = $(TEST_LIST)
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 TEST_PLAN := doc/test_plan.rst
 COVERAGE_GOAL := 90
+COVERAGE_BUILD_SECONDS := 2400
 COVERAGE_COMMANDS := verilator_coverage perl
 
 .PHONY: coverage coverage-report
@@ -14,7 +15,7 @@ coverage:
 	@rm -f $(BUILD)/coverage/*.dat
 	@status=0; \
 	$(RUN_TESTS_VERILATOR) --coverage --list $(COVERAGE_LIST) --known-issues $(KNOWN_ISSUES) \
-	  --out $(BUILD)/coverage --jobs $(JOBS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS) || status=1; \
+	  --out $(BUILD)/coverage --jobs $(JOBS) --build-seconds $(COVERAGE_BUILD_SECONDS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
