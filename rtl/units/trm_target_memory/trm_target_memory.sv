@@ -503,8 +503,10 @@ module trm_target_memory
 `endif
 
   `TRM_PROVE(HandedSlotFree_A, !slot_fire || !slot_out_q[slot_o])
-  `TRM_PROVE(FreedSlotWasOut_A, !slot_free || slot_out_q[slot_free_id])
-  `TRM_PROVE(RequestSlotOut_A, !treq_fire || slot_out_q[treq_i.slot])
+  `TRM_PROVE(FreedSlotWasOut_A,
+             !slot_free || ((32'(slot_free_id) < Slots) && slot_out_q[slot_free_id]))
+  `TRM_PROVE(RequestSlotOut_A,
+             !treq_fire || ((32'(treq_i.slot) < Slots) && slot_out_q[treq_i.slot]))
   `TRM_PROVE(SlotsAccounted_A,
              32'($countones(slot_out_q)) + 32'(free_count) + 32'(AllSlots - init_count_q) == Slots)
 
