@@ -5,6 +5,7 @@ import argparse
 import concurrent.futures
 import os
 import re
+import signal
 import subprocess
 import sys
 import time
@@ -59,12 +60,21 @@ def run_job(job, out_dir, seconds):
     with open(log, "w") as handle:
         handle.write("$ " + " ".join(command) + "\n")
         handle.flush()
+        process = subprocess.Popen(
+            command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True
+        )
         try:
-            status = subprocess.run(
-                command, cwd=ROOT, stdout=handle, stderr=subprocess.STDOUT, timeout=seconds
-            ).returncode
+            status = process.wait(timeout=seconds)
             overrun = False
         except subprocess.TimeoutExpired:
+            # Stop the solvers too, which run as children of sby
+            for stop_signal in (signal.SIGTERM, signal.SIGKILL):
+                try:
+                    os.killpg(process.pid, stop_signal)
+                    process.wait(timeout=10)
+                    break
+                except (ProcessLookupError, subprocess.TimeoutExpired):
+                    continue
             status, overrun = -1, True
     elapsed = time.monotonic() - started
     text = log.read_text(errors="replace")
