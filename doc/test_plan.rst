@@ -118,13 +118,21 @@ Proof                               Properties                                  
 ``trm_tracker_tags``                A tag is handed out only while the free list holds  Unbounded with 4 tags,
                                     it, and the tags held equal those queued and on     16 cycles with 8 tags
                                     offer. An offer follows within one cycle.
-``trm_counter_release``             A trigger slot is allocated only when free, and     Unbounded with 4 and 8
-                                    the slots in use and queued add up. A queued        slots
-                                    release is read while the output is empty.
+``trm_counter_release``             A trigger slot is allocated only when free, and     Unbounded with 4
+                                    the slots in use and queued add up. A queued        slots, 14 cycles with
+                                    release is read while the output is empty.          8 slots
 ``trm_target_memory_slots``         A response slot is never handed out twice, and the  Unbounded with 4 slots
                                     slots out, free and not yet handed out add up.
+``trm_atomic_lock_writer``          A lock is granted only while requested and not yet  14 cycles, 32 locks
+                                    granted, the requests waiting match the order       and 2 cache lines
+                                    ring, and the locks granted equal the grants taken
+                                    and not released plus the grant on offer. The
+                                    lines a grant invalidates are idle.
 ==================================  ==================================================  ======================
 
 The target memory proof cuts the response engine's slot release and assumes
-that it frees only a slot that is out. That check, and the check that the
-tracker returns only tags that are out, run in every test in the simulator.
+that it frees only a slot that is out. That check, the check that the tracker
+returns only tags that are out, and the check that a writer releases only a
+granted lock run in every test in the simulator. The ordering unit has no
+proof yet, so the fence order and the retirement of counted operations are
+checked by its tests and assertions only.
