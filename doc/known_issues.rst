@@ -35,6 +35,18 @@ Features not complete
 Test weaknesses
 ---------------
 
+* The formal proofs cover the FIFOs, the tracker's free list, the counter's
+  trigger slots, the target memory engine's response slots and the interlock
+  locks of one writer (``make formal``). The ordering unit has no proof, so
+  the rule that nothing passes a fence to a fenced destination and the
+  retirement of each counted operation exactly once rest on its tests and
+  assertions. The interlock proof has no write tickets and does not relate
+  grants to the bursts of the writing units. The 8-tag, 8-slot and interlock
+  proofs are bounded (16, 14 and 14 cycles), because the unbounded engine did
+  not converge on them within ten minutes.
+* The target memory proof takes the response engine's slot release as given,
+  constrained only by the check that a freed slot is out, so a response that
+  is never sent and holds its slot is not found by it.
 * Mutant M24 is waived, not proved: its effect is masked inside the get path
   only for segments that follow the rule that a get is cut at 4 KB boundaries
   of both addresses, which the sending engine enforces.

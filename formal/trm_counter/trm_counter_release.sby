@@ -17,7 +17,7 @@ cover: depth 24
 [engines]
 prove: abc pdr
 bmc: smtbmc bitwuzla
-cover: smtbmc boolector
+cover: smtbmc yices
 
 [script]
 prove_4: read_slang --top fv_trm_counter_release -G Slots=4 -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_counter_pkg.sv trm_counter_release.sv fv_trm_counter_release.sv
