@@ -236,6 +236,10 @@ module trm_counter_release
   `TRM_PROVE(StoreOnlyInUse_A, !store_i || in_use_q[store_slot_i])
   `TRM_PROVE(ReleaseOnlyInUse_A,
              !queue_push || (in_use_q[queue_push_entry.slot] && !queued_q[queue_push_entry.slot]))
+  `TRM_PROVE(PipelineReleaseInUse_A,
+             !pipeline_valid_i || (in_use_q[pipeline_slot_i] && !queued_q[pipeline_slot_i]))
+  `TRM_PROVE(EngineReleaseInUse_A,
+             !engine_valid_i || (in_use_q[engine_slot_i] && !queued_q[engine_slot_i]))
   `TRM_PROVE(OneReleasePush_A, !(pipeline_valid_i && engine_valid_i))
   `TRM_PROVE(QueueRoom_A, !queue_push || queue_ready)
   `TRM_PROVE(RecycleRoom_A, !out_pop || recycle_ready)
