@@ -10,7 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 POINT_PATTERN = re.compile(r"^C '(.*)' (\d+)\s*$")
-PLAN_POINT_PATTERN = re.compile(r"``([A-Za-z_][A-Za-z0-9_]*)\.([A-Za-z_][A-Za-z0-9_]*)``")
+PLAN_POINT_PATTERN = re.compile(r"``([A-Za-z_][A-Za-z0-9_]*)\.([A-Za-z_][A-Za-z0-9_]*_C)``")
 EXCLUSION_PATTERN = re.compile(r"^(\S+)\s*\|\s*(\d+)(?:-(\d+))?\s*\|\s*(.+?)\s*\|\s*(.+)$")
 
 
@@ -169,12 +169,14 @@ def main():
 
     failed = False
 
-    # Every source of the design must have been measured
+    # Every source with procedural logic must have been measured. Verilator
+    # counts no line of a continuous assignment, so a file of assignments and
+    # instances alone, such as the top level, has no points of its own.
     measured = {f for f, _ in line_hits} | {k[0] for k in branch_hits} | {f for f, _ in used_exclusions}
     sources = sorted(str(p.relative_to(ROOT)) for p in (ROOT / args.rtl).rglob("*.sv"))
     for source in sources:
         text = (ROOT / source).read_text()
-        holds_logic = re.search(r"\b(always_ff|always_comb|always|assign)\b", text) is not None
+        holds_logic = re.search(r"\b(always_ff|always_comb|always_latch|always)\b", text) is not None
         if holds_logic and source not in measured:
             print_now(f"FAIL coverage: {source} has logic but no coverage data, so no test runs it")
             failed = True
