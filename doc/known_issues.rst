@@ -66,8 +66,25 @@ Targets missed
   value per macro. The standard cells alone fall to 0.40% of their full-load
   power when idle.
 
+* ``make coverage`` fails on its cover points: 53 of the 65 in the test plan
+  are hit. No top-level test yet performs an atomic AND, OR, swap, signed
+  minimum or unsigned maximum, an atomic host error, a command fetch error, a
+  source read error, a cancelled operation, or a queue error or disabled
+  event (``AtomicAnd_C``, ``AtomicOr_C``, ``AtomicSwap_C``, ``AtomicMinS_C``,
+  ``AtomicMaxU_C``, ``AtomicError_C``, ``StatusAtomicHost_C``,
+  ``StatusFetch_C``, ``StatusSourceRead_C``, ``StatusCancelled_C``,
+  ``QueueErrorEvent_C`` and ``QueueDisabledEvent_C``). Lines and branches meet
+  the 90% goal in every unit, at 99.9% of the lines and 99.7% of the branches
+  of the block, with the lowest unit at 97.5% of its branches (the event
+  unit).
+
 Checks not rerun
 ----------------
+
+* The coverage figures above are from ``make coverage`` with ``TESTS`` set to
+  the 103 tests of the reduced configuration and of the parameter-only unit
+  tests. The full run of all tests, which adds the full-configuration builds,
+  was not completed.
 
 * The block-level synthesis results in the synthesis notes are from the
   commit they name. The tracker, initiator, target memory engine, counter and
