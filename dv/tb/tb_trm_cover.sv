@@ -61,8 +61,9 @@ module tb_trm_cover
   `TRM_COVER(QuietOp_C, op_fire && (op.cmd.opcode == OP_QUIET))
   `TRM_COVER(SignalAddOp_C, op_fire && (op.cmd.opcode == OP_PUT_SIGNAL) && op.cmd.flags.signal_add)
   `TRM_COVER(LongPut_C, op_fire && (op.cmd.opcode == OP_PUT) && (op.cmd.length > MaxSegBytes))
-  `TRM_COVER(UnalignedPut_C,
-             op_fire && (op.cmd.opcode == OP_PUT) && (op.cmd.local_addr[5:0] != op.cmd.remote_addr[5:0]))
+  `TRM_COVER(
+      UnalignedPut_C,
+      op_fire && (op.cmd.opcode == OP_PUT) && (op.cmd.local_addr[5:0] != op.cmd.remote_addr[5:0]))
   `TRM_COVER(ReleasedOp_C, op_fire && op.released)
   `TRM_COVER(RejectedOp_C, op_fire && (op.status != ST_OK))
 

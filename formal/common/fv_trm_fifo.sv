@@ -1,7 +1,7 @@
 // FIFO proof harness
 
 module fv_trm_fifo #(
-    parameter int unsigned Kind = 0,
+    parameter int unsigned Kind  = 0,
     parameter int unsigned Width = 2,
     parameter int unsigned Depth = 3
 ) (

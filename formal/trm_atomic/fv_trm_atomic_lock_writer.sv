@@ -3,22 +3,22 @@
 module fv_trm_atomic_lock_writer
   import trm_pkg::*;
 #(
-    parameter int unsigned NumLines = 2,
-    localparam int unsigned LineLsb = $clog2(BeatBytes),
+    parameter  int unsigned NumLines = 2,
+    localparam int unsigned LineLsb  = $clog2(BeatBytes),
     localparam int unsigned BlockLsb = $clog2(MaxBurstBytes),
     localparam int unsigned NumLocks = 2 ** LockIdW
 ) (
-    input logic                                  clk_i,
-    input logic                                  rst_ni,
-    input logic                                  clk_en_i,
-    input logic                                  req_valid_i,
-    input trm_lock_req_t                         req_i,
-    input logic                                  gnt_ready_i,
-    input logic                                  rel_valid_i,
-    input logic          [LockIdW-1:0]           rel_id_i,
-    input logic          [NumLines-1:0]          line_valid_i,
+    input logic                                          clk_i,
+    input logic                                          rst_ni,
+    input logic                                          clk_en_i,
+    input logic                                          req_valid_i,
+    input trm_lock_req_t                                 req_i,
+    input logic                                          gnt_ready_i,
+    input logic                                          rel_valid_i,
+    input logic          [ LockIdW-1:0]                  rel_id_i,
+    input logic          [NumLines-1:0]                  line_valid_i,
     input logic          [NumLines-1:0][AddrW-1:LineLsb] line_addr_i,
-    input logic          [NumLines-1:0]          line_busy_i
+    input logic          [NumLines-1:0]                  line_busy_i
 );
 
   logic req_ready;

@@ -245,8 +245,8 @@ module trm_counter_release
   `TRM_PROVE(RecycleRoom_A, !out_pop || recycle_ready)
   `TRM_PROVE(OutputRoom_A, !read_q || out_ready)
   `TRM_PROVE(SlotsAddUp_A, 32'($countones(in_use_q)) + 32'(recycle_count) == 32'(fresh_q))
-  `TRM_PROVE(QueuedAddUp_A,
-             32'($countones(queued_q)) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
+  `TRM_PROVE(QueuedAddUp_A, 32'($countones(queued_q)
+             ) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
   `TRM_PROVE(ReadWhileOutputEmpty_A, !queue_valid || (out_count != '0) || read_q || read)
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
   `TRM_ASSERT_KNOWN(ReleaseReadyKnown_A, release_ready_i)

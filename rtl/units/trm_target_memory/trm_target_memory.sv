@@ -507,7 +507,7 @@ module trm_target_memory
              !slot_free || ((32'(slot_free_id) < Slots) && slot_out_q[slot_free_id]))
   `TRM_PROVE(RequestSlotOut_A,
              !treq_fire || ((32'(treq_i.slot) < Slots) && slot_out_q[treq_i.slot]))
-  `TRM_PROVE(SlotsAccounted_A,
-             32'($countones(slot_out_q)) + 32'(free_count) + 32'(AllSlots - init_count_q) == Slots)
+  `TRM_PROVE(SlotsAccounted_A, 32'($countones(slot_out_q)
+             ) + 32'(free_count) + 32'(AllSlots - init_count_q) == Slots)
 
 endmodule

@@ -109,7 +109,7 @@ module trm_tracker_tags
   logic tag_left;
 
   // Mark a tag owned from its return or first offer until it is handed out
-  assign handed = tag_valid_o && tag_ready_i;
+  assign handed   = tag_valid_o && tag_ready_i;
   assign tag_left = (fresh_q != FreshEnd) || (returned_count != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -134,8 +134,7 @@ module trm_tracker_tags
   `TRM_PROVE(ReturnedTagWasOut_A,
              !free_valid_i || (!owned_q[free_i.tag] && ({1'b0, free_i.tag} < fresh_q)))
   `TRM_PROVE(HandedTagOwned_A, !handed || owned_q[tag_o.tag])
-  `TRM_PROVE(OwnedTagsHeld_A,
-             32'($countones(owned_q)) == 32'(returned_count) + 32'(tag_valid_q))
+  `TRM_PROVE(OwnedTagsHeld_A, 32'($countones(owned_q)) == 32'(returned_count) + 32'(tag_valid_q))
   `TRM_PROVE(OfferWithinOneCycle_A, offer_wait_q <= 2'd1)
 
 endmodule
