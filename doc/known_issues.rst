@@ -76,15 +76,11 @@ Targets missed
   ``QueueErrorEvent_C`` and ``QueueDisabledEvent_C``). Lines and branches meet
   the 90% goal in every unit, at 99.9% of the lines and 99.7% of the branches
   of the block, with the lowest unit at 97.5% of its branches (the event
-  unit).
+  unit). The expected failure ``fence_latency_put`` ends before Verilator
+  writes its coverage data, so its run is not counted.
 
 Checks not rerun
 ----------------
-
-* The coverage figures above are from ``make coverage`` with ``TESTS`` set to
-  the 103 tests of the reduced configuration and of the parameter-only unit
-  tests. The full run of all tests, which adds the full-configuration builds,
-  was not completed.
 
 * The block-level synthesis results in the synthesis notes are from the
   commit they name. The tracker, initiator, target memory engine, counter and
