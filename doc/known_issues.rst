@@ -44,10 +44,6 @@ Features not complete
 Test weaknesses
 ---------------
 
-* The tracker testbench stops on its own check failures but not on failed
-  assertions, and its watchdog counts any handshake as progress, so a fault
-  that breaks the tracker's invariants can run until the wall-clock limit
-  instead of ending at a cycle limit.
 * ``trigger_thresholds`` checks that equal thresholds are released in posting
   order by the order in which their inline puts leave the engine, although
   the specification leaves the departure order of one queue's packets free.
@@ -59,6 +55,17 @@ Test weaknesses
 * Mutant M24 is waived, not proved. Its effect is masked inside the get path
   for every get that keeps to the 4 KB rule of both addresses, and the target
   front end refuses every other get, so no test can reach it.
+* The formal proofs cover the FIFOs, the tracker's free list, the counter's
+  trigger slots, the target memory engine's response slots, the grants of one
+  interlock writer and the write ticket counts (``make formal``). The
+  ordering unit has no proof, so the rule that nothing passes a fence to a
+  fenced destination and the retirement of each counted operation exactly
+  once rest on its tests and assertions. The 8-tag, 8-slot and interlock
+  writer proofs are bounded (16, 14 and 14 cycles), because the unbounded
+  engine did not converge on them within ten minutes.
+* The target memory proof takes the response engine's slot release as given,
+  constrained only by the check that a freed slot is out, so a response that
+  is never sent and holds its slot is not found by it.
 
 Targets missed
 --------------
@@ -76,6 +83,18 @@ Targets missed
 * Engine to engine, the initiator's host write channel carries get data in
   68.3% of cycles against the target of 95% (``e2e_get_fill``). What limits
   it has not been found yet.
+* ``make coverage`` fails on its cover points: 53 of the 65 in the test plan
+  are hit. No top-level test yet performs an atomic AND, OR, swap, signed
+  minimum or unsigned maximum, an atomic host error, a command fetch error, a
+  source read error, a cancelled operation, or a queue error or disabled
+  event (``AtomicAnd_C``, ``AtomicOr_C``, ``AtomicSwap_C``, ``AtomicMinS_C``,
+  ``AtomicMaxU_C``, ``AtomicError_C``, ``StatusAtomicHost_C``,
+  ``StatusFetch_C``, ``StatusSourceRead_C``, ``StatusCancelled_C``,
+  ``QueueErrorEvent_C`` and ``QueueDisabledEvent_C``). Lines and branches meet
+  the 90% goal in every unit, at 99.9% of the lines and 99.7% of the branches
+  of the block, with the lowest unit at 97.5% of its branches (the event
+  unit). The expected failure ``fence_latency_put`` ends before Verilator
+  writes its coverage data, so its run is not counted.
 
 Checks not rerun
 ----------------

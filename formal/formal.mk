@@ -1,0 +1,10 @@
+# Formal proofs
+
+FORMAL_SECONDS := 900
+FORMAL_COMMANDS := sby yosys yosys-abc yosys-smtbmc boolector
+
+.PHONY: formal
+
+# Run every proof of formal/*/*.sby
+formal:
+	python3 formal/run_proofs.py --out $(BUILD)/formal --jobs $(JOBS) --seconds $(FORMAL_SECONDS) $(PROOFS)
