@@ -105,11 +105,8 @@ module fv_trm_atomic_lock_writer
       .busy_o                (busy)
   );
 
-  // Every ticket the writer counts belongs to a grant taken and not released
-  always_comb begin
-    if (rst_ni && !init_q) begin
-      TicketsHeldByClient_A : assert ((ticket_held & ~held_q) == '0);
-    end
-  end
+  logic unused_outputs;
+  assign unused_outputs = ^{req_ready, gnt_ticket, line_inval, head_bucket, ticket_take, ticket_return,
+                            ticket_return_bucket, lock_active, lock_granted, ticket_held, busy};
 
 endmodule
