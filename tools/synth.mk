@@ -6,7 +6,7 @@ SYNTH_SCRIPT := tools/synth.tcl
 # Run one synthesis into a folder
 # $(1) top module, $(2) output folder, $(3) sources and file lists,
 # $(4) defines, $(5) cell libraries, $(6) macro libraries, $(7) barred cells,
-# $(8) constraints, $(9) reset input, $(10) threads
+# $(8) constraints, $(9) reset input, $(10) threads, $(11) further option pairs
 synth_run = $(SYNTH_COMMAND) $(SYNTH_SCRIPT) \
   top $(1) \
   out $(2) \
@@ -17,4 +17,5 @@ synth_run = $(SYNTH_COMMAND) $(SYNTH_SCRIPT) \
   dont_use '$(strip $(7))' \
   sdc $(8) \
   reset $(9) \
-  threads $(10)
+  threads $(10) \
+  $(11)

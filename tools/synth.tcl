@@ -13,6 +13,7 @@ array set option {
   reset {}
   threads 1
   paths 100
+  stages {}
 }
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl takes pairs of option and value, got: $argv"
@@ -135,7 +136,12 @@ set_layout_estimate -figures {hand_over 0 pin_trees 4}
 # Constrain and build the netlist
 read_sdc $option(sdc)
 progress "synthesizing $option(top)"
-synthesize
+if {$option(stages) ne {}} {
+  file mkdir $option(stages)
+  synthesize -stages $option(stages)
+} else {
+  synthesize
+}
 
 # Write the reports
 progress "writing reports to $option(out)"
