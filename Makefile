@@ -30,6 +30,7 @@ include tools/tools.mk
 include dv/mutants/mutants.mk
 -include syn/syn.mk
 -include syn/power/power.mk
+-include syn/pnr/pnr.mk
 
 LINT_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
@@ -102,4 +103,4 @@ model:
 endif
 
 clean:
-	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/syn
+	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/syn $(BUILD)/pnr

@@ -1,0 +1,49 @@
+# Layout of one unit or the block on the ASAP7 platform
+
+# The calling make sets the design, its netlist and the work folder
+export PLATFORM = asap7
+export DESIGN_NAME = $(LAYOUT_TOP)
+export DESIGN_NICKNAME = $(LAYOUT_TOP)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export VERILOG_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE = $(LAYOUT_DIR)/trm_layout.sdc
+
+# Corners
+# The flow times and repairs at both corners. The macros have one corner,
+# so the same macro timing is read at each.
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM macros of the platform
+LAYOUT_MACROS := \
+  fakeram7_256x256 fakeram_256x128 fakeram_256x64 fakeram7_256x34 \
+  fakeram7_256x32 fakeram7_2048x39 fakeram7_128x64 fakeram7_64x256 \
+  fakeram7_64x28 fakeram7_64x25 fakeram_64x22 fakeram7_64x21 \
+  fakeram_64x20 fakeram_32x46 fakeram_512x8 \
+  fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros have no layout of their own in the platform
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# Recovery and removal at the reset pins are timed from placement on
+export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/reset_timing.tcl
+
+# Slack per corner, routing and size of the routed design
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)/report_layout.tcl
+
+# Repair
+# Hold is repaired with a small margin, so that the fast corner keeps
+# positive slack after the final extraction.
+export HOLD_SLACK_MARGIN ?= 15
+export SETUP_SLACK_MARGIN ?= 0
