@@ -41,7 +41,7 @@ module trm_event
     output logic [NumEventQueues-1:0] irq_o
 );
 
-  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutDepth = 5;
   localparam int unsigned CreditW = $clog2(OutDepth + 1);
   localparam int unsigned IndexW = RingIndexW;
   localparam int unsigned SlotW = RingIndexW - 1;
@@ -65,6 +65,29 @@ module trm_event
     logic [15:0] threshold;
     logic [15:0] holdoff;
   } moderation_t;
+
+  // What an event does to a ring
+  typedef struct packed {
+    logic              full;
+    logic [IndexW-1:0] producer_next;
+    logic [31:0]       overflow_count_next;
+    logic [SlotW-1:0]  slot;
+    logic              phase;
+  } ring_step_t;
+
+  function automatic ring_step_t step_ring(logic [3:0] size, logic [IndexW-1:0] producer,
+                                           logic [IndexW-1:0] consumer,
+                                           logic [31:0] overflow_count);
+    logic [IndexW-1:0] capacity;
+    ring_step_t step;
+    capacity = IndexW'(1) << size;
+    step.full = ((producer - consumer) >= capacity);
+    step.producer_next = producer + 1'b1;
+    step.overflow_count_next = (overflow_count != '1) ? overflow_count + 1'b1 : overflow_count;
+    step.slot = SlotW'(producer & (capacity - 1'b1));
+    step.phase = !producer[size];
+    return step;
+  endfunction
 
   // Event fields carried down the pipeline
   typedef struct packed {
@@ -93,15 +116,18 @@ module trm_event
     logic [RegDataW-1:0]   wdata;
   } reg_op_t;
 
-  // Add the slot to the ring base as a low add and a selected increment,
-  // because a plain ripple over the 58 bits does not fit the cycle
+  // Add the slot to the ring base as a low add that selects the high part
+  // or its increment. The increment is taken a stage earlier, because a
+  // ripple over the 58 bits does not fit the cycle with the output write.
   localparam int unsigned LowW = 16;
+  localparam int unsigned HighW = BaseW - LowW;
 
-  function automatic logic [BaseW-1:0] add_line(logic [BaseW-1:0] base, logic [SlotW-1:0] slot);
+  function automatic logic [BaseW-1:0] add_line(logic [BaseW-1:0] base, logic [HighW-1:0] high_next,
+                                                logic [SlotW-1:0] slot);
     logic [LowW:0] low_sum;
-    logic [BaseW-LowW-1:0] high;
+    logic [HighW-1:0] high;
     low_sum = {1'b0, base[LowW-1:0]} + (LowW + 1)'(slot);
-    high = low_sum[LowW] ? base[BaseW-1:LowW] + 1'b1 : base[BaseW-1:LowW];
+    high = low_sum[LowW] ? high_next : base[BaseW-1:LowW];
     return {high, low_sum[LowW-1:0]};
   endfunction
 
@@ -131,8 +157,22 @@ module trm_event
   queue_t ring_raddr;
   logic [CreditW-1:0] credits_used_q;
 
+  // Read stage
+  logic s0_valid_q;
+  logic s0_reg_q;
+  queue_t s0_queue_q;
+  fields_t s0_fields_q;
+  reg_op_t s0_op_q;
+  logic s0_forward_q;
+  logic s0_row_known_q;
+  logic s0_enabled_q;
+
   // Ring update stage
   logic s1_valid_q;
+  ring_t s0_row;
+  ring_t s1_row_q;
+  ring_step_t s1_step_q;
+  moderation_t s1_moderation_q;
   logic s1_reg_q;
   queue_t s1_queue_q;
   fields_t s1_fields_q;
@@ -147,10 +187,9 @@ module trm_event
   logic [NumEventQueues-1:0] irq_enable_q;
   logic s1_enabled_q;
   logic s1_forward_q;
-  logic s1_row_known_q;
   logic control_write;
-  logic [IndexW-1:0] capacity;
-  logic [IndexW-1:0] occupancy;
+  ring_step_t step_forwarded;
+  ring_step_t ring_step;
   logic ring_full;
   logic event_write;
   logic event_drop;
@@ -169,6 +208,7 @@ module trm_event
   logic s2_valid_q;
   logic [BaseW-1:0] s2_base_q;
   logic [SlotW-1:0] s2_slot_q;
+  logic [HighW-1:0] s2_high_next_q;
   queue_t s2_queue_q;
   logic s2_phase_q;
   fields_t s2_fields_q;
@@ -205,8 +245,8 @@ module trm_event
   end
 
   // Accept one register request at a time
-  assign reg_req_ready_o = !reg_pending_q && !rsp_valid_q && !(s1_valid_q && s1_reg_q) && active_q
-                           && clk_en_i;
+  assign reg_req_ready_o = !reg_pending_q && !rsp_valid_q && !(s0_valid_q && s0_reg_q)
+                           && !(s1_valid_q && s1_reg_q) && active_q && clk_en_i;
   assign reg_take = reg_req_valid_i && reg_req_ready_o;
 
   always_comb begin
@@ -254,49 +294,94 @@ module trm_event
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      s0_valid_q <= 1'b0;
       s1_valid_q <= 1'b0;
     end else begin
-      s1_valid_q <= ring_read;
+      s0_valid_q <= ring_read;
+      s1_valid_q <= s0_valid_q;
     end
   end
 
-  // Look up the queue's flags and the forwarding match with the read, so
-  // that the ring update starts from registers
+  // Look up the queue's flags and the forwarding match with the read
+  // The read sees every ring write before its own cycle. The write of that
+  // cycle is forwarded in the read stage, and the write of the next cycle in
+  // the update stage, so that the update starts from registers.
   assign control_write = s1_valid_q && s1_reg_q && s1_op_q.write
                          && (s1_op_q.offset == EqRegControl);
 
   always_ff @(posedge clk_i) begin
     if (ring_read) begin
-      s1_forward_q   <= ring_write && (s1_queue_q == ring_raddr);
-      s1_row_known_q <= row_valid_q[ring_raddr];
+      s0_forward_q   <= ring_write && (s1_queue_q == ring_raddr);
+      s0_row_known_q <= row_valid_q[ring_raddr];
       if (control_write && (s1_queue_q == ring_raddr)) begin
-        s1_enabled_q <= s1_op_q.wdata[0];
+        s0_enabled_q <= s1_op_q.wdata[0];
       end else begin
-        s1_enabled_q <= enable_q[ring_raddr];
+        s0_enabled_q <= enable_q[ring_raddr];
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (ring_read) begin
-      s1_reg_q <= reg_issue;
-      s1_queue_q <= ring_raddr;
-      s1_op_q <= reg_op_q;
+      s0_reg_q <= reg_issue;
+      s0_queue_q <= ring_raddr;
+      s0_op_q <= reg_op_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (event_issue) begin
-      s1_fields_q.event_type <= cpl_i.event_type;
-      s1_fields_q.status <= cpl_i.status;
-      s1_fields_q.opcode <= cpl_i.opcode;
-      s1_fields_q.queue <= cpl_i.queue;
-      s1_fields_q.ring_index <= cpl_i.ring_index;
-      s1_fields_q.dest <= cpl_i.dest;
-      s1_fields_q.counter <= cpl_i.counter;
-      s1_fields_q.length <= cpl_i.length;
-      s1_fields_q.local_addr <= cpl_i.local_addr;
-      s1_fields_q.remote_addr <= cpl_i.remote_addr;
+      s0_fields_q.event_type <= cpl_i.event_type;
+      s0_fields_q.status <= cpl_i.status;
+      s0_fields_q.opcode <= cpl_i.opcode;
+      s0_fields_q.queue <= cpl_i.queue;
+      s0_fields_q.ring_index <= cpl_i.ring_index;
+      s0_fields_q.dest <= cpl_i.dest;
+      s0_fields_q.counter <= cpl_i.counter;
+      s0_fields_q.length <= cpl_i.length;
+      s0_fields_q.local_addr <= cpl_i.local_addr;
+      s0_fields_q.remote_addr <= cpl_i.remote_addr;
+    end
+  end
+
+  // Register the row read, with the write of the read's cycle forwarded,
+  // and what an event would do to it
+  always_comb begin
+    if (s0_forward_q) begin
+      s0_row = fwd_row_q;
+    end else if (s0_row_known_q) begin
+      s0_row = ring_rdata;
+    end else begin
+      s0_row = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid_q) begin
+      s1_reg_q <= s0_reg_q;
+      s1_queue_q <= s0_queue_q;
+      s1_op_q <= s0_op_q;
+      s1_forward_q <= ring_write && (s1_queue_q == s0_queue_q);
+      if (control_write && (s1_queue_q == s0_queue_q)) begin
+        s1_enabled_q <= s1_op_q.wdata[0];
+      end else begin
+        s1_enabled_q <= s0_enabled_q;
+      end
+      s1_row_q  <= s0_row;
+      s1_step_q <= step_ring(s0_row.size, s0_row.producer, s0_row.consumer, s0_row.overflow_count);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s0_valid_q && !s0_reg_q) begin
+      s1_fields_q <= s0_fields_q;
+    end
+  end
+
+  // Register the moderation settings of a register access
+  always_ff @(posedge clk_i) begin
+    if (s0_valid_q && s0_reg_q) begin
+      s1_moderation_q <= moderation_known_q ? moderation_rdata : ModerationReset;
     end
   end
 
@@ -340,28 +425,23 @@ module trm_event
       .rdata_o(moderation_rdata)
   );
 
-  // Forward the row written in the last cycle, and show reset values until
-  // a queue's row is first written
-  always_comb begin
-    if (s1_forward_q) begin
-      ring_row = fwd_row_q;
-    end else if (s1_row_known_q) begin
-      ring_row = ring_rdata;
-    end else begin
-      ring_row = '0;
-    end
-    s1_moderation = moderation_known_q ? moderation_rdata : ModerationReset;
-  end
+  // Forward the row written in the last cycle
+  // A queue whose row was never written reads as zero from the read stage.
+  assign ring_row = s1_forward_q ? fwd_row_q : s1_row_q;
+  assign s1_moderation = s1_moderation_q;
 
   // Place the event or drop it on a full ring
   assign s1_event = s1_valid_q && !s1_reg_q;
-  assign capacity = IndexW'(1) << ring_row.size;
-  assign occupancy = ring_row.producer - ring_row.consumer;
-  assign ring_full = (occupancy >= capacity);
+  // Step a forwarded row here, and a read row from the read stage
+  assign step_forwarded = step_ring(
+      fwd_row_q.size, fwd_row_q.producer, fwd_row_q.consumer, fwd_row_q.overflow_count
+  );
+  assign ring_step = s1_forward_q ? step_forwarded : s1_step_q;
+  assign ring_full = ring_step.full;
   assign event_write = s1_event && s1_enabled_q && !ring_full;
   assign event_drop = s1_event && !event_write;
-  assign slot = SlotW'(ring_row.producer & (capacity - 1'b1));
-  assign phase = !ring_row.producer[ring_row.size];
+  assign slot = ring_step.slot;
+  assign phase = ring_step.phase;
 
   always_comb begin
     ring_next = ring_row;
@@ -374,11 +454,9 @@ module trm_event
       ring_write = 1'b1;
       if (ring_full) begin
         ring_next.overflow = 1'b1;
-        if (ring_row.overflow_count != '1) begin
-          ring_next.overflow_count = ring_row.overflow_count + 1'b1;
-        end
+        ring_next.overflow_count = ring_step.overflow_count_next;
       end else begin
-        ring_next.producer = ring_row.producer + 1'b1;
+        ring_next.producer = ring_step.producer_next;
       end
     end
     if (s1_valid_q && s1_reg_q) begin
@@ -490,15 +568,16 @@ module trm_event
 
   always_ff @(posedge clk_i) begin
     if (event_write) begin
-      s2_base_q   <= ring_row.base;
-      s2_slot_q   <= slot;
-      s2_queue_q  <= s1_queue_q;
-      s2_phase_q  <= phase;
+      s2_base_q <= ring_row.base;
+      s2_slot_q <= slot;
+      s2_high_next_q <= ring_row.base[BaseW-1:LowW] + 1'b1;
+      s2_queue_q <= s1_queue_q;
+      s2_phase_q <= phase;
       s2_fields_q <= s1_fields_q;
     end
   end
 
-  assign s2_out.line   = add_line(s2_base_q, s2_slot_q);
+  assign s2_out.line   = add_line(s2_base_q, s2_high_next_q, s2_slot_q);
   assign s2_out.queue  = s2_queue_q;
   assign s2_out.phase  = s2_phase_q;
   assign s2_out.fields = s2_fields_q;
@@ -637,7 +716,8 @@ module trm_event
   assign reg_rsp_valid_o = rsp_valid_q && clk_en_i;
   assign reg_rsp_o = rsp_q;
 
-  assign idle_o = !reg_pending_q && !rsp_valid_q && !s1_valid_q && !s2_valid_q && !out_valid
+  assign idle_o = !reg_pending_q && !rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q
+                  && !out_valid
                   && (outstanding_q == '0) && !r1_valid_q && !irq_busy && !err_q.valid;
 
   // Checks
