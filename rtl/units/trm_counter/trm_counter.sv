@@ -48,9 +48,6 @@ module trm_counter
   localparam int unsigned CounterIndexW = $bits(cpl_i.counter.index);
   localparam int unsigned PostCountW = $clog2(PostCredits + 1);
 
-  localparam int unsigned AddBlockW = 8;
-  localparam int unsigned AddBlocks = CountW / AddBlockW;
-
   // Count fields of an access, as the count stages keep them
   typedef struct packed {
     logic     add;
@@ -69,24 +66,11 @@ module trm_counter
     counter_t index;
   } address_t;
 
-  // Add in carry-select blocks, because a dependent update needs the sum and
-  // the forwarding mux within one cycle
+  // Add as one operator, so that synthesis builds a parallel-prefix adder
+  // for the dependent update, which needs the sum and the forwarding mux
+  // within one cycle
   function automatic count_t add_count(count_t a, count_t b);
-    count_t sum;
-    logic   carry;
-    carry = 1'b0;
-    for (int unsigned i = 0; i < AddBlocks; i++) begin
-      logic [AddBlockW:0] low_sum;
-      logic [AddBlockW:0] high_sum;
-      low_sum = {1'b0, a[i*AddBlockW+:AddBlockW]} + {1'b0, b[i*AddBlockW+:AddBlockW]};
-
-      // Add the carry in through a set low bit, so that it takes one adder
-      high_sum = (AddBlockW + 1)'(({1'b0, a[i*AddBlockW+:AddBlockW], 1'b1}
-                                   + {1'b0, b[i*AddBlockW+:AddBlockW], 1'b1}) >> 1);
-      sum[i*AddBlockW+:AddBlockW] = carry ? high_sum[AddBlockW-1:0] : low_sum[AddBlockW-1:0];
-      carry = carry ? high_sum[AddBlockW] : low_sum[AddBlockW];
-    end
-    return sum;
+    return a + b;
   endfunction
 
   logic active_q;

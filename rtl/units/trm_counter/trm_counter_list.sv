@@ -88,6 +88,8 @@ module trm_counter_list
   list_t s3_list;
   logic s3_listed;
   logic s3_busy;
+  logic s3_listed_q;
+  logic s3_busy_q;
   count_t s3_head_q;
   logic count_reaches_head;
   logic count_above_due;
@@ -244,6 +246,22 @@ module trm_counter_list
     end
   end
 
+  // Look up the counter's flags a stage ahead of the decision
+  // The select over every counter does not fit the decision cycle. The last
+  // stage's write of this cycle is forwarded here, and that of the next cycle
+  // in the decision stage.
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      if (s4_valid_q && (s4_index_q == s2_q.index)) begin
+        s3_listed_q <= s4_listed_q;
+        s3_busy_q   <= s4_busy_q;
+      end else begin
+        s3_listed_q <= listed_q[s2_q.index];
+        s3_busy_q   <= busy_q[s2_q.index];
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (s2_valid_q && (s2_q.kind == ACCESS_POST)) begin
       s3_compare_q <= s2_compare;
@@ -255,8 +273,8 @@ module trm_counter_list
   // ---------------------------------------------------------------------------
 
   assign s3_list   = s3_from_s4_q ? s4_list_q : s3_list_q;
-  assign s3_listed = s3_from_s4_q ? s4_listed_q : listed_q[s3_q.index];
-  assign s3_busy   = s3_from_s4_q ? s4_busy_q : busy_q[s3_q.index];
+  assign s3_listed = s3_from_s4_q ? s4_listed_q : s3_listed_q;
+  assign s3_busy   = s3_from_s4_q ? s4_busy_q : s3_busy_q;
 
   // Compare the new count and the candidate head with the list state, both as
   // registered and as the last stage leaves it, and pick the result after

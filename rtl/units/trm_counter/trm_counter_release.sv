@@ -44,6 +44,8 @@ module trm_counter_release
   localparam int unsigned OutDepth = 2;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam logic [FreshW-1:0] AllFresh = FreshW'(NumTriggered);
+  localparam int unsigned SpareDepth = 2;
+  localparam int unsigned SpareCountW = $clog2(SpareDepth + 1);
 
   typedef struct packed {
     logic  answer;
@@ -63,6 +65,10 @@ module trm_counter_release
   logic recycle_valid;
   slot_t recycle_slot;
   logic [QueueCountW-1:0] recycle_count;
+  logic spare_fill;
+  logic spare_ready;
+  slot_t spare_slot;
+  logic [SpareCountW-1:0] spare_count;
 
   // Release queue and read
   logic queue_push;
@@ -91,16 +97,38 @@ module trm_counter_release
 
   // Hand out never-used slots first, so that reset needs no sweep
   assign fresh_left = (fresh_q != AllFresh);
-  assign alloc_valid_o = fresh_left || recycle_valid;
-  assign alloc_slot_o = fresh_left ? slot_t'(fresh_q) : recycle_slot;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fresh_q <= '0;
-    end else if (alloc_take_i && fresh_left) begin
+    end else if (spare_fill && fresh_left) begin
       fresh_q <= fresh_q + 1'b1;
     end
   end
+
+  // Keep two free slots ready for allocation
+  // The take of a slot arrives late in the cycle, behind the command
+  // decode, so it pops this buffer only. The buffer refills from its
+  // registered ready, which keeps the fresh count and the recycle queue off
+  // that path.
+  assign spare_fill = (fresh_left || recycle_valid) && spare_ready;
+  assign spare_slot = fresh_left ? slot_t'(fresh_q) : recycle_slot;
+
+  trm_fifo #(
+      .Width(TrigSlotW),
+      .Depth(SpareDepth)
+  ) u_spare (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (spare_fill),
+      .in_ready_o (spare_ready),
+      .in_data_i  (spare_slot),
+      .out_valid_o(alloc_valid_o),
+      .out_ready_i(alloc_take_i),
+      .out_data_o (alloc_slot_o),
+      .count_o    (spare_count)
+  );
 
   trm_fifo_ram #(
       .Width(TrigSlotW),
@@ -113,7 +141,7 @@ module trm_counter_release
       .in_ready_o (recycle_ready),
       .in_data_i  (out_data.slot),
       .out_valid_o(recycle_valid),
-      .out_ready_i(alloc_take_i && !fresh_left),
+      .out_ready_i(spare_fill && !fresh_left),
       .out_data_o (recycle_slot),
       .count_o    (recycle_count)
   );
@@ -238,7 +266,8 @@ module trm_counter_release
   `TRM_ASSERT(QueueRoom_A, queue_push |-> queue_ready)
   `TRM_ASSERT(RecycleRoom_A, out_pop |-> recycle_ready)
   `TRM_ASSERT(OutputRoom_A, read_q |-> out_ready)
-  `TRM_ASSERT(SlotsAddUp_A, 32'($countones(in_use_q)) + 32'(recycle_count) == 32'(fresh_q))
+  `TRM_ASSERT(SlotsAddUp_A, 32'($countones(in_use_q)
+              ) + 32'(recycle_count) + 32'(spare_count) == 32'(fresh_q))
   `TRM_ASSERT(QueuedAddUp_A, 32'($countones(queued_q)
               ) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
