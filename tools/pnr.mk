@@ -28,3 +28,8 @@ layout_reference = gatesyn ref --top $(1) \
 # $(1) top module, $(2) reference file, $(3) routed netlist, $(4) synthesis
 # stages, $(5) libraries, $(6) work folder, $(7) threads
 layout_equivalence = bash tools/layout_equivalence.sh $(1) $(2) $(3) $(4) '$(strip $(5))' $(6) $(7)
+
+# Simulate a netlist from unknown state with the cell models, no timing
+# $(1) sources and file lists, $(2) top module, $(3) seed, $(4) threads,
+# $(5) log, $(6) plusargs and defines
+gate_sim = poppy sim $(1) --top $(2) -nospecify --seed $(3) --threads $(4) $(6) >$(5) 2>&1
