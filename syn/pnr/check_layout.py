@@ -57,6 +57,19 @@ def read_drc(flow, unit, problems):
     return max(in_report, int(counted))
 
 
+def read_synthesis(path, problems):
+    """Return the cell count of the netlist that was laid out."""
+    if not path.is_file():
+        problems.append(f"missing report {path}")
+        return None
+    for line in path.read_text().splitlines():
+        words = line.split()
+        if len(words) == 2 and words[0] == "cells" and words[1].isdigit():
+            return int(words[1])
+    problems.append(f"no cell count in {path}")
+    return None
+
+
 def read_equivalence(path, problems):
     if not path.is_file():
         problems.append(f"missing report {path}")
@@ -74,6 +87,7 @@ def main():
     parser.add_argument("--build", required=True, type=Path)
     parser.add_argument("--full", default="")
     parser.add_argument("--small", default="")
+    parser.add_argument("--cell-limit", type=int, default=40000)
     parser.add_argument("--out", type=Path)
     arguments = parser.parse_args()
 
@@ -93,6 +107,12 @@ def main():
                                problems)
         drc = read_drc(flow, unit, problems)
         equivalence = read_equivalence(base / "eq" / "result.txt", problems)
+        synthesized = read_synthesis(base / "syn" / "summary.txt", problems)
+
+        # A unit laid out at full size must be within the cell limit
+        if size == "full" and synthesized is not None and synthesized > arguments.cell_limit:
+            problems.append(f"{synthesized} cells after synthesis, past the limit of "
+                            f"{arguments.cell_limit} for a full-size layout")
 
         # Criteria
         for corner in CORNERS:
@@ -110,7 +130,8 @@ def main():
         def show(name, form="{:.1f}"):
             return form.format(figures[name]) if name in figures else "-"
 
-        rows.append([unit, size, show("cells", "{:.0f}"), show("area"),
+        rows.append([unit, size, "-" if synthesized is None else str(synthesized),
+                     show("cells", "{:.0f}"), show("area"),
                      show("setup_worst_WC"), show("hold_worst_WC"),
                      show("setup_worst_BC"), show("hold_worst_BC"),
                      "-" if drc is None else str(drc),
@@ -121,7 +142,7 @@ def main():
         if problems:
             failed.append(unit)
 
-    header = ["unit", "size", "cells", "area", "WNS_WC", "WHS_WC", "WNS_BC", "WHS_BC",
+    header = ["unit", "size", "synthesized", "cells", "area", "WNS_WC", "WHS_WC", "WNS_BC", "WHS_BC",
               "DRC", "unrouted", "equivalence"]
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     table = [" ".join(str(cell).rjust(width) for cell, width in zip(row, widths))

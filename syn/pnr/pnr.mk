@@ -14,8 +14,10 @@ LAYOUT_SDC := syn/pnr/trm_layout.sdc
 LAYOUT_CORES ?= 2
 
 # Units laid out at full size, and those past 40,000 cells at the reduced size
-LAYOUT_FULL := trm_ctrl trm_atomic trm_tracker trm_initiator trm_target_frontend
-LAYOUT_SMALL := trm_event trm_counter trm_target_memory trm_host_port trm_ordering trm_frontend
+LAYOUT_FULL := trm_ctrl trm_tracker trm_initiator trm_target_frontend
+LAYOUT_SMALL := trm_atomic trm_event trm_counter trm_target_memory trm_host_port trm_ordering \
+  trm_frontend
+LAYOUT_CELL_LIMIT := 40000
 LAYOUT_UNITS := $(LAYOUT_FULL) $(LAYOUT_SMALL)
 
 layout_defines = $(SYN_DEFINES) $(if $(filter $(1),$(LAYOUT_SMALL)),TRM_SMALL)
@@ -33,7 +35,7 @@ pnr:
 	@$(MAKE) --no-print-directory -f syn/pnr/pnr.mk BUILD=$(BUILD) pnr-report
 
 pnr-report:
-	@python3 syn/pnr/check_layout.py --build $(LAYOUT_BUILD) --full "$(LAYOUT_FULL)" --small "$(LAYOUT_SMALL)" --out $(LAYOUT_BUILD)/summary.txt
+	@python3 syn/pnr/check_layout.py --build $(LAYOUT_BUILD) --full "$(LAYOUT_FULL)" --small "$(LAYOUT_SMALL)" --cell-limit $(LAYOUT_CELL_LIMIT) --out $(LAYOUT_BUILD)/summary.txt
 
 # One unit: synthesis, layout, equivalence
 $(addprefix pnr-,$(LAYOUT_UNITS)): pnr-%:
@@ -73,3 +75,66 @@ $(addprefix pnr-eq-,$(LAYOUT_UNITS)): pnr-eq-%:
 	@$(call layout_reference,$*,$(LAYOUT_BUILD)/$*/ref.v,$(call syn_sources,$*),$(call layout_defines,$*),$(LAYOUT_EQ_LIBS)) \
 	  >$(LAYOUT_BUILD)/$*/ref.log 2>&1 || { echo "FAIL layout $*: reference (see $(LAYOUT_BUILD)/$*/ref.log)"; exit 1; }
 	@$(call layout_equivalence,$*,$(LAYOUT_BUILD)/$*/ref.v,$(LAYOUT_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(LAYOUT_BUILD)/$*/syn/stages,$(LAYOUT_EQ_LIBS),$(LAYOUT_BUILD)/$*/eq,$(LAYOUT_CORES))
+
+# Gate-level tests
+# The reset test runs the full-size block netlist of the synthesis target
+# from unknown state. The top-level testbench runs the reduced configuration,
+# so its test takes a netlist of the block synthesized in that configuration.
+GATE_BUILD := $(LAYOUT_BUILD)/gate
+GATE_FULL_NETLIST ?= $(SYN_BUILD)/$(SYN_BLOCK)/$(SYN_BLOCK).v
+GATE_SMALL_NETLIST := $(GATE_BUILD)/syn/$(SYN_BLOCK).v
+GATE_TEST ?= put_single
+GATE_SEED ?= 1
+GATE_MODEL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_MODEL_DIR)/asap7sc7p5t_*_RVT_TT_*.v) $(GATE_MODEL_DIR)/empty.v
+gate_sources = rtl/pkg/trm_pkg.sv -f dv/models/models.f $(GATE_CELL_MODELS) $(1)
+
+.PHONY: gate-test gate-reset gate-syn-small gate-top
+
+gate-test:
+	@$(MAKE) --no-print-directory -f syn/pnr/pnr.mk BUILD=$(BUILD) gate-reset
+	@$(MAKE) --no-print-directory -f syn/pnr/pnr.mk BUILD=$(BUILD) gate-top
+
+# Reset of the full-size block from unknown state
+gate-reset:
+	@mkdir -p $(GATE_BUILD)
+	@if [ ! -s $(GATE_FULL_NETLIST) ]; then \
+	  echo "FAIL gate_reset: no block netlist in $(GATE_FULL_NETLIST), run make synth-$(SYN_BLOCK) first"; \
+	  exit 1; \
+	fi
+	@echo "gate_reset: $(GATE_FULL_NETLIST) from unknown state, log in $(GATE_BUILD)/gate_reset.log"
+	@status=0; \
+	$(call gate_sim,$(call gate_sources,$(GATE_FULL_NETLIST)) dv/gate/tb_gate_reset.sv,tb_gate_reset,$(GATE_SEED),$(LAYOUT_CORES),$(GATE_BUILD)/gate_reset.log,+testname=gate_reset) || status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^PASS gate_reset' $(GATE_BUILD)/gate_reset.log && ! grep -q '^FAIL' $(GATE_BUILD)/gate_reset.log; then \
+	  grep '^gate reset:' $(GATE_BUILD)/gate_reset.log; \
+	  echo "PASS gate_reset"; \
+	else \
+	  tail -n 30 $(GATE_BUILD)/gate_reset.log; \
+	  echo "FAIL gate_reset (see $(GATE_BUILD)/gate_reset.log)"; \
+	  exit 1; \
+	fi
+
+# Block netlist in the reduced configuration
+gate-syn-small: synth-check-inputs
+	@mkdir -p $(GATE_BUILD)
+	@echo "gate: synthesizing the reduced block into $(GATE_BUILD)/syn"
+	@if $(call synth_run,$(SYN_BLOCK),$(GATE_BUILD)/syn,$(SYN_COMMON) rtl/trm_rma.f,$(SYN_DEFINES) TRM_SMALL,$(SYN_LIBS),$(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_SDC),$(SYN_RESET),$(LAYOUT_CORES)) \
+	    >$(GATE_BUILD)/syn.log 2>&1; then \
+	  echo "gate: synthesized, $$(tr '\n' ' ' <$(GATE_BUILD)/syn/summary.txt)"; \
+	else \
+	  echo "FAIL gate: synthesis (see $(GATE_BUILD)/syn.log)"; \
+	  exit 1; \
+	fi
+
+# One top-level test with every engine replaced by the reduced netlist
+gate-top: gate-syn-small
+	@echo "gate_$(GATE_TEST): four engines as netlists, log in $(GATE_BUILD)/gate_$(GATE_TEST).log"
+	@status=0; \
+	$(call gate_sim,$(call gate_sources,$(GATE_SMALL_NETLIST)) -f dv/gate/tb_gate.f,tb_trm_rma,$(GATE_SEED),$(LAYOUT_CORES),$(GATE_BUILD)/gate_$(GATE_TEST).log,+define+TRM_SMALL +test=$(GATE_TEST) +testname=$(GATE_TEST)) || status=$$?; \
+	if [ $$status -eq 0 ] && grep -q '^PASS $(GATE_TEST)' $(GATE_BUILD)/gate_$(GATE_TEST).log && ! grep -q '^FAIL' $(GATE_BUILD)/gate_$(GATE_TEST).log; then \
+	  echo "PASS gate_$(GATE_TEST)"; \
+	else \
+	  tail -n 30 $(GATE_BUILD)/gate_$(GATE_TEST).log; \
+	  echo "FAIL gate_$(GATE_TEST) (see $(GATE_BUILD)/gate_$(GATE_TEST).log)"; \
+	  exit 1; \
+	fi
