@@ -14,9 +14,9 @@ LAYOUT_SDC := syn/pnr/trm_layout.sdc
 LAYOUT_CORES ?= 2
 
 # Units laid out at full size, and those past 40,000 cells at the reduced size
-LAYOUT_FULL := trm_ctrl trm_tracker trm_initiator trm_target_frontend
-LAYOUT_SMALL := trm_atomic trm_event trm_counter trm_target_memory trm_host_port trm_ordering \
-  trm_frontend
+LAYOUT_FULL := trm_ctrl trm_initiator trm_target_frontend
+LAYOUT_SMALL := trm_atomic trm_event trm_counter trm_tracker trm_target_memory trm_host_port \
+  trm_ordering trm_frontend
 LAYOUT_CELL_LIMIT := 40000
 LAYOUT_UNITS := $(LAYOUT_FULL) $(LAYOUT_SMALL)
 
