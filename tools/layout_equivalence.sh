@@ -43,6 +43,8 @@ done
   echo "golden_x: free"
   echo "coarse_cells: true"
   echo "clock: ['clk_i']"
+  echo "reset: {rst_ni: 0}"
+  echo "reset_cycles: 2"
   if [ -d "$work/in/stages" ]; then
     echo "hints: ['in/stages']"
   fi
