@@ -87,7 +87,7 @@ def main():
     parser.add_argument("--build", required=True, type=Path)
     parser.add_argument("--full", default="")
     parser.add_argument("--small", default="")
-    parser.add_argument("--cell-limit", type=int, default=40000)
+    parser.add_argument("--cell-limit", type=int, default=100000)
     parser.add_argument("--out", type=Path)
     arguments = parser.parse_args()
 

@@ -13,11 +13,12 @@ LAYOUT_DIR := $(abspath syn/pnr)
 LAYOUT_SDC := syn/pnr/trm_layout.sdc
 LAYOUT_CORES ?= 2
 
-# Units laid out at full size, and those past 40,000 cells at the reduced size
-LAYOUT_FULL := trm_ctrl trm_initiator trm_target_frontend
-LAYOUT_SMALL := trm_atomic trm_event trm_counter trm_tracker trm_target_memory trm_host_port \
-  trm_ordering trm_frontend
-LAYOUT_CELL_LIMIT := 40000
+# Units laid out at full size, and those past 100,000 cells, which take too
+# long at full size, in the reduced configuration
+LAYOUT_FULL := trm_ctrl trm_initiator trm_target_frontend trm_tracker trm_event trm_counter \
+  trm_target_memory trm_host_port
+LAYOUT_SMALL := trm_atomic trm_ordering trm_frontend
+LAYOUT_CELL_LIMIT := 100000
 LAYOUT_UNITS := $(LAYOUT_FULL) $(LAYOUT_SMALL)
 
 layout_defines = $(SYN_DEFINES) $(if $(filter $(1),$(LAYOUT_SMALL)),TRM_SMALL)
