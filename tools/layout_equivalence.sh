@@ -50,7 +50,7 @@ done
   fi
   echo "report_json: 'report.json'"
   echo "log_file: 'check.log'"
-  echo "budget_wall_s: 3000"
+  echo "budget_wall_s: 1200"
   echo "threads: $threads"
 } >"$work/job.yaml"
 
