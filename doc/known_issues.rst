@@ -57,17 +57,21 @@ Targets missed
   leakage of the 515 SRAM macros, which the platform gives as one placeholder
   value per macro. The standard cells alone fall to 0.40% of their full-load
   power when idle.
+* The counter unit's count update (``s2_old_q`` to ``s2_old_q`` and
+  ``last_value_q``) meets 2.5 ns alone by 134.6 ps in ``make synth``, short
+  of the 200 ps kept as margin for layout. The synthesis notes give the
+  reason.
 
 Checks not rerun
 ----------------
 
-* The block-level synthesis results in the synthesis notes are from the
-  commit they name. The tracker, initiator, target memory engine, counter and
-  atomic units changed after it and were each synthesized alone at 2.5 ns with
-  positive slack (the atomic unit by 25 ps), but ``make synth`` was not rerun
-  on the whole block.
-* Layout (place and route), the equivalence check and the gate-level test are
-  not run yet.
+* ``make synth`` was run on every unit and the block at the commit named in
+  the synthesis notes. Units that other changes touch after it were not
+  synthesized again.
+* ``make pnr`` was not run as one target. Each unit was run on its own
+  (``make pnr-<unit>``) at the commits named in the layout notes, and the
+  units that the layout notes list as not run have no layout yet.
+* ``make gate-test`` was run as listed in the layout notes.
 
 Failing tests
 -------------

@@ -8,7 +8,8 @@ the package and the common primitives, so that you can find a late path in a
 small netlist and in the unit that owns it. All runs use the full
 configuration with the SRAM macros (``TRM_ASAP7_MACROS``) and the clock gate
 cell (``TRM_ASAP7_CELLS``). Assertions are left out because ``SYNTHESIS`` is
-defined. No layout has been run yet.
+defined. Place and route, the equivalence check and the gate-level tests are
+described in Layout.
 
 Running synthesis
 -----------------
@@ -35,6 +36,8 @@ files below to ``build/syn/<top>/``.
      - the 100 worst endpoints, each with its full path
    * - ``failing.txt``
      - every endpoint with negative slack and its start point
+   * - ``margin.txt``
+     - every endpoint within 200 ps of the clock and its start point
    * - ``estimate.txt``
      - the latest paths under the layout estimate, and the largest operators
    * - ``cells.txt``, ``area.txt``
@@ -229,32 +232,71 @@ it alone. The atomic unit holds only its interlock and register window at this
 commit. Its operation pipeline, with the integer and FP64 adders, is not in
 the RTL yet, so the path that matters most there has not been timed.
 
-Failing paths
--------------
+Paths changed for margin
+------------------------
 
-This path misses 2.5 ns in the static timing. Levels count the gates between
-the launching and the capturing register.
+Static slack has no wires, no clock skew and no clock gate delay, so a path
+of a unit that meets the clock alone by less than 200 ps is taken as a
+layout risk. These changes were made in the event, counter and control
+units. Each slack before is that of ``make synth-<unit>`` on the version just
+before the change, and the slacks after are in the results above. Because
+synthesis draws its cells anew when the text changes, a path that was not
+near the clock can come near it after an unrelated change, which is how the
+last two counter paths came up.
 
 .. list-table::
    :header-rows: 1
 
-   * - Run
-     - Start
-     - End
-     - Slack
-     - Levels
-     - Diagnosis
+   * - Unit
+     - Path
+     - Before
+     - Change
+   * - ``trm_event``
+     - ``s2_slot_q`` to ``u_out.storage_q``
+     - 37.4
+     - The increment of the high part of the ring base is taken in the
+       update stage (``s2_high_next_q``), so the address stage adds only the
+       slot to the low 16 bits and selects the high part.
+   * - ``trm_event``
+     - ``u_ring`` row select to ``fwd_row_q`` and the ring RAM write data
+     - 64.5
+     - The ring RAM read is registered in a new read stage
+       (``s1_row_q``), with the write of the read's cycle forwarded there.
+       The occupancy check, the producer and overflow increments, the slot
+       and the phase of the read row are computed in that stage
+       (``s1_step_q``). The update stage forwards the write of the cycle
+       before and steps only a forwarded row. An event takes one cycle more
+       from completion to write, and the output queue has five entries in
+       place of four, so that its credits still cover the pipeline.
    * - ``trm_counter``
-     - ``s2_q``
-     - ``s2_old_q``, ``last_value_q``
-     - -90.4
-     - 42
-     - The 64-bit count add and the three-way forwarding select into
-       ``s2_old_q`` share one cycle. The hand-written carry select is built as
-       rippled full adders in 16-bit blocks, because synthesis does not read
-       an adder back from its parts. Write the add as one ``+``. A trial
-       synthesis of this commit with that change met the clock by 8.4 ps,
-       which is still too close for layout, so a second stage may be needed.
+     - ``s0_valid_q`` to ``u_release.u_recycle`` ready and count
+     - 67.3
+     - Free trigger slots wait in a two-entry buffer (``u_spare``) that
+       refills from its registered ready, so the late take of a slot pops
+       only that buffer and no longer reaches the fresh count or the
+       recycle queue.
+   * - ``trm_counter``
+     - ``u_list.s3_q`` to ``u_list.s4_list_q``
+     - 172.0
+     - The listed and busy flags of the counter (2,048 in the full
+       configuration) are selected in the stage before the decision
+       (``s3_listed_q``, ``s3_busy_q``), with the write of the last stage in
+       that cycle forwarded, and the write of the next cycle forwarded in
+       the decision stage as before.
+   * - ``trm_counter``
+     - ``s2_old_q`` to ``s2_old_q`` and ``last_value_q``
+     - -45.3
+     - The count add is written as one operator. The carry-select blocks
+       were built as rippled full adders. The path still meets the clock by
+       less than 200 ps, see below.
+
+The control unit has no path within 200 ps of the clock. The counter's count
+update remains under 200 ps. An update that depends on the one just before
+it needs the 64-bit sum and the forwarding select in one cycle, and synthesis
+builds the add only as fast as its estimate needs, so a written-out
+parallel-prefix carry network was rebuilt as a ripple and ended at 63.6 ps.
+More margin there needs the add split over two stages, with the count
+compares of the list moved one stage later.
 
 Paths at the edge
 -----------------

@@ -1,0 +1,154 @@
+Layout
+======
+
+Each unit is placed and routed on its own in the stock OpenROAD flow with
+the ASAP7 platform, at the clock of the requirements, 2.5 ns (400 MHz) on
+``clk_i``. The flow runs from one settings file, ``syn/pnr/config.mk``, and
+one constraints file, ``syn/pnr/trm_layout.sdc``, for every unit. The whole
+block, at about half a million cells, is past the 40,000 cells up to which
+it would be laid out whole, so it is laid out unit by unit. It is
+synthesized and timed at full size by ``make synth``, as described in
+Synthesis and timing. A unit of up to 100,000 cells is laid out at full
+size. The atomic unit, the ordering unit and the front end are larger and
+take too long at full size on a shared machine, so they are laid out in the
+reduced configuration (``TRM_SMALL``).
+
+After routing, the routed netlist of each unit is proved equal to the unit's
+sources by the equivalence check. The tools and their versions are listed in
+the tools README.
+
+Running layout
+--------------
+
+You lay out every unit with ``make pnr``. It runs two units at a time, each
+on two cores, and ends with ``make pnr-report``, which reads the reports of
+every unit and fails on any miss. A single unit runs as ``make
+pnr-trm_ctrl``, and its three steps as ``pnr-syn-<unit>``,
+``pnr-route-<unit>`` and ``pnr-eq-<unit>``. ``$FLOW_HOME`` must be set. Each
+unit writes to ``build/pnr/<unit>/``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Contents
+   * - ``syn/``, ``syn.log``
+     - the netlist that is laid out, its synthesis reports and the inner
+       stages of synthesis that guide the equivalence check
+   * - ``flow/``, ``flow.log``
+     - the work folder of the flow: ``results/``, ``reports/`` and
+       ``logs/`` under ``asap7/<unit>/base``
+   * - ``flow/reports/.../layout_figures.txt``
+     - slack per corner, routed and unrouted nets, cells and area of the
+       routed design
+   * - ``ref.v``, ``eq/``
+     - the reference of the equivalence check, its job, log and
+       ``result.txt``
+   * - ``build/pnr/summary.txt``
+     - the table that ``pnr-report`` prints
+
+A unit passes when all of the following hold:
+
+* every signal net with two or more pins carries a wire,
+* the router reports no DRC violation,
+* the worst setup and hold slack are zero or more at both corners,
+* the equivalence check proves the routed netlist equal to the sources,
+* a unit laid out at full size has at most 100,000 cells after synthesis.
+
+A missing report, a line that cannot be read or an equivalence check that
+ends without a proof fails the unit.
+
+Flow settings
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - corners
+     - ``WC`` (slow, 0.63 V, 100 °C) and ``BC`` (fast, 0.77 V, 25 °C)
+     - the flow repairs and reports both
+   * - cell libraries
+     - regular threshold voltage, NLDM
+     - as in synthesis
+   * - SRAM macros
+     - the platform's ``fakeram`` and ``fakeregfile`` LEF and Liberty files,
+       read at both corners
+     - the macros have one timing corner only
+   * - core utilization, placement density
+     - 45%, 0.60
+     - room for the hold buffers of the fast corner and for macro halos
+   * - macro halo
+     - 2 µm
+     - the platform's guidance for its macros
+   * - hold margin
+     - 15 ps
+     - keeps hold positive at the fast corner after the final extraction
+
+Synthesis for layout uses the libraries and the script of ``make synth``,
+with the layout constraints.
+
+Constraints
+-----------
+
+The clock and the port budgets are those of synthesis, with a latest and an
+earliest arrival on every port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - clock ``clk`` on ``clk_i``
+     - 2500 ps
+   * - input delay, maximum and minimum
+     - 750 ps and 20 ps, on every input including ``rst_ni``
+   * - output delay, maximum and minimum
+     - 750 ps and -20 ps
+   * - driving cell, output load
+     - ``BUFx2``, 2 fF
+   * - reset pins of registers
+     - false path until placement
+
+A unit's ``rst_ni`` comes from the reset synchronizer of the block, a
+register on the same clock, so it takes the budget of a data input. Before
+placement the reset is one unbuffered net to every register, so only data
+pins are timed until then. The floorplan step removes the exception on the
+reset pins (``syn/pnr/reset_timing.tcl``), and recovery and removal are
+timed from placement on.
+
+Equivalence check
+-----------------
+
+The reference is the unit's sources, read with the same defines as the
+netlist, and the macros are compared at their pins. The check proves that
+every power-up of the routed netlist behaves as some power-up of the
+sources, with registers free to be merged, copied or moved by synthesis and
+repair, and with an unknown value of the sources matched by any value. Only
+a proof counts. The settings are listed in the tools README.
+
+Gate-level tests
+----------------
+
+``make gate-test`` runs two tests of synthesized block netlists in the
+simulator with the platform's cell models, without timing and with every
+register starting unknown:
+
+* ``gate_reset`` takes the full-size block netlist of ``make
+  synth-trm_rma`` (run it first). The testbench holds every input idle,
+  clocks the unknown state for four cycles, holds reset for eight and then
+  checks for 200 cycles that every handshake output, every ``irq_o`` bit
+  and every ``clk_en_o`` bit is known. It fails if no control output was
+  unknown before reset, because the run would then not have started from
+  an unknown state.
+* ``gate_put_single`` synthesizes the block in the reduced configuration and
+  runs the top-level test ``put_single`` with all four engines of the
+  testbench replaced by that netlist. The top-level testbench runs only the
+  reduced configuration.
+
+Results
+-------
+
+RESULTS_TABLE
