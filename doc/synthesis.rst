@@ -129,108 +129,121 @@ the neighbor's register launches it with the full period ahead.
 Results
 -------
 
-Commit ``458e785``, ``make synth``. Area is in square microns and includes the
-macros. Slack is in picoseconds.
+Commit ``6872d1b``, ``make synth``. Area is in square microns and includes
+the macros. Slack is in picoseconds. The last column but one counts the
+endpoints within 200 ps of the clock (``margin.txt``).
 
 .. list-table::
    :header-rows: 1
 
    * - Top
      - Cells
+     - Registers
      - Area
-     - Macro area
      - Static slack
      - Failing endpoints
+     - Endpoints under 200 ps
      - Estimate slack
    * - ``trm_ctrl``
      - 1,696
+     - 269
      - 246
-     - 0
      - 861.8
+     - 0
      - 0
      - 944.1
    * - ``trm_frontend``
      - 198,872
+     - 42,260
      - 36,437
-     - 6,054
      - 46.1
      - 0
+     - 171
      - 20.2
    * - ``trm_ordering``
-     - 109,066
-     - 25,502
-     - 9,219
-     - 82.3
+     - 108,616
+     - 20,864
+     - 25,500
+     - 32.5
      - 0
-     - 80.9
+     - 4,646
+     - 24.5
    * - ``trm_tracker``
-     - 21,422
-     - 23,016
-     - 19,814
-     - 13.4
+     - 51,951
+     - 12,655
+     - 38,375
+     - 61.9
      - 0
-     - 28.1
+     - 10
+     - 70.3
    * - ``trm_initiator``
-     - 21,933
-     - 3,729
-     - 577
-     - 102.8
+     - 22,236
+     - 5,016
+     - 3,784
+     - 107.3
      - 0
-     - 124.1
+     - 2
+     - 29.2
    * - ``trm_target_frontend``
      - 23,769
+     - 6,388
      - 38,353
-     - 34,915
      - 130.1
      - 0
+     - 2
      - 118.3
    * - ``trm_target_memory``
-     - 47,827
-     - 14,700
-     - 7,705
-     - 159.8
+     - 48,755
+     - 12,364
+     - 14,807
+     - 101.1
      - 0
-     - 16.4
+     - 1,145
+     - 23.5
    * - ``trm_atomic``
-     - 2,879
-     - 340
+     - 221,191
+     - 53,463
+     - 33,353
+     - 25.3
      - 0
-     - 897.7
-     - 0
-     - 828.7
+     - 59
+     - 28.5
    * - ``trm_counter``
-     - 4,299
-     - 9,395
-     - 8,806
-     - -90.4
-     - 4
-     - 6.4
-   * - ``trm_event``
-     - 67,782
-     - 11,059
-     - 1,651
-     - 37.4
+     - 48,108
+     - 9,527
+     - 64,258
+     - 134.6
      - 0
-     - 95.1
+     - 7
+     - 10.7
+   * - ``trm_event``
+     - 70,512
+     - 12,709
+     - 11,508
+     - 242.0
+     - 0
+     - 0
+     - 118.2
    * - ``trm_host_port``
      - 64,508
+     - 16,222
      - 29,906
-     - 20,364
      - 77.0
      - 0
+     - 7
      - 72.2
    * - ``trm_rma``
-     - 514,136
-     - 184,429
-     - 107,453
-     - 39.6
+     - 845,196
+     - 188,189
+     - 295,125
+     - 91.3
      - 0
-     - 115.7
+     - 1,123
+     - 133.3
 
-The block meets 2.5 ns in the static timing, and only the counter unit misses
-it alone. The atomic unit holds only its interlock and register window at this
-commit. Its operation pipeline, with the integer and FP64 adders, is not in
-the RTL yet, so the path that matters most there has not been timed.
+The block and every unit meet 2.5 ns in the static timing. The control and
+event units have no endpoint within 200 ps of the clock. Units that other
+changes touch after this commit were not synthesized again.
 
 Paths changed for margin
 ------------------------
@@ -301,107 +314,69 @@ compares of the list moved one stage later.
 Paths at the edge
 -----------------
 
-These paths meet the clock by less than 100 ps. Each is a candidate for
-layout to push past 2.5 ns. A slack marked as written comes from timing the
-written netlist as it stands, with its widest nets unbuffered, because the
-run's own report lists its 100 worst endpoints only. Most slacks move by a few
-picoseconds there, but the front end's issue pick moves by about 50 ps and
-misses.
+The worst endpoint of every run that has endpoints within 200 ps of the
+clock, at the commit of the results. Those of the counter unit are discussed
+above. The others belong to units under change and are listed for their
+owners.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Start
-     - End
+     - Worst end
      - Slack
-     - Levels
-     - Diagnosis
-   * - ``trm_tracker``
-     - ``u_entries`` row select
-     - ``u_tags.u_returned.ready_q``, ``bypass_q``
-     - 13.4
-     - 37
-     - The entry RAM read passes the macro row select, the generation and
-       source node compare and the remaining-bytes subtract into the bypass
-       register and the tag return in one cycle. Register the match before
-       the subtract.
-   * - ``trm_rma``
-     - ``u_ordering.unfence_queue_q``
-     - ``u_ordering.fenced_q``
-     - 39.6
-     - 35
-     - The registered release clears one of 4,096 fenced bits in the same
-       cycle as the fence and new-entry updates of the decision stage, so the
-       decode of ``unfence_queue_q`` meets the rest of the fenced update.
-   * - ``trm_rma``
-     - ``u_frontend.u_fetch.f1_queue_q``
-     - ``u_frontend.u_fetch.f2_count_q``
-     - 38.5 as written
-     - 37
-     - Producer, fetch index and ring size are read out of 256 queues by
-       ``f1_queue_q``, then the ring distance is subtracted and limited by
-       room and credits in one cycle. Register the selected pointers before
-       the count.
-   * - ``trm_rma``
-     - ``u_initiator.u_segment.local_q``
-     - ``u_initiator.u_segment.remote_q``
-     - 96.7 as written
-     - 45
-     - The segment length (room to the next 4 KB boundary of either address,
-       or the remaining bytes) feeds the 64-bit address advance in one
-       cycle.
+     - Endpoints under 200 ps
    * - ``trm_frontend``
-     - ``u_issue.issuable_q``
-     - ``state_q``
-     - -2.2 as written
-     - 37
-     - The queue events that leave the 256-queue issue pick (``event_take``,
-       ``event_queue``) update the queue state in the same cycle. Register
-       them before the state update.
-   * - ``trm_frontend``
-     - ``u_issue.b_queue_q``
-     - ``u_issue.posts_q``
+     - ``u_issue.b_queue_q[6]``
+     - ``u_issue.posts_q[186][10]``
      - 46.1
-     - 40
-     - Each of the 256 post counts compares its queue with ``b_queue_q`` and
-       steps up or down in the same cycle.
-   * - ``trm_event``
-     - ``s2_slot_q``
-     - ``u_out.storage_q``
-     - 36.2
-     - 44
-     - The host line address is added from the ring base and the slot and
-       written into the output queue in the same cycle.
-   * - ``trm_event``
-     - ``u_ring`` row select
-     - ``fwd_row_q``
-     - 64.5
-     - 45
-     - The ring RAM read and its row select compute the next ring state for
-       the forwarding register in one cycle.
+     - 171
    * - ``trm_ordering``
-     - ``trk_cpl_i``
-     - ``release_q``
-     - 57.5 as written
-     - 17
-     - The completion input reaches the release register through the
-       parking slots. It has the 30% input budget only when the unit is run
-       alone, and is not near the clock in the block.
-   * - ``trm_ordering``
-     - ``table_known_q``
-     - ``fenced_q``
-     - 82.3
-     - 50
-     - The choice of table data (forwarded, read or zero) steers the count
-       subtract and busy test into the 4,096 fenced bits.
+     - ``trk_cpl_i[225]``
+     - ``unfence_entry_q[2]``
+     - 32.5
+     - 4,646
+   * - ``trm_tracker``
+     - ``u_handback.entry_q[144]``
+     - ``u_handback.last_remote_q[63]``
+     - 61.9
+     - 10
+   * - ``trm_initiator``
+     - ``u_read.seg_q[156]``
+     - ``u_read.page_next_q[63]``
+     - 107.3
+     - 2
+   * - ``trm_target_frontend``
+     - ``u_check.lookup_signal_addr_q[4]``
+     - ``u_check.entry_signal_end_q[63]``
+     - 130.1
+     - 2
+   * - ``trm_target_memory``
+     - ``u_put.u_put_fifo.read_ptr_q``
+     - ``u_put.u_write_seg_fifo.storage_q[0][0]``
+     - 101.1
+     - 1,145
+   * - ``trm_atomic``
+     - ``u_lines.u_queue.read_ptr_q[0]``
+     - ``u_lines.u_flight.ready_q``
+     - 25.3
+     - 59
+   * - ``trm_counter``
+     - ``s2_old_q[1]``
+     - ``last_value_q[62]``
+     - 134.6
+     - 7
    * - ``trm_host_port``
-     - ``u_read.head_id_q``
-     - ``u_read.count_q``
+     - ``u_read.head_id_q[1][4]``
+     - ``u_read.count_q[1][8]``
      - 77.0
-     - 42
-     - Each client's last-beat flag is read by its head ID out of 256 entries
-       and decides the count update in the same cycle.
+     - 7
+   * - ``trm_rma``
+     - ``u_frontend.u_issue.b_queue_q[7]``
+     - ``u_frontend.u_issue.posts_q[87][9]``
+     - 91.3
+     - 1,123
 
 Notes from synthesis
 --------------------
@@ -414,6 +389,7 @@ test never sees what the netlist does at those addresses.
 Not run
 -------
 
-Hold, the fast corner, layout and the equivalence check of the netlist have
-not been run. The static slack uses an ideal clock, so clock skew and the
-clock gates' insertion delay are not in it.
+Hold and the fast corner are checked in layout, unit by unit, as described
+in Layout. The static slack of the block uses an ideal clock, so clock skew
+and the clock gates' insertion delay are not in it, and the block is not
+laid out whole.
