@@ -218,13 +218,13 @@ module tb_gate_reset;
     if (!$value$plusargs("testname=%s", name)) name = "gate_reset";
     $display("gate reset: netlist starts unknown, reset held for %0d cycles", ResetCycles);
 
-    // Clock the unknown state before the reset, and count the unknown outputs
-    // to show that the run starts from x
-    repeat (4) @(posedge clk);
+    // Count the unknown outputs before the reset, to show that the run starts
+    // from x, and assert the reset before the first clock edge. The macro
+    // models stop on a clock edge with unknown controls, which only the reset
+    // makes known.
     #1;
     unknown_before = $countbits(handshakes, 'x) + $countbits(clk_en, 'x);
     $display("gate reset: %0d control outputs unknown before reset", unknown_before);
-    @(negedge clk);
     rst_n = 1'b0;
 
     repeat (ResetCycles) @(posedge clk);
