@@ -66,12 +66,21 @@ Checks not rerun
 ----------------
 
 * ``make synth`` was run on every unit and the block at the commit named in
-  the synthesis notes. Units that other changes touch after it were not
-  synthesized again.
-* ``make pnr`` was not run as one target. Each unit was run on its own
-  (``make pnr-<unit>``) at the commits named in the layout notes, and the
-  units that the layout notes list as not run have no layout yet.
-* ``make gate-test`` was run as listed in the layout notes.
+  the synthesis notes, and every run meets 2.5 ns. Units that other changes
+  touch after it were not synthesized again.
+* ``make pnr`` was not run as one target and does not pass. The control unit
+  and the initiator pass every layout criterion, equivalence included. The
+  target front end passes layout, but its equivalence check ended without an
+  answer. The target memory engine fails in detailed routing with 2,631 DRC
+  violations. The tracker, event unit, counter unit, host port, atomic unit,
+  ordering unit and front end have no finished layout. The layout notes give
+  the figures.
+* ``make gate-test`` passes: the full-size block netlist leaves reset from
+  unknown state with every control output known, and the reduced block
+  netlist passes ``put_single``. The other top-level tests were not run on a
+  netlist.
+* Layout, equivalence and the gate-level tests have not been rerun on the
+  units that other changes touch after the commits named in the layout notes.
 
 Failing tests
 -------------

@@ -151,4 +151,129 @@ register starting unknown:
 Results
 -------
 
-RESULTS_TABLE
+Each unit was run with ``make pnr-<unit>`` at commit ``6872d1b`` or
+earlier on this branch, with the RTL of the unit as it stands at ``6872d1b``.
+Area is the cell and macro area in square microns, without fillers and taps.
+Slack is in picoseconds. Cells are counted after synthesis and in the
+routed design, which adds the clock tree, hold buffers and repairs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Cells, synthesis
+     - Cells, routed
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Router DRC
+     - Unrouted nets
+     - Equivalence
+   * - ``trm_ctrl``
+     - full
+     - 1,696
+     - 2,911
+     - 339
+     - 1281.9
+     - 34.7
+     - 1523.0
+     - 19.8
+     - 0
+     - 0
+     - proved
+   * - ``trm_initiator``
+     - full
+     - 22,236
+     - 35,981
+     - 5,100
+     - 315.8
+     - 62.5
+     - 856.6
+     - 7.1
+     - 0
+     - 0
+     - proved
+   * - ``trm_target_frontend``
+     - full
+     - 23,769
+     - 41,407
+     - 40,382
+     - 150.6
+     - 73.3
+     - 763.9
+     - 33.4
+     - 0
+     - 0
+     - no answer in 20 minutes
+   * - ``trm_target_memory``
+     - full
+     - 48,755
+     - no final report
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 2,631
+     - 
+     - not run
+
+The control unit and the initiator pass every criterion. The target front
+end meets timing at both corners and routes without DRC violations, but its
+equivalence check ended without an answer (exit 2) when its 20-minute
+budget ran out, so it fails. An earlier run, stopped by hand after 27
+minutes, had found none either. The target memory engine fails in detailed
+routing with 2,631 DRC violations, 325 of them shorts, at 45% core
+utilization with its macros, and the final extraction then refuses the
+shorted nets, so the flow writes no timing. A lower core utilization for
+that unit is the next thing to try.
+
+The remaining units were not laid out at this commit, because the runs on
+the shared machine took 20 to 60 minutes each. ``make pnr`` therefore fails
+until they are run. The units and the size each is laid out at:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, full size
+     - Layout size
+     - State
+   * - ``trm_tracker``
+     - 51,951
+     - full
+     - not finished
+   * - ``trm_event``
+     - 70,512
+     - full
+     - not finished
+   * - ``trm_counter``
+     - 48,108
+     - full
+     - not run
+   * - ``trm_host_port``
+     - 64,508
+     - full
+     - not run
+   * - ``trm_atomic``
+     - 221,191
+     - reduced
+     - not run
+   * - ``trm_ordering``
+     - 108,616
+     - reduced
+     - not run
+   * - ``trm_frontend``
+     - 198,872
+     - reduced
+     - not run
+
+The gate-level tests were run with ``make gate-reset`` on the full-size block
+netlist of ``make synth`` at ``6872d1b`` (845,196 cells) and ``make gate-top``
+on the reduced block netlist (450,975 cells). Both pass. In ``gate_reset``,
+25 control outputs are unknown before the reset and every control output is
+known for the 200 cycles after it. ``gate_put_single`` completes its put
+with all four engines as netlists.
