@@ -138,6 +138,8 @@ Draws
      - 82259555368fd447ee569d6b6bfbd80d5546af4a
    * - M34 (trm_atomic, data)
      - 13a32850393b01230db9ae87bc2c380efd7f95ed
+   * - M35 (trm_event, data)
+     - c7baba0903fd0da5535c5d6d555120e643455f68
 
 Rows
 ----
@@ -147,7 +149,7 @@ repository while the check runs, and none of them is in the design.
 
 The Result column was last written by a run at commit 3a98492.
 
-.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f, M34 from commit 13a32850393b
+.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f, M34 from commit 13a32850393b, M35 from commit c7baba0903fd
    :header-rows: 1
    :widths: 4 10 22 4 6 10 40 40 14 12
 
@@ -180,16 +182,6 @@ The Result column was last written by a run at commit 3a98492.
      - ``if (idle_count_q[unit] + 1'b1 >= idle_limit_q) begin``
      - ``if (idle_count_q[unit] - 1'b1 >= idle_limit_q) begin``
      - trm_ctrl_regs
-     - killed
-   * - M06
-     - trm_event
-     - ``rtl/units/trm_event/trm_event.sv``
-     - 295
-     - data
-     - hold-value
-     - ``s1_fields_q.dest <= cpl_i.dest;``
-     - ``s1_fields_q.dest <= s1_fields_q.dest;``
-     - trm_event_random
      - killed
    * - M07
      - trm_event
@@ -461,6 +453,16 @@ The Result column was last written by a run at commit 3a98492.
      - ``reason_q[return_entry_i] <= reason_q[return_entry_i];``
      - trm_atomic_pipe_lock_small
      -
+   * - M35
+     - trm_event
+     - ``rtl/units/trm_event/trm_event_irq.sv``
+     - 105
+     - data
+     - flip-constant
+     - ``irq_q <= '0;``
+     - ``irq_q <= '1;``
+     - trm_event_random
+     - killed
 
 Waived rows
 -----------
@@ -546,3 +548,8 @@ Removed rows
      - ``assign line_addr[i] = '0;``
      - ``assign line_addr[i] = '1;``
      - line gone at commit 13a32850393b
+   * - M06
+     - ``rtl/units/trm_event/trm_event.sv``
+     - ``s1_fields_q.dest <= cpl_i.dest;``
+     - ``s1_fields_q.dest <= s1_fields_q.dest;``
+     - line gone at commit c7baba0903fd
