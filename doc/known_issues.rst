@@ -72,8 +72,9 @@ Checks not rerun
   and the initiator pass every layout criterion, equivalence included. The
   target front end passes layout, but its equivalence check ended without an
   answer. The target memory engine fails in detailed routing with 2,631 DRC
-  violations. The tracker, event unit, counter unit, host port, atomic unit,
-  ordering unit and front end have no finished layout. The layout notes give
+  violations, and the tracker's routing was stopped with 8,383. The event
+  unit, counter unit, host port, atomic unit, ordering unit and front end
+  have no finished layout. The layout notes give
   the figures.
 * ``make gate-test`` passes: the full-size block netlist leaves reset from
   unknown state with every control output known, and the reduced block

@@ -228,8 +228,10 @@ budget ran out, so it fails. An earlier run, stopped by hand after 27
 minutes, had found none either. The target memory engine fails in detailed
 routing with 2,631 DRC violations, 325 of them shorts, at 45% core
 utilization with its macros, and the final extraction then refuses the
-shorted nets, so the flow writes no timing. A lower core utilization for
-that unit is the next thing to try.
+shorted nets, so the flow writes no timing. The tracker's detailed routing
+still had 8,383 violations after its sixth iteration, more than 20 minutes
+into routing, and the run was stopped there. Both units hold many macros,
+and a lower core utilization for them is the next thing to try.
 
 The remaining units were not laid out at this commit, because the runs on
 the shared machine took 20 to 60 minutes each. ``make pnr`` therefore fails
@@ -245,7 +247,7 @@ until they are run. The units and the size each is laid out at:
    * - ``trm_tracker``
      - 51,951
      - full
-     - not finished
+     - stopped in detailed routing with 8,383 violations
    * - ``trm_event``
      - 70,512
      - full
