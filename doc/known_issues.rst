@@ -73,8 +73,9 @@ Checks not rerun
   target front end passes layout, but its equivalence check ended without an
   answer. The target memory engine fails in detailed routing with 2,631 DRC
   violations, and the tracker's routing was stopped with 8,383. The event
-  unit, counter unit, host port, atomic unit, ordering unit and front end
-  have no finished layout. The layout notes give
+  unit meets timing at both corners but ends routing with 665 DRC
+  violations. The counter unit, host port, atomic unit, ordering unit and
+  front end have no layout. The layout notes give
   the figures.
 * ``make gate-test`` passes: the full-size block netlist leaves reset from
   unknown state with every control output known, and the reduced block

@@ -208,6 +208,18 @@ routed design, which adds the clock tree, hold buffers and repairs.
      - 0
      - 0
      - no answer in 20 minutes
+   * - ``trm_event``
+     - full
+     - 70,512
+     - 81,686
+     - 12,514
+     - 334.0
+     - 70.6
+     - 747.0
+     - 32.4
+     - 665
+     - 0
+     - not finished
    * - ``trm_target_memory``
      - full
      - 48,755
@@ -231,7 +243,10 @@ utilization with its macros, and the final extraction then refuses the
 shorted nets, so the flow writes no timing. The tracker's detailed routing
 still had 8,383 violations after its sixth iteration, more than 20 minutes
 into routing, and the run was stopped there. Both units hold many macros,
-and a lower core utilization for them is the next thing to try.
+and a lower core utilization for them is the next thing to try. The event
+unit meets setup and hold at both corners with every net routed, but the
+router ended with 665 spacing violations (no shorts), having reached 206 in
+its eighth iteration.
 
 The remaining units were not laid out at this commit, because the runs on
 the shared machine took 20 to 60 minutes each. ``make pnr`` therefore fails
@@ -248,10 +263,6 @@ until they are run. The units and the size each is laid out at:
      - 51,951
      - full
      - stopped in detailed routing with 8,383 violations
-   * - ``trm_event``
-     - 70,512
-     - full
-     - not finished
    * - ``trm_counter``
      - 48,108
      - full
