@@ -74,7 +74,7 @@ Checks not rerun
   answer. The target memory engine fails in detailed routing with 2,631 DRC
   violations, and the tracker's routing was stopped with 8,383. The event
   unit meets timing at both corners but ends routing with 665 DRC
-  violations. The counter unit, host port, atomic unit, ordering unit and
+  violations, and its equivalence check ended without an answer. The counter unit, host port, atomic unit, ordering unit and
   front end have no layout. The layout notes give
   the figures.
 * ``make gate-test`` passes: the full-size block netlist leaves reset from

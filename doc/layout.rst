@@ -219,7 +219,7 @@ routed design, which adds the clock tree, hold buffers and repairs.
      - 32.4
      - 665
      - 0
-     - not finished
+     - no answer in 20 minutes
    * - ``trm_target_memory``
      - full
      - 48,755
@@ -246,7 +246,9 @@ into routing, and the run was stopped there. Both units hold many macros,
 and a lower core utilization for them is the next thing to try. The event
 unit meets setup and hold at both corners with every net routed, but the
 router ended with 665 spacing violations (no shorts), having reached 206 in
-its eighth iteration.
+its eighth iteration, and its equivalence check ended without an answer
+when its budget ran out. A trial at 35% core utilization still had 551
+violations in its sixth routing iteration and was stopped.
 
 The remaining units were not laid out at this commit, because the runs on
 the shared machine took 20 to 60 minutes each. ``make pnr`` therefore fails
