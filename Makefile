@@ -35,6 +35,7 @@ include formal/formal.mk
 include dv/coverage/coverage.mk
 -include syn/syn.mk
 -include syn/power/power.mk
+-include syn/pnr/pnr.mk
 
 LINT_WAIVERS := rtl/lint/verilator.vlt
 SLANG_WAIVERS := rtl/lint/slang.f
@@ -132,4 +133,4 @@ endif
 
 clean:
 	rm -rf $(BUILD)/lint $(BUILD)/elab $(BUILD)/test $(BUILD)/vtest $(BUILD)/soak $(BUILD)/syn $(BUILD)/coverage \
-	  $(BUILD)/formal
+	  $(BUILD)/formal $(BUILD)/pnr

@@ -79,6 +79,10 @@ Targets missed
   leakage of the 515 SRAM macros, which the platform gives as one placeholder
   value per macro. The standard cells alone fall to 0.40% of their full-load
   power when idle.
+* The counter unit's count update (``s2_old_q`` to ``s2_old_q`` and
+  ``last_value_q``) meets 2.5 ns alone by 134.6 ps in ``make synth``, short
+  of the 200 ps kept as margin for layout. The synthesis notes give the
+  reason.
 
 * Engine to engine, the initiator's host write channel carries get data in
   68.3% of cycles against the target of 95% (``e2e_get_fill``). What limits
@@ -99,16 +103,29 @@ Targets missed
 Checks not rerun
 ----------------
 
-* The block-level synthesis results in the synthesis notes are from the
-  commit they name. The tracker, initiator, target memory engine, counter and
-  atomic units changed after it and were each synthesized alone at 2.5 ns with
-  positive slack (the atomic unit by 25 ps), but ``make synth`` was not rerun
-  on the whole block. The host memory port (161 ps of slack, 34,637 square
-  microns) and the target front end (124 ps, 38,592 square microns) changed
-  after it too and were likewise synthesized alone
-  (``make synth-trm_host_port``, ``make synth-trm_target_frontend``).
-* Layout (place and route), the equivalence check and the gate-level test are
-  not run yet.
+* ``make synth`` was run on every unit and the block at the commit named in
+  the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
+  end, initiator, tracker, atomic unit, target memory engine, host port and
+  target front end changed after it. Each was synthesized alone at 2.5 ns
+  after its change, with positive static slack (ordering unit 65.7 ps, front
+  end 48.8 ps, initiator 66.6 ps, tracker 97.3 ps, target front end 124 ps,
+  atomic unit 158.9 ps, host port 161 ps, target memory engine 174.8 ps), but
+  the block was not synthesized again with all of them.
+* ``make pnr`` was not run as one target and does not pass. The control unit
+  and the initiator pass every layout criterion, equivalence included. The
+  target front end passes layout, but its equivalence check ended without an
+  answer. The target memory engine fails in detailed routing with 2,631 DRC
+  violations, and the tracker's routing was stopped with 8,383. The event
+  unit meets timing at both corners but ends routing with 665 DRC
+  violations, and its equivalence check ended without an answer. The counter
+  unit, host port, atomic unit, ordering unit and front end have no layout.
+  The layout notes give the figures.
+* ``make gate-test`` passes: the full-size block netlist leaves reset from
+  unknown state with every control output known, and the reduced block
+  netlist passes ``put_single``. The other top-level tests were not run on a
+  netlist.
+* Layout, equivalence and the gate-level tests have not been rerun on the
+  units that other changes touch after the commits named in the layout notes.
 
 Failing tests
 -------------

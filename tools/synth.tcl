@@ -13,6 +13,7 @@ array set option {
   reset {}
   threads 1
   paths 100
+  stages {}
 }
 if {[llength $argv] % 2 != 0} {
   error "synth.tcl takes pairs of option and value, got: $argv"
@@ -135,7 +136,12 @@ set_layout_estimate -figures {hand_over 0 pin_trees 4}
 # Constrain and build the netlist
 read_sdc $option(sdc)
 progress "synthesizing $option(top)"
-synthesize
+if {$option(stages) ne {}} {
+  file mkdir $option(stages)
+  synthesize -stages $option(stages)
+} else {
+  synthesize
+}
 
 # Write the reports
 progress "writing reports to $option(out)"
@@ -145,6 +151,7 @@ report_cell_usage -flat > $option(out)/cells.txt
 report_memories > $option(out)/memories.txt
 report_checks -path_count $option(paths) -format full > $option(out)/paths.txt
 report_checks -slack_max 0 -path_count 1000000 -format end > $option(out)/failing.txt
+report_checks -slack_max 200 -path_count 1000000 -format end > $option(out)/margin.txt
 report_estimate -path_count 4 > $option(out)/estimate.txt
 report_check_types > $option(out)/design_rules.txt
 write_netlist $option(out)/$option(top).v
