@@ -12,8 +12,11 @@ Coverage
 --------
 
 ``make coverage`` builds each testbench configuration once in Verilator with
-line and user coverage, runs every test of ``dv/tests.list`` from that build,
-merges the data with ``verilator_coverage`` and checks it. A line counts as
+line and user coverage, runs every test of ``dv/coverage/tests.list`` from
+that build, merges the data with ``verilator_coverage`` and checks it. That
+list holds every unit and top-level test but not the rate measurements of
+``dv/perf``, which repeat traffic the other tests drive and take most of the
+run time. A line counts as
 covered when a test executed one of the statements on it. A branch is either
 arm of an ``if`` or ``?:``, a ``case`` item or an ``else if``, and counts as
 covered when a test took it. The figures are summed over every instance of a

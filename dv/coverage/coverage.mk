@@ -1,6 +1,6 @@
 # Line, branch and cover point coverage
 
-COVERAGE_LIST = $(TEST_LIST)
+COVERAGE_LIST := dv/coverage/tests.list
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 TEST_PLAN := doc/test_plan.rst
 COVERAGE_GOAL := 90
