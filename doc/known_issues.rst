@@ -68,10 +68,6 @@ Targets missed
   value per macro. The standard cells alone fall to 0.40% of their full-load
   power when idle.
 
-* Engine to engine, the initiator's host write channel carries get data in
-  68.3% of cycles against the target of 95% (``e2e_get_fill``). What limits
-  it has not been found yet.
-
 Checks not rerun
 ----------------
 
@@ -98,10 +94,6 @@ Failing tests
 
 * ``fence_latency_put`` and ``fence_latency_put_4k`` fail because the ordering
   unit offers no read-ahead notices yet.
-
-.. expected-fail: e2e_get_fill
-
-* ``e2e_get_fill`` fails for the reason under Targets missed.
 
 .. expected-fail: replay_many_blocks
 

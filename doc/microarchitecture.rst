@@ -360,6 +360,18 @@ to the free list when the last beat of its read leaves the reorder buffer.
 Read and write addresses leave from two-entry buffers, so the host's
 ``arready`` and ``awready`` reach no arbiter.
 
+Target get reads
+----------------
+
+The target memory engine issues the reads of a get segment as soon as the
+segment enters its read queue, which holds eight segments, so reads run ahead
+as far as that queue and the get-data share of read tags allow. Their data
+waits in the host port's reorder buffer. The get data buffer holds 128 beats
+in the initiator's lanes, and a segment's output beats are reserved there only
+when rotation reaches the segment, before its first beat is taken. The buffer
+therefore covers the time from rotation to sending, and the read latency is
+covered by the reorder buffer, whose share is sized for it.
+
 Power and idle
 --------------
 

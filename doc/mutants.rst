@@ -354,7 +354,7 @@ The Result column was last written by a run at commit 3a98492.
    * - M24
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_get.sv``
-     - 202
+     - 219
      - data
      - flip-constant
      - ``assign hi_data = data_fire ? rd_data_i.data : '0;``

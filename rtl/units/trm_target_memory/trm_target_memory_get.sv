@@ -42,7 +42,7 @@ module trm_target_memory_get
   localparam logic [BeatInBlockW-1:0] LastBeatInBlock = '1;
 
   // ---------------------------------------------------------------------------
-  // Read requests, issued once the segment's output beats are reserved
+  // Read requests
   // ---------------------------------------------------------------------------
 
   logic                                     get_push;
@@ -69,10 +69,6 @@ module trm_target_memory_get
       .count_o    (get_count)
   );
 
-  logic [GetBufIdxW:0] reserve_ptr_q, reserve_ptr_d;
-  logic [GetBufIdxW:0] free_ptr_q, free_ptr_d;
-  logic [GetBufIdxW:0] reserved;
-  logic                room;
   logic issue_started_q, issue_started_d;
   logic [BeatIdxW-1:0] issue_beat_q, issue_beat_d;
   logic        [    BeatIdxW-1:0] burst_beat;
@@ -87,8 +83,6 @@ module trm_target_memory_get
   logic                           seg_start;
   logic                           rseg_fifo_ready;
 
-  assign reserved = reserve_ptr_q - free_ptr_q;
-  assign room = (32'(reserved) + 32'(head.out_beats)) <= GetBufBeats;
   assign burst_beat = issue_started_q ? issue_beat_q : head.first_beat;
   assign burst_block = burst_beat[BeatIdxW-1-:BlockIdxW];
   assign burst_last = (burst_block == head.last_beat[BeatIdxW-1-:BlockIdxW]);
@@ -96,21 +90,20 @@ module trm_target_memory_get
   assign burst_beats_m1 = burst_end[BeatInBlockW-1:0] - burst_beat[BeatInBlockW-1:0];
 
   assign rd_req_fire = rd_req_valid_o && rd_req_ready_i;
+
+  // Read as far ahead as the segment queue and the read tags allow. The host
+  // port holds the data of a segment until the buffer has room for it.
   assign burst_load = head_valid && (!rd_req_valid_q || rd_req_fire)
-                      && (issue_started_q || (room && rseg_fifo_ready));
+                      && (issue_started_q || rseg_fifo_ready);
   assign seg_start = burst_load && !issue_started_q;
   assign head_pop = burst_load && burst_last;
 
   always_comb begin
     issue_started_d = issue_started_q;
     issue_beat_d = issue_beat_q;
-    reserve_ptr_d = reserve_ptr_q;
     if (burst_load) begin
       issue_started_d = !burst_last;
       issue_beat_d = burst_end + 1'b1;
-    end
-    if (seg_start) begin
-      reserve_ptr_d = reserve_ptr_q + (GetBufIdxW + 1)'(head.out_beats);
     end
   end
 
@@ -118,12 +111,10 @@ module trm_target_memory_get
     if (!rst_ni) begin
       issue_started_q <= 1'b0;
       issue_beat_q <= '0;
-      reserve_ptr_q <= '0;
       rd_req_valid_q <= 1'b0;
     end else begin
       issue_started_q <= issue_started_d;
       issue_beat_q <= issue_beat_d;
-      reserve_ptr_q <= reserve_ptr_d;
       if (burst_load) begin
         rd_req_valid_q <= 1'b1;
       end else if (rd_req_fire) begin
@@ -150,6 +141,13 @@ module trm_target_memory_get
   trm_tm_get_t                              rseg;
   logic                                     rseg_pop;
   logic        [$clog2(SegFifoDepth+1)-1:0] rseg_count;
+  logic        [              GetBufIdxW:0] reserve_ptr_q;
+  logic        [              GetBufIdxW:0] free_ptr_q;
+  logic        [              GetBufIdxW:0] free_ptr_d;
+  logic        [              GetBufIdxW:0] reserved;
+  logic                                     room;
+  logic                                     reserve;
+  logic                                     rseg_reserved_q;
 
   trm_fifo #(
       .Width($bits(trm_tm_get_t)),
@@ -190,11 +188,30 @@ module trm_target_memory_get
   trm_tm_get_seg_t                               pseg_new;
   logic            [$clog2(DoneFifoDepth+1)-1:0] done_count;
 
+  // Reserve the segment's output beats before taking its data
+  assign reserved = reserve_ptr_q - free_ptr_q;
+  assign room = (32'(reserved) + 32'(rseg.out_beats)) <= GetBufBeats;
+  assign reserve = rseg_valid && !rseg_reserved_q && room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserve_ptr_q   <= '0;
+      rseg_reserved_q <= 1'b0;
+    end else begin
+      if (reserve) begin
+        reserve_ptr_q   <= reserve_ptr_q + (GetBufIdxW + 1)'(rseg.out_beats);
+        rseg_reserved_q <= 1'b1;
+      end else if (rseg_pop) begin
+        rseg_reserved_q <= 1'b0;
+      end
+    end
+  end
+
   // One step per source beat, then one more to flush the last output beat
   assign in_beats = {1'b0, rseg.last_beat - rseg.first_beat} + 1'b1;
-  assign flush_step = rseg_valid && (step_q == in_beats);
+  assign flush_step = rseg_valid && rseg_reserved_q && (step_q == in_beats);
   assign finish_room = done_fifo_ready && pseg_fifo_ready;
-  assign rd_data_ready_o = clk_en_i && rseg_valid && (step_q != in_beats);
+  assign rd_data_ready_o = clk_en_i && rseg_valid && rseg_reserved_q && (step_q != in_beats);
   assign data_fire = rd_data_valid_i && rd_data_ready_o;
   assign step = data_fire || (flush_step && finish_room);
   assign rseg_pop = flush_step && finish_room;
@@ -404,7 +421,8 @@ module trm_target_memory_get
   `TRM_ASSERT(WriteWithinReserved_A, out_write |-> (reserved != '0))
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> out_fifo_ready)
   `TRM_ASSERT(SegmentNeverOverflows_A, seg_start |-> rseg_fifo_ready)
-  `TRM_ASSERT(OutBeatsFit_A, head_valid |-> (32'(head.out_beats) <= GetBufBeats))
+  `TRM_ASSERT(OutBeatsFit_A, rseg_valid |-> (32'(rseg.out_beats) <= GetBufBeats))
+  `TRM_ASSERT(ReservedOnlyWithSegment_A, rseg_reserved_q |-> rseg_valid)
   `TRM_ASSERT(
       EveryOutputBeatWritten_A,
       rseg_pop |-> (out_index == {1'b0, rseg.out_beats} || out_index == {1'b0, rseg.out_beats} + 1'b1))
