@@ -344,7 +344,7 @@ The Result column was last written by a run at commit 3a98492.
    * - M23
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory.sv``
-     - 451
+     - 470
      - control
      - hold-value
      - ``in_flight_q <= in_flight_d;``

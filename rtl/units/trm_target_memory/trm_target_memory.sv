@@ -95,6 +95,8 @@ module trm_target_memory
   logic                  slot_fire;
   logic                  slot_free;
   logic [  RspSlotW-1:0] slot_free_id;
+  logic                  slot_return_q;
+  logic [  RspSlotW-1:0] slot_return_id_q;
 
   // Keep the slot offer and register ready low until the first edge after reset
   logic                  running_q;
@@ -122,6 +124,22 @@ module trm_target_memory
     end
   end
 
+  // Register each returned slot before the free list, because the response
+  // channel's handshake and the list's count together miss the clock
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_return_q <= 1'b0;
+    end else begin
+      slot_return_q <= slot_free;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_free) begin
+      slot_return_id_q <= slot_free_id;
+    end
+  end
+
   trm_fifo #(
       .Width(RspSlotW),
       .Depth(RspSlots)
@@ -129,9 +147,9 @@ module trm_target_memory
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (slot_free),
+      .in_valid_i (slot_return_q),
       .in_ready_o (free_fifo_ready),
-      .in_data_i  (slot_free_id),
+      .in_data_i  (slot_return_id_q),
       .out_valid_o(free_valid),
       .out_ready_i(free_pop),
       .out_data_o (free_slot),
@@ -453,8 +471,8 @@ module trm_target_memory
     end
   end
 
-  assign idle_o = (in_flight_q == '0) && !put_busy && !get_busy && !rsp_busy && !areq_busy
-                  && !reg_rsp_valid_q;
+  assign idle_o = (in_flight_q == '0) && !slot_return_q && !put_busy && !get_busy && !rsp_busy
+                  && !areq_busy && !reg_rsp_valid_q;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -463,8 +481,8 @@ module trm_target_memory
   `TRM_ASSERT_STABLE_VALID(SlotHeld_A, slot_valid_o, slot_ready_i, slot_o)
   `TRM_ASSERT(SignalNotInline_A, signal_write |-> !treq_i.hdr.flags.inline_data)
   `TRM_ASSERT(InFlightInRange_A, in_flight_q <= AllSlots)
-  `TRM_ASSERT(FreeListNeverOverflows_A, slot_free |-> free_fifo_ready)
-  `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(in_flight_q) <= RspSlots)
+  `TRM_ASSERT(FreeListNeverOverflows_A, slot_return_q |-> free_fifo_ready)
+  `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(in_flight_q) + 32'(slot_return_q) <= RspSlots)
   `TRM_ASSERT(KnownTypePassed_A,
               (treq_fire && passed) |-> (treq_i.hdr.pkt_type inside {PKT_PUT, PKT_GET, PKT_ATOMIC}))
   `TRM_ASSERT(
