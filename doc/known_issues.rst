@@ -84,9 +84,6 @@ Targets missed
   of the 200 ps kept as margin for layout. The synthesis notes give the
   reason.
 
-* Engine to engine, the initiator's host write channel carries get data in
-  68.3% of cycles against the target of 95% (``e2e_get_fill``). What limits
-  it has not been found yet.
 * ``make coverage`` fails on its cover points: 53 of the 65 in the test plan
   are hit. No top-level test yet performs an atomic AND, OR, swap, signed
   minimum or unsigned maximum, an atomic host error, a command fetch error, a
@@ -129,14 +126,6 @@ Checks not rerun
 
 Failing tests
 -------------
-
-.. expected-fail: mixed_random_1
-.. expected-fail: mixed_random_2
-.. expected-fail: mixed_random_3
-
-.. expected-fail: e2e_get_fill
-
-* ``e2e_get_fill`` fails for the reason under Targets missed.
 
 .. expected-fail: replay_fenced_rate
 

@@ -336,7 +336,7 @@ The Result column was last written by a run at commit 3a98492.
    * - M23
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory.sv``
-     - 451
+     - 470
      - control
      - hold-value
      - ``in_flight_q <= in_flight_d;``
@@ -346,7 +346,7 @@ The Result column was last written by a run at commit 3a98492.
    * - M24
      - trm_target_memory
      - ``rtl/units/trm_target_memory/trm_target_memory_get.sv``
-     - 202
+     - 219
      - data
      - flip-constant
      - ``assign hi_data = data_fire ? rd_data_i.data : '0;``

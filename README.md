@@ -26,13 +26,15 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 | Puts and inline puts, segmented at 4 KB, with protection checks at the target | built and tested |
 | Acknowledgement after the write responses of every byte | built and tested |
 | 1,024-entry request tracker with generations | built and tested |
-| Per-queue destination tables, fence and quiet | built and tested, see the known issues |
+| Per-queue destination tables, fence and quiet, with blocked queues replayed from the front end | built and tested, see the known issues |
+| Read-ahead of the first packet of puts that wait for a fence | built and tested |
 | 2,048 success and failure counters with triggered operations | built and tested |
 | 256 event rings with interrupt moderation | built and tested |
-| AXI4 master with 256 read IDs and a 1,024-beat reorder buffer | built and tested |
+| AXI4 master with 256 read IDs and a 1,024-beat reorder buffer shared by its clients | built and tested |
 | Per-unit idle detection and clock enables | built and tested |
 | Gets with local writes, destination failure sweep | built and tested |
-| Atomics in 32 and 64 bits, FP32 and FP64 add, the 64-line atomic cache with its coherence interlock | built and tested |
+| Atomics in 32 and 64 bits, FP32 and FP64 add, the 64-line atomic cache with its coherence interlock and write tickets | built and tested |
+| Format checks of every request at the target | built and tested |
 | Put-with-signal | built and tested |
 
 What is not built yet, and every test that fails, is listed in
@@ -42,12 +44,18 @@ What is not built yet, and every test that fails, is listed in
 
 | Command | What it runs |
 | --- | --- |
-| `make lint test elab mutants` | the checks run on every change (CI runs this command) |
+| `make ci` | lint, test, elab, coverage, formal and mutants in turn, each to its end (CI runs this command) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced configuration |
 | `make test` | every unit and top-level test and the measurements, in the simulator |
-| `make mutants` | the planted-fault check of the unit tests ([doc/mutants.rst](doc/mutants.rst)) |
-| `make synth` | synthesis and timing of each unit and the block (not in CI) |
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
+| `make coverage` | the unit and top-level tests in Verilator with line, branch and cover point coverage, 90% per unit ([doc/test_plan.rst](doc/test_plan.rst)) |
+| `make formal` | the SymbiYosys proofs of `formal/` ([doc/test_plan.rst](doc/test_plan.rst)) |
+| `make mutants` | the planted-fault check of the unit tests ([doc/mutants.rst](doc/mutants.rst)) |
+| `make soak SEEDS=N` | the mixed random top-level test on N seeds (not in CI) |
+| `make synth` | synthesis and timing of each unit and the block (not in CI) |
+| `make pnr` | layout of each unit alone at the ASAP7 slow and fast corners, with the equivalence check (not in CI, [doc/layout.rst](doc/layout.rst)) |
+| `make gate-test` | the block netlist from unknown state through reset, and `put_single` on the reduced block netlist (not in CI, after `make synth-trm_rma`) |
+| `make power` | idle and full-load power of the block (not in CI, [doc/power.rst](doc/power.rst)) |
 | `make model` | the Murphi models of the ordering protocol and the atomic pipeline (not in CI) |
 
 The tools that run each step, and their versions, are listed in
