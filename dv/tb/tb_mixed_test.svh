@@ -562,6 +562,19 @@ class tb_mixed_test extends tb_target_test;
     // A doorbell to the disabled queue is ignored
     software.read_reg(software.queue_reg(DisableQueue, QRegProducer), producer_before);
     software.read_reg(software.queue_reg(DisableQueue, QRegConsumer), consumer_before);
+    if (producer_before != 32'(software.producer[DisableQueue]) ||
+        16'(producer_before[15:0] - consumer_before[15:0]) > 16'(1 << RingLog2)) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: PRODUCER %0d and CONSUMER %0d after the drain, last doorbell %0d",
+               node_of(
+                   DisableEngine
+               ),
+               DisableQueue,
+               producer_before,
+               consumer_before,
+               software.producer[DisableQueue]
+               ));
+    end
     software.write_reg(software.window_addr(WIN_DOORBELL, DisableQueue * PageBytes),
                        32'(producer_before[15:0] + 16'd3));
     wait_cycles(200);
@@ -570,7 +583,7 @@ class tb_mixed_test extends tb_target_test;
     software.expect_reg(software.queue_reg(DisableQueue, QRegConsumer), consumer_before,
                         "CONSUMER after a doorbell to a disabled queue");
 
-    // Every operation of the queue has completed, with an event unless it succeeded silently
+    // Wait for the disabled event and the last completions
     polls = 0;
     while (count_disabled_events(
         DisableEngine, DisableQueue
@@ -580,15 +593,27 @@ class tb_mixed_test extends tb_target_test;
     end
     wait_cycles(500);
     software.poll_once();
+    tb_info($sformatf(
+            "mixed: node%0d queue %0d drained at consumer index %0d, producer index %0d",
+            node_of(
+                DisableEngine
+            ),
+            DisableQueue,
+            consumer_before[15:0],
+            producer_before[15:0]
+            ));
+
+    // Only fetched commands complete. The rest never do, because enabling the queue again sets
+    // its indexes to zero and the driver then writes new commands over their slots.
     foreach (open_ops[k]) begin
       disabled_ops.push_back(open_ops[k]);
-      if (open_ops[k].completed) continue;
-      if (!open_ops[k].silent && !open_ops[k].optional) begin
-        tb_error($sformatf("%s: no completion after its queue drained", open_ops[k].describe()));
+      if (open_ops[k].completed && model.unfetched(open_ops[k], consumer_before[15:0])) begin
+        tb_error($sformatf("%s: completed, but CONSUMER %0d says it was never fetched",
+                           open_ops[k].describe(), consumer_before[15:0]));
       end
-      if (open_ops[k].optional) model.retire(open_ops[k]);
-      else model.complete(open_ops[k], ST_OK);
     end
+    model.drop_unfetched_atomics(DisableEngine, DisableQueue, consumer_before[15:0]);
+    model.queue_disabled(DisableEngine, DisableQueue, consumer_before[15:0]);
     if (count_disabled_events(DisableEngine, DisableQueue) != disabled_events_before + 1) begin
       tb_error($sformatf(
                "node%0d queue %0d: %0d queue disabled events after the drain, expected 1",

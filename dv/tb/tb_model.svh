@@ -852,6 +852,26 @@ class tb_model;
     foreach (succeeded[k]) complete(succeeded[k], ST_OK);
   endfunction
 
+  // Whether a command lies at or after a consumer index, so its data never reached the engine
+  function automatic bit unfetched(tb_op op, bit [15:0] consumer);
+    return 16'(op.ring_index - consumer) < 16'h8000;
+  endfunction
+
+  // Take the unfetched atomics of a disabled queue out of the serial order of their words
+  function automatic void drop_unfetched_atomics(int unsigned engine, int unsigned queue,
+                                                 bit [15:0] consumer);
+    foreach (ops[key]) begin
+      tb_op op = ops[key];
+      if (op.engine != engine || op.queue != queue || op.cmd.opcode != OP_ATOMIC ||
+          !unfetched(op, consumer) || op.target < 0) begin
+        continue;
+      end
+      if (atomic_words.exists({8'(op.target), op.atomic_addr})) begin
+        atomic_words[{8'(op.target), op.atomic_addr}].remove(op);
+      end
+    end
+  endfunction
+
   // Results of an operation that may be cut short can no longer be told
   function automatic void forget_effects(tb_op op);
     if (op.signal_pending && op.target >= 0) begin
