@@ -58,6 +58,10 @@ Test weaknesses
   writes of their own. Atomics on a shared word and triggered operations are
   left out, because the landing of one of them cannot be told apart or its
   release point is not seen.
+* When the mixed random test disables a queue, it stops checking the remote
+  bytes of every open put of that queue, because which commands were fetched
+  is known only from the consumer index after the drain. It still checks that
+  no command at or after that index completes.
 * Mutant M24 is waived, not proved. Its effect is masked inside the get path
   for every get that keeps to the 4 KB rule of both addresses, and the target
   front end refuses every other get, so no test can reach it.
@@ -104,10 +108,6 @@ Failing tests
 -------------
 
 .. expected-fail: fence_latency_put
-.. expected-fail: queue_disable_drain
-.. expected-fail: mixed_random_1
-.. expected-fail: mixed_random_2
-.. expected-fail: mixed_random_3
 .. expected-fail: fence_latency_put_4k
 
 * ``fence_latency_put`` and ``fence_latency_put_4k`` fail because the ordering
@@ -139,11 +139,3 @@ Failing tests
 * ``replay_fenced_rate`` fails because queues that wait for fences fill the
   parking slots and the command buffer, so the other queues stop issuing
   until the slow destination answers.
-
-* ``queue_disable_drain`` fails because a queue reads disabled as soon as its
-  enable bit is cleared, with operations still in flight. Its commands that
-  wait behind a fence are issued afterwards instead of being cancelled, and
-  the queue disabled event is written only after they complete.
-* ``mixed_random_1`` to ``mixed_random_3`` fail for the same reason when they
-  disable a queue under traffic. ``mixed_random_keep_queues`` runs the same
-  traffic without the disable.
