@@ -52,6 +52,10 @@ Test weaknesses
   writes of their own. Atomics on a shared word and triggered operations are
   left out, because the landing of one of them cannot be told apart or its
   release point is not seen.
+* When the mixed random test disables a queue, it stops checking the remote
+  bytes of every open put of that queue, because which commands were fetched
+  is known only from the consumer index after the drain. It still checks that
+  no command at or after that index completes.
 * Mutant M24 is waived, not proved. Its effect is masked inside the get path
   for every get that keeps to the 4 KB rule of both addresses, and the target
   front end refuses every other get, so no test can reach it.
@@ -133,9 +137,3 @@ Failing tests
   commands they hold, so 200 of them fill the command buffer and the
   streaming queues stop issuing until the slow destination answers (see
   Features not complete).
-
-* ``mixed_random_1`` to ``mixed_random_3`` fail when they disable a queue
-  under traffic: they expect a completion for ring commands that were never
-  fetched before the enable bit was cleared, which the specification does not
-  give. ``mixed_random_keep_queues`` runs the same traffic without the
-  disable.
