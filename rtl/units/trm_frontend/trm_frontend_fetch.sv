@@ -57,6 +57,9 @@ module trm_frontend_fetch
   localparam logic [FetchCountW-1:0] MaxFetch = FetchCountW'(CmdsPerFetch);
   localparam logic [ReadCountW-1:0] MaxReads = ReadCountW'(FetchReadsPerQueue);
   localparam logic [CmdCountW-1:0] MaxHeld = CmdCountW'(CmdPerQueue);
+  localparam int unsigned CmdsPerBlock = 4;
+  localparam int unsigned BlockW = $clog2(CmdsPerBlock);
+  localparam int unsigned BlockRestW = BlockW + 1;
 
   // Per-queue fetch state
   logic [RingIndexW-1:0] producer_q[NumQueues];
@@ -68,6 +71,7 @@ module trm_frontend_fetch
 
   // Pipeline
   logic [NumQueues-1:0] request;
+  logic [BlockRestW-1:0] block_rest[NumQueues];
   logic [NumQueues-1:0] busy;
   logic grant_valid;
   logic [QueueW-1:0] grant_queue;
@@ -113,14 +117,28 @@ module trm_frontend_fetch
   // Queue choice
   // ---------------------------------------------------------------------------
 
+  // Offset of the next command in its 256-byte block of the host address
+  function automatic logic [BlockW-1:0] block_offset(
+      logic [BlockW-1:0] base_block, logic [BlockW-1:0] index, logic [RingSizeW-1:0] size);
+    logic [BlockW-1:0] index_mask;
+    index_mask = (size == '0) ? 2'b00 : ((size == RingSizeW'(1)) ? 2'b01 : 2'b11);
+    return base_block + (index & index_mask);
+  endfunction
+
   // Queues in flight in the pipeline wait their turn, and a waiting queue
-  // fetches only while it holds fewer than a few commands
+  // fetches only while it holds fewer than a few commands.
+  // A queue also waits until its cap has room for the rest of its block. A
+  // read cut short by the cap would leave the next reads off the block
+  // boundary, and with four reads per queue the short reads cost fetch rate.
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
+      block_rest[queue] = BlockRestW'(CmdsPerBlock) - BlockRestW'(
+          block_offset(base_block_q[queue], fetch_index_q[queue][BlockW-1:0], ring_size_q[queue]));
       busy[queue] = (f1_valid_q && f1_queue_q == QueueW'(queue)) ||
           (f2_valid_q && f2_queue_q == QueueW'(queue));
       request[queue] = queue_active_i[queue] && pending_q[queue] && !busy[queue] &&
-          (reads_q[queue] < MaxReads) && (queue_held_i[queue] < MaxHeld) &&
+          (reads_q[queue] < MaxReads) &&
+          (queue_held_i[queue] <= MaxHeld - CmdCountW'(block_rest[queue])) &&
           !(queue_waiting_i[queue] && (queue_held_i[queue] >= CmdCountW'(WaitSlots)));
     end
   end
@@ -411,6 +429,7 @@ module trm_frontend_fetch
       CommitWithinCaps_A,
       commit |-> (reads_q[f2_queue_q] < MaxReads) && (32'(queue_held_i[f2_queue_q]) + 32'(f2_count_q) <= CmdPerQueue))
   `TRM_ASSERT(BaseReadPortFree_A, base_read_grant_o |-> !f1_valid_q)
+  `TRM_ASSERT(RoomForBlock_A, f1_valid_q |-> (f1_room >= CmdCountW'(3'd4 - f1_block_used)))
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(ReadsInRange_A, reads_q[queue] <= MaxReads)
   end
