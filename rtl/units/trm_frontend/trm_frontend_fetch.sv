@@ -127,9 +127,10 @@ module trm_frontend_fetch
 
   // Queues in flight in the pipeline wait their turn, and a waiting queue
   // fetches only while it holds fewer than a few commands.
-  // A queue also waits until its cap has room for the rest of its block. A
-  // read cut short by the cap would leave the next reads off the block
-  // boundary, and with four reads per queue the short reads cost fetch rate.
+  // A queue with reads in flight also waits until its cap has room for the
+  // rest of its block. A read cut short by the cap would leave the later reads
+  // off the block boundary, and the short reads cost fetch rate. A queue with
+  // no read in flight fills its cap, because nothing else of it will land.
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
       block_rest[queue] = BlockRestW'(CmdsPerBlock) - BlockRestW'(
@@ -137,8 +138,9 @@ module trm_frontend_fetch
       busy[queue] = (f1_valid_q && f1_queue_q == QueueW'(queue)) ||
           (f2_valid_q && f2_queue_q == QueueW'(queue));
       request[queue] = queue_active_i[queue] && pending_q[queue] && !busy[queue] &&
-          (reads_q[queue] < MaxReads) &&
-          (queue_held_i[queue] <= MaxHeld - CmdCountW'(block_rest[queue])) &&
+          (reads_q[queue] < MaxReads) && (queue_held_i[queue] < MaxHeld) &&
+          ((reads_q[queue] == '0) ||
+           (queue_held_i[queue] <= MaxHeld - CmdCountW'(block_rest[queue]))) &&
           !(queue_waiting_i[queue] && (queue_held_i[queue] >= CmdCountW'(WaitSlots)));
     end
   end
@@ -429,7 +431,9 @@ module trm_frontend_fetch
       CommitWithinCaps_A,
       commit |-> (reads_q[f2_queue_q] < MaxReads) && (32'(queue_held_i[f2_queue_q]) + 32'(f2_count_q) <= CmdPerQueue))
   `TRM_ASSERT(BaseReadPortFree_A, base_read_grant_o |-> !f1_valid_q)
-  `TRM_ASSERT(RoomForBlock_A, f1_valid_q |-> (f1_room >= CmdCountW'(3'd4 - f1_block_used)))
+  `TRM_ASSERT(
+      RoomForBlock_A,
+      f1_valid_q && (reads_q[f1_queue_q] != '0) |-> (f1_room >= CmdCountW'(3'd4 - f1_block_used)))
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(ReadsInRange_A, reads_q[queue] <= MaxReads)
   end
