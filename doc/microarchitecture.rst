@@ -266,6 +266,22 @@ included, a fill issues only with its bucket zero, a dropped burst returns
 its grant, and a fill waits only for granted locks while a lock waits for a
 filling line.
 
+Command fetch
+-------------
+
+Each read of a queue's ring fetches up to four commands and never crosses a
+256-byte block of the host address. A queue has up to four reads in flight,
+and the front end up to 64 over all queues. A queue's cap is 16 commands,
+each counted from the read that fetches it until the ordering unit reports it
+taken, or until it leaves the front end if it is a counter command or post.
+
+A queue with a read in flight asks for the next one only while its cap has
+room for the rest of the current block. A read cut short by the cap would
+leave the next read off the block boundary, so that one would be short too,
+and with short reads the four reads per queue no longer cover the host read
+latency at the inline-put rate. A queue with no read in flight fetches what
+fits, so that a queue stopped behind a fence still fills its cap.
+
 Blocked-queue replay
 --------------------
 
