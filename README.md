@@ -61,7 +61,7 @@ configuration, with the remote nodes emulated at the ports.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.494 per cycle | `inline_put_rate` |
+| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.501 per cycle | `inline_put_rate` |
 | Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.5% | `put_beat_fill` |
 | Fetch-add to one word, four initiators, hitting the atomic cache | one per 2 cycles | one per 2.00 cycles | `atomic_add_rate` |
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
