@@ -819,7 +819,7 @@ module trm_frontend_tb;
       // stream has a ready
       if (idle && (host_reads.size() != 0 || op_valid || ctr_valid || rel_valid ||
                    fetch_req_valid || reports.size() != 0 || resumes.size() != 0 ||
-                   (ord_waiting.find_first_index(x) with (x) != {}))) begin
+                   ord_waiting.or())) begin
         fail("idle with work outstanding");
       end
 

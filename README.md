@@ -65,21 +65,31 @@ the define `TRM_SMALL`.
 ## Measured results
 
 Each figure is measured by a test that `make test` runs, in the full
-configuration, with the remote nodes emulated at the ports.
+configuration. The single-engine tests emulate the remote nodes at the ports,
+and the engine-to-engine tests join engines that are all this design, with
+400-cycle host reads and writes on every node.
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.501 per cycle | `inline_put_rate` |
-| Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.5% | `put_beat_fill` |
+| The same engine to engine, one initiator and eight target engines | 0.48 per cycle | 0.506 per cycle | `e2e_inline_put_rate` |
+| Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.6% | `put_beat_fill` |
+| Target host write channel busy, 4 KB puts from 16 queues on three engines into a fourth | 95% | 98.5% | `e2e_put_fill` |
+| Initiator host write channel busy, 4 KB gets from 16 queues to three engines | 95% | 99.6% | `e2e_get_fill` |
 | Fetch-add to one word, four initiators, hitting the atomic cache | one per 2 cycles | one per 2.00 cycles | `atomic_add_rate` |
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
-| The same with a 256-byte or 4 KB post-fence put | 6 cycles | 417 cycles, missed until the ordering unit offers read-ahead notices (see the known issues) | `fence_latency_put`, `fence_latency_put_4k` |
+| The same with a 256-byte or 4 KB post-fence put, read ahead while it waits | 6 cycles | 6 cycles, margin 0 | `fence_latency_put`, `fence_latency_put_4k` |
+| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone | within 10% | missed, the fenced queues fill the command buffer (see the known issues) | `replay_fenced_rate` |
 | Idle power against full load | at most 5% | 43.8%, missed (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
-[doc/synthesis.rst](doc/synthesis.rst).
+[doc/synthesis.rst](doc/synthesis.rst). Layout runs unit by unit from one
+configuration and SDC: every unit under 100,000 cells at full size, and the
+atomic unit, ordering unit and front end in the reduced configuration. Only
+the control unit and the initiator pass every layout criterion so far
+([doc/layout.rst](doc/layout.rst)).
 
 ## Layout
 
