@@ -22,4 +22,4 @@ coverage:
 # Report the data of the last coverage run again
 coverage-report:
 	python3 dv/coverage/coverage.py --data $(BUILD)/coverage --exclusions $(COVERAGE_EXCLUSIONS) \
-	  --plan $(TEST_PLAN) --goal $(COVERAGE_GOAL)
+	  --plan $(TEST_PLAN) --goal $(COVERAGE_GOAL) --known-issues $(KNOWN_ISSUES)

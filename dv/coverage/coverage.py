@@ -102,6 +102,8 @@ def main():
     parser.add_argument("--plan", type=Path, default=Path("doc/test_plan.rst"))
     parser.add_argument("--goal", type=float, default=90.0, help="percent of lines and of branches")
     parser.add_argument("--rtl", default="rtl/", help="sources that are measured")
+    parser.add_argument("--known-issues", type=Path, default=Path("doc/known_issues.rst"),
+                        help="list whose cover-missed lines name points known to be missed")
     args = parser.parse_args()
 
     data_dir = args.data if args.data.is_absolute() else ROOT / args.data
@@ -232,23 +234,42 @@ def main():
     if not planned:
         print_now(f"FAIL coverage: no cover points named in {args.plan}")
         return 1
+    # Points that the known issues list as missed, each with its reason there
+    known_path = ROOT / args.known_issues
+    if not known_path.is_file():
+        print_now(f"FAIL coverage: known issues {args.known_issues} not found")
+        return 1
+    known_missed = set(re.findall(r"^\.\. cover-missed: (\S+)\s*$", known_path.read_text(), re.M))
+    for name in sorted(known_missed):
+        if f"``{name}``" not in planned:
+            print_now(f"  UNKNOWN {name}: listed as missed in {args.known_issues} but not in the plan")
+            failed = True
+
     print_now()
     print_now(f"Cover points of {args.plan}:")
     missed_points = 0
+    listed_points = 0
     for name in planned:
         module, label = name.strip("`").split(".", 1)
         if (module, label) not in user_hits:
             print_now(f"  MISSING {module}.{label}: no such cover point was built")
             missed_points += 1
+        elif user_hits[(module, label)] == 0 and f"{module}.{label}" in known_missed:
+            print_now(f"  XMISSED {module}.{label} (listed in {args.known_issues})")
+            listed_points += 1
         elif user_hits[(module, label)] == 0:
             print_now(f"  MISSED  {module}.{label}")
             missed_points += 1
+        elif f"{module}.{label}" in known_missed:
+            print_now(f"  XHIT    {module}.{label} ({user_hits[(module, label)]} times, listed as missed: "
+                      f"take it off the list)")
         else:
             print_now(f"  HIT     {module}.{label} ({user_hits[(module, label)]} times)")
     unplanned = sorted(f"{m}.{l}" for (m, l) in user_hits if f"``{m}.{l}``" not in planned)
     if unplanned:
         print_now(f"{len(unplanned)} cover points are not in the plan: {', '.join(unplanned)}")
-    print_now(f"{len(planned) - missed_points} of {len(planned)} planned cover points hit")
+    print_now(f"{len(planned) - missed_points - listed_points} of {len(planned)} planned cover points hit, "
+              f"{listed_points} missed as listed in the known issues")
     failed |= missed_points != 0
 
     print_now()

@@ -2,10 +2,6 @@
 
 `include "trm_assert.svh"
 
-`ifndef TRM_PROVE
-`define TRM_PROVE(name, expr) `TRM_ASSERT(name, expr)
-`endif
-
 module trm_tracker_write
   import trm_pkg::*;
   import trm_tracker_pkg::*;
