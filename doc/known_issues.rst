@@ -108,6 +108,13 @@ Targets missed
 Checks not rerun
 ----------------
 
+* ``make coverage`` is not part of ``make ci`` yet. Its last complete run
+  was made before the fence replay, read-ahead, write tickets and new
+  top-level tests were merged. On the merged design its Verilator builds of
+  the 52 testbench configurations alone took more than 20 minutes on 8
+  cores, and the run was not completed, so neither its figures on this
+  design nor its run time in CI are known. The coverage figures and missed
+  cover points given here are from that earlier run.
 * ``make synth`` was run on every unit and the block at the commit named in
   the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
   end, initiator, tracker, atomic unit, target memory engine, host port and
