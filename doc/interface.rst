@@ -903,14 +903,29 @@ with ``BAD_REQUEST`` when any of the following holds:
   operand, a remote address that is not aligned to that length, payload
   beats, or the inline or signal flag.
 
-A put that passes every check but whose payload breaks the format, because a
-beat's ``tkeep`` differs from the bytes of the segment or the packet ends
-before or after the beat count that its address and length give, fails with
-``POISON``, and nothing of the segment is written. A segment is inside the region when
+A segment is inside the region when
 ``base <= remote_addr`` and ``remote_addr + length <= base + length of
 region``, computed without wrap-around. Puts need the write right, gets the
 read right and atomics the atomic right. A put-with-signal's signal address
 must lie in the same region and needs the write right.
+
+A put whose payload breaks the format also fails with ``BAD_REQUEST``. The
+payload breaks it when a beat's ``tkeep`` differs from the bytes of the
+segment that the beat carries, or when the packet ends before or after the
+beat count that its address and length give. The target issues no host write
+for such a segment, takes no interlock grant for it and does not write its
+signal. When a packet runs on past its last expected beat, the rest of it is
+discarded up to and including the beat with ``tlast`` set, and the beat after
+that one is taken as the header of the next packet. The payload is checked
+only for a put that passed the header checks, so a put that fails the key,
+bounds or rights check gets that status whatever its payload holds. A
+malformed payload is answered ``BAD_REQUEST`` even when one of its beats also
+has ``tuser`` set.
+
+Every request that fails a check at the target is reported once on the target
+front end's error output (unit 4), whether its header or its payload failed.
+The report carries the request's status as its code, and ``ERR_INFO`` holds
+``src_node`` in bits 31:16 and the key index in bits 15:0.
 
 Events
 ------
@@ -1177,9 +1192,8 @@ Errors
    * - key, bounds or rights failure at the target
      - error response, no memory access at the target, the operation fails
    * - malformed request at the target
-     - error response with ``BAD_REQUEST``, or ``POISON`` for a malformed
-       payload, its payload discarded, no memory access at the target, the
-       operation fails
+     - error response with ``BAD_REQUEST``, its payload discarded, no memory
+       access at the target, the operation fails
    * - SLVERR or DECERR on a source read beat
      - beat sent poisoned, the target writes nothing of that segment, the
        operation fails with ``POISON``

@@ -144,10 +144,12 @@ Unit streams
      - target front end, target memory engine
      - ``trm_beat_t``
      - Payload beats of puts that passed their checks, in packet order,
-       with the keep and beat count that the header gives. A beat that
-       breaks them is sent poisoned, a packet that ends early is padded with
-       poisoned beats, and the extra beats of a packet that runs on are
-       dropped. Payload of a failed request is discarded.
+       with the keep and beat count that the header gives. The first beat
+       that breaks them and every later beat of its packet are sent with the
+       malformed flag, a packet that ends early is padded with malformed
+       beats, and the extra beats of a packet that runs on are dropped. The
+       poison flag is the beat's ``tuser``. Payload of a failed request is
+       discarded.
    * - ``areq``, ``arsp``
      - target memory engine, atomic unit
      - ``trm_areq_t``, ``trm_arsp_t``
@@ -517,6 +519,25 @@ the choice of the next beat to deliver depends only on registers. A tag returns
 to the free list when the last beat of its read leaves the reorder buffer.
 Read and write addresses leave from two-entry buffers, so the host's
 ``arready`` and ``awready`` reach no arbiter.
+
+Target payload checks
+---------------------
+
+The target front end compares each payload beat of a passed put with the
+keep and last flag that the header gives, and the target memory engine
+stores the whole segment before it asks for any lock. A segment with a
+malformed or poisoned beat therefore never reaches the lock queue. Its beats
+are skipped in the buffer, which frees their space, and its answer comes from
+the put path with ``BAD_REQUEST`` if any beat was malformed and ``POISON``
+otherwise. A malformed segment takes no grant, no write entry and no
+signal, so only its response slot is returned, when its answer leaves.
+
+The front end reports a payload fault when the last beat of its packet
+leaves the beat queue. The report waits in a register while the check
+reports header failures, which go first because they cannot wait. While a
+report waits, no payload beat moves, so a second fault cannot arrive before
+the first has been reported. The wait lasts one cycle unless header failures
+are reported back to back, and it never occurs without a fault.
 
 Target get reads
 ----------------
