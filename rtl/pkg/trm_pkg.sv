@@ -541,6 +541,7 @@ package trm_pkg;
     logic [DataW-1:0] data;
     logic [KeepW-1:0] keep;
     logic             poison;
+    logic             malformed;  // breaks the packet format, requests only
     logic             last;
   } trm_beat_t;
 

@@ -57,6 +57,13 @@ module trm_target_frontend
     logic                has_payload;
   } header_t;
 
+  typedef struct packed {
+    logic [DataW-1:0] data;
+    logic [KeepW-1:0] keep;
+    logic             poison;
+    logic             last;
+  } rx_beat_t;
+
   logic expect_header_q;
   logic header_room, beat_room, lookup_allowed;
   logic header_take, beat_take;
@@ -67,7 +74,7 @@ module trm_target_frontend
   logic [$bits(trm_status_e)-1:0] status_out;
   logic [$clog2(HeaderDepth+1)-1:0] status_count;
   logic treq_take;
-  trm_beat_t beat_in, beat_out;
+  rx_beat_t beat_in, beat_out;
   logic beat_out_valid, beat_pop;
   logic [$clog2(BeatDepth+1)-1:0] beat_count;
   logic decision_push, decision_room, decision_out_valid, decision_pop;
@@ -92,6 +99,12 @@ module trm_target_frontend
   logic beat_unsound;
   logic forwarding;
   logic beat_sent;
+
+  // Payload faults waiting to be reported
+  logic header_fault;
+  logic payload_fault;
+  logic fault_pending_q;
+  logic [31:0] fault_info_q;
 
   // Offer no ready before the first edge after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,7 +232,7 @@ module trm_target_frontend
   assign beat_in.last   = req_rx_i.last;
 
   trm_fifo #(
-      .Width($bits(trm_beat_t)),
+      .Width($bits(rx_beat_t)),
       .Depth(BeatDepth)
   ) u_beat_fifo (
       .clk_i      (clk_i),
@@ -237,6 +250,7 @@ module trm_target_frontend
   assign decision_push = result_valid && result_has_payload;
   assign decision_in.forward = result_forward;
   assign decision_in.shape = result_shape;
+  assign decision_in.info = result_info;
 
   trm_fifo #(
       .Width($bits(trm_tfe_decision_t)),
@@ -256,8 +270,10 @@ module trm_target_frontend
 
   // Forward the beats of a request that passed and drop the others
   // A passed put whose beats break the packet format still goes on in the
-  // shape that its header gives, poisoned, so that the target memory engine
-  // writes nothing of it and answers with an error.
+  // shape that its header gives, marked malformed from the first bad beat, so
+  // that the target memory engine releases its buffer space in the usual way
+  // and answers it without writing. Beats stop while a payload fault waits
+  // for the error output, so that faults never queue up.
   assign expect_last = (beat_index_q == decision_out.shape.last_beat);
 
   always_comb begin
@@ -268,19 +284,21 @@ module trm_target_frontend
   end
 
   assign beat_unsound = (beat_out.keep != expect_keep) || (beat_out.last != expect_last);
-  assign forwarding   = clk_en_i && decision_out_valid && decision_out.forward && !drop_q;
+  assign forwarding = clk_en_i && decision_out_valid && decision_out.forward && !drop_q
+      && !fault_pending_q;
   assign beat_valid_o = forwarding && (pad_q || beat_out_valid);
 
   always_comb begin
-    beat_o.data   = pad_q ? '0 : beat_out.data;
-    beat_o.keep   = expect_keep;
-    beat_o.poison = pad_q || bad_q || beat_out.poison || beat_unsound;
-    beat_o.last   = expect_last;
+    beat_o.data      = pad_q ? '0 : beat_out.data;
+    beat_o.keep      = expect_keep;
+    beat_o.poison    = !pad_q && beat_out.poison;
+    beat_o.malformed = pad_q || bad_q || beat_unsound;
+    beat_o.last      = expect_last;
   end
 
   assign beat_sent = beat_valid_o && beat_ready_i;
   assign beat_pop = clk_en_i && beat_out_valid && decision_out_valid && !pad_q
-      && (!decision_out.forward || drop_q || beat_ready_i);
+      && (!decision_out.forward || (!fault_pending_q && (drop_q || beat_ready_i)));
   assign decision_pop = (beat_pop && beat_out.last && (!forwarding || expect_last))
       || (pad_q && beat_sent && expect_last);
 
@@ -308,15 +326,36 @@ module trm_target_frontend
     end
   end
 
-  // Report protection failures
+  // Hold a payload fault until the error output is free
+  assign payload_fault = decision_pop && decision_out.forward
+      && (bad_q || (beat_sent && beat_unsound));
+  assign header_fault = result_valid && (result_status != ST_OK);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_pending_q <= 1'b0;
+    end else if (payload_fault) begin
+      fault_pending_q <= 1'b1;
+    end else if (!header_fault) begin
+      fault_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (payload_fault) begin
+      fault_info_q <= decision_out.info;
+    end
+  end
+
+  // Report failed checks, header faults first because the check cannot wait
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_q <= '0;
-    end else if (result_valid || err_q.valid) begin
-      err_q.valid <= result_valid && (result_status != ST_OK);
+    end else if (header_fault || fault_pending_q || err_q.valid) begin
+      err_q.valid <= header_fault || fault_pending_q;
       err_q.unit  <= UNIT_TARGET_FRONTEND;
-      err_q.code  <= result_status;
-      err_q.info  <= result_info;
+      err_q.code  <= header_fault ? result_status : ST_BAD_REQUEST;
+      err_q.info  <= header_fault ? result_info : fault_info_q;
     end
   end
 
@@ -325,7 +364,7 @@ module trm_target_frontend
   // Idle with no packet open and nothing queued or checked
   assign idle_o = expect_header_q && (header_count == '0) && (status_count == '0)
       && (beat_count == '0) && (decision_count == '0) && !check_busy && !table_busy
-      && !err_q.valid && !pad_q && !drop_q;
+      && !err_q.valid && !fault_pending_q && !pad_q && !drop_q;
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(TreqHeld_A, treq_valid_o, treq_ready_i, treq_o)
@@ -342,7 +381,9 @@ module trm_target_frontend
   `TRM_ASSERT(
       BeatsWithinShape_A,
       (decision_out_valid && decision_out.forward && !drop_q) |-> (beat_index_q <= decision_out.shape.last_beat))
-  `TRM_ASSERT(PaddedBeatsPoisoned_A, (beat_valid_o && pad_q) |-> beat_o.poison)
+  `TRM_ASSERT(PaddedBeatsMalformed_A, (beat_valid_o && pad_q) |-> beat_o.malformed)
+  `TRM_ASSERT(OneFaultPending_A, payload_fault |-> !fault_pending_q)
+  `TRM_ASSERT(MalformedToTheEnd_A, (beat_valid_o && bad_q) |-> beat_o.malformed)
   `TRM_ASSERT_KNOWN(RxValidKnown_A, req_rx_valid_i)
   `TRM_ASSERT_KNOWN(SlotValidKnown_A, slot_valid_i)
 

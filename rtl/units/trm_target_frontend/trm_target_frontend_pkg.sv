@@ -14,10 +14,11 @@ package trm_target_frontend_pkg;
     logic [TfeLaneW-1:0] first_lane;
   } trm_tfe_shape_t;
 
-  // Fate of a packet's payload beats
+  // Fate of a packet's payload beats, and the detail of a fault in them
   typedef struct packed {
     logic           forward;
     trm_tfe_shape_t shape;
+    logic [31:0]    info;
   } trm_tfe_decision_t;
 
 endpackage

@@ -311,9 +311,9 @@ module trm_target_memory
   // Put writes and responses
   // ---------------------------------------------------------------------------
 
-  logic         poison_valid;
-  logic         poison_ready;
-  trm_tm_done_t poison;
+  logic         refused_valid;
+  logic         refused_ready;
+  trm_tm_done_t refused;
   logic         put_busy;
   logic         rsp_busy;
   logic         get_busy;
@@ -378,9 +378,9 @@ module trm_target_memory
       .done_ready_i    (done_ready),
       .done_o          (done),
       .done_signal_o   (done_signal),
-      .poison_valid_o  (poison_valid),
-      .poison_ready_i  (poison_ready),
-      .poison_o        (poison),
+      .refused_valid_o (refused_valid),
+      .refused_ready_i (refused_ready),
+      .refused_o       (refused),
       .busy_o          (put_busy)
   );
 
@@ -404,9 +404,9 @@ module trm_target_memory
       .done_valid_i   (ack_valid),
       .done_ready_o   (ack_ready),
       .done_i         (done),
-      .poison_valid_i (poison_valid),
-      .poison_ready_o (poison_ready),
-      .poison_i       (poison),
+      .refused_valid_i(refused_valid),
+      .refused_ready_o(refused_ready),
+      .refused_i      (refused),
       .arsp_valid_i   (arsp_valid_i),
       .arsp_ready_o   (arsp_ready_o),
       .arsp_i         (arsp_i),

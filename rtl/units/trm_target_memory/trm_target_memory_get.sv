@@ -384,9 +384,10 @@ module trm_target_memory_get
   for (genvar lane = 0; lane < KeepW; lane++) begin : g_lane
     assign out_in.data[8*lane+:8] = read_keep_q[lane] ? ram_rdata[8*lane+:8] : 8'h00;
   end
-  assign out_in.keep   = read_keep_q;
+  assign out_in.keep = read_keep_q;
   assign out_in.poison = read_poison_q;
-  assign out_in.last   = read_last_q;
+  assign out_in.malformed = 1'b0;
+  assign out_in.last = read_last_q;
 
   trm_fifo #(
       .Width($bits(trm_beat_t)),

@@ -89,6 +89,7 @@ package trm_target_memory_pkg;
     logic [LaneW-1:0]       last_lane;
     logic                   signal;
     logic                   poisoned;
+    logic                   malformed;
   } trm_tm_seg_t;
 
   // Blocks that a buffered segment must lock

@@ -42,14 +42,14 @@ module trm_target_memory_put
     output logic         wr_rsp_ready_o,
     input  trm_wr_rsp_t  wr_rsp_i,
 
-    // Segments written, and poisoned segments dropped
+    // Segments written, and poisoned or malformed segments dropped
     output logic         done_valid_o,
     input  logic         done_ready_i,
     output trm_tm_done_t done_o,
     output logic         done_signal_o,
-    output logic         poison_valid_o,
-    input  logic         poison_ready_i,
-    output trm_tm_done_t poison_o,
+    output logic         refused_valid_o,
+    input  logic         refused_ready_i,
+    output trm_tm_done_t refused_o,
 
     output logic busy_o
 );
@@ -87,7 +87,7 @@ module trm_target_memory_put
   logic        [ $clog2(SegFifoDepth+1)-1:0] lock_seg_count;
   logic        [ $clog2(SegFifoDepth+1)-1:0] write_seg_count;
   logic        [ $clog2(GntFifoDepth+1)-1:0] gnt_count;
-  logic        [$clog2(DoneFifoDepth+1)-1:0] poison_count;
+  logic        [$clog2(DoneFifoDepth+1)-1:0] refused_count;
   logic        [$clog2(DoneFifoDepth+1)-1:0] done_count;
   logic        [ $clog2(RelFifoDepth+1)-1:0] rel_count;
   logic                                      out_fifo_ready;
@@ -97,6 +97,7 @@ module trm_target_memory_put
 
   logic [SegBeatsW-1:0] beat_count_q, beat_count_d;
   logic poison_q, poison_d;
+  logic malformed_q, malformed_d;
   logic [BeatIdxW-1:0] cur_last_index;
   logic                cur_last_beat;
   logic                seg_room;
@@ -106,6 +107,7 @@ module trm_target_memory_put
   logic                store;
   logic                seg_end;
   logic                seg_poisoned;
+  logic                seg_malformed;
 
   logic [BufIdxW:0] alloc_ptr_q, alloc_ptr_d;
   logic [BufIdxW:0] free_ptr_q, free_ptr_d;
@@ -156,6 +158,7 @@ module trm_target_memory_put
   assign seg_end = store && cur_last_beat;
   assign cur_pop = seg_end;
   assign seg_poisoned = poison_q || (beat_take && beat_i.poison);
+  assign seg_malformed = malformed_q || (beat_take && beat_i.malformed);
 
   // Inline bytes sit in both halves, so every lane holds the byte of its address
   assign ram_wdata = cur.inline_data ? {cur.inline_bytes, cur.inline_bytes} : beat_i.data;
@@ -163,15 +166,18 @@ module trm_target_memory_put
   always_comb begin
     beat_count_d = beat_count_q;
     poison_d = poison_q;
+    malformed_d = malformed_q;
     alloc_ptr_d = alloc_ptr_q;
     if (store) begin
       alloc_ptr_d = alloc_ptr_q + 1'b1;
       if (seg_end) begin
         beat_count_d = '0;
         poison_d = 1'b0;
+        malformed_d = 1'b0;
       end else begin
         beat_count_d = beat_count_q + 1'b1;
         poison_d = seg_poisoned;
+        malformed_d = seg_malformed;
       end
     end
   end
@@ -180,10 +186,12 @@ module trm_target_memory_put
     if (!rst_ni) begin
       beat_count_q <= '0;
       poison_q <= 1'b0;
+      malformed_q <= 1'b0;
       alloc_ptr_q <= '0;
     end else begin
       beat_count_q <= beat_count_d;
       poison_q <= poison_d;
+      malformed_q <= malformed_d;
       alloc_ptr_q <= alloc_ptr_d;
     end
   end
@@ -210,13 +218,15 @@ module trm_target_memory_put
     seg_new.first_lane = cur.first_lane;
     seg_new.last_lane = cur.last_lane;
     seg_new.poisoned = seg_poisoned;
+    seg_new.malformed = seg_malformed;
     seg_new.signal = cur.signal;
     lock_seg_new.page = cur.page;
     lock_seg_new.first_block = cur.first_beat[BeatIdxW-1-:BlockIdxW];
     lock_seg_new.last_block = cur.last_beat[BeatIdxW-1-:BlockIdxW];
   end
 
-  assign lseg_push = seg_end && !seg_poisoned;
+  // Lock only segments that will be written
+  assign lseg_push = seg_end && !seg_poisoned && !seg_malformed;
 
   // ---------------------------------------------------------------------------
   // Lock requests, one per burst, running ahead of the writes
@@ -333,6 +343,7 @@ module trm_target_memory_put
   logic        wseg_valid;
   trm_tm_seg_t wseg;
   logic        wseg_pop;
+  logic        wseg_refused;
 
   trm_fifo #(
       .Width($bits(trm_tm_seg_t)),
@@ -378,8 +389,8 @@ module trm_target_memory_put
   trm_tm_stream_t                    stream_in;
   logic                              stream_fifo_ready;
   logic           [StreamCountW-1:0] stream_count;
-  logic                              poison_fifo_ready;
-  trm_tm_done_t                      poison_new;
+  logic                              refused_fifo_ready;
+  trm_tm_done_t                      refused_new;
 
   logic           [   WriteSegs-1:0] seg_busy_q;
   logic           [   WriteSegW-1:0] free_seg;
@@ -458,10 +469,11 @@ module trm_target_memory_put
   assign wr_req_fire = wr_req_valid_o && wr_req_ready_i;
   assign req_free = !wr_req_valid_q || wr_req_fire;
   assign stream_room = (32'(stream_count) + 32'(wr_req_valid_q)) < StreamFifoDepth;
-  assign burst_load = wseg_valid && !wseg.poisoned && gnt_valid && req_free && stream_room
+  assign wseg_refused = wseg.poisoned || wseg.malformed;
+  assign burst_load = wseg_valid && !wseg_refused && gnt_valid && req_free && stream_room
                       && !write_step_q && (write_started_q || free_seg_valid);
-  assign skip_load = wseg_valid && wseg.poisoned && !wr_req_valid_q && stream_room
-                     && poison_fifo_ready;
+  assign skip_load = wseg_valid && wseg_refused && !wr_req_valid_q && stream_room
+                     && refused_fifo_ready;
   assign gnt_pop = burst_load;
   assign wseg_pop = skip_load || (burst_load && burst_last);
   assign seg_alloc = burst_load && !write_started_q;
@@ -550,24 +562,25 @@ module trm_target_memory_put
   assign stream_in = skip_load ? stream_new : stream_pend_q;
 
   always_comb begin
-    poison_new.slot   = wseg.slot;
-    poison_new.status = ST_POISON;
+    // A format fault outranks poison, as the format check comes first
+    refused_new.slot   = wseg.slot;
+    refused_new.status = wseg.malformed ? ST_BAD_REQUEST : ST_POISON;
   end
 
   trm_fifo #(
       .Width($bits(trm_tm_done_t)),
       .Depth(DoneFifoDepth)
-  ) u_poison_fifo (
+  ) u_refused_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (skip_load),
-      .in_ready_o (poison_fifo_ready),
-      .in_data_i  (poison_new),
-      .out_valid_o(poison_valid_o),
-      .out_ready_i(poison_ready_i),
-      .out_data_o (poison_o),
-      .count_o    (poison_count)
+      .in_ready_o (refused_fifo_ready),
+      .in_data_i  (refused_new),
+      .out_valid_o(refused_valid_o),
+      .out_ready_i(refused_ready_i),
+      .out_data_o (refused_o),
+      .count_o    (refused_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -827,12 +840,12 @@ module trm_target_memory_put
   // keep, and FIFO counts are kept only where a credit needs them
   logic unused_inputs;
   assign unused_inputs = ^{beat_i.keep, rsp_tag.unused, put_count, lock_seg_count, freed_count,
-                           gnt_count, write_seg_count, poison_count, rel_count, done_count,
+                           gnt_count, write_seg_count, refused_count, rel_count, done_count,
                            out_fifo_ready};
 
   assign busy_o = cur_valid || lseg_valid || wseg_valid || gnt_valid || wr_req_valid_q
                   || stream_valid || read_pending_q || out_valid || (seg_busy_q != '0)
-                  || rel_valid || done_valid_o || poison_valid_o || (locks_out_q != '0) || rsp_valid_q
+                  || rel_valid || done_valid_o || refused_valid_o || (locks_out_q != '0) || rsp_valid_q
                   || (buf_used != '0) || seg_freed_q;
 
   // ---------------------------------------------------------------------------
@@ -844,7 +857,7 @@ module trm_target_memory_put
   `TRM_ASSERT_STABLE_VALID(WrReqHeld_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `TRM_ASSERT_STABLE_VALID(WrDataHeld_A, wr_data_valid_o, wr_data_ready_i, wr_data_o)
   `TRM_ASSERT_STABLE_VALID(DoneHeld_A, done_valid_o, done_ready_i, done_o)
-  `TRM_ASSERT_STABLE_VALID(PoisonHeld_A, poison_valid_o, poison_ready_i, poison_o)
+  `TRM_ASSERT_STABLE_VALID(RefusedHeld_A, refused_valid_o, refused_ready_i, refused_o)
   `TRM_ASSERT(BufferInRange_A, buf_used <= BufFull)
   `TRM_ASSERT(LocksInRange_A, locks_out_q <= LockLimit)
   `TRM_ASSERT(BeatLastMatches_A, beat_take |-> (beat_i.last == cur_last_beat))

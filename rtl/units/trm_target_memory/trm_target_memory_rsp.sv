@@ -24,9 +24,9 @@ module trm_target_memory_rsp
     input  logic         done_valid_i,
     output logic         done_ready_o,
     input  trm_tm_done_t done_i,
-    input  logic         poison_valid_i,
-    output logic         poison_ready_o,
-    input  trm_tm_done_t poison_i,
+    input  logic         refused_valid_i,
+    output logic         refused_ready_o,
+    input  trm_tm_done_t refused_i,
     input  logic         arsp_valid_i,
     output logic         arsp_ready_o,
     input  trm_arsp_t    arsp_i,
@@ -55,7 +55,7 @@ module trm_target_memory_rsp
   localparam int unsigned NumSources = 5;
   localparam int unsigned SrcCheck = 0;
   localparam int unsigned SrcDone = 1;
-  localparam int unsigned SrcPoison = 2;
+  localparam int unsigned SrcRefused = 2;
   localparam int unsigned SrcAtomic = 3;
   localparam int unsigned SrcGet = 4;
   localparam int unsigned SourceW = $clog2(NumSources);
@@ -145,10 +145,10 @@ module trm_target_memory_rsp
     };
     src_valid[SrcDone] = done_valid_i;
     src_data[SrcDone] = '{slot: done_i.slot, status: done_i.status, value: '0, payload: 1'b0};
-    src_valid[SrcPoison] = poison_valid_i;
-    src_data[SrcPoison] = '{
-        slot: poison_i.slot,
-        status: poison_i.status,
+    src_valid[SrcRefused] = refused_valid_i;
+    src_data[SrcRefused] = '{
+        slot: refused_i.slot,
+        status: refused_i.status,
         value: '0,
         payload: 1'b0
     };
@@ -164,7 +164,7 @@ module trm_target_memory_rsp
   end
 
   assign done_ready_o = src_pop[SrcDone];
-  assign poison_ready_o = src_pop[SrcPoison];
+  assign refused_ready_o = src_pop[SrcRefused];
   assign get_ready_o = src_pop[SrcGet];
 
   // ---------------------------------------------------------------------------
@@ -366,8 +366,9 @@ module trm_target_memory_rsp
     err_o.valid = clk_en_i && err_q.valid;
   end
 
+  // Get payload is never malformed
   logic unused_counts;
-  assign unused_counts = ^{check_count, arsp_count, grant_idx};
+  assign unused_counts = ^{check_count, arsp_count, grant_idx, payload_i.malformed};
   assign busy_o = check_valid || arsp_valid || read_pending_q || out_valid || payload_mode_q;
 
   // Checks
