@@ -32,7 +32,6 @@ module trm_target_frontend_check
 
   localparam int unsigned EndW = AddrW + 1;
   localparam int unsigned DiffW = AddrW + 2;
-  localparam logic [EndW-1:0] SignalBytes = EndW'(8);
   localparam int unsigned PageW = $clog2(MaxSegBytes);
   localparam int unsigned LaneW = $clog2(BeatBytes);
   localparam logic [PageW:0] PageBytes = (PageW + 1)'(MaxSegBytes);
@@ -76,9 +75,9 @@ module trm_target_frontend_check
   logic [19:0] entry_key_check_q;
   trm_region_t entry_region_q;
   logic [AddrW-1:0] entry_addr_q;
-  logic [EndW-1:0] entry_end_q;
+  logic [EndW-1:0] entry_last_q;
   logic [AddrW-1:0] entry_signal_addr_q;
-  logic [EndW-1:0] entry_signal_end_q;
+  logic [EndW-1:0] entry_signal_last_q;
   logic entry_payload_q;
   logic [31:0] entry_info_q;
   logic entry_format_ok_q;
@@ -105,8 +104,10 @@ module trm_target_frontend_check
   logic length_in_segment, length_inline, remote_in_page, local_in_page;
   logic atomic_size_ok, atomic_aligned, atomic_op_known;
   logic put_ok, inline_ok, get_ok, atomic_ok, format_ok;
-  logic [LaneW:0] operand_bytes;
-  logic [PageW:0] last_byte;
+  logic [ LaneW:0] operand_bytes;
+  logic [ PageW:0] last_byte;
+  logic [ PageW:0] last_in_page;
+  logic [EndW-1:0] request_last;
 
   // Find the right that the request needs
   always_comb begin
@@ -192,6 +193,19 @@ module trm_target_frontend_check
   // Find the lanes and beats that the payload must have
   assign last_byte = (PageW + 1)'(lookup_addr_q[LaneW-1:0]) + (PageW + 1)'(lookup_length_q) - 1'b1;
 
+  // Find the last byte of the request, which lies at most one page on
+  // Only an inline put reaches the next page, so the page is counted on in
+  // groups rather than by a full-width add. Lengths above a page fail the
+  // format check, which makes their bounds result irrelevant.
+  assign last_in_page = (PageW + 1)'(lookup_addr_q[PageW-1:0]) + (PageW + 1)'(lookup_length_q)
+      - 1'b1;
+  always_comb begin
+    request_last = {1'b0, lookup_addr_q[AddrW-1:PageW], last_in_page[PageW-1:0]};
+    if (last_in_page[PageW]) begin
+      request_last[EndW-1:PageW] = tfe_next_page(lookup_addr_q[AddrW-1:PageW]);
+    end
+  end
+
   // Register the entry and add up the request ends
   always_ff @(posedge clk_i) begin
     if (lookup_valid_q) begin
@@ -202,9 +216,9 @@ module trm_target_frontend_check
       entry_key_check_q <= lookup_check_q;
       entry_region_q <= region_i;
       entry_addr_q <= lookup_addr_q;
-      entry_end_q <= EndW'(lookup_addr_q) + EndW'(lookup_length_q);
+      entry_last_q <= request_last;
       entry_signal_addr_q <= lookup_signal_addr_q;
-      entry_signal_end_q <= EndW'(lookup_signal_addr_q) + SignalBytes;
+      entry_signal_last_q <= EndW'({lookup_signal_addr_q[AddrW-1:3], 3'b111});
       entry_payload_q <= lookup_payload_q;
       entry_info_q <= lookup_info_q;
       entry_format_ok_q <= format_ok;
@@ -214,11 +228,13 @@ module trm_target_frontend_check
     end
   end
 
-  // Compare against the region without wrap-around
+  // Compare last bytes against the region without wrap-around
+  // The signal word's last byte is its address with the low three bits set,
+  // because a signal address that is not aligned fails the format check.
   assign room_after_end = DiffW'(entry_region_q.base) + DiffW'(entry_region_q.length)
-      - DiffW'(entry_end_q);
+      + ~DiffW'(entry_last_q);
   assign room_after_signal = DiffW'(entry_region_q.base) + DiffW'(entry_region_q.length)
-      - DiffW'(entry_signal_end_q);
+      + ~DiffW'(entry_signal_last_q);
   assign start_in_region = (entry_addr_q >= entry_region_q.base);
   assign signal_in_region = (entry_signal_addr_q >= entry_region_q.base);
   assign end_in_region = !room_after_end[DiffW-1];

@@ -21,4 +21,21 @@ package trm_target_frontend_pkg;
     logic [31:0]    info;
   } trm_tfe_decision_t;
 
+  // Add one to a page number four bits at a time, each group taking its carry
+  // from the groups below, with the carry out on top. A carry that ripples
+  // through every bit misses the clock.
+  localparam int unsigned TfePageW = AddrW - $clog2(MaxSegBytes);
+  localparam int unsigned TfeGroupW = 4;
+
+  function automatic logic [TfePageW:0] tfe_next_page(logic [TfePageW-1:0] page);
+    logic [TfePageW-1:0] next;
+    logic                carry;
+    carry = 1'b1;
+    for (int unsigned lsb = 0; lsb < TfePageW; lsb += TfeGroupW) begin
+      next[lsb+:TfeGroupW] = carry ? (page[lsb+:TfeGroupW] + 1'b1) : page[lsb+:TfeGroupW];
+      carry = carry && (&page[lsb+:TfeGroupW]);
+    end
+    return {carry, next};
+  endfunction
+
 endpackage
