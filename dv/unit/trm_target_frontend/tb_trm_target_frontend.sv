@@ -9,6 +9,7 @@ module tb_trm_target_frontend;
   localparam int unsigned IdleLimit = 8;
   localparam int unsigned LiveEntries = (NumRegions < 48) ? NumRegions : 48;
   localparam int unsigned MaxSlotsHeld = 16;
+  localparam int unsigned FaultReportCycles = 100;
 
   // Malformed forms that a faulty remote engine could send
   typedef enum int unsigned {
@@ -33,9 +34,11 @@ module tb_trm_target_frontend;
     FORM_ATOMIC_PAYLOAD,
     FORM_HEADER_KEEP,
     FORM_HEADER_POISON,
-    FORM_PAYLOAD_KEEP,
+    FORM_PAYLOAD_KEEP_FIRST,
     FORM_PAYLOAD_SHORT,
     FORM_PAYLOAD_LONG,
+    FORM_PAYLOAD_KEEP_MIDDLE,
+    FORM_PAYLOAD_KEEP_LAST,
     NumForms
   } form_e;
 
@@ -61,6 +64,10 @@ module tb_trm_target_frontend;
     int unsigned slot;
     int unsigned forwarded;
     bit done;
+    bit payload_broken;
+    bit behind;
+    longint unsigned rx_end;
+    longint unsigned out_end;
   endclass
 
   // ---------------------------------------------------------------------------
@@ -177,7 +184,12 @@ module tb_trm_target_frontend;
   int unsigned form_count[NumForms];
   int unsigned malformed_percent;
   int unsigned forced_form;
-  int unsigned poisoned_forwards[NumForms];
+  int unsigned malformed_forwards[NumForms];
+  int unsigned payload_reports[NumForms];
+  packet_c faults_due[$];
+  bit good_put_next;
+  int unsigned good_puts_behind;
+  int unsigned good_puts_passed;
   int unsigned beats_forwarded;
   int unsigned beats_dropped;
   int unsigned reg_reads;
@@ -374,7 +386,7 @@ module tb_trm_target_frontend;
   endfunction
 
   // Beats that a passed put must be forwarded as: the shape its header gives,
-  // poisoned from the first beat that breaks it, padded or cut
+  // malformed from the first beat that breaks it, padded or cut
   function automatic void expect_forwarded(packet_c packet);
     int unsigned shape_beats;
     int unsigned sent;
@@ -397,14 +409,37 @@ module tb_trm_target_frontend;
         in = packet.beats[k+1];
         unsound = (in.keep !== beat.keep) || (in.last !== beat.last);
         beat.data = in.data;
-        beat.poison = in.poison || broken || unsound;
+        beat.poison = in.poison;
+        beat.malformed = broken || unsound;
         broken |= unsound;
       end else begin
-        beat.data   = '0;
-        beat.poison = 1'b1;
+        beat.data = '0;
+        beat.poison = 1'b0;
+        beat.malformed = 1'b1;
+        broken = 1'b1;
       end
       packet.expect_out.push_back(beat);
     end
+    packet.payload_broken = broken || (sent > shape_beats);
+  endfunction
+
+  // Find a live entry that a put can pass, with an address two pages inside it
+  function automatic bit writable_target(output int unsigned index, output logic [63:0] addr);
+    int unsigned found[$];
+    foreach (live[i]) begin
+      entry_t entry;
+      trm_rights_t rights;
+      entry  = table_model[live[i]];
+      rights = trm_rights_t'(entry.rights);
+      if (rights.valid && rights.write && entry.length >= 64'(4 * 4096)
+          && entry.base <= 64'hffff_ffff_ffff_ffff - entry.length) begin
+        found.push_back(live[i]);
+      end
+    end
+    if (found.size() == 0) return 1'b0;
+    index = found[$urandom_range(found.size()-1)];
+    addr  = table_model[index].base + 64'(2 * 4096) + 64'($urandom_range(4095));
+    return 1'b1;
   endfunction
 
   // Make a random request packet
@@ -417,11 +452,15 @@ module tb_trm_target_frontend;
     int unsigned pick;
     entry_t entry;
     form_e form;
+    bit aimed;
+    logic [63:0] aimed_addr;
+    bit payload_form;
     packet = new();
     packet.id = packets_made;
     hdr = '0;
     upper = {random64(), random64(), random64(), random64()};
-    hdr.src_node = 16'($urandom());
+    // The source node tells apart the error reports of different packets
+    hdr.src_node = 16'(packet.id);
     hdr.dst_node = NodeId;
     hdr.tag = trm_pkt_tag_t'($urandom());
     pick = $urandom_range(99);
@@ -449,6 +488,21 @@ module tb_trm_target_frontend;
     end else if (mode != "rate" && forced_form == 0 && chance(malformed_percent)) begin
       form = form_e'($urandom_range(1, NumForms - 1));
     end
+    if (good_put_next) begin
+      form = FORM_GOOD;
+    end
+    payload_form = (form >= FORM_PAYLOAD_KEEP_FIRST);
+
+    // Aim a broken payload, and the put behind it, at a region that the put passes
+    aimed = 1'b0;
+    if ((payload_form || good_put_next) && chance(80)) begin
+      int unsigned aimed_index;
+      aimed = writable_target(aimed_index, aimed_addr);
+      if (aimed) begin
+        hdr.rkey.index = 12'(aimed_index);
+        hdr.rkey.check = table_model[aimed_index].check;
+      end
+    end
     packet.form = form;
     form_count[form]++;
     payload_beats = 0;
@@ -469,6 +523,9 @@ module tb_trm_target_frontend;
       FORM_HEADER_KEEP, FORM_HEADER_POISON: pick = $urandom_range(94);
       default: pick = 0;
     endcase
+    if (good_put_next) begin
+      pick = 0;
+    end
 
     // Build a request that keeps to the packet format
     if (pick < 35) begin
@@ -478,13 +535,21 @@ module tb_trm_target_frontend;
         hdr.length = 16'(MaxSegBytes);
       end
       hdr.remote_addr = pick_addr(entry, hdr.length);
+      if (aimed) begin
+        hdr.remote_addr = aimed_addr;
+      end
       if (mode == "rate") begin
         hdr.remote_addr[11:0] = '0;
       end
-      if (form == FORM_PAYLOAD_SHORT) begin
-        // At least two beats, so that the packet can end early
+      if (form inside {FORM_PAYLOAD_SHORT, FORM_PAYLOAD_KEEP_LAST}) begin
+        // At least two beats, so that the packet can end early or break its last beat
         hdr.remote_addr[11:0] = 12'($urandom_range(0, 4096 - 128));
         hdr.length = 16'($urandom_range(128, 4096 - int'(hdr.remote_addr[11:0])));
+      end
+      if (form == FORM_PAYLOAD_KEEP_MIDDLE) begin
+        // At least three beats, so that one lies between the first and the last
+        hdr.remote_addr[11:0] = 12'($urandom_range(0, 4096 - 192));
+        hdr.length = 16'($urandom_range(192, 4096 - int'(hdr.remote_addr[11:0])));
       end
       if (int'(hdr.remote_addr[11:0]) + int'(hdr.length) > 4096) begin
         hdr.length = 16'(4096 - int'(hdr.remote_addr[11:0]));
@@ -606,19 +671,29 @@ module tb_trm_target_frontend;
         beat.poison = chance(5);
         packet.beats.push_back(beat);
       end
-      if (form == FORM_PAYLOAD_KEEP) begin
+      if (form inside {FORM_PAYLOAD_KEEP_FIRST, FORM_PAYLOAD_KEEP_MIDDLE, FORM_PAYLOAD_KEEP_LAST})
+          begin
         int unsigned k;
-        k = $urandom_range(1, sent_beats);
+        unique case (form)
+          FORM_PAYLOAD_KEEP_FIRST: k = 1;
+          FORM_PAYLOAD_KEEP_MIDDLE: k = $urandom_range(2, sent_beats - 1);
+          default: k = sent_beats;
+        endcase
         packet.beats[k].keep[$urandom_range(KeepW-1)] ^= 1'b1;
       end
     end
     packet.has_payload = (packet.beats.size() > 1);
     expect_forwarded(packet);
+    if (good_put_next) begin
+      packet.behind = 1'b1;
+      good_puts_behind++;
+    end
+    good_put_next = payload_form;
 
     // A header form must break the format, and a payload form must not
     if (form != FORM_GOOD && (well_formed(
             packet.beats[0], packet.has_payload
-        ) != (form >= FORM_PAYLOAD_KEEP))) begin
+        ) != payload_form)) begin
       fail($sformatf("packet %0d: form %s built wrongly", packet.id, form.name()));
     end
     return packet;
@@ -671,25 +746,92 @@ module tb_trm_target_frontend;
     packet.status   = treq_o.check;
     status_count[treq_o.check]++;
 
-    // Every failed check is reported once, in header order
+    // Every failed check is reported once, in header order. Only reports of
+    // payload faults not yet matched may come before it.
     if (treq_o.check != ST_OK) begin
-      if (err_seen.size() == 0) begin
+      int found;
+      found = -1;
+      foreach (err_seen[i]) begin
+        if (found < 0 && err_seen[i].info === report_info(packet)) found = i;
+      end
+      if (found < 0) begin
         fail($sformatf("packet %0d: no error report for status %0d", packet.id, treq_o.check));
       end else begin
-        trm_err_t report;
-        report = err_seen.pop_front();
-        if (report.unit !== UNIT_TARGET_FRONTEND || report.code !== treq_o.check
-            || report.info !== {packet.hdr.src_node, 4'h0, packet.hdr.rkey.index}) begin
+        if (err_seen[found].unit !== UNIT_TARGET_FRONTEND || err_seen[found].code !== treq_o.check)
+            begin
           fail($sformatf(
-               "packet %0d: error report code %0d info %h", packet.id, report.code, report.info));
+               "packet %0d: error report unit %0d code %0d",
+               packet.id,
+               err_seen[found].unit,
+               err_seen[found].code
+               ));
         end
+        for (int i = 0; i < found; i++) begin
+          if (!fault_expected(err_seen[i].info)) begin
+            fail($sformatf("packet %0d: error report with info %h out of order", packet.id,
+                           err_seen[i].info));
+          end
+        end
+        err_seen.delete(found);
       end
+    end
+
+    // A passed put with a broken payload owes a report of its own
+    if (treq_o.check == ST_OK && packet.hdr.pkt_type == PKT_PUT && packet.payload_broken) begin
+      faults_due.push_back(packet);
+    end
+    if (packet.behind && treq_o.check == ST_OK) begin
+      good_puts_passed++;
     end
     if (slots_free.size() < MaxSlotsHeld) begin
       slots_free.push_back(packet.slot);
     end
     if (!packet.has_payload) begin
       mark_done(packet);
+    end
+  endtask
+
+  function automatic logic [31:0] report_info(packet_c packet);
+    return {packet.hdr.src_node, 4'h0, packet.hdr.rkey.index};
+  endfunction
+
+  function automatic bit fault_expected(logic [31:0] info);
+    foreach (faults_due[i]) begin
+      if (report_info(faults_due[i]) === info) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Match the oldest payload fault with its report, which must follow soon
+  // after the packet has left both channels
+  task automatic retire_faults();
+    while (faults_due.size() != 0) begin
+      packet_c packet;
+      int found;
+      packet = faults_due[0];
+      found  = -1;
+      foreach (err_seen[i]) begin
+        if (found < 0 && err_seen[i].info === report_info(packet)) found = i;
+      end
+      if (found < 0) begin
+        if (packet.rx_end != 0 && packet.out_end != 0
+            && cycle > packet.rx_end + FaultReportCycles
+            && cycle > packet.out_end + FaultReportCycles) begin
+          fail($sformatf("packet %0d (form %0d): no report of its broken payload", packet.id,
+                         packet.form));
+          void'(faults_due.pop_front());
+          continue;
+        end
+        return;
+      end
+      if (err_seen[found].unit !== UNIT_TARGET_FRONTEND || err_seen[found].code !== ST_BAD_REQUEST)
+          begin
+        fail($sformatf("packet %0d: payload fault reported with unit %0d code %0d", packet.id,
+                       err_seen[found].unit, err_seen[found].code));
+      end
+      payload_reports[packet.form]++;
+      err_seen.delete(found);
+      void'(faults_due.pop_front());
     end
   endtask
 
@@ -752,24 +894,28 @@ module tb_trm_target_frontend;
     end
     expected = packet.expect_out[packet.forwarded];
     if (beat_o.data !== expected.data || beat_o.keep !== expected.keep
-        || beat_o.poison !== expected.poison || beat_o.last !== expected.last) begin
+        || beat_o.poison !== expected.poison || beat_o.malformed !== expected.malformed
+        || beat_o.last !== expected.last) begin
       fail($sformatf(
-           "packet %0d (form %0d) beat %0d: data, keep, poison or last differ (poison %b last %b, expected %b %b)",
+           "packet %0d (form %0d) beat %0d: data, keep, flags or last differ (poison %b malformed %b last %b, expected %b %b %b)",
            packet.id,
            packet.form,
            packet.forwarded,
            beat_o.poison,
+           beat_o.malformed,
            beat_o.last,
            expected.poison,
+           expected.malformed,
            expected.last
            ));
     end
-    if (beat_o.poison) begin
-      poisoned_forwards[packet.form]++;
+    if (beat_o.malformed) begin
+      malformed_forwards[packet.form]++;
     end
     packet.forwarded++;
     beats_forwarded++;
     if (beat_o.last) begin
+      packet.out_end = cycle;
       void'(payload_packets.pop_front());
       mark_done(packet);
     end
@@ -894,6 +1040,7 @@ module tb_trm_target_frontend;
         send_beat++;
         rx_presented = 1'b0;
         if (send_beat == sending.beats.size()) begin
+          sending.rx_end = cycle;
           sending   = null;
           send_beat = 0;
         end
@@ -920,6 +1067,7 @@ module tb_trm_target_frontend;
         last_progress = cycle;
       end
       retire_dropped();
+      retire_faults();
 
       // Count stalls only while a packet or a register access is open
       if (sending == null && headers.size() == 0 && payload_packets.size() == 0) begin
@@ -1138,6 +1286,8 @@ module tb_trm_target_frontend;
     headers.delete();
     payload_packets.delete();
     err_seen.delete();
+    faults_due.delete();
+    good_put_next = 1'b0;
     sending = null;
     send_beat = 0;
     rx_presented = 1'b0;
@@ -1263,12 +1413,15 @@ module tb_trm_target_frontend;
                u_dut.expect_header_q, u_dut.header_count, u_dut.status_count, u_dut.beat_count,
                u_dut.decision_count, u_dut.check_busy, u_dut.table_busy);
     end
-    if (headers.size() != 0 || payload_packets.size() != 0 || err_seen.size() != 0) begin
+    retire_faults();
+    if (headers.size() != 0 || payload_packets.size() != 0 || err_seen.size() != 0
+        || faults_due.size() != 0) begin
       fail($sformatf(
-           "%0d headers, %0d payloads and %0d error reports left over",
+           "%0d headers, %0d payloads, %0d error reports and %0d payload faults left over",
            headers.size(),
            payload_packets.size(),
-           err_seen.size()
+           err_seen.size(),
+           faults_due.size()
            ));
     end
 
@@ -1281,8 +1434,8 @@ module tb_trm_target_frontend;
       form_e shown;
       shown = form_e'(f);
       if (form_count[f] != 0) begin
-        $display("%s: form %s sent %0d times, %0d poisoned beats forwarded", name, shown.name(),
-                 form_count[f], poisoned_forwards[f]);
+        $display("%s: form %s sent %0d times, %0d malformed beats forwarded, %0d payload faults reported",
+                 name, shown.name(), form_count[f], malformed_forwards[f], payload_reports[f]);
       end
     end
     $display("%s: %0d beats forwarded, %0d dropped, %0d register reads, %0d writes, %0d strays",
@@ -1307,8 +1460,13 @@ module tb_trm_target_frontend;
       // The form's own outcome must have been reached
       if (form_count[forced_form] == 0) begin
         fail("the form was never sent");
-      end else if (forced_form >= FORM_PAYLOAD_KEEP) begin
-        if (poisoned_forwards[forced_form] == 0) fail("no broken payload was forwarded poisoned");
+      end else if (forced_form >= FORM_PAYLOAD_KEEP_FIRST) begin
+        $display("%s: %0d well-formed puts right behind a broken payload, %0d of them passed", name,
+                 good_puts_behind, good_puts_passed);
+        if (malformed_forwards[forced_form] == 0 || payload_reports[forced_form] == 0) begin
+          fail("no broken payload was forwarded malformed and reported");
+        end
+        if (good_puts_passed == 0) fail("no well-formed put behind a broken payload passed");
       end else if (status_count[ST_BAD_REQUEST] == 0) begin
         fail("no request failed as malformed");
       end

@@ -25,6 +25,7 @@ module tb_trm_target_memory;
     logic [255:0] upper;
     trm_status_e  check;
     bit           poisoned;
+    bit           malformed;
     int unsigned  bursts_expected;
     int unsigned  bursts_done;
     bit           write_error;
@@ -257,6 +258,16 @@ module tb_trm_target_memory;
   int unsigned             stat_bursts;
   int unsigned             stat_beats;
   int unsigned             stat_poisoned;
+
+  // Puts whose payload the front end marked malformed from one beat on, each
+  // followed by a clean put, and the locks that the written puts must take
+  int unsigned             malformed_percent;
+  bit                      clean_put_next;
+  int unsigned             stat_malformed     [3];
+  int unsigned             stat_malformed_poisoned;
+  int unsigned             stat_clean_behind;
+  int unsigned             lock_requests;
+  int unsigned             locks_expected;
   int unsigned             stat_locks;
 
   // Line-rate run: long puts only, a fixed write latency, and the fewest
@@ -355,6 +366,7 @@ module tb_trm_target_memory;
     int unsigned        length;
     logic        [63:0] start;
     int unsigned        poison_beat;
+    int unsigned        fault_beat;
     int unsigned        num_beats;
 
     r = '{kind: KIND_PUT, check: ST_OK, arsp_status: ST_OK, default: '0};
@@ -369,7 +381,7 @@ module tb_trm_target_memory;
     r.hdr.local_addr = random64();
     r.check = ST_OK;
 
-    if (chance(failed_percent)) begin
+    if (!clean_put_next && chance(failed_percent)) begin
       r.kind = KIND_FAILED;
       case ($urandom_range(
           3
@@ -388,7 +400,7 @@ module tb_trm_target_memory;
       endcase
       r.hdr.remote_addr = random64();
       r.hdr.length = 16'($urandom_range(4096, 1));
-    end else if (chance(get_percent)) begin
+    end else if (!clean_put_next && chance(get_percent)) begin
       r.kind = KIND_GET;
       r.hdr.pkt_type = PKT_GET;
       r.hdr.flags.last_segment = 1'($urandom());
@@ -396,7 +408,7 @@ module tb_trm_target_memory;
       r.hdr.remote_addr = {random64() >> 12, 12'($urandom_range(MaxSegBytes - length))};
       r.hdr.length = 16'(length);
       stat_gets++;
-    end else if (chance(atomic_percent)) begin
+    end else if (!clean_put_next && chance(atomic_percent)) begin
       trm_pkt_atomic_t fields;
       r.kind = KIND_ATOMIC;
       r.hdr.pkt_type = PKT_ATOMIC;
@@ -407,7 +419,7 @@ module tb_trm_target_memory;
       areq_expected.push_back('{slot: RspSlotW'(r.slot), atomic_op: r.hdr.atomic_op,
                               addr: r.hdr.remote_addr, operand: fields.operand,
                               compare: fields.compare});
-    end else if (chance(inline_percent)) begin
+    end else if (!clean_put_next && chance(inline_percent)) begin
       r.kind = KIND_INLINE;
       r.hdr.pkt_type = PKT_PUT;
       r.hdr.flags.inline_data = 1'b1;
@@ -455,10 +467,32 @@ module tb_trm_target_memory;
       base = {start[63:6], 6'd0};
       num_beats = int'(((start + 64'(length) - 1) >> 6) - (start >> 6)) + 1;
       poison_beat = chance(poison_percent) ? $urandom_range(num_beats - 1) : num_beats;
+      if (clean_put_next) begin
+        poison_beat = num_beats;
+        stat_clean_behind++;
+      end
       r.poisoned = (poison_beat < num_beats);
       if (r.poisoned) begin
         stat_poisoned++;
       end
+
+      // Mark the first, a middle or the last beat malformed, and every beat after it
+      fault_beat = num_beats;
+      if (!clean_put_next && issued + 2 <= num_requests && chance(malformed_percent)) begin
+        int unsigned place;
+        place = $urandom_range(2);
+        if (num_beats == 1) place = 0;
+        if (place == 1 && num_beats == 2) place = 2;
+        unique case (place)
+          0: fault_beat = 0;
+          1: fault_beat = $urandom_range(num_beats - 2, 1);
+          default: fault_beat = num_beats - 1;
+        endcase
+        stat_malformed[place]++;
+        r.malformed = 1'b1;
+        if (r.poisoned) stat_malformed_poisoned++;
+      end
+      clean_put_next = r.malformed;
       for (int unsigned k = 0; k < num_beats; k++) begin
         trm_beat_t b;
         for (int unsigned w = 0; w < DataW / 64; w++) begin
@@ -476,6 +510,7 @@ module tb_trm_target_memory;
           end
         end
         b.poison = (k == poison_beat);
+        b.malformed = (k >= fault_beat);
         b.last   = (k == num_beats - 1);
         beat_q.push_back(b);
       end
@@ -542,7 +577,7 @@ module tb_trm_target_memory;
       expected.atomic_op.op = r.hdr.flags.signal_add ? AOP_SIGNAL_ADD : AOP_SIGNAL_SET;
       expected.addr = fields.addr;
       expected.operand = fields.value;
-      if (!r.signal || r.signal_sent || r.poisoned || r.write_error) begin
+      if (!r.signal || r.signal_sent || r.poisoned || r.malformed || r.write_error) begin
         report_error($sformatf("signal request for slot %0d that must not signal", r.slot));
       end
       if (r.bursts_done != r.bursts_expected) begin
@@ -587,6 +622,7 @@ module tb_trm_target_memory;
     grants.push_back('{block: lock_req_o.block,
                      due: cycle + longint'($urandom_range(max_grant_delay))});
     stat_locks++;
+    lock_requests++;
   endtask
 
   task automatic on_lock_gnt();
@@ -679,8 +715,8 @@ module tb_trm_target_memory;
           end else if (b.owner != byte_owner[a]) begin
             report_error($sformatf("burst at %h mixes two segments", b.req.addr));
           end
-          if (reqs[byte_owner[a]].poisoned) begin
-            report_error($sformatf("write to %h of a poisoned segment", a));
+          if (reqs[byte_owner[a]].poisoned || reqs[byte_owner[a]].malformed) begin
+            report_error($sformatf("write to %h of a poisoned or malformed segment", a));
           end
           if (byte_writes[a] != 0) begin
             report_error($sformatf("byte %h written twice", a));
@@ -852,12 +888,16 @@ module tb_trm_target_memory;
         expected_value  = r.arsp_value;
       end
       default: begin
-        if (r.poisoned) begin
-          expected_status = ST_POISON;
+        if (r.malformed || r.poisoned) begin
+          expected_status = r.malformed ? ST_BAD_REQUEST : ST_POISON;
           if (r.bursts_done != 0) begin
-            report_error("poisoned segment was written");
+            report_error("poisoned or malformed segment was written");
+          end
+          if (r.signal_sent) begin
+            report_error("signal sent for a poisoned or malformed segment");
           end
         end else begin
+          locks_expected += r.bursts_expected;
           expected_status = r.write_error ? ST_TARGET_WRITE : ST_OK;
           if (r.page_cross) begin
             stat_cross_errors[r.cross_errors]++;
@@ -1149,6 +1189,9 @@ module tb_trm_target_memory;
     answered = 0;
     write_errors_sent = 0;
     err_reports = 0;
+    clean_put_next = 1'b0;
+    lock_requests = 0;
+    locks_expected = 0;
     write_error_acks = 0;
     treq_valid_i = 1'b0;
     beat_valid_i = 1'b0;
@@ -1234,6 +1277,10 @@ module tb_trm_target_memory;
     gating = $test$plusargs("gating");
     hold_results = 1'b0;
     poison_percent = 8;
+    if (!$value$plusargs("malformed=%d", malformed_percent)) malformed_percent = 4;
+    stat_malformed = '{default: 0};
+    stat_malformed_poisoned = 0;
+    stat_clean_behind = 0;
     error_percent = 4;
     failed_percent = 8;
     atomic_percent = 12;
@@ -1259,6 +1306,7 @@ module tb_trm_target_memory;
     if (!$value$plusargs("min_grants=%d", min_grants)) min_grants = 0;
     if (long_puts) begin
       poison_percent = 0;
+      malformed_percent = 0;
       error_percent = 0;
       failed_percent = 0;
       atomic_percent = 0;
@@ -1350,6 +1398,10 @@ module tb_trm_target_memory;
     if (grants.size() != 0 || bursts.size() != 0 || bresps.size() != 0) begin
       report_error("locks or writes left over");
     end
+    if (lock_requests != locks_expected) begin
+      report_error($sformatf("%0d lock requests, expected %0d for the segments written",
+                             lock_requests, locks_expected));
+    end
     if (err_reports != write_error_acks + read_errors_rsp) begin
       report_error(
           $sformatf(
@@ -1378,6 +1430,13 @@ module tb_trm_target_memory;
     $display("%s: %0d requests, %0d bursts, %0d beats, %0d locks, %0d poisoned, %0d write errors",
              name, num_requests, stat_bursts, stat_beats, stat_locks, stat_poisoned,
              write_errors_sent);
+    $display("%s: malformed from the first beat %0d, a middle beat %0d, the last beat %0d, %0d also poisoned, %0d clean puts behind",
+             name, stat_malformed[0], stat_malformed[1], stat_malformed[2],
+             stat_malformed_poisoned, stat_clean_behind);
+    if (malformed_percent >= 20 && (stat_malformed[0] == 0 || stat_malformed[1] == 0
+        || stat_malformed[2] == 0 || stat_malformed_poisoned == 0)) begin
+      report_error("some malformed form was never sent");
+    end
     $display("%s: at most %0d grants held at once", name, max_grants_held);
     if (max_grants_held < min_grants) begin
       report_error($sformatf("at most %0d grants held at once, fewer than %0d", max_grants_held,
