@@ -33,13 +33,6 @@ Features not complete
 * A post released at once holds one of eight report credits until the front
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.
-* A put whose header passes the target's checks but whose payload breaks
-  the format (a beat's keep differs from the segment's bytes, or the packet
-  ends early or late) is answered ``POISON`` rather than with a status of its
-  own, and the fault is not reported on the unit's error output. The target
-  front end finds it only on the payload beats, after the target memory
-  engine has begun the segment. Nothing of the segment is written
-  (``malformed_requests``).
 
 Test weaknesses
 ---------------

@@ -14,7 +14,11 @@ typedef enum int {
   FORM_GET_LOCAL_ACROSS_PAGE,
   FORM_KEEP_OUTSIDE,
   FORM_KEEP_HOLE,
-  FORM_HEADER_KEEP
+  FORM_HEADER_KEEP,
+  FORM_KEEP_MIDDLE,
+  FORM_KEEP_LAST,
+  FORM_ENDS_EARLY,
+  FORM_ENDS_LATE
 } tb_form_e;
 
 // One request to change, chosen by sender, receiver and remote address
@@ -94,6 +98,7 @@ class tb_malformer extends tb_fabric_hook;
     trm_pkt_hdr_t original = packet.header();
     trm_pkt_hdr_t hdr = original;
     int unsigned first_lane = original.remote_addr % LineBytes;
+    int unsigned last_beat = packet.data.size() - 1;
     bit [95:0] key;
     case (plans[k].form)
       FORM_PACKET_TYPE: hdr.pkt_type = trm_pkt_type_e'(8'h07);
@@ -109,6 +114,20 @@ class tb_malformer extends tb_fabric_hook;
       FORM_GET_LOCAL_ACROSS_PAGE: hdr.local_addr = across_page(hdr.local_addr, hdr.length);
       FORM_KEEP_OUTSIDE: packet.keep[1][first_lane-1] = 1'b1;
       FORM_KEEP_HOLE: packet.keep[1][first_lane+3] = 1'b0;
+      FORM_KEEP_MIDDLE: packet.keep[2][LineBytes/2] = 1'b0;
+      FORM_KEEP_LAST: packet.keep[last_beat][0] = 1'b0;
+      FORM_ENDS_EARLY: begin
+        void'(packet.data.pop_back());
+        void'(packet.keep.pop_back());
+        void'(packet.poison.pop_back());
+        void'(packet.dest.pop_back());
+      end
+      FORM_ENDS_LATE: begin
+        packet.data.push_back(line_t'({$urandom, $urandom}));
+        packet.keep.push_back('1);
+        packet.poison.push_back(1'b0);
+        packet.dest.push_back(packet.dest[0]);
+      end
       default: packet.keep[0][LineBytes-1] = 1'b0;
     endcase
     packet.data[0][HdrW-1:0] = hdr;
@@ -131,10 +150,14 @@ class tb_malformer extends tb_fabric_hook;
 endclass
 
 class tb_target_test extends tb_replay_test;
-  // Status of a refused request: a payload that breaks the format is answered POISON,
-  // every other malformed form BAD_REQUEST
+  // Every malformed form, in the header or in the payload, is answered BAD_REQUEST
   function automatic trm_status_e refused_status(tb_form_e form);
-    return form inside {FORM_KEEP_OUTSIDE, FORM_KEEP_HOLE} ? ST_POISON : ST_BAD_REQUEST;
+    return ST_BAD_REQUEST;
+  endfunction
+
+  function automatic bit payload_form(tb_form_e form);
+    return form inside {FORM_KEEP_OUTSIDE, FORM_KEEP_HOLE, FORM_KEEP_MIDDLE, FORM_KEEP_LAST,
+                        FORM_ENDS_EARLY, FORM_ENDS_LATE};
   endfunction
 
   function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
@@ -497,20 +520,33 @@ class tb_target_test extends tb_replay_test;
     tb_op ops[$];
     addr_t guards[$];
     tb_op controls[$];
+    tb_op behind[$];
     tb_op op;
     addr_t guard;
+    bit [31:0] errors_before;
+    bit [31:0] errors_after;
+    bit [31:0] error_status;
     string only = "";
     void'($value$plusargs("form=%s", only));
     fabric_hook = hook;
 
-    // One request of each form, or of the form asked for, from two senders, and clean ones
-    for (int index = FORM_PACKET_TYPE; index <= FORM_HEADER_KEEP; index++) begin
+    // Clear the target's captured error and note its error count
+    sw[Target].write_reg(sw[Target].window_addr(WIN_GLOBAL, RegErrStatus), 32'h1);
+    sw[Target].read_reg(sw[Target].window_addr(WIN_GLOBAL, RegErrCount), errors_before);
+
+    // One request of each form, or of the form asked for, from two senders, and clean ones.
+    // A broken payload has a well-formed put right behind it in its queue.
+    for (int index = FORM_PACKET_TYPE; index <= FORM_ENDS_LATE; index++) begin
       tb_form_e form = tb_form_e'(index);
       int unsigned engine = index % 2;
       if (only != "" && only != form.name()) continue;
       malformed_op(hook, form, engine, index % 3, Target, FormCounter, op, guard);
       ops.push_back(op);
       guards.push_back(guard);
+      if (payload_form(form)) begin
+        put(engine, index % 3, Target, random_range(200, 600), op, ControlCounter);
+        behind.push_back(op);
+      end
     end
     for (int unsigned engine = 0; engine < 2; engine++) begin
       put(engine, 3, Target, random_range(200, 3000), op, ControlCounter);
@@ -525,6 +561,7 @@ class tb_target_test extends tb_replay_test;
       for (int unsigned queue = 0; queue < 4; queue++) sw[engine].ring(queue);
     end
     wait_ops_within(ops, "malformed requests", 20000);
+    wait_ops_within(behind, "well-formed puts behind broken payloads", 20000);
     wait_ops_within(controls, "clean requests beside them", 20000);
 
     // Answer at the fabric, failure at the initiator, and no byte changed at the target
@@ -564,7 +601,39 @@ class tb_target_test extends tb_replay_test;
                  "%s: %0d target bytes changed, first at %s", plan.form.name(), count, difference));
       end
     end
+
+    // A put behind a broken payload lands whole
+    foreach (behind[k]) begin
+      string difference;
+      int unsigned count;
+      if (behind[k].completed && behind[k].status != ST_OK) begin
+        tb_error($sformatf("%s behind a broken payload completed with %s", behind[k].describe(),
+                           behind[k].status.name()));
+      end
+      count = model.expected[Target].compare_range(host_memory[Target],
+                                                   behind[k].cmd.remote_addr,
+                                                   behind[k].cmd.length, difference);
+      if (count != 0) begin
+        tb_error($sformatf("%s behind a broken payload: %0d bytes differ, first at %s",
+                           behind[k].describe(), count, difference));
+      end
+    end
     wait_done("malformed requests");
+
+    // Each refused request is reported once, by the target front end
+    sw[Target].read_reg(sw[Target].window_addr(WIN_GLOBAL, RegErrCount), errors_after);
+    sw[Target].read_reg(sw[Target].window_addr(WIN_GLOBAL, RegErrStatus), error_status);
+    if (errors_after - errors_before != ops.size()) begin
+      tb_error($sformatf("the target reported %0d errors for %0d refused requests",
+                         errors_after - errors_before, ops.size()));
+    end
+    if (error_status[0] != 1'b1 || error_status[11:8] != 4'(UNIT_TARGET_FRONTEND)
+        || error_status[23:16] != 8'(ST_BAD_REQUEST)) begin
+      tb_error($sformatf("the target captured ERR_STATUS 0x%08h, expected unit %0d code %0d",
+                         error_status, UNIT_TARGET_FRONTEND, ST_BAD_REQUEST));
+    end
+    tb_info($sformatf("the target reported %0d errors, ERR_STATUS 0x%08h",
+                      errors_after - errors_before, error_status));
     fabric_hook = null;
   endtask
 endclass
