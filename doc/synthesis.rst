@@ -129,9 +129,12 @@ the neighbor's register launches it with the full period ahead.
 Results
 -------
 
-Commit ``6872d1b``, ``make synth``. Area is in square microns and includes
-the macros. Slack is in picoseconds. The last column but one counts the
-endpoints within 200 ps of the clock (``margin.txt``).
+Commit ``6872d1b``, ``make synth``. The rows of ``trm_target_frontend`` and
+``trm_target_memory`` come from commit ``1c7ec2d``, with
+``make synth-trm_target_frontend`` and ``make synth-trm_target_memory``.
+Area is in square microns and includes the macros. Slack is in picoseconds.
+The last column but one counts the endpoints within 200 ps of the clock
+(``margin.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -185,21 +188,21 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 2
      - 29.2
    * - ``trm_target_frontend``
-     - 23,769
-     - 6,388
-     - 38,353
-     - 130.1
+     - 25,985
+     - 7,182
+     - 38,779
+     - 265.9
      - 0
-     - 2
-     - 118.3
+     - 0
+     - 83.3
    * - ``trm_target_memory``
-     - 48,755
-     - 12,364
-     - 14,807
-     - 101.1
+     - 59,975
+     - 15,356
+     - 16,493
+     - 256.2
      - 0
-     - 1,145
-     - 23.5
+     - 0
+     - 46.8
    * - ``trm_atomic``
      - 221,191
      - 53,463
@@ -347,16 +350,6 @@ owners.
      - ``u_read.page_next_q[63]``
      - 107.3
      - 2
-   * - ``trm_target_frontend``
-     - ``u_check.lookup_signal_addr_q[4]``
-     - ``u_check.entry_signal_end_q[63]``
-     - 130.1
-     - 2
-   * - ``trm_target_memory``
-     - ``u_put.u_put_fifo.read_ptr_q``
-     - ``u_put.u_write_seg_fifo.storage_q[0][0]``
-     - 101.1
-     - 1,145
    * - ``trm_atomic``
      - ``u_lines.u_queue.read_ptr_q[0]``
      - ``u_lines.u_flight.ready_q``
