@@ -389,10 +389,11 @@ module tb_trm_rma;
   `include "tb_target_test.svh"
   `include "tb_mixed_test.svh"
   `include "tb_directed_test.svh"
+  `include "tb_verify_test.svh"
 
   // Test
   initial begin
-    tb_directed_test test;
+    tb_verify_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start

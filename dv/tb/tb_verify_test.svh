@@ -1,0 +1,579 @@
+// Tests written from the specification
+
+class tb_verify_test extends tb_directed_test;
+  function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
+    super.new(ctrl, model);
+  endfunction
+
+  virtual task automatic run_corner(string scenario, output bit found);
+    found = 1'b1;
+    case (scenario)
+      "fetch_error": fetch_error();
+      "atomic_fill_error": atomic_fill_error();
+      "atomic_write_error": atomic_write_error();
+      default: super.run_corner(scenario, found);
+    endcase
+  endtask
+
+  // Write a command into a ring slot without telling the model, so that any effect it has is
+  // found as a stray completion, request or write
+  task automatic post_unmodelled(int unsigned engine, int unsigned queue, trm_cmd_t cmd);
+    tb_software software = sw[engine];
+    bit [15:0] size = 16'(1 << software.ring_log2[queue]);
+    addr_t slot = software.ring_base[queue] + addr_t'(software.producer[queue] % size) * LineBytes;
+    model.host_store_line(engine, slot, line_t'(cmd));
+    software.producer[queue]++;
+  endtask
+
+  function automatic addr_t ring_slot(int unsigned engine, int unsigned queue, int unsigned index);
+    return sw[engine].ring_base[queue] +
+        addr_t'(index % (1 << sw[engine].ring_log2[queue])) * LineBytes;
+  endfunction
+
+  // Take error ranges that start at a base out of a host memory
+  function automatic void clear_error(int unsigned engine, addr_t base);
+    for (int k = host_memory[engine].error_ranges.size() - 1; k >= 0; k--) begin
+      if (host_memory[engine].error_ranges[k].base == base)
+        host_memory[engine].error_ranges.delete(k);
+    end
+  endfunction
+
+  // Wait for a queue event other than a completion, and return the first one
+  task automatic wait_queue_event(int unsigned engine, int unsigned queue, trm_event_type_e kind,
+                                  int unsigned limit, output bit seen, output trm_event_t entry);
+    int unsigned waited = 0;
+    seen = 1'b0;
+    while (!seen && waited < limit) begin
+      for (int k = 0; k < model.other_events[engine].size(); k++) begin
+        if (!seen && model.other_events[engine][k].event_type == kind &&
+            model.other_events[engine][k].queue == queue) begin
+          entry = model.other_events[engine][k];
+          seen  = 1'b1;
+        end
+      end
+      if (!seen) begin
+        wait_cycles(50);
+        waited += 50;
+      end
+    end
+  endtask
+
+  function automatic int unsigned count_queue_events(int unsigned engine, int unsigned queue,
+                                                     trm_event_type_e kind);
+    int unsigned count = 0;
+    for (int k = 0; k < model.other_events[engine].size(); k++) begin
+      if (model.other_events[engine][k].event_type == kind &&
+          model.other_events[engine][k].queue == queue) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Error capture registers
+  task automatic clear_error_status(int unsigned engine);
+    sw[engine].write_reg(sw[engine].window_addr(WIN_GLOBAL, RegErrStatus), 32'd1);
+    sw[engine].expect_reg(sw[engine].window_addr(WIN_GLOBAL, RegErrStatus), 32'd0,
+                          "ERR_STATUS after clearing");
+  endtask
+
+  task automatic read_error_count(int unsigned engine, output bit [31:0] count);
+    sw[engine].read_reg(sw[engine].window_addr(WIN_GLOBAL, RegErrCount), count);
+  endtask
+
+  task automatic expect_error_capture(int unsigned engine, trm_unit_e unit, trm_status_e status,
+                                      bit check_info, bit [31:0] info, bit [31:0] count_before);
+    bit [31:0] value;
+    bit [31:0] detail;
+    bit [31:0] count;
+    sw[engine].read_reg(sw[engine].window_addr(WIN_GLOBAL, RegErrStatus), value);
+    sw[engine].read_reg(sw[engine].window_addr(WIN_GLOBAL, RegErrInfo), detail);
+    read_error_count(engine, count);
+    tb_info($sformatf(
+            "node%0d: ERR_STATUS 0x%08h ERR_INFO 0x%08h ERR_COUNT %0d (was %0d)",
+            node_of(
+                engine
+            ),
+            value,
+            detail,
+            count,
+            count_before
+            ));
+    if (!value[0] || value[11:8] != unit || value[23:16] != status) begin
+      tb_error($sformatf(
+               "node%0d: ERR_STATUS 0x%08h, expected unit %0d (%s) and status %0d (%s)",
+               node_of(
+                   engine
+               ),
+               value,
+               unit,
+               unit.name(),
+               status,
+               status.name()
+               ));
+    end
+    if (check_info && detail != info) begin
+      tb_error($sformatf("node%0d: ERR_INFO 0x%08h, expected 0x%08h", node_of(engine), detail, info
+               ));
+    end
+    if (count <= count_before) begin
+      tb_error($sformatf("node%0d: ERR_COUNT stayed at %0d after an error", node_of(engine), count
+               ));
+    end
+  endtask
+
+  // Last landing of the event writes to the first slots of an event ring
+  function automatic longint unsigned last_event_landing(int unsigned engine, addr_t ring,
+                                                         int unsigned slots);
+    longint unsigned latest = 0;
+    for (int unsigned slot = 0; slot < slots; slot++) begin
+      longint unsigned first;
+      longint unsigned last;
+      if (host_memory[engine].landing_span(
+              ring + slot * LineBytes, LineBytes, first, last
+          ) && last > latest) begin
+        latest = last;
+      end
+    end
+    return latest;
+  endfunction
+
+  function automatic longint unsigned first_event_landing(int unsigned engine, addr_t ring,
+                                                          int unsigned slots);
+    longint unsigned earliest = '1;
+    for (int unsigned slot = 0; slot < slots; slot++) begin
+      longint unsigned first;
+      longint unsigned last;
+      if (host_memory[engine].landing_span(
+              ring + slot * LineBytes, LineBytes, first, last
+          ) && first < earliest) begin
+        earliest = first;
+      end
+    end
+    return earliest;
+  endfunction
+
+  // -------------------------------------------------------------------------------------------
+  // Command fetch errors
+
+  // One queue whose ring slot at an index answers reads with an error. Commands before it issue,
+  // it and the commands after it are dropped, and a queue error event follows the completions.
+  task automatic fetch_error_queue(int unsigned engine, int unsigned queue,
+                                   int unsigned error_event_queue, int unsigned ops_event_queue,
+                                   int unsigned leading, axi_resp_t resp);
+    localparam int unsigned Counter = 7;
+    localparam int unsigned After = 6;
+    tb_software software = sw[engine];
+    addr_t error_ring = EventArea + error_event_queue * AreaStride;
+    addr_t ops_ring = EventArea + ops_event_queue * AreaStride;
+    int unsigned faulted = leading;
+    addr_t faulted_slot;
+    tb_op issued[$];
+    trm_cmd_t dropped[$];
+    trm_event_t entry;
+    bit [31:0] value;
+    bit [31:0] count_before;
+    bit seen;
+    int unsigned errors_before;
+    longint unsigned status_cycle;
+    longint unsigned error_landing;
+    longint unsigned completion_landing;
+    longint unsigned first;
+    int unsigned polls = 0;
+
+    tb_info($sformatf(
+            "node%0d queue %0d: %0d commands, then a %s on the fetch of index %0d",
+            node_of(
+                engine
+            ),
+            queue,
+            leading,
+            (resp == AxiSlvErr) ? "SLVERR" : "DECERR",
+            leading
+            ));
+    software.setup_event_queue(error_event_queue, error_ring, 4, 1, 0, 1'b1);
+    software.setup_event_queue(ops_event_queue, ops_ring, 5, 1, 0, 1'b1);
+    software.setup_queue(queue, RingArea + queue * AreaStride, RingLog2, error_event_queue);
+    clear_error_status(engine);
+    read_error_count(engine, count_before);
+
+    // Slow puts that are still open when the fetch fails
+    for (int unsigned k = 0; k < leading; k++) begin
+      trm_cmd_t cmd = prepare_put(engine, queue, 1 + k % 3, random_range(64, 3000), Counter);
+      tb_op op;
+      cmd.event_queue = 8'(ops_event_queue);
+      host_memory[1+k%3].add_slow(cmd.remote_addr, cmd.length, 0, 0, 1500, 2000);
+      software.post(queue, cmd, op);
+      issued.push_back(op);
+    end
+
+    // Commands from the faulted slot on, which must never take effect
+    for (int unsigned k = 0; k < After; k++) begin
+      trm_cmd_t cmd = prepare_put(engine, queue, 1 + k % 3, random_range(64, 2000), Counter);
+      cmd.event_queue = 8'(ops_event_queue);
+      if (k == After - 1) begin
+        cmd = command(OP_NOP, 0, ops_event_queue, Counter, 1'b1);
+      end
+      post_unmodelled(engine, queue, cmd);
+      dropped.push_back(cmd);
+    end
+    faulted_slot = ring_slot(engine, queue, faulted);
+    host_memory[engine].add_error(faulted_slot, LineBytes, resp, 1'b1, 1'b0);
+    errors_before = host_read_error_beats[engine];
+    software.ring(queue);
+
+    // Read the state once the fault has answered, while the slow puts are surely open
+    while (host_read_error_beats[engine] == errors_before) wait_cycles(1);
+    wait_cycles(20);
+    software.read_reg(software.queue_reg(queue, QRegStatus), value);
+    status_cycle = cycle;
+
+    // The queue error event comes once nothing of the queue is in flight
+    wait_queue_event(engine, queue, EV_QUEUE_ERROR, 20000, seen, entry);
+    if (!seen) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: no queue error event after a fetch error", node_of(engine), queue
+               ));
+      return;
+    end
+    if (entry.status != ST_FETCH || entry.ring_index != faulted || entry.opcode != 0 ||
+        entry.dest != 0 || entry.counter != 0 || entry.length != 0 || entry.local_addr != 0 ||
+        entry.remote_addr != 0) begin
+      tb_error($sformatf(
+               {
+                 "node%0d queue %0d: queue error event with status %s, ring index %0d, ",
+                 "opcode %0h, dest %0d, length %0d, expected FETCH at %0d and zeros"
+               },
+               node_of(
+                   engine
+               ),
+               queue,
+               entry.status.name(),
+               entry.ring_index,
+               entry.opcode,
+               entry.dest,
+               entry.length,
+               faulted
+               ));
+    end
+    foreach (issued[k]) begin
+      if (!issued[k].completed) begin
+        tb_error($sformatf(
+                 "%s: not completed when the queue error event was read", issued[k].describe()));
+      end
+    end
+    void'(host_memory[engine].landing_span(error_ring, LineBytes, first, error_landing));
+    completion_landing = last_event_landing(engine, ops_ring, leading);
+    tb_info($sformatf(
+            "last completion event landed in cycle %0d, queue error event in %0d",
+            completion_landing,
+            error_landing
+            ));
+    if (completion_landing >= error_landing) begin
+      tb_error(
+          "a completion of a command before the fetch error landed after the queue error event");
+    end
+
+    // Bit 8 was set while the puts were in flight
+    wait_ops_within(issued, "commands ahead of the fetch error", 20000);
+    if (first_event_landing(engine, ops_ring, leading) > status_cycle) begin
+      tb_info(
+          $sformatf(
+          "STATUS 0x%0h in cycle %0d, with every put ahead of the fault open", value, status_cycle
+          ));
+      if (!value[8]) begin
+        tb_error($sformatf(
+                 "node%0d queue %0d: STATUS 0x%0h with puts of the queue in flight",
+                 node_of(
+                     engine
+                 ),
+                 queue,
+                 value
+                 ));
+      end
+    end else begin
+      tb_error(
+          "a put ahead of the fault completed before STATUS was read, so bit 8 went unchecked");
+    end
+
+    // State error, nothing buffered, and the consumer index at the faulted command
+    wait_cycles(500);
+    software.poll_once();
+    software.read_reg(software.queue_reg(queue, QRegStatus), value);
+    if (value[1:0] != QST_ERROR || value[8]) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: STATUS 0x%0h after the fetch error, expected error and idle",
+               node_of(
+                   engine
+               ),
+               queue,
+               value
+               ));
+    end
+    software.expect_reg(software.queue_reg(queue, QRegConsumer), faulted,
+                        "CONSUMER after the fetch error");
+    software.expect_reg(software.queue_reg(queue, QRegProducer), leading + After,
+                        "PRODUCER after the fetch error");
+    if (count_queue_events(engine, queue, EV_QUEUE_ERROR) != 1) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: %0d queue error events, expected 1",
+               node_of(
+                   engine
+               ),
+               queue,
+               count_queue_events(
+                   engine, queue, EV_QUEUE_ERROR
+               )
+               ));
+    end
+    foreach (dropped[k]) begin
+      if (dropped[k].opcode != OP_PUT) continue;
+      if (monitor.first_request(
+              node_of(engine), dropped[k].dest, dropped[k].remote_addr, dropped[k].length
+          ) >= 0) begin
+        tb_error($sformatf(
+                 "node%0d queue %0d: the dropped put at index %0d sent a request",
+                 node_of(
+                     engine
+                 ),
+                 queue,
+                 faulted + k
+                 ));
+      end
+    end
+    expect_error_capture(engine, UNIT_FRONTEND, ST_FETCH, 1'b1, queue, count_before);
+
+    // Disable the failed queue, then enable it again without the fault and use it
+    software.write_reg(software.queue_reg(queue, QRegControl), {16'd0, 8'(error_event_queue), 8'd0
+                       });
+    do begin
+      wait_cycles(20);
+      software.read_reg(software.queue_reg(queue, QRegStatus), value);
+      polls++;
+    end while ((value[1:0] != QST_DISABLED || value[8]) && polls < 500);
+    if (value[1:0] != QST_DISABLED || value[8]) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: STATUS 0x%0h after clearing the enable of a failed queue",
+               node_of(
+                   engine
+               ),
+               queue,
+               value
+               ));
+    end
+    wait_queue_event(engine, queue, EV_QUEUE_DISABLED, 3000, seen, entry);
+    if (!seen) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: no queue disabled event after disabling a failed queue",
+               node_of(
+                   engine
+               ),
+               queue
+               ));
+    end
+    clear_error(engine, faulted_slot);
+    software.setup_queue(queue, RingArea + queue * AreaStride, RingLog2, error_event_queue);
+    issued.delete();
+    for (int unsigned k = 0; k < 6; k++) begin
+      tb_op op;
+      put(engine, queue, 1 + k % 3, random_range(64, 3000), op, Counter);
+      issued.push_back(op);
+    end
+    software.ring(queue);
+    wait_ops_within(issued, $sformatf("puts on queue %0d enabled again", queue), 20000);
+  endtask
+
+  task automatic fetch_error();
+    localparam int unsigned Initiator = 0;
+    tb_op background[$];
+    tb_op op;
+
+    // Other queues keep working through both faults
+    for (int unsigned k = 0; k < 8; k++) begin
+      put(Initiator, 0, 1 + k % 3, random_range(64, 4000), op, 3);
+      background.push_back(op);
+    end
+    sw[Initiator].ring(0);
+    fetch_error_queue(Initiator, 5, 6, 7, 6, AxiSlvErr);
+    fetch_error_queue(Initiator, 8, 9, 10, 9, AxiDecErr);
+    for (int unsigned k = 0; k < 4; k++) begin
+      put(Initiator, 0, 1 + k % 3, random_range(64, 4000), op, 3);
+      background.push_back(op);
+    end
+    sw[Initiator].ring(0);
+    wait_ops_within(background, "puts of a queue beside the failed ones", 20000);
+    wait_done("fetch errors on two queues");
+  endtask
+
+  // -------------------------------------------------------------------------------------------
+  // Atomic unit host errors at the target
+
+  // The first fill of a line fails: the oldest atomic waiting for it fails, and the atomics that
+  // arrived during the fill refill the line and succeed
+  task automatic atomic_fill_error();
+    localparam int unsigned Target = 2;
+    localparam int unsigned Counter = 5;
+    longint unsigned initial_value = {$urandom, $urandom};
+    addr_t word = atomic_word(Target, initial_value);
+    addr_t line = word & ~addr_t'(LineBytes - 1);
+    int unsigned errors_before;
+    bit [31:0] count_before;
+    longint unsigned start;
+    int fill = -1;
+    int unsigned waited = 0;
+    int unsigned line_reads = 0;
+    bit cleared = 1'b0;
+    tb_op first_op;
+    tb_op waiting[$];
+    tb_op op;
+    tb_op list[$];
+
+    invalidate_atomic_cache(Target);
+    clear_error_status(Target);
+    read_error_count(Target, count_before);
+
+    // Predict every atomic before the fault exists, then require the first one to fail
+    atomic(0, 0, Target, word, AOP_ADD, 1'b1, 1'b0, {$urandom, $urandom}, 0, first_op, Counter);
+    first_op.allowed = '{ST_ATOMIC_HOST};
+    atomic(1, 0, Target, word, AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom}, 0, op, Counter);
+    waiting.push_back(op);
+    atomic(3, 1, Target, word, AOP_XOR, 1'b1, 1'b1, {$urandom, $urandom}, 0, op, Counter);
+    waiting.push_back(op);
+    atomic(1, 2, Target, word, AOP_MAX_U, 1'b1, 1'b1, {$urandom, $urandom}, 0, op, Counter);
+    waiting.push_back(op);
+    host_memory[Target].add_error(line, LineBytes, AxiSlvErr, 1'b1, 1'b0);
+    host_memory[Target].add_slow(line, LineBytes, 800, 1000, 0, 0);
+    errors_before = host_read_error_beats[Target];
+
+    // Take the fault away once it has answered one read
+    fork
+      begin
+        while (host_read_error_beats[Target] == errors_before) wait_cycles(1);
+        clear_error(Target, line);
+        cleared = 1'b1;
+        tb_info("the fill read failed, and the line reads cleanly from now on");
+      end
+    join_none
+
+    // The first atomic misses and starts the fill, then the others arrive while it is out
+    start = cycle;
+    sw[0].ring(0);
+    while (waited < 5000) begin
+      fill = host_memory[Target].last_read_of(word);
+      if (fill >= 0 && host_memory[Target].reads[fill].accepted >= start) break;
+      fill = -1;
+      wait_cycles(1);
+      waited++;
+    end
+    if (fill < 0) begin
+      tb_error("the first atomic never read its line");
+      return;
+    end
+    sw[1].ring(0);
+    sw[3].ring(1);
+    sw[1].ring(2);
+    list = '{first_op};
+    foreach (waiting[k]) list.push_back(waiting[k]);
+    wait_ops_within(list, "atomics around a failed fill", 20000);
+
+    // The later atomics arrived before the failed fill returned
+    foreach (waiting[k]) begin
+      longint delivered = monitor.first_delivery(
+          node_of(waiting[k].engine), node_of(Target), word, 8
+      );
+      if (delivered < 0 || delivered >= longint'(host_memory[Target].reads[fill].returned)) begin
+        tb_error($sformatf(
+                 "%s: delivered in cycle %0d, not during the fill (cycles %0d to %0d)",
+                 waiting[k].describe(),
+                 delivered,
+                 host_memory[Target].reads[fill].accepted,
+                 host_memory[Target].reads[fill].returned
+                 ));
+      end
+    end
+    foreach (host_memory[Target].reads[k]) begin
+      if (k > fill && host_memory[Target].reads[k].addr <= line &&
+          line < host_memory[Target].reads[k].addr + host_memory[Target].reads[k].beats * LineBytes) begin
+        line_reads++;
+      end
+    end
+    tb_info($sformatf("%0d reads of the line after the failed fill", line_reads));
+    if (!cleared) tb_error("the fill never met its read error");
+    if (line_reads == 0) tb_error("the line was not filled again after the failed fill");
+    expect_error_capture(Target, UNIT_ATOMIC, ST_ATOMIC_HOST, 1'b0, 0, count_before);
+    wait_done("atomics around a failed fill");
+  endtask
+
+  // A write-through fails: its atomic fails, its update is lost, and a later atomic on the word
+  // reads the value from before it
+  task automatic atomic_write_error();
+    localparam int unsigned Target = 1;
+    localparam int unsigned Counter = 6;
+    longint unsigned initial_value = {$urandom, $urandom};
+    addr_t word = atomic_word(Target, initial_value);
+    addr_t narrow_word = atomic_word(Target, {$urandom, $urandom});
+    addr_t line = word & ~addr_t'(LineBytes - 1);
+    addr_t narrow_line = narrow_word & ~addr_t'(LineBytes - 1);
+    longint unsigned narrow_value;
+    bit [31:0] count_before;
+    tb_op failed_ops[$];
+    tb_op later[$];
+    tb_op op;
+
+    invalidate_atomic_cache(Target);
+    clear_error_status(Target);
+    read_error_count(Target, count_before);
+
+    // A 64-bit fetch-add and a 32-bit swap whose write-throughs fail
+    host_memory[Target].add_error(line, LineBytes, AxiDecErr, 1'b0, 1'b1);
+    host_memory[Target].add_error(narrow_line, LineBytes, AxiSlvErr, 1'b0, 1'b1);
+    atomic(0, 0, Target, word, AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom}, 0, op, Counter);
+    failed_ops.push_back(op);
+    narrow_value = host_memory[Target].read_word(narrow_word, 4);
+    atomic(2, 1, Target, narrow_word, AOP_SWAP, 1'b0, 1'b0, $urandom, 0, op, Counter);
+    failed_ops.push_back(op);
+    foreach (failed_ops[k]) begin
+      if (!failed_ops[k].allows(ST_ATOMIC_HOST) || failed_ops[k].allowed.size() != 1) begin
+        tb_error($sformatf(
+                 "%s: the model does not predict ATOMIC_HOST alone", failed_ops[k].describe()));
+      end
+    end
+    sw[0].ring(0);
+    sw[2].ring(1);
+    wait_ops_within(failed_ops, "atomics whose write-throughs fail", 20000);
+    expect_error_capture(Target, UNIT_ATOMIC, ST_ATOMIC_HOST, 1'b0, 0, count_before);
+    if (host_memory[Target].read_word(
+            word, 8
+        ) != initial_value || host_memory[Target].read_word(
+            narrow_word, 4
+        ) != narrow_value) begin
+      tb_error("a failed write-through changed its word in host memory");
+    end
+
+    // The faults are gone, and later atomics see the words as they were before
+    clear_error(Target, line);
+    clear_error(Target, narrow_line);
+    atomic(3, 0, Target, word, AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom}, 0, op, Counter);
+    later.push_back(op);
+    atomic(3, 1, Target, narrow_word, AOP_ADD, 1'b0, 1'b1, $urandom, 0, op, Counter);
+    later.push_back(op);
+    sw[3].ring(0);
+    sw[3].ring(1);
+    wait_ops_within(later, "atomics after the failed write-throughs", 20000);
+    if (later[0].status == ST_OK && later[0].fetched != initial_value) begin
+      tb_error($sformatf(
+               "fetched 0x%0h after a failed write-through, expected the old 0x%0h",
+               later[0].fetched,
+               initial_value
+               ));
+    end
+    if (later[1].status == ST_OK && later[1].fetched != narrow_value) begin
+      tb_error($sformatf(
+               "fetched 0x%0h after a failed 32-bit write-through, expected 0x%0h",
+               later[1].fetched,
+               narrow_value
+               ));
+    end
+    wait_done("atomics after failed write-throughs");
+  endtask
+endclass
