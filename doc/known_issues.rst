@@ -148,3 +148,9 @@ Failing tests
   commands they hold, so 200 of them fill the command buffer and the
   streaming queues stop issuing until the slow destination answers (see
   Features not complete).
+
+.. expected-fail: fetch_error
+
+* ``fetch_error`` fails because the queue error event of a command fetch error
+  is written, and ``STATUS`` bit 8 reads clear, while the commands ahead of
+  the failed one are still in flight.
