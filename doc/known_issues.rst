@@ -154,3 +154,15 @@ Failing tests
 * ``fetch_error`` fails because the queue error event of a command fetch error
   is written, and ``STATUS`` bit 8 reads clear, while the commands ahead of
   the failed one are still in flight.
+
+.. expected-fail: giveback_consumer
+.. expected-fail: giveback_full_ring
+.. expected-fail: giveback_many_full_rings
+.. expected-fail: giveback_disable
+
+* ``giveback_consumer``, ``giveback_full_ring``, ``giveback_many_full_rings``
+  and ``giveback_disable`` fail because a waiting queue keeps the commands it
+  has read and ``CONSUMER`` counts commands whose data has arrived, not
+  commands taken (see Features not complete). The consumer index runs past
+  the waiting command, a queue disable cancels the commands behind it, and
+  twelve waiting queues fill the command buffer.

@@ -11,6 +11,11 @@ class tb_verify_test extends tb_directed_test;
       "fetch_error": fetch_error();
       "atomic_fill_error": atomic_fill_error();
       "atomic_write_error": atomic_write_error();
+      "giveback_consumer": giveback_consumer();
+      "giveback_rewrite": giveback_rewrite();
+      "giveback_full_ring": giveback_full_rings(1);
+      "giveback_many_full_rings": giveback_full_rings(12);
+      "giveback_disable": giveback_disable();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -575,5 +580,462 @@ class tb_verify_test extends tb_directed_test;
                ));
     end
     wait_done("atomics after failed write-throughs");
+  endtask
+  // -------------------------------------------------------------------------------------------
+  // Waiting queues give back their commands
+
+  task automatic read_consumer(int unsigned engine, int unsigned queue, output bit [15:0] index);
+    bit [31:0] value;
+    sw[engine].read_reg(sw[engine].queue_reg(queue, QRegConsumer), value);
+    index = value[15:0];
+  endtask
+
+  // Whether one ring index lies after another, with wrap
+  function automatic bit index_after(bit [15:0] index, bit [15:0] limit);
+    return index != limit && 16'(index - limit) < 16'h8000;
+  endfunction
+
+  // Wait until the parking slots in use reach a count
+  task automatic wait_parked(int unsigned engine, int unsigned count, int unsigned limit,
+                             output bit reached);
+    int unsigned parked = 0;
+    int unsigned waited = 0;
+    read_parked(engine, parked);
+    while (parked < count && waited < limit) begin
+      wait_cycles(20);
+      waited += 20;
+      read_parked(engine, parked);
+    end
+    reached = parked >= count;
+  endtask
+
+  // Sample a waiting queue's consumer index until an operation completes. It must never pass the
+  // first command not taken, and it must sit exactly there once the queue has settled.
+  task automatic watch_consumer(int unsigned engine, int unsigned queue, bit [15:0] untaken,
+                                tb_op until_op, string what);
+    bit [15:0] index;
+    int unsigned samples = 0;
+    int unsigned wrong = 0;
+    do begin
+      read_consumer(engine, queue, index);
+      samples++;
+      if (index != untaken) begin
+        if (wrong == 0) begin
+          tb_error($sformatf(
+                   "node%0d queue %0d: CONSUMER %0d while %s, expected %0d",
+                   node_of(
+                       engine
+                   ),
+                   queue,
+                   index,
+                   what,
+                   untaken
+                   ));
+        end
+        wrong++;
+      end
+      wait_cycles(100);
+    end while (!until_op.completed);
+    tb_info($sformatf(
+            "node%0d queue %0d: %0d samples of CONSUMER while %s, %0d of them wrong",
+            node_of(
+                engine
+            ),
+            queue,
+            samples,
+            what,
+            wrong
+            ));
+    if (samples < 3)
+      tb_error($sformatf("the wait was too short to sample CONSUMER while %s", what));
+  endtask
+
+  // Fail if any of the operations sent a request before a cycle
+  function automatic void expect_sent_after(tb_op list[$], longint after, string what);
+    foreach (list[k]) begin
+      longint sent;
+      if (!(list[k].cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_GET})) continue;
+      sent = monitor.first_request(node_of(list[k].engine), list[k].cmd.dest,
+                                   list[k].cmd.remote_addr, list[k].cmd.length);
+      if (after < 0) begin
+        tb_error($sformatf("no acknowledgement seen to time %s against", what));
+        return;
+      end
+      if (sent >= 0 && sent <= after) begin
+        tb_error($sformatf(
+                 "%s: request in cycle %0d, before %s in cycle %0d",
+                 list[k].describe(),
+                 sent,
+                 what,
+                 after
+                 ));
+      end
+    end
+  endfunction
+
+  // Commands of several kinds behind a wait, to fast destinations
+  task automatic post_behind(int unsigned engine, int unsigned queue, int unsigned count,
+                             int unsigned counter, ref tb_op list[$]);
+    for (int unsigned k = 0; k < count; k++) begin
+      tb_op op;
+      case (k % 5)
+        0, 3: put(engine, queue, 1 + k % 2, random_range(64, 3000), op, counter);
+        1: inline_put(engine, queue, 2, random_range(1, InlineBytes), op, counter);
+        2: begin
+          counter_add(engine, queue, counter + 1, random_range(1, 100), op);
+          continue;
+        end
+        default:
+        sw[engine].post(queue, command(OP_NOP, 0, queue % TestEventQueues, counter, 1'b1), op);
+      endcase
+      list.push_back(op);
+    end
+  endtask
+
+  // A parked put, a parked quiet and a blocked put, each with commands behind it: the consumer
+  // index stops at the first command not taken
+  task automatic giveback_consumer();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Queue = 4;
+    localparam int unsigned Counter = 4;
+    localparam int unsigned FillCounter = 1;
+    tb_op ahead;
+    tb_op waiting;
+    tb_op behind[$];
+    tb_op fillers[$];
+    tb_op op;
+    bit [15:0] untaken;
+    bit reached;
+    knobs.watchdog_cycles = 60000;
+    setup_queues(Initiator, Queue, 1 + Fillers);
+
+    // Parked put: taken, so the index stops right after it
+    tb_info("phase 1: a put parked behind a fence");
+    slow_put(Initiator, Queue, Slow, random_range(64, 2000), ahead, Counter);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, Slow, random_range(64, 2000), waiting, Counter);
+    untaken = 16'(waiting.ring_index + 1);
+    post_behind(Initiator, Queue, 14, Counter, behind);
+    sw[Initiator].ring(Queue);
+    wait_parked(Initiator, 1, 3000, reached);
+    if (!reached) tb_error("the put behind the fence never parked");
+    wait_cycles(500);
+    watch_consumer(Initiator, Queue, untaken, ahead, "a put waits in a parking slot");
+    expect_sent_after(behind, monitor.last_response(
+                      node_of(Initiator), ahead.cmd.dest, ahead.cmd.remote_addr, ahead.cmd.length),
+                      "the acknowledgement that ends the wait");
+    wait_ops_within(behind, "commands behind the parked put", 20000);
+    wait_cycles(200);
+    sw[Initiator].expect_reg(sw[Initiator].queue_reg(Queue, QRegConsumer),
+                             sw[Initiator].producer[Queue], "CONSUMER after the wait");
+
+    // Parked quiet: taken, and the commands behind it are read again after it completes
+    tb_info("phase 2: a quiet that waits");
+    behind.delete();
+    slow_put(Initiator, Queue, 1, random_range(64, 2000), ahead, Counter);
+    quiet(Initiator, Queue, waiting);
+    untaken = 16'(waiting.ring_index + 1);
+    post_behind(Initiator, Queue, 14, Counter, behind);
+    sw[Initiator].ring(Queue);
+    wait_parked(Initiator, 1, 3000, reached);
+    if (!reached) tb_error("the quiet never parked");
+    wait_cycles(500);
+    watch_consumer(Initiator, Queue, untaken, ahead, "a quiet waits");
+    wait_ops_within(behind, "commands behind the quiet", 20000);
+
+    // Blocked put: not taken, so the index stops at it
+    tb_info("phase 3: a put blocked with every parking slot taken");
+    behind.delete();
+    fill_parking(Initiator, Queue + 1, Slow, FillCounter, fillers, 15000, 16000);
+    slow_put(Initiator, Queue, 2, random_range(64, 2000), ahead, Counter, 3000, 3500);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, 2, random_range(64, 2000), waiting, Counter);
+    untaken = 16'(waiting.ring_index);
+    post_behind(Initiator, Queue, 14, Counter, behind);
+    sw[Initiator].ring(Queue);
+    wait_cycles(1500);
+    expect_slots_full(Initiator, "while the put is blocked");
+    watch_consumer(Initiator, Queue, untaken, ahead, "a put is blocked");
+    wait_ops_within(behind, "commands behind the blocked put", 20000);
+    wait_done("waiting queues with commands behind them");
+  endtask
+
+  // Software rewrites each slot of a small ring as soon as the consumer index passes it, while
+  // the queue waits for fences, parked and blocked, and gives back what it has read
+  task automatic giveback_rewrite();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Queue = 4;
+    localparam int unsigned SmallRingLog2 = 3;
+    localparam int unsigned Counter = 4;
+    localparam int unsigned FillCounter = 1;
+    localparam int unsigned Rounds = 12;
+    tb_op fillers[$];
+    tb_op op;
+    knobs.watchdog_cycles = 60000;
+    setup_queues(Initiator, Queue + 1, Fillers);
+    sw[Initiator].setup_queue(Queue, RingArea + Queue * AreaStride, SmallRingLog2, 0);
+    for (int unsigned round = 0; round < Rounds; round++) begin
+      tb_op behind[$];
+      if (round == Rounds / 2) begin
+        tb_info("taking every parking slot, so that the later rounds block");
+        fill_parking(Initiator, Queue + 1, Slow, FillCounter, fillers, 30000, 31000);
+      end
+      slow_put(Initiator, Queue, Slow, random_range(64, 2000), op, Counter, 1500, 2500);
+      fence(Initiator, Queue, op);
+      put(Initiator, Queue, Slow, random_range(64, 2000), op, Counter);
+      post_behind(Initiator, Queue, 10, Counter, behind);
+      if (round % 3 == 2) quiet(Initiator, Queue, op);
+      sw[Initiator].ring(Queue);
+    end
+    wait_done("rounds through a ring of eight slots");
+    check_counters(Initiator);
+  endtask
+
+  // Queues with full rings wait behind fences while other queues stream puts, whose rate must
+  // stay within 10% of their rate alone
+  task automatic giveback_full_rings(int unsigned waiting_queues);
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned FirstWaiting = 4;
+    localparam int unsigned FullRingLog2 = 5;
+    localparam int unsigned StreamQueues = 3;
+    localparam int unsigned PerQueue = 50;
+    localparam int unsigned WaitCounter = 1;
+    localparam int unsigned StreamCounter = 2;
+    localparam real Margin = 0.9;
+    tb_op ahead[$];
+    tb_op op;
+    real alone;
+    real beside;
+    int unsigned waited = 0;
+    int unsigned parked;
+    int unsigned at_parked = 0;
+    if (FirstWaiting + waiting_queues > NumQueues) begin
+      tb_error(
+          $sformatf(
+          "this build has %0d queues, the test needs %0d", NumQueues, FirstWaiting + waiting_queues
+          ));
+      return;
+    end
+    knobs.watchdog_cycles = 80000;
+    for (int unsigned queue = FirstWaiting; queue < FirstWaiting + waiting_queues; queue++) begin
+      sw[Initiator].setup_queue(queue, RingArea + queue * AreaStride, FullRingLog2, 0);
+    end
+
+    tb_info("phase 1: streaming queues alone");
+    stream_puts(Initiator, 0, StreamQueues, PerQueue, StreamCounter, alone);
+
+    // Fill every waiting queue's ring: a slow put, a fence and puts to the fenced node
+    tb_info($sformatf(
+            "phase 2: streaming beside %0d queues with full rings that wait", waiting_queues));
+    for (int unsigned queue = FirstWaiting; queue < FirstWaiting + waiting_queues; queue++) begin
+      slow_put(Initiator, queue, Slow, random_range(64, 512), op, WaitCounter, 20000, 21000);
+      ahead.push_back(op);
+      fence(Initiator, queue, op);
+      for (int unsigned k = 2; k < (1 << FullRingLog2); k++) begin
+        put(Initiator, queue, Slow, random_range(64, 512), op, WaitCounter);
+      end
+      sw[Initiator].ring(queue);
+    end
+    while (monitor.requests_sent(
+        node_of(Initiator), node_of(Slow)
+    ) < waiting_queues && waited < 10000) begin
+      wait_cycles(50);
+      waited += 50;
+    end
+    if (monitor.requests_sent(node_of(Initiator), node_of(Slow)) < waiting_queues) begin
+      tb_error($sformatf(
+               "only %0d of %0d waiting queues issued their first put",
+               monitor.requests_sent(
+                   node_of(Initiator), node_of(Slow)
+               ),
+               waiting_queues
+               ));
+    end
+    wait_cycles(1000);
+
+    // Each waiting queue stops at its put behind the fence, taken if it parked
+    read_parked(Initiator, parked);
+    for (int unsigned queue = FirstWaiting; queue < FirstWaiting + waiting_queues; queue++) begin
+      bit [15:0] index;
+      read_consumer(Initiator, queue, index);
+      if (index == 3) at_parked++;
+      else if (index != 2) begin
+        tb_error($sformatf(
+                 "node%0d queue %0d: CONSUMER %0d while it waits, expected 2 or 3",
+                 node_of(
+                     Initiator
+                 ),
+                 queue,
+                 index
+                 ));
+      end
+    end
+    tb_info($sformatf(
+            "%0d waiting queues have their put parked, %0d parking slots in use", at_parked, parked
+            ));
+    if (at_parked != parked) begin
+      tb_error(
+          $sformatf(
+          "%0d waiting queues count their put as taken, but %0d slots are in use", at_parked, parked
+          ));
+    end
+
+    stream_puts(Initiator, 0, StreamQueues, PerQueue, StreamCounter, beside);
+    foreach (ahead[k]) begin
+      if (ahead[k].completed) begin
+        tb_error("a put to the slow node completed during the second stream");
+        break;
+      end
+    end
+    tb_info($sformatf(
+            "streaming rate %.4f puts per cycle beside the waiting queues, %.4f alone (%.1f%%)",
+            beside,
+            alone,
+            (alone > 0.0) ? 100.0 * beside / alone : 0.0
+            ));
+    if (alone <= 0.0 || beside < Margin * alone) begin
+      tb_error($sformatf(
+               "the streaming rate fell to %.1f%% of its rate alone, below %.0f%%",
+               (alone > 0.0) ? 100.0 * beside / alone : 0.0,
+               100.0 * Margin
+               ));
+    end
+    wait_done("waiting queues after their destination answered");
+  endtask
+
+  // Disable a queue that waits: its parked put completes, a kept blocked head is cancelled, and
+  // what it gave back never takes effect
+  task automatic giveback_disable_phase(int unsigned engine, int unsigned queue, bit blocked);
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Counter = 4;
+    localparam int unsigned Behind = 10;
+    localparam int unsigned ErrorEventQueue = 0;
+    tb_software software = sw[engine];
+    tb_op ahead;
+    tb_op waiting;
+    tb_op list[$];
+    tb_op op;
+    trm_cmd_t given_back[$];
+    bit [15:0] untaken;
+    bit [15:0] index;
+    bit [31:0] value;
+    bit reached;
+    bit seen;
+    trm_event_t entry;
+    int unsigned polls = 0;
+
+    slow_put(engine, queue, Slow, random_range(64, 2000), ahead, Counter, 4000, 4500);
+    fence(engine, queue, op);
+    put(engine, queue, Slow, random_range(64, 2000), waiting, Counter);
+    untaken = 16'(waiting.ring_index + (blocked ? 0 : 1));
+    for (int unsigned k = 0; k < Behind; k++) begin
+      trm_cmd_t cmd = prepare_put(engine, queue, 1 + k % 2, random_range(64, 2000), Counter);
+      post_unmodelled(engine, queue, cmd);
+      given_back.push_back(cmd);
+    end
+    software.ring(queue);
+    if (blocked) begin
+      wait_cycles(1500);
+      expect_slots_full(engine, "while the put is blocked");
+    end else begin
+      wait_parked(engine, 1, 3000, reached);
+      if (!reached) tb_error("the put behind the fence never parked");
+      wait_cycles(500);
+    end
+    read_consumer(engine, queue, index);
+    if (index != untaken) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: CONSUMER %0d before the disable, expected %0d",
+               node_of(
+                   engine
+               ),
+               queue,
+               index,
+               untaken
+               ));
+    end
+
+    // A parked put completes as issued, a kept blocked head is cancelled
+    if (blocked) waiting.allowed = '{ST_CANCELLED};
+    else waiting.allowed = '{ST_OK};
+    tb_info($sformatf(
+            "node%0d: disabling queue %0d while its put %s",
+            node_of(
+                engine
+            ),
+            queue,
+            blocked ? "is blocked" : "is parked"
+            ));
+    software.write_reg(software.queue_reg(queue, QRegControl), 32'd0);
+    do begin
+      wait_cycles(50);
+      software.read_reg(software.queue_reg(queue, QRegStatus), value);
+      polls++;
+    end while ((value[1:0] != QST_DISABLED || value[8]) && polls < 400);
+    if (value[1:0] != QST_DISABLED || value[8]) begin
+      tb_error(
+          $sformatf(
+          "node%0d queue %0d: STATUS 0x%0h long after the disable", node_of(engine), queue, value));
+    end
+    wait_queue_event(engine, queue, EV_QUEUE_DISABLED, 3000, seen, entry);
+    if (!seen) tb_error("no queue disabled event");
+    software.poll_once();
+    list = '{ahead, waiting};
+    foreach (list[k]) begin
+      if (!list[k].completed) begin
+        tb_error($sformatf("%s: open when the queue read disabled", list[k].describe()));
+      end
+    end
+    wait_ops_within(list, "the commands taken before the disable", 10000);
+    software.expect_reg(software.queue_reg(queue, QRegConsumer), blocked ? untaken + 1 : untaken,
+                        "CONSUMER after the disable");
+
+    // Given-back commands sent nothing; their memory is checked at the end
+    wait_cycles(2000);
+    foreach (given_back[k]) begin
+      if (monitor.first_request(
+              node_of(engine), given_back[k].dest, given_back[k].remote_addr, given_back[k].length
+          ) >= 0) begin
+        tb_error($sformatf(
+                 "node%0d queue %0d: the given-back put at index %0d sent a request",
+                 node_of(
+                     engine
+                 ),
+                 queue,
+                 waiting.ring_index + 1 + k
+                 ));
+      end
+    end
+    for (int k = model.other_events[engine].size() - 1; k >= 0; k--) begin
+      if (model.other_events[engine][k].queue == queue) model.other_events[engine].delete(k);
+    end
+
+    // The queue works again once enabled
+    software.setup_queue(queue, RingArea + queue * AreaStride, ExtraRingLog2, ErrorEventQueue);
+    list.delete();
+    for (int unsigned k = 0; k < 4; k++) begin
+      put(engine, queue, 1 + k % 3, random_range(64, 2000), op, Counter);
+      list.push_back(op);
+    end
+    software.ring(queue);
+    wait_ops_within(list, "puts on the queue enabled again", 20000);
+  endtask
+
+  task automatic giveback_disable();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Queue = 4;
+    localparam int unsigned FillCounter = 1;
+    tb_op fillers[$];
+    knobs.watchdog_cycles = 60000;
+    setup_queues(Initiator, Queue, 1 + Fillers);
+    tb_info("phase 1: disable a queue whose put is parked");
+    giveback_disable_phase(Initiator, Queue, 1'b0);
+    tb_info("phase 2: disable a queue whose put is blocked");
+    fill_parking(Initiator, Queue + 1, 3, FillCounter, fillers, 15000, 16000);
+    giveback_disable_phase(Initiator, Queue, 1'b1);
+    wait_done("fillers after the disables");
   endtask
 endclass
