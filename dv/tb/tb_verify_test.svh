@@ -16,6 +16,12 @@ class tb_verify_test extends tb_directed_test;
       "giveback_full_ring": giveback_full_rings(1);
       "giveback_many_full_rings": giveback_full_rings(12);
       "giveback_disable": giveback_disable();
+      "register_map": register_map();
+      "counter_registers": counter_registers();
+      "event_queue_control": event_queue_control();
+      "gate_control": gate_control();
+      "ring_two_slots": ring_two_slots();
+      "queue_enable_draining": queue_enable_draining();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -1037,5 +1043,441 @@ class tb_verify_test extends tb_directed_test;
     fill_parking(Initiator, Queue + 1, 3, FillCounter, fillers, 15000, 16000);
     giveback_disable_phase(Initiator, Queue, 1'b1);
     wait_done("fillers after the disables");
+  endtask
+  // -------------------------------------------------------------------------------------------
+  // Registers and queue control
+
+  // Access an address that holds no register: SLVERR, read data zero
+  task automatic expect_no_register(int unsigned engine, bit [RegAddrW-1:0] addr, string what);
+    bit [31:0] data;
+    axi_resp_t resp;
+    sw[engine].axil_read(addr, data, resp);
+    if (resp != AxiSlvErr || data != 0) begin
+      tb_error($sformatf(
+               "node%0d: read of %s (0x%06h) returned 0x%08h with response %0d",
+               node_of(
+                   engine
+               ),
+               what,
+               addr,
+               data,
+               resp
+               ));
+    end
+    sw[engine].axil_write(addr, 32'hFFFF_FFFF, resp);
+    if (resp != AxiSlvErr) begin
+      tb_error($sformatf(
+               "node%0d: write of %s (0x%06h) got response %0d", node_of(engine), what, addr, resp
+               ));
+    end
+  endtask
+
+  // Registers of one queue, as a list of values
+  task automatic read_queue_regs(int unsigned engine, int unsigned queue,
+                                 output bit [31:0] values[7]);
+    for (int unsigned k = 0; k < 7; k++) begin
+      sw[engine].read_reg(sw[engine].queue_reg(queue, 6'(4 * k)), values[k]);
+    end
+  endtask
+
+  // Addresses without registers, read-only and write-only registers, and configuration writes
+  // to an enabled queue
+  task automatic register_map();
+    localparam int unsigned Engine = 1;
+    localparam int unsigned FreeQueue = 12;
+    localparam int unsigned Counter = 3;
+    tb_software software = sw[Engine];
+    bit [31:0] original[7];
+    bit [31:0] after[7];
+    bit [31:0] value;
+    axi_resp_t resp;
+    tb_op op;
+
+    // No register at these addresses, in every window
+    read_queue_regs(Engine, 0, original);
+    expect_no_register(Engine, software.window_addr(WIN_GLOBAL, 'h2C), "global offset 0x2C");
+    expect_no_register(Engine, software.window_addr(WIN_GLOBAL, 'h400), "global offset 0x400");
+    expect_no_register(Engine, software.queue_reg(0, 6'h1C), "queue 0 offset 0x1C");
+    expect_no_register(Engine, software.queue_reg(0, 6'h3C), "queue 0 offset 0x3C");
+    expect_no_register(Engine, software.window_addr(WIN_QUEUE, NumQueues * QueueStride),
+                       "the queue past the last");
+    expect_no_register(Engine, software.region_reg(0, 5'h18), "region entry offset 0x18");
+    expect_no_register(Engine, software.window_addr(WIN_COUNTER, NumCounters * CounterStride),
+                       "the counter past the last");
+    expect_no_register(Engine, software.event_reg(0, 6'h28), "event queue offset 0x28");
+    expect_no_register(Engine, software.window_addr(WIN_EVENT, NumEventQueues * EventQueueStride),
+                       "the event queue past the last");
+    expect_no_register(Engine, software.window_addr(WIN_TRACKER, 'hC), "tracker offset 0xC");
+    expect_no_register(Engine, software.window_addr(WIN_TRACKER, TrkRegFailMap + FailMapBits / 8),
+                       "the failed-node map word past the last");
+    expect_no_register(Engine, software.window_addr(WIN_ATOMIC, 'h8), "atomic unit offset 0x8");
+    expect_no_register(Engine, software.window_addr(WIN_HOST, 'h10), "host port offset 0x10");
+    expect_no_register(Engine, {4'd9, 20'h0}, "window 9");
+    expect_no_register(Engine, software.window_addr(WIN_ORDERING, 'h4), "ordering offset 0x4");
+    for (int unsigned window = 11; window < 16; window++) begin
+      expect_no_register(Engine, {4'(window), 20'h0}, $sformatf("window %0d", window));
+    end
+    read_queue_regs(Engine, 0, after);
+    if (after != original) tb_error("an access without a register changed queue 0");
+
+    // Read-only registers keep their value, and write-only ones read zero
+    software.axil_write(software.window_addr(WIN_GLOBAL, RegId), 32'h1234_5678, resp);
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegId), IdValue, "ID after a write");
+    software.axil_write(software.window_addr(WIN_GLOBAL, RegNodeId), 32'h0000_0777, resp);
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegNodeId), node_of(Engine),
+                        "NODE_ID after a write");
+    software.expect_reg(software.window_addr(WIN_TRACKER, TrkRegFailSet), 0, "FAIL_SET");
+    software.expect_reg(software.window_addr(WIN_TRACKER, TrkRegFailClear), 0, "FAIL_CLEAR");
+    software.expect_reg(software.window_addr(WIN_DOORBELL, 0), 0, "queue 0 doorbell");
+    for (int unsigned offset = 0; offset < 16; offset += 4) begin
+      software.axil_write(software.window_addr(WIN_HOST, offset), 32'h0000_0055, resp);
+    end
+    check_host_port(Engine);
+
+    // The ring base drops its low six bits
+    software.write_reg(software.queue_reg(FreeQueue, QRegRingBaseLo), 32'h1234_567F);
+    software.expect_reg(software.queue_reg(FreeQueue, QRegRingBaseLo), 32'h1234_5640,
+                        "RING_BASE_LO of a disabled queue");
+
+    // Configuration writes to an enabled queue are ignored, and so are writes to its indexes
+    put(Engine, 0, 2, 500, op, Counter);
+    software.ring(0);
+    wait_done("a put before the configuration writes");
+    read_queue_regs(Engine, 0, original);
+    software.write_reg(software.queue_reg(0, QRegRingBaseLo), 32'h0BAD_0000);
+    software.write_reg(software.queue_reg(0, QRegRingBaseHi), 32'h0000_0BAD);
+    software.write_reg(software.queue_reg(0, QRegRingSize), 32'd2);
+    software.axil_write(software.queue_reg(0, QRegProducer), 32'd40, resp);
+    software.axil_write(software.queue_reg(0, QRegConsumer), 32'd40, resp);
+    software.axil_write(software.queue_reg(0, QRegStatus), 32'd0, resp);
+    read_queue_regs(Engine, 0, after);
+    for (int unsigned k = 0; k < 7; k++) begin
+      if (after[k] != original[k]) begin
+        tb_error($sformatf(
+                 "queue 0 register at offset 0x%0h changed from 0x%0h to 0x%0h",
+                 4 * k,
+                 original[k],
+                 after[k]
+                 ));
+      end
+    end
+
+    // The queue still fetches from its own ring
+    for (int unsigned k = 0; k < 5; k++) begin
+      put(Engine, 0, (Engine + 1 + k % 3) % NumEngines, random_range(64, 3000), op, Counter);
+    end
+    software.ring(0);
+    wait_done("puts after the ignored configuration writes");
+  endtask
+
+  // Counter halves: a low read captures the high half for one read, a low write waits for the
+  // high write, and a high write alone changes only the high half
+  task automatic counter_registers();
+    localparam int unsigned Engine = 2;
+    localparam int unsigned Queue = 1;
+    localparam int unsigned Counter = 9;
+    tb_software software = sw[Engine];
+    longint unsigned failure_value = {$urandom, $urandom};
+    bit [31:0] low;
+    bit [31:0] high;
+    tb_op op;
+
+    software.set_counter(Counter, 64'h0000_0005_FFFF_FFF0, failure_value);
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h5,
+                        "SUCCESS_HI without a low read");
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessLo), 32'hFFFF_FFF0,
+                        "SUCCESS_LO");
+
+    // An add carries into the high half between the low and the high read
+    counter_add(Engine, Queue, Counter, 64'h20, op);
+    software.ring(Queue);
+    wait_cycles(1500);
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h5,
+                        "SUCCESS_HI captured by the low read before the add");
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h6,
+                        "SUCCESS_HI read a second time");
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessLo), 32'h10,
+                        "SUCCESS_LO after the add");
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h6,
+                        "SUCCESS_HI after the add");
+
+    // A high write alone changes the high half only
+    software.write_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h0000_ABCD);
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessLo), 32'h10,
+                        "SUCCESS_LO after a high write alone");
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h0000_ABCD,
+                        "SUCCESS_HI after a high write alone");
+
+    // A low write is held until the high write stores both
+    software.write_reg(software.counter_reg(Counter, CtrRegSuccessLo), 32'h3333_0000);
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessLo), 32'h10,
+                        "SUCCESS_LO after a low write alone");
+    software.write_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h4444_0000);
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessLo), 32'h3333_0000,
+                        "SUCCESS_LO after the high write");
+    software.expect_reg(software.counter_reg(Counter, CtrRegSuccessHi), 32'h4444_0000,
+                        "SUCCESS_HI after the high write");
+
+    // The failure count kept its value through all of it
+    software.read_reg(software.counter_reg(Counter, CtrRegFailureLo), low);
+    software.read_reg(software.counter_reg(Counter, CtrRegFailureHi), high);
+    if ({high, low} != failure_value) begin
+      tb_error($sformatf("FAILURE reads 0x%016h, expected 0x%016h", {high, low}, failure_value));
+    end
+
+    // An add after the stores counts from the stored value
+    model.success[Engine][Counter] = 64'h4444_0000_3333_0000;
+    counter_add(Engine, Queue, Counter, 64'hFFFF_FFFF, op);
+    software.ring(Queue);
+    wait_cycles(1500);
+    check_counters(Engine);
+  endtask
+
+  // Events for a disabled event queue are dropped, enabling restarts the ring at phase 1, and a
+  // control write with both bits clear drops the pending interrupt count
+  task automatic event_queue_control();
+    localparam int unsigned Engine = 3;
+    localparam int unsigned Queue = 2;
+    localparam int unsigned EventQueue = 11;
+    localparam int unsigned Threshold = 3;
+    tb_software software = sw[Engine];
+    addr_t base = EventArea + EventQueue * AreaStride;
+    tb_op dropped[$];
+    tb_op list[$];
+    tb_op op;
+    int unsigned pulses;
+
+    // A ring of two events that wraps once, read by software
+    software.setup_event_queue(EventQueue, base, 1, 1, 0, 1'b1);
+    for (int unsigned k = 0; k < 3; k++) begin
+      software.post(Queue, command(OP_NOP, 0, EventQueue, -1, 1'b1), op);
+      list.push_back(op);
+      software.ring(Queue);
+      wait_ops_within(list, "events around a ring of two", 5000);
+    end
+    software.expect_reg(software.event_reg(EventQueue, EqRegProducer), 3, "PRODUCER after three");
+
+    // Disabled: events are dropped and not counted
+    software.write_reg(software.event_reg(EventQueue, EqRegControl), 32'd0);
+    software.event_enabled[EventQueue] = 1'b0;
+    for (int unsigned k = 0; k < 4; k++) begin
+      software.post(Queue, command(OP_NOP, 0, EventQueue, -1, 1'b1), op, 1'b1);
+      dropped.push_back(op);
+    end
+    software.ring(Queue);
+    wait_cycles(2000);
+    software.expect_reg(software.event_reg(EventQueue, EqRegProducer), 3,
+                        "PRODUCER after events to the disabled queue");
+    software.expect_reg(software.event_reg(EventQueue, EqRegOverflowCount), 0,
+                        "OVERFLOW_COUNT after events to the disabled queue");
+    for (int unsigned slot = 0; slot < 2; slot++) begin
+      trm_event_t entry = trm_event_t'(host_memory[Engine].read_line(base + slot * LineBytes));
+      if (entry.ring_index >= dropped[0].ring_index) begin
+        tb_error($sformatf(
+                 "event slot %0d holds index %0d, written while the queue was disabled",
+                 slot,
+                 entry.ring_index
+                 ));
+      end
+    end
+    foreach (dropped[k]) model.retire(dropped[k]);
+
+    // Enabled again: producer zero, phase 1, and threshold interrupts
+    software.setup_event_queue(EventQueue, base, 3, Threshold, 0, 1'b1);
+    software.expect_reg(software.event_reg(EventQueue, EqRegProducer), 0,
+                        "PRODUCER after enabling");
+    pulses = software.irq_pulses(EventQueue);
+    list.delete();
+    for (int unsigned k = 0; k < Threshold - 1; k++) begin
+      software.post(Queue, command(OP_NOP, 0, EventQueue, -1, 1'b1), op);
+      list.push_back(op);
+    end
+    software.ring(Queue);
+    wait_ops_within(list, "events below the threshold", 5000);
+    wait_cycles(200);
+
+    // Both bits clear drops the pending count, so the next events start it again
+    // Clear the ring before software reads from slot 0 again, so that no old event is read
+    for (int unsigned slot = 0; slot < 8; slot++) begin
+      host_memory[Engine].write_line(base + slot * LineBytes, '0, '1);
+    end
+    software.event_consumer[EventQueue] = 0;
+    software.event_phase[EventQueue] = 1'b1;
+    software.write_reg(software.event_reg(EventQueue, EqRegControl), 32'd0);
+    software.write_reg(software.event_reg(EventQueue, EqRegControl), 32'd3);
+    software.write_reg(software.event_reg(EventQueue, EqRegConsumer), 32'd0);
+    software.expect_reg(software.event_reg(EventQueue, EqRegProducer), 0,
+                        "PRODUCER after the control writes");
+    list.delete();
+    for (int unsigned k = 0; k < Threshold - 1; k++) begin
+      software.post(Queue, command(OP_NOP, 0, EventQueue, -1, 1'b1), op);
+      list.push_back(op);
+    end
+    software.ring(Queue);
+    wait_ops_within(list, "events after the control write", 5000);
+    wait_cycles(200);
+    if (software.irq_pulses(EventQueue) != pulses) begin
+      tb_error($sformatf(
+               "%0d interrupts for %0d events on each side of a control write with threshold %0d",
+               software.irq_pulses(
+                   EventQueue
+               ) - pulses,
+               Threshold - 1,
+               Threshold
+               ));
+    end
+    software.post(Queue, command(OP_NOP, 0, EventQueue, -1, 1'b1), op);
+    list = '{op};
+    software.ring(Queue);
+    wait_ops_within(list, "the event that reaches the threshold", 5000);
+    wait_cycles(200);
+    if (software.irq_pulses(EventQueue) != pulses + 1) begin
+      tb_error($sformatf(
+               "%0d interrupts once the threshold was reached, expected 1",
+               software.irq_pulses(
+                   EventQueue
+               ) - pulses
+               ));
+    end
+  endtask
+
+  // With gating off every enable stays high, with it on an idle engine drops them all
+  task automatic gate_control();
+    localparam int unsigned Engine = 1;
+    localparam int unsigned IdleCycles = 600;
+    tb_software software = sw[Engine];
+    logic [NumGatedUnits-1:0] low_seen;
+    bit [31:0] value;
+    tb_op op;
+
+    put(Engine, 0, 2, 1000, op, 3);
+    software.ring(0);
+    wait_done("a put before the gating checks");
+    software.write_reg(software.window_addr(WIN_GLOBAL, RegGateControl), 32'd0);
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegGateControl), 32'd0, "GATE_CONTROL");
+    low_seen = '0;
+    for (int unsigned k = 0; k < IdleCycles; k++) begin
+      wait_cycles(1);
+      low_seen |= ~clock_enables[Engine];
+    end
+    if (low_seen != '0) begin
+      tb_error($sformatf("enables %b dropped while gating was not allowed", low_seen));
+    end
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegClockEnable), (1 << NumGatedUnits) - 1,
+                        "CLOCK_ENABLE with gating not allowed");
+
+    // Work still completes with every enable high
+    put(Engine, 1, 3, 2000, op, 3);
+    get(Engine, 1, 0, 2000, op, 3);
+    software.ring(1);
+    wait_done("work with gating not allowed");
+
+    // Allowed again: an idle engine drops every enable and reports every unit idle
+    software.write_reg(software.window_addr(WIN_GLOBAL, RegGateControl), 32'd1);
+    wait_cycles(IdleCycles);
+    software.read_reg(software.window_addr(WIN_GLOBAL, RegUnitIdle), value);
+    if (value[NumGatedUnits-1:0] != (1 << NumGatedUnits) - 1) begin
+      tb_error($sformatf("UNIT_IDLE reads 0x%0h on an idle engine", value));
+    end
+    software.read_reg(software.window_addr(WIN_GLOBAL, RegClockEnable), value);
+    tb_info($sformatf(
+            "node%0d: CLOCK_ENABLE 0x%0h and clk_en_o %b after %0d idle cycles",
+            node_of(
+                Engine
+            ),
+            value,
+            clock_enables[Engine],
+            IdleCycles
+            ));
+    if (value[NumGatedUnits-1:0] != '0 || clock_enables[Engine] != '0) begin
+      tb_error($sformatf("enables 0x%0h remain on an idle engine with gating allowed", value));
+    end
+    put(Engine, 2, 1, 500, op, 3);
+    software.ring(2);
+    wait_done("a put after gating is allowed again");
+  endtask
+
+  // A ring of two slots, the smallest size, wrapped many times by mixed commands
+  task automatic ring_two_slots();
+    localparam int unsigned Engine = 0;
+    localparam int unsigned Queue = 9;
+    localparam int unsigned Counter = 5;
+    localparam int unsigned Commands = 24;
+    tb_op op;
+    sw[Engine].setup_queue(Queue, RingArea + Queue * AreaStride, 1, 0);
+    for (int unsigned k = 0; k < Commands; k++) begin
+      case (k % 4)
+        0: put(Engine, Queue, 1 + k % 3, random_range(1, 5000), op, Counter);
+        1: get(Engine, Queue, 1 + k % 3, random_range(1, 5000), op, Counter);
+        2: inline_put(Engine, Queue, 1 + k % 3, random_range(1, InlineBytes), op, Counter);
+        default: sw[Engine].post(Queue, command(OP_NOP, 0, 1, Counter, 1'b1), op);
+      endcase
+      if (k % 3 == 2) sw[Engine].ring(Queue);
+    end
+    sw[Engine].ring(Queue);
+    wait_done("commands through a ring of two slots");
+    sw[Engine].expect_reg(sw[Engine].queue_reg(Queue, QRegConsumer), Commands,
+                          "CONSUMER after the last command");
+  endtask
+
+  // Setting the enable bit of a queue that is still draining is ignored
+  task automatic queue_enable_draining();
+    localparam int unsigned Engine = 0;
+    localparam int unsigned Queue = 10;
+    localparam int unsigned ErrorEventQueue = 12;
+    localparam int unsigned Counter = 6;
+    tb_software software = sw[Engine];
+    tb_op list[$];
+    tb_op op;
+    trm_event_t entry;
+    bit [31:0] value;
+    bit [31:0] consumer;
+    bit seen;
+    bit sent;
+    int unsigned polls = 0;
+
+    software.setup_event_queue(ErrorEventQueue, EventArea + ErrorEventQueue * AreaStride, 4, 1, 0,
+                               1'b1);
+    software.setup_queue(Queue, RingArea + Queue * AreaStride, RingLog2, ErrorEventQueue);
+    slow_put(Engine, Queue, 3, 2000, op, Counter, 3000, 3500);
+    list.push_back(op);
+    software.ring(Queue);
+    wait_request(op, 3000, sent);
+    if (!sent) tb_error("the slow put never left");
+
+    // Disable, then set the enable bit again while the put is in flight
+    software.write_reg(software.queue_reg(Queue, QRegControl), {16'd0, 8'(ErrorEventQueue), 8'd0});
+    software.write_reg(software.queue_reg(Queue, QRegControl), {16'd0, 8'(ErrorEventQueue), 8'd1});
+    software.read_reg(software.queue_reg(Queue, QRegStatus), value);
+    if (value[1:0] != QST_DRAINING || !value[8]) begin
+      tb_error($sformatf("STATUS 0x%0h after setting the enable bit of a draining queue", value));
+    end
+    software.read_reg(software.queue_reg(Queue, QRegConsumer), consumer);
+
+    // A doorbell now is ignored, and the drain ends in the disabled state
+    put(Engine, Queue, 1, 300, op, Counter, 1'b1, RegionMain, 1'b1);
+    software.write_reg(software.window_addr(WIN_DOORBELL, Queue * PageBytes),
+                       32'(software.producer[Queue]));
+    do begin
+      wait_cycles(50);
+      software.read_reg(software.queue_reg(Queue, QRegStatus), value);
+      polls++;
+    end while ((value[1:0] != QST_DISABLED || value[8]) && polls < 400);
+    if (value[1:0] != QST_DISABLED || value[8]) begin
+      tb_error($sformatf("STATUS 0x%0h after the drain, expected disabled", value));
+    end
+    wait_queue_event(Engine, Queue, EV_QUEUE_DISABLED, 3000, seen, entry);
+    if (!seen) tb_error("no queue disabled event after the drain");
+    software.expect_reg(software.queue_reg(Queue, QRegConsumer), consumer,
+                        "CONSUMER after the ignored enable and doorbell");
+    wait_ops_within(list, "the put in flight", 10000);
+    wait_cycles(1000);
+    if (op.completed || monitor.first_request(
+            node_of(Engine), op.cmd.dest, op.cmd.remote_addr, op.cmd.length
+        ) >= 0) begin
+      tb_error("the put rung while the queue drained was fetched");
+    end
+    model.predict_rejected(op);
+    model.retire(op);
   endtask
 endclass
