@@ -99,6 +99,54 @@ Back-pressure                   ``tb_trm_cover.NoResponseSlot_C``,
                                 ``tb_trm_cover.InterlockStall_C``
 ==============================  ===================================================
 
+Directed tests of the specification
+-----------------------------------
+
+These top-level tests each take one rule of the interface specification and
+check it at the ports and registers, with the reference model as the
+scoreboard. They sit in ``dv/tb/tests.list`` beside the other top-level tests.
+
+==============================  ===================================================
+Test                            Rule checked
+==============================  ===================================================
+``fetch_error``                 A command fetch answered with SLVERR or DECERR: the
+                                commands ahead issue, the failed one and those after
+                                it never take effect, and the queue error event
+                                (``FETCH``, ring index at ``CONSUMER``) follows every
+                                completion of the queue. ``ERR_STATUS`` names the
+                                front end and ``ERR_INFO`` the queue.
+``atomic_fill_error``           A failed fill fails the oldest atomic waiting for
+                                the line with ``ATOMIC_HOST``, and the atomics that
+                                arrived during the fill refill the line.
+``atomic_write_error``          A failed write-through fails its atomic, the word
+                                keeps its old value, and a later atomic fetches it.
+``giveback_consumer``           ``CONSUMER`` stops right after a parked put or quiet
+                                and at a blocked put while the queue waits.
+``giveback_rewrite``            Slots of an eight-command ring rewritten as soon as
+                                ``CONSUMER`` passes them, through waits that park and
+                                block, run each command exactly once.
+``giveback_full_ring``,         One and twelve queues with full rings wait behind
+``giveback_many_full_rings``    fences while three queues stream puts at no less
+                                than 90% of their rate alone.
+``giveback_disable``            Disabling a waiting queue completes its parked put,
+                                cancels a kept blocked head, and never runs the
+                                commands it gave back.
+``register_map``                Addresses without a register answer SLVERR with zero
+                                data in every window, and configuration writes to an
+                                enabled queue are ignored.
+``counter_registers``           A ``_LO`` read captures the high half for one
+                                ``_HI`` read, and a ``_LO`` write waits for the
+                                ``_HI`` write.
+``event_queue_control``         Events for a disabled event queue are dropped,
+                                enabling restarts the ring, and a ``CONTROL`` write
+                                with both bits clear drops the pending count.
+``gate_control``                With ``GATE_CONTROL`` at 0 every enable stays high,
+                                and an idle engine drops them all once it is 1.
+``ring_two_slots``              A ring of two commands wraps correctly.
+``queue_enable_draining``       Setting the enable bit of a draining queue, and a
+                                doorbell to it, are ignored.
+==============================  ===================================================
+
 Formal proofs
 -------------
 
