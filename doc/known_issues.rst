@@ -159,10 +159,14 @@ Failing tests
 .. expected-fail: giveback_full_ring
 .. expected-fail: giveback_many_full_rings
 .. expected-fail: giveback_disable
+.. expected-fail: giveback_refetch_error
+.. expected-fail: giveback_dest_failure
 
-* ``giveback_consumer``, ``giveback_full_ring``, ``giveback_many_full_rings``
-  and ``giveback_disable`` fail because a waiting queue keeps the commands it
+* ``giveback_consumer``, ``giveback_full_ring``, ``giveback_many_full_rings``,
+  ``giveback_disable``, ``giveback_refetch_error`` and
+  ``giveback_dest_failure`` fail because a waiting queue keeps the commands it
   has read and ``CONSUMER`` counts commands whose data has arrived, not
   commands taken (see Features not complete). The consumer index runs past
-  the waiting command, a queue disable cancels the commands behind it, and
-  twelve waiting queues fill the command buffer.
+  the waiting command, a queue disable cancels the commands behind it, a
+  slot that faults after it was read is never read again, and twelve
+  waiting queues fill the command buffer.

@@ -131,6 +131,12 @@ Test                            Rule checked
 ``giveback_disable``            Disabling a waiting queue completes its parked put,
                                 cancels a kept blocked head, and never runs the
                                 commands it gave back.
+``giveback_refetch_error``      A slot that faults after the queue read and gave it
+                                back fails the refetch, with the queue error event
+                                at that index.
+``giveback_dest_failure``       A queue that waits behind a fence to a node marked
+                                failed goes on once the node's operations complete
+                                with ``DEST_FAILED``.
 ``register_map``                Addresses without a register answer SLVERR with zero
                                 data in every window, and configuration writes to an
                                 enabled queue are ignored.

@@ -16,6 +16,8 @@ class tb_verify_test extends tb_directed_test;
       "giveback_full_ring": giveback_full_rings(1);
       "giveback_many_full_rings": giveback_full_rings(12);
       "giveback_disable": giveback_disable();
+      "giveback_refetch_error": giveback_refetch_error();
+      "giveback_dest_failure": giveback_dest_failure();
       "register_map": register_map();
       "counter_registers": counter_registers();
       "event_queue_control": event_queue_control();
@@ -1479,5 +1481,147 @@ class tb_verify_test extends tb_directed_test;
     end
     model.predict_rejected(op);
     model.retire(op);
+  endtask
+  // A queue waits after reading the commands behind its parked put, and the first of their slots
+  // then faults. The queue reads them again after the wait and meets the fault there.
+  task automatic giveback_refetch_error();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Queue = 4;
+    localparam int unsigned ErrorEventQueue = 13;
+    localparam int unsigned Counter = 4;
+    localparam int unsigned Faulted = 6;
+    tb_software software = sw[Initiator];
+    addr_t error_ring = EventArea + ErrorEventQueue * AreaStride;
+    addr_t faulted_slot;
+    tb_op ahead;
+    tb_op waiting;
+    tb_op issued[$];
+    tb_op op;
+    trm_cmd_t dropped[$];
+    trm_event_t entry;
+    bit [15:0] faulted_index;
+    bit [31:0] value;
+    int read;
+    bit reached;
+    bit seen;
+    knobs.watchdog_cycles = 60000;
+    software.setup_event_queue(ErrorEventQueue, error_ring, 4, 1, 0, 1'b1);
+    software.setup_queue(Queue, RingArea + Queue * AreaStride, ExtraRingLog2, ErrorEventQueue);
+
+    // A parked put with commands behind it, the last of them never to run
+    slow_put(Initiator, Queue, Slow, random_range(64, 2000), ahead, Counter, 4000, 4500);
+    issued.push_back(ahead);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, Slow, random_range(64, 2000), waiting, Counter);
+    issued.push_back(waiting);
+    faulted_index = 16'(software.producer[Queue]);
+    for (int unsigned k = 0; k < Faulted; k++) begin
+      trm_cmd_t cmd = prepare_put(Initiator, Queue, 1 + k % 2, random_range(64, 2000), Counter);
+      post_unmodelled(Initiator, Queue, cmd);
+      dropped.push_back(cmd);
+    end
+    software.ring(Queue);
+    wait_parked(Initiator, 1, 3000, reached);
+    if (!reached) tb_error("the put behind the fence never parked");
+    wait_cycles(500);
+
+    // Fault a slot that was read before the wait
+    faulted_slot = ring_slot(Initiator, Queue, faulted_index);
+    read = host_memory[Initiator].last_read_of(faulted_slot);
+    if (read < 0 || host_memory[Initiator].reads[read].returned == 0) begin
+      tb_error("the faulted slot was not read before the wait, so no refetch is tested");
+    end
+    host_memory[Initiator].add_error(faulted_slot, LineBytes, AxiSlvErr, 1'b1, 1'b0);
+    tb_info($sformatf("ring index %0d faults from cycle %0d", faulted_index, cycle));
+
+    // After the wait the commands ahead of the fault run and the queue enters the error state
+    wait_queue_event(Initiator, Queue, EV_QUEUE_ERROR, 20000, seen, entry);
+    if (!seen) begin
+      tb_error("no queue error event after the refetch met the fault");
+    end else if (entry.status != ST_FETCH || entry.ring_index != faulted_index) begin
+      tb_error($sformatf(
+               "queue error event with %s at index %0d, expected FETCH at %0d",
+               entry.status.name(),
+               entry.ring_index,
+               faulted_index
+               ));
+    end
+    wait_ops_within(issued, "commands ahead of the faulted slot", 20000);
+    wait_cycles(500);
+    software.read_reg(software.queue_reg(Queue, QRegStatus), value);
+    if (value[1:0] != QST_ERROR || value[8]) begin
+      tb_error($sformatf("STATUS 0x%0h after the refetch error, expected error and idle", value));
+    end
+    software.expect_reg(software.queue_reg(Queue, QRegConsumer), faulted_index,
+                        "CONSUMER after the refetch error");
+    foreach (dropped[k]) begin
+      if (monitor.first_request(
+              node_of(Initiator), dropped[k].dest, dropped[k].remote_addr, dropped[k].length
+          ) >= 0) begin
+        tb_error($sformatf(
+                 "the put at index %0d, at or after the fault, sent a request", faulted_index + k));
+      end
+    end
+    clear_error(Initiator, faulted_slot);
+    wait_done("the queue that met a fault on its refetch");
+  endtask
+
+  // A queue waits behind a fence to a node that software then marks failed: the wait ends with
+  // DEST_FAILED, and the queue reads its commands again and goes on
+  task automatic giveback_dest_failure();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Failed = 3;
+    localparam int unsigned Queue = 4;
+    localparam int unsigned Counter = 4;
+    tb_software software = sw[Initiator];
+    tb_op ahead;
+    tb_op waiting;
+    tb_op behind[$];
+    tb_op op;
+    bit [15:0] untaken;
+    bit [15:0] index;
+    bit reached;
+    knobs.watchdog_cycles = 60000;
+    setup_queues(Initiator, Queue, 1);
+
+    // Parked put to the node, with commands to it and to live nodes behind
+    slow_put(Initiator, Queue, Failed, random_range(64, 2000), ahead, Counter, 15000, 16000);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, Failed, random_range(64, 2000), waiting, Counter);
+    untaken = 16'(waiting.ring_index + 1);
+    for (int unsigned k = 0; k < 12; k++) begin
+      if (k % 4 == 3) put(Initiator, Queue, Failed, random_range(64, 2000), op, Counter);
+      else put(Initiator, Queue, 1 + k % 2, random_range(64, 2000), op, Counter);
+      behind.push_back(op);
+    end
+    software.ring(Queue);
+    wait_parked(Initiator, 1, 3000, reached);
+    if (!reached) tb_error("the put behind the fence never parked");
+    wait_cycles(500);
+    read_consumer(Initiator, Queue, index);
+    if (index != untaken) begin
+      tb_error($sformatf("CONSUMER %0d while the put is parked, expected %0d", index, untaken));
+    end
+
+    // Mark the node failed: the wait ends and the queue goes on
+    tb_info($sformatf("marking node%0d failed while queue %0d waits", node_of(Failed), Queue));
+    software.fail_set(node_of(Failed));
+    wait_ops_within(behind, "commands behind the wait on the failed node", 10000);
+    foreach (behind[k]) begin
+      if (behind[k].target == int'(Failed)) expect_status(behind[k], ST_DEST_FAILED);
+      else expect_status(behind[k], ST_OK);
+    end
+    expect_status(ahead, ST_DEST_FAILED);
+    expect_status(waiting, ST_DEST_FAILED);
+    software.expect_reg(software.queue_reg(Queue, QRegConsumer), software.producer[Queue],
+                        "CONSUMER after the queue went on");
+
+    // The node's answers still come back; then it is marked live again
+    wait_cycles(20000);
+    software.fail_clear(node_of(Failed));
+    put(Initiator, Queue, Failed, random_range(64, 2000), op, Counter);
+    software.ring(Queue);
+    wait_done("a put to the node marked live again");
   endtask
 endclass
