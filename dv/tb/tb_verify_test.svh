@@ -617,15 +617,19 @@ class tb_verify_test extends tb_directed_test;
     reached = parked >= count;
   endtask
 
-  // Sample a waiting queue's consumer index until an operation completes. It must never pass the
-  // first command not taken, and it must sit exactly there once the queue has settled.
+  // Sample a waiting queue's consumer index until the first acknowledgement of the operation it
+  // waits for arrives. It must sit exactly at the first command not taken. A sample whose read
+  // overlaps that arrival is dropped, because the queue may move on at once.
   task automatic watch_consumer(int unsigned engine, int unsigned queue, bit [15:0] untaken,
                                 tb_op until_op, string what);
     bit [15:0] index;
     int unsigned samples = 0;
     int unsigned wrong = 0;
-    do begin
+    while (acknowledged(
+        engine, until_op
+    ) < 0) begin
       read_consumer(engine, queue, index);
+      if (acknowledged(engine, until_op) >= 0) break;
       samples++;
       if (index != untaken) begin
         if (wrong == 0) begin
@@ -643,7 +647,7 @@ class tb_verify_test extends tb_directed_test;
         wrong++;
       end
       wait_cycles(100);
-    end while (!until_op.completed);
+    end
     tb_info($sformatf(
             "node%0d queue %0d: %0d samples of CONSUMER while %s, %0d of them wrong",
             node_of(
@@ -657,6 +661,22 @@ class tb_verify_test extends tb_directed_test;
     if (samples < 3)
       tb_error($sformatf("the wait was too short to sample CONSUMER while %s", what));
   endtask
+
+  // Cycle of the first acknowledgement of an operation, or -1
+  function automatic longint acknowledged(int unsigned engine, tb_op op);
+    longint first = -1;
+    foreach (monitor.responses_delivered_at[k]) begin
+      if (monitor.responses_delivered_at[k].initiator == node_of(
+              engine
+          ) && monitor.responses_delivered_at[k].target == op.cmd.dest &&
+              monitor.responses_delivered_at[k].remote >= op.cmd.remote_addr &&
+              monitor.responses_delivered_at[k].remote < op.cmd.remote_addr + op.cmd.length &&
+              (first < 0 || longint'(monitor.responses_delivered_at[k].cycle) < first)) begin
+        first = monitor.responses_delivered_at[k].cycle;
+      end
+    end
+    return first;
+  endfunction
 
   // Fail if any of the operations sent a request before a cycle
   function automatic void expect_sent_after(tb_op list[$], longint after, string what);
