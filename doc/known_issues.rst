@@ -170,3 +170,9 @@ Failing tests
   the waiting command, a queue disable cancels the commands behind it, a
   slot that faults after it was read is never read again, and twelve
   waiting queues fill the command buffer.
+
+.. expected-fail: atomic_invalidate
+
+* ``atomic_invalidate`` fails because an invalidation requested while an
+  atomic's fill is out reads done while that atomic fills its line again, so
+  a new atomic goes ahead of the earlier one's write-through.

@@ -148,6 +148,9 @@ Test                            Rule checked
                                 with both bits clear drops the pending count.
 ``gate_control``                With ``GATE_CONTROL`` at 0 every enable stays high,
                                 and an idle engine drops them all once it is 1.
+``atomic_invalidate``           An invalidation requested while a fill is out reads
+                                pending until that atomic has written through, and a
+                                new atomic waits for it.
 ``ring_two_slots``              A ring of two commands wraps correctly.
 ``queue_enable_draining``       Setting the enable bit of a draining queue, and a
                                 doorbell to it, are ignored.

@@ -24,6 +24,7 @@ class tb_verify_test extends tb_directed_test;
       "gate_control": gate_control();
       "ring_two_slots": ring_two_slots();
       "queue_enable_draining": queue_enable_draining();
+      "atomic_invalidate": atomic_invalidate();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -1643,5 +1644,102 @@ class tb_verify_test extends tb_directed_test;
     put(Initiator, Queue, Failed, random_range(64, 2000), op, Counter);
     software.ring(Queue);
     wait_done("a put to the node marked live again");
+  endtask
+  // An invalidation requested while a fill is out stays pending until the fill's atomic has
+  // written through, and a new atomic waits for it
+  task automatic atomic_invalidate();
+    localparam int unsigned Target = 2;
+    localparam int unsigned Counter = 8;
+    tb_software software = sw[Target];
+    addr_t word = atomic_word(Target, {$urandom, $urandom});
+    addr_t other_word = atomic_word(Target, {$urandom, $urandom});
+    addr_t line = word & ~addr_t'(LineBytes - 1);
+    addr_t other_line = other_word & ~addr_t'(LineBytes - 1);
+    longint unsigned start;
+    longint unsigned first;
+    longint unsigned write_through;
+    int fill = -1;
+    int other_fill;
+    int unsigned waited = 0;
+    int unsigned polls = 0;
+    bit [31:0] value;
+    tb_op slow_op;
+    tb_op later_op;
+    tb_op list[$];
+
+    invalidate_atomic_cache(Target);
+    host_memory[Target].add_slow(line, LineBytes, 1500, 1600, 0, 0);
+    atomic(0, 0, Target, word, AOP_ADD, 1'b1, 1'b1, {$urandom, $urandom}, 0, slow_op, Counter);
+    atomic(1, 0, Target, other_word, AOP_XOR, 1'b1, 1'b1, {$urandom, $urandom}, 0, later_op,
+           Counter);
+    start = cycle;
+    sw[0].ring(0);
+    while (waited < 5000) begin
+      fill = host_memory[Target].last_read_of(word);
+      if (fill >= 0 && host_memory[Target].reads[fill].accepted >= start) break;
+      fill = -1;
+      wait_cycles(1);
+      waited++;
+    end
+    if (fill < 0) begin
+      tb_error("the first atomic never read its line");
+      return;
+    end
+
+    // One fill out, then an invalidation that must wait for it
+    software.read_reg(software.window_addr(WIN_ATOMIC, AtoRegStatus), value);
+    if (value[11:8] != 1) tb_error($sformatf("atomic STATUS 0x%0h with one fill out", value));
+    software.write_reg(software.window_addr(WIN_ATOMIC, AtoRegInvalidate), 32'd1);
+    software.read_reg(software.window_addr(WIN_ATOMIC, AtoRegInvalidate), value);
+    if (!value[0]) tb_error("INVALIDATE reads 0 while a fill is out");
+
+    // A new atomic arrives while the invalidation is pending
+    sw[1].ring(0);
+    do begin
+      wait_cycles(20);
+      software.read_reg(software.window_addr(WIN_ATOMIC, AtoRegInvalidate), value);
+      polls++;
+    end while (value[0] && polls < 500);
+    if (value[0]) tb_error("the invalidation never finished");
+    tb_info($sformatf(
+            "invalidation done by cycle %0d, fill returned in cycle %0d",
+            cycle,
+            host_memory[Target].reads[fill].returned
+            ));
+    if (host_memory[Target].reads[fill].returned == 0) begin
+      tb_error("the invalidation finished while the fill was still out");
+    end
+    list = '{slow_op, later_op};
+    wait_ops_within(list, "atomics around an invalidation", 10000);
+
+    // The later atomic read its line only after the earlier one had written through
+    other_fill = host_memory[Target].last_read_of(other_word);
+    if (!host_memory[Target].landing_span(word, 8, first, write_through)) begin
+      tb_error("the write-through of the first atomic was not seen");
+    end else if (other_fill < 0) begin
+      tb_error("the later atomic never read its line");
+    end else begin
+      tb_info($sformatf(
+              "first write-through landed in cycle %0d, later fill accepted in cycle %0d",
+              write_through,
+              host_memory[Target].reads[other_fill].accepted
+              ));
+      if (host_memory[Target].reads[other_fill].accepted <= write_through) begin
+        tb_error("the later atomic read its line before the pending invalidation was done");
+      end
+    end
+    foreach (host_memory[Target].reads[k]) begin
+      if (host_memory[Target].reads[k].addr == line || host_memory[Target].reads[k].addr == other_line) begin
+        tb_info($sformatf(
+                "read of line 0x%0h from cycle %0d to %0d",
+                host_memory[Target].reads[k].addr,
+                host_memory[Target].reads[k].accepted,
+                host_memory[Target].reads[k].returned
+                ));
+      end
+    end
+    software.read_reg(software.window_addr(WIN_ATOMIC, AtoRegStatus), value);
+    if (value[11:8] != 0) tb_error($sformatf("atomic STATUS 0x%0h with no fill out", value));
+    wait_done("atomics around an invalidation");
   endtask
 endclass
