@@ -151,6 +151,8 @@ Test                            Rule checked
 ``atomic_invalidate``           An invalidation requested while a fill is out reads
                                 pending until that atomic has written through, and a
                                 new atomic waits for it.
+``counter_command_flags``       Counter commands write no event, even when asked,
+                                and use their counter whatever its enable bit.
 ``ring_two_slots``              A ring of two commands wraps correctly.
 ``queue_enable_draining``       Setting the enable bit of a draining queue, and a
                                 doorbell to it, are ignored.

@@ -25,6 +25,7 @@ class tb_verify_test extends tb_directed_test;
       "ring_two_slots": ring_two_slots();
       "queue_enable_draining": queue_enable_draining();
       "atomic_invalidate": atomic_invalidate();
+      "counter_command_flags": counter_command_flags();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -1741,5 +1742,49 @@ class tb_verify_test extends tb_directed_test;
     software.read_reg(software.window_addr(WIN_ATOMIC, AtoRegStatus), value);
     if (value[11:8] != 0) tb_error($sformatf("atomic STATUS 0x%0h with no fill out", value));
     wait_done("atomics around an invalidation");
+  endtask
+  // Counter commands write no event and no completion count of their own, even when asked,
+  // and use their counter whatever its enable bit
+  task automatic counter_command_flags();
+    localparam int unsigned Engine = 2;
+    localparam int unsigned Queue = 3;
+    localparam int unsigned EventQueue = 3;
+    localparam int unsigned AddCounter = 10;
+    localparam int unsigned SetCounter = 11;
+    tb_software software = sw[Engine];
+    int unsigned events_before = model.events_seen[Engine];
+    trm_cmd_t cmd;
+    tb_op list[$];
+    tb_op op;
+
+    for (int unsigned k = 0; k < 4; k++) begin
+      bit enable = k % 2;
+      cmd = command((k < 2) ? OP_CTR_ADD : OP_CTR_SET, 0, EventQueue, -1, 1'b1);
+      cmd.counter.index = 11'((k < 2) ? AddCounter : SetCounter);
+      cmd.counter.enable = enable;
+      cmd.payload[63:0] = {$urandom, $urandom};
+      software.post(Queue, cmd, op);
+      op.silent = 1'b1;
+      list.push_back(op);
+    end
+    put(Engine, Queue, 0, 700, op, AddCounter);
+    software.ring(Queue);
+    wait_done("counter commands that ask for events");
+    wait_cycles(1000);
+    software.poll_once();
+    check_counters(Engine);
+    tb_info($sformatf(
+            "node%0d: %0d events since the counter commands",
+            node_of(
+                Engine
+            ),
+            model.events_seen[Engine] - events_before
+            ));
+    if (model.events_seen[Engine] - events_before != 1) begin
+      tb_error($sformatf(
+               "%0d events for four counter commands and one put, expected 1",
+               model.events_seen[Engine] - events_before
+               ));
+    end
   endtask
 endclass
