@@ -989,8 +989,13 @@ class tb_verify_test extends tb_directed_test;
     end
 
     // A parked put completes as issued, a kept blocked head is cancelled
-    if (blocked) waiting.allowed = '{ST_CANCELLED};
-    else waiting.allowed = '{ST_OK};
+    if (blocked) begin
+      model.predict_rejected(waiting);
+      waiting.any_error = 1'b0;
+      waiting.allowed = '{ST_CANCELLED};
+    end else begin
+      waiting.allowed = '{ST_OK};
+    end
     tb_info($sformatf(
             "node%0d: disabling queue %0d while its put %s",
             node_of(
@@ -1013,15 +1018,42 @@ class tb_verify_test extends tb_directed_test;
     wait_queue_event(engine, queue, EV_QUEUE_DISABLED, 3000, seen, entry);
     if (!seen) tb_error("no queue disabled event");
     software.poll_once();
-    list = '{ahead, waiting};
+
+    // A blocked head that was kept is taken by its cancellation, one given back is not
+    read_consumer(engine, queue, index);
+    list = '{ahead};
+    if (!blocked || index == untaken + 1) list.push_back(waiting);
+    tb_info($sformatf(
+            "node%0d queue %0d: CONSUMER %0d after the disable", node_of(engine), queue, index));
+    if (blocked ? (index != untaken && index != untaken + 1) : index != untaken) begin
+      tb_error($sformatf(
+               "node%0d queue %0d: CONSUMER %0d after the disable, expected %s%0d",
+               node_of(
+                   engine
+               ),
+               queue,
+               index,
+               blocked ? "at most one past " : "",
+               untaken
+               ));
+    end
     foreach (list[k]) begin
       if (!list[k].completed) begin
         tb_error($sformatf("%s: open when the queue read disabled", list[k].describe()));
       end
     end
     wait_ops_within(list, "the commands taken before the disable", 10000);
-    software.expect_reg(software.queue_reg(queue, QRegConsumer), blocked ? untaken + 1 : untaken,
-                        "CONSUMER after the disable");
+    if (blocked && index == untaken) begin
+      if (waiting.completed) begin
+        tb_error($sformatf("%s: completed, but CONSUMER stayed at it", waiting.describe()));
+      end
+      if (monitor.first_request(
+              node_of(engine), waiting.cmd.dest, waiting.cmd.remote_addr, waiting.cmd.length
+          ) >= 0) begin
+        tb_error($sformatf("%s: given back, but sent a request", waiting.describe()));
+      end
+      model.retire(waiting);
+    end
 
     // Given-back commands sent nothing; their memory is checked at the end
     wait_cycles(2000);
