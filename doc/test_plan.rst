@@ -147,7 +147,8 @@ Test                            Rule checked
                                 enabling restarts the ring, and a ``CONTROL`` write
                                 with both bits clear drops the pending count.
 ``gate_control``                With ``GATE_CONTROL`` at 0 every enable stays high,
-                                and an idle engine drops them all once it is 1.
+                                and an idle engine drops them all once it is 1, also
+                                with ``IDLE_LIMIT`` written above 64.
 ``atomic_invalidate``           An invalidation requested while a fill is out reads
                                 pending until that atomic has written through, and a
                                 new atomic waits for it.

@@ -992,7 +992,7 @@ class tb_verify_test extends tb_directed_test;
     if (blocked) begin
       model.predict_rejected(waiting);
       waiting.any_error = 1'b0;
-      waiting.allowed = '{ST_CANCELLED};
+      waiting.allowed   = '{ST_CANCELLED};
     end else begin
       waiting.allowed = '{ST_OK};
     end
@@ -1451,6 +1451,28 @@ class tb_verify_test extends tb_directed_test;
     put(Engine, 2, 1, 500, op, 3);
     software.ring(2);
     wait_done("a put after gating is allowed again");
+
+    // An idle limit above 64 is clamped, so the enables still drop within a few hundred cycles
+    software.write_reg(software.window_addr(WIN_GLOBAL, RegIdleLimit), 32'd5000);
+    put(Engine, 3, 2, 500, op, 3);
+    software.ring(3);
+    wait_done("a put with the idle limit written as 5000");
+    wait_cycles(IdleCycles);
+    tb_info($sformatf(
+            "node%0d: clk_en_o %b %0d cycles after the put with the limit at 5000",
+            node_of(
+                Engine
+            ),
+            clock_enables[Engine],
+            IdleCycles
+            ));
+    if (clock_enables[Engine] != '0) begin
+      tb_error($sformatf(
+               "enables %b still high, so an idle limit of 5000 was not clamped to 64",
+               clock_enables[Engine]
+               ));
+    end
+    software.write_reg(software.window_addr(WIN_GLOBAL, RegIdleLimit), 32'd40);
   endtask
 
   // A ring of two slots, the smallest size, wrapped many times by mixed commands
