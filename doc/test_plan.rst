@@ -154,6 +154,8 @@ Test                            Rule checked
                                 new atomic waits for it.
 ``counter_command_flags``       Counter commands write no event, even when asked,
                                 and use their counter whatever its enable bit.
+``error_capture``               ``ERR_STATUS`` keeps the first error until a 1 is
+                                written to bit 0, and ``ERR_COUNT`` counts every one.
 ``ring_two_slots``              A ring of two commands wraps correctly.
 ``queue_enable_draining``       Setting the enable bit of a draining queue, and a
                                 doorbell to it, are ignored.

@@ -26,6 +26,7 @@ class tb_verify_test extends tb_directed_test;
       "queue_enable_draining": queue_enable_draining();
       "atomic_invalidate": atomic_invalidate();
       "counter_command_flags": counter_command_flags();
+      "error_capture": error_capture();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -1836,5 +1837,73 @@ class tb_verify_test extends tb_directed_test;
                model.events_seen[Engine] - events_before
                ));
     end
+  endtask
+  // Atomic whose write-through at the target fails, and wait for its completion
+  task automatic failing_atomic(int unsigned initiator, int unsigned queue, int unsigned target);
+    addr_t word = atomic_word(target, {$urandom, $urandom});
+    addr_t line = word & ~addr_t'(LineBytes - 1);
+    tb_op list[$];
+    tb_op op;
+    host_memory[target].add_error(line, LineBytes, AxiSlvErr, 1'b0, 1'b1);
+    atomic(initiator, queue, target, word, AOP_ADD, 1'b1, 1'b0, {$urandom, $urandom}, 0, op, 3);
+    sw[initiator].ring(queue);
+    list = '{op};
+    wait_ops_within(list, "an atomic whose write-through fails", 10000);
+    expect_status(op, ST_ATOMIC_HOST);
+    clear_error(target, line);
+  endtask
+
+  // ERR_STATUS keeps the first error until software clears it, and ERR_COUNT counts them all
+  task automatic error_capture();
+    localparam int unsigned Engine = 0;
+    localparam int unsigned Queue = 11;
+    localparam int unsigned ErrorEventQueue = 14;
+    tb_software software = sw[Engine];
+    bit [RegAddrW-1:0] status_addr = software.window_addr(WIN_GLOBAL, RegErrStatus);
+    bit [RegAddrW-1:0] info_addr = software.window_addr(WIN_GLOBAL, RegErrInfo);
+    bit [31:0] count_before;
+    bit [31:0] count;
+    bit [31:0] value;
+    trm_event_t entry;
+    bit seen;
+
+    invalidate_atomic_cache(Engine);
+    clear_error_status(Engine);
+    read_error_count(Engine, count_before);
+
+    // A fetch error first: the front end, with the queue number
+    software.setup_event_queue(ErrorEventQueue, EventArea + ErrorEventQueue * AreaStride, 4, 1, 0,
+                               1'b1);
+    software.setup_queue(Queue, RingArea + Queue * AreaStride, RingLog2, ErrorEventQueue);
+    post_unmodelled(Engine, Queue, command(OP_NOP, 0, 0, -1, 1'b1));
+    host_memory[Engine].add_error(ring_slot(Engine, Queue, 0), LineBytes, AxiDecErr, 1'b1, 1'b0);
+    software.ring(Queue);
+    wait_queue_event(Engine, Queue, EV_QUEUE_ERROR, 5000, seen, entry);
+    if (!seen) tb_error("no queue error event for a fetch error at index 0");
+    expect_error_capture(Engine, UNIT_FRONTEND, ST_FETCH, 1'b1, Queue, count_before);
+
+    // A second error from another unit leaves the capture alone but counts
+    failing_atomic(1, 0, Engine);
+    wait_cycles(200);
+    software.expect_reg(status_addr, {8'd0, 8'(ST_FETCH), 4'd0, 4'(UNIT_FRONTEND), 8'd1},
+                        "ERR_STATUS after a second error");
+    software.expect_reg(info_addr, Queue, "ERR_INFO after a second error");
+    read_error_count(Engine, count);
+    if (count != count_before + 2) begin
+      tb_error($sformatf("ERR_COUNT %0d after two errors, was %0d", count, count_before));
+    end
+
+    // Writing 0 keeps the capture, writing 1 clears it, and the count stays
+    software.write_reg(status_addr, 32'd0);
+    software.expect_reg(status_addr, {8'd0, 8'(ST_FETCH), 4'd0, 4'(UNIT_FRONTEND), 8'd1},
+                        "ERR_STATUS after writing 0");
+    clear_error_status(Engine);
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegErrCount), count,
+                        "ERR_COUNT after clearing ERR_STATUS");
+
+    // The next error is captured afresh
+    failing_atomic(2, 1, Engine);
+    expect_error_capture(Engine, UNIT_ATOMIC, ST_ATOMIC_HOST, 1'b0, 0, count);
+    clear_error(Engine, ring_slot(Engine, Queue, 0));
   endtask
 endclass
