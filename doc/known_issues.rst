@@ -176,3 +176,9 @@ Failing tests
 * ``atomic_invalidate`` fails because an invalidation requested while an
   atomic's fill is out reads done while that atomic fills its line again, so
   a new atomic goes ahead of the earlier one's write-through.
+
+.. expected-fail: reset_values
+
+* ``reset_values`` fails because a queue's ``RING_BASE_LO`` and
+  ``RING_BASE_HI`` keep their values through a reset, where the specification
+  gives them a reset value of 0.

@@ -156,6 +156,8 @@ Test                            Rule checked
                                 and use their counter whatever its enable bit.
 ``error_capture``               ``ERR_STATUS`` keeps the first error until a 1 is
                                 written to bit 0, and ``ERR_COUNT`` counts every one.
+``reset_values``                Every register with a reset value holds it after a
+                                reset that follows traffic.
 ``ring_two_slots``              A ring of two commands wraps correctly.
 ``queue_enable_draining``       Setting the enable bit of a draining queue, and a
                                 doorbell to it, are ignored.

@@ -27,6 +27,7 @@ class tb_verify_test extends tb_directed_test;
       "atomic_invalidate": atomic_invalidate();
       "counter_command_flags": counter_command_flags();
       "error_capture": error_capture();
+      "reset_values": reset_values();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -1905,5 +1906,88 @@ class tb_verify_test extends tb_directed_test;
     failing_atomic(2, 1, Engine);
     expect_error_capture(Engine, UNIT_ATOMIC, ST_ATOMIC_HOST, 1'b0, 0, count);
     clear_error(Engine, ring_slot(Engine, Queue, 0));
+  endtask
+  // Every register with a reset value holds it after a reset that follows traffic
+  task automatic reset_values();
+    localparam int unsigned Victim = 3;
+    tb_software software = sw[Victim];
+    int unsigned queues[2] = '{0, NumQueues - 1};
+    int unsigned event_queues[2] = '{0, NumEventQueues - 1};
+    bit [31:0] queue_values[7];
+    bit [31:0] expected_event[10] = '{0, 0, 0, 0, 0, 1, 0, 0, 0, 0};
+    tb_op op;
+
+    // Leave state behind in every unit that keeps some
+    put(Victim, 0, 1, 3000, op, 3);
+    get(Victim, 1, 2, 3000, op, 3);
+    atomic(Victim, 2, 0, atomic_word(0, 77), AOP_ADD, 1'b1, 1'b1, 5, 0, op, 3);
+    for (int unsigned queue = 0; queue < 3; queue++) software.ring(queue);
+    software.setup_queue(NumQueues - 1, RingArea + 12 * AreaStride, 3, 1);
+    software.setup_event_queue(NumEventQueues - 1, EventArea + 12 * AreaStride, 2, 7, 9, 1'b1);
+    software.write_reg(software.window_addr(WIN_GLOBAL, RegGateControl), 32'd0);
+    wait_done("traffic before the reset");
+    software.fail_set(FailMapBits - 1);
+
+    tb_info($sformatf("resetting node%0d", node_of(Victim)));
+    software.halt();
+    reset_engines(1 << Victim);
+
+    // Global, queue, event queue, tracker, atomic, host port and ordering registers
+    software.check_identity();
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegGateControl), 1, "GATE_CONTROL");
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegErrStatus), 0, "ERR_STATUS");
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegErrInfo), 0, "ERR_INFO");
+    software.expect_reg(software.window_addr(WIN_GLOBAL, RegErrCount), 0, "ERR_COUNT");
+    foreach (queues[k]) begin
+      read_queue_regs(Victim, queues[k], queue_values);
+      foreach (queue_values[offset]) begin
+        if (queue_values[offset] != 0) begin
+          tb_error($sformatf(
+                   "queue %0d register at 0x%0h reads 0x%0h after reset",
+                   queues[k],
+                   4 * offset,
+                   queue_values[offset]
+                   ));
+        end
+      end
+    end
+    foreach (event_queues[k]) begin
+      foreach (expected_event[offset]) begin
+        software.expect_reg(software.event_reg(event_queues[k], 6'(4 * offset)),
+                            expected_event[offset], $sformatf(
+                            "event queue %0d register at 0x%0h", event_queues[k], 4 * offset));
+      end
+    end
+    software.expect_reg(software.window_addr(WIN_TRACKER, TrkRegActive), 0, "ACTIVE");
+    for (int unsigned word = 0; word < FailMapBits / 32; word++) begin
+      software.expect_reg(software.window_addr(WIN_TRACKER, TrkRegFailMap + 4 * word), 0, $sformatf(
+                          "FAIL_MAP word %0d", word));
+    end
+    software.expect_reg(software.window_addr(WIN_ATOMIC, AtoRegInvalidate), 0, "INVALIDATE");
+    software.expect_reg(software.window_addr(WIN_ATOMIC, AtoRegStatus), 0, "atomic STATUS");
+    for (int unsigned offset = 0; offset < 16; offset += 4) begin
+      software.expect_reg(software.window_addr(WIN_HOST, offset), 0, $sformatf(
+                          "host port register 0x%0h", offset));
+    end
+    software.expect_reg(software.window_addr(WIN_ORDERING, OrdRegParked), 0, "PARKED");
+
+    // The engine works again once set up, and the others take it back
+    bring_up(Victim);
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      int unsigned waited = 0;
+      if (engine == Victim) continue;
+      while (pending_fail_notices(
+          engine
+      ) != 0 && waited < 5000) begin
+        wait_cycles(10);
+        waited += 10;
+      end
+      sw[engine].fail_clear(node_of(Victim));
+    end
+    put(Victim, 0, 1, 1000, op, 3);
+    put(1, 0, Victim, 1000, op, 3);
+    software.ring(0);
+    sw[1].ring(0);
+    wait_done("traffic after the reset");
   endtask
 endclass
