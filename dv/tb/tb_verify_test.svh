@@ -1473,7 +1473,8 @@ class tb_verify_test extends tb_directed_test;
     software.write_reg(software.window_addr(WIN_GLOBAL, RegIdleLimit), 32'd40);
   endtask
 
-  // A ring of two slots, the smallest size, wrapped many times by mixed commands
+  // A ring of two slots, the smallest size, wrapped many times by mixed commands, and a doorbell
+  // with its upper bits set
   task automatic ring_two_slots();
     localparam int unsigned Engine = 0;
     localparam int unsigned Queue = 9;
@@ -1494,6 +1495,15 @@ class tb_verify_test extends tb_directed_test;
     wait_done("commands through a ring of two slots");
     sw[Engine].expect_reg(sw[Engine].queue_reg(Queue, QRegConsumer), Commands,
                           "CONSUMER after the last command");
+
+    // A doorbell uses only bits 15:0 of the write
+    sw[Engine].post(Queue, command(OP_NOP, 0, 1, Counter, 1'b1), op);
+    sw[Engine].doorbell_value[Queue] = sw[Engine].producer[Queue];
+    sw[Engine].write_reg(sw[Engine].window_addr(WIN_DOORBELL, Queue * PageBytes), {
+                         16'hA5C3, sw[Engine].producer[Queue]});
+    wait_done("a command rung with the upper doorbell bits set");
+    sw[Engine].expect_reg(sw[Engine].queue_reg(Queue, QRegProducer), Commands + 1,
+                          "PRODUCER after a doorbell with the upper bits set");
   endtask
 
   // Setting the enable bit of a queue that is still draining is ignored
