@@ -934,8 +934,9 @@ class tb_verify_test extends tb_directed_test;
     wait_done("waiting queues after their destination answered");
   endtask
 
-  // Disable a queue that waits: its parked put completes, a kept blocked head is cancelled, and
-  // what it gave back never takes effect
+  // Disable a queue that waits. Its parked put completes as issued, and its head (the oldest
+  // command not taken: the blocked put, or the first command behind the parked one) is cancelled
+  // if the queue kept it. Nothing that the queue gave back takes effect.
   task automatic giveback_disable_phase(int unsigned engine, int unsigned queue, bit blocked);
     localparam int unsigned Slow = 3;
     localparam int unsigned Counter = 4;
@@ -944,6 +945,7 @@ class tb_verify_test extends tb_directed_test;
     tb_software software = sw[engine];
     tb_op ahead;
     tb_op waiting;
+    tb_op head;
     tb_op list[$];
     tb_op op;
     trm_cmd_t given_back[$];
@@ -958,7 +960,12 @@ class tb_verify_test extends tb_directed_test;
     slow_put(engine, queue, Slow, random_range(64, 2000), ahead, Counter, 4000, 4500);
     fence(engine, queue, op);
     put(engine, queue, Slow, random_range(64, 2000), waiting, Counter);
-    untaken = 16'(waiting.ring_index + (blocked ? 0 : 1));
+    if (blocked) begin
+      head = waiting;
+    end else begin
+      put(engine, queue, 1, random_range(64, 2000), head, Counter);
+    end
+    untaken = 16'(head.ring_index);
     for (int unsigned k = 0; k < Behind; k++) begin
       trm_cmd_t cmd = prepare_put(engine, queue, 1 + k % 2, random_range(64, 2000), Counter);
       post_unmodelled(engine, queue, cmd);
@@ -986,14 +993,10 @@ class tb_verify_test extends tb_directed_test;
                ));
     end
 
-    // A parked put completes as issued, a kept blocked head is cancelled
-    if (blocked) begin
-      model.predict_rejected(waiting);
-      waiting.any_error = 1'b0;
-      waiting.allowed   = '{ST_CANCELLED};
-    end else begin
-      waiting.allowed = '{ST_OK};
-    end
+    // The head can only be cancelled now, and has written nothing
+    model.predict_rejected(head);
+    head.any_error = 1'b0;
+    head.allowed   = '{ST_CANCELLED};
     tb_info($sformatf(
             "node%0d: disabling queue %0d while its put %s",
             node_of(
@@ -1017,22 +1020,30 @@ class tb_verify_test extends tb_directed_test;
     if (!seen) tb_error("no queue disabled event");
     software.poll_once();
 
-    // A blocked head that was kept is taken by its cancellation, one given back is not
+    // A kept head is taken by its cancellation, a head given back is not
     read_consumer(engine, queue, index);
-    list = '{ahead};
-    if (!blocked || index == untaken + 1) list.push_back(waiting);
     tb_info($sformatf(
-            "node%0d queue %0d: CONSUMER %0d after the disable", node_of(engine), queue, index));
-    if (blocked ? (index != untaken && index != untaken + 1) : index != untaken) begin
+            "node%0d queue %0d: CONSUMER %0d after the disable, head at %0d",
+            node_of(
+                engine
+            ),
+            queue,
+            index,
+            untaken
+            ));
+    list = '{ahead};
+    if (!blocked) list.push_back(waiting);
+    if (index == untaken + 1) list.push_back(head);
+    else if (index != untaken) begin
       tb_error($sformatf(
-               "node%0d queue %0d: CONSUMER %0d after the disable, expected %s%0d",
+               "node%0d queue %0d: CONSUMER %0d after the disable, expected %0d or %0d",
                node_of(
                    engine
                ),
                queue,
                index,
-               blocked ? "at most one past " : "",
-               untaken
+               untaken,
+               untaken + 1
                ));
     end
     foreach (list[k]) begin
@@ -1041,16 +1052,17 @@ class tb_verify_test extends tb_directed_test;
       end
     end
     wait_ops_within(list, "the commands taken before the disable", 10000);
-    if (blocked && index == untaken) begin
-      if (waiting.completed) begin
-        tb_error($sformatf("%s: completed, but CONSUMER stayed at it", waiting.describe()));
+    if (index == untaken) begin
+      if (head.completed) begin
+        tb_error($sformatf("%s: completed, but CONSUMER stayed at it", head.describe()));
       end
-      if (monitor.first_request(
-              node_of(engine), waiting.cmd.dest, waiting.cmd.remote_addr, waiting.cmd.length
-          ) >= 0) begin
-        tb_error($sformatf("%s: given back, but sent a request", waiting.describe()));
-      end
-      model.retire(waiting);
+      model.retire(head);
+    end
+    if (!blocked) expect_status(waiting, ST_OK);
+    if (monitor.first_request(
+            node_of(engine), head.cmd.dest, head.cmd.remote_addr, head.cmd.length
+        ) >= 0) begin
+      tb_error($sformatf("%s: the head of the disabled queue sent a request", head.describe()));
     end
 
     // Given-back commands sent nothing; their memory is checked at the end
@@ -1065,7 +1077,7 @@ class tb_verify_test extends tb_directed_test;
                      engine
                  ),
                  queue,
-                 waiting.ring_index + 1 + k
+                 untaken + 1 + k
                  ));
       end
     end
@@ -1566,8 +1578,9 @@ class tb_verify_test extends tb_directed_test;
     model.predict_rejected(op);
     model.retire(op);
   endtask
-  // A queue waits after reading the commands behind its parked put, and the first of their slots
-  // then faults. The queue reads them again after the wait and meets the fault there.
+  // A queue waits after reading the commands behind its parked put, and the slot after its head
+  // then faults. The head may be kept, but the queue reads the rest again after the wait and
+  // meets the fault there.
   task automatic giveback_refetch_error();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
@@ -1599,6 +1612,8 @@ class tb_verify_test extends tb_directed_test;
     fence(Initiator, Queue, op);
     put(Initiator, Queue, Slow, random_range(64, 2000), waiting, Counter);
     issued.push_back(waiting);
+    put(Initiator, Queue, 1, random_range(64, 2000), op, Counter);
+    issued.push_back(op);
     faulted_index = 16'(software.producer[Queue]);
     for (int unsigned k = 0; k < Faulted; k++) begin
       trm_cmd_t cmd = prepare_put(Initiator, Queue, 1 + k % 2, random_range(64, 2000), Counter);
