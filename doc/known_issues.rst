@@ -182,3 +182,9 @@ Failing tests
 * ``reset_values`` fails because a queue's ``RING_BASE_LO`` and
   ``RING_BASE_HI`` keep their values through a reset, where the specification
   gives them a reset value of 0.
+
+.. expected-fail: trigger_slots_full
+
+* ``trigger_slots_full`` fails because a post that finds every trigger slot
+  in use holds up the commands of every queue, so no counter add or
+  completion can release the stored posts and the engine stops.

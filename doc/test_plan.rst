@@ -158,6 +158,9 @@ Test                            Rule checked
                                 written to bit 0, and ``ERR_COUNT`` counts every one.
 ``reset_values``                Every register with a reset value holds it after a
                                 reset that follows traffic.
+``trigger_slots_full``          Posts beyond the trigger slots wait with their queue
+                                alone, and a counter add from another queue releases
+                                the stored ones.
 ``ring_two_slots``              A ring of two commands wraps correctly, and a
                                 doorbell uses only bits 15:0 of its write.
 ``queue_enable_draining``       Setting the enable bit of a draining queue, and a
