@@ -90,19 +90,20 @@ Targets missed
   of the 200 ps kept as margin for layout. The synthesis notes give the
   reason.
 
-* Five cover points of the test plan are missed, each named in a line below,
-  and ``make coverage`` counts them as expected. No top-level test raises a
-  command fetch error, so no queue error event or ``FETCH`` completion is
-  seen, and none makes an atomic fill or write-through fail.
+* Three cover points of the test plan are missed, each named in a line
+  below, and ``make coverage`` counts them as expected.
   ``StatusSourceRead_C`` cannot be hit, because a source read error completes
   its operation with ``POISON`` and ``SOURCE_READ`` is only the initiator's
-  error code. Lines and branches meet the 90% goal in every unit. The rate
-  measurements are not run under coverage.
+  error code. ``StatusFetch_C`` and ``QueueErrorEvent_C`` were missed in the
+  last complete run. ``error_capture`` and ``fetch_error`` now raise command
+  fetch errors and see their queue error events, but no coverage run has
+  measured them yet. ``StatusAtomicHost_C`` and ``AtomicError_C`` are hit by
+  ``atomic_fill_error`` and ``atomic_write_error`` in a coverage build of
+  those tests alone. Lines and branches meet the 90% goal in every unit. The
+  rate measurements are not run under coverage.
 
 .. cover-missed: tb_trm_cover.StatusFetch_C
 .. cover-missed: tb_trm_cover.QueueErrorEvent_C
-.. cover-missed: tb_trm_cover.StatusAtomicHost_C
-.. cover-missed: tb_trm_cover.AtomicError_C
 .. cover-missed: tb_trm_cover.StatusSourceRead_C
 
 Checks not rerun
