@@ -144,8 +144,9 @@ Test                            Rule checked
                                 ``_HI`` read, and a ``_LO`` write waits for the
                                 ``_HI`` write.
 ``event_queue_control``         Events for a disabled event queue are dropped,
-                                enabling restarts the ring, and a ``CONTROL`` write
-                                with both bits clear drops the pending count.
+                                enabling restarts the ring, a ``CONTROL`` write with
+                                both bits clear drops the pending count, and no
+                                interrupt comes while interrupts are off.
 ``gate_control``                With ``GATE_CONTROL`` at 0 every enable stays high,
                                 and an idle engine drops them all once it is 1, also
                                 with ``IDLE_LIMIT`` written above 64.

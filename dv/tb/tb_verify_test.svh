@@ -1406,6 +1406,21 @@ class tb_verify_test extends tb_directed_test;
                ) - pulses
                ));
     end
+    // With interrupts off, events are written and no pulse comes
+    software.setup_event_queue(EventQueue, base, 3, 1, 0, 1'b0);
+    pulses = software.irq_pulses(EventQueue);
+    list.delete();
+    for (int unsigned k = 0; k < 3; k++) begin
+      software.post(Queue, command(OP_NOP, 0, EventQueue, -1, 1'b1), op);
+      list.push_back(op);
+    end
+    software.ring(Queue);
+    wait_ops_within(list, "events with interrupts off", 5000);
+    wait_cycles(300);
+    if (software.irq_pulses(EventQueue) != pulses) begin
+      tb_error($sformatf(
+               "%0d interrupts with interrupts off", software.irq_pulses(EventQueue) - pulses));
+    end
   endtask
 
   // With gating off every enable stays high, with it on an idle engine drops them all
