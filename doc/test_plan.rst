@@ -120,6 +120,9 @@ Test                            Rule checked
                                 arrived during the fill refill the line.
 ``atomic_write_error``          A failed write-through fails its atomic, the word
                                 keeps its old value, and a later atomic fetches it.
+``atomic_local_write_error``    A fetched value whose local write fails ends the
+                                atomic with ``LOCAL_WRITE``, and its update stays at
+                                the target.
 ``giveback_consumer``           ``CONSUMER`` stops right after a parked put or quiet
                                 and at a blocked put while the queue waits.
 ``giveback_rewrite``            Slots of an eight-command ring rewritten as soon as

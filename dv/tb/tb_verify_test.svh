@@ -29,6 +29,7 @@ class tb_verify_test extends tb_directed_test;
       "error_capture": error_capture();
       "reset_values": reset_values();
       "trigger_slots_full": trigger_slots_full();
+      "atomic_local_write_error": atomic_local_write_error();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -2098,5 +2099,48 @@ class tb_verify_test extends tb_directed_test;
       tb_error("the put behind the posts left before the release");
     end
     wait_done("posts beyond the trigger slots");
+  endtask
+  // A fetched value whose local write fails: the atomic fails with LOCAL_WRITE, its update stays
+  // at the target, and the local word is not written
+  task automatic atomic_local_write_error();
+    localparam int unsigned Initiator = 1;
+    localparam int unsigned Target = 3;
+    localparam int unsigned Counter = 7;
+    longint unsigned initial_value = {$urandom, $urandom};
+    longint unsigned operand = {$urandom, $urandom};
+    addr_t word = atomic_word(Target, initial_value);
+    longint unsigned local_before;
+    addr_t local_line;
+    tb_op list[$];
+    tb_op op;
+
+    invalidate_atomic_cache(Target);
+    atomic(Initiator, 0, Target, word, AOP_ADD, 1'b1, 1'b1, operand, 0, op, Counter);
+    local_line   = op.cmd.local_addr & ~addr_t'(LineBytes - 1);
+    local_before = host_memory[Initiator].read_word(op.cmd.local_addr, 8);
+    host_memory[Initiator].add_error(local_line, LineBytes, AxiDecErr, 1'b0, 1'b1);
+    op.allowed = '{ST_LOCAL_WRITE};
+    sw[Initiator].ring(0);
+    list = '{op};
+    wait_ops_within(list, "an atomic whose fetched value cannot be written", 10000);
+    if (host_memory[Target].read_word(word, 8) != initial_value + operand) begin
+      tb_error($sformatf(
+               "the target word holds 0x%0h, expected 0x%0h after the add",
+               host_memory[Target].read_word(
+                   word, 8
+               ),
+               initial_value + operand
+               ));
+    end
+    if (host_memory[Initiator].read_word(op.cmd.local_addr, 8) != local_before) begin
+      tb_error("the local word was written although its write failed");
+    end
+
+    // Hand the word and the local buffer to the model as they must now be
+    model.atomic_words.delete({8'(Target), word});
+    model.expected[Target].write_word(word, initial_value + operand, 8);
+    model.expected[Initiator].write_word(op.cmd.local_addr, local_before, 8);
+    clear_error(Initiator, local_line);
+    wait_done("an atomic whose fetched value cannot be written");
   endtask
 endclass
