@@ -123,6 +123,9 @@ Test                            Rule checked
 ``atomic_local_write_error``    A fetched value whose local write fails ends the
                                 atomic with ``LOCAL_WRITE``, and its update stays at
                                 the target.
+``signal_write_error``          A put with signal, stored or added, whose signal
+                                write fails lands its data, leaves the signal word
+                                alone and fails with ``ATOMIC_HOST``.
 ``giveback_consumer``           ``CONSUMER`` stops right after a parked put or quiet
                                 and at a blocked put while the queue waits.
 ``giveback_rewrite``            Slots of an eight-command ring rewritten as soon as

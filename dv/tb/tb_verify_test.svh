@@ -30,6 +30,7 @@ class tb_verify_test extends tb_directed_test;
       "reset_values": reset_values();
       "trigger_slots_full": trigger_slots_full();
       "atomic_local_write_error": atomic_local_write_error();
+      "signal_write_error": signal_write_error();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -2142,5 +2143,54 @@ class tb_verify_test extends tb_directed_test;
     model.expected[Initiator].write_word(op.cmd.local_addr, local_before, 8);
     clear_error(Initiator, local_line);
     wait_done("an atomic whose fetched value cannot be written");
+  endtask
+  // Puts with signal whose signal word cannot be written: the data lands, the signal word keeps
+  // its value, and the put fails with ATOMIC_HOST
+  task automatic signal_write_error();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Target = 2;
+    localparam int unsigned Counter = 8;
+    tb_op failing[$];
+    tb_op op;
+
+    invalidate_atomic_cache(Target);
+    for (int unsigned variant = 0; variant < 2; variant++) begin
+      addr_t signal = atomic_word(Target, {$urandom, $urandom});
+      longint unsigned original = host_memory[Target].read_word(signal, 8);
+      int unsigned length = (variant == 0) ? 300 : 6000;
+      trm_cmd_t cmd = prepare_put_signal(
+          Initiator, variant, Target, length, variant == 1, 0, {$urandom, $urandom}, Counter
+      );
+      cmd.payload[PaySignalAddrLsb+:64] = signal;
+      sw[Initiator].post(variant, cmd, op);
+
+      // Fault the signal's write only after the model has predicted the put
+      host_memory[Target].add_error(signal & ~addr_t'(LineBytes - 1), LineBytes,
+                                    (variant == 0) ? AxiSlvErr : AxiDecErr, 1'b0, 1'b1);
+      op.allowed = '{ST_ATOMIC_HOST};
+      op.signal_pending = 1'b0;
+      model.expected[Target].write_word(signal, original, 8);
+      failing.push_back(op);
+      sw[Initiator].ring(variant);
+    end
+    wait_ops_within(failing, "puts whose signal write fails", 20000);
+
+    // The data of each put landed whole
+    foreach (failing[k]) begin
+      string difference;
+      int unsigned count = model.expected[Target].compare_range(
+          host_memory[Target], failing[k].cmd.remote_addr, failing[k].cmd.length, difference
+      );
+      if (count != 0) begin
+        tb_error($sformatf(
+                 "%s: %0d data bytes differ after its signal failed, first at %s",
+                 failing[k].describe(),
+                 count,
+                 difference
+                 ));
+      end
+      clear_error(Target, signal_of(failing[k]) & ~addr_t'(LineBytes - 1));
+    end
+    wait_done("puts whose signal write fails");
   endtask
 endclass
