@@ -126,6 +126,12 @@ Test                            Rule checked
 ``signal_write_error``          A put with signal, stored or added, whose signal
                                 write fails lands its data, leaves the signal word
                                 alone and fails with ``ATOMIC_HOST``.
+``protection_order``            A request that fails several target checks gets the
+                                status of the first in the order key, bounds,
+                                rights, and a key index beyond the table fails the
+                                key check.
+``quiet_source_read``           No put after a quiet reads its source before the
+                                quiet completes.
 ``giveback_consumer``           ``CONSUMER`` stops right after a parked put or quiet
                                 and at a blocked put while the queue waits.
 ``giveback_rewrite``            Slots of an eight-command ring rewritten as soon as

@@ -31,6 +31,8 @@ class tb_verify_test extends tb_directed_test;
       "trigger_slots_full": trigger_slots_full();
       "atomic_local_write_error": atomic_local_write_error();
       "signal_write_error": signal_write_error();
+      "protection_order": protection_order();
+      "quiet_source_read": quiet_source_read();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -2192,5 +2194,115 @@ class tb_verify_test extends tb_directed_test;
       clear_error(Target, signal_of(failing[k]) & ~addr_t'(LineBytes - 1));
     end
     wait_done("puts whose signal write fails");
+  endtask
+  // Requests that fail several target checks get the status of the first in the order key,
+  // bounds, rights, and a key index beyond the table fails the key check
+  task automatic protection_order();
+    localparam int unsigned Initiator = 2;
+    localparam int unsigned Target = 0;
+    localparam int unsigned Queue = 1;
+    localparam int unsigned Counter = 9;
+    localparam addr_t Outside = TargetArea + TargetLength + 64;
+    tb_software software = sw[Initiator];
+    trm_cmd_t cmd;
+    tb_op failing[$];
+    tb_op op;
+    addr_t word = atomic_word(Target, {$urandom, $urandom});
+
+    // Key index past the last entry of this build
+    cmd = prepare_put(Initiator, Queue, Target, 500, Counter);
+    cmd.rkey.index = 12'(NumRegions + 5);
+    software.post(Queue, cmd, op);
+    failing.push_back(op);
+
+    // Invalid entry and out of bounds: key first
+    cmd = prepare_get(Initiator, Queue, Target, 200, Counter, 1'b1, RegionInvalid);
+    cmd.remote_addr = Outside;
+    software.post(Queue, cmd, op);
+    failing.push_back(op);
+
+    // Out of bounds and without the right: bounds first
+    cmd = prepare_put(Initiator, Queue, Target, 100, Counter, 1'b1, RegionReadOnly);
+    cmd.remote_addr = Outside;
+    software.post(Queue, cmd, op);
+    failing.push_back(op);
+    cmd = prepare_get(Initiator, Queue, Target, 100, Counter, 1'b1, RegionWriteOnly);
+    cmd.remote_addr = Outside;
+    software.post(Queue, cmd, op);
+    failing.push_back(op);
+
+    // Rights alone, for an atomic on a region without the atomic right
+    cmd = command(OP_ATOMIC, node_of(Target), Queue, Counter, 1'b1);
+    cmd.remote_addr = word;
+    cmd.rkey = sw[Target].rkey(RegionNoAtomic);
+    cmd.atomic_op.op = AOP_ADD;
+    cmd.atomic_op.wide = 1'b1;
+    cmd.payload[63:0] = 1;
+    software.post(Queue, cmd, op);
+    failing.push_back(op);
+
+    // Each must fail with exactly the status of its first failing check
+    foreach (failing[k]) begin
+      if (failing[k].allowed.size() != 1) begin
+        tb_error($sformatf(
+                 "%s: the model allows %s", failing[k].describe(), failing[k].allowed_names()));
+      end
+    end
+    software.ring(Queue);
+    wait_ops_within(failing, "requests that fail several checks", 10000);
+    expect_status(failing[0], ST_KEY);
+    expect_status(failing[1], ST_KEY);
+    expect_status(failing[2], ST_BOUNDS);
+    expect_status(failing[3], ST_BOUNDS);
+    expect_status(failing[4], ST_RIGHTS);
+    wait_done("requests that fail several checks");
+  endtask
+
+  // No put after a quiet reads its source before the quiet completes
+  task automatic quiet_source_read();
+    localparam int unsigned Initiator = 1;
+    localparam int unsigned Queue = 2;
+    localparam int unsigned Counter = 10;
+    tb_op ahead;
+    tb_op later[$];
+    tb_op op;
+    longint acknowledged_cycle;
+    slow_put(Initiator, Queue, 3, 2000, ahead, Counter, 2500, 3000);
+    quiet(Initiator, Queue, op);
+    for (int unsigned k = 0; k < 3; k++) begin
+      put(Initiator, Queue, (k == 0) ? 3 : 0, 4096, op, Counter);
+      later.push_back(op);
+    end
+    sw[Initiator].ring(Queue);
+    wait_ops_within(later, "puts behind a quiet", 20000);
+    acknowledged_cycle = monitor.last_response(node_of(Initiator), ahead.cmd.dest,
+                                               ahead.cmd.remote_addr, ahead.cmd.length);
+    if (acknowledged_cycle < 0) tb_error("the acknowledgement of the put ahead was not seen");
+    foreach (later[k]) begin
+      int first_read = -1;
+      foreach (host_memory[Initiator].reads[r]) begin
+        if (first_read < 0 && host_memory[Initiator].reads[r].addr < later[k].cmd.local_addr +
+            later[k].cmd.length && later[k].cmd.local_addr < host_memory[Initiator].reads[r].addr +
+            host_memory[Initiator].reads[r].beats * LineBytes) begin
+          first_read = r;
+        end
+      end
+      if (first_read < 0) begin
+        tb_error($sformatf("%s: no read of its source seen", later[k].describe()));
+      end else begin
+        tb_info($sformatf(
+                "%s: first source read in cycle %0d, quiet released by cycle %0d",
+                later[k].describe(),
+                host_memory[Initiator].reads[first_read].accepted,
+                acknowledged_cycle
+                ));
+        if (longint'(host_memory[Initiator].reads[first_read].accepted) <= acknowledged_cycle) begin
+          tb_error($sformatf(
+                   "%s: read its source before the quiet ahead of it completed", later[k].describe()
+                   ));
+        end
+      end
+    end
+    wait_done("puts behind a quiet");
   endtask
 endclass
