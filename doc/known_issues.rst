@@ -162,15 +162,17 @@ Failing tests
 .. expected-fail: giveback_disable
 .. expected-fail: giveback_refetch_error
 .. expected-fail: giveback_dest_failure
+.. expected-fail: giveback_stale_fetch
 
 * ``giveback_consumer``, ``giveback_full_ring``, ``giveback_many_full_rings``,
-  ``giveback_disable``, ``giveback_refetch_error`` and
-  ``giveback_dest_failure`` fail because a waiting queue keeps the commands it
+  ``giveback_disable``, ``giveback_refetch_error``, ``giveback_dest_failure``
+  and ``giveback_stale_fetch`` fail because a waiting queue keeps the commands it
   has read and ``CONSUMER`` counts commands whose data has arrived, not
   commands taken (see Features not complete). The consumer index runs past
   the waiting command, a queue disable cancels the commands behind it, a
-  slot that faults after it was read is never read again, and twelve
-  waiting queues fill the command buffer.
+  slot that faults after it was read is never read again, a read error on a
+  fetch that was out when the queue began to wait stops the queue, and
+  twelve waiting queues fill the command buffer.
 
 .. expected-fail: atomic_invalidate
 

@@ -146,6 +146,9 @@ Test                            Rule checked
 ``giveback_refetch_error``      A slot that faults after the queue read and gave it
                                 back fails the refetch, with the queue error event
                                 at that index.
+``giveback_stale_fetch``        A fetch read still out when its queue starts to wait
+                                is dropped, a read error on it is ignored, and the
+                                commands are read again after the wait.
 ``giveback_dest_failure``       A queue that waits behind a fence to a node marked
                                 failed goes on once the node's operations complete
                                 with ``DEST_FAILED``.

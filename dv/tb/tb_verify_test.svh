@@ -33,6 +33,7 @@ class tb_verify_test extends tb_directed_test;
       "signal_write_error": signal_write_error();
       "protection_order": protection_order();
       "quiet_source_read": quiet_source_read();
+      "giveback_stale_fetch": giveback_stale_fetch();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -2304,5 +2305,80 @@ class tb_verify_test extends tb_directed_test;
       end
     end
     wait_done("puts behind a quiet");
+  endtask
+  // A fetch read still out when its queue starts to wait returns stale data. A read error on it
+  // is ignored, and the commands are read again cleanly after the wait.
+  task automatic giveback_stale_fetch();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Slow = 3;
+    localparam int unsigned Queue = 4;
+    localparam int unsigned ErrorEventQueue = 13;
+    localparam int unsigned Counter = 4;
+    localparam int unsigned Behind = 10;
+    localparam int unsigned FaultedIndex = 5;
+    tb_software software = sw[Initiator];
+    addr_t block;
+    addr_t faulted_slot;
+    tb_op ahead;
+    tb_op waiting;
+    tb_op list[$];
+    tb_op op;
+    int read;
+    int unsigned errors_before;
+    bit reached;
+    longint unsigned parked_cycle;
+    knobs.watchdog_cycles = 60000;
+    software.setup_event_queue(ErrorEventQueue, EventArea + ErrorEventQueue * AreaStride, 4, 1, 0,
+                               1'b1);
+    software.setup_queue(Queue, RingArea + Queue * AreaStride, ExtraRingLog2, ErrorEventQueue);
+
+    // A parked put, with its next block of commands slow to read and one slot of it faulted
+    slow_put(Initiator, Queue, Slow, random_range(64, 2000), ahead, Counter, 6000, 6500);
+    list.push_back(ahead);
+    fence(Initiator, Queue, op);
+    put(Initiator, Queue, Slow, random_range(64, 2000), waiting, Counter);
+    list.push_back(waiting);
+    for (int unsigned k = 0; k < Behind; k++) begin
+      put(Initiator, Queue, 1 + k % 2, random_range(64, 2000), op, Counter);
+      list.push_back(op);
+    end
+    faulted_slot = ring_slot(Initiator, Queue, FaultedIndex);
+    block = faulted_slot & ~addr_t'(4 * LineBytes - 1);
+    host_memory[Initiator].add_slow(block, 4 * LineBytes, 2500, 2600, 0, 0);
+    host_memory[Initiator].add_error(faulted_slot, LineBytes, AxiSlvErr, 1'b1, 1'b0);
+    errors_before = host_read_error_beats[Initiator];
+    software.ring(Queue);
+    wait_parked(Initiator, 1, 2000, reached);
+    parked_cycle = cycle;
+    if (!reached) tb_error("the put behind the fence never parked");
+
+    // The faulted read was out when the queue began to wait, and returns its error later
+    while (host_read_error_beats[Initiator] == errors_before && cycle < parked_cycle + 5000) begin
+      wait_cycles(1);
+    end
+    read = host_memory[Initiator].last_read_of(faulted_slot);
+    if (read < 0 || host_memory[Initiator].reads[read].accepted >= parked_cycle ||
+        host_read_error_beats[Initiator] == errors_before) begin
+      tb_error("the faulted block was not read before the wait and answered during it");
+    end else begin
+      tb_info($sformatf(
+              "faulted block read from cycle %0d, its error beat by cycle %0d, queue parked by cycle %0d",
+              host_memory[Initiator].reads[read].accepted,
+              cycle,
+              parked_cycle
+              ));
+    end
+
+    // The ring reads cleanly from now on, before the wait ends
+    clear_error(Initiator, faulted_slot);
+    host_memory[Initiator].slow_ranges.delete();
+    if (ahead.completed) tb_error("the wait ended before the fault was taken away");
+    wait_ops_within(list, "commands read again after the wait", 20000);
+    if (count_queue_events(Initiator, Queue, EV_QUEUE_ERROR) != 0) begin
+      tb_error("a read error on stale fetch data put the queue in the error state");
+    end
+    sw[Initiator].expect_reg(sw[Initiator].queue_reg(Queue, QRegConsumer),
+                             sw[Initiator].producer[Queue], "CONSUMER after the wait");
+    wait_done("commands read again after a stale fetch error");
   endtask
 endclass
