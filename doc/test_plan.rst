@@ -109,9 +109,10 @@ scoreboard. They sit in ``dv/tb/tests.list`` beside the other top-level tests.
 ==============================  ===================================================
 Test                            Rule checked
 ==============================  ===================================================
-``fetch_error``                 A command fetch answered with SLVERR or DECERR: the
-                                commands ahead issue, the failed one and those after
-                                it never take effect, and the queue error event
+``fetch_error``                 After a command fetch answered with SLVERR or
+                                DECERR, the commands ahead issue, the failed one and
+                                those after it never take effect, and the queue
+                                error event
                                 (``FETCH``, ring index at ``CONSUMER``) follows every
                                 completion of the queue. ``ERR_STATUS`` names the
                                 front end and ``ERR_INFO`` the queue.
@@ -141,8 +142,8 @@ Test                            Rule checked
 ``giveback_many_full_rings``    fences while three queues stream puts at no less
                                 than 90% of their rate alone.
 ``giveback_disable``            Disabling a waiting queue completes its parked put,
-                                cancels a kept blocked head, and never runs the
-                                commands it gave back.
+                                cancels its head if the queue kept it, and never
+                                runs the commands it gave back.
 ``giveback_refetch_error``      A slot that faults after the queue read and gave it
                                 back fails the refetch, with the queue error event
                                 at that index.
