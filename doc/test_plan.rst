@@ -112,10 +112,10 @@ Test                            Rule checked
 ``fetch_error``                 After a command fetch answered with SLVERR or
                                 DECERR, the commands ahead issue, the failed one and
                                 those after it never take effect, and the queue
-                                error event
-                                (``FETCH``, ring index at ``CONSUMER``) follows every
-                                completion of the queue. ``ERR_STATUS`` names the
-                                front end and ``ERR_INFO`` the queue.
+                                error event (``FETCH``, ring index at ``CONSUMER``)
+                                follows every completion of the queue.
+                                ``ERR_STATUS`` names the front end and ``ERR_INFO``
+                                the queue.
 ``atomic_fill_error``           A failed fill fails the oldest atomic waiting for
                                 the line with ``ATOMIC_HOST``, and the atomics that
                                 arrived during the fill refill the line.
