@@ -134,7 +134,7 @@ Test                            Rule checked
 ``quiet_source_read``           No put after a quiet reads its source before the
                                 quiet completes.
 ``giveback_consumer``           ``CONSUMER`` stops right after a parked put or quiet
-                                and at a blocked put while the queue waits.
+                                and at a blocked put or quiet while the queue waits.
 ``giveback_rewrite``            Slots of an eight-command ring rewritten as soon as
                                 ``CONSUMER`` passes them, through waits that park and
                                 block, run each command exactly once.

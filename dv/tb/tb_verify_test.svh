@@ -726,8 +726,8 @@ class tb_verify_test extends tb_directed_test;
     end
   endtask
 
-  // A parked put, a parked quiet and a blocked put, each with commands behind it: the consumer
-  // index stops at the first command not taken
+  // A parked put, a parked quiet, a blocked put and a blocked quiet, each with commands behind
+  // it: the consumer index stops at the first command not taken
   task automatic giveback_consumer();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
@@ -792,6 +792,19 @@ class tb_verify_test extends tb_directed_test;
     expect_slots_full(Initiator, "while the put is blocked");
     watch_consumer(Initiator, Queue, untaken, ahead, "a put is blocked");
     wait_ops_within(behind, "commands behind the blocked put", 20000);
+
+    // Blocked quiet, while the fillers still hold every slot: not taken either
+    tb_info("phase 4: a quiet blocked with every parking slot taken");
+    behind.delete();
+    slow_put(Initiator, Queue, 1, random_range(64, 2000), ahead, Counter, 2000, 2500);
+    quiet(Initiator, Queue, waiting);
+    untaken = 16'(waiting.ring_index);
+    post_behind(Initiator, Queue, 14, Counter, behind);
+    sw[Initiator].ring(Queue);
+    wait_cycles(1000);
+    expect_slots_full(Initiator, "while the quiet is blocked");
+    watch_consumer(Initiator, Queue, untaken, ahead, "a quiet is blocked");
+    wait_ops_within(behind, "commands behind the blocked quiet", 20000);
     wait_done("waiting queues with commands behind them");
   endtask
 
