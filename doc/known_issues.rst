@@ -83,19 +83,20 @@ Targets missed
   of the 200 ps kept as margin for layout. The synthesis notes give the
   reason.
 
-* Five cover points of the test plan are missed, each named in a line below,
-  and ``make coverage`` counts them as expected. No top-level test raises a
-  command fetch error, so no queue error event or ``FETCH`` completion is
-  seen, and none makes an atomic fill or write-through fail.
+* Three cover points of the test plan are missed, each named in a line
+  below, and ``make coverage`` counts them as expected.
   ``StatusSourceRead_C`` cannot be hit, because a source read error completes
   its operation with ``POISON`` and ``SOURCE_READ`` is only the initiator's
-  error code. Lines and branches meet the 90% goal in every unit. The rate
-  measurements are not run under coverage.
+  error code. ``StatusFetch_C`` and ``QueueErrorEvent_C`` were missed in the
+  last complete run. ``error_capture`` and ``fetch_error`` now raise command
+  fetch errors and see their queue error events, but no coverage run has
+  measured them yet. ``StatusAtomicHost_C`` and ``AtomicError_C`` are hit by
+  ``atomic_fill_error`` and ``atomic_write_error`` in a coverage build of
+  those tests alone. Lines and branches meet the 90% goal in every unit. The
+  rate measurements are not run under coverage.
 
 .. cover-missed: tb_trm_cover.StatusFetch_C
 .. cover-missed: tb_trm_cover.QueueErrorEvent_C
-.. cover-missed: tb_trm_cover.StatusAtomicHost_C
-.. cover-missed: tb_trm_cover.AtomicError_C
 .. cover-missed: tb_trm_cover.StatusSourceRead_C
 
 Checks not rerun
@@ -141,3 +142,45 @@ Failing tests
   commands they hold, so 200 of them fill the command buffer and the
   streaming queues stop issuing until the slow destination answers (see
   Features not complete).
+
+.. expected-fail: fetch_error
+
+* ``fetch_error`` fails because the queue error event of a command fetch error
+  is written, and ``STATUS`` bit 8 reads clear, while the commands ahead of
+  the failed one are still in flight.
+
+.. expected-fail: giveback_consumer
+.. expected-fail: giveback_full_ring
+.. expected-fail: giveback_many_full_rings
+.. expected-fail: giveback_disable
+.. expected-fail: giveback_refetch_error
+.. expected-fail: giveback_dest_failure
+.. expected-fail: giveback_stale_fetch
+
+* ``giveback_consumer``, ``giveback_full_ring``, ``giveback_many_full_rings``,
+  ``giveback_disable``, ``giveback_refetch_error``, ``giveback_dest_failure``
+  and ``giveback_stale_fetch`` fail because a waiting queue keeps the commands it
+  has read and ``CONSUMER`` counts commands whose data has arrived, not
+  commands taken (see Features not complete). The consumer index runs past
+  the waiting command, a queue disable cancels the commands behind it, a
+  slot that faults after it was read is never read again, a read error on a
+  fetch that was out when the queue began to wait stops the queue, and
+  twelve waiting queues fill the command buffer.
+
+.. expected-fail: atomic_invalidate
+
+* ``atomic_invalidate`` fails because an invalidation requested while an
+  atomic's fill is out reads done while that atomic fills its line again, so
+  a new atomic goes ahead of the earlier one's write-through.
+
+.. expected-fail: reset_values
+
+* ``reset_values`` fails because a queue's ``RING_BASE_LO`` and
+  ``RING_BASE_HI`` keep their values through a reset, where the specification
+  gives them a reset value of 0.
+
+.. expected-fail: trigger_slots_full
+
+* ``trigger_slots_full`` fails because a post that finds every trigger slot
+  in use holds up the commands of every queue, so no counter add or
+  completion can release the stored posts and the engine stops.
