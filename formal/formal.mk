@@ -7,4 +7,4 @@ FORMAL_COMMANDS := sby yosys yosys-abc yosys-smtbmc boolector
 
 # Run every proof of formal/*/*.sby
 formal:
-	python3 formal/run_proofs.py --out $(BUILD)/formal --jobs $(JOBS) --seconds $(FORMAL_SECONDS) $(PROOFS)
+	python3 formal/run_proofs.py --out $(BUILD)/formal --jobs $(JOBS) --seconds $(FORMAL_SECONDS) --known-issues $(KNOWN_ISSUES) $(PROOFS)

@@ -16,6 +16,7 @@ DEFAULT_SECONDS = 900
 
 OPTION_PATTERN = re.compile(r"^\s*(mode|depth)\s+(\S+)\s*$")
 DONE_PATTERN = re.compile(r"DONE \((\w+), rc=(\d+)\)")
+EXPECTED_FAIL_PATTERN = re.compile(r"^\.\.\s+expected-fail:\s*(\S+)\s*$")
 
 
 def print_now(text=""):
@@ -27,6 +28,17 @@ def sby_lines(arguments):
     if result.returncode != 0:
         raise RuntimeError(f"sby {' '.join(arguments)}: {result.stderr.strip() or 'exit ' + str(result.returncode)}")
     return result.stdout.splitlines()
+
+
+def read_expected_failures(path):
+    if not path.is_file():
+        return set()
+    names = set()
+    for line in path.read_text().splitlines():
+        match = EXPECTED_FAIL_PATTERN.match(line.strip())
+        if match:
+            names.add(match.group(1))
+    return names
 
 
 def find_jobs(sby_files):
@@ -103,7 +115,10 @@ def main():
     parser.add_argument("--out", type=Path, default=Path("build/formal"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--seconds", type=int, default=DEFAULT_SECONDS, help="limit of each proof")
+    parser.add_argument("--known-issues", type=Path, default=Path("doc/known_issues.rst"))
     args = parser.parse_args()
+    known_path = args.known_issues if args.known_issues.is_absolute() else ROOT / args.known_issues
+    expected_failures = read_expected_failures(known_path)
 
     sby_files = sorted((ROOT / "formal").glob("*/*.sby"))
     if not sby_files:
@@ -125,25 +140,37 @@ def main():
     out_dir.mkdir(parents=True, exist_ok=True)
     print_now(f"Running {len(jobs)} proofs, {args.jobs} at a time")
 
-    # Run the proofs in parallel and report each as it ends
+    # Run the proofs in parallel and report each as it ends. A proof listed as
+    # an expected failure must end in a counterexample, so a time-out, an
+    # error or an undecided result still fails the run.
     results = []
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_job, job, out_dir, args.seconds) for job in jobs]
         for future in concurrent.futures.as_completed(futures):
             name, settings, passed, verdict, elapsed, log = future.result()
-            results.append((name, passed))
             shown = os.path.relpath(log, Path.cwd())
-            if passed:
-                print_now(f"PASS {name} ({describe(settings)}, {elapsed:.0f} s)")
+            if name in expected_failures and verdict == "FAIL":
+                results.append((name, "expected"))
+                print_now(f"XFAIL {name} ({describe(settings)}, counterexample, {elapsed:.0f} s, see {shown})")
+            elif passed:
+                results.append((name, "unexpected" if name in expected_failures else "passed"))
+                note = ", listed as an expected failure" if name in expected_failures else ""
+                print_now(f"PASS {name} ({describe(settings)}, {elapsed:.0f} s{note})")
             else:
+                results.append((name, "failed"))
                 print_now(f"FAIL {name} ({describe(settings)}, {verdict}, see {shown})")
 
-    failed = [name for name, passed in results if not passed]
+    counts = {kind: sum(1 for _, result in results if result == kind)
+              for kind in ("passed", "unexpected", "failed", "expected")}
     print_now()
     print_now(f"Finished in {time.monotonic() - started:.0f} s")
-    print_now(f"{len(results) - len(failed)} passed, {len(failed)} failed")
-    return 1 if failed else 0
+    print_now(f"{counts['passed'] + counts['unexpected']} passed, {counts['failed']} failed")
+    closing = f"{counts['expected']} expected failures"
+    if counts["unexpected"]:
+        closing += f", {counts['unexpected']} unexpected passes"
+    print_now(closing)
+    return 1 if counts["failed"] else 0
 
 
 if __name__ == "__main__":
