@@ -398,6 +398,32 @@ module trm_atomic_lock_writer
   `TRM_PROVE(ReturnsFitFreeList_A, !rel_fire || returned_ready)
   `TRM_PROVE(FreeNumbersCounted_A, 32'($countones(held_q)) + 32'(returned_count) == 32'(fresh_q))
 
+  // Grant progress of the oldest request. It is counted only in cycles in
+  // which its lines are idle, a grant number and the grant output are free,
+  // and a lock or an open bucket with room is there for it.
+`ifndef SYNTHESIS
+  localparam int unsigned GrantBound = 1;
+
+  logic head_free_to_go;
+  logic [1:0] grant_wait_q;
+
+  assign head_free_to_go = head_valid_q && head_clear && gnt_free && free_id_valid
+                           && (head_lock_q || ((head_cached || head_closed_i) && free_slot_valid)
+                               || (!head_cached && !head_closed_i && head_room_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_wait_q <= '0;
+    end else if (!head_free_to_go || grant) begin
+      grant_wait_q <= '0;
+    end else if (grant_wait_q != '1) begin
+      grant_wait_q <= grant_wait_q + 1'b1;
+    end
+  end
+`endif
+
+  `TRM_PROVE(GrantWithinBound_A, 32'(grant_wait_q) <= GrantBound)
+
   // FIFO counts only size the FIFOs
   logic unused_count;
   assign unused_count = ^{fifo_count, returned_count};

@@ -280,4 +280,36 @@ module trm_counter_release
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
   `TRM_ASSERT_KNOWN(ReleaseReadyKnown_A, release_ready_i)
 
+  // Release progress, in cycles that the front end is ready. A queued slot
+  // waits behind at most every other slot.
+`ifndef SYNTHESIS
+  localparam int unsigned ReleaseBound = Slots + 2;
+  localparam int unsigned ReleaseWaitW = $clog2(ReleaseBound + 2);
+
+  logic [Slots-1:0][ReleaseWaitW-1:0] release_wait_q;
+  logic [Slots-1:0] release_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        release_wait_q[s] <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (!queued_q[s]) begin
+          release_wait_q[s] <= '0;
+        end else if (release_ready_i && (release_wait_q[s] <= ReleaseWaitW'(ReleaseBound))) begin
+          release_wait_q[s] <= release_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_release
+    assign release_late[s] = (release_wait_q[s] > ReleaseWaitW'(ReleaseBound));
+  end
+`endif
+
+  `TRM_PROVE(ReleaseWithinBound_A, release_late == '0)
+
 endmodule

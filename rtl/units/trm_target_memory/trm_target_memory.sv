@@ -528,4 +528,35 @@ module trm_target_memory
   `TRM_PROVE(SlotsAccounted_A, 32'($countones(slot_out_q)) + 32'(free_count) + 32'(slot_return_q)
              + 32'(AllSlots - init_count_q) == Slots)
 
+  // Slot offer progress, in cycles that the target front end is ready. A
+  // free slot waits behind at most every other slot.
+`ifndef SYNTHESIS
+  localparam int unsigned OfferBound = Slots + 1;
+  localparam int unsigned OfferWaitW = $clog2(OfferBound + 2);
+
+  logic [Slots-1:0][OfferWaitW-1:0] offer_wait_q;
+  logic [Slots-1:0] offer_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_wait_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < Slots; s++) begin
+        if (slot_out_q[s]) begin
+          offer_wait_q[s] <= '0;
+        end else if (slot_ready_i && clk_en_i && running_q
+                     && (offer_wait_q[s] <= OfferWaitW'(OfferBound))) begin
+          offer_wait_q[s] <= offer_wait_q[s] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar s = 0; s < Slots; s++) begin : g_offer
+    assign offer_late[s] = (offer_wait_q[s] > OfferWaitW'(OfferBound));
+  end
+`endif
+
+  `TRM_PROVE(SlotOfferWithinBound_A, offer_late == '0)
+
 endmodule

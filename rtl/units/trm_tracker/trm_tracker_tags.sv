@@ -137,4 +137,37 @@ module trm_tracker_tags
   `TRM_PROVE(OwnedTagsHeld_A, 32'($countones(owned_q)) == 32'(returned_count) + 32'(tag_valid_q))
   `TRM_PROVE(OfferWithinOneCycle_A, offer_wait_q <= 2'd1)
 
+  // Hand-out progress, in cycles that the ordering unit takes a tag. A tag
+  // held here waits behind at most every other tag.
+`ifndef SYNTHESIS
+  localparam int unsigned HandOutBound = Tags + 1;
+  localparam int unsigned HandOutWaitW = $clog2(HandOutBound + 2);
+
+  logic [Tags-1:0][HandOutWaitW-1:0] hand_out_wait_q;
+  logic [Tags-1:0] hand_out_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        hand_out_wait_q[t] <= '0;
+      end
+    end else begin
+      for (int unsigned t = 0; t < Tags; t++) begin
+        if (!owned_q[t]) begin
+          hand_out_wait_q[t] <= '0;
+        end else if (tag_ready_i && clk_en_i
+                     && (hand_out_wait_q[t] <= HandOutWaitW'(HandOutBound))) begin
+          hand_out_wait_q[t] <= hand_out_wait_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar t = 0; t < Tags; t++) begin : g_hand_out
+    assign hand_out_late[t] = (hand_out_wait_q[t] > HandOutWaitW'(HandOutBound));
+  end
+`endif
+
+  `TRM_PROVE(HandOutWithinBound_A, hand_out_late == '0)
+
 endmodule
