@@ -283,7 +283,7 @@ module trm_counter_release
   // Release progress, in cycles that the front end is ready. A queued slot
   // waits behind at most every other slot.
 `ifndef SYNTHESIS
-  localparam int unsigned ReleaseBound = Slots + 2;
+  localparam int unsigned ReleaseBound = Slots;
   localparam int unsigned ReleaseWaitW = $clog2(ReleaseBound + 2);
 
   logic [Slots-1:0][ReleaseWaitW-1:0] release_wait_q;

@@ -140,7 +140,7 @@ module trm_tracker_tags
   // Hand-out progress, in cycles that the ordering unit takes a tag. A tag
   // held here waits behind at most every other tag.
 `ifndef SYNTHESIS
-  localparam int unsigned HandOutBound = Tags + 1;
+  localparam int unsigned HandOutBound = Tags;
   localparam int unsigned HandOutWaitW = $clog2(HandOutBound + 2);
 
   logic [Tags-1:0][HandOutWaitW-1:0] hand_out_wait_q;
