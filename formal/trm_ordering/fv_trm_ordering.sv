@@ -6,11 +6,13 @@ module fv_trm_ordering
     parameter bit Fair = 1'b0,
     parameter bit Failures = 1'b1,
     parameter bit PutsAndFences = 1'b0,
+    parameter bit OneQueue = 1'b0,
+    parameter bit AlwaysReady = 1'b0,
     parameter int unsigned Nodes = 6,
     parameter int unsigned IdW = 4,
-    parameter int unsigned OfferBound = 8,
-    parameter int unsigned IssueBound = 8,
-    parameter int unsigned QuietBound = 8
+    parameter int unsigned OfferBound = 1,
+    parameter int unsigned IssueBound = 3,
+    parameter int unsigned QuietBound = 4
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -258,6 +260,11 @@ module fv_trm_ordering
       RelOrdered_M :
       assume (!PutsAndFences || (rel_kind_i == 3'(KindPut)) || (rel_kind_i == 3'(KindInline)));
       RelKind_M : assume (rel_kind_i <= 3'(KindGet));
+      SendQueue_M : assume (!OneQueue || !send_queue_i);
+      RelQueue_M : assume (!OneQueue || !rel_queue_i);
+      IssueAlwaysReady_M : assume (!AlwaysReady || (issue_ready_i && tag_valid_i));
+      OutputsAlwaysReady_M :
+      assume (!AlwaysReady || (ctr_cpl_ready_i && evt_cpl_ready_i && prefetch_ready_i));
       RelNode_M : assume (32'(rel_node_i) < Nodes);
     end
   end

@@ -13,13 +13,17 @@
 # The progress task holds the tracker and the completion outputs ready and
 # checks the bounds of OfferTaken_A, IssueAfterEarlier_A and
 # QuietAfterDrain_A. The quiet_order task finds a quiet completion that
-# overtakes an earlier failed command of its queue.
+# overtakes an earlier failed command of its queue. The overflow task checks
+# the fence order on one queue with five nodes and the tracker always ready,
+# so that the destination table overflows within reach, and writes no trace
+# because that takes minutes at this size.
 
 [tasks]
 fence
 retire
 progress
 quiet_order
+overflow
 
 [options]
 mode bmc
@@ -27,6 +31,8 @@ fence: depth 9
 retire: depth 9
 progress: depth 14
 quiet_order: depth 9
+overflow: depth 11
+overflow: vcd off
 
 [engines]
 smtbmc bitwuzla
@@ -36,9 +42,11 @@ fence: read_slang --top fv_trm_ordering -G Nodes=3 -G Failures=0 -G PutsAndFence
 retire: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
 progress: read_slang --top fv_trm_ordering -G Fair=1 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
 quiet_order: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
+overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
 prep -top fv_trm_ordering
 fence: chformal -remove c:*IssueMatches_A c:*CompletionOnce_A c:*CompletionMatches_A c:*QuietAfterEarlier_A c:*QuietAfterFailed_A
 retire: chformal -remove c:*FenceHolds_A c:*QuietAfterFailed_A
+overflow: chformal -remove c:*ReportOfSent_A c:*IssueOfTaken_A c:*IssueMatches_A c:*CompletionOnce_A c:*CompletionMatches_A c:*QuietAfterEarlier_A c:*QuietAfterFailed_A
 quiet_order: chformal -remove c:*ReportOfSent_A c:*FenceHolds_A c:*IssueOfTaken_A c:*IssueMatches_A c:*CompletionOnce_A c:*CompletionMatches_A c:*QuietAfterEarlier_A
 
 [files]
