@@ -24,8 +24,13 @@ Features not complete
   counter unit released at once stays unanswered while it waits, so the fence
   or quiet behind it in its queue waits too.
 * The ordering unit's properties that nothing passes a fence to a fenced
-  destination and that every counted operation retires exactly once run as
-  assertions in every simulation, but have no formal proof yet.
+  destination and that every counted operation retires exactly once are
+  proved at its ports to 9 cycles only, and its progress bounds to 14, with
+  two queues and three nodes, so the destination table never overflows in
+  them. Only a proof on one queue with five nodes reaches the overflow (see
+  Failing tests). The fence proof sends only puts, inline puts and fences.
+  The proofs leave out the queue disabled event, counter commands and puts
+  with signal, and hold the clock enable high.
 * A released operation counts in its queue when the ordering unit takes it,
   so a fence on an overflowed table or a quiet that waits for its whole count
   also waits for releases taken while it waits. A steady stream of releases
@@ -61,12 +66,11 @@ Test weaknesses
   front end refuses every other get, so no test can reach it.
 * The formal proofs cover the FIFOs, the tracker's free list, the counter's
   trigger slots, the target memory engine's response slots, the grants of one
-  interlock writer and the write ticket counts (``make formal``). The
-  ordering unit has no proof, so the rule that nothing passes a fence to a
-  fenced destination and the retirement of each counted operation exactly
-  once rest on its tests and assertions. The 8-tag, 8-slot and interlock
-  writer proofs are bounded (16, 14 and 14 cycles), because the unbounded
-  engine did not converge on them within ten minutes.
+  interlock writer, the write ticket counts and the ordering unit at its ports
+  (``make formal``). The 8-tag, 8-slot and interlock writer proofs are bounded
+  (16, 14 and 14 cycles), because the unbounded engine did not converge on
+  them within ten minutes. Every ordering unit proof is bounded, because each
+  cycle past its depth roughly doubles its time.
 * The target memory proof takes the response engine's slot release as given,
   constrained only by the check that a freed slot is out, so a response that
   is never sent and holds its slot is not found by it. It also leaves out the
@@ -141,6 +145,22 @@ Checks not rerun
 
 Failing tests
 -------------
+
+.. expected-fail: trm_ordering_quiet_order
+
+* The ``trm_ordering_quiet_order`` proof fails at step 7. A command that
+  completes at once as failed waits in the decision stage's completion FIFO
+  behind tracker completions, and a later quiet of its queue that drained
+  through a parking slot completes ahead of it, because the merge serves
+  drained quiets before that FIFO.
+
+.. expected-fail: trm_ordering_overflow
+
+* The ``trm_ordering_overflow`` proof fails at step 10. After a fence finds
+  the destination table overflowed, a release to a destination that the
+  table never tracked is issued at once, while an earlier put of its queue to
+  that destination is still unacknowledged. The fence only marks the entries
+  that it finds busy, so nothing holds an operation to an untracked node.
 
 .. expected-fail: replay_fenced_rate
 

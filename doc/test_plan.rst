@@ -120,22 +120,89 @@ Proof                               Properties                                  
                                     room.
 ``trm_tracker_tags``                A tag is handed out only while the free list holds  Unbounded with 4 tags,
                                     it, and the tags held equal those queued and on     16 cycles with 8 tags
-                                    offer. An offer follows within one cycle.
+                                    offer. An offer follows within one cycle, and a
+                                    tag held by the free list is handed out within
+                                    Tags cycles in which the ordering unit is ready
+                                    (``HandOutWithinBound_A``).
 ``trm_counter_release``             A trigger slot is allocated only when free, and     Unbounded with 4
                                     the slots in use and queued add up. A queued        slots, 14 cycles with
-                                    release is read while the output is empty.          8 slots
+                                    release is read while the output is empty, and it   8 slots
+                                    leaves within Slots cycles in which the front end
+                                    is ready (``ReleaseWithinBound_A``).
 ``trm_target_memory_slots``         A response slot is never handed out twice, and the  Unbounded with 4 slots
-                                    slots out, free and not yet handed out add up.
+                                    slots out, free and not yet handed out add up. A
+                                    free slot is taken within Slots + 1 cycles in
+                                    which the target front end is ready
+                                    (``SlotOfferWithinBound_A``).
 ``trm_atomic_lock_writer``          A lock is granted only while requested and not yet  14 cycles, 32 locks
                                     granted, the requests waiting match the order       and 2 cache lines
                                     ring, and the locks granted equal the grants taken
                                     and not released plus the grant on offer. The
-                                    lines a grant invalidates are idle.
+                                    lines a grant invalidates are idle. The oldest
+                                    request is granted at most one cycle after its
+                                    lines are idle and a lock or ticket, a grant
+                                    number and the grant output are free for it
+                                    (``GrantWithinBound_A``).
+``trm_ordering_fence``              Nothing is issued to a node while an operation of   9 cycles, 2 queues,
+                                    its queue to that node from before a later fence    3 nodes, puts and
+                                    is unacknowledged, and only commands reported       fences only
+                                    taken and releases taken are issued
+                                    (``NothingPassesFence_A``).
+``trm_ordering_retire``             Every taken operation is issued once, with its own  9 cycles, 2 queues,
+                                    queue, node and opcode, and every completion        3 nodes
+                                    leaves once, after the tracker's completion or at
+                                    once for a command that is not issued
+                                    (``RetireOnlyIssued_A``). A quiet completes after
+                                    every earlier issued operation of its queue
+                                    (``CountMatchesIssued_A``).
+``trm_ordering_progress``           An offered command is taken within 1 cycle, an      14 cycles, 2 queues,
+                                    operation with no earlier operation of its queue    3 nodes
+                                    to its node in flight is issued within 3, and a
+                                    quiet whose queue has drained completes within 4
+                                    (``OfferTaken_A``, ``IssueAfterEarlier_A``,
+                                    ``QuietAfterDrain_A``).
+``trm_ordering_quiet_order``        A quiet completes after every earlier command of    9 cycles, expected
+                                    its queue that failed at once.                      failure
+``trm_ordering_overflow``           The fence order as in ``trm_ordering_fence``, on    11 cycles, 1 queue,
+                                    one queue with five nodes and the tracker always    5 nodes, expected
+                                    ready, so that the destination table overflows.     failure
 ==================================  ==================================================  ======================
 
 The target memory proof cuts the response engine's slot release and assumes
 that it frees only a slot that is out. That check, the check that the tracker
 returns only tags that are out, and the check that a writer releases only a
-granted lock run in every test in the simulator. The ordering unit has no
-proof yet, so the fence order and the retirement of counted operations are
-checked by its tests and assertions only.
+granted lock run in every test in the simulator.
+
+The progress bounds of the tracker, counter, target memory and interlock
+count only cycles in which the unit's neighbour is ready, so the same
+assertions hold in every simulation and need no fairness assumption in the
+proofs. Each bound is the one proved, not a measured wait. The tag, release
+and grant bounds fail when lowered by one.
+
+A proof named in an ``expected-fail`` line of the known issues is reported as
+XFAIL when it ends in a counterexample. If it passes, it is reported as a pass
+with a note, so that you can drop the line, and a time-out or an error still
+fails the run. You can run one proof with ``make formal PROOFS=<name>``, where the
+name is the job's file name and task (``trm_ordering_fence``).
+
+The ordering unit is proved at its ports in the reduced configuration, with
+queues 0 and 1 and three destination nodes, so that its split into smaller
+modules does not change the harness. The harness plays the front end, the
+counter unit's release output and the tracker. Each command carries an
+identifier in its ring index, and the harness follows it from its offer to its
+completion. It learns the decision of each ring command from the report,
+drops the commands that the unit drops as stale, and orders a release taken
+in cycle t after the ring command reported in cycle t + 1. An operation counts
+as acknowledged once the unit accepts its tracker completion. The front end
+offers a queue only while it has no rewind outstanding and sends no queue
+disabled event. The unit's own shadow counts for the simulation assertions
+named above are left out of the proofs, because the proof reader takes no
+increment of an array element, so the harness checks the same rules on its
+own reference.
+
+The progress task keeps the tracker's issue input, tag supply, read-ahead
+notice input and both completion outputs ready. The front end, the release
+output and the tracker's completions each offer a new item at most every
+other cycle, so that none can hold the decision stage or the completion merge
+for ever. Each of its three bounds fails when lowered by one.
+
