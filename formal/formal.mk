@@ -1,7 +1,7 @@
 # Formal proofs
 
 FORMAL_SECONDS := 900
-FORMAL_COMMANDS := sby yosys yosys-abc yosys-smtbmc boolector
+FORMAL_COMMANDS := sby yosys yosys-abc yosys-smtbmc boolector bitwuzla yices-smt2
 
 .PHONY: formal
 
