@@ -14,9 +14,9 @@
 # checks the bounds of OfferTaken_A, IssueAfterEarlier_A and
 # QuietAfterDrain_A. The quiet_order task finds a quiet completion that
 # overtakes an earlier failed command of its queue. The overflow task checks
-# the fence order on one queue with five nodes and the tracker always ready,
-# so that the destination table overflows within reach, and writes no trace
-# because that takes minutes at this size.
+# the fence order on one queue with five nodes, eight identifiers and the
+# tracker always ready, so that the destination table overflows within reach,
+# and writes no waveform because that takes minutes at this size.
 
 [tasks]
 fence
@@ -42,7 +42,7 @@ fence: read_slang --top fv_trm_ordering -G Nodes=3 -G Failures=0 -G PutsAndFence
 retire: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
 progress: read_slang --top fv_trm_ordering -G Fair=1 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
 quiet_order: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
-overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
+overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -G IdW=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
 prep -top fv_trm_ordering
 fence: chformal -remove c:*IssueMatches_A c:*CompletionOnce_A c:*CompletionMatches_A c:*QuietAfterEarlier_A c:*QuietAfterFailed_A
 retire: chformal -remove c:*FenceHolds_A c:*QuietAfterFailed_A
