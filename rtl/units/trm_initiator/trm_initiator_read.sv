@@ -36,6 +36,7 @@ module trm_initiator_read
   trm_rd_req_t req_q;
   logic fresh_q;
   logic [AddrW-1:PageLsb] page_next_q;
+  logic [AddrW-1:PageLsb] page, page_next;
   logic [PageBeatsW:0] page_beat;
 
   logic [LaneW-1:0] remote_lane, local_lane;
@@ -92,6 +93,16 @@ module trm_initiator_read
   assign reads_left = seg_valid_q && (issued_q != src_beats);
   assign generate_read = reads_left && (!req_valid_q || src_req_ready_i);
 
+  // Increment the page number in two halves with a carry select, because
+  // synthesis builds each half as a ripple and one through 52 bits leaves too
+  // little margin
+  localparam int unsigned PageHalfW = (AddrW - PageLsb) / 2;
+
+  assign page = seg_q.local_addr[AddrW-1:PageLsb];
+  assign page_next[PageLsb+PageHalfW-1:PageLsb] = page[PageLsb+PageHalfW-1:PageLsb] + 1'b1;
+  assign page_next[AddrW-1:PageLsb+PageHalfW] = (&page[PageLsb+PageHalfW-1:PageLsb])
+      ? page[AddrW-1:PageLsb+PageHalfW] + 1'b1 : page[AddrW-1:PageLsb+PageHalfW];
+
   // Take the next segment once this one has all its reads and its plan out
   assign done = seg_valid_q && pushed_q && !reads_left;
   assign seg_ready_o = !seg_valid_q || done;
@@ -134,7 +145,7 @@ module trm_initiator_read
       seg_q <= seg_i;
     end
     if (fresh_q) begin
-      page_next_q <= seg_q.local_addr[AddrW-1:PageLsb] + 1'b1;
+      page_next_q <= page_next;
     end
     if (generate_read) begin
       req_q.addr  <= {block, LaneW'(0)};

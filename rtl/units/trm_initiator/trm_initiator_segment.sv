@@ -62,11 +62,18 @@ module trm_initiator_segment
   logic [AddrW-1:0] remote_q, remote_d;
   logic [AddrW-1:0] local_q, local_d;
   logic [LengthW-1:0] remaining_q, remaining_d;
+  logic [SegLenW-1:0] room_q, room_d;
+  logic seg_last_q, seg_last_d;
 
   kind_e work_kind;
-  logic [HalfW-1:0] work_payload;
+  kind_e direct_kind;
+  logic [HalfW-1:0] inline_payload, work_payload, direct_payload;
   logic accept, direct, emit, finish;
   logic [SegLenW-1:0] remote_room, local_room, room, seg_length;
+  logic [SegLenW-1:0] work_remote_room, work_local_room, work_room;
+  logic work_local_first, work_short, work_last_remote, work_last_local;
+  logic [PageW-1:0] page_gap;
+  logic [SegLenW:0] reach;
   logic seg_last;
   logic hold;
   logic skip;
@@ -95,20 +102,24 @@ module trm_initiator_segment
       masked[i*8+:8] = byte_valid[i] ? work_i.cmd.payload[i*8+:8] : 8'h00;
     end
     lane_offset = work_i.cmd.remote_addr[$clog2(InlineBytes)-1:0];
-    source = '0;
-    work_payload = work_i.cmd.payload;
-    if (work_kind == KIND_INLINE) begin
-      for (int unsigned lane = 0; lane < InlineBytes; lane++) begin
-        source = $clog2(InlineBytes)'(lane) - lane_offset;
-        work_payload[lane*8+:8] = masked[source*8+:8];
-      end
+    inline_payload = work_i.cmd.payload;
+    for (int unsigned lane = 0; lane < InlineBytes; lane++) begin
+      source = $clog2(InlineBytes)'(lane) - lane_offset;
+      inline_payload[lane*8+:8] = masked[source*8+:8];
     end
   end
+
+  assign work_payload = (work_kind == KIND_INLINE) ? inline_payload : work_i.cmd.payload;
+
+  // Tell the two direct kinds apart by one opcode compare, because the select
+  // reaches every payload lane of the output register in the same cycle
+  assign direct_kind = (work_i.cmd.opcode == OP_ATOMIC) ? KIND_ATOMIC : KIND_INLINE;
+  assign direct_payload = (direct_kind == KIND_ATOMIC) ? work_i.cmd.payload : inline_payload;
 
   // An inline put or atomic may leave at once, even past an operation that
   // is still being cut here, because the two are different operations
   assign direct_valid_o = work_valid_i
-                          && ((work_kind == KIND_INLINE) || (work_kind == KIND_ATOMIC));
+      && ((work_i.cmd.opcode == OP_PUT_INLINE) || (work_i.cmd.opcode == OP_ATOMIC));
   assign direct = direct_valid_o && direct_ready_i;
 
   // Accept other work when the last packet of the current operation leaves
@@ -119,8 +130,12 @@ module trm_initiator_segment
   assign remote_room = PageBytes - SegLenW'(remote_q[PageW-1:0]);
   assign local_room = PageBytes - SegLenW'(local_q[PageW-1:0]);
   assign room = ((kind_q == KIND_GET) && (local_room < remote_room)) ? local_room : remote_room;
-  assign seg_last = (remaining_q[LengthW-1:SegLenW] == '0) && (remaining_q[SegLenW-1:0] <= room);
-  assign seg_length = seg_last ? remaining_q[SegLenW-1:0] : room;
+
+  // Take the room and the last-segment flag from registers set a cycle
+  // ahead, because the compare behind them reaches the enables of every
+  // address register. The combinational forms above serve the checks.
+  assign seg_last = seg_last_q;
+  assign seg_length = seg_last ? remaining_q[SegLenW-1:0] : room_q;
 
   // Keep back the last segment of a put with signal that has others, with no
   // reads, until the tracker hands it back after their acknowledgements
@@ -218,7 +233,7 @@ module trm_initiator_segment
   assign work_tag.gen = work_i.tag.gen;
   assign work_tag.tag = PktTagW'(work_i.tag.tag);
   assign direct_o = short_packet(
-      .kind(work_kind),
+      .kind(direct_kind),
       .node(node_id_i),
       .dest(work_i.cmd.dest),
       .tag(work_tag),
@@ -228,19 +243,51 @@ module trm_initiator_segment
       .length(work_i.cmd.length[15:0]),
       .last(1'b1),
       .atomic_op(work_i.cmd.atomic_op),
-      .payload(work_payload)
+      .payload(direct_payload)
   );
 
   // Add the segment length to the low bits and select the high bits with their
-  // increment made beside it, because a ripple carry through 64 bits misses
-  // the clock
+  // increment made beside it. The increment is cut in two halves with a carry
+  // select, because synthesis builds each as a ripple and one through 48 bits
+  // leaves too little margin.
+  localparam int unsigned LowW = PageW + 4;
+  localparam int unsigned MidW = (AddrW - LowW) / 2;
+
   function automatic logic [AddrW-1:0] advance(logic [AddrW-1:0] addr, logic [SegLenW-1:0] length);
-    logic [PageW+4:0] low;
-    logic [AddrW-1:PageW+4] high_next;
-    low = {1'b0, addr[PageW+3:0]} + (PageW + 5)'(length);
-    high_next = addr[AddrW-1:PageW+4] + 1'b1;
-    return {low[PageW+4] ? high_next : addr[AddrW-1:PageW+4], low[PageW+3:0]};
+    logic [LowW:0] low;
+    logic [LowW+MidW-1:LowW] mid, mid_next;
+    logic [AddrW-1:LowW+MidW] top, top_next;
+    logic [AddrW-1:LowW] high_next;
+    low = {1'b0, addr[LowW-1:0]} + (LowW + 1)'(length);
+    mid = addr[LowW+MidW-1:LowW];
+    top = addr[AddrW-1:LowW+MidW];
+    mid_next = mid + 1'b1;
+    top_next = top + 1'b1;
+    high_next = {(&mid) ? top_next : top, mid_next};
+    return {low[LowW] ? high_next : addr[AddrW-1:LowW], low[LowW-1:0]};
   endfunction
+
+  // Find the room of the first segment of new work. Both last-segment
+  // compares are made beside the offset compare and selected after it,
+  // because the work arrives late in the cycle.
+  assign work_remote_room = PageBytes - SegLenW'(work_i.cmd.remote_addr[PageW-1:0]);
+  assign work_local_room = PageBytes - SegLenW'(work_i.cmd.local_addr[PageW-1:0]);
+  assign work_local_first = (work_i.cmd.opcode == OP_GET)
+      && (work_i.cmd.local_addr[PageW-1:0] > work_i.cmd.remote_addr[PageW-1:0]);
+  assign work_room = work_local_first ? work_local_room : work_remote_room;
+  assign work_short = (work_i.cmd.length[LengthW-1:SegLenW] == '0);
+  assign work_last_remote = work_short && (work_i.cmd.length[SegLenW-1:0] <= work_remote_room);
+  assign work_last_local = work_short && (work_i.cmd.length[SegLenW-1:0] <= work_local_room);
+
+  // A move aligns the side with less room, so a get's next room is the
+  // distance between the two page offsets, and the room of this segment and
+  // the next together reach to the farther page end. Equal offsets and puts
+  // align both, and their next room is a whole page.
+  assign page_gap = (local_q[PageW-1:0] > remote_q[PageW-1:0])
+      ? local_q[PageW-1:0] - remote_q[PageW-1:0] : remote_q[PageW-1:0] - local_q[PageW-1:0];
+  assign reach = ((kind_q == KIND_GET) && (page_gap != '0))
+      ? (SegLenW + 1)'(remote_room > local_room ? remote_room : local_room)
+      : (SegLenW + 1)'(room_q) + (SegLenW + 1)'(PageBytes);
 
   // Advance to the next segment. Only a segment that is not the last moves
   // on, and it fills its room, so the room is added instead of the segment
@@ -249,14 +296,20 @@ module trm_initiator_segment
     remote_d = remote_q;
     local_d = local_q;
     remaining_d = remaining_q;
+    room_d = room_q;
+    seg_last_d = seg_last_q;
     if (accept) begin
       remote_d = work_i.cmd.remote_addr;
       local_d = work_i.cmd.local_addr;
       remaining_d = work_i.cmd.length;
+      room_d = work_room;
+      seg_last_d = work_local_first ? work_last_local : work_last_remote;
     end else if (emit && !finish) begin
-      remote_d = advance(remote_q, room);
-      local_d = advance(local_q, room);
-      remaining_d = remaining_q - LengthW'(room);
+      remote_d = advance(remote_q, room_q);
+      local_d = advance(local_q, room_q);
+      remaining_d = remaining_q - LengthW'(room_q);
+      room_d = ((kind_q == KIND_GET) && (page_gap != '0)) ? SegLenW'(page_gap) : PageBytes;
+      seg_last_d = (remaining_q[LengthW-1:SegLenW+1] == '0) && (remaining_q[SegLenW:0] <= reach);
     end
   end
 
@@ -301,6 +354,8 @@ module trm_initiator_segment
       remote_q <= remote_d;
       local_q <= local_d;
       remaining_q <= remaining_d;
+      room_q <= room_d;
+      seg_last_q <= seg_last_d;
     end
   end
 
@@ -321,6 +376,11 @@ module trm_initiator_segment
   `TRM_ASSERT(SkipOnlyPut_A, (accept && skip_first_i) |-> (work_kind == KIND_PUT))
   `TRM_ASSERT(SkipNotHeld_A, !(skip && hold))
   `TRM_ASSERT(MoveFillsRoom_A, (emit && !finish) |-> (seg_length == room))
+  `TRM_ASSERT(RoomAhead_A,
+              (op_valid_q && (kind_q inside {KIND_PUT, KIND_GET})) |-> (room_q == room))
+  `TRM_ASSERT(
+      LastAhead_A,
+      (op_valid_q && (kind_q inside {KIND_PUT, KIND_GET})) |-> (seg_last_q == ((remaining_q[LengthW-1:SegLenW] == '0) && (remaining_q[SegLenW-1:0] <= room))))
   `TRM_ASSERT_KNOWN(WorkValidKnown_A, work_valid_i)
 
 endmodule
