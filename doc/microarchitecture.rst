@@ -192,9 +192,11 @@ not returned, whether the fill has issued or not. The valid lines of the
 block are invalidated as the lock is granted.
 
 The bucket of a block is an 8-bit count, one of 256, indexed by the XOR of the
-block number's 8-bit groups. A writer is held, and gets no lock either, while
-its bucket holds 254 tickets or more, so that a ticket from each writer in the
-same cycle cannot overflow the count.
+block number's 8-bit groups. Both writers are held, and get no lock either,
+in the cycle after any bucket holds 252 tickets or more, so that a ticket from
+each writer in that cycle and the one before cannot overflow the count. The
+hold is taken from a register over all buckets because selecting the count of
+the head's bucket lay on the path from the take to the counts.
 
 Fills leave the allocation queue through a register that holds the oldest
 fill not yet issued. It issues once no granted lock covers its block and its

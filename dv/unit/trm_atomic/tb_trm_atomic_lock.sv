@@ -491,7 +491,8 @@ module tb_trm_atomic_lock;
              tickets_total(), lock_grants, requested[0] + requested[1] - granted[0] - granted[1],
              requested[0] + requested[1]);
     if (lock_grants != 0) report_error("a full bucket gave locks instead of holding the writers");
-    if (tickets_total() + NumWriters <= TicketLimit) begin
+    // Writers are held once any bucket held 252 tickets in the cycle before
+    if (tickets_total() + 2 * NumWriters <= TicketLimit) begin
       report_error($sformatf("writers held with only %0d tickets out", tickets_total()));
     end
     if (granted[0] + granted[1] == requested[0] + requested[1]) begin

@@ -35,11 +35,14 @@ module trm_atomic_tickets
 
   localparam int unsigned DeltaW = $clog2(NumWriters + 1) + 1;
 
-  // A writer is held once a ticket from every writer could overflow the count
-  localparam logic [CountW-1:0] RoomLimit = CountW'((2 ** CountW) - NumWriters);
+  // Writers are held once two cycles of tickets from every writer could
+  // overflow a count
+  localparam logic [CountW-1:0] RoomLimit = CountW'((2 ** CountW) - 2 * NumWriters);
 
-  logic [ CountW-1:0] count_q [Buckets];
+  logic [ CountW-1:0] count_q     [Buckets];
   logic [Buckets-1:0] nonzero;
+  logic [Buckets-1:0] near_full;
+  logic               near_full_q;
 
   // Count every bucket, several writers at once
   for (genvar b = 0; b < Buckets; b++) begin : g_bucket
@@ -65,7 +68,19 @@ module trm_atomic_tickets
       end
     end
 
-    assign nonzero[b] = (count_q[b] != '0);
+    assign nonzero[b]   = (count_q[b] != '0);
+    assign near_full[b] = (count_q[b] >= RoomLimit);
+  end
+
+  // Hold every writer while any bucket is near full. The flag is registered,
+  // which keeps the select of the head's count off the path from the take to
+  // the counts, and it looks at all buckets because the head may change.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_full_q <= 1'b0;
+    end else begin
+      near_full_q <= (near_full != '0);
+    end
   end
 
   // Every fill that waits closes its bucket from its allocation until it
@@ -80,7 +95,7 @@ module trm_atomic_tickets
     end
 
     assign head_closed_o[w] = (closing != '0);
-    assign head_room_o[w]   = (count_q[head_bucket_i[w]] < RoomLimit);
+    assign head_room_o[w]   = !near_full_q;
   end
 
   assign count_o = count_q;
@@ -95,6 +110,10 @@ module trm_atomic_tickets
   end
   for (genvar w = 0; w < NumWriters; w++) begin : g_take_check
     `TRM_PROVE(TakeOnlyOpen_A, !take_i[w] || (head_room_o[w] && !head_closed_o[w]))
+  end
+  for (genvar w = 0; w < NumWriters; w++) begin : g_room_check
+    `TRM_PROVE(TakeHasRoom_A,
+               !take_i[w] || (32'(count_q[head_bucket_i[w]]) + NumWriters < 2 ** CountW))
   end
   `TRM_ASSERT_KNOWN(TakeKnown_A, take_i)
   `TRM_ASSERT_KNOWN(ReturnKnown_A, return_i)
