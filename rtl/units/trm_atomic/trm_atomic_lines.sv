@@ -94,7 +94,7 @@ module trm_atomic_lines
   logic [CacheLines-1:0] idle;
   logic [CacheLines-1:0] issued;
   logic issued_q;
-  logic [LineW-1:0] issued_line_q;
+  logic [CacheLines-1:0] issued_lines_q;
   logic touched_q;
   logic [LineW-1:0] touched_line_q;
   logic [CacheLines-1:0] evictable;
@@ -255,7 +255,9 @@ module trm_atomic_lines
   // ---------------------------------------------------------------------------
 
   // Count an issue a cycle later, off the decide stage's path, and keep its
-  // line busy meanwhile
+  // line busy meanwhile. The line is kept as the decide stage's one-hot hit,
+  // because decoding a line number here lies on the path from the victim
+  // check to the lookup stage's load.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_q  <= 1'b0;
@@ -268,7 +270,7 @@ module trm_atomic_lines
 
   always_ff @(posedge clk_i) begin
     if (issue_i) begin
-      issued_line_q <= issue_line_i;
+      issued_lines_q <= decide_line_i;
     end
     if (issue_i || alloc_i) begin
       touched_line_q <= alloc_i ? alloc_line_i : issue_line_i;
@@ -277,7 +279,7 @@ module trm_atomic_lines
 
   always_comb begin
     for (int unsigned l = 0; l < CacheLines; l++) begin
-      issued[l] = issued_q && (issued_line_q == LineW'(l));
+      issued[l] = issued_q && issued_lines_q[l];
       idle[l] = (work_q[l] == '0) && !issued[l];
       drained_line[l] = drain_q[l] && idle[l];
     end
@@ -396,8 +398,18 @@ module trm_atomic_lines
   logic [     LineW-1:0] victim_line_q;
   logic                  victim_pick;
   logic [     LineW-1:0] victim_next;
+  logic [CacheLines-1:0] work_idle;
+  logic [CacheLines-1:0] settled;
+  logic                  victim_issued_q;
 
-  assign evictable = ready_q & ~drain_q & ~fill_busy_q & ~fresh_q & idle;
+  always_comb begin
+    for (int unsigned l = 0; l < CacheLines; l++) begin
+      work_idle[l] = (work_q[l] == '0);
+    end
+  end
+
+  assign settled = ready_q & ~drain_q & ~fill_busy_q & ~fresh_q & work_idle;
+  assign evictable = settled & ~issued;
   assign free = ~alloc_q;
 
   trm_atomic_lru #(
@@ -432,18 +444,25 @@ module trm_atomic_lines
     end
   end
 
+  // Note whether the victim is the line that issues in the same cycle
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      victim_valid_q <= 1'b0;
-      victim_line_q  <= '0;
+      victim_valid_q  <= 1'b0;
+      victim_line_q   <= '0;
+      victim_issued_q <= 1'b0;
     end else begin
-      victim_valid_q <= victim_pick;
-      victim_line_q  <= victim_next;
+      victim_valid_q  <= victim_pick;
+      victim_line_q   <= victim_next;
+      victim_issued_q <= issue_i && decide_line_i[victim_next];
     end
   end
 
-  // The victim was picked a cycle ago, so check that it is still free or evictable
-  assign victim_valid_o = victim_valid_q && (free[victim_line_q] || evictable[victim_line_q]);
+  // The victim was picked a cycle ago, so check that it is still free or
+  // evictable. An issue in that cycle is taken from its own register, because
+  // the issued line reaches every line's state and the check leads to the
+  // lookup stage's load.
+  assign victim_valid_o = victim_valid_q && !victim_issued_q
+                          && (free[victim_line_q] || settled[victim_line_q]);
   assign victim_line_o = victim_line_q;
 
   // ---------------------------------------------------------------------------
@@ -480,6 +499,10 @@ module trm_atomic_lines
               (fill_req_valid_o && !fill_req_ready_i) |=> fill_req_valid_o && $stable(fill_req_o))
   `TRM_ASSERT(NoFillWriteDuringWriteback_A, fill_write_o |-> !writeback_busy_i)
   `TRM_ASSERT(IssueOrAlloc_A, !(issue_i && alloc_i))
+  `TRM_ASSERT(
+      VictimCheck_A,
+      victim_valid_o == (victim_valid_q && (free[victim_line_q] || evictable[victim_line_q])))
+  `TRM_ASSERT(IssueLineOneHot_A, issue_i |-> (decide_line_i == (CacheLines'(1) << issue_line_i)))
   `TRM_ASSERT_KNOWN(FillDataValidKnown_A, fill_data_valid_i)
   `TRM_ASSERT_KNOWN(FillReqReadyKnown_A, fill_req_ready_i)
 

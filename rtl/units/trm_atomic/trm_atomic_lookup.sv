@@ -191,6 +191,7 @@ module trm_atomic_lookup
   logic                              give_back;
   logic                              pop;
   logic                              fill_waiting_q;
+  logic                              victim_ready_q;
   logic                              same_line;
   logic            [ CacheLines-1:0] next_tag_match;
   logic            [WaitEntries-1:0] next_wait_match;
@@ -264,6 +265,18 @@ module trm_atomic_lookup
       fill_waiting_q <= 1'b0;
     end else begin
       fill_waiting_q <= fill_waiting_i;
+    end
+  end
+
+  // Let entries that wait for a victim replay on the victim of the cycle
+  // before. The victim check comes late, and through the replay select it
+  // would reach every load of the compare stage. A replay that finds no
+  // victim waits again.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_ready_q <= 1'b0;
+    end else begin
+      victim_ready_q <= fill_room_i && victim_valid_i;
     end
   end
 
@@ -341,7 +354,7 @@ module trm_atomic_lookup
       .line_hold_i    (line_hold_i),
       .lock_active_i  (lock_active_i),
       .flush_pending_i(flush_pending_i),
-      .victim_ready_i (fill_room_i && victim_valid_i),
+      .victim_ready_i (victim_ready_q),
       .take_i         (take_replay),
       .select_valid_o (select_valid),
       .select_entry_o (select_entry),
