@@ -95,6 +95,7 @@ module trm_atomic_exec
   hist_t hist_q[HistDepth];
   logic decide_float;
   logic fwd_result;
+  logic fwd_float;
   logic fwd_last;
 
   assign decide_float = is_float(decide_i.atomic_op.op);
@@ -105,6 +106,7 @@ module trm_atomic_exec
   always_comb begin
     hazard_o   = 1'b0;
     fwd_result = 1'b0;
+    fwd_float  = 1'b0;
     fwd_last   = 1'b0;
     for (int unsigned k = 0; k < HistDepth; k++) begin
       int unsigned age;
@@ -119,6 +121,7 @@ module trm_atomic_exec
       end
       if (same && age == latency) begin
         fwd_result = 1'b1;
+        fwd_float  = hist_q[k].float;
       end
       if (same && age == latency + 1) begin
         fwd_last = 1'b1;
@@ -185,6 +188,9 @@ module trm_atomic_exec
   logic                       e0_valid_q;
   trm_ato_issue_t             e0_q;
   logic                       e0_fwd_result_q;
+  logic                       e0_fwd_float_q;
+  logic           [WordW-1:0] alu_word;
+  logic           [WordW-1:0] fpu_word;
   logic                       e0_fwd_last_q;
   logic           [WordW-1:0] last_word_q;
   logic           [WordW-1:0] e0_word;
@@ -203,14 +209,18 @@ module trm_atomic_exec
     if (issue_i) begin
       e0_q <= decide_i;
       e0_fwd_result_q <= fwd_result;
+      e0_fwd_float_q <= fwd_float;
       e0_fwd_last_q <= fwd_last;
     end
   end
 
-  // Take the newest value of the word, then bring a high 32-bit half down
+  // Take the newest value of the word, then bring a high 32-bit half down.
+  // A result in writeback is taken from the unit that the issue history
+  // named, not through the writeback select, because that select is driven
+  // from the result valid and is late for the alignment stage.
   always_comb begin
     if (e0_fwd_result_q) begin
-      e0_word = wb_word;
+      e0_word = e0_fwd_float_q ? fpu_word : alu_word;
     end else if (e0_fwd_last_q) begin
       e0_word = last_word_q;
     end else begin
@@ -275,16 +285,20 @@ module trm_atomic_exec
   // Writeback
   // ---------------------------------------------------------------------------
 
-  logic [WordW-1:0] wb_new;
   logic [WordW-1:0] wb_fetched;
   logic [WordBytes-1:0] wb_mask;
   trm_ato_result_t wb_result;
+  trm_ato_ctx_t alu_ctx;
+  trm_ato_ctx_t fpu_ctx;
 
   assign wb_valid = alu_valid || fpu_valid;
-  assign wb_ctx = alu_valid ? trm_ato_ctx_t'(alu_tag) : trm_ato_ctx_t'(fpu_tag);
-  assign wb_new = alu_valid ? alu_new : fpu_new;
+  assign alu_ctx = trm_ato_ctx_t'(alu_tag);
+  assign fpu_ctx = trm_ato_ctx_t'(fpu_tag);
+  assign wb_ctx = alu_valid ? alu_ctx : fpu_ctx;
   assign wb_fetched = alu_valid ? alu_fetched : fpu_fetched;
-  assign wb_word = wb_ctx.upper ? swap_halves(wb_new) : wb_new;
+  assign alu_word = alu_ctx.upper ? swap_halves(alu_new) : alu_new;
+  assign fpu_word = fpu_ctx.upper ? swap_halves(fpu_new) : fpu_new;
+  assign wb_word = alu_valid ? alu_word : fpu_word;
 
   always_comb begin
     if (wb_ctx.wide) begin
@@ -542,6 +556,8 @@ module trm_atomic_exec
 
   // Checks
   `TRM_ASSERT(OneWriteback_A, !(alu_valid && fpu_valid))
+  `TRM_ASSERT(ForwardFromWriteback_A,
+              (e0_valid_q && e0_fwd_result_q) |-> (wb_valid && (e0_fwd_float_q == fpu_valid)))
   `TRM_ASSERT(IssueWithoutHazard_A, issue_i |-> (!hazard_o && credit_o))
   `TRM_ASSERT(NoFillDuringWriteback_A, fill_write_i |-> !wb_valid)
   `TRM_ASSERT(ReqNeverOverflows_A, wb_valid |-> req_ready)
