@@ -129,9 +129,10 @@ the neighbor's register launches it with the full period ahead.
 Results
 -------
 
-Commit ``6872d1b``, ``make synth``. Area is in square microns and includes
-the macros. Slack is in picoseconds. The last column but one counts the
-endpoints within 200 ps of the clock (``margin.txt``).
+Every row comes from ``make synth`` at the commit in its last column. Area
+is in square microns and includes the macros. Slack is in picoseconds. The
+column before the estimate counts the endpoints within 200 ps of the clock
+(``margin.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -144,6 +145,7 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - Failing endpoints
      - Endpoints under 200 ps
      - Estimate slack
+     - Commit
    * - ``trm_ctrl``
      - 1,696
      - 269
@@ -152,6 +154,7 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 0
      - 944.1
+     - ``b2ed6af``
    * - ``trm_frontend``
      - 198,872
      - 42,260
@@ -160,6 +163,7 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 171
      - 20.2
+     - ``6872d1b``
    * - ``trm_ordering``
      - 108,616
      - 20,864
@@ -168,6 +172,7 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 4,646
      - 24.5
+     - ``6872d1b``
    * - ``trm_tracker``
      - 51,951
      - 12,655
@@ -176,14 +181,16 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 10
      - 70.3
+     - ``6872d1b``
    * - ``trm_initiator``
-     - 22,236
-     - 5,016
-     - 3,784
-     - 107.3
+     - 34,912
+     - 8,308
+     - 8,360
+     - 273.9
      - 0
-     - 2
-     - 29.2
+     - 0
+     - 15.3
+     - ``b2ed6af``
    * - ``trm_target_frontend``
      - 23,769
      - 6,388
@@ -192,6 +199,7 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 2
      - 118.3
+     - ``6872d1b``
    * - ``trm_target_memory``
      - 48,755
      - 12,364
@@ -200,14 +208,16 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 1,145
      - 23.5
+     - ``6872d1b``
    * - ``trm_atomic``
-     - 221,191
-     - 53,463
-     - 33,353
-     - 25.3
+     - 134,849
+     - 27,295
+     - 22,359
+     - 254.1
      - 0
-     - 59
-     - 28.5
+     - 0
+     - 32.9
+     - ``b2ed6af``
    * - ``trm_counter``
      - 48,108
      - 9,527
@@ -216,6 +226,7 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 7
      - 10.7
+     - ``6872d1b``
    * - ``trm_event``
      - 70,512
      - 12,709
@@ -224,6 +235,7 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 0
      - 118.2
+     - ``b2ed6af``
    * - ``trm_host_port``
      - 64,508
      - 16,222
@@ -232,27 +244,31 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 7
      - 72.2
+     - ``6872d1b``
    * - ``trm_rma``
-     - 845,196
-     - 188,189
-     - 295,125
-     - 91.3
+     - 892,924
+     - 191,115
+     - 303,435
+     - 26.0
      - 0
-     - 1,123
-     - 133.3
+     - 209
+     - 127.0
+     - ``b2ed6af``
 
-The block and every unit meet 2.5 ns in the static timing. The control and
-event units have no endpoint within 200 ps of the clock. Units that other
-changes touch after this commit were not synthesized again.
+The block and every unit meet 2.5 ns in the static timing. The initiator,
+atomic, event and control units have no endpoint within 200 ps of the clock,
+alone or in the block. The rows at ``6872d1b`` belong to units that other
+changes touch after it, and they were not entered again here.
 
 Paths changed for margin
 ------------------------
 
 Static slack has no wires, no clock skew and no clock gate delay, so a path
 of a unit that meets the clock alone by less than 200 ps is taken as a
-layout risk. These changes were made in the event, counter and control
-units. Each slack before is that of ``make synth-<unit>`` on the version just
-before the change, and the slacks after are in the results above. Because
+layout risk. These changes were made in the event, counter, initiator and
+atomic units. Each slack before is that of ``make synth-<unit>``, or of
+``make synth-trm_rma`` where the block is named, on the version just before
+the change, and the slacks after are in the results above. Because
 synthesis draws its cells anew when the text changes, a path that was not
 near the clock can come near it after an unrelated change, which is how the
 last two counter paths came up.
@@ -302,6 +318,54 @@ last two counter paths came up.
      - The count add is written as one operator. The carry-select blocks
        were built as rippled full adders. The path still meets the clock by
        less than 200 ps, see below.
+   * - ``trm_initiator``
+     - ``u_segment.local_q``, ``remote_q`` and ``kind_q`` to the address
+       registers of ``u_segment``
+     - 100.5 in the block, 138.4 alone
+     - The room of the segment and its last-segment flag are registers
+       (``room_q``, ``seg_last_q``) set a cycle ahead. At the work they come
+       from the work's page offsets and length, and on a move from the
+       offsets before it: the next room of a get is the distance between
+       its two page offsets, and that of a put is a whole page. The compare
+       no longer reaches the enables of the address registers. The
+       increment of the high 48 address bits is made as two halves with a
+       carry select.
+   * - ``trm_initiator``
+     - ``u_read.seg_q`` to ``u_read.page_next_q``
+     - 79.2
+     - The increment of the local page number is made as two 26-bit
+       halves with a carry select.
+   * - ``trm_initiator``
+     - ``work_i`` to ``u_tx_skid.main_data_q`` and ``u_segment.seg_last_q``
+     - 140.4
+     - An inline put and an atomic that leave directly are told apart by one
+       opcode compare, with the inline lanes rotated beside it. The first
+       segment's two last-segment compares, against the local and the
+       remote room, are made beside the offset compare that selects one.
+   * - ``trm_atomic``
+     - ``u_lines.issued_line_q`` (merged with ``u_exec.e0_q``) through the
+       victim check to ``u_lookup.s1_line_q`` and the wait storage read
+     - 158.9
+     - The issued line is kept one-hot from the decide stage
+       (``issued_lines_q``), an issue on the victim is noted in a register
+       of its own (``victim_issued_q``), and entries that wait for a victim
+       replay on the victim of the cycle before (``victim_ready_q``). A
+       replay that finds no victim waits again, as before.
+   * - ``trm_atomic``
+     - ``u_lock`` writer ``head_bucket_q`` to ``u_lock.u_tickets.count_q``
+     - 171.9 alone, 195.8 in the block
+     - The writers are held from a registered flag that is set while any
+       bucket holds 252 tickets or more (``near_full_q``), in place of a
+       compare of the head bucket's count against 254. The count select no
+       longer lies between the head bucket and the take, and a bucket can
+       hold two tickets fewer before its writers wait.
+   * - ``trm_atomic``
+     - ``u_exec.u_alu.out_valid_q`` to ``u_exec.u_fpadd.s1_shift_q``
+     - 152.7
+     - A result forwarded from writeback is taken from the unit that the
+       issue history names (``e0_fwd_float_q``), not through the writeback
+       select, which fans out from the result valid. This path came up
+       after the change above.
 
 The control unit has no path within 200 ps of the clock. The counter's count
 update remains under 200 ps. An update that depends on the one just before
@@ -315,9 +379,8 @@ Paths at the edge
 -----------------
 
 The worst endpoint of every run that has endpoints within 200 ps of the
-clock, at the commit of the results. Those of the counter unit are discussed
-above. The others belong to units under change and are listed for their
-owners.
+clock, at the commit of its row in the results. Those of the counter unit are
+discussed above. The others belong to units under change.
 
 .. list-table::
    :header-rows: 1
@@ -342,11 +405,6 @@ owners.
      - ``u_handback.last_remote_q[63]``
      - 61.9
      - 10
-   * - ``trm_initiator``
-     - ``u_read.seg_q[156]``
-     - ``u_read.page_next_q[63]``
-     - 107.3
-     - 2
    * - ``trm_target_frontend``
      - ``u_check.lookup_signal_addr_q[4]``
      - ``u_check.entry_signal_end_q[63]``
@@ -357,11 +415,6 @@ owners.
      - ``u_put.u_write_seg_fifo.storage_q[0][0]``
      - 101.1
      - 1,145
-   * - ``trm_atomic``
-     - ``u_lines.u_queue.read_ptr_q[0]``
-     - ``u_lines.u_flight.ready_q``
-     - 25.3
-     - 59
    * - ``trm_counter``
      - ``s2_old_q[1]``
      - ``last_value_q[62]``
@@ -373,10 +426,15 @@ owners.
      - 77.0
      - 7
    * - ``trm_rma``
-     - ``u_frontend.u_issue.b_queue_q[7]``
-     - ``u_frontend.u_issue.posts_q[87][9]``
-     - 91.3
-     - 1,123
+     - ``u_frontend.u_fetch.f1_queue_q[3]``
+     - ``u_frontend.u_fetch.f2_count_q[2]``
+     - 26.0
+     - 209
+
+In the block at ``b2ed6af``, 69 of the endpoints under 200 ps lie in the
+front end, 126 in the put path of the target memory engine, fed from the
+decision FIFO of the target front end, 11 in the ordering unit, and 3 in the
+tracker's issue stage, fed from the release register of the ordering unit.
 
 Notes from synthesis
 --------------------
