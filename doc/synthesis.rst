@@ -129,7 +129,9 @@ the neighbor's register launches it with the full period ahead.
 Results
 -------
 
-Every row comes from ``make synth`` at the commit in its last column. Area
+Every row comes from ``make synth`` at the commit in its last column, except
+those of ``trm_target_frontend`` and ``trm_target_memory``, which come from
+``make synth-trm_target_frontend`` and ``make synth-trm_target_memory``. Area
 is in square microns and includes the macros. Slack is in picoseconds. The
 column before the estimate counts the endpoints within 200 ps of the clock
 (``margin.txt``).
@@ -192,23 +194,23 @@ column before the estimate counts the endpoints within 200 ps of the clock
      - 15.3
      - ``b2ed6af``
    * - ``trm_target_frontend``
-     - 23,769
-     - 6,388
-     - 38,353
-     - 130.1
+     - 25,985
+     - 7,182
+     - 38,779
+     - 265.9
      - 0
-     - 2
-     - 118.3
-     - ``6872d1b``
+     - 0
+     - 83.3
+     - ``1c7ec2d``
    * - ``trm_target_memory``
-     - 48,755
-     - 12,364
-     - 14,807
-     - 101.1
+     - 59,975
+     - 15,356
+     - 16,493
+     - 256.2
      - 0
-     - 1,145
-     - 23.5
-     - ``6872d1b``
+     - 0
+     - 46.8
+     - ``1c7ec2d``
    * - ``trm_atomic``
      - 134,849
      - 27,295
@@ -405,16 +407,6 @@ discussed above. The others belong to units under change.
      - ``u_handback.last_remote_q[63]``
      - 61.9
      - 10
-   * - ``trm_target_frontend``
-     - ``u_check.lookup_signal_addr_q[4]``
-     - ``u_check.entry_signal_end_q[63]``
-     - 130.1
-     - 2
-   * - ``trm_target_memory``
-     - ``u_put.u_put_fifo.read_ptr_q``
-     - ``u_put.u_write_seg_fifo.storage_q[0][0]``
-     - 101.1
-     - 1,145
    * - ``trm_counter``
      - ``s2_old_q[1]``
      - ``last_value_q[62]``

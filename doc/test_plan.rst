@@ -99,6 +99,91 @@ Back-pressure                   ``tb_trm_cover.NoResponseSlot_C``,
                                 ``tb_trm_cover.InterlockStall_C``
 ==============================  ===================================================
 
+Directed tests of the specification
+-----------------------------------
+
+These top-level tests each take one rule of the interface specification and
+check it at the ports and registers, with the reference model as the
+scoreboard. They sit in ``dv/tb/tests.list`` beside the other top-level tests.
+
+==============================  ===================================================
+Test                            Rule checked
+==============================  ===================================================
+``fetch_error``                 After a command fetch answered with SLVERR or
+                                DECERR, the commands ahead issue, the failed one and
+                                those after it never take effect, and the queue
+                                error event (``FETCH``, ring index at ``CONSUMER``)
+                                follows every completion of the queue.
+                                ``ERR_STATUS`` names the front end and ``ERR_INFO``
+                                the queue.
+``atomic_fill_error``           A failed fill fails the oldest atomic waiting for
+                                the line with ``ATOMIC_HOST``, and the atomics that
+                                arrived during the fill refill the line.
+``atomic_write_error``          A failed write-through fails its atomic, the word
+                                keeps its old value, and a later atomic fetches it.
+``atomic_local_write_error``    A fetched value whose local write fails ends the
+                                atomic with ``LOCAL_WRITE``, and its update stays at
+                                the target.
+``signal_write_error``          A put with signal, stored or added, whose signal
+                                write fails lands its data, leaves the signal word
+                                alone and fails with ``ATOMIC_HOST``.
+``protection_order``            A request that fails several target checks gets the
+                                status of the first in the order key, bounds,
+                                rights, and a key index beyond the table fails the
+                                key check.
+``quiet_source_read``           No put after a quiet reads its source before the
+                                quiet completes.
+``giveback_consumer``           ``CONSUMER`` stops right after a parked put or quiet
+                                and at a blocked put or quiet while the queue waits.
+``giveback_rewrite``            Slots of an eight-command ring rewritten as soon as
+                                ``CONSUMER`` passes them, through waits that park and
+                                block, run each command exactly once.
+``giveback_full_ring``,         One and twelve queues with full rings wait behind
+``giveback_many_full_rings``    fences while three queues stream puts at no less
+                                than 90% of their rate alone.
+``giveback_disable``            Disabling a waiting queue completes its parked put,
+                                cancels its head if the queue kept it, and never
+                                runs the commands it gave back.
+``giveback_refetch_error``      A slot that faults after the queue read and gave it
+                                back fails the refetch, with the queue error event
+                                at that index.
+``giveback_stale_fetch``        A fetch read still out when its queue starts to wait
+                                is dropped, a read error on it is ignored, and the
+                                commands are read again after the wait.
+``giveback_dest_failure``       A queue that waits behind a fence to a node marked
+                                failed goes on once the node's operations complete
+                                with ``DEST_FAILED``.
+``register_map``                Addresses without a register answer SLVERR with zero
+                                data in every window, and configuration writes to an
+                                enabled queue are ignored.
+``counter_registers``           A ``_LO`` read captures the high half for one
+                                ``_HI`` read, and a ``_LO`` write waits for the
+                                ``_HI`` write.
+``event_queue_control``         Events for a disabled event queue are dropped,
+                                enabling restarts the ring, a ``CONTROL`` write with
+                                both bits clear drops the pending count, and no
+                                interrupt comes while interrupts are off.
+``gate_control``                With ``GATE_CONTROL`` at 0 every enable stays high,
+                                and an idle engine drops them all once it is 1, also
+                                with ``IDLE_LIMIT`` written above 64.
+``atomic_invalidate``           An invalidation requested while a fill is out reads
+                                pending until that atomic has written through, and a
+                                new atomic waits for it.
+``counter_command_flags``       Counter commands write no event, even when asked,
+                                and use their counter whatever its enable bit.
+``error_capture``               ``ERR_STATUS`` keeps the first error until a 1 is
+                                written to bit 0, and ``ERR_COUNT`` counts every one.
+``reset_values``                Every register with a reset value holds it after a
+                                reset that follows traffic.
+``trigger_slots_full``          Posts beyond the trigger slots wait with their queue
+                                alone, and a counter add from another queue releases
+                                the stored ones.
+``ring_two_slots``              A ring of two commands wraps correctly, and a
+                                doorbell uses only bits 15:0 of its write.
+``queue_enable_draining``       Setting the enable bit of a draining queue, and a
+                                doorbell to it, are ignored.
+==============================  ===================================================
+
 Formal proofs
 -------------
 
