@@ -1513,6 +1513,88 @@ module tb_trm_atomic_pipe;
         end
       end
 
+      // An invalidation requested while an atomic's fill is out is done only
+      // after that atomic has written through, and an atomic that arrives
+      // after the request reads its line only then
+      "invalidate_fill": begin
+        logic [63:0] first_line;
+        logic [63:0] second_line;
+        longint first_fills[$];
+        longint second_fills[$];
+        longint first_write;
+        longint first_done;
+        longint done_cycle;
+        int unsigned first_seq;
+        bit watching;
+        first_line = line_addr(5);
+        second_line = line_addr(6);
+        fill_min = 300;
+        fill_max = 300;
+        wt_min = 40;
+        wt_max = 40;
+        ready_percent = 100;
+        first_write = 0;
+        first_done = 0;
+        first_seq = ops.size();
+        watching = 1'b1;
+
+        // Note the fills of both lines and the response to the first write-through
+        fork
+          while (watching) begin
+            @(posedge clk);
+            if (fill_req_valid && fill_req_ready) begin
+              if (fill_req.addr == first_line) first_fills.push_back(cycle);
+              if (fill_req.addr == second_line) second_fills.push_back(cycle);
+            end
+            if (wt_req_valid && wt_req_ready && wt_req.addr == first_line && first_write == 0) begin
+              first_write = cycle;
+            end
+            if (wt_rsp_valid && wt_rsp_ready && first_write != 0 && first_done == 0) begin
+              first_done = cycle;
+            end
+          end
+        join_none
+
+        // Miss, then invalidate while the fill is out
+        to_send.push_back(fetch_add(first_line + 16, 64'd1, 1'b1));
+        while (first_fills.size() == 0) @(posedge clk);
+        $display("%s: first fill requested at cycle %0d", name, first_fills[0]);
+        repeat (20) @(posedge clk);
+        access (1'b1, AtoRegInvalidate, 32'h1, rsp);
+        access (1'b0, AtoRegInvalidate, '0, rsp);
+        if (!rsp.rdata[0]) report_error("INVALIDATE reads done while a fill is out");
+
+        // Send a second atomic to another line and poll until the invalidation is done
+        to_send.push_back(fetch_add(second_line + 8, 64'd1, 1'b1));
+        polls = 0;
+        do begin
+          access (1'b0, AtoRegInvalidate, '0, rsp);
+          polls++;
+        end while (rsp.rdata[0] && polls < PollLimit);
+        done_cycle = cycle;
+        if (rsp.rdata[0]) report_error("invalidation never ends");
+        wait_quiet("the two fetch-adds around the invalidation");
+        watching = 1'b0;
+
+        // Check the order of fills, write-through and invalidation
+        $display("%s: %0d fills of the first line, first write-through answered at cycle %0d",
+                 name, first_fills.size(), first_done);
+        $display("%s: invalidation read done at cycle %0d, second fill requested at cycle %0d",
+                 name, done_cycle, (second_fills.size() != 0) ? second_fills[0] : -1);
+        if (first_fills.size() != 1) begin
+          report_error($sformatf("the first line was filled %0d times", first_fills.size()));
+        end
+        if (first_done == 0 || done_cycle <= first_done) begin
+          report_error("the invalidation was done before the first atomic wrote through");
+        end
+        if (second_fills.size() == 0 || second_fills[0] <= first_done) begin
+          report_error("the second atomic read its line before the first one wrote through");
+        end
+        if (ops[first_seq].status != ST_OK || ops[first_seq+1].status != ST_OK) begin
+          report_error("a fetch-add around the invalidation failed");
+        end
+      end
+
       // A lock asked for while a fill of the line is in flight waits for the fill
       "lock_fill": begin
         logic [63:0] addr;

@@ -130,6 +130,8 @@ module trm_atomic
   logic               [     BlockW-1:0] lock_block      [  NumLocks];
   logic                                 lock_busy;
   logic                                 inval_pending_q;
+  logic                                 inval_start;
+  logic                                 inval_ahead;
   logic               [ CacheLines-1:0] fill_wait;
   logic               [    BucketW-1:0] fill_wait_bucket[CacheLines];
   logic               [     BlockW-1:0] fill_wait_block;
@@ -161,6 +163,8 @@ module trm_atomic
       .lock_active_i  (lock_active),
       .lock_block_i   (lock_block),
       .flush_pending_i(inval_pending_q),
+      .flush_begin_i  (inval_start),
+      .flush_ahead_o  (inval_ahead),
       .decide_o       (decide),
       .hazard_i       (hazard),
       .credit_i       (credit),
@@ -337,7 +341,6 @@ module trm_atomic
   logic         reg_rsp_valid_q;
   trm_reg_rsp_t reg_rsp_q;
   trm_reg_rsp_t reg_rsp_d;
-  logic         inval_start;
 
   assign reg_req_ready_o = clk_en_i && running_q && !reg_rsp_valid_q;
   assign reg_fire = reg_req_valid_i && reg_req_ready_o;
@@ -362,9 +365,10 @@ module trm_atomic
     end
   end
 
-  // New operations wait while an invalidation is pending, so the lines drain.
-  // Every line is dropped once no fill, operation or write-through is left.
-  assign flush = inval_pending_q && drained;
+  // Operations that arrive while an invalidation is pending wait for it.
+  // Every line is dropped once those that came before it have written
+  // through and no fill is left.
+  assign flush = inval_pending_q && drained && !inval_ahead;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
