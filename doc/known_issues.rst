@@ -167,12 +167,6 @@ Failing tests
   fetch that was out when the queue began to wait stops the queue, and
   twelve waiting queues fill the command buffer.
 
-.. expected-fail: atomic_invalidate
-
-* ``atomic_invalidate`` fails because an invalidation requested while an
-  atomic's fill is out reads done while that atomic fills its line again, so
-  a new atomic goes ahead of the earlier one's write-through.
-
 .. expected-fail: reset_values
 
 * ``reset_values`` fails because a queue's ``RING_BASE_LO`` and

@@ -270,6 +270,10 @@ included, a fill issues only with its bucket zero, a dropped burst returns
 its grant, and a fill waits only for granted locks while a lock waits for a
 filling line.
 
+A software invalidation of the atomic cache lets every atomic that is already
+in the unit at the request go on, one waiting for its fill included, and is
+done only once those have written through. Atomics that arrive later wait.
+
 Command fetch
 -------------
 
