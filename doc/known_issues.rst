@@ -39,6 +39,12 @@ Features not complete
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.
 
+* A write of ``INVALIDATE`` while an invalidation is pending marks every
+  atomic then in the atomic unit again, so the invalidation also waits for
+  atomics that arrived after the first write. Software that writes
+  ``INVALIDATE`` over and over can put off its end for as long as atomics
+  keep arriving.
+
 Test weaknesses
 ---------------
 
