@@ -250,10 +250,14 @@ offsets of the page are reserved. A doorbell write to a disabled queue is
 ignored.
 
 The engine fetches commands from the consumer index up to the producer index.
-The consumer index counts the commands whose data has arrived in the engine, so
-a slot may be rewritten once the consumer index has passed it. The producer
-index must never run ahead of the consumer index by more than 2^SIZE. Reading a
-doorbell returns zero.
+The consumer index counts the commands that have taken effect: issued, waiting
+in a parking slot, completed at once (cancelled, malformed, a fence or a quiet
+with nothing to wait for), or, for a counter command or post, passed to the
+counter unit. You may rewrite a slot only once the consumer index has passed
+it. The engine may have read commands beyond the consumer index and may read
+them again, so the consumer index can lag the fetches by up to 16 commands.
+The producer index must never run ahead of the consumer index by more than
+2^SIZE. Reading a doorbell returns zero.
 
 .. list-table::
    :header-rows: 1
@@ -292,7 +296,7 @@ doorbell returns zero.
      - ``CONSUMER``
      - RO
      - 0
-     - index of the next command to fetch
+     - index of the oldest command that has not taken effect
    * - ``0x18``
      - ``STATUS``
      - RO
@@ -1078,10 +1082,14 @@ reduced configuration) are for queue heads, and four (one) are kept for
 released triggered operations, which are never blocked or discarded. A
 released operation takes a queue-head slot when every kept one is in use and
 two queue-head slots are free. Only one that finds no slot this way waits at
-the counter unit's release output, without holding up ring commands. A waiting or blocked queue
-fetches no more commands while it holds four or more. It keeps the commands
-it already holds, so queues that fill their share before they wait can still
-fill the command buffer (see the known issues).
+the counter unit's release output, without holding up ring commands.
+
+A waiting or blocked queue reads no commands. It gives back the commands it
+has read beyond its oldest untaken one, and it keeps that one only while few
+other queues keep one. When it goes on, it reads the given-back commands
+again from the ring, so its next command after a wait can wait for a host
+read. Queues that stream beside waiting queues always find room for their
+commands.
 
 The ``PARKED`` register counts the parking slots in use. A blocked queue
 holds no slot, and its ``STATUS`` bit 8 stays set while it holds commands.
@@ -1158,7 +1166,10 @@ Queue disable
 
 Clearing a queue's enable bit stops its fetches. Commands that are buffered
 but not issued complete with ``CANCELLED``, including a command that blocks
-its queue and the commands behind it. Issued operations complete normally,
+its queue. Commands that a waiting queue has given back are not read again
+and get no completion. When the queue reads disabled, every command before
+``CONSUMER`` has completed and no command at or after it has taken effect.
+Issued operations complete normally,
 including one that waits for a fence in a parking slot. A cancelled quiet is
 still reported after the completions of the earlier operations of its queue.
 When nothing of the

@@ -280,7 +280,8 @@ room for the rest of the current block. A read cut short by the cap would
 leave the next read off the block boundary, so that one would be short too,
 and with short reads the four reads per queue no longer cover the host read
 latency at the inline-put rate. A queue with no read in flight fetches what
-fits, so that a queue stopped behind a fence still fills its cap.
+fits. A queue that waits behind a fence, a quiet or a block asks for no read
+at all (see Give-back and refetch).
 
 Blocked-queue replay
 --------------------
@@ -367,9 +368,9 @@ slots are in use. A
 release that must wait for a fence parks in its slot without stopping its
 queue, and one that need not wait gives its slot back at once.
 
-A queue that waits, parked or blocked, fetches no more commands while it
-holds four or more. It keeps those it already holds. Other queues go on at one
-command per cycle.
+A queue that waits, parked or blocked, gives back its command slots and
+fetches nothing until it goes on, as described below. Other queues go on at
+one command per cycle.
 
 Neither ``report`` nor ``resume`` has a ready, so the front end must be awake
 whenever one can arrive. It is not idle while it holds a command that the
@@ -387,6 +388,68 @@ disabled only when the event is reported taken. The
 ordering unit never cancels a parked operation. Every one leaves its slot for
 the tracker when its wait ends, also after its queue was disabled, so a
 read-ahead put is never cancelled in the ordering unit.
+
+Give-back and refetch
+---------------------
+
+A command is taken when the decision stage takes it (it issues, parks,
+completes as cancelled or malformed, or completes at once), and a counter
+command or post is taken when it leaves the front end. The consumer index of
+a queue counts taken commands. It is raised each time the front end frees a
+slot of the queue, so software may rewrite a ring slot only once its command
+has taken effect, and the front end can read any untaken command from the
+ring again.
+
+One cycle after a rewind report, the front end gives back the slots of the
+waiting queue. It keeps the queue's head, its oldest untaken command, while
+fewer than a quarter of the command slots are kept heads (64, or 16 in the
+reduced configuration), and returns every other command of the queue. The
+queue's fetch index moves back to the consumer index, or one past it when
+the head is kept, and the queue asks for no read while it waits. When its
+resume arrives, a kept head is offered at once and fetching starts again from
+the fetch index. Waiting queues therefore hold at most a quarter of the slots
+between them, apart from reads still in flight, and streaming queues always
+find the rest.
+
+The returned slots form a list of their own, linked through the same
+next-slot table as the queue lists, so a give-back of any length is a single
+splice in one cycle. Appends take a slot never used since reset first, then
+one freed by a taken command, then a returned one. The count of kept heads is
+raised at a give-back that keeps one and lowered when that queue resumes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Race
+     - Outcome
+   * - fetch read in flight at the give-back
+     - The front end counts each queue's reads in flight and marks all of them
+       stale at the give-back. Reads of one queue land in order, so the next
+       reads of the queue to land are the stale ones. Their beats are dropped,
+       a read error on them is ignored, and their slots are returned. A count
+       cannot wrap the way a generation number would when a queue waits and
+       goes on several times with reads still in flight.
+   * - read in the fetch pipeline, not yet sent
+     - cancelled, and the queue asks again after its resume
+   * - beat landing in the cycle of the give-back
+     - dropped with the stale reads
+   * - command of the queue in stage B or C
+     - dropped by the epoch, in stage B or in the decision stage, as before
+   * - queue disabled while it waits
+     - The kept head is cancelled when the queue is read again, and the
+       given-back commands are never read again, because a draining queue
+       fetches nothing. They get no completion, and the consumer index stops
+       at the first of them.
+   * - quiet that waits
+     - A parked quiet is taken, so everything after it is given back and read
+       again only after the quiet completes. A blocked quiet is the head and
+       is kept or read again.
+   * - destination failure
+     - The queue resumes once its operations to the node have completed with
+       ``DEST_FAILED`` and fetches again as after any wait.
+   * - fetch error on a refetch
+     - The queue enters the error state as on a first fetch. The error
+       event's ring index is the consumer index, which is the failed command.
 
 Fence release path
 ------------------
