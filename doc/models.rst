@@ -17,9 +17,13 @@ chosen freely among put, triggered put, fence, quiet, counter add and a
 malformed command, to either queue and either node, and it may disable one
 queue at any time. An atomic behaves as a put here.
 
-Each queue has a front end part and an ordering unit part. The front end
-keeps the queue's commands that the ordering unit has not taken, up to two, in
-ring order, with a read pointer and the queue's replay epoch. It sends the
+Each queue has a host ring, a front end part and an ordering unit part. The
+ring holds the commands that software has written and the ordering unit has
+not taken, up to two, so its start is the consumer index and software writes
+only into a slot that the consumer index has passed. The front end fetches
+the ring one command at a time, with at most one read in flight per queue,
+and keeps the commands whose data has landed in ring order in its buffer,
+with a read pointer and the queue's replay epoch. It sends the
 next unread command into a one-place pipe to the ordering unit, stamped with
 its epoch, unless the queue waits. A fence or quiet is sent only when no post
 of its queue is unanswered and no released operation of its queue is on its
@@ -39,7 +43,13 @@ queue's epoch is bumped and a rewind is reported, and once what the queue
 waits for has cleared, the parked command leaves its slot and the queue is
 reported free to go on. The front end applies the reports in order: a rewind
 bumps its epoch, moves the read pointer back to the oldest untaken command
-and stops the queue, and a resume lets it go on. Each queue has a one-entry
+and stops the queue, and a resume lets it go on. With the rewind the front
+end gives back every buffered command but the oldest, which it may keep or
+give back too (chosen freely, as the slots in use decide in the engine), and
+marks a read in flight stale. Data of a stale read is dropped when it lands.
+A stopped or disabled queue fetches nothing, so given-back commands are read
+again from the ring once the queue goes on, and those of a disabled queue
+never are. Each queue has a one-entry
 destination table, a whole count, an overflow mark and a count of posts that
 the counter unit has not answered. A put is counted in the table entry, or
 issues untracked and marks the queue overflowed when the entry holds another
@@ -100,6 +110,13 @@ The model checks the following.
      - The table count and the whole count equal the number of live
        operations that they stand for. A queue that waits and is not disabled
        is stopped at the front end or about to be.
+   * - Give-back and refetch
+     - The front end buffer always holds the oldest untaken commands of the
+       ring in ring order, so a command given back and fetched again takes
+       effect exactly once, and stale fetch data never enters the buffer.
+       The consumer index passes only taken commands, because a command
+       leaves the ring only when it is taken. Commands that a disabled queue
+       gave back are the only ones allowed to stay unfinished at the end.
    * - Progress
      - Rumur's deadlock check shows that every state in which work remains
        has a step, and the liveness property shows that from every state a
@@ -215,7 +232,7 @@ You run both models from the repository root::
    make model
 
 The target generates each verifier with rumur, compiles it with
-``cc -O2 -mcx16``, and runs it with a limit of five minutes. It fails if a
+``cc -O2 -mcx16``, and runs it with a limit of fifteen minutes. It fails if a
 model reports an error or a deadlock, or does not finish in time. Verifiers,
 logs and traces are written to ``build/model/``. The target runs outside CI.
 
@@ -239,7 +256,10 @@ and 20 for the first atomic pipeline runs and near 42 for the fence model,
 so the times are upper bounds. The two atomic pipeline runs in the table were
 made later, with a load average of about 45, and the standard run took 209 of
 its 300 seconds, so on a busier machine it can run out of time. A later run
-of the fence model at a load average near 11 took 61 seconds.
+of the fence model at a load average near 11 took 61 seconds. The fence
+model row is the model with give-back and refetch, run from its verifier
+built by ``make model`` at a load average near 55. It took 635 seconds, more
+than the former limit of five minutes, so the limit is now fifteen minutes.
 
 .. list-table::
    :header-rows: 1
@@ -250,9 +270,9 @@ of the fence model at a load average near 11 took 61 seconds.
      - Seconds
      - Result
    * - Fence, quiet and failure
-     - 1,725,952
-     - 9,502,973
-     - 232
+     - 4,502,247
+     - 23,902,270
+     - 635
      - no error
    * - Atomic pipeline, standard run
      - 2,815,729
@@ -279,7 +299,10 @@ after 431 seconds (``COUNTER_WAITS_FOR_TAKEN``), 23 seconds
 (``STALE_EPOCH_DROPPED``), 48 seconds (``RELEASES_KEPT``) and 151 seconds
 (``FENCE_WAITS_FOR_RELEASED``), at a load average near 42. The second ran
 through its make target. The others ran with the same generator and compiler
-options outside it.
+options outside it. The two give-back switches were run through their make
+targets at a load average near 40 and failed after 252 seconds and 1,500,745
+states (``STALE_FETCH_DROPPED``) and 169 seconds and 837,922 states
+(``CONSUMER_COUNTS_TAKEN``).
 
 Each rule that the models depend on was also removed in turn, and the model
 then failed as shown. The first eight rows were found with the fence model
@@ -344,8 +367,9 @@ sustained fetch-adds and a put to the same line.
 Counterexamples
 ---------------
 
-Eleven rules as first written failed. Ten have a switch in the model that
-``make model-counterexamples`` turns off, and each counterexample has a test.
+Thirteen rules as first written failed. Twelve have a switch in the model
+that ``make model-counterexamples`` turns off, and each counterexample has a
+test.
 The replay and ticket ones were found with the models in the form they have
 now.
 
@@ -476,6 +500,29 @@ now.
        switch: the rule is the model's definition of order.
      - None beyond the specification (section Fence and quiet), because the
        ordering unit already behaves so.
+   * - Queue Q holds put X and quiet S. X is fetched and lands, and a read of
+       S is in flight when X blocks for want of a parking slot. Q gives back
+       X and rewinds, and S's data then lands in the buffer where X belongs,
+       so the buffer no longer holds the oldest untaken command first.
+     - The front end counts each queue's reads in flight at a give-back and
+       drops the data of that many reads of the queue (switch
+       ``STALE_FETCH_DROPPED``).
+     - Front-end unit tests ``trm_frontend_small`` and ``_full``: random
+       blocks and parks with host reads in flight, and a put blocked three
+       times while reads take 60 to 120 cycles. Expected: every command
+       leaves exactly once and in ring order, and the run reports the stale
+       beats dropped (it fails if none were).
+   * - Queue Q holds put X and quiet S. Both land, and the consumer index
+       passes them. S blocks, Q gives back S, and software, which may reuse
+       any slot the consumer index has passed, writes a new command over S
+       before Q reads S again, so S never takes effect.
+     - The consumer index counts commands taken, not commands landed
+       (switch ``CONSUMER_COUNTS_TAKEN``).
+     - Front-end unit tests: software writes the ring only into slots behind
+       the consumer index, and the blocked put's test reads ``CONSUMER``
+       while the put waits and then wraps the ring over the passed slots.
+       Expected: ``CONSUMER`` stays at the put while it waits, and every
+       command that leaves matches the ring contents at its fetch.
 
 Decisions
 ---------

@@ -26,6 +26,14 @@ const
   -- False drops released operations of a queue with its stale operations.
   RELEASES_KEPT: true;
 
+  -- False lets the data of a fetch read that was in flight when its queue
+  -- gave back its commands land in the buffer.
+  STALE_FETCH_DROPPED: true;
+
+  -- False gives the consumer index that counts commands whose data has
+  -- arrived, so software may rewrite a slot that was given back.
+  CONSUMER_COUNTS_TAKEN: true;
+
 type
   Queue: scalarset(QUEUES);
   Node: scalarset(NODES);
@@ -82,6 +90,8 @@ type
     p: OpId;
     -- ghost: a counter command has changed its counter
     applied: boolean;
+    -- ghost: the command's data has arrived in the front end at least once
+    landed: boolean;
   end;
 
   -- A command read from the front end's buffer, on its way to the decision
@@ -92,9 +102,16 @@ type
   end;
 
   QueueState: record
-    -- front end
+    -- host ring from the consumer index on, that is the untaken commands
     ring: array[RingPos] of CmdId;
     length: RingCount;
+    -- front end buffer, the oldest fetched commands of the ring
+    buf: array[RingPos] of CmdId;
+    fetched: RingCount;
+    -- one fetch read of the queue in flight
+    readIn: boolean;
+    readStale: boolean;
+    readCmd: CmdId;
     read: RingCount;
     feEpoch: Epoch;
     paused: boolean;
@@ -267,13 +284,21 @@ end;
 -- Take the oldest command of the queue out of the buffer
 procedure RemoveOldest(q: Queue);
 begin
+  if queue[q].fetched = 0 then
+    error "a command is taken that is not in the buffer";
+  end;
   for i: RingPos do
     if i + 1 < queue[q].length then
       queue[q].ring[i] := queue[q].ring[i + 1];
     end;
+    if i + 1 < queue[q].fetched then
+      queue[q].buf[i] := queue[q].buf[i + 1];
+    end;
   end;
   undefine queue[q].ring[queue[q].length - 1];
+  undefine queue[q].buf[queue[q].fetched - 1];
   queue[q].length := queue[q].length - 1;
+  queue[q].fetched := queue[q].fetched - 1;
   if queue[q].read > 0 then
     queue[q].read := queue[q].read - 1;
   end;
@@ -423,13 +448,15 @@ end;
 
 function Quiescent(): boolean;
 begin
+  -- Commands that a disabled queue gave back are never read again
   for p: OpId do
-    if IsLive(p) then
+    if IsLive(p) & !(op[p].phase = PH_RING & queue[op[p].queue].disabled) then
       return false;
     end;
   end;
   for q: Queue do
-    if queue[q].length != 0 | queue[q].inFlight != 0 | queue[q].wait != WAIT_NONE
+    if (queue[q].length != 0 & !queue[q].disabled) | queue[q].fetched != 0
+     | queue[q].readIn | queue[q].inFlight != 0 | queue[q].wait != WAIT_NONE
      | queue[q].rewindReport | queue[q].resumeReport | queue[q].paused then
       return false;
     end;
@@ -455,6 +482,9 @@ begin
   undefine queue;
   for q: Queue do
     queue[q].length := 0;
+    queue[q].fetched := 0;
+    queue[q].readIn := false;
+    queue[q].readStale := false;
     queue[q].read := 0;
     queue[q].feEpoch := 0;
     queue[q].paused := false;
@@ -497,6 +527,7 @@ begin
   cmd[c].kind := k;
   cmd[c].queue := q;
   cmd[c].applied := false;
+  cmd[c].landed := false;
   queue[q].ring[queue[q].length] := c;
   queue[q].length := queue[q].length + 1;
   budget := budget - 1;
@@ -553,6 +584,18 @@ ruleset q: Queue; c: CmdId; k: CmdKind do
   end;
 end;
 
+-- With the consumer index counting arrived commands, software may rewrite a
+-- slot whose command was fetched and then given back
+ruleset q: Queue; i: RingPos do
+  rule "software rewrites a slot behind the consumer index"
+    !CONSUMER_COUNTS_TAKEN & budget > 0 & i < queue[q].length
+    & i >= queue[q].fetched & cmd[queue[q].ring[i]].landed
+  ==>
+  begin
+    error "CONSUMER passed a command not taken";
+  end;
+end;
+
 ruleset q: Queue do
   rule "software disables a queue"
     disables < DISABLES & !queue[q].disabled
@@ -570,7 +613,7 @@ function CanRead(q: Queue): boolean;
 var
   k: CmdKind;
 begin
-  if queue[q].read >= queue[q].length | queue[q].inFlight >= PIPE_LEN then
+  if queue[q].read >= queue[q].fetched | queue[q].inFlight >= PIPE_LEN then
     return false;
   end;
 
@@ -581,7 +624,7 @@ begin
   if queue[q].paused then
     return false;
   end;
-  k := cmd[queue[q].ring[queue[q].read]].kind;
+  k := cmd[queue[q].buf[queue[q].read]].kind;
   if k = CMD_ADD | k = CMD_POST then
     return queue[q].read = 0 | !COUNTER_WAITS_FOR_TAKEN;
   end;
@@ -608,7 +651,7 @@ ruleset q: Queue do
     k: CmdKind;
     p: OpId;
   begin
-    c := queue[q].ring[queue[q].read];
+    c := queue[q].buf[queue[q].read];
     k := cmd[c].kind;
     if (k = CMD_ADD | k = CMD_POST) & !queue[q].disabled then
       -- A counter command or post takes effect as it leaves
@@ -639,6 +682,44 @@ ruleset q: Queue do
     end;
   end;
 
+  rule "front end fetches a command"
+    !queue[q].readIn & !queue[q].paused & !queue[q].disabled
+    & queue[q].fetched < queue[q].length
+  ==>
+  begin
+    queue[q].readIn := true;
+    queue[q].readStale := false;
+    queue[q].readCmd := queue[q].ring[queue[q].fetched];
+  end;
+
+  rule "fetch data lands"
+    queue[q].readIn
+  ==>
+  var
+    c: CmdId;
+  begin
+    c := queue[q].readCmd;
+    queue[q].readIn := false;
+    undefine queue[q].readCmd;
+    if queue[q].readStale & STALE_FETCH_DROPPED then
+      queue[q].readStale := false;
+    else
+      queue[q].readStale := false;
+      if queue[q].fetched = RING_LEN then
+        error "front end buffer holds the oldest untaken commands";
+      end;
+      queue[q].buf[queue[q].fetched] := c;
+      queue[q].fetched := queue[q].fetched + 1;
+      if cmd[c].phase = CMD_RING then
+        cmd[c].landed := true;
+      end;
+    end;
+  end;
+end;
+
+-- The rewind gives back every buffered command but the head, which is kept
+-- only while the budget of kept heads allows
+ruleset q: Queue; keep: boolean do
   rule "front end rewinds a queue"
     queue[q].rewindReport
   ==>
@@ -647,8 +728,23 @@ ruleset q: Queue do
     queue[q].feEpoch := (queue[q].feEpoch + 1) % EPOCHS;
     queue[q].read := 0;
     queue[q].paused := true;
+    for i: RingPos do
+      if i >= (keep ? 1 : 0) & i < queue[q].fetched then
+        undefine queue[q].buf[i];
+      end;
+    end;
+    if !keep | queue[q].fetched = 0 then
+      queue[q].fetched := 0;
+    else
+      queue[q].fetched := 1;
+    end;
+    if queue[q].readIn then
+      queue[q].readStale := true;
+    end;
   end;
+end;
 
+ruleset q: Queue do
   rule "front end resumes a queue"
     queue[q].resumeReport & !queue[q].rewindReport
   ==>
@@ -1029,6 +1125,14 @@ invariant "queue total matches counted operations"
 invariant "fenced bit only on a busy entry"
   forall q: Queue do
     queue[q].entryFenced -> queue[q].entryCount > 0
+  end;
+
+invariant "front end buffer holds the oldest untaken commands"
+  forall q: Queue do
+    queue[q].fetched <= queue[q].length
+    & forall i: RingPos do
+        i < queue[q].fetched -> queue[q].buf[i] = queue[q].ring[i]
+      end
   end;
 
 invariant "a waiting queue is paused or about to be"

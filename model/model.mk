@@ -3,7 +3,7 @@
 MODEL_SRC := model
 MODEL_OUT := build/model
 MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets
-MODEL_TIMEOUT := 300
+MODEL_TIMEOUT := 900
 MODEL_REPLAY_TIMEOUT := 900
 MODEL_CC := cc
 MODEL_CFLAGS := -O2 -mcx16 -pthread
@@ -16,7 +16,7 @@ model_deadlock_atomic_tickets := stuttering
 
 # Each counterexample comes back when its fix is switched off
 model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STALE_EPOCH_DROPPED \
-  RELEASES_KEPT
+  RELEASES_KEPT STALE_FETCH_DROPPED CONSUMER_COUNTS_TAKEN
 model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS
 model_fixes_atomic_tickets := FILL_WAITS_FOR_BUCKET TICKET_SEES_FILLS DROP_RETURNS_GRANT \
   OVERFLOW_HOLDS_WRITER FILL_WAITS_ONLY_FOR_GRANTED
@@ -24,6 +24,8 @@ model_expect_FENCE_WAITS_FOR_RELEASED := post-fence write lands before a pre-fen
 model_expect_COUNTER_WAITS_FOR_TAKEN := takes effect twice
 model_expect_STALE_EPOCH_DROPPED := a command is taken out of ring order
 model_expect_RELEASES_KEPT := queue total matches counted operations
+model_expect_STALE_FETCH_DROPPED := front end buffer holds the oldest untaken commands
+model_expect_CONSUMER_COUNTS_TAKEN := CONSUMER passed a command not taken
 model_expect_GRANT_WAITS_FOR_FILLS := granted write owns its host line
 model_expect_FILL_WAITS_FOR_BUCKET := granted write owns its host line
 model_expect_TICKET_SEES_FILLS := granted write owns its host line
