@@ -500,10 +500,10 @@ now.
        switch: the rule is the model's definition of order.
      - None beyond the specification (section Fence and quiet), because the
        ordering unit already behaves so.
-   * - Queue Q holds put X and quiet S. X is fetched and lands, and a read of
-       S is in flight when X blocks for want of a parking slot. Q gives back
-       X and rewinds, and S's data then lands in the buffer where X belongs,
-       so the buffer no longer holds the oldest untaken command first.
+   * - Queue Q holds put X, quiet S and put Y. X and S have landed, and a
+       read of Y is in flight when X blocks for want of a parking slot. Q
+       gives back X and S, and Y's data then lands first in the buffer, where
+       X belongs.
      - The front end counts each queue's reads in flight at a give-back and
        drops the data of that many reads of the queue (switch
        ``STALE_FETCH_DROPPED``).
