@@ -1085,10 +1085,11 @@ two queue-head slots are free. Only one that finds no slot this way waits at
 the counter unit's release output, without holding up ring commands.
 
 A waiting or blocked queue reads no commands. It gives back the commands it
-has read beyond its oldest untaken one, and it keeps that one only while few
-other queues keep one. When it goes on, it reads the given-back commands
-again from the ring, so its next command after a wait can wait for a host
-read. Queues that stream beside waiting queues always find room for their
+has read beyond its oldest untaken one, and it keeps that one only while
+few command slots are in use. When it goes on, it reads the given-back
+commands again from the ring, so its next command after a wait can wait for
+a host read. A queue in the error state keeps the commands it has read.
+Queues that stream beside waiting queues always find room for their
 commands.
 
 The ``PARKED`` register counts the parking slots in use. A blocked queue

@@ -402,20 +402,24 @@ ring again.
 
 One cycle after a rewind report, the front end gives back the slots of the
 waiting queue. It keeps the queue's head, its oldest untaken command, while
-fewer than a quarter of the command slots are kept heads (64, or 16 in the
-reduced configuration), and returns every other command of the queue. The
-queue's fetch index moves back to the consumer index, or one past it when
-the head is kept, and the queue asks for no read while it waits. When its
-resume arrives, a kept head is offered at once and fetching starts again from
-the fetch index. Waiting queues therefore hold at most a quarter of the slots
-between them, apart from reads still in flight, and streaming queues always
-find the rest.
+fewer than a quarter of the command slots are in use (64, or 16 in the
+reduced configuration, counting slots reserved for reads in flight), and
+returns every other command of the queue. The queue's fetch index moves back
+to the consumer index, or one past it when the head is kept, and the queue
+asks for no read while it waits. When its resume arrives, a kept head is
+offered at once and fetching starts again from the fetch index. Every kept
+head is a slot in use, so kept heads never pass a quarter of the slots, and
+waiting queues hold no other slot apart from reads still in flight.
+Streaming queues therefore always find the rest.
+
+A queue in the error state gives back nothing. It fetches no more, so a
+command given back could not be read again, and the commands before the
+failed one must still issue.
 
 The returned slots form a list of their own, linked through the same
 next-slot table as the queue lists, so a give-back of any length is a single
 splice in one cycle. Appends take a slot never used since reset first, then
-one freed by a taken command, then a returned one. The count of kept heads is
-raised at a give-back that keeps one and lowered when that queue resumes.
+one freed by a taken command, then a returned one.
 
 .. list-table::
    :header-rows: 1
@@ -450,6 +454,8 @@ raised at a give-back that keeps one and lowered when that queue resumes.
    * - fetch error on a refetch
      - The queue enters the error state as on a first fetch. The error
        event's ring index is the consumer index, which is the failed command.
+   * - fetch error before the wait
+     - The queue is in the error state and keeps its commands (see above).
 
 Fence release path
 ------------------
