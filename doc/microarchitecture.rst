@@ -412,7 +412,9 @@ head is a slot in use, so kept heads never pass a quarter of the slots, and
 waiting queues hold no other slot apart from reads still in flight.
 Streaming queues therefore always find the rest.
 
-A queue in the error state gives back nothing. It fetches no more, so a
+A parked queue may hold nothing after its give-back, so its error or
+disabled event waits for its resume, as a blocked queue's does. A queue in
+the error state gives back nothing. It fetches no more, so a
 command given back could not be read again, and the commands before the
 failed one must still issue.
 

@@ -112,6 +112,7 @@ module trm_frontend_tb;
 
   typedef struct {
     int queue;
+    longint seq;
     longint first;
     int beats;
     logic [3:0][511:0] data;
@@ -138,6 +139,9 @@ module trm_frontend_tb;
   longint q_last_ctr[Queues];
   longint q_first_cancel[Queues];
   int q_reads[Queues];
+  longint q_commits[Queues];
+  longint q_requests[Queues];
+  longint q_stale_until[Queues];
   int q_posts_open[Queues];
   bit q_hold_posts[Queues];
   bit fetch_data_ready_seen;
@@ -167,6 +171,9 @@ module trm_frontend_tb;
   longint ord_stopped_at[Queues];
   trm_ord_report_t reports[$];
   int resumes[$];
+  longint enabled_cycles = 0;
+  bit q_stopped[Queues];
+  longint q_stopped_at[Queues];
   int force_block_queue = -1;
   longint force_block_index;
   int forced_blocks = 0;
@@ -203,6 +210,9 @@ module trm_frontend_tb;
   int unsigned parks_made = 0;
   int unsigned stale_seen = 0;
   int unsigned event_blocks = 0;
+  int unsigned givebacks_seen = 0;
+  int unsigned heads_kept = 0;
+  int unsigned stale_beats = 0;
 
   function automatic longint key(int queue, longint index);
     return (longint'(queue) << 40) | (index & 64'hff_ffff_ffff);
@@ -509,12 +519,18 @@ module trm_frontend_tb;
       if (fetch_req.beats < 1 || fetch_req.beats > 4) fail("fetch of more than four beats");
       if (fetch_req.addr[7:6] + fetch_req.beats > 4) fail("fetch crosses a 256-byte block");
       if (pos + fetch_req.beats > (1 << q_size[queue])) fail("fetch runs past the ring end");
-      if (pos != (q_fetch[queue] & ((1 << q_size[queue]) - 1))) begin
-        fail($sformatf(
-             "queue %0d fetch at ring slot %0d, expected index %0d", queue, pos, q_fetch[queue]));
-      end
-      if (q_fetch[queue] + fetch_req.beats > q_producer[queue]) begin
-        fail($sformatf("queue %0d fetch past its producer index", queue));
+      read.seq = q_requests[queue]++;
+
+      // A read sent before a give-back of its queue is checked where it was
+      // sent, and its data must never be used
+      if (read.seq >= q_stale_until[queue]) begin
+        if (pos != (q_fetch[queue] & ((1 << q_size[queue]) - 1))) begin
+          fail($sformatf(
+               "queue %0d fetch at ring slot %0d, expected index %0d", queue, pos, q_fetch[queue]));
+        end
+        if (q_fetch[queue] + fetch_req.beats > q_producer[queue]) begin
+          fail($sformatf("queue %0d fetch past its producer index", queue));
+        end
       end
       q_reads[queue]++;
       if (q_reads[queue] > ReadsCap) fail($sformatf("queue %0d has five reads out", queue));
@@ -538,7 +554,43 @@ module trm_frontend_tb;
       read.due = cycle + $urandom_range(min_latency, max_latency);
       if (host_reads.size() != 0 && host_reads[$].due > read.due) read.due = host_reads[$].due;
       host_reads.push_back(read);
-      q_fetch[queue] += fetch_req.beats;
+      if (read.seq >= q_stale_until[queue]) q_fetch[queue] += fetch_req.beats;
+    end
+  end
+
+  // Reads committed per queue, each sent in order, so the count at a
+  // give-back tells which reads are stale
+  always @(posedge clk) begin
+    if (rst_n && clk_en && u_dut.commit_valid) q_commits[int'(u_dut.commit_queue)]++;
+  end
+
+  // Give-back: the fetch starts again from the oldest untaken command, or
+  // one past it when that command was kept in the buffer
+  always @(posedge clk) begin
+    if (rst_n && u_dut.giveback_valid) begin
+      int queue;
+      longint index;
+      queue = int'(u_dut.giveback_queue);
+      advance_open(queue);
+      index = unwrap(queue, u_dut.giveback_index);
+      givebacks_seen++;
+      if (index < q_min_open[queue] || index > q_landed[queue] ||
+          index > q_min_open[queue] + 1 + OutputSlack) begin
+        fail($sformatf("queue %0d gives back from %0d, oldest untaken %0d, landed up to %0d",
+                       queue, index, q_min_open[queue], q_landed[queue]));
+      end
+      if (index > q_min_open[queue]) heads_kept++;
+      for (longint i = index; i < q_landed[queue]; i++) begin
+        if (entries.exists(key(queue, i))) begin
+          if (entries[key(queue, i)].consumed) begin
+            fail($sformatf("queue %0d gave back taken command %0d", queue, i));
+          end
+          entries.delete(key(queue, i));
+        end
+      end
+      q_stale_until[queue] = q_commits[queue];
+      q_fetch[queue] = index;
+      q_landed[queue] = index;
     end
   end
 
@@ -572,7 +624,10 @@ module trm_frontend_tb;
       read  = host_reads[0];
       queue = read.queue;
       index = read.first + beat_index;
-      if (!q_discard[queue]) begin
+      if (read.seq < q_stale_until[queue] ||
+          (u_dut.giveback_valid && int'(u_dut.giveback_queue) == queue)) begin
+        stale_beats++;
+      end else if (!q_discard[queue]) begin
         if (read.resp[beat_index] != AxiOkay) begin
           q_discard[queue] = 1'b1;
           q_error_pending[queue] = 1'b1;
@@ -643,13 +698,24 @@ module trm_frontend_tb;
       for (int queue = 0; queue < Queues; queue++) begin
         ord_epoch[queue] = 0;
         ord_waiting[queue] = 1'b0;
+        q_stopped[queue] = 1'b0;
       end
     end else begin
       // the front end takes what it sees with its clock running
       if (clk_en) begin
-        if (report_valid) void'(reports.pop_front());
+        enabled_cycles++;
+        if (report_valid) begin
+          if (report_value.rewind) begin
+            q_stopped[report_value.queue] = 1'b1;
+            q_stopped_at[report_value.queue] = enabled_cycles;
+          end
+          void'(reports.pop_front());
+        end
         for (int way = 0; way < ResumeWays; way++) begin
-          if (resume_valid[way]) void'(resumes.pop_front());
+          if (resume_valid[way]) begin
+            q_stopped[resume_queue[way]] = 1'b0;
+            void'(resumes.pop_front());
+          end
         end
       end
       for (int queue = 0; queue < Queues; queue++) begin
@@ -677,14 +743,13 @@ module trm_frontend_tb;
     end
   end
 
-  // A queue that has waited a while commits a fetch only while it holds fewer
-  // than four commands. Reads committed earlier may still be presented later.
+  // A queue commits no fetch from three cycles after its rewind report until
+  // its resume. Reads committed earlier may still be presented later.
   always @(posedge clk) begin
     if (rst_n && clk_en && u_dut.commit_valid) begin
       int queue;
       queue = int'(u_dut.commit_queue);
-      if (ord_waiting[queue] && !q_draining[queue] && (cycle > ord_stopped_at[queue] + 8) &&
-          (u_dut.held_q[queue] >= 4)) begin
+      if (q_stopped[queue] && (enabled_cycles > q_stopped_at[queue] + 3)) begin
         fail($sformatf("waiting queue %0d fetches with %0d commands held", queue,
                        u_dut.held_q[queue]));
       end
@@ -874,7 +939,7 @@ module trm_frontend_tb;
           if (!q_draining[queue]) fail($sformatf("queue %0d disabled event unexpected", queue));
           if (q_error_pending[queue]) fail("disabled event before the error event");
           if (op.status != ST_OK || op.cmd.event_queue != q_eq[queue] ||
-              longint'(op.ring_index) != (q_landed[queue] & 16'hffff)) begin
+              longint'(op.ring_index) != (q_min_open[queue] & 16'hffff)) begin
             fail($sformatf("queue %0d disabled event fields %p", queue, op));
           end
           if (ops_left(queue, q_landed[queue])) fail("disabled event ahead of buffered commands");
@@ -1047,6 +1112,9 @@ module trm_frontend_tb;
     q_last_ctr[queue] = -1;
     q_first_cancel[queue] = 64'h7fff_ffff_ffff_ffff;
     q_reads[queue] = 0;
+    q_commits[queue] = 0;
+    q_requests[queue] = 0;
+    q_stale_until[queue] = 0;
     q_error[queue] = 1'b0;
     q_error_pending[queue] = 1'b0;
     q_discard[queue] = 1'b0;
@@ -1069,7 +1137,9 @@ module trm_frontend_tb;
 
   task automatic post_commands(int queue, int count);
     int space;
-    space = (1 << q_size[queue]) - int'(q_producer[queue] - q_landed[queue]);
+    // Slots free up only as the consumer index passes them
+    advance_open(queue);
+    space = (1 << q_size[queue]) - int'(q_producer[queue] - q_min_open[queue]);
     if (count > space) count = space;
     if (count <= 0) return;
     for (int i = 0; i < count; i++) begin
@@ -1130,7 +1200,8 @@ module trm_frontend_tb;
       if (q_enabled[queue] && !q_error[queue]) begin
         reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'(q_producer[queue] & 16'hffff), 0,
                    "PRODUCER");
-        reg_expect(WIN_QUEUE, queue_reg(queue, 'h14), 32'(q_landed[queue] & 16'hffff), 0,
+        advance_open(queue);
+        reg_expect(WIN_QUEUE, queue_reg(queue, 'h14), 32'(q_min_open[queue] & 16'hffff), 0,
                    "CONSUMER");
         reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h1, 0, "STATUS drained");
       end
@@ -1427,6 +1498,68 @@ module trm_frontend_tb;
   // A put blocks its queue three times with a malformed command, an inline
   // put, a counter add and a post behind it. None of them may take effect before the put
   // is taken, and each takes effect exactly once.
+  // A put at the head of a queue is blocked three times with 15 puts behind
+  // it, while host reads take 60 to 120 cycles, so that reads are in flight
+  // at the give-backs. Software then wraps the ring over the slots that the
+  // consumer index has passed.
+  task automatic test_giveback();
+    int queue;
+    longint first;
+    int unsigned givebacks_before;
+    int unsigned stale_before;
+    int unsigned reads_checked;
+    logic [31:0] rdata;
+    bit error;
+    $display("[%0d] give-back of a blocked queue with reads in flight", cycle);
+    release_pct = 0;
+    block_pct = 0;
+    park_pct = 0;
+    wait_quiet("before the give-back");
+    disable_all();
+    queue = random_queue();
+    enable_queue(queue, 5);
+    min_latency = 60;
+    max_latency = 120;
+    givebacks_before = givebacks_seen;
+    stale_before = stale_beats;
+    first = q_producer[queue];
+    force_block_queue = queue;
+    force_block_index = first;
+    forced_blocks = 3;
+    puts_only = 1'b1;
+    post_commands(queue, 16);
+    puts_only = 1'b0;
+
+    // Read the consumer index while the head is still untaken
+    reads_checked = 0;
+    while (forced_blocks != 0) begin
+      reg_access(1'b0, WIN_QUEUE, queue_reg(queue, 'h14), 0, rdata, error);
+      if (forced_blocks != 0) begin
+        reads_checked++;
+        if (error || rdata != 32'(first & 16'hffff)) begin
+          fail($sformatf("CONSUMER reads %0d while command %0d waits", rdata, first));
+        end
+      end
+      if (cycle > 400000) fail("the put was not offered three times");
+    end
+    wait_quiet("give-back");
+
+    // Wrap the ring over the slots behind the consumer index
+    post_commands(queue, 30);
+    wait_quiet("rewritten slots");
+    min_latency = 4;
+    max_latency = 40;
+    force_block_queue = -1;
+    $display("[%0d] %0d give-backs, %0d stale beats, %0d consumer reads while blocked", cycle,
+             givebacks_seen - givebacks_before, stale_beats - stale_before, reads_checked);
+    if (givebacks_seen - givebacks_before < 3) fail("the blocked queue did not give back three times");
+    if (stale_beats == stale_before) fail("no read was in flight at a give-back");
+    if (reads_checked == 0) fail("the consumer index was never read while the head waited");
+    block_pct = 10;
+    park_pct = 10;
+    release_pct = 5;
+  endtask
+
   task automatic test_block_replay();
     int queue;
     int ctrs_before;
@@ -1701,6 +1834,7 @@ module trm_frontend_tb;
     test_fence_cap();
     test_release_fence();
     test_block_replay();
+    test_giveback();
     fork
       test_clock_gate();
       begin
@@ -1731,8 +1865,14 @@ module trm_frontend_tb;
              fetch_errors_seen, fresh_cycles);
     $display("[%0d] %0d blocks, %0d parks, %0d stale commands, %0d disabled events held", cycle,
              blocks_made, parks_made, stale_seen, event_blocks);
+    $display("[%0d] %0d give-backs, %0d heads kept, %0d stale beats dropped", cycle,
+             givebacks_seen, heads_kept, stale_beats);
     if (blocks_made == 0 || parks_made == 0 || stale_seen == 0 || event_blocks == 0) begin
       fail("a block, park, stale command or held disabled event was never seen");
+    end
+    if (givebacks_seen == 0 || heads_kept == 0 || heads_kept == givebacks_seen ||
+        stale_beats == 0) begin
+      fail("a give-back keeping its head, one giving back all, or a stale beat was never seen");
     end
     if (cancels_seen == 0 || malformed_seen == 0 || released_seen == 0 || fences_seen == 0 ||
         fetch_errors_seen == 0) begin

@@ -97,14 +97,25 @@ module trm_frontend
   logic read_valid;
   logic read_pop;
   trm_fe_read_t read_head;
+  logic read_stale;
   logic fetch_idle;
+
+  // Give-back
+  logic keep_head;
+  logic giveback_valid;
+  logic [QueueW-1:0] giveback_queue;
+  logic [CmdCountW-1:0] giveback_count;
+  logic [RingIndexW-1:0] giveback_index;
 
   // Landing
   logic [1:0] beat_q;
   logic land_accept;
+  logic land_stale;
   logic l1_valid_q;
   logic [DataW-1:0] l1_data_q;
   logic l1_error_q;
+  logic l1_stale_q;
+  logic l1_gone;
   logic [QueueW-1:0] l1_queue_q;
   logic [RingIndexW-1:0] l1_index_q;
   logic l1_drop;
@@ -193,6 +204,9 @@ module trm_frontend
       .commit_count_o   (commit_count),
       .read_done_valid_i(read_pop),
       .read_done_queue_i(read_head.queue),
+      .giveback_valid_i (giveback_valid),
+      .giveback_queue_i (giveback_queue),
+      .giveback_index_i (giveback_index),
       .cfg_enable_i     (cfg_enable),
       .cfg_doorbell_i   (cfg_doorbell),
       .cfg_base_lo_we_i (cfg_base_lo_we),
@@ -212,6 +226,7 @@ module trm_frontend
       .read_valid_o     (read_valid),
       .read_pop_i       (read_pop),
       .read_o           (read_head),
+      .read_stale_o     (read_stale),
       .idle_o           (fetch_idle)
   );
 
@@ -224,11 +239,15 @@ module trm_frontend
   assign land_accept = fetch_data_valid_i && enable;
   assign read_pop = land_accept && (beat_q == 2'(read_head.count - 1'b1));
 
+  // Beats of a read sent before its queue gave back its commands are dropped
+  assign land_stale = read_stale || (giveback_valid && (giveback_queue == read_head.queue));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_q <= '0;
       l1_valid_q <= 1'b0;
       l1_error_q <= 1'b0;
+      l1_stale_q <= 1'b0;
       l1_queue_q <= '0;
       l1_index_q <= '0;
     end else begin
@@ -236,6 +255,7 @@ module trm_frontend
       if (land_accept) begin
         beat_q <= read_pop ? '0 : beat_q + 1'b1;
         l1_error_q <= fetch_data_i.resp[1];
+        l1_stale_q <= land_stale;
         l1_queue_q <= read_head.queue;
         l1_index_q <= read_head.index + RingIndexW'(beat_q);
       end
@@ -257,9 +277,11 @@ module trm_frontend
       .fence_o    (append_fence)
   );
 
-  // A failed beat stops its queue, and later beats of the queue are dropped
-  assign l1_fail = l1_valid_q && l1_error_q && !discard_q[l1_queue_q];
-  assign l1_drop = l1_valid_q && (l1_error_q || discard_q[l1_queue_q]);
+  // A failed beat stops its queue, and later beats of the queue are dropped.
+  // A stale beat is dropped with its error, because its command is read again.
+  assign l1_gone = l1_stale_q || (giveback_valid && (giveback_queue == l1_queue_q));
+  assign l1_fail = l1_valid_q && l1_error_q && !discard_q[l1_queue_q] && !l1_gone;
+  assign l1_drop = l1_valid_q && (l1_error_q || discard_q[l1_queue_q] || l1_gone);
   assign append_valid = l1_valid_q && !l1_drop;
   assign append_entry.cmd = l1_cmd;
   assign append_entry.ring_index = l1_index_q;
@@ -299,6 +321,12 @@ module trm_frontend
       .event_error_o      (event_error),
       .pop_valid_o        (pop_valid),
       .pop_queue_o        (pop_queue),
+      .keep_head_i        (keep_head),
+      .giveback_hold_i    (discard_q),
+      .giveback_valid_o   (giveback_valid),
+      .giveback_queue_o   (giveback_queue),
+      .giveback_count_o   (giveback_count),
+      .giveback_index_o   (giveback_index),
       .queue_waiting_o    (queue_waiting),
       .disable_sent_o     (disable_sent),
       .disabled_valid_o   (disabled_valid),
@@ -330,16 +358,20 @@ module trm_frontend
   // ---------------------------------------------------------------------------
 
   // Slots are reserved when a read is sent and returned when the ordering
-  // unit takes a command, a counter command or post leaves, or a beat is
-  // dropped
+  // unit takes a command, a counter command or post leaves, a beat is
+  // dropped or a waiting queue gives them back
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credits_q <= AllCredits;
-    end else if (commit_valid || pop_valid || l1_drop) begin
+    end else if (commit_valid || pop_valid || l1_drop || giveback_valid) begin
       credits_q <= credits_q - (commit_valid ? CreditW'(commit_count) : '0) + CreditW'(pop_valid) +
-          CreditW'(l1_drop);
+          CreditW'(l1_drop) + CreditW'(giveback_count);
     end
   end
+
+  // Keep a waiting queue's head only while few slots are in use. Every kept
+  // head is in use, so kept heads never pass a quarter of the slots.
+  assign keep_head = (credits_q > AllCredits - CreditW'(KeepHeadSlots));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -357,21 +389,26 @@ module trm_frontend
         logic landed;
         logic fetched;
         logic issued;
+        logic given;
         selected = (reg_queue == QueueW'(queue));
         landed   = l1_valid_q && (l1_queue_q == QueueW'(queue));
         fetched  = commit_valid && (commit_queue == QueueW'(queue));
         issued   = pop_valid && (pop_queue == QueueW'(queue));
+        given    = giveback_valid && (giveback_queue == QueueW'(queue));
 
         // Commands requested or buffered
-        if (fetched || issued || (landed && l1_drop)) begin
+        if (fetched || issued || (landed && l1_drop) || given) begin
           held_q[queue] <= held_q[queue] + (fetched ? CmdCountW'(commit_count) : '0) -
-              CmdCountW'(issued) - CmdCountW'(landed && l1_drop);
+              CmdCountW'(issued) - CmdCountW'(landed && l1_drop) -
+              (given ? giveback_count : '0);
+        end
+
+        // Count taken commands
+        if (issued) begin
+          consumer_q[queue] <= consumer_q[queue] + 1'b1;
         end
 
         // Landing
-        if (landed && append_valid) begin
-          consumer_q[queue] <= l1_index_q + 1'b1;
-        end
         if (landed && l1_fail) begin
           discard_q[queue] <= 1'b1;
           error_pending_q[queue] <= 1'b1;

@@ -22,6 +22,10 @@ module trm_frontend_fetch
     input logic              read_done_valid_i,
     input logic [QueueW-1:0] read_done_queue_i,
 
+    input logic                  giveback_valid_i,
+    input logic [    QueueW-1:0] giveback_queue_i,
+    input logic [RingIndexW-1:0] giveback_index_i,
+
     input  logic                  cfg_enable_i,
     input  logic                  cfg_doorbell_i,
     input  logic                  cfg_base_lo_we_i,
@@ -43,6 +47,7 @@ module trm_frontend_fetch
     output logic         read_valid_o,
     input  logic         read_pop_i,
     output trm_fe_read_t read_o,
+    output logic         read_stale_o,
 
     output logic idle_o
 );
@@ -68,6 +73,7 @@ module trm_frontend_fetch
   logic [1:0] base_block_q[NumQueues];
   logic [NumQueues-1:0] pending_q;
   logic [ReadCountW-1:0] reads_q[NumQueues];
+  logic [ReadCountW-1:0] stale_q[NumQueues];
 
   // Pipeline
   logic [NumQueues-1:0] request;
@@ -126,7 +132,7 @@ module trm_frontend_fetch
   endfunction
 
   // Queues in flight in the pipeline wait their turn, and a waiting queue
-  // fetches only while it holds fewer than a few commands.
+  // fetches nothing.
   // A queue with reads in flight also waits until its cap has room for the
   // rest of its block. A read cut short by the cap would leave the later reads
   // off the block boundary, and the short reads cost fetch rate. A queue with
@@ -141,7 +147,7 @@ module trm_frontend_fetch
           (reads_q[queue] < MaxReads) && (queue_held_i[queue] < MaxHeld) &&
           ((reads_q[queue] == '0) ||
            (queue_held_i[queue] <= MaxHeld - CmdCountW'(block_rest[queue]))) &&
-          !(queue_waiting_i[queue] && (queue_held_i[queue] >= CmdCountW'(WaitSlots)));
+          !queue_waiting_i[queue];
     end
   end
 
@@ -160,6 +166,13 @@ module trm_frontend_fetch
 
   // A register read of the ring base takes the RAM port for a cycle
   assign take = grant_valid && !base_read_i;
+
+  // A give-back cancels a read of its queue that has not been sent
+  logic f1_cancel;
+  logic f2_cancel;
+
+  assign f1_cancel = giveback_valid_i && (giveback_queue_i == f1_queue_q);
+  assign f2_cancel = giveback_valid_i && (giveback_queue_i == f2_queue_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -224,7 +237,7 @@ module trm_frontend_fetch
       f2_index_q <= '0;
       f2_pos_q   <= '0;
     end else begin
-      f2_valid_q <= f1_valid_q;
+      f2_valid_q <= f1_valid_q && !f1_cancel;
       if (f1_valid_q) begin
         f2_queue_q <= f1_queue_q;
         f2_count_q <= f1_count;
@@ -243,7 +256,8 @@ module trm_frontend_fetch
   logic f2_more;
 
   assign req_room = (32'(req_count) + 32'(f3_valid_q)) < ReqFifoDepth;
-  assign commit = f2_valid_q && (f2_count_q != '0) && queue_active_i[f2_queue_q] && req_room &&
+  assign commit = f2_valid_q && !f2_cancel && (f2_count_q != '0) && queue_active_i[f2_queue_q] &&
+      req_room &&
       read_in_ready && (free_credits_i >= CreditW'(f2_count_q));
   assign f2_next_index = f2_index_q + RingIndexW'(f2_count_q);
   assign f2_more = commit ? (f2_next_index != producer_q[f2_queue_q]) :
@@ -291,10 +305,16 @@ module trm_frontend_fetch
         ring_size_q[queue] <= '0;
         base_block_q[queue] <= '0;
         reads_q[queue] <= '0;
+        stale_q[queue] <= '0;
       end
       pending_q <= '0;
     end else begin
       for (int queue = 0; queue < NumQueues; queue++) begin
+        logic done;
+        logic giveback;
+        done = read_done_valid_i && (read_done_queue_i == QueueW'(queue));
+        giveback = giveback_valid_i && (giveback_queue_i == QueueW'(queue));
+
         // Reads outstanding
         if (commit && f2_queue_q == QueueW'(queue)) begin
           if (!(read_done_valid_i && read_done_queue_i == QueueW'(queue))) begin
@@ -302,6 +322,14 @@ module trm_frontend_fetch
           end
         end else if (read_done_valid_i && read_done_queue_i == QueueW'(queue)) begin
           reads_q[queue] <= reads_q[queue] - 1'b1;
+        end
+
+        // Mark every read in flight stale at a give-back. Reads of a queue
+        // land in order, so the next ones of the queue to finish are these.
+        if (giveback) begin
+          stale_q[queue] <= reads_q[queue] - ReadCountW'(done);
+        end else if (done && (stale_q[queue] != '0)) begin
+          stale_q[queue] <= stale_q[queue] - 1'b1;
         end
 
         // Fetch index and pending flag
@@ -312,6 +340,12 @@ module trm_frontend_fetch
           if (commit || f2_count_q == '0) begin
             pending_q[queue] <= f2_more;
           end
+        end
+
+        // Rewind to the first command given back
+        if (giveback) begin
+          fetch_index_q[queue] <= giveback_index_i;
+          pending_q[queue] <= 1'b1;
         end
 
         // Register writes, a doorbell last so that it wins over the pipeline
@@ -335,6 +369,8 @@ module trm_frontend_fetch
       end
     end
   end
+
+  assign read_stale_o = (stale_q[read_o.queue] != '0);
 
   assign cfg_producer_o = producer_q[cfg_queue_i];
   assign cfg_size_o = ring_size_q[cfg_queue_i];
@@ -434,8 +470,11 @@ module trm_frontend_fetch
   `TRM_ASSERT(
       RoomForBlock_A,
       f1_valid_q && (reads_q[f1_queue_q] != '0) |-> (f1_room >= CmdCountW'(3'd4 - f1_block_used)))
+  `TRM_ASSERT(GivebackNotCommitted_A,
+              commit |-> !(giveback_valid_i && giveback_queue_i == f2_queue_q))
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(ReadsInRange_A, reads_q[queue] <= MaxReads)
+    `TRM_ASSERT(StaleWithinReads_A, stale_q[queue] <= reads_q[queue])
   end
 
 endmodule

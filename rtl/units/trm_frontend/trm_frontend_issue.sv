@@ -27,6 +27,14 @@ module trm_frontend_issue
     output logic              pop_valid_o,
     output logic [QueueW-1:0] pop_queue_o,
 
+    // slots of a waiting queue given back, and where its fetch starts again
+    input  logic                  keep_head_i,
+    input  logic [ NumQueues-1:0] giveback_hold_i,
+    output logic                  giveback_valid_o,
+    output logic [    QueueW-1:0] giveback_queue_o,
+    output logic [ CmdCountW-1:0] giveback_count_o,
+    output logic [RingIndexW-1:0] giveback_index_o,
+
     // queues that wait, and drained queues whose disabled event took effect
     output logic [NumQueues-1:0] queue_waiting_o,
     output logic [NumQueues-1:0] disable_sent_o,
@@ -103,6 +111,24 @@ module trm_frontend_issue
   logic free_push;
   logic [CmdSlotW-1:0] free_slot;
   logic [CmdSlotW-1:0] free_next;
+  logic free_pop;
+
+  // Returned slots, a list linked through next_q
+  logic [CmdSlotW-1:0] returned_head_q;
+  logic [CmdSlotW-1:0] returned_tail_q;
+  logic [CmdSlotW:0] returned_count_q;
+  logic returned_pop;
+  logic [CmdSlotW:0] returned_left;
+
+  // Give-back, one cycle after the rewind
+  logic giveback_q;
+  logic giveback_fire;
+  logic [QueueW-1:0] giveback_queue_q;
+  logic giveback_keep;
+  logic [CmdSlotW-1:0] giveback_head;
+  logic [CmdSlotW-1:0] giveback_first;
+  logic [CmdCountW-1:0] giveback_linked;
+  logic [CmdCountW-1:0] giveback_count;
 
   // Reports
   logic report_event;
@@ -217,7 +243,9 @@ module trm_frontend_issue
 
   assign queue_waiting_o = blocked_q | parked_q;
   assign disable_sent_o = disable_sent_q;
-  assign event_hold = disable_sent_q | blocked_q;
+  // A parked queue may hold nothing after its give-back, and its events
+  // wait for its resume as a blocked queue's do
+  assign event_hold = disable_sent_q | blocked_q | parked_q;
 
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
@@ -225,7 +253,8 @@ module trm_frontend_issue
       // but a blocked one waits, because its head would only block again
       cmd_ready[queue] = (issuable_q[queue] != '0) && !fence_wait_q[queue] &&
           !counter_wait_q[queue] && !blocked_q[queue] &&
-          (!parked_q[queue] || queue_draining_i[queue]);
+          (!parked_q[queue] || queue_draining_i[queue]) &&
+          !(giveback_q && (giveback_queue_q == QueueW'(queue)));
     end
   end
 
@@ -465,9 +494,20 @@ module trm_frontend_issue
   // Slot supply
   // ---------------------------------------------------------------------------
 
-  // Slots never used since reset come first, then freed slots
-  assign use_fresh   = (fresh_q != AllSlots);
-  assign alloc_slot  = use_fresh ? fresh_q[CmdSlotW-1:0] : free_out;
+  // Slots never used since reset come first, then freed slots, then
+  // returned ones
+  assign use_fresh = (fresh_q != AllSlots);
+  assign free_pop = append_valid_i && !use_fresh && free_out_valid;
+  assign returned_pop = append_valid_i && !use_fresh && !free_out_valid;
+  always_comb begin
+    if (use_fresh) begin
+      alloc_slot = fresh_q[CmdSlotW-1:0];
+    end else if (free_out_valid) begin
+      alloc_slot = free_out;
+    end else begin
+      alloc_slot = returned_head_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -497,7 +537,7 @@ module trm_frontend_issue
       .in_ready_o (free_in_ready),
       .in_data_i  (free_slot),
       .out_valid_o(free_out_valid),
-      .out_ready_i(append_valid_i && !use_fresh),
+      .out_ready_i(free_pop),
       .out_data_o (free_out),
       .count_o    (free_count)
   );
@@ -506,10 +546,72 @@ module trm_frontend_issue
   assign pop_queue_o = b_free ? b_queue_q : report_queue;
 
   // ---------------------------------------------------------------------------
+  // Give-back
+  // ---------------------------------------------------------------------------
+
+  // Give back the slots of a queue in the cycle after its rewind. Nothing
+  // else of the queue moves in that cycle: its beats are dropped, its
+  // commands in stage B are stale and it is not chosen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      giveback_q <= 1'b0;
+      giveback_queue_q <= '0;
+    end else begin
+      giveback_q <= report_rewind || (giveback_q && !clk_en_i);
+      if (report_rewind) begin
+        giveback_queue_q <= report_queue;
+      end
+    end
+  end
+
+  // Keep the head while few slots are in use, and return the rest as one
+  // chain from the first returned slot to the queue's tail
+  assign giveback_head = head_q[giveback_queue_q];
+  assign giveback_linked = linked_q[giveback_queue_q];
+  assign giveback_keep = keep_head_i && (giveback_linked != '0);
+  assign giveback_first = giveback_keep ? next_q[giveback_head] : giveback_head;
+  assign giveback_count = giveback_linked - CmdCountW'(giveback_keep);
+
+  // A queue whose fetch failed keeps its commands, because it cannot read
+  // them again and those before the failed one must still issue
+  assign giveback_fire = giveback_q && clk_en_i && !giveback_hold_i[giveback_queue_q];
+  assign giveback_valid_o = giveback_fire;
+  assign giveback_queue_o = giveback_queue_q;
+  assign giveback_count_o = giveback_fire ? giveback_count : '0;
+  assign giveback_index_o = queue_consumer_i[giveback_queue_q] + RingIndexW'(giveback_keep);
+
+  // Splice the chain onto the returned list
+  assign returned_left = returned_count_q - (CmdSlotW + 1)'(returned_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_head_q  <= '0;
+      returned_tail_q  <= '0;
+      returned_count_q <= '0;
+    end else begin
+      if (giveback_fire && (giveback_count != '0)) begin
+        if (returned_left == '0) begin
+          returned_head_q <= giveback_first;
+        end else if (returned_pop) begin
+          returned_head_q <= next_q[returned_head_q];
+        end
+        returned_tail_q  <= tail_q[giveback_queue_q];
+        returned_count_q <= returned_left + (CmdSlotW + 1)'(giveback_count);
+      end else if (returned_pop) begin
+        returned_head_q  <= next_q[returned_head_q];
+        returned_count_q <= returned_left;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lists, counts and posts
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
+    if (giveback_fire && (giveback_count != '0) && (returned_left != '0)) begin
+      next_q[returned_tail_q] <= giveback_first;
+    end
     if (append_valid_i) begin
       if (linked_q[append_queue_i] != '0) begin
         next_q[tail_q[append_queue_i]] <= alloc_slot;
@@ -550,9 +652,11 @@ module trm_frontend_issue
         logic restore;
         logic post_up;
         logic post_down;
+        logic giveback;
         logic [CmdSlotW-1:0] head;
         logic [CmdCountW-1:0] linked;
         logic [CmdCountW-1:0] unread;
+        giveback = giveback_fire && (giveback_queue_q == QueueW'(queue));
         append = append_valid_i && (append_queue_i == QueueW'(queue));
         pop = b_pop && (b_queue_q == QueueW'(queue));
         taken = report_taken && (report_queue == QueueW'(queue));
@@ -603,6 +707,15 @@ module trm_frontend_issue
             issuable_q[queue] <= issuable_q[queue] + CmdCountW'(append) +
                 CmdCountW'(restore) - CmdCountW'(grant);
           end
+        end
+
+        // Keep at most the head after a give-back
+        if (giveback) begin
+          linked_q[queue] <= CmdCountW'(giveback_keep);
+          unread_q[queue] <= CmdCountW'(giveback_keep);
+          issuable_q[queue] <= CmdCountW'(giveback_keep);
+          tail_q[queue] <= head_q[queue];
+          read_q[queue] <= head_q[queue];
         end
 
         // Epoch and waiting state
@@ -674,8 +787,18 @@ module trm_frontend_issue
   `TRM_ASSERT(CtrFifoNoOverflow_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT(FreeFifoNoOverflow_A, free_push |-> free_in_ready)
   `TRM_ASSERT(OneFreePerCycle_A, !(report_taken && b_free))
-  `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(CmdSlots) - 32'(fresh_q) <= CmdSlots)
-  `TRM_ASSERT(SlotAvailable_A, append_valid_i |-> (use_fresh || free_out_valid))
+  `TRM_ASSERT(SlotsAddUp_A,
+              32'(free_count) + 32'(returned_count_q) + 32'(CmdSlots) - 32'(fresh_q) <= CmdSlots)
+  `TRM_ASSERT(SlotAvailable_A,
+              append_valid_i |-> (use_fresh || free_out_valid || (returned_count_q != '0)))
+  `TRM_ASSERT(
+      GivebackQueueStill_A,
+      giveback_fire |-> !(append_valid_i && append_queue_i == giveback_queue_q) && !(free_push && pop_queue_o == giveback_queue_q) && !(b_pop && b_queue_q == giveback_queue_q))
+  `TRM_ASSERT(GivebackWaits_A,
+              giveback_fire |-> (parked_q[giveback_queue_q] || blocked_q[giveback_queue_q]))
+  `TRM_COVER(GivebackKeeps_C, giveback_q && giveback_keep && (giveback_count != '0))
+  `TRM_COVER(GivebackAll_C, giveback_q && !giveback_keep && (giveback_count != '0))
+  `TRM_COVER(ReturnedSlotUsed_C, returned_pop)
   `TRM_ASSERT(PopHasSlot_A, b_pop |-> (unread_q[b_queue_q] != '0))
   `TRM_ASSERT(TakenWasSent_A, report_taken |-> (linked_q[report_queue] != unread_q[report_queue]))
   `TRM_ASSERT(CounterOnlyAtHead_A, b_free |-> (read_q[b_queue_q] == head_q[b_queue_q]))

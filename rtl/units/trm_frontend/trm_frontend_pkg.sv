@@ -10,8 +10,8 @@ package trm_frontend_pkg;
   localparam int unsigned CreditW = $clog2(CmdSlots + 1);
   localparam int unsigned FetchCountW = $clog2(CmdsPerFetch + 1);
 
-  // commands a waiting or blocked queue may hold before it stops fetching
-  localparam int unsigned WaitSlots = 4;
+  // a waiting queue keeps its head only while fewer slots than this are in use
+  localparam int unsigned KeepHeadSlots = CmdSlots / 4;
 
   // fetch reads in flight over all queues
   localparam int unsigned OutstandingReads = 64;
