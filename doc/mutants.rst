@@ -305,11 +305,11 @@ The Result column was last written by a run at commit 3a98492.
      - killed
    * - M19
      - trm_ordering
-     - ``rtl/units/trm_ordering/trm_ordering.sv``
-     - 585
+     - ``rtl/units/trm_ordering/trm_ordering_counts.sv``
+     - 182
      - data
      - hold-value
-     - ``c1_entry_q   <= trk_cpl_i.dest_slot;``
+     - ``c1_entry_q   <= retire_entry_i;``
      - ``c1_entry_q   <= c1_entry_q;``
      - ord_random_small
      - killed
@@ -415,11 +415,11 @@ The Result column was last written by a run at commit 3a98492.
      - killed
    * - M31
      - trm_ordering
-     - ``rtl/units/trm_ordering/trm_ordering.sv``
-     - 640
+     - ``rtl/units/trm_ordering/trm_ordering_counts.sv``
+     - 173
      - data
      - hold-value
-     - ``c1_known_q <= retired_written_q[trk_cpl_i.queue];``
+     - ``c1_known_q <= retired_written_q[retire_queue_i];``
      - ``c1_known_q <= c1_known_q;``
      - ord_random_small
      - killed

@@ -161,13 +161,9 @@ module trm_ordering
   logic take_new;
   logic cpl_accept;
   logic fence_applied;
-  logic unfence_q;
   logic [QueueW-1:0] unfence_queue;
   logic [DestSlotW-1:0] unfence_entry;
   logic unfence_waited;
-  logic clear_q;
-  logic [QueueW-1:0] clear_queue_q;
-  logic [DestSlotW-1:0] clear_entry_q;
 
   trm_ordering_park u_park (
       .clk_i            (clk_i),
@@ -233,12 +229,13 @@ module trm_ordering
   logic [QueueW-1:0] table_raddr;
   logic table_we;
   table_t table_wdata;
-  table_t table_rdata;
-  numbers_t retired_rdata;
+  table_t table_now;
+  numbers_t retired_now;
 
   logic c1_valid_q;
   logic [QueueW-1:0] c1_queue_q;
-  numbers_t c1_wdata;
+  logic c1_tracked_q;
+  logic [DestSlotW-1:0] c1_entry_q;
 
   // Read again while the decision stage waits, so retirements are never missed
   assign table_re = advance || (b_valid_q && !b_go);
@@ -252,81 +249,25 @@ module trm_ordering
     end
   end
 
-  trm_ram_1r1w #(
-      .Width($bits(table_t)),
-      .Depth(NumQueues)
-  ) u_table (
-      .clk_i  (clk_i),
-      .we_i   (table_we),
-      .waddr_i(b_op_q.queue),
-      .wdata_i(table_wdata),
-      .re_i   (table_re),
-      .raddr_i(table_raddr),
-      .rdata_o(table_rdata)
+  trm_ordering_counts u_counts (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .read_i          (table_re),
+      .read_queue_i    (table_raddr),
+      .table_o         (table_now),
+      .retired_o       (retired_now),
+      .write_i         (table_we),
+      .write_queue_i   (b_op_q.queue),
+      .write_data_i    (table_wdata),
+      .retire_i        (cpl_accept),
+      .retire_queue_i  (trk_cpl_i.queue),
+      .retire_tracked_i(trk_cpl_i.tracked),
+      .retire_entry_i  (trk_cpl_i.dest_slot),
+      .c1_valid_o      (c1_valid_q),
+      .c1_queue_o      (c1_queue_q),
+      .c1_tracked_o    (c1_tracked_q),
+      .c1_entry_o      (c1_entry_q)
   );
-
-  trm_ram_1r1w #(
-      .Width($bits(numbers_t)),
-      .Depth(NumQueues)
-  ) u_retired_issue (
-      .clk_i  (clk_i),
-      .we_i   (c1_valid_q),
-      .waddr_i(c1_queue_q),
-      .wdata_i(c1_wdata),
-      .re_i   (table_re),
-      .raddr_i(table_raddr),
-      .rdata_o(retired_rdata)
-  );
-
-  // Queues never written since reset read as zero, because the RAMs are not
-  // cleared
-  logic [NumQueues-1:0] table_written_q;
-  logic [NumQueues-1:0] retired_written_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_written_q   <= '0;
-      retired_written_q <= '0;
-    end else begin
-      if (table_we) begin
-        table_written_q[b_op_q.queue] <= 1'b1;
-      end
-      if (c1_valid_q) begin
-        retired_written_q[c1_queue_q] <= 1'b1;
-      end
-    end
-  end
-
-  // Forward the writes that land in the cycle of the read
-  logic table_fwd_q;
-  table_t table_fwd_data_q;
-  logic table_known_q;
-  logic retired_fwd_q;
-  numbers_t retired_fwd_data_q;
-  logic retired_known_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      table_fwd_q <= 1'b0;
-      table_known_q <= 1'b0;
-      retired_fwd_q <= 1'b0;
-      retired_known_q <= 1'b0;
-    end else if (table_re) begin
-      table_fwd_q <= table_we && (b_op_q.queue == table_raddr);
-      table_known_q <= table_written_q[table_raddr];
-      retired_fwd_q <= c1_valid_q && (c1_queue_q == table_raddr);
-      retired_known_q <= retired_written_q[table_raddr];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (table_re && table_we && (b_op_q.queue == table_raddr)) begin
-      table_fwd_data_q <= table_wdata;
-    end
-    if (table_re && c1_valid_q && (c1_queue_q == table_raddr)) begin
-      retired_fwd_data_q <= c1_wdata;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -347,11 +288,7 @@ module trm_ordering
     end
   end
 
-  table_t table_now;
-  numbers_t retired_now;
   logic c1_same_queue;
-  logic c1_tracked_q;
-  logic [DestSlotW-1:0] c1_entry_q;
   count_t total;
   count_t [DestEntries-1:0] count;
   logic [DestEntries-1:0] busy;
@@ -363,25 +300,7 @@ module trm_ordering
   logic hit_fenced;
   logic any_free;
 
-  logic [NumQueues-1:0][DestEntries-1:0] fenced_q;
-  logic [NumQueues-1:0] overflow_q;
-
-  always_comb begin
-    if (table_fwd_q) begin
-      table_now = table_fwd_data_q;
-    end else if (table_known_q) begin
-      table_now = table_rdata;
-    end else begin
-      table_now = '0;
-    end
-    if (retired_fwd_q) begin
-      retired_now = retired_fwd_data_q;
-    end else if (retired_known_q) begin
-      retired_now = retired_rdata;
-    end else begin
-      retired_now = '0;
-    end
-  end
+  logic overflow;
 
   // Take off the retirement not yet in the copy, and leave this cycle's to the
   // parking slot, off this path
@@ -397,7 +316,6 @@ module trm_ordering
     assign free_entry[e] = !busy[e];
   end
 
-  assign fenced_row = fenced_q[b_op_q.queue];
   assign hit = |match;
   assign hit_fenced = |(match & fenced_row);
   assign any_free = |free_entry;
@@ -446,7 +364,7 @@ module trm_ordering
       sel = match;
     end else if (is_counted && any_free) begin
       sel = free_pick;
-    end else if (is_fence && overflow_q[b_op_q.queue] && (total != '0)) begin
+    end else if (is_fence && overflow && (total != '0)) begin
       must_wait = 1'b1;
       wait_kind = ParkFence;
     end else if ((is_quiet || is_disable) && (total != '0)) begin
@@ -577,308 +495,98 @@ module trm_ordering
   // Blocked queues
   // ---------------------------------------------------------------------------
 
-  // A blocked queue counts down what it waits for from the retirements, and is
-  // told to go on when that count is zero. The count is armed net of the
-  // retirement in stage 1, which the decision already took off.
-  logic [NumQueues-1:0] blocked_q;
-  logic [NumQueues-1:0] blocked_total_q;
-  logic [NumQueues-1:0][DestSlotW-1:0] blocked_entry_q;
-  count_t [NumQueues-1:0] blocked_count_q;
-  logic blocked_hit;
-  logic blocked_add;
-  count_t blocked_next;
-  logic unblock_q;
-  logic [QueueW-1:0] unblock_queue_q;
+  logic [NumQueues-1:0] blocked;
+  logic blocked_idle;
 
-  assign blocked_hit = c1_valid_q && blocked_q[c1_queue_q]
-                       && (blocked_total_q[c1_queue_q]
-                           || (c1_tracked_q && (blocked_entry_q[c1_queue_q] == c1_entry_q)));
-  assign blocked_next = blocked_count_q[c1_queue_q] - 1'b1;
+  trm_ordering_blocked u_blocked (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .clk_en_i              (clk_en_i),
+      .retire_valid_i        (c1_valid_q),
+      .retire_queue_i        (c1_queue_q),
+      .retire_tracked_i      (c1_tracked_q),
+      .retire_entry_i        (c1_entry_q),
+      .queue_i               (b_op_q.queue),
+      .count_i               (counts_op),
+      .block_i               (b_block),
+      .block_total_i         (wait_kind != ParkEntry),
+      .block_entry_i         (sel_index),
+      .block_count_i         (park_count),
+      .slot_resume_i         (slot_resume),
+      .slot_resume_queue_i   (slot_resume_queue),
+      .release_resume_i      (release_resume),
+      .release_resume_queue_i(release_resume_queue),
+      .blocked_o             (blocked),
+      .queue_waits_total_o   (park_quiet),
+      .resume_valid_o        (resume_valid_o),
+      .resume_queue_o        (resume_queue_o),
+      .idle_o                (blocked_idle)
+  );
 
-  // A release counted while its queue waits for the whole count adds to it
-  assign blocked_add = counts_op && blocked_q[b_op_q.queue] && blocked_total_q[b_op_q.queue];
-  assign park_quiet = blocked_q[b_op_q.queue] && blocked_total_q[b_op_q.queue];
+  // ---------------------------------------------------------------------------
+  // Fenced bits
+  // ---------------------------------------------------------------------------
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      blocked_q <= '0;
-      unblock_q <= 1'b0;
-      unblock_queue_q <= '0;
-    end else begin
-      unblock_q <= 1'b0;
-      if (blocked_hit && (blocked_next == '0)
-          && !(blocked_add && (b_op_q.queue == c1_queue_q))) begin
-        blocked_q[c1_queue_q] <= 1'b0;
-        unblock_q <= 1'b1;
-        unblock_queue_q <= c1_queue_q;
-      end
-      if (b_block) begin
-        blocked_q[b_op_q.queue] <= 1'b1;
-      end
-    end
-  end
+  logic fenced_idle;
 
-  always_ff @(posedge clk_i) begin
-    if (blocked_hit) begin
-      blocked_count_q[c1_queue_q] <= blocked_next;
-    end
-    if (blocked_add) begin
-      blocked_count_q[b_op_q.queue] <= blocked_count_q[b_op_q.queue] + 1'b1
-                                       - count_t'(blocked_hit && (b_op_q.queue == c1_queue_q));
-    end
-    if (b_block) begin
-      blocked_total_q[b_op_q.queue] <= (wait_kind != ParkEntry);
-      blocked_entry_q[b_op_q.queue] <= sel_index;
-      blocked_count_q[b_op_q.queue] <= park_count;
-    end
-  end
-
-  // Queues that may go on, registered so that a resume always follows the
-  // report of its block
-  logic [ResumeWays-1:0] resume_q;
-  logic [ResumeWays-1:0][QueueW-1:0] resume_queue_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      resume_q <= '0;
-    end else begin
-      resume_q <= {unblock_q, slot_resume, release_resume};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    resume_queue_q <= {unblock_queue_q, slot_resume_queue, release_resume_queue};
-  end
-
-  assign resume_valid_o = resume_q & {ResumeWays{clk_en_i}};
-  assign resume_queue_o = resume_queue_q;
-
-  // Clear the fenced bit of a released entry two cycles later, to keep the
-  // completion that released it and the slot contents off the fenced bits. A
-  // decision in between sees the entry still fenced and at worst parks or
-  // blocks behind the released one, and the bit stays while such an operation
-  // waits. A fence of the queue in the release cycle or the next cancels the
-  // clear, because it has set the bit again for the released operation. A
-  // fence in the cycle of the clear sets the bit after it.
-  logic fence_prev_q;
-  logic [QueueW-1:0] fence_prev_queue_q;
-  logic fence_since;
-
-  assign fence_since = (fence_prev_q && (fence_prev_queue_q == unfence_queue))
-                       || (fence_applied && (b_op_q.queue == unfence_queue));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      unfence_q <= 1'b0;
-      clear_q <= 1'b0;
-      fence_prev_q <= 1'b0;
-      fence_prev_queue_q <= '0;
-    end else begin
-      unfence_q <= release_go && release_unfence;
-      clear_q <= unfence_q && !unfence_waited && !fence_since
-                 && !(park && (park_kind == ParkEntry) && (b_op_q.queue == unfence_queue)
-                      && (sel_index == unfence_entry));
-      fence_prev_q <= fence_applied;
-      if (fence_applied) begin
-        fence_prev_queue_q <= b_op_q.queue;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (unfence_q) begin
-      clear_queue_q <= unfence_queue;
-      clear_entry_q <= unfence_entry;
-    end
-  end
-
-  // Fenced bits and overflow marks
-  logic [NumQueues-1:0][DestEntries-1:0] fenced_d;
-  logic [NumQueues-1:0] overflow_d;
-
-  always_comb begin
-    fenced_d   = fenced_q;
-    overflow_d = overflow_q;
-    if (clear_q) begin
-      fenced_d[clear_queue_q][clear_entry_q] = 1'b0;
-    end
-    if (park && (decide == DecideParkEntry)) begin
-      fenced_d[b_op_q.queue][sel_index] = 1'b1;
-    end
-    if (fence_applied) begin
-      fenced_d[b_op_q.queue]   = fenced_d[b_op_q.queue] | busy;
-      overflow_d[b_op_q.queue] = 1'b0;
-    end
-    if (counts_op && is_counted && !hit) begin
-      if (any_free) begin
-        fenced_d[b_op_q.queue] = fenced_d[b_op_q.queue] & ~free_pick;
-      end else begin
-        overflow_d[b_op_q.queue] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fenced_q   <= '0;
-      overflow_q <= '0;
-    end else begin
-      fenced_q   <= fenced_d;
-      overflow_q <= overflow_d;
-    end
-  end
+  trm_ordering_fenced u_fenced (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .queue_i         (b_op_q.queue),
+      .entry_i         (sel_index),
+      .busy_i          (busy),
+      .free_pick_i     (free_pick),
+      .park_entry_i    (park && (park_kind == ParkEntry)),
+      .fence_i         (fence_applied),
+      .count_new_i     (counts_op && is_counted && !hit),
+      .any_free_i      (any_free),
+      .fenced_o        (fenced_row),
+      .overflow_o      (overflow),
+      .release_i       (release_go && release_unfence),
+      .release_queue_i (unfence_queue),
+      .release_entry_i (unfence_entry),
+      .release_waited_i(unfence_waited),
+      .idle_o          (fenced_idle)
+  );
 
   // ---------------------------------------------------------------------------
   // Issue
   // ---------------------------------------------------------------------------
 
   trm_issue_t b_issue_data;
-  trm_issue_t b_out;
-  logic b_out_valid;
-  logic b_out_ready;
-  logic release_valid_q;
-  trm_issue_t release_q;
-
-  // The release register still holds the release in the cycle after it, when
-  // its entry is looked up for the fenced bit
-  assign unfence_queue = release_q.op.queue;
-  assign unfence_entry = release_q.dest_slot;
-  logic show_release;
-  logic release_taken;
-  logic hold_q;
-  logic hold_release_q;
-  logic release_behind;
+  logic issue_idle;
 
   assign b_issue_data.op = b_op_q;
   assign b_issue_data.tag = tag_head;
   assign b_issue_data.dest_slot = sel_index;
   assign b_issue_data.tracked = |sel;
 
-  trm_skid #(
-      .Width($bits(trm_issue_t))
-  ) u_issue (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (b_issue),
-      .in_ready_o (b_issue_ready),
-      .in_data_i  (b_issue_data),
-      .out_valid_o(b_out_valid),
-      .out_ready_i(b_out_ready),
-      .out_data_o (b_out)
+  trm_ordering_issue u_issue (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .clk_en_i              (clk_en_i),
+      .decided_valid_i       (b_issue),
+      .decided_ready_o       (b_issue_ready),
+      .decided_i             (b_issue_data),
+      .release_valid_i       (release_valid),
+      .release_go_o          (release_go),
+      .release_i             (release_issue),
+      .release_queue_o       (unfence_queue),
+      .release_entry_o       (unfence_entry),
+      .release_resume_o      (release_resume),
+      .release_resume_queue_o(release_resume_queue),
+      .issue_valid_o         (issue_valid_o),
+      .issue_ready_i         (issue_ready_i),
+      .issue_o               (issue_o),
+      .idle_o                (issue_idle)
   );
-
-  // Released operations have their own register, so that the completion that
-  // releases one touches nothing of the decision stage
-  assign release_taken = issue_valid_o && issue_ready_i && show_release;
-  assign release_go = release_valid && (!release_valid_q || release_taken);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_q <= 1'b0;
-    end else if (release_go || release_taken) begin
-      release_valid_q <= release_go;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (release_go) begin
-      release_q <= release_issue;
-    end
-  end
-
-  // Show a release first, but keep showing whatever waits for the tracker
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= 1'b0;
-      hold_release_q <= 1'b0;
-    end else begin
-      hold_q <= issue_valid_o && !issue_ready_i;
-      hold_release_q <= show_release;
-    end
-  end
-
-  // A released ring command may not pass an earlier command of its queue that
-  // waits in the issue register, so that a queue issues in ring order
-  // A released ring command lets its queue go on once the tracker takes it, so
-  // that nothing later of the queue reaches this register before it
-  assign release_resume = release_taken && !release_q.op.released;
-  assign release_resume_queue = release_q.op.queue;
-
-  assign release_behind = b_out_valid && !b_out.op.released && !release_q.op.released
-                          && (b_out.op.queue == release_q.op.queue);
-  assign show_release = hold_q ? hold_release_q : (release_valid_q && !release_behind);
-  assign issue_valid_o = clk_en_i && (show_release ? release_valid_q : b_out_valid);
-  assign issue_o = show_release ? release_q : b_out;
-  assign b_out_ready = clk_en_i && issue_ready_i && !show_release;
 
   // ---------------------------------------------------------------------------
   // Retirement
   // ---------------------------------------------------------------------------
 
-  numbers_t retired_cpl_rdata;
-  numbers_t c1_fwd_data_q;
-  numbers_t c1_base;
-  logic c1_fwd_q;
-  logic c1_known_q;
-
   assign trk_cpl_ready_o = clk_en_i && merge_ready;
   assign cpl_accept = trk_cpl_valid_i && trk_cpl_ready_o;
-
-  trm_ram_1r1w #(
-      .Width($bits(numbers_t)),
-      .Depth(NumQueues)
-  ) u_retired_cpl (
-      .clk_i  (clk_i),
-      .we_i   (c1_valid_q),
-      .waddr_i(c1_queue_q),
-      .wdata_i(c1_wdata),
-      .re_i   (cpl_accept),
-      .raddr_i(trk_cpl_i.queue),
-      .rdata_o(retired_cpl_rdata)
-  );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      c1_valid_q <= 1'b0;
-      c1_fwd_q   <= 1'b0;
-      c1_known_q <= 1'b0;
-    end else begin
-      c1_valid_q <= cpl_accept;
-      if (cpl_accept) begin
-        c1_fwd_q   <= c1_valid_q && (c1_queue_q == trk_cpl_i.queue);
-        c1_known_q <= retired_written_q[trk_cpl_i.queue];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cpl_accept) begin
-      c1_queue_q   <= trk_cpl_i.queue;
-      c1_tracked_q <= trk_cpl_i.tracked;
-      c1_entry_q   <= trk_cpl_i.dest_slot;
-      if (c1_valid_q && (c1_queue_q == trk_cpl_i.queue)) begin
-        c1_fwd_data_q <= c1_wdata;
-      end
-    end
-  end
-
-  // Retire one operation of the queue and of its entry
-  always_comb begin
-    if (c1_fwd_q) begin
-      c1_base = c1_fwd_data_q;
-    end else if (c1_known_q) begin
-      c1_base = retired_cpl_rdata;
-    end else begin
-      c1_base = '0;
-    end
-  end
-  always_comb begin
-    c1_wdata = c1_base;
-    c1_wdata.total = c1_base.total + 1'b1;
-    if (c1_tracked_q) begin
-      c1_wdata.entry[c1_entry_q] = c1_base.entry[c1_entry_q] + 1'b1;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Completion merge
@@ -962,18 +670,15 @@ module trm_ordering
   // Idle and errors
   // ---------------------------------------------------------------------------
 
-  assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && !b_out_valid
-                  && !unfence_q && !clear_q && !report_valid_q && (resume_q == '0)
-                  && !unblock_q && (blocked_q == '0)
-                  && !release_valid_q && merge_idle && !rsp_valid_q;
+  assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && issue_idle
+                  && fenced_idle && !report_valid_q && blocked_idle
+                  && merge_idle && !rsp_valid_q;
   assign err_o = '0;
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
-  `TRM_ASSERT_STABLE_VALID(IssueHeld_A, issue_valid_o, issue_ready_i, issue_o)
-  `TRM_ASSERT(ReleaseShownHeld_A, (hold_q && hold_release_q) |-> release_valid_q)
   `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
   `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))
@@ -981,15 +686,13 @@ module trm_ordering
   `TRM_ASSERT(BlockOnlyRing_A, b_block |-> (is_ring && !ring_avail) || is_disable)
   `TRM_ASSERT(EventNeverParks_A, park |-> !is_disable)
   `TRM_ASSERT(BlockedQueueQuiet_A,
-              (b_go && is_ring && !stale) |-> !blocked_q[b_op_q.queue] || (b_op_q.status != ST_OK))
+              (b_go && is_ring && !stale) |-> !blocked[b_op_q.queue] || (b_op_q.status != ST_OK))
   `TRM_ASSERT(
       ResumeAfterReport_A,
-      (resume_q[ResumeWays-1] && report_valid_q) |-> (report_q.queue != resume_queue_q[ResumeWays-1]) || !report_q.rewind)
+      (resume_valid_o[ResumeWays-1] && report_valid_o) |-> (report_q.queue != resume_queue_o[ResumeWays-1]) || !report_q.rewind)
   `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
   `TRM_COVER(Block_C, b_block)
   `TRM_COVER(StaleDropped_C, b_go && stale)
-  `TRM_COVER(UnblockBesideBlock_C, b_block && unblock_q)
-  `TRM_COVER(FenceCancelsClear_C, unfence_q && fence_since)
   `TRM_ASSERT(OneResponse_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
   `TRM_COVER(CountBesideRetire_C,
              counts_op && c1_same_queue && c1_tracked_q && (c1_entry_q == sel_index) && (|sel))
