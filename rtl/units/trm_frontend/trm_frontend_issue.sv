@@ -180,21 +180,10 @@ module trm_frontend_issue
   trm_fe_entry_t c_entry;
 
   // Outputs
-  logic op_push;
-  trm_op_t op_in;
-  logic op_out_valid;
-  logic op_in_ready;
-  logic ctr_in_ready;
   logic free_in_ready;
   logic [CmdSlotW:0] free_count;
-  logic ctr_push;
-  trm_ctr_cmd_t ctr_in;
-  logic ctr_out_valid;
-  logic rel_in_ready;
-  logic rel_out_valid;
   logic rel_push;
   logic rel_take;
-  trm_op_t rel_in;
   logic [OutCountW-1:0] rel_count;
 
   // ---------------------------------------------------------------------------
@@ -373,122 +362,39 @@ module trm_frontend_issue
   // Stage C: route to the output streams
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    op_push = 1'b0;
-    ctr_push = 1'b0;
-    op_in = '0;
-    ctr_in = '0;
-    op_in.queue = c_queue_q;
-    op_in.event_type = EV_COMPLETION;
-    op_in.status = ST_OK;
-    op_in.epoch = c_epoch_q;
-    ctr_in.queue = c_queue_q;
-    ctr_in.cmd = c_entry.cmd;
-    ctr_in.ring_index = c_entry.ring_index;
-    ctr_in.kind = CTR_CMD_POST;
-    if (c_valid_q) begin
-      unique case (c_type_q)
-        ISSUE_CMD: begin
-          op_in.cmd = c_entry.cmd;
-          op_in.ring_index = c_entry.ring_index;
-          if (c_cancel_q) begin
-            op_push = 1'b1;
-            op_in.status = ST_CANCELLED;
-          end else if (c_entry.kind == KIND_OP) begin
-            op_push = 1'b1;
-            op_in.status = c_entry.malformed ? ST_MALFORMED : ST_OK;
-          end else begin
-            ctr_push = 1'b1;
-            unique case (c_entry.kind)
-              KIND_CTR_ADD: ctr_in.kind = CTR_CMD_ADD;
-              KIND_CTR_SET: ctr_in.kind = CTR_CMD_SET;
-              default: ctr_in.kind = CTR_CMD_POST;
-            endcase
-          end
-        end
-        default: begin
-          op_push = 1'b1;
-          op_in.cmd.event_queue = c_event_queue_q;
-          op_in.ring_index = c_event_index_q;
-          op_in.status = c_event_error_q ? ST_FETCH : ST_OK;
-          op_in.event_type = c_event_error_q ? EV_QUEUE_ERROR : EV_QUEUE_DISABLED;
-        end
-      endcase
-    end
-  end
-
-  trm_fifo #(
-      .Width($bits(trm_op_t)),
-      .Depth(OutFifoDepth)
-  ) u_op_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (op_push),
-      .in_ready_o (op_in_ready),
-      .in_data_i  (op_in),
-      .out_valid_o(op_out_valid),
-      .out_ready_i(op_ready_i && clk_en_i),
-      .out_data_o (op_o),
-      .count_o    (op_count)
+  trm_frontend_route #(
+      .OutFifoDepth(OutFifoDepth)
+  ) u_route (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .valid_i        (c_valid_q),
+      .event_i        (c_type_q == ISSUE_EVENT),
+      .queue_i        (c_queue_q),
+      .epoch_i        (c_epoch_q),
+      .cancel_i       (c_cancel_q),
+      .entry_i        (c_entry),
+      .event_error_i  (c_event_error_q),
+      .event_queue_i  (c_event_queue_q),
+      .event_index_i  (c_event_index_q),
+      .op_valid_o     (op_valid_o),
+      .op_ready_i     (op_ready_i),
+      .op_o           (op_o),
+      .ctr_cmd_valid_o(ctr_cmd_valid_o),
+      .ctr_cmd_ready_i(ctr_cmd_ready_i),
+      .ctr_cmd_o      (ctr_cmd_o),
+      .release_valid_i(release_valid_i),
+      .release_ready_o(release_ready_o),
+      .release_i      (release_i),
+      .rel_valid_o    (rel_valid_o),
+      .rel_ready_i    (rel_ready_i),
+      .rel_o          (rel_o),
+      .op_count_o     (op_count),
+      .ctr_count_o    (ctr_count),
+      .rel_count_o    (rel_count),
+      .rel_push_o     (rel_push),
+      .rel_take_o     (rel_take)
   );
-
-  trm_fifo #(
-      .Width($bits(trm_ctr_cmd_t)),
-      .Depth(OutFifoDepth)
-  ) u_ctr_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ctr_push),
-      .in_ready_o (ctr_in_ready),
-      .in_data_i  (ctr_in),
-      .out_valid_o(ctr_out_valid),
-      .out_ready_i(ctr_cmd_ready_i && clk_en_i),
-      .out_data_o (ctr_cmd_o),
-      .count_o    (ctr_count)
-  );
-
-  assign op_valid_o = op_out_valid && clk_en_i;
-  assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
-
-  // ---------------------------------------------------------------------------
-  // Released operations
-  // ---------------------------------------------------------------------------
-
-  // Released operations go to the ordering unit on a stream of their own, so
-  // that one waiting for a kept parking slot never holds up ring commands
-  always_comb begin
-    rel_in = '0;
-    rel_in.cmd = release_i.cmd;
-    rel_in.queue = release_i.queue;
-    rel_in.ring_index = release_i.ring_index;
-    rel_in.released = 1'b1;
-    rel_in.status = ST_OK;
-    rel_in.event_type = EV_COMPLETION;
-  end
-
-  assign release_ready_o = rel_in_ready && clk_en_i;
-  assign rel_push = release_valid_i && release_ready_o;
-  assign rel_take = rel_valid_o && rel_ready_i;
-
-  trm_fifo #(
-      .Width($bits(trm_op_t)),
-      .Depth(OutFifoDepth)
-  ) u_rel_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rel_push),
-      .in_ready_o (rel_in_ready),
-      .in_data_i  (rel_in),
-      .out_valid_o(rel_out_valid),
-      .out_ready_i(rel_ready_i && clk_en_i),
-      .out_data_o (rel_o),
-      .count_o    (rel_count)
-  );
-
-  assign rel_valid_o = rel_out_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
   // Slot supply
@@ -780,11 +686,6 @@ module trm_frontend_issue
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `TRM_ASSERT_STABLE_VALID(OpHeld_A, op_valid_o, op_ready_i, op_o)
-  `TRM_ASSERT_STABLE_VALID(RelHeld_A, rel_valid_o, rel_ready_i, rel_o)
-  `TRM_ASSERT_STABLE_VALID(CtrCmdHeld_A, ctr_cmd_valid_o, ctr_cmd_ready_i, ctr_cmd_o)
-  `TRM_ASSERT(OpFifoNoOverflow_A, op_push |-> op_in_ready)
-  `TRM_ASSERT(CtrFifoNoOverflow_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT(FreeFifoNoOverflow_A, free_push |-> free_in_ready)
   `TRM_ASSERT(OneFreePerCycle_A, !(report_taken && b_free))
   `TRM_ASSERT(SlotsAddUp_A,
