@@ -12,13 +12,6 @@ Features not complete
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
   read and a compare in separate cycles.
-* A queue that starts to wait while it holds more than four commands keeps
-  them until it moves, because the consumer index counts commands that have
-  arrived and they cannot be fetched again. Only new fetches stop, so
-  sixteen queues that each fill their 16 commands before they wait can still
-  fill the command buffer, and so can a few hundred waiting queues that hold
-  one to four commands each. Queues that stream beside them then find no free
-  command slot and stop.
 * A released operation waits at the front end's release output when no kept
   slot is free and fewer than two queue-head slots are. A post that the
   counter unit released at once stays unanswered while it waits, so the fence
@@ -142,9 +135,13 @@ Checks not rerun
 Failing tests
 -------------
 
-.. expected-fail: replay_fenced_rate
+.. expected-fail: queue_disable_drain
 
-* ``replay_fenced_rate`` fails because queues that wait for fences keep the
-  commands they hold, so 200 of them fill the command buffer and the
-  streaming queues stop issuing until the slow destination answers (see
-  Features not complete).
+* ``queue_disable_drain`` expects a completion for every command posted
+  before the disable. Commands that a waiting queue gave back are not read
+  again after the disable and get no completion, as the specification now
+  says (Queue disable), so the five commands after the parked put fail with
+  "no completion". The same run also sees the completion event of the parked
+  put land 6 cycles after the queue disabled event, which is written to
+  another event queue. The queue read disabled before that completion
+  landed. Where the two events change order was not traced.
