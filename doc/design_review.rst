@@ -228,12 +228,13 @@ known issues until it exists.
      - performance, starvation
      - A queue with no free parking slot is blocked and replayed instead of
        stopping the pipeline, and releases wait in slots kept for them. A
-       waiting queue stops fetching at four commands but keeps the commands
-       it already holds, so many waiting queues can still fill the command
-       buffer. Not fully fixed, see the known issues.
+       waiting queue gives back its command slots and fetches nothing until
+       it goes on, keeping at most its head while fewer than a quarter of the
+       slots are in use (see R28).
      - ``ord_rate_beside_blocked_small``, ``ord_rate_beside_blocked_full``
-       (issue rate of other queues within 10%), ``replay_fenced_rate``
-       (fails, listed in the known issues)
+       (issue rate of other queues within 10%), ``replay_fenced_rate`` (200
+       fenced queues beside 50 streaming ones, streaming rate 99.1% of its
+       rate alone)
    * - R22
      - A parked put's read-ahead reads are in flight when its destination
        fails. The put fails and frees its buffer space, another parked put
@@ -304,10 +305,20 @@ known issues until it exists.
        sixteen fenced queues fill the command buffer and other queues starve
        for a round trip.
      - performance, starvation
-     - Not fixed. It needs the consumer index to count commands taken rather
-       than commands fetched, so that a waiting queue can give back and
-       refetch its commands. Listed in the known issues.
-     - ``replay_fenced_rate`` (fails, listed)
+     - The consumer index counts commands taken, so a ring slot is rewritten
+       only after its command took effect. A waiting queue gives back every
+       command slot beyond its head in one splice, and its head too unless
+       fewer than a quarter of the slots are in use, rewinds its fetch index
+       and reads the commands again when it goes on. Reads in flight at the
+       give-back are counted and their data dropped. A queue in the error
+       state keeps its commands. Found again by the fence model with the
+       stale-data and consumer-index switches.
+     - ``replay_fenced_rate``, ``trm_frontend_small``, ``_seed2`` and
+       ``_full`` (random give-backs with reads in flight, a head blocked
+       three times with ``CONSUMER`` read while it waits and the ring
+       wrapped over passed slots), ``mixed_random_1`` to ``_3``, the
+       ``STALE_FETCH_DROPPED`` and ``CONSUMER_COUNTS_TAKEN`` switches of the
+       fence model
    * - R29
      - Four releases parked behind one queue's fence fill the kept slots, so
        every other queue's releases wait a round trip, and a post whose
