@@ -237,6 +237,13 @@ module tb_trm_ordering;
                || (value.cmd.opcode == OP_ATOMIC));
   endfunction
 
+  function automatic bit is_failed_op(trm_op_t value);
+    return (value.status != ST_OK) && (value.event_type == EV_COMPLETION)
+           && ((value.cmd.opcode == OP_PUT) || (value.cmd.opcode == OP_PUT_INLINE)
+               || (value.cmd.opcode == OP_PUT_SIGNAL) || (value.cmd.opcode == OP_GET)
+               || (value.cmd.opcode == OP_ATOMIC));
+  endfunction
+
   function automatic bit is_fenced_kind(trm_op_t value);
     return is_tag_op(value) && (value.cmd.opcode != OP_GET);
   endfunction
@@ -423,6 +430,19 @@ module tb_trm_ordering;
   // their completions on the same stream
   task automatic check_quiet(op_t item, bit on_ctr);
     foreach (ops[key]) begin
+      // an earlier put, get or atomic that failed before issue completes at
+      // once, and its report must come first too
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && !ops[key].takes_tag
+          && is_failed_op(ops[key].op)
+          && (on_ctr ? (ops[key].want_ctr && !ops[key].seen_ctr)
+                     : (ops[key].want_evt && !ops[key].seen_evt))) begin
+        report($sformatf(
+               "quiet ring %0d of queue %0d reported before failed ring %0d",
+               item.op.ring_index,
+               item.op.queue,
+               ops[key].op.ring_index
+               ));
+      end
       if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && ops[key].takes_tag) begin
         if (!ops[key].completed) begin
           report($sformatf(

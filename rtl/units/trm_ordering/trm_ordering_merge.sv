@@ -51,6 +51,7 @@ module trm_ordering_merge
   trm_cpl_t b_cpl_head;
   logic b_cpl_valid;
   logic b_cpl_pop;
+  logic b_cpl_in_ready;
   logic [1:0] b_cpl_count;
 
   // Completions built here, at once or for drained quiets and fences
@@ -86,7 +87,7 @@ module trm_ordering_merge
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
       .in_valid_i (own_valid_i),
-      .in_ready_o (own_ready_o),
+      .in_ready_o (b_cpl_in_ready),
       .in_data_i  (own_cpl[0]),
       .out_valid_o(b_cpl_valid),
       .out_ready_i(b_cpl_pop),
@@ -94,10 +95,14 @@ module trm_ordering_merge
       .count_o    (b_cpl_count)
   );
 
-  // Tracker completions first, then drained quiets and fences, then the rest
+  // Tracker completions first, then those of the decision stage, then drained
+  // quiets and fences. A drained quiet may follow a completion of its queue
+  // that waits here, so it goes only once this FIFO is empty, and the
+  // decision stage adds nothing while a quiet or fence waits.
   assign merge_ready_o = ctr_in_ready && evt_in_ready;
-  assign done_go_o = clk_en_i && merge_ready_o && !trk_cpl_valid_i && done_valid_i;
-  assign b_cpl_pop = clk_en_i && merge_ready_o && !trk_cpl_valid_i && !done_valid_i && b_cpl_valid;
+  assign done_go_o = clk_en_i && merge_ready_o && !trk_cpl_valid_i && done_valid_i && !b_cpl_valid;
+  assign b_cpl_pop = clk_en_i && merge_ready_o && !trk_cpl_valid_i && b_cpl_valid;
+  assign own_ready_o = b_cpl_in_ready && !done_valid_i;
   assign merge_push = cpl_accept_i || done_go_o || b_cpl_pop;
 
   always_comb begin
@@ -155,6 +160,7 @@ module trm_ordering_merge
 
   // Checks
   `TRM_ASSERT(OneMergeSource_A, $onehot0({cpl_accept_i, done_go_o, b_cpl_pop}))
+  `TRM_ASSERT(OwnNotDropped_A, own_valid_i && own_ready_o |-> b_cpl_in_ready)
   `TRM_ASSERT(AcceptOnlyOffered_A, cpl_accept_i |-> (trk_cpl_valid_i && merge_ready_o))
   `TRM_ASSERT_STABLE_VALID(CtrHeld_A, ctr_cpl_valid_o, ctr_cpl_ready_i, ctr_cpl_o)
   `TRM_ASSERT_STABLE_VALID(EvtHeld_A, evt_cpl_valid_o, evt_cpl_ready_i, evt_cpl_o)
