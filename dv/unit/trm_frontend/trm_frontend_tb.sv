@@ -190,6 +190,7 @@ module trm_frontend_tb;
   int unsigned rel_ready_pct = 80;
   int unsigned block_pct = 10;
   int unsigned park_pct = 10;
+  int unsigned event_block_pct = 40;
   int unsigned post_delay_max = 30;
 
   // Statistics
@@ -928,7 +929,7 @@ module trm_frontend_tb;
           q_error_pending[queue] = 1'b0;
         end else if ((op.event_type == EV_QUEUE_DISABLED) && ord_waiting[queue]) begin
           fail($sformatf("queue %0d sent its disabled event while it waits", queue));
-        end else if ((op.event_type == EV_QUEUE_DISABLED) && ($urandom_range(99) < block_pct)) begin
+        end else if ((op.event_type == EV_QUEUE_DISABLED) && ($urandom_range(99) < event_block_pct)) begin
           // the queue still has operations in flight, so the event waits
           event_blocks++;
           reports.push_back('{queue: op.queue, taken: 1'b0, rewind: 1'b1});
@@ -1795,6 +1796,8 @@ module trm_frontend_tb;
     reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'h0, 0, "PRODUCER after reset");
     reg_expect(WIN_QUEUE, queue_reg(queue, 'h08), 32'h0, 0, "RING_SIZE after reset");
     reg_expect(WIN_QUEUE, queue_reg(queue, 'h0c), 32'h0, 0, "CONTROL after reset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h00), 32'h0, 0, "RING_BASE_LO after reset");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h04), 32'h0, 0, "RING_BASE_HI after reset");
     repeat (4) @(negedge clk);
     if (!idle) fail("not idle after reset");
     release_pct = 5;

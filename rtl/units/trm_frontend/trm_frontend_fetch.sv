@@ -71,6 +71,14 @@ module trm_frontend_fetch
   logic [RingIndexW-1:0] fetch_index_q[NumQueues];
   logic [RingSizeW-1:0] ring_size_q[NumQueues];
   logic [1:0] base_block_q[NumQueues];
+
+  // The ring base RAMs are not cleared, so a half never written since reset
+  // reads as zero
+  logic [NumQueues-1:0] base_lo_set_q;
+  logic [NumQueues-1:0] base_hi_set_q;
+  logic [BaseLoW-1:0] base_lo;
+  logic [BaseHiW-1:0] base_hi;
+  logic [QueueW-1:0] base_queue;
   logic [NumQueues-1:0] pending_q;
   logic [ReadCountW-1:0] reads_q[NumQueues];
   logic [ReadCountW-1:0] stale_q[NumQueues];
@@ -283,7 +291,7 @@ module trm_frontend_fetch
   // Hold the ring base for the address add
   always_ff @(posedge clk_i) begin
     if (commit) begin
-      f3_base_q  <= {base_hi_rdata, base_lo_rdata};
+      f3_base_q  <= {base_hi, base_lo};
       f3_pos_q   <= f2_pos_q;
       f3_count_q <= f2_count_q;
     end
@@ -383,7 +391,26 @@ module trm_frontend_fetch
   assign base_read_grant_o = base_read_i && !f1_valid_q;
   assign base_re = f1_valid_q || base_read_grant_o;
   assign base_raddr = f1_valid_q ? f1_queue_q : cfg_queue_i;
-  assign base_o = {base_hi_rdata, base_lo_rdata, 6'b0};
+  // The RAM data belongs to the queue of stage 2, or to the register read
+  // when stage 2 is empty
+  assign base_queue = f2_valid_q ? f2_queue_q : cfg_queue_i;
+  assign base_lo = base_lo_set_q[base_queue] ? base_lo_rdata : '0;
+  assign base_hi = base_hi_set_q[base_queue] ? base_hi_rdata : '0;
+  assign base_o = {base_hi, base_lo, 6'b0};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      base_lo_set_q <= '0;
+      base_hi_set_q <= '0;
+    end else begin
+      if (cfg_base_lo_we_i) begin
+        base_lo_set_q[cfg_queue_i] <= 1'b1;
+      end
+      if (cfg_base_hi_we_i) begin
+        base_hi_set_q[cfg_queue_i] <= 1'b1;
+      end
+    end
+  end
 
   trm_ram_1r1w #(
       .Width(BaseLoW),
