@@ -60,7 +60,7 @@ Unit streams
      - One per ring command that the decision stage did not drop, in the
        cycle after its decision: whether it was taken, and whether the later
        commands of its queue are stale (rewind). Also one for each queue
-       disabled event. No ready. The front end registers it, and the resumes,
+       error or disabled event. No ready. The front end registers it, and the resumes,
        before it applies them.
    * - ``resume``
      - ordering unit, front end
@@ -323,7 +323,7 @@ A ring command that must wait is handled as follows.
      - does not take the command, records what the queue waits for
      - not taken, rewind
      - that count reaches zero (``resume`` way 2)
-   * - Queue disabled event with operations in flight
+   * - Queue error or disabled event with operations in flight
      - records a wait for the whole count
      - not taken, rewind
      - the whole count reaches zero, and the front end sends the event again
@@ -337,7 +337,7 @@ the count is not zero, and every later operation to that node waits for the
 parked one to complete.
 
 A blocked queue waits for its entry's count (a put or atomic behind a fence)
-or its whole count (a quiet, a fence on an overflowed table, or the disabled
+or its whole count (a quiet, a fence on an overflowed table, or a queue
 event). The ordering unit keeps one such wait per queue in flops: a flag, the
 kind, the entry and an 11-bit count. The count is armed with the count that
 the decision saw, which already leaves out the retirement in completion stage
@@ -375,7 +375,7 @@ one command per cycle.
 Neither ``report`` nor ``resume`` has a ready, so the front end must be awake
 whenever one can arrive. It is not idle while it holds a command that the
 ordering unit has not taken, while a queue is parked or blocked, and while a
-queue's disabled event has not been reported, and the ordering unit is not
+queue's error or disabled event has not been reported, and the ordering unit is not
 idle while a report or resume is pending or a queue is blocked.
 
 A queue being disabled is read again while it waits in a parking slot, so
@@ -384,7 +384,10 @@ disabled waits for its resume first, because its head would only block again.
 A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
 stage, which blocks the queue until its whole count is zero, and the front
 end then sends the event again. The front end sets the queue's state to
-disabled only when the event is reported taken. The
+disabled only when the event is reported taken. A queue error event after a
+fetch error takes the same path ahead of the disabled event, so it is
+written only after every completion of the commands before the failed one,
+and ``STATUS`` bit 8 stays set until it is taken. The
 ordering unit never cancels a parked operation. Every one leaves its slot for
 the tracker when its wait ends, also after its queue was disabled, so a
 read-ahead put is never cancelled in the ordering unit.

@@ -917,8 +917,18 @@ module trm_frontend_tb;
           choice = -1;
         end else if (is_ring_op(op) && ord_waiting[queue] && !q_draining[queue]) begin
           fail($sformatf("queue %0d sent a command while it waits", queue));
+        end else if ((op.event_type == EV_QUEUE_ERROR) && ord_waiting[queue]) begin
+          fail($sformatf("queue %0d sent its error event while it waits", queue));
+        end else if ((op.event_type == EV_QUEUE_ERROR) &&
+                     ($urandom_range(99) < event_block_pct)) begin
+          // the queue still has operations in flight, so the event waits
+          if (!q_error_pending[queue]) fail($sformatf("queue %0d error event unexpected", queue));
+          event_blocks++;
+          reports.push_back('{queue: op.queue, taken: 1'b0, rewind: 1'b1});
+          ord_stop(queue);
         end else if (op.event_type == EV_QUEUE_ERROR) begin
           queue_events_seen++;
+          reports.push_back('{queue: op.queue, taken: 1'b1, rewind: 1'b0});
           if (!q_error_pending[queue]) fail($sformatf("queue %0d error event unexpected", queue));
           if (longint'(op.ring_index) != (q_error_index[queue] & 16'hffff) ||
               op.status != ST_FETCH || op.cmd.event_queue != q_eq[queue] ||

@@ -495,7 +495,7 @@ module tb_trm_ordering;
              on_ctr ? "counter" : "event"
              ));
     end
-    if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type == EV_QUEUE_DISABLED)) begin
+    if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type != EV_COMPLETION)) begin
       check_quiet(ops[key], on_ctr);
     end
     if (is_kind(ops[key].op, OP_FENCE) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
@@ -629,8 +629,9 @@ module tb_trm_ordering;
   // Whether a command of the queue may be sent now
   function automatic bit can_send(int unsigned queue);
     if (fe_paused[queue] || (ring_sent[queue] >= ring_cmds[queue].size())) return 0;
-    // nothing follows a disabled event, as nothing of a disabled queue is left
-    if ((ring_sent[queue] != 0) && (ring_cmds[queue][0].event_type == EV_QUEUE_DISABLED)) return 0;
+    // nothing follows a queue event until it is taken, as nothing of a
+    // disabled or failed queue is left
+    if ((ring_sent[queue] != 0) && (ring_cmds[queue][0].event_type != EV_COMPLETION)) return 0;
     // a queue event leaves only when nothing of its queue is open
     if (ring_cmds[queue][ring_sent[queue]].event_type != EV_COMPLETION) begin
       return (ring_sent[queue] == 0);
@@ -642,10 +643,10 @@ module tb_trm_ordering;
     return !value.released && (value.event_type == EV_COMPLETION);
   endfunction
 
-  // A queue's disabled event is reported as a ring command is, but carries no
-  // epoch
+  // A queue's error and disabled events are reported as a ring command is,
+  // but carry no epoch
   function automatic bit is_reported(trm_op_t value);
-    return is_ring(value) || (value.event_type == EV_QUEUE_DISABLED);
+    return is_ring(value) || (value.event_type != EV_COMPLETION);
   endfunction
 
   task automatic reset_model();
@@ -755,7 +756,7 @@ module tb_trm_ordering;
         queue = report_value.queue;
         progress = 1;
         for_event = (ring_cmds[queue].size() != 0)
-                    && (ring_cmds[queue][0].event_type == EV_QUEUE_DISABLED);
+                    && (ring_cmds[queue][0].event_type != EV_COMPLETION);
         if (report_value.taken) begin
           if ((ring_sent[queue] == 0) || (ring_cmds[queue].size() == 0)) begin
             report($sformatf("queue %0d reported a command taken that was not sent", queue));

@@ -126,9 +126,6 @@ module trm_frontend
   trm_cmd_t l1_cmd;
 
   // Issue
-  logic event_take;
-  logic [QueueW-1:0] event_queue;
-  logic event_error;
   logic pop_valid;
   logic [QueueW-1:0] pop_queue;
   logic issue_idle;
@@ -316,9 +313,6 @@ module trm_frontend
       .event_error_i      (error_pending_q),
       .queue_event_queue_i(queue_event_queue),
       .queue_consumer_i   (queue_consumer),
-      .event_take_o       (event_take),
-      .event_queue_o      (event_queue),
-      .event_error_o      (event_error),
       .pop_valid_o        (pop_valid),
       .pop_queue_o        (pop_queue),
       .keep_head_i        (keep_head),
@@ -417,13 +411,15 @@ module trm_frontend
           end
         end
 
-        // Queue events leave the issue stage, and a drained queue is disabled
-        // once the ordering unit has completed its disabled event
-        if (event_take && event_error && event_queue == QueueW'(queue)) begin
-          error_pending_q[queue] <= 1'b0;
-        end
+        // Both queue events wait in the ordering unit for the queue's whole
+        // count. The error event goes first, and a drained queue is disabled
+        // once its disabled event is taken.
         if (disabled_valid && disabled_queue == QueueW'(queue)) begin
-          state_q[queue] <= QST_DISABLED;
+          if (error_pending_q[queue]) begin
+            error_pending_q[queue] <= 1'b0;
+          end else begin
+            state_q[queue] <= QST_DISABLED;
+          end
         end
 
         // Register writes

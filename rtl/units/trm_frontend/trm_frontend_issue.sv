@@ -21,9 +21,6 @@ module trm_frontend_issue
     input logic [NumQueues-1:0][           7:0] queue_event_queue_i,
     input logic [NumQueues-1:0][RingIndexW-1:0] queue_consumer_i,
 
-    output logic              event_take_o,
-    output logic [QueueW-1:0] event_queue_o,
-    output logic              event_error_o,
     output logic              pop_valid_o,
     output logic [QueueW-1:0] pop_queue_o,
 
@@ -148,6 +145,8 @@ module trm_frontend_issue
   logic space;
   logic take_queue;
   logic take_cmd;
+  logic event_take;
+  logic [QueueW-1:0] event_queue;
 
   // Stage B
   logic b_valid_q;
@@ -270,9 +269,8 @@ module trm_frontend_issue
   assign take_queue = clk_en_i && grant_valid && space;
   assign take_cmd = take_queue && ((grant_onehot & cmd_ready) != '0);
 
-  assign event_take_o = take_queue && !take_cmd;
-  assign event_queue_o = grant_queue;
-  assign event_error_o = event_error_i[grant_queue];
+  assign event_take = take_queue && !take_cmd;
+  assign event_queue = grant_queue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -638,8 +636,8 @@ module trm_frontend_issue
           blocked_q[queue] <= 1'b0;
         end
 
-        // Disabled event, which the ordering unit holds until the queue drains
-        if (event_take_o && !event_error_o && (event_queue_o == QueueW'(queue))) begin
+        // Queue events, which the ordering unit holds until the queue drains
+        if (event_take && (event_queue == QueueW'(queue))) begin
           disable_sent_q[queue] <= 1'b1;
         end
         if (report_event && (report_queue == QueueW'(queue))) begin
@@ -706,7 +704,7 @@ module trm_frontend_issue
   `TRM_ASSERT(
       PostDoneExpected_A,
       (post_done_valid_i && clk_en_i) |-> (posts_q[post_done_queue_i] != '0) || b_post && (b_queue_q == post_done_queue_i))
-  `TRM_ASSERT(EventNotWithCommand_A, event_take_o |-> !cmd_ready[grant_queue])
+  `TRM_ASSERT(EventNotWithCommand_A, event_take |-> !cmd_ready[grant_queue])
   `TRM_ASSERT(
       ResumeAfterRewind_A,
       (report_rewind && (resume_valid_q != '0) && clk_en_i) |-> !(((resume_valid_q[0]) && (resume_queue_q[0] == report_queue)) || ((resume_valid_q[1]) && (resume_queue_q[1] == report_queue)) || ((resume_valid_q[2]) && (resume_queue_q[2] == report_queue))))

@@ -347,7 +347,9 @@ module trm_ordering
   // is reported after those of the earlier operations of its queue
   assign is_quiet = (b_op_q.event_type == EV_COMPLETION) && (b_op_q.cmd.opcode == OP_QUIET)
                     && ((b_op_q.status == ST_OK) || (b_op_q.status == ST_CANCELLED));
-  assign is_disable = (b_op_q.event_type == EV_QUEUE_DISABLED);
+  // A queue error or disabled event waits for the queue's whole count
+  assign is_disable = (b_op_q.event_type == EV_QUEUE_DISABLED)
+                      || (b_op_q.event_type == EV_QUEUE_ERROR);
 
   // Replay epochs, one per queue
   logic [NumQueues-1:0][EpochW-1:0] epoch_q;
