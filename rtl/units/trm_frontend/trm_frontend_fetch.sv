@@ -97,6 +97,8 @@ module trm_frontend_fetch
 
   logic f1_valid_q;
   logic [QueueW-1:0] f1_queue_q;
+  logic [RingIndexW-1:0] f1_producer_q;
+  logic [RingIndexW-1:0] f1_index_q;
 
   logic f2_valid_q;
   logic [QueueW-1:0] f2_queue_q;
@@ -194,6 +196,17 @@ module trm_frontend_fetch
     end
   end
 
+  // Take the indexes with the grant, to keep their selection off the size
+  // path. A doorbell in the grant cycle is missed, which only shortens this
+  // read, because the queue stays pending. Nothing else of a granted queue
+  // moves its fetch index before stage 2.
+  always_ff @(posedge clk_i) begin
+    if (take) begin
+      f1_producer_q <= producer_q[grant_queue];
+      f1_index_q <= fetch_index_q[grant_queue];
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Read size
   // ---------------------------------------------------------------------------
@@ -218,8 +231,8 @@ module trm_frontend_fetch
     return (a < b) ? a : b;
   endfunction
 
-  assign f1_producer = producer_q[f1_queue_q];
-  assign f1_index = fetch_index_q[f1_queue_q];
+  assign f1_producer = f1_producer_q;
+  assign f1_index = f1_index_q;
   assign f1_size = ring_size_q[f1_queue_q];
   assign f1_ring_commands = (RingIndexW + 1)'(1) << f1_size;
   assign f1_pos = f1_index & PosW'(f1_ring_commands - 1'b1);
