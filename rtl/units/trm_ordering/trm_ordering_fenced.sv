@@ -75,13 +75,38 @@ module trm_ordering_fenced
     end
   end
 
-  // Fenced bits and overflow marks
+  // Set the bits of a fence one cycle late, to keep the table read off the
+  // 4,096 fenced bits. A decision in the cycle between sees them forwarded.
+  logic fence_set_q;
+  logic [QueueW-1:0] fence_set_queue_q;
+  logic [DestEntries-1:0] fence_set_bits_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fence_set_q <= 1'b0;
+    end else begin
+      fence_set_q <= fence_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (fence_i) begin
+      fence_set_queue_q <= queue_i;
+      fence_set_bits_q  <= busy_i;
+    end
+  end
+
+  // Fenced bits and overflow marks. The late fence goes first, as it was
+  // decided before everything else of this cycle.
   logic [NumQueues-1:0][DestEntries-1:0] fenced_d;
   logic [NumQueues-1:0] overflow_d;
 
   always_comb begin
     fenced_d   = fenced_q;
     overflow_d = overflow_q;
+    if (fence_set_q) begin
+      fenced_d[fence_set_queue_q] = fenced_d[fence_set_queue_q] | fence_set_bits_q;
+    end
     if (clear_q) begin
       fenced_d[clear_queue_q][clear_entry_q] = 1'b0;
     end
@@ -89,7 +114,6 @@ module trm_ordering_fenced
       fenced_d[queue_i][entry_i] = 1'b1;
     end
     if (fence_i) begin
-      fenced_d[queue_i]   = fenced_d[queue_i] | busy_i;
       overflow_d[queue_i] = 1'b0;
     end
     if (count_new_i) begin
@@ -111,9 +135,10 @@ module trm_ordering_fenced
     end
   end
 
-  assign fenced_o = fenced_q[queue_i];
+  assign fenced_o = fenced_q[queue_i]
+                    | ((fence_set_q && (fence_set_queue_q == queue_i)) ? fence_set_bits_q : '0);
   assign overflow_o = overflow_q[queue_i];
-  assign idle_o = !unfence_q && !clear_q;
+  assign idle_o = !unfence_q && !clear_q && !fence_set_q;
 
   `TRM_COVER(FenceCancelsClear_C, unfence_q && fence_since)
 
