@@ -75,53 +75,66 @@ module trm_ordering_fenced
     end
   end
 
-  // Set the bits of a fence one cycle late, to keep the table read off the
-  // 4,096 fenced bits. A decision in the cycle between sees them forwarded.
-  logic fence_set_q;
-  logic [QueueW-1:0] fence_set_queue_q;
-  logic [DestEntries-1:0] fence_set_bits_q;
+  // Apply the decision stage's changes to its queue's bits one cycle late, to
+  // keep the table read off the 4,096 fenced bits. A decision makes at most
+  // one change: a park sets its entry, a fence sets every busy entry, and an
+  // operation on a new destination clears the entry it takes. The next
+  // decision sees the change forwarded.
+  logic late_q;
+  logic [QueueW-1:0] late_queue_q;
+  logic [DestEntries-1:0] late_set_q;
+  logic [DestEntries-1:0] late_clear_q;
+  logic late;
+  logic [DestEntries-1:0] late_set;
+  logic [DestEntries-1:0] late_clear;
+
+  assign late = park_entry_i || fence_i || (count_new_i && any_free_i);
+  always_comb begin
+    late_set = '0;
+    if (park_entry_i) begin
+      late_set[entry_i] = 1'b1;
+    end
+    if (fence_i) begin
+      late_set = busy_i;
+    end
+  end
+  assign late_clear = (count_new_i && any_free_i) ? free_pick_i : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fence_set_q <= 1'b0;
+      late_q <= 1'b0;
     end else begin
-      fence_set_q <= fence_i;
+      late_q <= late;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (fence_i) begin
-      fence_set_queue_q <= queue_i;
-      fence_set_bits_q  <= busy_i;
+    if (late) begin
+      late_queue_q <= queue_i;
+      late_set_q   <= late_set;
+      late_clear_q <= late_clear;
     end
   end
 
-  // Fenced bits and overflow marks. The late fence goes first, as it was
-  // decided before everything else of this cycle.
+  // Fenced bits and overflow marks. The late change goes before the clear of
+  // a released entry, as it was decided a cycle earlier.
   logic [NumQueues-1:0][DestEntries-1:0] fenced_d;
   logic [NumQueues-1:0] overflow_d;
 
   always_comb begin
     fenced_d   = fenced_q;
     overflow_d = overflow_q;
-    if (fence_set_q) begin
-      fenced_d[fence_set_queue_q] = fenced_d[fence_set_queue_q] | fence_set_bits_q;
+    if (late_q) begin
+      fenced_d[late_queue_q] = (fenced_d[late_queue_q] | late_set_q) & ~late_clear_q;
     end
     if (clear_q) begin
       fenced_d[clear_queue_q][clear_entry_q] = 1'b0;
     end
-    if (park_entry_i) begin
-      fenced_d[queue_i][entry_i] = 1'b1;
-    end
     if (fence_i) begin
       overflow_d[queue_i] = 1'b0;
     end
-    if (count_new_i) begin
-      if (any_free_i) begin
-        fenced_d[queue_i] = fenced_d[queue_i] & ~free_pick_i;
-      end else begin
-        overflow_d[queue_i] = 1'b1;
-      end
+    if (count_new_i && !any_free_i) begin
+      overflow_d[queue_i] = 1'b1;
     end
   end
 
@@ -135,10 +148,13 @@ module trm_ordering_fenced
     end
   end
 
-  assign fenced_o = fenced_q[queue_i]
-                    | ((fence_set_q && (fence_set_queue_q == queue_i)) ? fence_set_bits_q : '0);
+  logic late_here;
+
+  assign late_here = late_q && (late_queue_q == queue_i);
+  assign fenced_o = (fenced_q[queue_i] | (late_here ? late_set_q : '0))
+                    & ~(late_here ? late_clear_q : '0);
   assign overflow_o = overflow_q[queue_i];
-  assign idle_o = !unfence_q && !clear_q && !fence_set_q;
+  assign idle_o = !unfence_q && !clear_q && !late_q;
 
   `TRM_COVER(FenceCancelsClear_C, unfence_q && fence_since)
 
