@@ -217,10 +217,35 @@ module trm_ordering
   // Table read
   // ---------------------------------------------------------------------------
 
+  // A released operation waits at its input while a fence of its queue is in
+  // the decision stage or parked on an overflowed table. That fence sets no
+  // bit for a destination the table never tracked, and only its whole count
+  // covers it, so the release is taken once the fence has drained.
+  logic [NumQueues-1:0] overflow_fence_q;
+  logic release_held;
+  logic is_fence;
+
+  assign release_held = overflow_fence_q[rel_i.queue]
+                        || (b_valid_q && is_fence && (b_op_q.queue == rel_i.queue));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      overflow_fence_q <= '0;
+    end else begin
+      if (done_go && (done_op.cmd.opcode == OP_FENCE)) begin
+        overflow_fence_q[done_op.queue] <= 1'b0;
+      end
+      if (park && (park_kind == ParkFence)) begin
+        overflow_fence_q[b_op_q.queue] <= 1'b1;
+      end
+    end
+  end
+
   // A released operation goes first when a parking slot is free, so that it
   // always has a slot to wait in and never stops ring commands
-  assign advance = (!b_valid_q || b_go) && ((rel_valid_i && clk_en_i && reserve_avail) || a_valid);
-  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail;
+  assign advance = (!b_valid_q || b_go)
+                   && ((rel_valid_i && clk_en_i && reserve_avail && !release_held) || a_valid);
+  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail && !release_held;
   assign take_new = advance && !take_release;
   assign a_ready = take_new;
   assign rel_ready_o = take_release;
@@ -326,7 +351,6 @@ module trm_ordering
   logic is_ring;
   logic needs_tag;
   logic is_counted;
-  logic is_fence;
   logic is_quiet;
   logic is_disable;
   logic stale;
