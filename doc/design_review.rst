@@ -6,7 +6,9 @@ only the requirements and the plan. They worked concrete cases through it and
 reported the faults they could show. A second review of the plan found R12
 to R17, and the protocol models found R18 and R19. A review of the revised
 plan found R20 to R24, and a review of the revised design, worked from its
-documents and models, found R25 to R35. Each row gives the failing case, its severity, the fix or
+documents and models, found R25 to R35. The formal proofs of the ordering
+unit found R36 and R37, a top-level test found R38, and a review of the
+give-back of waiting queues found R39 to R47. Each row gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. A row that says "not
 yet covered" names the test that will cover it, and that test is listed in the
 known issues until it exists.
@@ -384,3 +386,122 @@ known issues until it exists.
        work item with the same tag waits for another slot.
      - ``trm_initiator_ahead_reuse`` (tag reuse while a released put's first
        packet waits)
+   * - R36
+     - A quiet parks behind a released operation while a failed put of its
+       queue waits in the completion merge, and the drained quiet is merged
+       first, so its counter update comes before the put's. Found by the
+       ordering unit's formal proof of quiet order.
+     - ordering
+     - The merge takes the decision stage's own completions before a
+       drained quiet or fence, and the decision stage adds none while one
+       waits.
+     - ``make formal`` task ``quiet_order`` of the ordering unit, and the
+       ordering unit testbench's check that a quiet is reported after earlier
+       failed operations of its queue
+   * - R37
+     - A release to a destination that the full table never tracked is taken
+       after a fence of its queue has parked on the overflowed table, finds a
+       free entry with no fenced bit and lands before an earlier put to that
+       destination. Found by the ordering unit's formal proof of overflow.
+     - data corruption
+     - A released operation waits at its input while a fence of its queue is
+       in the decision stage or parked on an overflowed table.
+     - ``make formal`` task ``overflow`` of the ordering unit
+   * - R38
+     - A fetch error stops a queue while its earlier puts are in flight, and
+       the queue error event is written and the queue reads error with
+       ``STATUS`` bit 8 clear before those puts complete.
+     - ordering
+     - The queue error event waits in the decision stage for the queue's
+       whole count, as the disabled event does, and the front end counts it
+       as buffered until it is taken.
+     - ``trm_frontend_small`` and ``_full`` (error events blocked at random),
+       the ordering unit tests (queue events reported after every earlier
+       completion of their queue)
+   * - R39
+     - The give-back leaves open in which order the taken report of a parked
+       command and the rewind of the fetch index apply, which slots a partly
+       landed stale read returns, how a read sent in the cycle of the
+       give-back, a counter command leaving in it and a read error on stale
+       data are treated, and whether stale reads count in the caps.
+     - spec gap (a command run twice)
+     - The race table of the give-back states each case. The fetch index is
+       set a cycle after the report, from the consumer index that already
+       counts the taken command. Every read committed before the give-back is
+       stale, and each stale beat returns only its own reservation.
+     - ``trm_frontend_small`` and ``_full`` (random give-backs with reads in
+       flight, a head blocked three times with reads of 60 to 120 cycles)
+   * - R40
+     - A queue is disabled and enabled again while stale reads of its old
+       ring are still in flight, and their data lands as commands of the new
+       ring.
+     - spec gap (data corruption)
+     - A queue reads disabled only once it holds nothing, and stale reads
+       count as held until they land, so none is in flight at the next
+       enable. The epochs are never reset by an enable.
+     - ``trm_frontend_small`` and ``_full`` (disable under traffic with
+       give-backs)
+   * - R41
+     - The document leaves open whether a parked quiet or fence on an
+       overflowed table waits for the whole count at its decision or for the
+       live count, which a release counted meanwhile raises.
+     - spec gap
+     - The parked wait is raised by every operation counted in its queue
+       while it waits, as the blocked wait is. The microarchitecture states
+       it.
+     - ``ord_quiet_small``, ``ord_released_small``
+   * - R42
+     - A queue whose oldest command is a post that finds no free trigger
+       slot, or a fence or quiet held for unanswered posts, waits in the
+       front end and keeps its 16 commands, and sixteen such queues fill the
+       command buffer while the counter command path is held.
+     - hang
+     - Not fixed. Posts need trigger-slot credits in the front end, and a
+       queue held there needs to give back its commands as a parked queue
+       does. Listed in the known issues.
+     - none
+   * - R43
+     - A triggered operation stored in a counter's list when its queue is
+       disabled completes after the disabled event, against the consumer
+       index rule, and counts in the queue once it is enabled again.
+     - spec gap
+     - Not fixed. The specification does not yet say whether a disable
+       waits for, cancels or leaves stored triggered operations. Listed in
+       the known issues.
+     - none
+   * - R44
+     - Kept heads are decided by the slots in use at the give-back, so under
+       light load up to 64 are kept for as long as their queues wait, and
+       under load none is, and a blocked command is read again after its
+       wait (about one host read).
+     - performance
+     - Not fixed. A kept head could be given back when the free slots run
+       out, against a fixed budget. Listed in the known issues.
+     - ``replay_fenced_rate`` measures 99.1% of the streaming rate with 200
+       fenced queues
+   * - R45
+     - The disable section still says that a command blocking its queue
+       completes as cancelled, but a blocked command that was given back is
+       never read again, and the model reads a blocked disabled queue again
+       at once where the design waits for its resume.
+     - spec gap
+     - The specification now says that a command blocking its queue is
+       cancelled only while it is still buffered, and that the disabled
+       event's ring index is the final consumer index. The model difference
+       is stated in the model notes, not changed.
+     - none
+   * - R46
+     - A queue in the error state that waits keeps all its commands for the
+       length of its wait.
+     - performance
+     - Not fixed. Its commands after the failed one could be given back.
+       Listed in the known issues.
+     - none
+   * - R47
+     - A refetch from a consumer index near the ring end could read past it
+       when the ring base is not 256-byte aligned.
+     - spec gap
+     - A fetch read also ends at the ring end, as it did before. The
+       microarchitecture states it.
+     - ``trm_frontend_small`` and ``_full`` (every read is checked against
+       the ring end)
