@@ -1167,9 +1167,11 @@ Queue disable
 
 Clearing a queue's enable bit stops its fetches. Commands that are buffered
 but not issued complete with ``CANCELLED``, including a command that blocks
-its queue. Commands that a waiting queue has given back are not read again
-and get no completion. When the queue reads disabled, every command before
-``CONSUMER`` has completed and no command at or after it has taken effect.
+its queue while it is still buffered. Commands that a waiting queue has given
+back are not read again and get no completion. When the queue reads
+disabled, every command before ``CONSUMER`` has completed and no command at
+or after it has taken effect. The queue disabled event carries that final
+``CONSUMER`` as its ring index.
 Issued operations complete normally,
 including one that waits for a fence in a parking slot. A cancelled quiet is
 still reported after the completions of the earlier operations of its queue.

@@ -416,8 +416,11 @@ waiting queues hold no other slot apart from reads still in flight.
 Streaming queues therefore always find the rest.
 
 A parked queue may hold nothing after its give-back, so its error or
-disabled event waits for its resume, as a blocked queue's does. A queue in
-the error state gives back nothing. It fetches no more, so a
+disabled event waits for its resume, as a blocked queue's does. A parked
+quiet or fence on an overflowed table waits for its queue's whole count,
+which every operation counted in the queue while it waits raises, as for the
+blocked wait. A read also ends at the ring end, so a refetch near it reads no
+command from outside the ring. A queue in the error state gives back nothing. It fetches no more, so a
 command given back could not be read again, and the commands before the
 failed one must still issue.
 
@@ -461,12 +464,39 @@ one freed by a taken command, then a returned one.
        event's ring index is the consumer index, which is the failed command.
    * - fetch error before the wait
      - The queue is in the error state and keeps its commands (see above).
+   * - taken report of a parked command
+     - The report frees the command's slot and raises the consumer index in
+       its own cycle, and the give-back follows a cycle later, so the fetch
+       index starts after the parked command.
+   * - read committed before the give-back and waiting for the host port
+     - Counted in flight from its commit, so it is stale as well.
+   * - partly landed stale read
+     - Its landed beats are in the queue's list and are returned with it.
+       Each later beat is dropped and returns only its own reservation.
+   * - counter command or post in stage B
+     - Stale by the epoch, so it cannot leave in the cycle of the rewind or
+       of the give-back, and it is read again.
+   * - read error on stale data
+     - Not reported on ``err_o``, and the queue goes on, because the command
+       is read again.
+   * - caps of a queue
+     - Stale reads count in the four reads and the cap of 16 commands until
+       they land, so a queue that resumes at once can wait for them.
+   * - disable and enable again
+     - A queue reads disabled only once it holds nothing, and stale reads
+       count as held until they land, so none is in flight at the next
+       enable. The epochs in both units are kept through the enable.
 
 Fence release path
 ------------------
 
 A parked operation whose fence clears is released by the ordering unit in the
-cycle after the completion that clears it. The fenced bit of its entry is
+cycle after the completion that clears it. Changes to a queue's fenced bits
+made by the decision stage are written a cycle late and forwarded to the next
+decision, to keep the table read off the 4,096 bits. A released operation
+waits at its input while a fence of its queue is in the decision stage or
+parked on an overflowed table, because that fence marks no destination the
+table never tracked. The fenced bit of its entry is
 cleared two cycles after the release, from registers only, to keep the slot
 contents and the release off the 4,096 fenced bits. A decision in between sees
 the entry still fenced and waits behind the released operation. The clear is

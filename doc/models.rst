@@ -49,7 +49,10 @@ give back too (chosen freely, as the slots in use decide in the engine), and
 marks a read in flight stale. Data of a stale read is dropped when it lands.
 A stopped or disabled queue fetches nothing, so given-back commands are read
 again from the ring once the queue goes on, and those of a disabled queue
-never are. Each queue has a one-entry
+never are. The model reads a disabled queue again at once, also while it is
+blocked, where the front end waits for a blocked queue's resume first, and it
+has no queue error or disabled events, so their wait for the whole count is
+checked only in simulation. Each queue has a one-entry
 destination table, a whole count, an overflow mark and a count of posts that
 the counter unit has not answered. A put is counted in the table entry, or
 issues untracked and marks the queue overflowed when the entry holds another
