@@ -217,16 +217,16 @@ module trm_ordering
   // Table read
   // ---------------------------------------------------------------------------
 
-  // A released operation waits at its input while a fence of its queue is in
-  // the decision stage or parked on an overflowed table. That fence sets no
-  // bit for a destination the table never tracked, and only its whole count
-  // covers it, so the release is taken once the fence has drained.
+  // A released operation waits at its input while a fence is in the decision
+  // stage or parked on an overflowed table. Such a fence sets no bit for a
+  // destination the table never tracked, and only its whole count covers it,
+  // so the release is taken once the fence has drained. The hold is not
+  // decoded by queue, to keep the release's queue number off the table read.
   logic [NumQueues-1:0] overflow_fence_q;
   logic release_held;
   logic is_fence;
 
-  assign release_held = overflow_fence_q[rel_i.queue]
-                        || (b_valid_q && is_fence && (b_op_q.queue == rel_i.queue));
+  assign release_held = (overflow_fence_q != '0) || (b_valid_q && is_fence);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
