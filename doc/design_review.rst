@@ -404,8 +404,9 @@ known issues until it exists.
        free entry with no fenced bit and lands before an earlier put to that
        destination. Found by the ordering unit's formal proof of overflow.
      - data corruption
-     - A released operation waits at its input while a fence of its queue is
-       in the decision stage or parked on an overflowed table.
+     - Released operations wait at their input while any fence is in the
+       decision stage or parked on an overflowed table. Releases of other
+       queues wait too, which the known issues list.
      - ``make formal`` task ``overflow`` of the ordering unit
    * - R38
      - A fetch error stops a queue while its earlier puts are in flight, and

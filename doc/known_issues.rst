@@ -12,6 +12,23 @@ Features not complete
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
   read and a compare in separate cycles.
+* A queue whose oldest untaken command is a post that finds no free trigger
+  slot, or a fence or quiet held in the front end for unanswered posts,
+  keeps its commands, because only a wait in the ordering unit gives them
+  back. Sixteen such queues fill the command buffer, and the post at the
+  head of the counter command path holds every counter command behind it.
+* A disable does not say what becomes of a queue's triggered operations
+  stored in a counter's list. One released after the disabled event
+  completes after it and counts in the queue once it is enabled again.
+* A waiting queue keeps its head only while fewer than a quarter of the
+  command slots are in use, decided at its give-back, and keeps it for as
+  long as it waits. Under load no head is kept, so the command that blocked
+  is read again after its wait, about one host read later.
+* A queue in the error state that waits keeps all its commands until its
+  wait ends, also those after the failed one.
+* Every released operation waits at the ordering unit's input while any
+  fence is parked on an overflowed table, which lasts until that fence's
+  queue has drained, so releases of every queue can wait a round trip.
 * A released operation waits at the front end's release output when no kept
   slot is free and fewer than two queue-head slots are. A post that the
   counter unit released at once stays unanswered while it waits, so the fence

@@ -493,10 +493,11 @@ Fence release path
 A parked operation whose fence clears is released by the ordering unit in the
 cycle after the completion that clears it. Changes to a queue's fenced bits
 made by the decision stage are written a cycle late and forwarded to the next
-decision, to keep the table read off the 4,096 bits. A released operation
-waits at its input while a fence of its queue is in the decision stage or
-parked on an overflowed table, because that fence marks no destination the
-table never tracked. The fenced bit of its entry is
+decision, to keep the table read off the 4,096 bits. Released operations
+wait at their input while any fence is in the decision stage or parked on an
+overflowed table, because such a fence marks no destination the table never
+tracked. The hold is not decoded by queue, to keep the release's queue
+number off the table read. The fenced bit of its entry is
 cleared two cycles after the release, from registers only, to keep the slot
 contents and the release off the 4,096 fenced bits. A decision in between sees
 the entry still fenced and waits behind the released operation. The clear is
