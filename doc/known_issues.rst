@@ -90,6 +90,15 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
+* The ordering unit and the front end, each synthesized alone
+  (``make synth-trm_ordering``, ``make synth-trm_frontend``), meet 2.5 ns by
+  155.5 ps and 18.3 ps, short of the 200 ps kept as margin for layout. The
+  ordering unit's 34 endpoints under 200 ps start at the tracker's
+  completion input and end in the release register, and registering that
+  input would cost a cycle of the fence latency, which has no margin. The
+  front end has 3,607 such endpoints, on the read size of the fetch
+  pipeline and the per-queue updates from command stage B (post counts,
+  consumer index, read pointers), which need those stages split.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes). Almost all of the idle power is the
   leakage of the 515 SRAM macros, which the platform gives as one placeholder
@@ -129,8 +138,8 @@ Checks not rerun
   the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
   end, initiator, tracker, atomic unit, target memory engine, host port and
   target front end changed after it. Each was synthesized alone at 2.5 ns
-  after its change, with positive static slack (ordering unit 65.7 ps, front
-  end 48.8 ps, initiator 66.6 ps, tracker 97.3 ps, target front end 124 ps,
+  after its change, with positive static slack (ordering unit 155.5 ps, front
+  end 18.3 ps, initiator 66.6 ps, tracker 97.3 ps, target front end 124 ps,
   atomic unit 158.9 ps, host port 161 ps, target memory engine 174.8 ps), but
   the block was not synthesized again with all of them.
 * ``make pnr`` was not run as one target and does not pass. The control unit

@@ -129,7 +129,10 @@ the neighbor's register launches it with the full period ahead.
 Results
 -------
 
-Commit ``6872d1b``, ``make synth``. Area is in square microns and includes
+Commit ``6872d1b``, ``make synth``, except the rows of the front end and the
+ordering unit, which come from ``make synth-trm_frontend`` at commit
+``a2c356f`` and ``make synth-trm_ordering`` at ``5ec8560``, after the
+give-back of waiting queues. Area is in square microns and includes
 the macros. Slack is in picoseconds. The last column but one counts the
 endpoints within 200 ps of the clock (``margin.txt``).
 
@@ -153,21 +156,21 @@ endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 944.1
    * - ``trm_frontend``
-     - 198,872
-     - 42,260
-     - 36,437
-     - 46.1
+     - 278,081
+     - 50,619
+     - 47,021
+     - 18.3
      - 0
-     - 171
-     - 20.2
+     - 3,607
+     - 17.9
    * - ``trm_ordering``
-     - 108,616
-     - 20,864
-     - 25,500
-     - 32.5
+     - 118,337
+     - 25,367
+     - 24,631
+     - 155.5
      - 0
-     - 4,646
-     - 24.5
+     - 34
+     - 12.1
    * - ``trm_tracker``
      - 51,951
      - 12,655
@@ -328,15 +331,15 @@ owners.
      - Slack
      - Endpoints under 200 ps
    * - ``trm_frontend``
-     - ``u_issue.b_queue_q[6]``
-     - ``u_issue.posts_q[186][10]``
-     - 46.1
-     - 171
+     - ``u_fetch.f1_queue_q[2]``
+     - ``u_fetch.f2_count_q[1]``
+     - 18.3
+     - 3,607
    * - ``trm_ordering``
-     - ``trk_cpl_i[225]``
-     - ``unfence_entry_q[2]``
-     - 32.5
-     - 4,646
+     - ``trk_cpl_i[228]``
+     - ``u_issue.release_q[483]``
+     - 155.5
+     - 34
    * - ``trm_tracker``
      - ``u_handback.entry_q[144]``
      - ``u_handback.last_remote_q[63]``
