@@ -12,13 +12,23 @@ Features not complete
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
   read and a compare in separate cycles.
-* A queue that starts to wait while it holds more than four commands keeps
-  them until it moves, because the consumer index counts commands that have
-  arrived and they cannot be fetched again. Only new fetches stop, so
-  sixteen queues that each fill their 16 commands before they wait can still
-  fill the command buffer, and so can a few hundred waiting queues that hold
-  one to four commands each. Queues that stream beside them then find no free
-  command slot and stop.
+* A queue whose oldest untaken command is a post that finds no free trigger
+  slot, or a fence or quiet held in the front end for unanswered posts,
+  keeps its commands, because only a wait in the ordering unit gives them
+  back. Sixteen such queues fill the command buffer, and the post at the
+  head of the counter command path holds every counter command behind it.
+* A disable does not say what becomes of a queue's triggered operations
+  stored in a counter's list. One released after the disabled event
+  completes after it and counts in the queue once it is enabled again.
+* A waiting queue keeps its head only while fewer than a quarter of the
+  command slots are in use, decided at its give-back, and keeps it for as
+  long as it waits. Under load no head is kept, so the command that blocked
+  is read again after its wait, about one host read later.
+* A queue in the error state that waits keeps all its commands until its
+  wait ends, also those after the failed one.
+* Every released operation waits at the ordering unit's input while any
+  fence is parked on an overflowed table, which lasts until that fence's
+  queue has drained, so releases of every queue can wait a round trip.
 * A released operation waits at the front end's release output when no kept
   slot is free and fewer than two queue-head slots are. A post that the
   counter unit released at once stays unanswered while it waits, so the fence
@@ -27,8 +37,9 @@ Features not complete
   destination and that every counted operation retires exactly once are
   proved at its ports to 9 cycles only, and its progress bounds to 14, with
   two queues and three nodes, so the destination table never overflows in
-  them. Only a proof on one queue with five nodes reaches the overflow (see
-  Failing tests). The fence proof sends only puts, inline puts and fences.
+  them. Only a proof on one queue with five nodes reaches the overflow
+  (``trm_ordering_overflow``, 11 cycles). The fence proof sends only puts,
+  inline puts and fences.
   The proofs leave out the queue disabled event, counter commands and puts
   with signal, and hold the clock enable high.
 * A released operation counts in its queue when the ordering unit takes it,
@@ -38,7 +49,6 @@ Features not complete
 * A post released at once holds one of eight report credits until the front
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.
-
 * A write of ``INVALIDATE`` while an invalidation is pending marks every
   atomic then in the atomic unit again, so the invalidation also waits for
   atomics that arrived after the first write. Software that writes
@@ -83,6 +93,15 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
+* The ordering unit and the front end, each synthesized alone
+  (``make synth-trm_ordering``, ``make synth-trm_frontend``), meet 2.5 ns by
+  155.5 ps and 18.3 ps, short of the 200 ps kept as margin for layout. The
+  ordering unit's 34 endpoints under 200 ps start at the tracker's
+  completion input and end in the release register, and registering that
+  input would cost a cycle of the fence latency, which has no margin. The
+  front end has 3,607 such endpoints, on the read size of the fetch
+  pipeline and the per-queue updates from command stage B (post counts,
+  consumer index, read pointers), which need those stages split.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes). Almost all of the idle power is the
   leakage of the 515 SRAM macros, which the platform gives as one placeholder
@@ -123,8 +142,8 @@ Checks not rerun
   the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
   end, initiator, tracker, atomic unit, target memory engine, host port and
   target front end changed after it. Each was synthesized alone at 2.5 ns
-  after its change, with positive static slack (ordering unit 65.7 ps, front
-  end 48.8 ps, initiator 66.6 ps, tracker 97.3 ps, target front end 124 ps,
+  after its change, with positive static slack (ordering unit 155.5 ps, front
+  end 18.3 ps, initiator 66.6 ps, tracker 97.3 ps, target front end 124 ps,
   atomic unit 158.9 ps, host port 161 ps, target memory engine 174.8 ps), but
   the block was not synthesized again with all of them.
 * ``make pnr`` was not run as one target and does not pass. The control unit
@@ -146,61 +165,19 @@ Checks not rerun
 Failing tests
 -------------
 
-.. expected-fail: trm_ordering_quiet_order
-
-* The ``trm_ordering_quiet_order`` proof fails at step 7. A command that
-  completes at once as failed waits in the decision stage's completion FIFO
-  behind tracker completions, and a later quiet of its queue that drained
-  through a parking slot completes ahead of it, because the merge serves
-  drained quiets before that FIFO.
-
-.. expected-fail: trm_ordering_overflow
-
-* The ``trm_ordering_overflow`` proof fails at step 10. After a fence finds
-  the destination table overflowed, a release to a destination that the
-  table never tracked is issued at once, while an earlier put of its queue to
-  that destination is still unacknowledged. The fence only marks the entries
-  that it finds busy, so nothing holds an operation to an untracked node.
-
-.. expected-fail: replay_fenced_rate
-
-* ``replay_fenced_rate`` fails because queues that wait for fences keep the
-  commands they hold, so 200 of them fill the command buffer and the
-  streaming queues stop issuing until the slow destination answers (see
-  Features not complete).
-
-.. expected-fail: fetch_error
-
-* ``fetch_error`` fails because the queue error event of a command fetch error
-  is written, and ``STATUS`` bit 8 reads clear, while the commands ahead of
-  the failed one are still in flight.
-
-.. expected-fail: giveback_consumer
-.. expected-fail: giveback_full_ring
-.. expected-fail: giveback_many_full_rings
-.. expected-fail: giveback_disable
-.. expected-fail: giveback_refetch_error
-.. expected-fail: giveback_dest_failure
-.. expected-fail: giveback_stale_fetch
-
-* ``giveback_consumer``, ``giveback_full_ring``, ``giveback_many_full_rings``,
-  ``giveback_disable``, ``giveback_refetch_error``, ``giveback_dest_failure``
-  and ``giveback_stale_fetch`` fail because a waiting queue keeps the commands it
-  has read and ``CONSUMER`` counts commands whose data has arrived, not
-  commands taken (see Features not complete). The consumer index runs past
-  the waiting command, a queue disable cancels the commands behind it, a
-  slot that faults after it was read is never read again, a read error on a
-  fetch that was out when the queue began to wait stops the queue, and
-  twelve waiting queues fill the command buffer.
-
-.. expected-fail: reset_values
-
-* ``reset_values`` fails because a queue's ``RING_BASE_LO`` and
-  ``RING_BASE_HI`` keep their values through a reset, where the specification
-  gives them a reset value of 0.
-
 .. expected-fail: trigger_slots_full
 
 * ``trigger_slots_full`` fails because a post that finds every trigger slot
   in use holds up the commands of every queue, so no counter add or
   completion can release the stored posts and the engine stops.
+
+.. expected-fail: queue_disable_drain
+
+* ``queue_disable_drain`` expects a completion for every command posted
+  before the disable. Commands that a waiting queue gave back are not read
+  again after the disable and get no completion, as the specification now
+  says (Queue disable), so the five commands after the parked put fail with
+  "no completion". The same run also sees the completion event of the parked
+  put land 6 cycles after the queue disabled event, which is written to
+  another event queue. The queue read disabled before that completion
+  landed. Where the two events change order was not traced.

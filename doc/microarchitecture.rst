@@ -60,7 +60,7 @@ Unit streams
      - One per ring command that the decision stage did not drop, in the
        cycle after its decision: whether it was taken, and whether the later
        commands of its queue are stale (rewind). Also one for each queue
-       disabled event. No ready. The front end registers it, and the resumes,
+       error or disabled event. No ready. The front end registers it, and the resumes,
        before it applies them.
    * - ``resume``
      - ordering unit, front end
@@ -288,7 +288,8 @@ room for the rest of the current block. A read cut short by the cap would
 leave the next read off the block boundary, so that one would be short too,
 and with short reads the four reads per queue no longer cover the host read
 latency at the inline-put rate. A queue with no read in flight fetches what
-fits, so that a queue stopped behind a fence still fills its cap.
+fits. A queue that waits behind a fence, a quiet or a block asks for no read
+at all (see Give-back and refetch).
 
 Blocked-queue replay
 --------------------
@@ -330,7 +331,7 @@ A ring command that must wait is handled as follows.
      - does not take the command, records what the queue waits for
      - not taken, rewind
      - that count reaches zero (``resume`` way 2)
-   * - Queue disabled event with operations in flight
+   * - Queue error or disabled event with operations in flight
      - records a wait for the whole count
      - not taken, rewind
      - the whole count reaches zero, and the front end sends the event again
@@ -344,7 +345,7 @@ the count is not zero, and every later operation to that node waits for the
 parked one to complete.
 
 A blocked queue waits for its entry's count (a put or atomic behind a fence)
-or its whole count (a quiet, a fence on an overflowed table, or the disabled
+or its whole count (a quiet, a fence on an overflowed table, or a queue
 event). The ordering unit keeps one such wait per queue in flops: a flag, the
 kind, the entry and an 11-bit count. The count is armed with the count that
 the decision saw, which already leaves out the retirement in completion stage
@@ -375,14 +376,14 @@ slots are in use. A
 release that must wait for a fence parks in its slot without stopping its
 queue, and one that need not wait gives its slot back at once.
 
-A queue that waits, parked or blocked, fetches no more commands while it
-holds four or more. It keeps those it already holds. Other queues go on at one
-command per cycle.
+A queue that waits, parked or blocked, gives back its command slots and
+fetches nothing until it goes on, as described below. Other queues go on at
+one command per cycle.
 
 Neither ``report`` nor ``resume`` has a ready, so the front end must be awake
 whenever one can arrive. It is not idle while it holds a command that the
 ordering unit has not taken, while a queue is parked or blocked, and while a
-queue's disabled event has not been reported, and the ordering unit is not
+queue's error or disabled event has not been reported, and the ordering unit is not
 idle while a report or resume is pending or a queue is blocked.
 
 A queue being disabled is read again while it waits in a parking slot, so
@@ -391,16 +392,120 @@ disabled waits for its resume first, because its head would only block again.
 A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
 stage, which blocks the queue until its whole count is zero, and the front
 end then sends the event again. The front end sets the queue's state to
-disabled only when the event is reported taken. The
+disabled only when the event is reported taken. A queue error event after a
+fetch error takes the same path ahead of the disabled event, so it is
+written only after every completion of the commands before the failed one,
+and ``STATUS`` bit 8 stays set until it is taken. The
 ordering unit never cancels a parked operation. Every one leaves its slot for
 the tracker when its wait ends, also after its queue was disabled, so a
 read-ahead put is never cancelled in the ordering unit.
+
+Give-back and refetch
+---------------------
+
+A command is taken when the decision stage takes it (it issues, parks,
+completes as cancelled or malformed, or completes at once), and a counter
+command or post is taken when it leaves the front end. The consumer index of
+a queue counts taken commands. It is raised each time the front end frees a
+slot of the queue, so software may rewrite a ring slot only once its command
+has taken effect, and the front end can read any untaken command from the
+ring again.
+
+One cycle after a rewind report, the front end gives back the slots of the
+waiting queue. It keeps the queue's head, its oldest untaken command, while
+fewer than a quarter of the command slots are in use (64, or 16 in the
+reduced configuration, counting slots reserved for reads in flight), and
+returns every other command of the queue. The queue's fetch index moves back
+to the consumer index, or one past it when the head is kept, and the queue
+asks for no read while it waits. When its resume arrives, a kept head is
+offered at once and fetching starts again from the fetch index. Every kept
+head is a slot in use, so kept heads never pass a quarter of the slots, and
+waiting queues hold no other slot apart from reads still in flight.
+Streaming queues therefore always find the rest.
+
+A parked queue may hold nothing after its give-back, so its error or
+disabled event waits for its resume, as a blocked queue's does. A parked
+quiet or fence on an overflowed table waits for its queue's whole count,
+which every operation counted in the queue while it waits raises, as for the
+blocked wait. A read also ends at the ring end, so a refetch near it reads no
+command from outside the ring. A queue in the error state gives back nothing. It fetches no more, so a
+command given back could not be read again, and the commands before the
+failed one must still issue.
+
+The returned slots form a list of their own, linked through the same
+next-slot table as the queue lists, so a give-back of any length is a single
+splice in one cycle. Appends take a slot never used since reset first, then
+one freed by a taken command, then a returned one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Race
+     - Outcome
+   * - fetch read in flight at the give-back
+     - The front end counts each queue's reads in flight and marks all of them
+       stale at the give-back. Reads of one queue land in order, so the next
+       reads of the queue to land are the stale ones. Their beats are dropped,
+       a read error on them is ignored, and their slots are returned. A count
+       cannot wrap the way a generation number would when a queue waits and
+       goes on several times with reads still in flight.
+   * - read in the fetch pipeline, not yet sent
+     - cancelled, and the queue asks again after its resume
+   * - beat landing in the cycle of the give-back
+     - dropped with the stale reads
+   * - command of the queue in stage B or C
+     - dropped by the epoch, in stage B or in the decision stage, as before
+   * - queue disabled while it waits
+     - The kept head is cancelled when the queue is read again, and the
+       given-back commands are never read again, because a draining queue
+       fetches nothing. They get no completion, and the consumer index stops
+       at the first of them.
+   * - quiet that waits
+     - A parked quiet is taken, so everything after it is given back and read
+       again only after the quiet completes. A blocked quiet is the head and
+       is kept or read again.
+   * - destination failure
+     - The queue resumes once its operations to the node have completed with
+       ``DEST_FAILED`` and fetches again as after any wait.
+   * - fetch error on a refetch
+     - The queue enters the error state as on a first fetch. The error
+       event's ring index is the consumer index, which is the failed command.
+   * - fetch error before the wait
+     - The queue is in the error state and keeps its commands (see above).
+   * - taken report of a parked command
+     - The report frees the command's slot and raises the consumer index in
+       its own cycle, and the give-back follows a cycle later, so the fetch
+       index starts after the parked command.
+   * - read committed before the give-back and waiting for the host port
+     - Counted in flight from its commit, so it is stale as well.
+   * - partly landed stale read
+     - Its landed beats are in the queue's list and are returned with it.
+       Each later beat is dropped and returns only its own reservation.
+   * - counter command or post in stage B
+     - Stale by the epoch, so it cannot leave in the cycle of the rewind or
+       of the give-back, and it is read again.
+   * - read error on stale data
+     - Not reported on ``err_o``, and the queue goes on, because the command
+       is read again.
+   * - caps of a queue
+     - Stale reads count in the four reads and the cap of 16 commands until
+       they land, so a queue that resumes at once can wait for them.
+   * - disable and enable again
+     - A queue reads disabled only once it holds nothing, and stale reads
+       count as held until they land, so none is in flight at the next
+       enable. The epochs in both units are kept through the enable.
 
 Fence release path
 ------------------
 
 A parked operation whose fence clears is released by the ordering unit in the
-cycle after the completion that clears it. The fenced bit of its entry is
+cycle after the completion that clears it. Changes to a queue's fenced bits
+made by the decision stage are written a cycle late and forwarded to the next
+decision, to keep the table read off the 4,096 bits. Released operations
+wait at their input while any fence is in the decision stage or parked on an
+overflowed table, because such a fence marks no destination the table never
+tracked. The hold is not decoded by queue, to keep the release's queue
+number off the table read. The fenced bit of its entry is
 cleared two cycles after the release, from registers only, to keep the slot
 contents and the release off the 4,096 fenced bits. A decision in between sees
 the entry still fenced and waits behind the released operation. The clear is

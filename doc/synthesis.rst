@@ -130,11 +130,11 @@ Results
 -------
 
 Every row comes from ``make synth`` at the commit in its last column, except
-those of ``trm_target_frontend`` and ``trm_target_memory``, which come from
-``make synth-trm_target_frontend`` and ``make synth-trm_target_memory``. Area
-is in square microns and includes the macros. Slack is in picoseconds. The
-column before the estimate counts the endpoints within 200 ps of the clock
-(``margin.txt``).
+those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend`` and
+``trm_ordering``, which come from ``make synth-<unit>`` of that unit alone.
+Area is in square microns and includes the macros. Slack is in picoseconds.
+The column before the estimate counts the endpoints within 200 ps of the
+clock (``margin.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -158,23 +158,23 @@ column before the estimate counts the endpoints within 200 ps of the clock
      - 944.1
      - ``b2ed6af``
    * - ``trm_frontend``
-     - 198,872
-     - 42,260
-     - 36,437
-     - 46.1
+     - 278,081
+     - 50,619
+     - 47,021
+     - 18.3
      - 0
-     - 171
-     - 20.2
-     - ``6872d1b``
+     - 3,607
+     - 17.9
+     - ``a2c356f``
    * - ``trm_ordering``
-     - 108,616
-     - 20,864
-     - 25,500
-     - 32.5
+     - 118,337
+     - 25,367
+     - 24,631
+     - 155.5
      - 0
-     - 4,646
-     - 24.5
-     - ``6872d1b``
+     - 34
+     - 12.1
+     - ``5ec8560``
    * - ``trm_tracker``
      - 51,951
      - 12,655
@@ -393,15 +393,15 @@ discussed above. The others belong to units under change.
      - Slack
      - Endpoints under 200 ps
    * - ``trm_frontend``
-     - ``u_issue.b_queue_q[6]``
-     - ``u_issue.posts_q[186][10]``
-     - 46.1
-     - 171
+     - ``u_fetch.f1_queue_q[2]``
+     - ``u_fetch.f2_count_q[1]``
+     - 18.3
+     - 3,607
    * - ``trm_ordering``
-     - ``trk_cpl_i[225]``
-     - ``unfence_entry_q[2]``
-     - 32.5
-     - 4,646
+     - ``trk_cpl_i[228]``
+     - ``u_issue.release_q[483]``
+     - 155.5
+     - 34
    * - ``trm_tracker``
      - ``u_handback.entry_q[144]``
      - ``u_handback.last_remote_q[63]``

@@ -12,8 +12,8 @@
 # and at depth 10 each took about four minutes.
 # The progress task holds the tracker and the completion outputs ready and
 # checks the bounds of OfferTaken_A, IssueAfterEarlier_A and
-# QuietAfterDrain_A. The quiet_order task finds a quiet completion that
-# overtakes an earlier failed command of its queue. The overflow task checks
+# QuietAfterDrain_A. The quiet_order task checks that a quiet completion
+# never overtakes an earlier failed command of its queue. The overflow task checks
 # the fence order on one queue with five nodes, eight identifiers and the
 # tracker always ready, so that the destination table overflows within reach,
 # and writes no waveform because that takes minutes at this size.
@@ -38,11 +38,11 @@ overflow: vcd off
 smtbmc bitwuzla
 
 [script]
-fence: read_slang --top fv_trm_ordering -G Nodes=3 -G Failures=0 -G PutsAndFences=1 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
-retire: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
-progress: read_slang --top fv_trm_ordering -G Fair=1 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
-quiet_order: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
-overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -G IdW=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering.sv fv_trm_ordering.sv
+fence: read_slang --top fv_trm_ordering -G Nodes=3 -G Failures=0 -G PutsAndFences=1 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
+retire: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
+progress: read_slang --top fv_trm_ordering -G Fair=1 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
+quiet_order: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
+overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -G IdW=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
 prep -top fv_trm_ordering
 fence: chformal -remove c:*IssueMatches_A c:*CompletionOnce_A c:*CompletionMatches_A c:*QuietAfterEarlier_A c:*QuietAfterFailed_A
 retire: chformal -remove c:*FenceHolds_A c:*QuietAfterFailed_A
@@ -58,5 +58,9 @@ rtl/common/trm_skid.sv
 rtl/units/trm_ordering/trm_ordering_pkg.sv
 rtl/units/trm_ordering/trm_ordering_park.sv
 rtl/units/trm_ordering/trm_ordering_merge.sv
+rtl/units/trm_ordering/trm_ordering_blocked.sv
+rtl/units/trm_ordering/trm_ordering_issue.sv
+rtl/units/trm_ordering/trm_ordering_counts.sv
+rtl/units/trm_ordering/trm_ordering_fenced.sv
 rtl/units/trm_ordering/trm_ordering.sv
 formal/trm_ordering/fv_trm_ordering.sv

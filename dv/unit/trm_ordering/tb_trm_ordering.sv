@@ -237,6 +237,13 @@ module tb_trm_ordering;
                || (value.cmd.opcode == OP_ATOMIC));
   endfunction
 
+  function automatic bit is_failed_op(trm_op_t value);
+    return (value.status != ST_OK) && (value.event_type == EV_COMPLETION)
+           && ((value.cmd.opcode == OP_PUT) || (value.cmd.opcode == OP_PUT_INLINE)
+               || (value.cmd.opcode == OP_PUT_SIGNAL) || (value.cmd.opcode == OP_GET)
+               || (value.cmd.opcode == OP_ATOMIC));
+  endfunction
+
   function automatic bit is_fenced_kind(trm_op_t value);
     return is_tag_op(value) && (value.cmd.opcode != OP_GET);
   endfunction
@@ -423,6 +430,19 @@ module tb_trm_ordering;
   // their completions on the same stream
   task automatic check_quiet(op_t item, bit on_ctr);
     foreach (ops[key]) begin
+      // an earlier put, get or atomic that failed before issue completes at
+      // once, and its report must come first too
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && !ops[key].takes_tag
+          && is_failed_op(ops[key].op)
+          && (on_ctr ? (ops[key].want_ctr && !ops[key].seen_ctr)
+                     : (ops[key].want_evt && !ops[key].seen_evt))) begin
+        report($sformatf(
+               "quiet ring %0d of queue %0d reported before failed ring %0d",
+               item.op.ring_index,
+               item.op.queue,
+               ops[key].op.ring_index
+               ));
+      end
       if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && ops[key].takes_tag) begin
         if (!ops[key].completed) begin
           report($sformatf(
@@ -475,7 +495,7 @@ module tb_trm_ordering;
              on_ctr ? "counter" : "event"
              ));
     end
-    if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type == EV_QUEUE_DISABLED)) begin
+    if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type != EV_COMPLETION)) begin
       check_quiet(ops[key], on_ctr);
     end
     if (is_kind(ops[key].op, OP_FENCE) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
@@ -609,8 +629,9 @@ module tb_trm_ordering;
   // Whether a command of the queue may be sent now
   function automatic bit can_send(int unsigned queue);
     if (fe_paused[queue] || (ring_sent[queue] >= ring_cmds[queue].size())) return 0;
-    // nothing follows a disabled event, as nothing of a disabled queue is left
-    if ((ring_sent[queue] != 0) && (ring_cmds[queue][0].event_type == EV_QUEUE_DISABLED)) return 0;
+    // nothing follows a queue event until it is taken, as nothing of a
+    // disabled or failed queue is left
+    if ((ring_sent[queue] != 0) && (ring_cmds[queue][0].event_type != EV_COMPLETION)) return 0;
     // a queue event leaves only when nothing of its queue is open
     if (ring_cmds[queue][ring_sent[queue]].event_type != EV_COMPLETION) begin
       return (ring_sent[queue] == 0);
@@ -622,10 +643,10 @@ module tb_trm_ordering;
     return !value.released && (value.event_type == EV_COMPLETION);
   endfunction
 
-  // A queue's disabled event is reported as a ring command is, but carries no
-  // epoch
+  // A queue's error and disabled events are reported as a ring command is,
+  // but carry no epoch
   function automatic bit is_reported(trm_op_t value);
-    return is_ring(value) || (value.event_type == EV_QUEUE_DISABLED);
+    return is_ring(value) || (value.event_type != EV_COMPLETION);
   endfunction
 
   task automatic reset_model();
@@ -735,7 +756,7 @@ module tb_trm_ordering;
         queue = report_value.queue;
         progress = 1;
         for_event = (ring_cmds[queue].size() != 0)
-                    && (ring_cmds[queue][0].event_type == EV_QUEUE_DISABLED);
+                    && (ring_cmds[queue][0].event_type != EV_COMPLETION);
         if (report_value.taken) begin
           if ((ring_sent[queue] == 0) || (ring_cmds[queue].size() == 0)) begin
             report($sformatf("queue %0d reported a command taken that was not sent", queue));

@@ -21,11 +21,16 @@ module trm_frontend_issue
     input logic [NumQueues-1:0][           7:0] queue_event_queue_i,
     input logic [NumQueues-1:0][RingIndexW-1:0] queue_consumer_i,
 
-    output logic              event_take_o,
-    output logic [QueueW-1:0] event_queue_o,
-    output logic              event_error_o,
     output logic              pop_valid_o,
     output logic [QueueW-1:0] pop_queue_o,
+
+    // slots of a waiting queue given back, and where its fetch starts again
+    input  logic                  keep_head_i,
+    input  logic [ NumQueues-1:0] giveback_hold_i,
+    output logic                  giveback_valid_o,
+    output logic [    QueueW-1:0] giveback_queue_o,
+    output logic [ CmdCountW-1:0] giveback_count_o,
+    output logic [RingIndexW-1:0] giveback_index_o,
 
     // queues that wait, and drained queues whose disabled event took effect
     output logic [NumQueues-1:0] queue_waiting_o,
@@ -103,6 +108,24 @@ module trm_frontend_issue
   logic free_push;
   logic [CmdSlotW-1:0] free_slot;
   logic [CmdSlotW-1:0] free_next;
+  logic free_pop;
+
+  // Returned slots, a list linked through next_q
+  logic [CmdSlotW-1:0] returned_head_q;
+  logic [CmdSlotW-1:0] returned_tail_q;
+  logic [CmdSlotW:0] returned_count_q;
+  logic returned_pop;
+  logic [CmdSlotW:0] returned_left;
+
+  // Give-back, one cycle after the rewind
+  logic giveback_q;
+  logic giveback_fire;
+  logic [QueueW-1:0] giveback_queue_q;
+  logic giveback_keep;
+  logic [CmdSlotW-1:0] giveback_head;
+  logic [CmdSlotW-1:0] giveback_first;
+  logic [CmdCountW-1:0] giveback_linked;
+  logic [CmdCountW-1:0] giveback_count;
 
   // Reports
   logic report_event;
@@ -122,6 +145,8 @@ module trm_frontend_issue
   logic space;
   logic take_queue;
   logic take_cmd;
+  logic event_take;
+  logic [QueueW-1:0] event_queue;
 
   // Stage B
   logic b_valid_q;
@@ -154,21 +179,10 @@ module trm_frontend_issue
   trm_fe_entry_t c_entry;
 
   // Outputs
-  logic op_push;
-  trm_op_t op_in;
-  logic op_out_valid;
-  logic op_in_ready;
-  logic ctr_in_ready;
   logic free_in_ready;
   logic [CmdSlotW:0] free_count;
-  logic ctr_push;
-  trm_ctr_cmd_t ctr_in;
-  logic ctr_out_valid;
-  logic rel_in_ready;
-  logic rel_out_valid;
   logic rel_push;
   logic rel_take;
-  trm_op_t rel_in;
   logic [OutCountW-1:0] rel_count;
 
   // ---------------------------------------------------------------------------
@@ -217,7 +231,9 @@ module trm_frontend_issue
 
   assign queue_waiting_o = blocked_q | parked_q;
   assign disable_sent_o = disable_sent_q;
-  assign event_hold = disable_sent_q | blocked_q;
+  // A parked queue may hold nothing after its give-back, and its events
+  // wait for its resume as a blocked queue's do
+  assign event_hold = disable_sent_q | blocked_q | parked_q;
 
   always_comb begin
     for (int queue = 0; queue < NumQueues; queue++) begin
@@ -225,7 +241,8 @@ module trm_frontend_issue
       // but a blocked one waits, because its head would only block again
       cmd_ready[queue] = (issuable_q[queue] != '0) && !fence_wait_q[queue] &&
           !counter_wait_q[queue] && !blocked_q[queue] &&
-          (!parked_q[queue] || queue_draining_i[queue]);
+          (!parked_q[queue] || queue_draining_i[queue]) &&
+          !(giveback_q && (giveback_queue_q == QueueW'(queue)));
     end
   end
 
@@ -252,9 +269,8 @@ module trm_frontend_issue
   assign take_queue = clk_en_i && grant_valid && space;
   assign take_cmd = take_queue && ((grant_onehot & cmd_ready) != '0);
 
-  assign event_take_o = take_queue && !take_cmd;
-  assign event_queue_o = grant_queue;
-  assign event_error_o = event_error_i[grant_queue];
+  assign event_take = take_queue && !take_cmd;
+  assign event_queue = grant_queue;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -344,130 +360,58 @@ module trm_frontend_issue
   // Stage C: route to the output streams
   // ---------------------------------------------------------------------------
 
-  always_comb begin
-    op_push = 1'b0;
-    ctr_push = 1'b0;
-    op_in = '0;
-    ctr_in = '0;
-    op_in.queue = c_queue_q;
-    op_in.event_type = EV_COMPLETION;
-    op_in.status = ST_OK;
-    op_in.epoch = c_epoch_q;
-    ctr_in.queue = c_queue_q;
-    ctr_in.cmd = c_entry.cmd;
-    ctr_in.ring_index = c_entry.ring_index;
-    ctr_in.kind = CTR_CMD_POST;
-    if (c_valid_q) begin
-      unique case (c_type_q)
-        ISSUE_CMD: begin
-          op_in.cmd = c_entry.cmd;
-          op_in.ring_index = c_entry.ring_index;
-          if (c_cancel_q) begin
-            op_push = 1'b1;
-            op_in.status = ST_CANCELLED;
-          end else if (c_entry.kind == KIND_OP) begin
-            op_push = 1'b1;
-            op_in.status = c_entry.malformed ? ST_MALFORMED : ST_OK;
-          end else begin
-            ctr_push = 1'b1;
-            unique case (c_entry.kind)
-              KIND_CTR_ADD: ctr_in.kind = CTR_CMD_ADD;
-              KIND_CTR_SET: ctr_in.kind = CTR_CMD_SET;
-              default: ctr_in.kind = CTR_CMD_POST;
-            endcase
-          end
-        end
-        default: begin
-          op_push = 1'b1;
-          op_in.cmd.event_queue = c_event_queue_q;
-          op_in.ring_index = c_event_index_q;
-          op_in.status = c_event_error_q ? ST_FETCH : ST_OK;
-          op_in.event_type = c_event_error_q ? EV_QUEUE_ERROR : EV_QUEUE_DISABLED;
-        end
-      endcase
-    end
-  end
-
-  trm_fifo #(
-      .Width($bits(trm_op_t)),
-      .Depth(OutFifoDepth)
-  ) u_op_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (op_push),
-      .in_ready_o (op_in_ready),
-      .in_data_i  (op_in),
-      .out_valid_o(op_out_valid),
-      .out_ready_i(op_ready_i && clk_en_i),
-      .out_data_o (op_o),
-      .count_o    (op_count)
+  trm_frontend_route #(
+      .OutFifoDepth(OutFifoDepth)
+  ) u_route (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clk_en_i       (clk_en_i),
+      .valid_i        (c_valid_q),
+      .event_i        (c_type_q == ISSUE_EVENT),
+      .queue_i        (c_queue_q),
+      .epoch_i        (c_epoch_q),
+      .cancel_i       (c_cancel_q),
+      .entry_i        (c_entry),
+      .event_error_i  (c_event_error_q),
+      .event_queue_i  (c_event_queue_q),
+      .event_index_i  (c_event_index_q),
+      .op_valid_o     (op_valid_o),
+      .op_ready_i     (op_ready_i),
+      .op_o           (op_o),
+      .ctr_cmd_valid_o(ctr_cmd_valid_o),
+      .ctr_cmd_ready_i(ctr_cmd_ready_i),
+      .ctr_cmd_o      (ctr_cmd_o),
+      .release_valid_i(release_valid_i),
+      .release_ready_o(release_ready_o),
+      .release_i      (release_i),
+      .rel_valid_o    (rel_valid_o),
+      .rel_ready_i    (rel_ready_i),
+      .rel_o          (rel_o),
+      .op_count_o     (op_count),
+      .ctr_count_o    (ctr_count),
+      .rel_count_o    (rel_count),
+      .rel_push_o     (rel_push),
+      .rel_take_o     (rel_take)
   );
-
-  trm_fifo #(
-      .Width($bits(trm_ctr_cmd_t)),
-      .Depth(OutFifoDepth)
-  ) u_ctr_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ctr_push),
-      .in_ready_o (ctr_in_ready),
-      .in_data_i  (ctr_in),
-      .out_valid_o(ctr_out_valid),
-      .out_ready_i(ctr_cmd_ready_i && clk_en_i),
-      .out_data_o (ctr_cmd_o),
-      .count_o    (ctr_count)
-  );
-
-  assign op_valid_o = op_out_valid && clk_en_i;
-  assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
-
-  // ---------------------------------------------------------------------------
-  // Released operations
-  // ---------------------------------------------------------------------------
-
-  // Released operations go to the ordering unit on a stream of their own, so
-  // that one waiting for a kept parking slot never holds up ring commands
-  always_comb begin
-    rel_in = '0;
-    rel_in.cmd = release_i.cmd;
-    rel_in.queue = release_i.queue;
-    rel_in.ring_index = release_i.ring_index;
-    rel_in.released = 1'b1;
-    rel_in.status = ST_OK;
-    rel_in.event_type = EV_COMPLETION;
-  end
-
-  assign release_ready_o = rel_in_ready && clk_en_i;
-  assign rel_push = release_valid_i && release_ready_o;
-  assign rel_take = rel_valid_o && rel_ready_i;
-
-  trm_fifo #(
-      .Width($bits(trm_op_t)),
-      .Depth(OutFifoDepth)
-  ) u_rel_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (rel_push),
-      .in_ready_o (rel_in_ready),
-      .in_data_i  (rel_in),
-      .out_valid_o(rel_out_valid),
-      .out_ready_i(rel_ready_i && clk_en_i),
-      .out_data_o (rel_o),
-      .count_o    (rel_count)
-  );
-
-  assign rel_valid_o = rel_out_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
   // Slot supply
   // ---------------------------------------------------------------------------
 
-  // Slots never used since reset come first, then freed slots
-  assign use_fresh   = (fresh_q != AllSlots);
-  assign alloc_slot  = use_fresh ? fresh_q[CmdSlotW-1:0] : free_out;
+  // Slots never used since reset come first, then freed slots, then
+  // returned ones
+  assign use_fresh = (fresh_q != AllSlots);
+  assign free_pop = append_valid_i && !use_fresh && free_out_valid;
+  assign returned_pop = append_valid_i && !use_fresh && !free_out_valid;
+  always_comb begin
+    if (use_fresh) begin
+      alloc_slot = fresh_q[CmdSlotW-1:0];
+    end else if (free_out_valid) begin
+      alloc_slot = free_out;
+    end else begin
+      alloc_slot = returned_head_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -497,7 +441,7 @@ module trm_frontend_issue
       .in_ready_o (free_in_ready),
       .in_data_i  (free_slot),
       .out_valid_o(free_out_valid),
-      .out_ready_i(append_valid_i && !use_fresh),
+      .out_ready_i(free_pop),
       .out_data_o (free_out),
       .count_o    (free_count)
   );
@@ -506,10 +450,72 @@ module trm_frontend_issue
   assign pop_queue_o = b_free ? b_queue_q : report_queue;
 
   // ---------------------------------------------------------------------------
+  // Give-back
+  // ---------------------------------------------------------------------------
+
+  // Give back the slots of a queue in the cycle after its rewind. Nothing
+  // else of the queue moves in that cycle: its beats are dropped, its
+  // commands in stage B are stale and it is not chosen.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      giveback_q <= 1'b0;
+      giveback_queue_q <= '0;
+    end else begin
+      giveback_q <= report_rewind || (giveback_q && !clk_en_i);
+      if (report_rewind) begin
+        giveback_queue_q <= report_queue;
+      end
+    end
+  end
+
+  // Keep the head while few slots are in use, and return the rest as one
+  // chain from the first returned slot to the queue's tail
+  assign giveback_head = head_q[giveback_queue_q];
+  assign giveback_linked = linked_q[giveback_queue_q];
+  assign giveback_keep = keep_head_i && (giveback_linked != '0);
+  assign giveback_first = giveback_keep ? next_q[giveback_head] : giveback_head;
+  assign giveback_count = giveback_linked - CmdCountW'(giveback_keep);
+
+  // A queue whose fetch failed keeps its commands, because it cannot read
+  // them again and those before the failed one must still issue
+  assign giveback_fire = giveback_q && clk_en_i && !giveback_hold_i[giveback_queue_q];
+  assign giveback_valid_o = giveback_fire;
+  assign giveback_queue_o = giveback_queue_q;
+  assign giveback_count_o = giveback_fire ? giveback_count : '0;
+  assign giveback_index_o = queue_consumer_i[giveback_queue_q] + RingIndexW'(giveback_keep);
+
+  // Splice the chain onto the returned list
+  assign returned_left = returned_count_q - (CmdSlotW + 1)'(returned_pop);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      returned_head_q  <= '0;
+      returned_tail_q  <= '0;
+      returned_count_q <= '0;
+    end else begin
+      if (giveback_fire && (giveback_count != '0)) begin
+        if (returned_left == '0) begin
+          returned_head_q <= giveback_first;
+        end else if (returned_pop) begin
+          returned_head_q <= next_q[returned_head_q];
+        end
+        returned_tail_q  <= tail_q[giveback_queue_q];
+        returned_count_q <= returned_left + (CmdSlotW + 1)'(giveback_count);
+      end else if (returned_pop) begin
+        returned_head_q  <= next_q[returned_head_q];
+        returned_count_q <= returned_left;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Lists, counts and posts
   // ---------------------------------------------------------------------------
 
   always_ff @(posedge clk_i) begin
+    if (giveback_fire && (giveback_count != '0) && (returned_left != '0)) begin
+      next_q[returned_tail_q] <= giveback_first;
+    end
     if (append_valid_i) begin
       if (linked_q[append_queue_i] != '0) begin
         next_q[tail_q[append_queue_i]] <= alloc_slot;
@@ -550,9 +556,11 @@ module trm_frontend_issue
         logic restore;
         logic post_up;
         logic post_down;
+        logic giveback;
         logic [CmdSlotW-1:0] head;
         logic [CmdCountW-1:0] linked;
         logic [CmdCountW-1:0] unread;
+        giveback = giveback_fire && (giveback_queue_q == QueueW'(queue));
         append = append_valid_i && (append_queue_i == QueueW'(queue));
         pop = b_pop && (b_queue_q == QueueW'(queue));
         taken = report_taken && (report_queue == QueueW'(queue));
@@ -605,6 +613,15 @@ module trm_frontend_issue
           end
         end
 
+        // Keep at most the head after a give-back
+        if (giveback) begin
+          linked_q[queue] <= CmdCountW'(giveback_keep);
+          unread_q[queue] <= CmdCountW'(giveback_keep);
+          issuable_q[queue] <= CmdCountW'(giveback_keep);
+          tail_q[queue] <= head_q[queue];
+          read_q[queue] <= head_q[queue];
+        end
+
         // Epoch and waiting state
         if (rewind) begin
           epoch_q[queue] <= epoch_q[queue] + 1'b1;
@@ -619,8 +636,8 @@ module trm_frontend_issue
           blocked_q[queue] <= 1'b0;
         end
 
-        // Disabled event, which the ordering unit holds until the queue drains
-        if (event_take_o && !event_error_o && (event_queue_o == QueueW'(queue))) begin
+        // Queue events, which the ordering unit holds until the queue drains
+        if (event_take && (event_queue == QueueW'(queue))) begin
           disable_sent_q[queue] <= 1'b1;
         end
         if (report_event && (report_queue == QueueW'(queue))) begin
@@ -667,22 +684,27 @@ module trm_frontend_issue
   // Assertions
   // ---------------------------------------------------------------------------
 
-  `TRM_ASSERT_STABLE_VALID(OpHeld_A, op_valid_o, op_ready_i, op_o)
-  `TRM_ASSERT_STABLE_VALID(RelHeld_A, rel_valid_o, rel_ready_i, rel_o)
-  `TRM_ASSERT_STABLE_VALID(CtrCmdHeld_A, ctr_cmd_valid_o, ctr_cmd_ready_i, ctr_cmd_o)
-  `TRM_ASSERT(OpFifoNoOverflow_A, op_push |-> op_in_ready)
-  `TRM_ASSERT(CtrFifoNoOverflow_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT(FreeFifoNoOverflow_A, free_push |-> free_in_ready)
   `TRM_ASSERT(OneFreePerCycle_A, !(report_taken && b_free))
-  `TRM_ASSERT(SlotsAddUp_A, 32'(free_count) + 32'(CmdSlots) - 32'(fresh_q) <= CmdSlots)
-  `TRM_ASSERT(SlotAvailable_A, append_valid_i |-> (use_fresh || free_out_valid))
+  `TRM_ASSERT(SlotsAddUp_A,
+              32'(free_count) + 32'(returned_count_q) + 32'(CmdSlots) - 32'(fresh_q) <= CmdSlots)
+  `TRM_ASSERT(SlotAvailable_A,
+              append_valid_i |-> (use_fresh || free_out_valid || (returned_count_q != '0)))
+  `TRM_ASSERT(
+      GivebackQueueStill_A,
+      giveback_fire |-> !(append_valid_i && append_queue_i == giveback_queue_q) && !(free_push && pop_queue_o == giveback_queue_q) && !(b_pop && b_queue_q == giveback_queue_q))
+  `TRM_ASSERT(GivebackWaits_A,
+              giveback_fire |-> (parked_q[giveback_queue_q] || blocked_q[giveback_queue_q]))
+  `TRM_COVER(GivebackKeeps_C, giveback_q && giveback_keep && (giveback_count != '0))
+  `TRM_COVER(GivebackAll_C, giveback_q && !giveback_keep && (giveback_count != '0))
+  `TRM_COVER(ReturnedSlotUsed_C, returned_pop)
   `TRM_ASSERT(PopHasSlot_A, b_pop |-> (unread_q[b_queue_q] != '0))
   `TRM_ASSERT(TakenWasSent_A, report_taken |-> (linked_q[report_queue] != unread_q[report_queue]))
   `TRM_ASSERT(CounterOnlyAtHead_A, b_free |-> (read_q[b_queue_q] == head_q[b_queue_q]))
   `TRM_ASSERT(
       PostDoneExpected_A,
       (post_done_valid_i && clk_en_i) |-> (posts_q[post_done_queue_i] != '0) || b_post && (b_queue_q == post_done_queue_i))
-  `TRM_ASSERT(EventNotWithCommand_A, event_take_o |-> !cmd_ready[grant_queue])
+  `TRM_ASSERT(EventNotWithCommand_A, event_take |-> !cmd_ready[grant_queue])
   `TRM_ASSERT(
       ResumeAfterRewind_A,
       (report_rewind && (resume_valid_q != '0) && clk_en_i) |-> !(((resume_valid_q[0]) && (resume_queue_q[0] == report_queue)) || ((resume_valid_q[1]) && (resume_queue_q[1] == report_queue)) || ((resume_valid_q[2]) && (resume_queue_q[2] == report_queue))))
