@@ -375,6 +375,14 @@ parallel-prefix carry network was rebuilt as a ripple and ended at 63.6 ps.
 More margin there needs the add split over two stages, with the count
 compares of the list moved one stage later.
 
+The initiator's direct packet path, from ``work_i`` through the opcode
+compare and the load of the 600-bit output register, keeps its margin only
+by the draw. It starts at the 30% input budget and ends behind a wide
+enable, and its slack moved by about 200 ps between netlists of the same
+structure, so a change elsewhere in the initiator can bring it under 200 ps
+again. A register ahead of the output would cost a cycle of the fence
+latency, which has no cycle to spare.
+
 Paths at the edge
 -----------------
 
