@@ -400,6 +400,11 @@ ordering unit never cancels a parked operation. Every one leaves its slot for
 the tracker when its wait ends, also after its queue was disabled, so a
 read-ahead put is never cancelled in the ordering unit.
 
+The event unit writes events in the order it takes them, but two host writes
+to different addresses are ordered only by the first one's write response.
+A queue error or disabled event therefore leaves the event unit only when
+every earlier event write has been answered.
+
 Give-back and refetch
 ---------------------
 

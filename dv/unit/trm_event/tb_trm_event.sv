@@ -110,6 +110,8 @@ module tb_trm_event;
     logic [AddrW-1:0] addr;
     logic [DataW-1:0] data;
     int unsigned      queue;
+    int unsigned      source;
+    bit               queue_level;
   } write_t;
 
   typedef struct packed {
@@ -123,6 +125,7 @@ module tb_trm_event;
 
   typedef struct packed {
     int unsigned     queue;
+    int unsigned     source;
     logic [1:0]      resp;
     longint unsigned due;
   } response_t;
@@ -144,6 +147,7 @@ module tb_trm_event;
   trm_wr_data_t data_seen[$];
   response_t responses[$];
   int unsigned writes_open;
+  int unsigned open_of_queue[int unsigned];
   response_t landed[$];
   longint unsigned err_due[$];
   int unsigned err_queue[$];
@@ -166,6 +170,7 @@ module tb_trm_event;
   int unsigned consumer_writes;
   int unsigned ring_restarts;
   int unsigned enable_rewrites;
+  int unsigned queue_level_waits;
 
   task automatic fail(string message);
     errors++;
@@ -215,6 +220,32 @@ module tb_trm_event;
     return AxiOkay;
   endfunction
 
+  // Tell whether an event of the command queue is not yet answered
+  function automatic bit earlier_open(int unsigned source);
+    if (open_of_queue.exists(source) && open_of_queue[source] != 0) return 1'b1;
+    foreach (expected_writes[i]) if (expected_writes[i].source == source) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A queue error or disabled event leaves only once every earlier event of
+  // its command queue is answered
+  task automatic check_queue_level(int unsigned index, string part);
+    write_t write;
+    int unsigned open;
+    if (index >= expected_writes.size()) return;
+    write = expected_writes[index];
+    open  = open_of_queue.exists(write.source) ? open_of_queue[write.source] : 0;
+    if (write.queue_level && open != 0) begin
+      fail($sformatf(
+           "%s of the queue-level event of queue %0d at %h left with %0d earlier events unanswered",
+           part,
+           write.source,
+           write.addr,
+           open
+           ));
+    end
+  endtask
+
   // Apply one accepted completion to the rings
   task automatic model_completion(trm_cpl_t cpl);
     int unsigned queue;
@@ -242,6 +273,9 @@ module tb_trm_event;
       write.addr = rings[queue].base + 64 * AddrW'(slot);
       write.data = event_line(cpl, phase);
       write.queue = queue;
+      write.source = int'(cpl.queue);
+      write.queue_level = (cpl.event_type != EV_COMPLETION);
+      if (write.queue_level && earlier_open(write.source)) queue_level_waits++;
       expected_writes.push_back(write);
       rings[queue].producer++;
     end
@@ -349,6 +383,7 @@ module tb_trm_event;
     data_seen.delete();
     responses.delete();
     writes_open = 0;
+    open_of_queue.delete();
     err_due.delete();
     err_queue.delete();
     reg_ops.delete();
@@ -364,7 +399,9 @@ module tb_trm_event;
     cpl.event_type = chance(90) ? EV_COMPLETION : (chance(50) ? EV_QUEUE_ERROR : EV_QUEUE_DISABLED);
     cpl.opcode = trm_opcode_e'($urandom_range(9));
     cpl.status = chance(60) ? ST_OK : trm_status_e'($urandom_range(1, 13));
-    cpl.queue = QueueW'($urandom());
+    // Draw most command queues from a few, so that queue-level events often
+    // follow events of their own queue
+    cpl.queue = chance(70) ? QueueW'($urandom_range(3)) : QueueW'($urandom());
     cpl.ring_index = 16'($urandom());
     cpl.dest_slot = DestSlotW'($urandom());
     cpl.tracked = 1'($urandom());
@@ -421,10 +458,12 @@ module tb_trm_event;
 
       // Host memory: match requests and beats in order, respond later
       if (ev_req_valid_o && ev_req_ready_i) begin
+        check_queue_level(req_seen.size(), "request");
         req_seen.push_back(ev_req_o);
         last_progress = now;
       end
       if (ev_data_valid_o && ev_data_ready_i) begin
+        check_queue_level(data_seen.size(), "data beat");
         data_seen.push_back(ev_data_o);
         last_progress = now;
       end
@@ -455,7 +494,10 @@ module tb_trm_event;
             fail($sformatf("event at %h: strobes or last wrong", request.addr));
           end
           events_written++;
-          responses.push_back('{queue: int'(request.tag), resp: host_resp(request.addr),
+          if (!open_of_queue.exists(expected.source)) open_of_queue[expected.source] = 0;
+          open_of_queue[expected.source]++;
+          responses.push_back('{queue: int'(request.tag), source: expected.source,
+                              resp: host_resp(request.addr),
                               due: now + 1 + longint'($urandom_range(max_latency))});
           if (int'(request.tag) != expected.queue) begin
             fail($sformatf(
@@ -472,7 +514,8 @@ module tb_trm_event;
       if (ev_rsp_valid_i && ev_rsp_ready_o) begin
         last_progress = now;
         writes_open--;
-        landed.push_back('{queue: int'(ev_rsp_i.tag), resp: ev_rsp_i.resp, due: now + IrqDelay});
+        landed.push_back('{queue: int'(ev_rsp_i.tag), source: 0, resp: ev_rsp_i.resp,
+                         due: now + IrqDelay});
         if (ev_rsp_i.resp != AxiOkay) begin
           err_due.push_back(now + ErrDelay);
           err_queue.push_back(int'(ev_rsp_i.tag));
@@ -547,7 +590,11 @@ module tb_trm_event;
         int unsigned index;
         index = 0;
         ev_rsp_valid_i <= 1'b0;
-        if (ev_rsp_valid_i && ev_rsp_ready_o) void'(responses.pop_front());
+        if (ev_rsp_valid_i && ev_rsp_ready_o) begin
+          response_t answered;
+          answered = responses.pop_front();
+          open_of_queue[answered.source]--;
+        end
         // Responses of different writes may return in any order
         if (responses.size() > 1 && chance(30)) begin
           response_t first;
@@ -807,6 +854,7 @@ module tb_trm_event;
     consumer_writes = 0;
     ring_restarts = 0;
     enable_rewrites = 0;
+    queue_level_waits = 0;
     for (int unsigned i = 0; i < UsedQueues; i++) begin
       used_queue[i] = (i * (NumEventQueues / UsedQueues)) +
           $urandom_range(NumEventQueues / UsedQueues - 1);
@@ -880,6 +928,9 @@ module tb_trm_event;
     if (ring_restarts == 0 || enable_rewrites == 0) begin
       fail("no used ring was restarted or had its enable written while running");
     end
+    $display("%s: %0d queue-level events followed unanswered events of their queue", testname,
+             queue_level_waits);
+    if (queue_level_waits == 0) fail("no queue-level event followed an unanswered event");
     if (errors == 0) begin
       $display("PASS %s", testname);
       $finish;

@@ -217,6 +217,8 @@ module trm_event
   logic out_pop;
   out_t out_head;
   logic out_ready;
+  logic out_queue_level;
+  logic out_go;
   logic [CreditW-1:0] out_count;
   logic req_sent_q;
   logic data_sent_q;
@@ -599,8 +601,14 @@ module trm_event
   );
 
   // Offer the request and the data beat together
-  assign ev_req_valid_o = out_valid && !req_sent_q && clk_en_i;
-  assign ev_data_valid_o = out_valid && !data_sent_q && clk_en_i;
+  // Hold a queue error or disabled event until every earlier event write is
+  // answered. Writes to different rings can land in any order, and only the
+  // response shows that a completion of the queue is in host memory. Once
+  // its own request is out, the count includes it, so the beat goes anyway.
+  assign out_queue_level = (out_head.fields.event_type != EV_COMPLETION);
+  assign out_go = out_valid && (!out_queue_level || req_sent_q || (outstanding_q == '0));
+  assign ev_req_valid_o = out_go && !req_sent_q && clk_en_i;
+  assign ev_data_valid_o = out_go && !data_sent_q && clk_en_i;
   assign req_take = ev_req_valid_o && ev_req_ready_i;
   assign data_take = ev_data_valid_o && ev_data_ready_i;
   assign out_pop = out_valid && (req_sent_q || req_take) && (data_sent_q || data_take);
@@ -725,6 +733,7 @@ module trm_event
   `TRM_ASSERT(CreditsCoverOutput_A, 32'(out_count) <= 32'(credits_used_q))
   `TRM_ASSERT(ResponseExpected_A, rsp_take |-> (outstanding_q != '0) || req_take)
   `TRM_ASSERT(OutstandingBounded_A, req_take |-> (outstanding_q != '1))
+  `TRM_ASSERT(QueueLevelAfterResponses_A, req_take && out_queue_level |-> (outstanding_q == '0))
   `TRM_ASSERT(ResponseQueueInRange_A, ev_rsp_valid_i |-> (32'(ev_rsp_i.tag) < NumEventQueues))
   `TRM_ASSERT(RegResponseOneCycle_A, rsp_valid_q |=> !rsp_valid_q)
   `TRM_ASSERT_STABLE_VALID(ReqHeld_A, ev_req_valid_o, ev_req_ready_i, ev_req_o)
