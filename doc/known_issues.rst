@@ -177,7 +177,4 @@ Failing tests
   before the disable. Commands that a waiting queue gave back are not read
   again after the disable and get no completion, as the specification now
   says (Queue disable), so the five commands after the parked put fail with
-  "no completion". The same run also sees the completion event of the parked
-  put land 6 cycles after the queue disabled event, which is written to
-  another event queue. The queue read disabled before that completion
-  landed. Where the two events change order was not traced.
+  "no completion".
