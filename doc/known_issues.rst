@@ -165,14 +165,6 @@ Checks not rerun
 Failing tests
 -------------
 
-.. expected-fail: fetch_error
-
-* ``fetch_error`` fails because the queue error event of a command fetch
-  error lands in host memory a few cycles before the completion events of
-  the commands ahead of the failed one, which go to another event ring. The
-  ordering unit passes the error event on only after those completions, so
-  the two host writes change order after it.
-
 .. expected-fail: trigger_slots_full
 
 * ``trigger_slots_full`` fails because a post that finds every trigger slot
