@@ -116,9 +116,33 @@ class tb_directed_test extends tb_mixed_test;
     sw[engine].post(queue, cmd, op);
   endtask
 
+  // Bytes that a command changes when it takes effect: the target data of a put or atomic, and
+  // the local data of a get or a fetching atomic
+  function automatic void effect_bytes(tb_op op, ref byte unsigned data[]);
+    byte unsigned fetched[];
+    int unsigned  size;
+    case (op.cmd.opcode)
+      OP_PUT, OP_PUT_INLINE: begin
+        host_memory[op.target].read_bytes(op.cmd.remote_addr, op.cmd.length, data);
+      end
+      OP_GET:  host_memory[op.engine].read_bytes(op.cmd.local_addr, op.cmd.length, data);
+      OP_ATOMIC: begin
+        host_memory[op.target].read_bytes(op.cmd.remote_addr, 8, data);
+        if (op.cmd.atomic_op.fetch) begin
+          host_memory[op.engine].read_bytes(op.cmd.local_addr, 8, fetched);
+          size = data.size();
+          data = new[size + fetched.size()] (data);
+          foreach (fetched[k]) data[size+k] = fetched[k];
+        end
+      end
+      default: data = new[0];
+    endcase
+  endfunction
+
   // -------------------------------------------------------------------------------------------
-  // Queue disable under traffic: issued operations complete, buffered ones are cancelled, the
-  // disabled event follows them, a doorbell is ignored and the queue works again once enabled
+  // Queue disable under traffic: issued operations complete, a kept head is cancelled, commands
+  // given back never take effect, the disabled event follows every completion and carries the
+  // final consumer index, a doorbell is ignored and the queue works again once enabled
   task automatic queue_disable_drain();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Queue = 5;
@@ -133,12 +157,14 @@ class tb_directed_test extends tb_mixed_test;
     tb_op issued[$];
     tb_op behind[$];
     tb_op background[$];
+    tb_op untaken[$];
     tb_op op;
     trm_cmd_t cmd;
     byte unsigned original_data[$][];
     bit [31:0] status;
     bit [31:0] producer_before;
     bit [31:0] consumer_before;
+    bit [31:0] consumer_final;
     bit sent;
     longint unsigned disabled_cycle;
     longint unsigned first;
@@ -147,6 +173,8 @@ class tb_directed_test extends tb_mixed_test;
     longint unsigned completion_landing = 0;
     int unsigned polls = 0;
     int unsigned cancelled = 0;
+    longint unsigned success_count;
+    longint unsigned failure_count;
 
     software.setup_event_queue(ErrorEventQueue, error_ring, 4, 1, 0, 1'b1);
     software.setup_event_queue(OpsEventQueue, ops_ring, EventRingLog2, 1, 0, 1'b1);
@@ -176,10 +204,7 @@ class tb_directed_test extends tb_mixed_test;
     behind.push_back(op);
     foreach (behind[k]) begin
       byte unsigned data[];
-      if (behind[k].cmd.opcode inside {OP_PUT, OP_PUT_INLINE}) begin
-        host_memory[behind[k].target].read_bytes(behind[k].cmd.remote_addr, behind[k].cmd.length,
-                                                 data);
-      end
+      effect_bytes(behind[k], data);
       original_data.push_back(data);
     end
     invalidate_atomic_cache(Other);
@@ -219,16 +244,57 @@ class tb_directed_test extends tb_mixed_test;
     if (status[1:0] != QST_DISABLED || status[8]) begin
       tb_error($sformatf("STATUS 0x%0h after %0d polls, never disabled", status, polls));
     end
-    tb_info($sformatf("queue disabled by cycle %0d", disabled_cycle));
+    software.read_reg(software.queue_reg(Queue, QRegConsumer), consumer_final);
+    tb_info($sformatf(
+            "queue disabled by cycle %0d with CONSUMER %0d", disabled_cycle, consumer_final[15:0]));
+    if (16'(consumer_final[15:0] - issued[0].ring_index) < 16'(issued.size()) ||
+        16'(consumer_final[15:0] - issued[0].ring_index) > 16'(issued.size() + behind.size())) begin
+      tb_error($sformatf(
+               "CONSUMER %0d after the drain, expected %0d to %0d",
+               consumer_final[15:0],
+               16'(issued[0].ring_index + issued.size()),
+               16'(issued[0].ring_index + issued.size() + behind.size())
+               ));
+    end
     wait_cycles(3000);
     software.poll_once();
 
-    // Issued puts completed normally, the rest once each, cancelled ones sent and wrote nothing
+    // Issued puts completed normally, and every command before CONSUMER completed once
     foreach (issued[k]) expect_status(issued[k], ST_OK);
     foreach (behind[k]) begin
       longint sent_cycle = request_cycle(behind[k]);
+      byte unsigned data[];
+      effect_bytes(behind[k], data);
+
+      // Check that commands at or after CONSUMER did nothing at all
+      if (model.unfetched(behind[k], consumer_final[15:0])) begin
+        untaken.push_back(behind[k]);
+        if (behind[k].completed) begin
+          tb_error($sformatf(
+                   "%s: completed with %s, but lies at or after CONSUMER %0d",
+                   behind[k].describe(),
+                   behind[k].status.name(),
+                   consumer_final[15:0]
+                   ));
+        end
+        if (sent_cycle >= 0) begin
+          tb_error(
+              $sformatf(
+              "%s: not taken, but its request left in cycle %0d", behind[k].describe(), sent_cycle
+              ));
+        end
+        if (data != original_data[k]) begin
+          tb_error($sformatf("%s: not taken, but wrote", behind[k].describe()));
+        end
+        continue;
+      end
+
       if (!behind[k].completed) begin
-        tb_error($sformatf("%s: no completion after the queue was disabled", behind[k].describe()));
+        tb_error($sformatf(
+                 "%s: before CONSUMER %0d, but no completion after the queue was disabled",
+                 behind[k].describe(),
+                 consumer_final[15:0]
+                 ));
         continue;
       end
       if (sent_cycle >= 0 && sent_cycle > longint'(disabled_cycle)) begin
@@ -246,17 +312,35 @@ class tb_directed_test extends tb_mixed_test;
             $sformatf(
             "%s: cancelled, but its request left in cycle %0d", behind[k].describe(), sent_cycle));
       end
-      if (behind[k].cmd.opcode inside {OP_PUT, OP_PUT_INLINE}) begin
-        byte unsigned data[];
-        host_memory[behind[k].target].read_bytes(behind[k].cmd.remote_addr, behind[k].cmd.length,
-                                                 data);
-        if (data != original_data[k])
-          tb_error($sformatf("%s: cancelled, but wrote", behind[k].describe()));
+      if (data != original_data[k]) begin
+        tb_error($sformatf("%s: cancelled, but wrote", behind[k].describe()));
       end
     end
     tb_info($sformatf(
-            "%0d of %0d commands behind the fence were cancelled", cancelled, behind.size()));
+            "%0d of %0d commands behind the fence were cancelled and %0d never taken",
+            cancelled,
+            behind.size(),
+            untaken.size()
+            ));
     if (cancelled == 0) tb_error("no command was cancelled, so the buffered case was not reached");
+
+    // Take the commands that were never taken out of the model, since they never complete
+    model.drop_unfetched_atomics(Initiator, Queue, consumer_final[15:0]);
+    foreach (untaken[k]) model.retire(untaken[k]);
+
+    // Check that the counter saw the completions and nothing of the untaken commands
+    software.read_counter(Counter, success_count, failure_count);
+    if (success_count != model.success[Initiator][Counter] ||
+        failure_count != model.failure[Initiator][Counter]) begin
+      tb_error($sformatf(
+               "counter %0d: success %0d failure %0d after the drain, expected %0d and %0d",
+               Counter,
+               success_count,
+               failure_count,
+               model.success[Initiator][Counter],
+               model.failure[Initiator][Counter]
+               ));
+    end
 
     // One disabled event, written after every completion of the queue
     if (count_disabled_events(Initiator, Queue) != 1) begin
@@ -266,6 +350,12 @@ class tb_directed_test extends tb_mixed_test;
       trm_event_t entry = trm_event_t'(host_memory[Initiator].read_line(error_ring));
       if (entry.event_type != EV_QUEUE_DISABLED || entry.queue != Queue) begin
         tb_error("the error event queue does not hold the queue disabled event in its first slot");
+      end else if (entry.ring_index != consumer_final[15:0]) begin
+        tb_error($sformatf(
+                 "the queue disabled event carries ring index %0d, CONSUMER reads %0d",
+                 entry.ring_index,
+                 consumer_final[15:0]
+                 ));
       end
     end
     void'(host_memory[Initiator].landing_span(error_ring, LineBytes, first, disabled_landing));
