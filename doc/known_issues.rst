@@ -173,11 +173,7 @@ Failing tests
 
 .. expected-fail: queue_disable_drain
 
-* ``queue_disable_drain`` expects a completion for every command posted
-  before the disable. Commands that a waiting queue gave back are not read
-  again after the disable and get no completion, as the specification now
-  says (Queue disable), so the five commands after the parked put fail with
-  "no completion". The same run also sees the completion event of the parked
-  put land 6 cycles after the queue disabled event, which is written to
-  another event queue. The queue read disabled before that completion
-  landed. Where the two events change order was not traced.
+* ``queue_disable_drain`` fails because the completion event of the put
+  that was parked at the disable lands 6 cycles after the queue disabled
+  event, which is written to another event queue. The queue disabled event
+  must follow every completion of the queue (Queue disable).
