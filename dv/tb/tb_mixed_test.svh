@@ -603,14 +603,59 @@ class tb_mixed_test extends tb_target_test;
             producer_before[15:0]
             ));
 
-    // Only fetched commands complete. The rest never do, because enabling the queue again sets
+    // Only taken commands complete. The rest never do, because enabling the queue again sets
     // its indexes to zero and the driver then writes new commands over their slots.
     foreach (open_ops[k]) begin
       disabled_ops.push_back(open_ops[k]);
       if (open_ops[k].completed && model.unfetched(open_ops[k], consumer_before[15:0])) begin
-        tb_error($sformatf("%s: completed, but CONSUMER %0d says it was never fetched",
-                           open_ops[k].describe(), consumer_before[15:0]));
+        tb_error($sformatf(
+                 "%s: completed, but CONSUMER %0d says it was never taken",
+                 open_ops[k].describe(),
+                 consumer_before[15:0]
+                 ));
       end
+    end
+
+    // Check that no put or get at or after CONSUMER sent a request. Atomics are left out because
+    // other operations of the engine share their words.
+    foreach (open_ops[k]) begin
+      bit transfer = open_ops[k].cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_GET};
+      longint sent;
+      if (!transfer || !model.unfetched(open_ops[k], consumer_before[15:0])) continue;
+      sent = monitor.first_request(
+          node_of(
+              DisableEngine
+          ),
+          open_ops[k].cmd.dest,
+          open_ops[k].cmd.remote_addr,
+          (open_ops[k].cmd.length == 0) ? 1 : open_ops[k].cmd.length
+      );
+      if (sent >= 0) begin
+        tb_error($sformatf(
+                 "%s: at or after CONSUMER %0d, but its request left in cycle %0d",
+                 open_ops[k].describe(),
+                 consumer_before[15:0],
+                 sent
+                 ));
+      end
+    end
+
+    // Check the consumer index that the disabled event carries
+    for (int k = model.other_events[DisableEngine].size() - 1; k >= 0; k--) begin
+      trm_event_t entry = model.other_events[DisableEngine][k];
+      if (entry.event_type != EV_QUEUE_DISABLED || entry.queue != DisableQueue) continue;
+      if (entry.ring_index != consumer_before[15:0]) begin
+        tb_error($sformatf(
+                 "node%0d queue %0d: the queue disabled event carries ring index %0d, CONSUMER reads %0d",
+                 node_of(
+                     DisableEngine
+                 ),
+                 DisableQueue,
+                 entry.ring_index,
+                 consumer_before[15:0]
+                 ));
+      end
+      break;
     end
     model.drop_unfetched_atomics(DisableEngine, DisableQueue, consumer_before[15:0]);
     model.queue_disabled(DisableEngine, DisableQueue, consumer_before[15:0]);
