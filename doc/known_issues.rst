@@ -171,10 +171,3 @@ Failing tests
   in use holds up the commands of every queue, so no counter add or
   completion can release the stored posts and the engine stops.
 
-.. expected-fail: queue_disable_drain
-
-* ``queue_disable_drain`` expects a completion for every command posted
-  before the disable. Commands that a waiting queue gave back are not read
-  again after the disable and get no completion, as the specification now
-  says (Queue disable), so the five commands after the parked put fail with
-  "no completion".
