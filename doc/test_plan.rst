@@ -246,11 +246,11 @@ Proof                               Properties                                  
                                     quiet whose queue has drained completes within 4
                                     (``OfferTaken_A``, ``IssueAfterEarlier_A``,
                                     ``QuietAfterDrain_A``).
-``trm_ordering_quiet_order``        A quiet completes after every earlier command of    9 cycles, expected
-                                    its queue that failed at once.                      failure
+``trm_ordering_quiet_order``        A quiet completes after every earlier command of    9 cycles
+                                    its queue that failed at once.
 ``trm_ordering_overflow``           The fence order as in ``trm_ordering_fence``, on    11 cycles, 1 queue,
-                                    one queue with five nodes and the tracker always    5 nodes, expected
-                                    ready, so that the destination table overflows.     failure
+                                    one queue with five nodes and the tracker always    5 nodes
+                                    ready, so that the destination table overflows.
 ==================================  ==================================================  ======================
 
 The target memory proof cuts the response engine's slot release and assumes
