@@ -4,18 +4,20 @@ COVERAGE_LIST := dv/coverage/tests.list
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions.txt
 TEST_PLAN := doc/test_plan.rst
 COVERAGE_GOAL := 90
-COVERAGE_BUILD_SECONDS := 2400
-COVERAGE_COMMANDS := verilator_coverage perl
+COVERAGE_BUILD_SECONDS := 3600
+COVERAGE_WALL_SCALE := 3
+COVERAGE_OPT := -O1
+COVERAGE_COMMANDS := verilator verilator_coverage perl
 
 .PHONY: coverage coverage-report
 
-# Run every test in Verilator with coverage, then merge and check the data
+# Build and run every test of the list in Verilator, then merge and check the data
 coverage:
 	@mkdir -p $(BUILD)/coverage
-	@rm -f $(BUILD)/coverage/*.dat
 	@status=0; \
-	$(RUN_TESTS_VERILATOR) --coverage --list $(COVERAGE_LIST) --known-issues $(KNOWN_ISSUES) \
-	  --out $(BUILD)/coverage --jobs $(JOBS) --build-seconds $(COVERAGE_BUILD_SECONDS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS) || status=1; \
+	python3 dv/coverage/run_coverage.py --list $(COVERAGE_LIST) --known-issues $(KNOWN_ISSUES) \
+	  --out $(BUILD)/coverage --jobs $(JOBS) --build-seconds $(COVERAGE_BUILD_SECONDS) --wall-scale $(COVERAGE_WALL_SCALE) \
+	  --opt=$(COVERAGE_OPT) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 
