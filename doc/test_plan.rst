@@ -89,8 +89,7 @@ Protection                      ``tb_trm_cover.StatusKey_C``, ``tb_trm_cover.Sta
                                 ``tb_trm_cover.StatusRights_C``
 Errors and poison               ``tb_trm_cover.StatusPoison_C``,
                                 ``tb_trm_cover.StatusTargetWrite_C``,
-                                ``tb_trm_cover.StatusTargetRead_C``,
-                                ``tb_trm_cover.StatusSourceRead_C``
+                                ``tb_trm_cover.StatusTargetRead_C``
 Destination failure             ``tb_trm_cover.StatusDestFailed_C``
 Normal completion               ``tb_trm_cover.StatusOk_C``
 Back-pressure                   ``tb_trm_cover.NoResponseSlot_C``,
@@ -98,6 +97,12 @@ Back-pressure                   ``tb_trm_cover.NoResponseSlot_C``,
                                 ``tb_trm_cover.ResponseChannelStall_C``,
                                 ``tb_trm_cover.InterlockStall_C``
 ==============================  ===================================================
+
+The completion status ``SOURCE_READ`` has no cover point. The specification
+reserves it for the initiator and completes an operation whose source read
+fails with ``POISON``, which ``StatusPoison_C`` covers, so no completion can
+carry it. The property ``StatusSourceRead_C`` is still bound in
+``tb_trm_cover``, and the report lists it among the points outside the plan.
 
 Formal proofs
 -------------
