@@ -6,7 +6,7 @@ TEST_PLAN := doc/test_plan.rst
 COVERAGE_GOAL := 90
 COVERAGE_BUILD_SECONDS := 3600
 COVERAGE_WALL_SCALE := 3
-COVERAGE_OPT := -O1
+COVERAGE_OPT := -O0
 COVERAGE_COMMANDS := verilator verilator_coverage perl
 
 .PHONY: coverage coverage-report

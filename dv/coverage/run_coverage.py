@@ -248,7 +248,7 @@ def main():
     parser.add_argument("--build-flags", default="", help="extra Verilator options of each build")
     parser.add_argument("--build-seconds", type=int, default=1800, help="limit of each C++ compile")
     parser.add_argument("--wall-scale", type=int, default=3, help="factor on the wall-clock limit of each test")
-    parser.add_argument("--opt", default="-O1", help="C++ optimization of the models")
+    parser.add_argument("--opt", default="-O0", help="C++ optimization of the models")
     parser.add_argument("--generate", metavar="BUILD", help=argparse.SUPPRESS)
     parser.add_argument("--compile", metavar="BUILD", help=argparse.SUPPRESS)
     parser.add_argument("--make", default="make", help=argparse.SUPPRESS)
