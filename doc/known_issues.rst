@@ -90,17 +90,13 @@ Targets missed
   of the 200 ps kept as margin for layout. The synthesis notes give the
   reason.
 
-* Four cover points of the test plan are missed, each named in a line below,
+* Two cover points of the test plan are missed, each named in a line below,
   and ``make coverage`` counts them as expected. No top-level test raises a
   command fetch error, so no queue error event or ``FETCH`` completion is
-  seen, and none makes an atomic fill or write-through fail. Lines and
-  branches meet the 90% goal in every unit. The rate measurements are not run
-  under coverage.
+  seen. The rate measurements are not run under coverage.
 
 .. cover-missed: tb_trm_cover.StatusFetch_C
 .. cover-missed: tb_trm_cover.QueueErrorEvent_C
-.. cover-missed: tb_trm_cover.StatusAtomicHost_C
-.. cover-missed: tb_trm_cover.AtomicError_C
 
 Checks not rerun
 ----------------
