@@ -101,13 +101,17 @@ Targets missed
 Checks not rerun
 ----------------
 
-* ``make coverage`` is not part of ``make ci`` yet. Its last complete run
-  was made before the fence replay, read-ahead, write tickets and new
-  top-level tests were merged. On the merged design its Verilator builds of
-  the 52 testbench configurations alone took more than 20 minutes on 8
-  cores, and the run was not completed, so neither its figures on this
-  design nor its run time in CI are known. The coverage figures and missed
-  cover points given here are from that earlier run.
+* ``make coverage`` is not part of ``make ci`` yet, because no run has
+  finished on the merged design. Its last complete run was made before the
+  fence replay, read-ahead, write tickets and new top-level tests were merged,
+  and the missed cover points above are from it, less the two atomic host
+  error points. A run at commit 6746038 with ``JOBS=4``, on a machine shared with
+  other jobs at a load of 40 to 60, built the three top-level configurations
+  in 2,362 s (reduced), 3,071 s (five engines) and 3,212 s (full) of wall
+  time. It had passed 85 unit tests and run no top-level test after an hour,
+  so neither its coverage figures nor its time on idle cores is known. The
+  tests ``put_random`` and ``mixed_random_1``, run alone from the reduced
+  build, pass, and ``mixed_random_1`` hits both atomic host error points.
 * ``make synth`` was run on every unit and the block at the commit named in
   the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
   end, initiator, tracker, atomic unit, target memory engine, host port and
