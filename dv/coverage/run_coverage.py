@@ -297,6 +297,7 @@ def main():
     print_now(f"Building {len(plan['builds'])} testbench configurations and running {len(tests)} tests, "
               f"{args.jobs} jobs at a time, C++ at {args.opt}")
     started = time.monotonic()
+    started_at = time.time()
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
     command = ["make", "--no-print-directory", "--keep-going", f"-j{args.jobs}", "-f",
                str(out_dir / MAKEFILE_NAME), "all"]
@@ -324,8 +325,9 @@ def main():
         print_now(f"  failed: {name} ({reason})")
     print_now(f"Finished in {wall:.0f} s wall, {usage.ru_utime + usage.ru_stime:.0f} s CPU "
               f"({usage.ru_utime:.0f} s user, {usage.ru_stime:.0f} s system)")
+    # Count only the builds made by this run
     build_cpu = sum(float(f.read_text()) for name in plan["builds"]
-                    if (f := out_dir / "builds" / f"{name}.cpu").is_file())
+                    if (f := out_dir / "builds" / f"{name}.cpu").is_file() and f.stat().st_mtime >= started_at)
     run_cpu = sum(float(lines[1].split()[1]) for name in plan["tests"]
                   if (f := runs / f"{name}.result").is_file() and len(lines := f.read_text().splitlines()) > 1)
     print_now(f"Of that, {build_cpu:.0f} s CPU in the builds and {run_cpu:.0f} s CPU in the test runs")
