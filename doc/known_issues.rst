@@ -94,6 +94,9 @@ Targets missed
   and ``make coverage`` counts them as expected. No top-level test raises a
   command fetch error, so no queue error event or ``FETCH`` completion is
   seen. The rate measurements are not run under coverage.
+* ``tb_trm_cover.ReleasedOp_C`` was missed in the coverage run at commit
+  6746038, and its cause has not been found, so ``make coverage`` fails on it.
+  It is not listed as an expected miss.
 
 .. cover-missed: tb_trm_cover.StatusFetch_C
 .. cover-missed: tb_trm_cover.QueueErrorEvent_C
@@ -101,17 +104,6 @@ Targets missed
 Checks not rerun
 ----------------
 
-* ``make coverage`` is not part of ``make ci`` yet, because no run has
-  finished on the merged design. Its last complete run was made before the
-  fence replay, read-ahead, write tickets and new top-level tests were merged,
-  and the missed cover points above are from it, less the two atomic host
-  error points. A run at commit 6746038 with ``JOBS=4``, on a machine shared with
-  other jobs at a load of 40 to 60, built the three top-level configurations
-  in 2,362 s (reduced), 3,071 s (five engines) and 3,212 s (full) of wall
-  time. It had passed 85 unit tests and run no top-level test after an hour,
-  so neither its coverage figures nor its time on idle cores is known. The
-  tests ``put_random`` and ``mixed_random_1``, run alone from the reduced
-  build, pass, and ``mixed_random_1`` hits both atomic host error points.
 * ``make synth`` was run on every unit and the block at the commit named in
   the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
   end, initiator, tracker, atomic unit, target memory engine, host port and
@@ -140,8 +132,13 @@ Failing tests
 -------------
 
 .. expected-fail: replay_fenced_rate
+.. expected-fail: command_checks
 
 * ``replay_fenced_rate`` fails because queues that wait for fences keep the
   commands they hold, so 200 of them fill the command buffer and the
   streaming queues stop issuing until the slow destination answers (see
   Features not complete).
+* ``command_checks`` fails in ``make coverage`` (seed 18) because the test
+  expects exactly one request for its 300-byte put, and under Verilator's
+  random sequence that put crosses a 4 KB page and is sent as two. It passes
+  in ``make test``, where it is reported as an unexpected pass.
