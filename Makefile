@@ -21,7 +21,7 @@ SLANG := slang
 VERILATOR_BUILD_FLAGS :=
 
 # Checks run on every change, in this order
-CI_CHECKS := lint test elab formal mutants
+CI_CHECKS := lint test elab coverage formal mutants
 
 # Configurations
 CONFIGS := full small

@@ -44,11 +44,11 @@ What is not built yet, and every test that fails, is listed in
 
 | Command | What it runs |
 | --- | --- |
-| `make ci` | lint, test, elab, formal and mutants in turn, each to its end (CI runs this command) |
+| `make ci` | lint, test, elab, coverage, formal and mutants in turn, each to its end (CI runs this command) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced configuration |
 | `make test` | every unit and top-level test and the measurements, in the simulator |
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
-| `make coverage` | the unit and top-level tests in Verilator with line, branch and cover point coverage, 90% per unit (not in CI yet, see the known issues; [doc/test_plan.rst](doc/test_plan.rst)) |
+| `make coverage` | the unit and top-level tests in Verilator with line, branch and cover point coverage, 90% per unit ([doc/test_plan.rst](doc/test_plan.rst)) |
 | `make formal` | the SymbiYosys proofs of `formal/` ([doc/test_plan.rst](doc/test_plan.rst)) |
 | `make mutants` | the planted-fault check of the unit tests ([doc/mutants.rst](doc/mutants.rst)) |
 | `make soak SEEDS=N` | the mixed random top-level test on N seeds (not in CI) |
