@@ -112,32 +112,22 @@ Targets missed
   of the 200 ps kept as margin for layout. The synthesis notes give the
   reason.
 
-* Three cover points of the test plan are missed, each named in a line
-  below, and ``make coverage`` counts them as expected.
-  ``StatusSourceRead_C`` cannot be hit, because a source read error completes
-  its operation with ``POISON`` and ``SOURCE_READ`` is only the initiator's
-  error code. ``StatusFetch_C`` and ``QueueErrorEvent_C`` were missed in the
-  last complete run. ``error_capture`` and ``fetch_error`` now raise command
-  fetch errors and see their queue error events, but no coverage run has
-  measured them yet. ``StatusAtomicHost_C`` and ``AtomicError_C`` are hit by
-  ``atomic_fill_error`` and ``atomic_write_error`` in a coverage build of
-  those tests alone. Lines and branches meet the 90% goal in every unit. The
-  rate measurements are not run under coverage.
+* Two cover points of the test plan were missed in the last complete
+  coverage run (commit 6746038), each named in a line below, and ``make
+  coverage`` counts them as expected. That run had no test that raises a
+  command fetch error. ``fetch_error`` and ``error_capture`` now raise one
+  and see its queue error event, but no coverage run has measured them yet.
+  The rate measurements are not run under coverage.
+* ``tb_trm_cover.ReleasedOp_C`` was missed in the same run, and its cause has
+  not been found, so ``make coverage`` fails on it. It is not listed as an
+  expected miss.
 
 .. cover-missed: tb_trm_cover.StatusFetch_C
 .. cover-missed: tb_trm_cover.QueueErrorEvent_C
-.. cover-missed: tb_trm_cover.StatusSourceRead_C
 
 Checks not rerun
 ----------------
 
-* ``make coverage`` is not part of ``make ci`` yet. Its last complete run
-  was made before the fence replay, read-ahead, write tickets and new
-  top-level tests were merged. On the merged design its Verilator builds of
-  the 52 testbench configurations alone took more than 20 minutes on 8
-  cores, and the run was not completed, so neither its figures on this
-  design nor its run time in CI are known. The coverage figures and missed
-  cover points given here are from that earlier run.
 * ``make synth`` was run on every unit and the block at the commit named in
   the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
   end, initiator, tracker, atomic unit, target memory engine, host port and
