@@ -997,6 +997,7 @@ class tb_test;
     int unsigned sent_before = monitor.requests_sent(node_of(0), node_of(1));
     longint unsigned added = {$urandom, $urandom};
     longint unsigned stored = {$urandom, $urandom};
+    int unsigned put_segments;
     trm_cmd_t cmd;
     tb_op op;
 
@@ -1036,6 +1037,7 @@ class tb_test;
 
     // The queue goes on after them
     put(0, 0, 1, 300, op, Counter);
+    put_segments = 32'(((op.cmd.remote_addr + 299) >> 12) - (op.cmd.remote_addr >> 12)) + 1;
 
     // Counter add and set change only the success count, on a path of their own
     cmd = command(OP_CTR_ADD, 0, 1, AddCounter, 1'b0);
@@ -1046,12 +1048,14 @@ class tb_test;
     sw[0].post(2, cmd, op);
     for (int unsigned queue = 0; queue < 3; queue++) sw[0].ring(queue);
     wait_done("no-operation, malformed and counter commands");
-    if (monitor.requests_sent(node_of(0), node_of(1)) != sent_before + 1) begin
+    // Expect one request per 4 KB page of the valid put's remote range
+    if (monitor.requests_sent(node_of(0), node_of(1)) != sent_before + put_segments) begin
       tb_error($sformatf(
-               "node1 sent %0d requests to node2, expected one for the valid put",
+               "node1 sent %0d requests to node2, expected %0d for the valid put",
                monitor.requests_sent(
                    node_of(0), node_of(1)
-               ) - sent_before
+               ) - sent_before,
+               put_segments
                ));
     end
   endtask

@@ -11,6 +11,9 @@ module tb_trm_cover
     input logic    op_valid,
     input logic    op_ready,
     input trm_op_t op,
+    input logic    rel_valid,
+    input logic    rel_ready,
+    input trm_op_t rel_op,
 
     input logic         ctr_cmd_valid,
     input logic         ctr_cmd_ready,
@@ -64,7 +67,7 @@ module tb_trm_cover
   `TRM_COVER(
       UnalignedPut_C,
       op_fire && (op.cmd.opcode == OP_PUT) && (op.cmd.local_addr[5:0] != op.cmd.remote_addr[5:0]))
-  `TRM_COVER(ReleasedOp_C, op_fire && op.released)
+  `TRM_COVER(ReleasedOp_C, rel_valid && rel_ready && rel_op.released)
   `TRM_COVER(RejectedOp_C, op_fire && (op.status != ST_OK))
 
   // Counter commands and releases
@@ -125,6 +128,9 @@ bind trm_rma tb_trm_cover u_cover (
     .op_valid         (op_valid),
     .op_ready         (op_ready),
     .op               (op),
+    .rel_valid        (rel_valid),
+    .rel_ready        (rel_ready),
+    .rel_op           (rel_op),
     .ctr_cmd_valid    (ctr_cmd_valid),
     .ctr_cmd_ready    (ctr_cmd_ready),
     .ctr_cmd          (ctr_cmd),
