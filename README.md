@@ -26,7 +26,7 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 | Puts and inline puts, segmented at 4 KB, with protection checks at the target | built and tested |
 | Acknowledgement after the write responses of every byte | built and tested |
 | 1,024-entry request tracker with generations | built and tested |
-| Per-queue destination tables, fence and quiet, with blocked queues replayed from the front end | built and tested, see the known issues |
+| Per-queue destination tables, fence and quiet, with blocked queues replayed from the front end and waiting queues giving back their command slots | built and tested, see the known issues |
 | Read-ahead of the first packet of puts that wait for a fence | built and tested |
 | 2,048 success and failure counters with triggered operations | built and tested |
 | 256 event rings with interrupt moderation | built and tested |
@@ -80,7 +80,7 @@ and the engine-to-engine tests join engines that are all this design, with
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
 | The same with a 256-byte or 4 KB post-fence put, read ahead while it waits | 6 cycles | 6 cycles, margin 0 | `fence_latency_put`, `fence_latency_put_4k` |
-| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone | within 10% | missed, the fenced queues fill the command buffer (see the known issues) | `replay_fenced_rate` |
+| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone | within 10% | 99.1% of their rate alone | `replay_fenced_rate` |
 | Idle power against full load | at most 5% | 43.8%, missed (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
