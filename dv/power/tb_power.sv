@@ -22,12 +22,28 @@ module tb_power;
   localparam int unsigned EventRingLog2 = 8;
   localparam int unsigned SourceBuffers = 16;
 
+  // Work of the emulated initiators at full load, each round one put, one
+  // get and one atomic, and completion events for the engine's own puts
+  localparam int unsigned TargetRounds = 160;
+  localparam int unsigned TargetRegion = 1;
+  localparam int unsigned GetPages = 16;
+  localparam int unsigned AtomicWords = 64;
+  localparam int unsigned FullEventRingLog2 = 10;
+
   // Address plan of the host memory
   localparam addr_t RingArea = 64'h0000_0001_0000_0000;
   localparam addr_t EventArea = 64'h0000_0002_0000_0000;
   localparam addr_t SourceArea = 64'h0000_0010_0000_0000;
   localparam addr_t TargetArea = 64'h0000_0020_0000_0000;
   localparam addr_t AreaStride = 64'h0000_0000_0010_0000;
+
+  // Region of the engine that the emulated initiators use
+  localparam addr_t RegionArea = 64'h0000_0030_0000_0000;
+  localparam addr_t RegionBytes = 64'h0000_0000_0100_0000;
+  localparam addr_t SinkArea = RegionArea;
+  localparam addr_t GetArea = RegionArea + 64'h0000_0000_0080_0000;
+  localparam addr_t AtomicArea = RegionArea + 64'h0000_0000_00C0_0000;
+  localparam addr_t GetReturnArea = 64'h0000_0040_0000_0000;
 
   logic clk;
   logic rst_n;
@@ -91,6 +107,13 @@ module tb_power;
   logic [NodeW-1:0] rsp_rx_dest;
   logic rsp_rx_poison;
   logic fail_ready;
+  logic fabric_req_valid;
+  logic [DataW-1:0] fabric_req_data;
+  logic [KeepW-1:0] fabric_req_keep;
+  logic fabric_req_last;
+  logic [NodeW-1:0] fabric_req_dest;
+  logic fabric_req_poison;
+  logic fabric_rsp_ready;
   logic [NumEventQueues-1:0] irq;
   logic [NumGatedUnits-1:0] clk_en;
 
@@ -236,20 +259,40 @@ module tb_power;
       .rsp_rx_last_o  (rsp_rx_last),
       .rsp_rx_dest_o  (rsp_rx_dest),
       .rsp_rx_poison_o(rsp_rx_poison),
-      .req_rx_valid_o (req_rx_valid),
-      .req_rx_ready_i (req_rx_ready),
-      .req_rx_data_o  (req_rx_data),
-      .req_rx_keep_o  (req_rx_keep),
-      .req_rx_last_o  (req_rx_last),
-      .req_rx_dest_o  (req_rx_dest),
-      .req_rx_poison_o(req_rx_poison),
-      .rsp_tx_valid_i (rsp_tx_valid),
-      .rsp_tx_ready_o (rsp_tx_ready),
+      .req_rx_valid_o (fabric_req_valid),
+      .req_rx_ready_i (1'b0),
+      .req_rx_data_o  (fabric_req_data),
+      .req_rx_keep_o  (fabric_req_keep),
+      .req_rx_last_o  (fabric_req_last),
+      .req_rx_dest_o  (fabric_req_dest),
+      .req_rx_poison_o(fabric_req_poison),
+      .rsp_tx_valid_i (1'b0),
+      .rsp_tx_ready_o (fabric_rsp_ready),
       .rsp_tx_data_i  (rsp_tx_data),
       .rsp_tx_keep_i  (rsp_tx_keep),
       .rsp_tx_last_i  (rsp_tx_last),
       .rsp_tx_dest_i  (rsp_tx_dest),
       .rsp_tx_poison_i(rsp_tx_poison)
+  );
+
+  // Requests into the engine and its responses
+  tb_power_target u_target (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .req_valid_o (req_rx_valid),
+      .req_ready_i (req_rx_ready),
+      .req_data_o  (req_rx_data),
+      .req_keep_o  (req_rx_keep),
+      .req_last_o  (req_rx_last),
+      .req_dest_o  (req_rx_dest),
+      .req_poison_o(req_rx_poison),
+      .rsp_valid_i (rsp_tx_valid),
+      .rsp_ready_o (rsp_tx_ready),
+      .rsp_data_i  (rsp_tx_data),
+      .rsp_keep_i  (rsp_tx_keep),
+      .rsp_last_i  (rsp_tx_last),
+      .rsp_dest_i  (rsp_tx_dest),
+      .rsp_poison_i(rsp_tx_poison)
   );
 
   // Clock, with rising edges at odd multiples of half a period
@@ -270,13 +313,18 @@ module tb_power;
   bit drained;
   longint unsigned window_beats;
   longint unsigned window_transfers;
+  longint unsigned window_target_beats;
+  longint unsigned window_response_beats;
   int unsigned enable_cycles[NumGatedUnits];
 
   // Count request beats, port transfers and enabled units in the window
   always @(posedge clk) begin
     if (window_open) begin
       if (req_tx_valid && req_tx_ready) window_beats++;
+      if (req_rx_valid && req_rx_ready) window_target_beats++;
+      if (rsp_tx_valid && rsp_tx_ready) window_response_beats++;
       window_transfers += (req_tx_valid && req_tx_ready) + (rsp_rx_valid && rsp_rx_ready) +
+          (req_rx_valid && req_rx_ready) + (rsp_tx_valid && rsp_tx_ready) +
           (arvalid && arready) + (rvalid && rready) + (awvalid && awready) + (wvalid && wready) +
           (bvalid && bready);
       for (int unit = 0; unit < NumGatedUnits; unit++) begin
@@ -289,6 +337,16 @@ module tb_power;
   bit [15:0] producer[NumQueues];
   addr_t next_remote;
   int unsigned total_posted;
+  bit events_on;
+
+  // Posted puts by remote address, to match their completion events
+  typedef struct {
+    int unsigned queue;
+    int unsigned ring_index;
+    int unsigned dest;
+    addr_t local_addr;
+  } posted_t;
+  posted_t posted[addr_t];
 
   // Power-on reset: high at time zero, then low before the first clock edge
   task automatic power_on_reset();
@@ -304,7 +362,8 @@ module tb_power;
   task automatic setup_engine(int unsigned ring_log2);
     sw.check_identity();
     sw.set_counter(CompletionCounter, 0, 0);
-    sw.setup_event_queue(ErrorEventQueue, EventArea, EventRingLog2, 1, 0, 1'b0);
+    sw.setup_event_queue(ErrorEventQueue, EventArea, events_on ? FullEventRingLog2 : EventRingLog2, 1,
+                         0, 1'b0);
     for (int unsigned queue = 0; queue < Queues; queue++) begin
       sw.setup_queue(queue, RingArea + queue * AreaStride, ring_log2, ErrorEventQueue);
       producer[queue] = 0;
@@ -330,6 +389,7 @@ module tb_power;
     int unsigned size = 1 << sw.ring_log2[queue];
     addr_t slot = sw.ring_base[queue] + addr_t'(producer[queue] % size) * LineBytes;
     cmd.opcode = OP_PUT;
+    cmd.flags.event_on_success = events_on;
     cmd.dest = 16'(dest);
     cmd.event_queue = 8'(ErrorEventQueue);
     cmd.counter.enable = 1'b1;
@@ -353,6 +413,12 @@ module tb_power;
       tb_error($sformatf("power: ring of queue %0d is too small for the commands", queue));
     end
     expect_request(cmd.remote_addr, request);
+    posted[cmd.remote_addr] = '{
+        queue: queue,
+        ring_index: producer[queue],
+        dest: dest,
+        local_addr: source
+    };
     host_memory[0].write_line(slot, line_t'(cmd), '1);
     producer[queue]++;
     total_posted++;
@@ -373,6 +439,58 @@ module tb_power;
     end
     tb_info($sformatf("posted %0d puts of 4 KB on %0d queues", total_posted, Queues));
   endtask
+
+  // Give the emulated initiators a region and queue their puts, gets and atomics
+  task automatic start_target();
+    trm_rights_t rights = '{valid: 1'b1, atomic: 1'b1, write: 1'b1, read: 1'b1};
+    trm_rkey_t rkey;
+    sw.setup_region(TargetRegion, 20'($urandom), rights, RegionArea, RegionBytes);
+    rkey = sw.rkey(TargetRegion);
+    for (int unsigned line = 0; line < GetPages * PageBytes / LineBytes; line++) begin
+      line_t data;
+      for (int unsigned word = 0; word < DataW / 32; word++) data[32*word+:32] = $urandom;
+      host_memory[0].write_line(GetArea + line * LineBytes, data, '1);
+    end
+    for (int unsigned word = 0; word < AtomicWords; word++) begin
+      host_memory[0].write_word(AtomicArea + word * 8, {$urandom, $urandom}, 8);
+    end
+    for (int unsigned round = 0; round < TargetRounds; round++) begin
+      bit [15:0] node = 16'(FirstRemoteNode + round % RemoteNodes);
+      u_target.queue_put(node, rkey, SinkArea + round * PageBytes);
+      u_target.queue_get(16'(FirstRemoteNode + (round + 3) % RemoteNodes), rkey,
+                         GetArea + (round % GetPages) * PageBytes,
+                         GetReturnArea + round * PageBytes);
+      u_target.queue_atomic(16'(FirstRemoteNode + (round + 5) % RemoteNodes), rkey,
+                            AtomicArea + (round % AtomicWords) * 8);
+    end
+    tb_info($sformatf("queued %0d puts, gets and atomics of the emulated initiators",
+                      TargetRounds));
+  endtask
+
+  // Every completion event in the ring belongs to a posted put that succeeded
+  function automatic void check_events();
+    int unsigned found = 0;
+    for (int unsigned slot = 0; slot < (1 << FullEventRingLog2); slot++) begin
+      trm_event_t entry = trm_event_t'(host_memory[0].read_line(EventArea + slot * LineBytes));
+      posted_t put;
+      if (!entry.phase) continue;
+      found++;
+      if (!posted.exists(entry.remote_addr)) begin
+        tb_error($sformatf("event in slot %0d names remote 0x%0h, which no put used", slot,
+                           entry.remote_addr));
+        continue;
+      end
+      put = posted[entry.remote_addr];
+      if (entry.event_type != EV_COMPLETION || entry.status != ST_OK || entry.opcode != OP_PUT ||
+          entry.queue != 16'(put.queue) || entry.ring_index != 16'(put.ring_index) ||
+          entry.dest != 16'(put.dest) || entry.length != PageBytes ||
+          entry.local_addr != put.local_addr) begin
+        tb_error($sformatf("event in slot %0d is %h, which differs from its put", slot, entry));
+      end
+    end
+    tb_info($sformatf("%0d completion events checked", found));
+    if (found == 0) tb_error("no completion event was written");
+  endfunction
 
   // Wait for every put to be acknowledged and counted, then for every unit to gate
   task automatic drain();
@@ -415,6 +533,13 @@ module tb_power;
             100.0 * real'(window_beats) / real'(window_cycles),
             window_transfers
             ));
+    tb_info($sformatf(
+            "%0d request beats into the engine and %0d response beats out (%0.2f%% and %0.2f%%)",
+            window_target_beats,
+            window_response_beats,
+            100.0 * real'(window_target_beats) / real'(window_cycles),
+            100.0 * real'(window_response_beats) / real'(window_cycles)
+            ));
     for (int unit = 0; unit < NumGatedUnits; unit++) begin
       trm_unit_e name = trm_unit_e'(unit);
       tb_info($sformatf("%s enabled in %0d cycles", name.name(), enable_cycles[unit]));
@@ -425,6 +550,15 @@ module tb_power;
       for (int unsigned queue = 0; queue < Queues; queue++) begin
         if (unsent[queue] == 0) tb_error($sformatf("queue %0d ran out of work", queue));
       end
+      if (u_target.unsent_requests() == 0) tb_error("the emulated initiators ran out of work");
+      tb_info($sformatf(
+              "emulated initiators: %0d puts acknowledged, %0d gets and %0d atomics answered",
+              u_target.puts_acked,
+              u_target.gets_answered,
+              u_target.atomics_answered
+              ));
+      u_target.check_puts();
+      check_events();
     end else if (window_transfers != 0) begin
       tb_error($sformatf("%0d transfers at the ports in the idle window", window_transfers));
     end
@@ -458,7 +592,11 @@ module tb_power;
       begin
         power_on_reset();
         case (run)
-          "full":  start_puts(FullLoadPuts);
+          "full": begin
+            events_on = 1'b1;
+            start_target();
+            start_puts(FullLoadPuts);
+          end
           "idle": begin
             start_puts(IdleLoadPuts);
             drain();

@@ -65,13 +65,14 @@ POWER_NETLIST := ../syn/$(POWER_TOP).v
 POWER_SIM_SOURCES := rtl/pkg/trm_pkg.sv -f dv/models/models.f $(POWER_CELL_MODELS) \
   $(POWER_NETLIST) -f dv/power/tb_power.f
 
-.PHONY: power power-source power-synth power-activity power-analysis power-report \
+.PHONY: power power-source power-synth power-macros power-activity power-analysis power-report \
   $(addprefix power-activity-,$(POWER_RUNS)) $(addprefix power-analysis-,$(POWER_RUNS))
 
 # Export the revision, synthesize it, simulate both runs, then compare them
 power:
 	@$(MAKE) --no-print-directory -f syn/power/power.mk BUILD=$(BUILD) power-source
 	@$(MAKE) --no-print-directory -f syn/power/power.mk BUILD=$(BUILD) power-synth
+	@$(MAKE) --no-print-directory -f syn/power/power.mk BUILD=$(BUILD) power-macros
 	@$(MAKE) --no-print-directory -f syn/power/power.mk BUILD=$(BUILD) -j2 power-activity
 	@$(MAKE) --no-print-directory -f syn/power/power.mk BUILD=$(BUILD) -j2 power-analysis
 	@$(MAKE) --no-print-directory -f syn/power/power.mk BUILD=$(BUILD) power-report
@@ -107,6 +108,19 @@ power-synth:
 	  tail -n 30 $(POWER_BUILD)/syn.log | sed 's/^/  /'; \
 	  exit 1; \
 	fi
+
+# Count the SRAM macros of each unit in the netlist
+power-macros:
+	@awk '$$1 ~ /^fake(ram|regfile)/ { name = $$2; sub(/^\\/, "", name); split(name, part, "."); \
+	    count[part[1]]++ } END { for (unit in count) printf "%-22s %5d\n", unit, count[unit] }' \
+	  $(POWER_BUILD)/syn/$(POWER_TOP).v | sort >$(POWER_BUILD)/macros.txt
+	@total=$$(awk '{ total += $$2 } END { print total + 0 }' $(POWER_BUILD)/macros.txt); \
+	if [ "$$total" -eq 0 ]; then \
+	  echo "FAIL power: no SRAM macro found in $(POWER_BUILD)/syn/$(POWER_TOP).v"; \
+	  exit 1; \
+	fi; \
+	printf '%-22s %5d\n' total $$total >>$(POWER_BUILD)/macros.txt; \
+	echo "SRAM macros in the netlist: $$total (see $(POWER_BUILD)/macros.txt)"
 
 power-activity: $(addprefix power-activity-,$(POWER_RUNS))
 
