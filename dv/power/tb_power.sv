@@ -362,8 +362,8 @@ module tb_power;
   task automatic setup_engine(int unsigned ring_log2);
     sw.check_identity();
     sw.set_counter(CompletionCounter, 0, 0);
-    sw.setup_event_queue(ErrorEventQueue, EventArea, events_on ? FullEventRingLog2 : EventRingLog2, 1,
-                         0, 1'b0);
+    sw.setup_event_queue(ErrorEventQueue, EventArea, events_on ? FullEventRingLog2 : EventRingLog2,
+                         1, 0, 1'b0);
     for (int unsigned queue = 0; queue < Queues; queue++) begin
       sw.setup_queue(queue, RingArea + queue * AreaStride, ring_log2, ErrorEventQueue);
       producer[queue] = 0;
@@ -443,7 +443,7 @@ module tb_power;
   // Give the emulated initiators a region and queue their puts, gets and atomics
   task automatic start_target();
     trm_rights_t rights = '{valid: 1'b1, atomic: 1'b1, write: 1'b1, read: 1'b1};
-    trm_rkey_t rkey;
+    trm_rkey_t   rkey;
     sw.setup_region(TargetRegion, 20'($urandom), rights, RegionArea, RegionBytes);
     rkey = sw.rkey(TargetRegion);
     for (int unsigned line = 0; line < GetPages * PageBytes / LineBytes; line++) begin
@@ -463,8 +463,8 @@ module tb_power;
       u_target.queue_atomic(16'(FirstRemoteNode + (round + 5) % RemoteNodes), rkey,
                             AtomicArea + (round % AtomicWords) * 8);
     end
-    tb_info($sformatf("queued %0d puts, gets and atomics of the emulated initiators",
-                      TargetRounds));
+    tb_info($sformatf("queued %0d puts, gets and atomics of the emulated initiators", TargetRounds
+            ));
   endtask
 
   // Every completion event in the ring belongs to a posted put that succeeded
@@ -476,8 +476,9 @@ module tb_power;
       if (!entry.phase) continue;
       found++;
       if (!posted.exists(entry.remote_addr)) begin
-        tb_error($sformatf("event in slot %0d names remote 0x%0h, which no put used", slot,
-                           entry.remote_addr));
+        tb_error($sformatf(
+                 "event in slot %0d names remote 0x%0h, which no put used", slot, entry.remote_addr
+                 ));
         continue;
       end
       put = posted[entry.remote_addr];

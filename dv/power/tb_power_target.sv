@@ -52,6 +52,7 @@ module tb_power_target
 
   // Response being received
   line_t response_data[$];
+  trm_pkt_hdr_t response_header;
   bit response_bad_beat;
 
   // Totals, for the window report
@@ -80,10 +81,10 @@ module tb_power_target
     return tag;
   endfunction
 
-  function automatic trm_pkt_hdr_t request_header(trm_pkt_type_e kind, bit [15:0] node,
-                                                   trm_rkey_t rkey, addr_t remote,
-                                                   int unsigned length);
-    return '{
+  function automatic trm_pkt_hdr_t request_header(
+      trm_pkt_type_e kind, bit [15:0] node, trm_rkey_t rkey, addr_t remote, int unsigned length);
+    return
+    '{
         pkt_type: kind,
         flags: '{last_segment: 1'b1, default: '0},
         src_node: node,
@@ -95,7 +96,8 @@ module tb_power_target
         atomic_op: '0,
         status: ST_OK,
         local_addr: '0
-    };
+    }
+    ;
   endfunction
 
   function automatic void enqueue(open_t request, bit [255:0] upper);
@@ -115,9 +117,10 @@ module tb_power_target
   function automatic void queue_put(bit [15:0] node, trm_rkey_t rkey, addr_t remote);
     open_t request;
     request.header = request_header(PKT_PUT, node, rkey, remote, PageBytes);
-    request.lines = new[PageLines];
+    request.lines  = new[PageLines];
     foreach (request.lines[k]) begin
-      for (int unsigned word = 0; word < DataW / 32; word++) request.lines[k][32*word+:32] = $urandom;
+      for (int unsigned word = 0; word < DataW / 32; word++)
+      request.lines[k][32*word+:32] = $urandom;
     end
     enqueue(request, '0);
   endfunction
@@ -197,10 +200,12 @@ module tb_power_target
         local_addr: request.header.local_addr
     };
     if (hdr != want) response_error(hdr, $sformatf("header %h, expected %h", hdr, want));
-    if (response_bad_beat) response_error(hdr, "a beat has partial tkeep, tuser set or a wrong tdest");
+    if (response_bad_beat)
+      response_error(hdr, "a beat has partial tkeep, tuser set or a wrong tdest");
     data_beats = (answer == PKT_GET_RSP) ? PageLines : 0;
     if (response_data.size() != data_beats + 1) begin
-      response_error(hdr, $sformatf("%0d beats, expected %0d", response_data.size(), data_beats + 1));
+      response_error(hdr, $sformatf("%0d beats, expected %0d", response_data.size(), data_beats + 1
+                     ));
       return;
     end
 
@@ -298,9 +303,8 @@ module tb_power_target
         if (response_data.size() == 0) response_bad_beat = 1'b0;
         response_data.push_back(rsp_data_i);
         if (rsp_keep_i != '1 || rsp_poison_i) response_bad_beat = 1'b1;
-        if (rsp_dest_i != trm_pkt_hdr_t'(response_data[0][HdrW-1:0]).dst_node) begin
-          response_bad_beat = 1'b1;
-        end
+        response_header = trm_pkt_hdr_t'(response_data[0][HdrW-1:0]);
+        if (rsp_dest_i != response_header.dst_node) response_bad_beat = 1'b1;
         response_beats++;
         note_progress();
         if (rsp_last_i) begin
