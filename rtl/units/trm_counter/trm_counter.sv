@@ -66,13 +66,6 @@ module trm_counter
     counter_t index;
   } address_t;
 
-  // Add as one operator, so that synthesis builds a parallel-prefix adder
-  // for the dependent update, which needs the sum and the forwarding mux
-  // within one cycle
-  function automatic count_t add_count(count_t a, count_t b);
-    return a + b;
-  endfunction
-
   logic active_q;
 
   // Register requests
@@ -506,7 +499,7 @@ module trm_counter
   // Apply the update
   always_comb begin
     if (s2_q.add) begin
-      s2_new = add_count(s2_old_q, s2_q.value);
+      s2_new = count_add(s2_old_q, s2_q.value);
     end else if (s2_q.upper_only) begin
       s2_new = {s2_q.value[CountW-1:HalfW], s2_old_q[HalfW-1:0]};
     end else begin

@@ -71,6 +71,10 @@ module trm_counter_engine
   logic run_queue_pop;
   counter_t run_queue_index;
   logic [RunCountW-1:0] run_queue_count;
+  logic run_ram_valid;
+  logic run_next_ready;
+  counter_t run_ram_index;
+  logic [1:0] run_next_count;
   logic walk_queue_ready;
   logic walk_queue_valid;
   logic walk_queue_pop;
@@ -141,10 +145,28 @@ module trm_counter_engine
       .in_valid_i (run_push_i),
       .in_ready_o (run_queue_ready),
       .in_data_i  (run_index_i),
+      .out_valid_o(run_ram_valid),
+      .out_ready_i(run_next_ready),
+      .out_data_o (run_ram_index),
+      .count_o    (run_queue_count)
+  );
+
+  // Take the head through two registered entries, so that the pop, which
+  // waits for the pipeline's port, stays off the long count of the RAM queue
+  trm_fifo #(
+      .Width(CounterW),
+      .Depth(2)
+  ) u_run_next (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (run_ram_valid),
+      .in_ready_o (run_next_ready),
+      .in_data_i  (run_ram_index),
       .out_valid_o(run_queue_valid),
       .out_ready_i(run_queue_pop),
       .out_data_o (run_queue_index),
-      .count_o    (run_queue_count)
+      .count_o    (run_next_count)
   );
 
   // Post credits bound the walks in flight
@@ -468,7 +490,7 @@ module trm_counter_engine
   assign hold_posts_o = hold_waited_q || walk_waited_q;
 
   assign active_o = (run_state_q != RUN_IDLE) || (walk_state_q != WALK_IDLE) || run_queue_valid
-                    || walk_queue_valid || hold_valid_q;
+                    || run_ram_valid || walk_queue_valid || hold_valid_q;
 
   // Checks
   `TRM_ASSERT(RunQueueRoom_A, run_push_i |-> run_queue_ready)
@@ -479,7 +501,8 @@ module trm_counter_engine
   `TRM_ASSERT(OneLinkWrite_A, !(link_write_i && walk_write))
   `TRM_ASSERT(HandoffWithEmptyHold_A, start_i |-> !hold_valid_q)
   `TRM_ASSERT(ResumeAfterReleases_A, run_access && (run_state_q == RUN_RESUME) |-> !hold_valid_q)
-  `TRM_ASSERT(RunQueueCountMatches_A, run_queue_valid == (run_queue_count != '0))
+  `TRM_ASSERT(RunQueueCountMatches_A, run_ram_valid == (run_queue_count != '0))
+  `TRM_ASSERT(RunNextCountMatches_A, run_queue_valid == (run_next_count != '0))
   `TRM_ASSERT(WalkQueueCountMatches_A, walk_queue_valid == (walk_queue_count != '0))
   `TRM_ASSERT_KNOWN(AccessValidKnown_A, access_valid_o)
   `TRM_ASSERT_KNOWN(LinkReadKnown_A, link_read)

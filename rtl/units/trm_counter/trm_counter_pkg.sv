@@ -29,6 +29,25 @@ package trm_counter_pkg;
     ACCESS_CHECK  = 3'd4   // look for due operations after a walk
   } access_e;
 
+  // Add in bytes whose incoming carry selects between two precomputed sums,
+  // because synthesis builds a 64-bit add as a ripple chain that misses the
+  // clock with the forwarding behind it
+  function automatic count_t count_add(count_t a, count_t b);
+    count_t sum;
+    logic carry;
+    logic [CompareBlockW:0] plain;
+    logic [CompareBlockW:0] carried;
+    carry = 1'b0;
+    for (int unsigned i = 0; i < CompareBlocks; i++) begin
+      plain = {1'b0, a[i*CompareBlockW+:CompareBlockW]} + {1'b0, b[i*CompareBlockW+:CompareBlockW]};
+      carried = {1'b0, a[i*CompareBlockW+:CompareBlockW]} + {1'b0, b[i*CompareBlockW+:CompareBlockW]}
+                + 1'b1;
+      sum[i*CompareBlockW+:CompareBlockW] = carry ? carried[CompareBlockW-1:0] : plain[CompareBlockW-1:0];
+      carry = carry ? carried[CompareBlockW] : plain[CompareBlockW];
+    end
+    return sum;
+  endfunction
+
   // Compare a < b from byte compares joined in a tree, because synthesis builds
   // a 64-bit compare as a ripple chain that misses the clock
   function automatic logic count_less(count_t a, count_t b);

@@ -43,7 +43,9 @@ module trm_counter_release
 
   localparam int unsigned FreshW = $clog2(Slots + 1);
   localparam int unsigned QueueCountW = $clog2(Slots + 1);
-  localparam int unsigned OutDepth = 2;
+  // One entry more than a stream needs, so that a read waits only for the
+  // registered occupancy and not for the late release handshake
+  localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam logic [FreshW-1:0] AllFresh = FreshW'(Slots);
   localparam int unsigned SpareDepth = 2;
@@ -188,9 +190,7 @@ module trm_counter_release
 
   // Read a command when its data will find room in the output buffer
   assign occupancy = (OutCountW + 1)'(out_count) + (OutCountW + 1)'(read_q);
-  assign read = queue_valid
-                && ((occupancy < (OutCountW + 1)'(OutDepth))
-                    || ((occupancy == (OutCountW + 1)'(OutDepth)) && out_pop));
+  assign read = queue_valid && (occupancy < (OutCountW + 1)'(OutDepth));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -272,8 +272,8 @@ module trm_counter_release
   `TRM_PROVE(QueueRoom_A, !queue_push || queue_ready)
   `TRM_PROVE(RecycleRoom_A, !out_pop || recycle_ready)
   `TRM_PROVE(OutputRoom_A, !read_q || out_ready)
-  `TRM_PROVE(SlotsAddUp_A,
-             32'($countones(in_use_q)) + 32'(recycle_count) + 32'(spare_count) == 32'(fresh_q))
+  `TRM_PROVE(SlotsAddUp_A, 32'($countones(in_use_q)
+             ) + 32'(recycle_count) + 32'(spare_count) == 32'(fresh_q))
   `TRM_PROVE(QueuedAddUp_A, 32'($countones(queued_q)
              ) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
   `TRM_PROVE(ReadWhileOutputEmpty_A, !queue_valid || (out_count != '0) || read_q || read)
