@@ -103,14 +103,15 @@ Targets missed
   pipeline and the per-queue updates from command stage B (post counts,
   consumer index, read pointers), which need those stages split.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
-  power``, described in the power notes). Almost all of the idle power is the
-  leakage of the 515 SRAM macros, which the platform gives as one placeholder
-  value per macro. The standard cells alone fall to 0.40% of their full-load
-  power when idle.
-* The counter unit's count update (``s2_old_q`` to ``s2_old_q`` and
-  ``last_value_q``) meets 2.5 ns alone by 134.6 ps in ``make synth``, short
-  of the 200 ps kept as margin for layout. The synthesis notes give the
-  reason.
+  power``, described in the power notes), after two attempts. Almost all of
+  the idle power is the leakage of the 515 SRAM macros, which the platform
+  gives as one placeholder value per macro. The standard cells alone fall to
+  0.40% of their full-load power when idle. The best figure, 17.4% with 229
+  macros, came from a trial that banked two-port arrays in one-port macros.
+  It was not taken into the design, because it grew the block by 83% and
+  broke 2.5 ns, and the power notes explain why no arrangement of these
+  macros reaches 5%. The figures of the design predate the full-load run
+  that loads the target side.
 
 * Two cover points of the test plan were missed in the last complete
   coverage run (commit 6746038), each named in a line below, and ``make

@@ -89,6 +89,16 @@ emulated nodes check every request against the source data, so the netlist
 is checked while it runs. Registers start from random values (seed 1) and
 the reset is applied as usual.
 
+In the full-load run the emulated nodes also act as initiators
+(``tb_power_target``). They send 160 rounds of one 4 KB put, one 4 KB get and
+one fetching 64-bit add into the engine's request input, back to back, all
+within one memory region of the engine. Every response is matched to its
+request. Get data must equal the host memory, each fetched value must be new
+for its word and lie within the adds sent to it, and once the window closes
+every acknowledged put must be found in the host memory. The engine's own
+puts ask for a completion event, and every event in the ring must match a
+put that was posted.
+
 .. list-table::
    :header-rows: 1
 
@@ -97,10 +107,10 @@ the reset is applied as usual.
      - Window (cycles)
      - State in the window
    * - full
-     - 40 puts on each queue (640)
+     - 40 puts on each queue (640), and 160 puts, gets and atomics from the
+       emulated nodes
      - 4,000 to 6,000
-     - A request beat leaves in 98.5% of the cycles, and every queue still
-       holds work at the end.
+     - Every queue and the emulated nodes still hold work at the end.
    * - idle
      - 1 put on each queue (16)
      - 5,500 to 7,500
@@ -114,11 +124,11 @@ find this state, and it ends the simulation at the last cycle of the window.
 The simulator writes the time at 0, at 1 and at unknown and the toggle count
 of every net from the window start to the end of the run.
 
-In the full-load run the command front end, ordering unit, request tracker,
-initiator and host memory port are enabled in every cycle, and the counter
-unit in 1,131 of the 2,000. The target front end, target memory engine,
-atomic unit and event unit stay gated, because the emulated nodes send no
-requests to the engine and no error event is written.
+In the full-load window a request beat leaves the engine in about half of
+the cycles, a request beat enters it in about half and a response beat
+leaves it in about half, because the engine's put source reads and the
+target's get reads share the host read channel. Every unit is enabled in
+every cycle of the window except the counter unit and the event unit.
 
 Power analysis
 --------------
@@ -142,9 +152,12 @@ drives them.
 Results
 -------
 
-Revision ``2c2c3cd``, ``make power``. Power is in milliwatts. The clock and
-pad groups of the report are empty, because the clock is virtual and the
-block has no pads.
+Revision ``2c2c3cd``, ``make power``. At that revision the full-load run
+had no traffic into the engine, so the target front end, target memory
+engine, atomic unit and event unit stayed gated in it. ``make power`` has not
+been run with the loaded target side on the current design. Power is in
+milliwatts. The clock and pad groups of the report are empty, because the
+clock is virtual and the block has no pads.
 
 .. list-table::
    :header-rows: 1
@@ -289,6 +302,47 @@ combinational cells by number only, so they are counted apart.
      - 2.89
      - 0.078
 
+Fewer macros
+------------
+
+A second arrangement of the arrays was tried on the RAM wrappers, the
+counter unit, the tracker and the host port. Each large two-port array was
+built from two banks of one-port SRAM macros with a one-bit table of the bank
+that holds each word, and macro shapes were chosen by count before area.
+``make power`` on that trial, with the loaded target side, gave the results
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Design as built
+     - Trial
+   * - SRAM macros
+     - 515
+     - 229
+   * - full-load power (mW)
+     - 152.2 (target side idle)
+     - 171.0
+   * - idle power (mW)
+     - 66.65
+     - 29.80
+   * - idle against full load
+     - 43.8%
+     - 17.4%
+   * - area of the power netlist (square microns)
+     - 296,000
+     - 541,517
+
+The trial was not taken into the design. It stores every word of a banked
+array twice, so the block area grew by 83%, and with the bank table in the
+read path the initiator and the atomic unit missed 2.5 ns when synthesized
+alone, and the block netlist missed it in the front end. It would still miss 5%, because with the platform's figure of
+128.9 µW per macro the target needs 52 macros or fewer, and the 3.9 Mbit of
+arrays need at least 90 even when banked and packed without waste. Real
+macros leak roughly in proportion to their bits, so with real figures the
+doubled storage could raise idle power rather than lower it.
+
 Not modelled
 ------------
 
@@ -302,9 +356,8 @@ Not modelled
 * The macros' own figures. The platform gives every macro shape the same
   leakage (128.9 µW) and the same clock energy, and that energy is counted
   on every clock edge whether the macro is selected or not.
-* Traffic into the engine. In the full-load run the target side and the
-  atomic unit are gated, so a run with remote puts and atomics arriving at
-  the same time would raise the full-load figure.
+* Traffic into the engine, in the figures above, which predate the loaded
+  target side of the full-load run.
 * Unknown values. The macro models drive their read data unknown after a
   write, and a net counts no toggles while it is unknown.
 * Other corners. Only the typical corner is analysed.

@@ -221,14 +221,14 @@ clock (``margin.txt``).
      - 32.9
      - ``b2ed6af``
    * - ``trm_counter``
-     - 48,108
-     - 9,527
-     - 64,258
-     - 134.6
+     - 51,462
+     - 10,103
+     - 64,705
+     - 315.8
      - 0
-     - 7
-     - 10.7
-     - ``6872d1b``
+     - 0
+     - 158.2
+     - ``173c738``
    * - ``trm_event``
      - 70,512
      - 12,709
@@ -317,9 +317,10 @@ last two counter paths came up.
    * - ``trm_counter``
      - ``s2_old_q`` to ``s2_old_q`` and ``last_value_q``
      - -45.3
-     - The count add is written as one operator. The carry-select blocks
-       were built as rippled full adders. The path still meets the clock by
-       less than 200 ps, see below.
+     - The count add is built as carry-select blocks whose halves are
+       chosen by the carry of the block below, and the run queue's head and
+       one more release output entry are registered, so the unit meets
+       2.5 ns alone by 315.8 ps (``make synth-trm_counter`` at ``173c738``).
    * - ``trm_initiator``
      - ``u_segment.local_q``, ``remote_q`` and ``kind_q`` to the address
        registers of ``u_segment``
@@ -415,11 +416,6 @@ discussed above. The others belong to units under change.
      - ``u_handback.last_remote_q[63]``
      - 61.9
      - 10
-   * - ``trm_counter``
-     - ``s2_old_q[1]``
-     - ``last_value_q[62]``
-     - 134.6
-     - 7
    * - ``trm_host_port``
      - ``u_read.head_id_q[1][4]``
      - ``u_read.count_q[1][8]``
