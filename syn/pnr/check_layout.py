@@ -82,6 +82,25 @@ def read_equivalence(path, problems):
     return match.group(1) if match.group(2) == "0" else f"{match.group(1)} ({match.group(2)})"
 
 
+def read_commit(path, problems):
+    """Return the commit of the unit's sources, marked if they had local changes."""
+    if not path.is_file():
+        problems.append(f"missing report {path}")
+        return None
+    lines = path.read_text().splitlines()
+    match = re.match(r"^commit ([0-9a-f]{7,40})$", lines[0]) if lines else None
+    if not match:
+        problems.append(f"unparsed commit record {path}: {lines[:1]!r}")
+        return None
+    changed = [line for line in lines[1:] if line.startswith("local change ")]
+    for line in lines[1:]:
+        if not line.startswith("local change "):
+            problems.append(f"unparsed line of {path}: {line!r}")
+    if changed:
+        problems.append(f"sources laid out with local changes: {', '.join(changed)}")
+    return match.group(1) + ("+" if changed else "")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--build", required=True, type=Path)
@@ -108,6 +127,7 @@ def main():
         drc = read_drc(flow, unit, problems)
         equivalence = read_equivalence(base / "eq" / "result.txt", problems)
         synthesized = read_synthesis(base / "syn" / "summary.txt", problems)
+        commit = read_commit(base / "rtl_commit.txt", problems)
 
         # A unit laid out at full size must be within the cell limit
         if size == "full" and synthesized is not None and synthesized > arguments.cell_limit:
@@ -130,7 +150,7 @@ def main():
         def show(name, form="{:.1f}"):
             return form.format(figures[name]) if name in figures else "-"
 
-        rows.append([unit, size, "-" if synthesized is None else str(synthesized),
+        rows.append([unit, size, commit or "-", "-" if synthesized is None else str(synthesized),
                      show("cells", "{:.0f}"), show("area"),
                      show("setup_worst_WC"), show("hold_worst_WC"),
                      show("setup_worst_BC"), show("hold_worst_BC"),
@@ -142,7 +162,7 @@ def main():
         if problems:
             failed.append(unit)
 
-    header = ["unit", "size", "synthesized", "cells", "area", "WNS_WC", "WHS_WC", "WNS_BC", "WHS_BC",
+    header = ["unit", "size", "rtl", "synthesized", "cells", "area", "WNS_WC", "WHS_WC", "WNS_BC", "WHS_BC",
               "DRC", "unrouted", "equivalence"]
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     table = [" ".join(str(cell).rjust(width) for cell, width in zip(row, widths))

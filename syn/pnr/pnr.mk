@@ -21,6 +21,9 @@ LAYOUT_SMALL := trm_atomic trm_ordering trm_frontend
 LAYOUT_CELL_LIMIT := 100000
 LAYOUT_UNITS := $(LAYOUT_FULL) $(LAYOUT_SMALL)
 
+# Sources shared by every unit, for the commit that the layout comes from
+LAYOUT_RTL_PATHS := rtl/pkg rtl/common
+
 layout_defines = $(SYN_DEFINES) $(if $(filter $(1),$(LAYOUT_SMALL)),TRM_SMALL)
 
 # Libraries of the equivalence check
@@ -48,6 +51,9 @@ $(addprefix pnr-syn-,$(LAYOUT_UNITS)): pnr-syn-%: synth-check-inputs
 	@mkdir -p $(LAYOUT_BUILD)/$*
 	@rm -rf $(LAYOUT_BUILD)/$*/syn
 	@echo "layout $*: synthesis, defines $(call layout_defines,$*)"
+	@{ git log -1 --format='commit %h' -- $(LAYOUT_RTL_PATHS) rtl/units/$*; \
+	  git status --porcelain -- $(LAYOUT_RTL_PATHS) rtl/units/$* | sed 's/^/local change /'; } \
+	  >$(LAYOUT_BUILD)/$*/rtl_commit.txt
 	@if $(call synth_run,$*,$(LAYOUT_BUILD)/$*/syn,$(call syn_sources,$*),$(call layout_defines,$*),$(SYN_LIBS),$(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(LAYOUT_SDC),$(SYN_RESET),$(LAYOUT_CORES),stages $(LAYOUT_BUILD)/$*/syn/stages) \
 	    >$(LAYOUT_BUILD)/$*/syn.log 2>&1; then \
 	  echo "layout $*: synthesized, $$(tr '\n' ' ' <$(LAYOUT_BUILD)/$*/syn/summary.txt)"; \
