@@ -26,8 +26,9 @@ layout_reference = gatesyn ref --top $(1) \
 
 # Prove a routed netlist equal to its reference
 # $(1) top module, $(2) reference file, $(3) routed netlist, $(4) synthesis
-# stages, $(5) libraries, $(6) work folder, $(7) threads
-layout_equivalence = bash tools/layout_equivalence.sh $(1) $(2) $(3) $(4) '$(strip $(5))' $(6) $(7)
+# stages, $(5) libraries, $(6) work folder, $(7) threads, $(8) synthesized
+# netlist, through which the proof is taken in two steps when it is given
+layout_equivalence = bash tools/layout_equivalence.sh $(1) $(2) $(3) $(4) '$(strip $(5))' $(6) $(7) $(8)
 
 # Simulate a netlist from unknown state with the cell models, no timing
 # $(1) sources and file lists, $(2) top module, $(3) seed, $(4) threads,
