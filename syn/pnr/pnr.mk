@@ -81,7 +81,7 @@ $(addprefix pnr-eq-,$(LAYOUT_UNITS)): pnr-eq-%:
 	@echo "layout $*: reference of the equivalence check"
 	@$(call layout_reference,$*,$(LAYOUT_BUILD)/$*/ref.v,$(call syn_sources,$*),$(call layout_defines,$*),$(LAYOUT_EQ_LIBS)) \
 	  >$(LAYOUT_BUILD)/$*/ref.log 2>&1 || { echo "FAIL layout $*: reference (see $(LAYOUT_BUILD)/$*/ref.log)"; exit 1; }
-	@$(call layout_equivalence,$*,$(LAYOUT_BUILD)/$*/ref.v,$(LAYOUT_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(LAYOUT_BUILD)/$*/syn/stages,$(LAYOUT_EQ_LIBS),$(LAYOUT_BUILD)/$*/eq,$(LAYOUT_CORES))
+	@$(call layout_equivalence,$*,$(LAYOUT_BUILD)/$*/ref.v,$(LAYOUT_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(LAYOUT_BUILD)/$*/syn/stages,$(LAYOUT_EQ_LIBS),$(LAYOUT_BUILD)/$*/eq,$(LAYOUT_CORES),$(LAYOUT_BUILD)/$*/syn/$*.v)
 
 # Gate-level tests
 # The reset test runs the full-size block netlist of the synthesis target
