@@ -29,12 +29,34 @@ export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NL
 # The macros have no layout of their own in the platform
 export GDS_ALLOW_EMPTY = fake.*
 
+# Units with many SRAM macros
+# Their pins sit on one long edge of each macro, so the macros get a wide halo
+# on the pin sides and the core a low utilization, which leaves the router
+# room to escape every pin.
+ifneq ($(filter $(LAYOUT_TOP),trm_target_memory trm_tracker),)
+export CORE_UTILIZATION ?= 30
+export PLACE_DENSITY ?= 0.50
+export MACRO_PLACE_HALO ?= 8 3
+endif
+
+# Dense logic beside a few macros
+# The macros take the wide halo, and the detailed placer keeps a site free on
+# each side of every cell to give the router access to the pins.
+ifeq ($(LAYOUT_TOP),trm_event)
+export CORE_UTILIZATION ?= 40
+export MACRO_PLACE_HALO ?= 8 3
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
+endif
+
 # Floorplan
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
+
+# Macros sit with their pins between the vertical tracks above them
+export POST_MACRO_PLACE_TCL = $(LAYOUT_DIR)/macro_tracks.tcl
 
 # Recovery and removal at the reset pins are timed from placement on
 export POST_FLOORPLAN_TCL = $(LAYOUT_DIR)/reset_timing.tcl
