@@ -12,7 +12,7 @@ layout_flow = MAKEFLAGS= make --no-print-directory -f $(FLOW_HOME)/Makefile \
   LAYOUT_NETLIST=$(4) \
   LAYOUT_DIR=$(5) \
   OPENROAD_EXE=$(LAYOUT_ROUTER) \
-  PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  PRE_FLOORPLAN_TCL=$(abspath tools/pnr_ports.tcl) \
   NUM_CORES=$(6) \
   $(1)
 
