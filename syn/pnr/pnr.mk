@@ -31,7 +31,7 @@ LAYOUT_EQ_LIBS = $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(LAYOUT_UNITS)) \
   $(addprefix pnr-syn-,$(LAYOUT_UNITS)) $(addprefix pnr-route-,$(LAYOUT_UNITS)) \
-  $(addprefix pnr-eq-,$(LAYOUT_UNITS))
+  $(addprefix pnr-eq-,$(LAYOUT_UNITS)) $(addprefix pnr-resume-,$(LAYOUT_UNITS))
 
 # Lay out every unit, two at a time, then check the reports
 pnr:
@@ -73,6 +73,20 @@ $(addprefix pnr-route-,$(LAYOUT_UNITS)): pnr-route-%:
 	else \
 	  echo "FAIL layout $*: the flow stopped (see $(LAYOUT_BUILD)/$*/flow.log)"; \
 	  tail -n 20 $(LAYOUT_BUILD)/$*/flow.log | sed 's/^/  /'; \
+	  exit 1; \
+	fi
+
+# Go on with a layout from the last step that ended, with the same settings
+# The synthesized netlist and constraints in the results are marked old, so
+# that the flow does not start again from synthesis.
+$(addprefix pnr-resume-,$(LAYOUT_UNITS)): pnr-resume-%:
+	@echo "layout $*: placement and routing from the last step that ended, log in $(LAYOUT_BUILD)/$*/flow_resume.log"
+	@if $(call layout_flow,$(addprefix -o ,$(addprefix $(abspath $(LAYOUT_BUILD)/$*/flow/results/asap7/$*/base)/,1_2_yosys.v 1_2_yosys.sdc)) finish,$(abspath $(LAYOUT_BUILD)/$*/flow),$*,$(abspath $(LAYOUT_BUILD)/$*/syn/$*.v),$(LAYOUT_DIR),$(LAYOUT_CORES)) \
+	    >$(LAYOUT_BUILD)/$*/flow_resume.log 2>&1; then \
+	  echo "layout $*: routed"; \
+	else \
+	  echo "FAIL layout $*: the flow stopped (see $(LAYOUT_BUILD)/$*/flow_resume.log)"; \
+	  tail -n 20 $(LAYOUT_BUILD)/$*/flow_resume.log | sed 's/^/  /'; \
 	  exit 1; \
 	fi
 
