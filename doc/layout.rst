@@ -32,6 +32,9 @@ unit writes to ``build/pnr/<unit>/``:
 
    * - Path
      - Contents
+   * - ``rtl_commit.txt``
+     - the last commit that changed the unit's sources, the package or the
+       common modules, and any local change to them when it was synthesized
    * - ``syn/``, ``syn.log``
      - the netlist that is laid out, its synthesis reports and the inner
        stages of synthesis that guide the equivalence check
@@ -42,8 +45,8 @@ unit writes to ``build/pnr/<unit>/``:
      - slack per corner, routed and unrouted nets, cells and area of the
        routed design
    * - ``ref.v``, ``eq/``
-     - the reference of the equivalence check, its job, log and
-       ``result.txt``
+     - the reference of the equivalence check, its jobs, logs,
+       ``steps.txt`` and ``result.txt``
    * - ``build/pnr/summary.txt``
      - the table that ``pnr-report`` prints
 
@@ -53,7 +56,8 @@ A unit passes when all of the following hold:
 * the router reports no DRC violation,
 * the worst setup and hold slack are zero or more at both corners,
 * the equivalence check proves the routed netlist equal to the sources,
-* a unit laid out at full size has at most 100,000 cells after synthesis.
+* a unit laid out at full size has at most 100,000 cells after synthesis,
+* the unit was synthesized from committed sources.
 
 A missing report, a line that cannot be read or an equivalence check that
 ends without a proof fails the unit.
@@ -79,16 +83,60 @@ Flow settings
      - the macros have one timing corner only
    * - core utilization, placement density
      - 45%, 0.60
-     - room for the hold buffers of the fast corner and for macro halos
+     - room for the hold buffers of the fast corner
    * - macro halo
      - 2 µm
      - the platform's guidance for its macros
+   * - macro position
+     - pins half way between two M5 tracks (``syn/pnr/macro_tracks.tcl``)
+     - see below
    * - hold margin
      - 15 ps
      - keeps hold positive at the fast corner after the final extraction
 
+Three units take their own floorplan settings in the same file:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Core utilization
+     - Placement density
+     - Macro halo
+     - Cell padding
+   * - ``trm_target_memory``, ``trm_tracker``
+     - 30%
+     - 0.50
+     - 8 µm beside, 3 µm above and below
+     - none
+   * - ``trm_event``
+     - 40%
+     - 0.60
+     - 8 µm beside, 3 µm above and below
+     - one site on each side in detailed placement
+
 Synthesis for layout uses the libraries and the script of ``make synth``,
 with the layout constraints.
+
+Macro pins and the M5 tracks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``fakeregfile`` macros have all their pins on one long edge, on M4, each
+0.024 µm square, at a pitch of 0.144 µm. The M4 power straps inside the
+macro start 0.024 µm from the pins. Where an M5 track runs over a pin, the
+router drops its via into the pin, and the M4 wire end then reaches toward
+the straps, which gives a spacing fault or a short at about every third
+pin. This held the target memory engine, the tracker and the event unit in
+the first attempt, where almost every router violation lay within 0.3 µm of
+a macro's pin edge.
+
+A single ``fakeregfile_128x64`` with all its pins wired to registers shows
+it plainly. Placed at 0 µm, 0.004 µm or 0.006 µm from an M5 track, it left
+about 400 violations after eight routing iterations, and at 0.012 µm to
+0.042 µm it left none. ``macro_tracks.tcl`` therefore runs after macro
+placement and moves each macro sideways by less than half a track pitch
+(0.048 µm), so that the centres of its pins lie half way between two M5
+tracks.
 
 Constraints
 -----------
@@ -103,6 +151,8 @@ earliest arrival on every port.
      - Value
    * - clock ``clk`` on ``clk_i``
      - 2500 ps
+   * - virtual clock ``clk_ports`` of the port delays
+     - 2500 ps, source latency that of the unit's clock tree
    * - input delay, maximum and minimum
      - 750 ps and 20 ps, on every input including ``rst_ni``
    * - output delay, maximum and minimum
@@ -111,6 +161,16 @@ earliest arrival on every port.
      - ``BUFx2``, 2 fF
    * - reset pins of registers
      - false path until placement
+
+Every port is timed against the virtual clock ``clk_ports``. From the
+floorplan on, the router gives that clock the arrival of the unit's own
+clock tree at its registers as source latency, early and late, so a port is
+timed as if the register at its far side sat on a tree like this one. This is
+how the ports meet their registers in the block, where every unit hangs on
+the one tree of ``clk_i``. With the ports on the ideal ``clk`` instead, a
+minimum input delay of 20 ps faced a tree of 450 ps to 600 ps in the large
+units, and hold repair on the tracker stopped at its buffer limit with 611 ps
+still missing.
 
 A unit's ``rst_ni`` comes from the reset synchronizer of the block, a
 register on the same clock, so it takes the budget of a data input. Before
@@ -122,12 +182,20 @@ timed from placement on.
 Equivalence check
 -----------------
 
-The reference is the unit's sources, read with the same defines as the
-netlist, and the macros are compared at their pins. The check proves that
-every power-up of the routed netlist behaves as some power-up of the
-sources, with registers free to be merged, copied or moved by synthesis and
-repair, and with an unknown value of the sources matched by any value. Only
-a proof counts. The settings are listed in the tools README.
+The routed netlist is proved equal to the sources in two steps. First the
+synthesized netlist is proved against the unit's sources, read with the same
+defines, with the macros compared at their pins. This step proves that every
+power-up of the netlist behaves as some power-up of the sources after reset,
+with registers free to be merged, copied or moved by synthesis, and with an
+unknown value of the sources matched by any value. Then the routed netlist is
+proved against the synthesized netlist register by register from the first
+cycle, because layout sizes, buffers and copies gates but keeps every
+register under its name. Both steps must end with a proof.
+
+The routed netlist was checked directly against the sources in the first
+attempt, and that check gave no answer within 20 minutes on the target front
+end and the event unit. The settings of each step are listed in the tools
+README.
 
 Gate-level tests
 ----------------
@@ -151,19 +219,23 @@ register starting unknown:
 Results
 -------
 
-Each unit was run with ``make pnr-<unit>`` at commit ``6872d1b`` or
-earlier on this branch, with the RTL of the unit as it stands at ``6872d1b``.
-Area is the cell and macro area in square microns, without fillers and taps.
-Slack is in picoseconds. Cells are counted after synthesis and in the
-routed design, which adds the clock tree, hold buffers and repairs.
+Each unit below was run with ``make pnr-<unit>`` and the flow settings,
+constraints and scripts of commit ``6150e39`` of this branch. The column
+"Sources" gives the last commit that changed the unit's sources, the package
+or the common modules, and no unit had local changes. Area is the cell and
+macro area in square microns, without fillers and taps. Slack is in
+picoseconds. Cells are counted after synthesis and in the routed design,
+which adds the clock tree, hold buffers and repairs.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Size
+     - Sources
      - Cells, synthesis
      - Cells, routed
+     - Macros
      - Area
      - Setup WC
      - Hold WC
@@ -174,121 +246,112 @@ routed design, which adds the clock tree, hold buffers and repairs.
      - Equivalence
    * - ``trm_ctrl``
      - full
-     - 1,696
-     - 2,911
-     - 339
-     - 1281.9
-     - 34.7
-     - 1523.0
-     - 19.8
+     - ``6d6ffdb``
+     - 1,699
+     - 2,897
+     - 0
+     - 337
+     - 1157.9
+     - 27.6
+     - 1431.9
+     - 14.0
      - 0
      - 0
      - proved
-   * - ``trm_initiator``
+   * - ``trm_target_memory``
      - full
-     - 22,236
-     - 35,981
-     - 5,100
-     - 315.8
-     - 62.5
-     - 856.6
-     - 7.1
-     - 0
-     - 0
-     - proved
-   * - ``trm_target_frontend``
-     - full
-     - 23,769
-     - 41,407
-     - 40,382
-     - 150.6
-     - 73.3
-     - 763.9
-     - 33.4
+     - ``ea353da``
+     - 60,210
+     - 94,539
+     - 28
+     - 19,661
+     - 282.3
+     - 29.9
+     - 559.0
+     - 19.1
      - 0
      - 0
      - no answer in 20 minutes
    * - ``trm_event``
      - full
-     - 70,512
-     - 81,686
-     - 12,514
-     - 334.0
-     - 70.6
-     - 747.0
-     - 32.4
-     - 665
+     - ``a023594``
+     - 70,555
+     - 80,431
+     - 6
+     - 12,394
+     - 442.6
+     - 45.4
+     - 670.9
+     - 22.3
+     - 0
      - 0
      - no answer in 20 minutes
-   * - ``trm_target_memory``
-     - full
-     - 48,755
-     - no final report
-     - 
-     - 
-     - 
-     - 
-     - 
-     - 2,631
-     - 
-     - not run
 
-The control unit and the initiator pass every criterion. The target front
-end meets timing at both corners and routes without DRC violations, but its
-equivalence check ended without an answer (exit 2) when its 20-minute
-budget ran out, so it fails. An earlier run, stopped by hand after 27
-minutes, had found none either. The target memory engine fails in detailed
-routing with 2,631 DRC violations, 325 of them shorts, at 45% core
-utilization with its macros, and the final extraction then refuses the
-shorted nets, so the flow writes no timing. The tracker's detailed routing
-still had 8,383 violations after its sixth iteration, more than 20 minutes
-into routing, and the run was stopped there. Both units hold many macros,
-and a lower core utilization for them is the next thing to try. The event
-unit meets setup and hold at both corners with every net routed, but the
-router ended with 665 spacing violations (no shorts), having reached 206 in
-its eighth iteration, and its equivalence check ended without an answer
-when its budget ran out. A trial at 35% core utilization still had 551
-violations in its sixth routing iteration and was stopped.
+The control unit passes every criterion. Its equivalence took 10 s for the
+sources step and 3 s for the layout step.
 
-The remaining units were not laid out at this commit, because the runs on
-the shared machine took 20 to 60 minutes each. ``make pnr`` therefore fails
-until they are run. The units and the size each is laid out at:
+The target memory engine now routes with no DRC violation, where the first
+attempt ended with 2,631, and meets setup and hold at both corners. It fails
+on equivalence only. The layout step proved the routed netlist equal to the
+synthesized one in 23 s (run by hand with the job that the script had
+written, after the sources step had stopped), but the sources step ended
+without an answer (exit 2) when its budget of 1,200 s ran out, with 99,405
+compare points undecided. A longer budget and a check by submodule were not
+tried.
+
+The event unit routes with no DRC violation, where the first attempt ended
+with 665, and meets setup and hold at both corners. It too fails on
+equivalence only. The layout step proved the routed netlist equal to the
+synthesized one in 56 s (again run by hand), and the sources step ended
+without an answer after 1,200 s with 78,185 compare points undecided. In both
+units the hints of the synthesis stages were read as data only. The stuck
+step is therefore the proof of the synthesized netlist against the sources,
+which does not depend on layout.
+
+The tracker (sources at ``ea353da``, 61,304 cells after synthesis, 113
+macros, 104 of them ``fakeregfile_128x64``) does not pass. Its detailed
+routing ended after four rounds with 2,893 violations, where the first
+attempt was stopped with 8,383, and the flow stopped there, so it has no
+timing, cell or area figures and no equivalence result. The run was resumed
+from global routing with ``make pnr-resume-trm_tracker`` after a first pass
+of the same settings had been stopped in its third routing iteration. Almost
+every violation lies at a macro's pin edge: via spacing on V4, line-end
+spacing on M4 and M5, and 244 shorts on M4. The router reports that they do
+not move and names too many wires over the macros as the cause. The macros
+fill 24% of the core at 30% utilization. The next things to try are a
+larger die with wider channels between the macros, or the reduced
+configuration, and neither was run.
+
+The other units were not laid out again on this branch. The first attempt
+laid out the initiator and the target front end at an earlier commit, and
+their reports are not in this build. ``make pnr`` therefore fails until every
+unit below has been run:
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Cells, full size
      - Layout size
      - State
-   * - ``trm_tracker``
-     - 51,951
+   * - ``trm_initiator``
      - full
-     - stopped in detailed routing with 8,383 violations
+     - passed every criterion in the first attempt, not run again
+   * - ``trm_target_frontend``
+     - full
+     - passed layout in the first attempt, equivalence gave no answer, not
+       run again
    * - ``trm_counter``
-     - 48,108
      - full
-     - not run
+     - COUNTER
    * - ``trm_host_port``
-     - 64,508
      - full
      - not run
    * - ``trm_atomic``
-     - 221,191
      - reduced
      - not run
    * - ``trm_ordering``
-     - 108,616
      - reduced
      - not run
    * - ``trm_frontend``
-     - 198,872
      - reduced
      - not run
-
-The gate-level tests were run with ``make gate-reset`` on the full-size block
-netlist of ``make synth`` at ``6872d1b`` (845,196 cells) and ``make gate-top``
-on the reduced block netlist (450,975 cells). Both pass. In ``gate_reset``,
-25 control outputs are unknown before the reset and every control output is
-known for the 200 cycles after it. ``gate_put_single`` completes its put
-with all four engines as netlists.
