@@ -124,18 +124,17 @@ Checks not rerun
   atomic unit 158.9 ps, host port 161 ps, target memory engine 174.8 ps), but
   the block was not synthesized again with all of them.
 * ``make pnr`` was not run as one target and does not pass. The control unit
-  and the initiator pass every layout criterion, equivalence included. The
-  target front end passes layout, but its equivalence check ended without an
-  answer. The target memory engine fails in detailed routing with 2,631 DRC
-  violations, and the tracker's routing was stopped with 8,383. The event
-  unit meets timing at both corners but ends routing with 665 DRC
-  violations, and its equivalence check ended without an answer. The counter
-  unit, host port, atomic unit, ordering unit and front end have no layout.
-  The layout notes give the figures.
-* ``make gate-test`` passes: the full-size block netlist leaves reset from
-  unknown state with every control output known, and the reduced block
-  netlist passes ``put_single``. The other top-level tests were not run on a
-  netlist.
+  passes every layout criterion. The target memory engine and the event unit
+  now route without DRC violations and meet setup and hold at both corners,
+  but the proof of their synthesized netlists against the sources gave no
+  answer within 20 minutes. The tracker still ends detailed routing with
+  2,893 violations at the pins of its macros. The initiator and target front
+  end were not laid out again, and the counter unit, host port, atomic unit,
+  ordering unit and front end have no complete layout. The layout notes give
+  the figures.
+* ``gate_reset`` passes on the full-size block netlist of the current
+  sources. ``gate_put_single`` was last seen to pass at an earlier commit.
+  The other top-level tests were not run on a netlist.
 * Layout, equivalence and the gate-level tests have not been rerun on the
   units that other changes touch after the commits named in the layout notes.
 

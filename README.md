@@ -87,8 +87,9 @@ Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
 [doc/synthesis.rst](doc/synthesis.rst). Layout runs unit by unit from one
 configuration and SDC: every unit under 100,000 cells at full size, and the
-atomic unit, ordering unit and front end in the reduced configuration. Only
-the control unit and the initiator pass every layout criterion so far
+atomic unit, ordering unit and front end in the reduced configuration. The
+control unit passes every layout criterion, and the target memory engine and
+the event unit pass every one but the equivalence proof
 ([doc/layout.rst](doc/layout.rst)).
 
 ## Layout
