@@ -216,6 +216,20 @@ register starting unknown:
   testbench replaced by that netlist. The top-level testbench runs only the
   reduced configuration.
 
+You can run another top-level test on the reduced netlist with ``make
+gate-top GATE_TEST=<name> GATE_SEED=<seed>``, and add ``-o gate-syn-small``
+to reuse the netlist of the last run.
+
+Both tests pass on the netlists that ``make synth-trm_rma`` and ``make
+gate-test`` wrote from the sources of commit ``6746038``, which this branch
+does not change. The full-size block netlist has
+882,577 cells. In ``gate_reset``, 25 control outputs are unknown before the
+reset and every control output is known for the 200 cycles after it. The
+reduced block netlist has 516,691 cells, and ``gate_put_single`` completes
+its put with all four engines as netlists. Its synthesis missed the clock by
+5.0 ps at one endpoint, which does not affect a test without timing.
+GATEMORE
+
 Results
 -------
 
@@ -342,7 +356,10 @@ unit below has been run:
        run again
    * - ``trm_counter``
      - full
-     - COUNTER
+     - synthesized (48,193 cells, 208 ``fakeregfile_128x64`` macros), layout
+       stopped in placement for lack of time, and the initiator run in its
+       place. It holds more macros than the tracker, which did not route
+       clean.
    * - ``trm_host_port``
      - full
      - not run
