@@ -125,18 +125,22 @@ The ``fakeregfile`` macros have all their pins on one long edge, on M4, each
 0.024 µm square, at a pitch of 0.144 µm. The M4 power straps inside the
 macro start 0.024 µm from the pins. Where an M5 track runs over a pin, the
 router drops its via into the pin, and the M4 wire end then reaches toward
-the straps, which gives a spacing fault or a short at about every third
-pin. This held the target memory engine, the tracker and the event unit in
-the first attempt, where almost every router violation lay within 0.3 µm of
-a macro's pin edge.
+the straps, which gives spacing faults and shorts. Before the change below,
+almost every router violation of the target memory engine and the event unit
+lay within 0.3 µm of a macro's pin edge.
 
-A single ``fakeregfile_128x64`` with all its pins wired to registers shows
-it plainly. Placed at 0 µm, 0.004 µm or 0.006 µm from an M5 track, it left
-about 400 violations after eight routing iterations, and at 0.012 µm to
-0.042 µm it left none. ``macro_tracks.tcl`` therefore runs after macro
-placement and moves each macro sideways by less than half a track pitch
-(0.048 µm), so that the centres of its pins lie half way between two M5
-tracks.
+A single ``fakeregfile_128x64`` with its 210 signal pins wired to registers
+shows it plainly. Placed with its pin edge 0 µm, 0.004 µm or 0.006 µm to the
+right of an M5 track, it left about 400 violations after eight routing
+iterations, and at 0.012 µm to 0.042 µm it left none. ``macro_tracks.tcl``
+therefore runs after macro placement and moves each macro sideways by less
+than half a track pitch (0.048 µm), so that the centres of its pins lie half
+way between two M5 tracks.
+
+In the full units this is not enough by itself. After the move, about half of
+the target memory engine's macros still showed some 110 violations each in
+the early routing iterations, and the router cleared them only in its later
+iterations. The tracker, with 113 macros, did not get there (see Results).
 
 Constraints
 -----------
