@@ -24,7 +24,9 @@ You lay out every unit with ``make pnr``. It runs two units at a time, each
 on two cores, and ends with ``make pnr-report``, which reads the reports of
 every unit and fails on any miss. A single unit runs as ``make
 pnr-trm_ctrl``, and its three steps as ``pnr-syn-<unit>``,
-``pnr-route-<unit>`` and ``pnr-eq-<unit>``. ``$FLOW_HOME`` must be set. Each
+``pnr-route-<unit>`` and ``pnr-eq-<unit>``. ``make pnr-resume-<unit>`` goes on
+with a layout from the last step that finished, with the same settings.
+``$FLOW_HOME`` must be set. Each
 unit writes to ``build/pnr/<unit>/``:
 
 .. list-table::
@@ -232,7 +234,43 @@ reset and every control output is known for the 200 cycles after it. The
 reduced block netlist has 516,691 cells, and ``gate_put_single`` completes
 its put with all four engines as netlists. Its synthesis missed the clock by
 5.0 ps at one endpoint, which does not affect a test without timing.
-GATEMORE
+Nine more top-level tests were run on the same reduced netlist with
+``make gate-top -o gate-syn-small`` and the seeds of the test list, and all
+pass:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Result
+   * - ``put_inline``
+     - 2
+     - pass
+   * - ``fence_order``
+     - 9
+     - pass
+   * - ``get_single``
+     - 10
+     - pass
+   * - ``get_basic``
+     - 11
+     - pass
+   * - ``quiet_order``
+     - 12
+     - pass
+   * - ``atomic_single``
+     - 13
+     - pass
+   * - ``atomic_serial``
+     - 14
+     - pass
+   * - ``dest_failure``
+     - 15
+     - pass
+   * - ``command_checks``
+     - 18
+     - pass
 
 Results
 -------
@@ -340,9 +378,15 @@ fill 24% of the core at 30% utilization. The next things to try are a
 larger die with wider channels between the macros, or the reduced
 configuration, and neither was run.
 
+The initiator (sources at ``6d6ffdb``, now 35,068 cells after synthesis,
+with ``fakeregfile`` macros) does not pass. Its detailed routing ended after
+20 rounds with 7 violations at the pins of one macro, one of them a short, and
+the final extraction then refused the shorted net, so it has no timing
+figures. INITIATOR
+
 The other units were not laid out again on this branch. The first attempt
-laid out the initiator and the target front end at an earlier commit, and
-their reports are not in this build. ``make pnr`` therefore fails until every
+laid out the target front end at an earlier commit, and its reports are not
+in this build. ``make pnr`` therefore fails until every
 unit below has been run:
 
 .. list-table::
@@ -351,9 +395,6 @@ unit below has been run:
    * - Unit
      - Layout size
      - State
-   * - ``trm_initiator``
-     - full
-     - passed every criterion in the first attempt, not run again
    * - ``trm_target_frontend``
      - full
      - passed layout in the first attempt, equivalence gave no answer, not
