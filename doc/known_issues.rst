@@ -128,13 +128,13 @@ Checks not rerun
   now route without DRC violations and meet setup and hold at both corners,
   but the proof of their synthesized netlists against the sources gave no
   answer within 20 minutes. The tracker still ends detailed routing with
-  2,893 violations at the pins of its macros. The initiator and target front
-  end were not laid out again, and the counter unit, host port, atomic unit,
-  ordering unit and front end have no complete layout. The layout notes give
+  2,893 violations at the pins of its macros, and the initiator with 7. The
+  target front end was not laid out again, and the counter unit, host port,
+  atomic unit, ordering unit and front end have no complete layout. The layout notes give
   the figures.
-* ``gate_reset`` passes on the full-size block netlist of the current
-  sources. ``gate_put_single`` was last seen to pass at an earlier commit.
-  The other top-level tests were not run on a netlist.
+* ``make gate-test`` passes on the netlists of the current sources, and nine
+  more top-level tests pass on the reduced block netlist. The other top-level
+  tests were not run on a netlist.
 * Layout, equivalence and the gate-level tests have not been rerun on the
   units that other changes touch after the commits named in the layout notes.
 
