@@ -132,9 +132,9 @@ almost every router violation of the target memory engine and the event unit
 lay within 0.3 µm of a macro's pin edge.
 
 A single ``fakeregfile_128x64`` with its 210 signal pins wired to registers
-shows it plainly. Placed with its pin edge 0 µm, 0.004 µm or 0.006 µm to the
-right of an M5 track, it left about 400 violations after eight routing
-iterations, and at 0.012 µm to 0.042 µm it left none. ``macro_tracks.tcl``
+shows it plainly. Placed with the centres of its pins 0 µm, 0.004 µm or 0.006 µm
+to the right of an M5 track, it left about 400 violations after eight
+routing iterations, and at 0.012 µm to 0.042 µm it left none. ``macro_tracks.tcl``
 therefore runs after macro placement and moves each macro sideways by less
 than half a track pitch (0.048 µm), so that the centres of its pins lie half
 way between two M5 tracks.
