@@ -48,6 +48,13 @@ export MACRO_PLACE_HALO ?= 8 3
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 endif
 
+# Router seed of the initiator
+# The default seed left a short at one macro pin, which the final extraction
+# refuses, and seed 2 leaves none.
+ifeq ($(LAYOUT_TOP),trm_initiator)
+export OR_SEED ?= 2
+endif
+
 # Floorplan
 export CORE_UTILIZATION ?= 45
 export CORE_ASPECT_RATIO = 1
