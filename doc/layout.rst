@@ -117,6 +117,9 @@ Three units take their own floorplan settings in the same file:
      - 8 µm beside, 3 µm above and below
      - one site on each side in detailed placement
 
+The initiator is routed with router seed 2 (``OR_SEED``), as described in
+Results.
+
 Synthesis for layout uses the libraries and the script of ``make synth``,
 with the layout constraints.
 
@@ -379,10 +382,41 @@ larger die with wider channels between the macros, or the reduced
 configuration, and neither was run.
 
 The initiator (sources at ``6d6ffdb``, now 35,068 cells after synthesis,
-with ``fakeregfile`` macros) does not pass. Its detailed routing ended after
-20 rounds with 7 violations at the pins of one macro, one of them a short, and
-the final extraction then refused the shorted net, so it has no timing
-figures. INITIATOR
+with 17 macros) does not pass. With the router's default seed, its detailed
+routing ended after 20 rounds with 7 violations at the pins of one macro, one
+of them a short, and the final extraction refused the shorted net, so that
+run has no timing figures. The detailed route was then run again from the
+same global route with ``OR_SEED=2`` (``make pnr-resume-trm_initiator``, with
+the routed results removed first), which ``config.mk`` now sets for this
+unit. It ended after eight rounds with 3 spacing violations at the pins of
+one macro and no short, and it meets timing with every net routed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells, routed
+     - Macros
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - Router DRC
+     - Unrouted nets
+   * - 47,785
+     - 17
+     - 9,593
+     - 160.6
+     - 29.5
+     - 620.6
+     - 17.1
+     - 3
+     - 0
+
+Its equivalence was run with a budget of 480 s per step (``EQ_BUDGET_S=480``)
+to end in the time left, and the sources step ended without an answer, so
+the layout step was not run. The first attempt had proved the initiator at an
+earlier commit, when it had 22,236 cells.
 
 The other units were not laid out again on this branch. The first attempt
 laid out the target front end at an earlier commit, and its reports are not
