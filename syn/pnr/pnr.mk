@@ -21,6 +21,9 @@ LAYOUT_SMALL := trm_atomic trm_ordering trm_frontend
 LAYOUT_CELL_LIMIT := 100000
 LAYOUT_UNITS := $(LAYOUT_FULL) $(LAYOUT_SMALL)
 
+# Sources shared by every unit, for the commit that the layout comes from
+LAYOUT_RTL_PATHS := rtl/pkg rtl/common
+
 layout_defines = $(SYN_DEFINES) $(if $(filter $(1),$(LAYOUT_SMALL)),TRM_SMALL)
 
 # Libraries of the equivalence check
@@ -28,7 +31,7 @@ LAYOUT_EQ_LIBS = $(SYN_LIBS) $(SYN_MACRO_LIBS)
 
 .PHONY: pnr pnr-report $(addprefix pnr-,$(LAYOUT_UNITS)) \
   $(addprefix pnr-syn-,$(LAYOUT_UNITS)) $(addprefix pnr-route-,$(LAYOUT_UNITS)) \
-  $(addprefix pnr-eq-,$(LAYOUT_UNITS))
+  $(addprefix pnr-eq-,$(LAYOUT_UNITS)) $(addprefix pnr-resume-,$(LAYOUT_UNITS))
 
 # Lay out every unit, two at a time, then check the reports
 pnr:
@@ -48,6 +51,9 @@ $(addprefix pnr-syn-,$(LAYOUT_UNITS)): pnr-syn-%: synth-check-inputs
 	@mkdir -p $(LAYOUT_BUILD)/$*
 	@rm -rf $(LAYOUT_BUILD)/$*/syn
 	@echo "layout $*: synthesis, defines $(call layout_defines,$*)"
+	@{ git log -1 --format='commit %h' -- $(LAYOUT_RTL_PATHS) rtl/units/$*; \
+	  git status --porcelain -- $(LAYOUT_RTL_PATHS) rtl/units/$* | sed 's/^/local change /'; } \
+	  >$(LAYOUT_BUILD)/$*/rtl_commit.txt
 	@if $(call synth_run,$*,$(LAYOUT_BUILD)/$*/syn,$(call syn_sources,$*),$(call layout_defines,$*),$(SYN_LIBS),$(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(LAYOUT_SDC),$(SYN_RESET),$(LAYOUT_CORES),stages $(LAYOUT_BUILD)/$*/syn/stages) \
 	    >$(LAYOUT_BUILD)/$*/syn.log 2>&1; then \
 	  echo "layout $*: synthesized, $$(tr '\n' ' ' <$(LAYOUT_BUILD)/$*/syn/summary.txt)"; \
@@ -70,12 +76,26 @@ $(addprefix pnr-route-,$(LAYOUT_UNITS)): pnr-route-%:
 	  exit 1; \
 	fi
 
+# Go on with a layout from the last step that ended, with the same settings
+# The synthesized netlist and constraints in the results are marked old, so
+# that the flow does not start again from synthesis.
+$(addprefix pnr-resume-,$(LAYOUT_UNITS)): pnr-resume-%:
+	@echo "layout $*: placement and routing from the last step that ended, log in $(LAYOUT_BUILD)/$*/flow_resume.log"
+	@if $(call layout_flow,$(addprefix -o ,$(addprefix $(abspath $(LAYOUT_BUILD)/$*/flow/results/asap7/$*/base)/,1_2_yosys.v 1_2_yosys.sdc)) finish,$(abspath $(LAYOUT_BUILD)/$*/flow),$*,$(abspath $(LAYOUT_BUILD)/$*/syn/$*.v),$(LAYOUT_DIR),$(LAYOUT_CORES)) \
+	    >$(LAYOUT_BUILD)/$*/flow_resume.log 2>&1; then \
+	  echo "layout $*: routed"; \
+	else \
+	  echo "FAIL layout $*: the flow stopped (see $(LAYOUT_BUILD)/$*/flow_resume.log)"; \
+	  tail -n 20 $(LAYOUT_BUILD)/$*/flow_resume.log | sed 's/^/  /'; \
+	  exit 1; \
+	fi
+
 $(addprefix pnr-eq-,$(LAYOUT_UNITS)): pnr-eq-%:
 	@mkdir -p $(LAYOUT_BUILD)/$*
 	@echo "layout $*: reference of the equivalence check"
 	@$(call layout_reference,$*,$(LAYOUT_BUILD)/$*/ref.v,$(call syn_sources,$*),$(call layout_defines,$*),$(LAYOUT_EQ_LIBS)) \
 	  >$(LAYOUT_BUILD)/$*/ref.log 2>&1 || { echo "FAIL layout $*: reference (see $(LAYOUT_BUILD)/$*/ref.log)"; exit 1; }
-	@$(call layout_equivalence,$*,$(LAYOUT_BUILD)/$*/ref.v,$(LAYOUT_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(LAYOUT_BUILD)/$*/syn/stages,$(LAYOUT_EQ_LIBS),$(LAYOUT_BUILD)/$*/eq,$(LAYOUT_CORES))
+	@$(call layout_equivalence,$*,$(LAYOUT_BUILD)/$*/ref.v,$(LAYOUT_BUILD)/$*/flow/results/asap7/$*/base/6_final.v,$(LAYOUT_BUILD)/$*/syn/stages,$(LAYOUT_EQ_LIBS),$(LAYOUT_BUILD)/$*/eq,$(LAYOUT_CORES),$(LAYOUT_BUILD)/$*/syn/$*.v)
 
 # Gate-level tests
 # The reset test runs the full-size block netlist of the synthesis target
