@@ -129,23 +129,20 @@ Targets missed
 Checks not rerun
 ----------------
 
-* ``make synth`` was run on every unit and the block at the commit named in
-  the synthesis notes, and every run meets 2.5 ns. The ordering unit, front
-  end, initiator, tracker, atomic unit, target memory engine, host port and
-  target front end changed after it. Each was synthesized alone at 2.5 ns
-  after its change, with positive static slack (ordering unit 155.5 ps, front
-  end 18.3 ps, initiator 66.6 ps, tracker 97.3 ps, target front end 124 ps,
-  atomic unit 158.9 ps, host port 161 ps, target memory engine 174.8 ps), but
-  the block was not synthesized again with all of them.
+* The block was last synthesized whole (``make synth-trm_rma``) at the
+  commit named in the synthesis notes, where it meets 2.5 ns by 26.0 ps. Every
+  unit changed after that commit was synthesized alone at 2.5 ns with
+  positive static slack, as the synthesis notes give per unit, but the block
+  was not synthesized again with all of them.
 * ``make pnr`` was not run as one target and does not pass. The control unit
   passes every layout criterion. The target memory engine and the event unit
   now route without DRC violations and meet setup and hold at both corners,
   but the proof of their synthesized netlists against the sources gave no
   answer within 20 minutes. The tracker still ends detailed routing with
-  2,893 violations at the pins of its macros, and the initiator with 7. The
-  target front end was not laid out again, and the counter unit, host port,
-  atomic unit, ordering unit and front end have no complete layout. The layout notes give
-  the figures.
+  2,893 violations at the pins of its macros, and the initiator with 3
+  (router seed 2). The target front end was not laid out again, and the
+  counter unit, host port, atomic unit, ordering unit and front end have no
+  complete layout, after two attempts. The layout notes give the figures.
 * ``make gate-test`` passes on the netlists of the current sources, and nine
   more top-level tests pass on the reduced block netlist. The other top-level
   tests were not run on a netlist.
