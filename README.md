@@ -81,11 +81,13 @@ and the engine-to-engine tests join engines that are all this design, with
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
 | The same with a 256-byte or 4 KB post-fence put, read ahead while it waits | 6 cycles | 6 cycles, margin 0 | `fence_latency_put`, `fence_latency_put_4k` |
 | Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone | within 10% | 99.1% of their rate alone | `replay_fenced_rate` |
-| Idle power against full load | at most 5% | 43.8%, missed (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
+| Idle power against full load | at most 5% | 43.8%, missed after two attempts (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
-[doc/synthesis.rst](doc/synthesis.rst). Layout runs unit by unit from one
+[doc/synthesis.rst](doc/synthesis.rst). Every unit meets 2.5 ns alone, and
+all but the ordering unit and the front end keep 200 ps of margin (see the
+known issues). Layout runs unit by unit from one
 configuration and SDC: every unit under 100,000 cells at full size, and the
 atomic unit, ordering unit and front end in the reduced configuration. The
 control unit passes every layout criterion, and the target memory engine and
