@@ -209,6 +209,7 @@ module trm_tracker
   trm_trk_progress_t progress_wdata;
   trm_trk_progress_t progress_rdata;
 
+  // Entry and progress arrays
   trm_ram_1r1w #(
       .Width($bits(trm_trk_entry_t)),
       .Depth(NumTags)

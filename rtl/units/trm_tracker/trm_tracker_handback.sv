@@ -119,24 +119,28 @@ module trm_tracker_handback
     end
   end
 
-  // Add the 32-bit offset in 16-bit blocks whose carries select precomputed
-  // sums, because a ripple carry through 64 bits misses the clock
+  // Add the 32-bit offset in bytes whose incoming carry selects between two
+  // precomputed sums, because synthesis builds ripple chains and even 16-bit
+  // blocks missed the clock
+  localparam int unsigned AddBlockW = 8;
+  localparam int unsigned AddBlocks = AddrW / AddBlockW;
+
   function automatic logic [AddrW-1:0] add_offset(logic [AddrW-1:0] addr, logic [31:0] offset);
-    logic [16:0] low;
-    logic [16:0] mid_plain;
-    logic [16:0] mid_carried;
-    logic mid_carry;
-    logic [AddrW-33:0] high_next;
-    low = {1'b0, addr[15:0]} + {1'b0, offset[15:0]};
-    mid_plain = {1'b0, addr[31:16]} + {1'b0, offset[31:16]};
-    mid_carried = mid_plain + 1'b1;
-    mid_carry = low[16] ? mid_carried[16] : mid_plain[16];
-    high_next = addr[AddrW-1:32] + 1'b1;
-    return {
-      mid_carry ? high_next : addr[AddrW-1:32],
-      low[16] ? mid_carried[15:0] : mid_plain[15:0],
-      low[15:0]
-    };
+    logic [AddrW-1:0] sum;
+    logic [AddrW-1:0] wide_offset;
+    logic [AddBlockW:0] plain;
+    logic [AddBlockW:0] carried;
+    logic carry;
+    wide_offset = AddrW'(offset);
+    carry = 1'b0;
+    for (int unsigned i = 0; i < AddBlocks; i++) begin
+      plain = {1'b0, addr[i*AddBlockW+:AddBlockW]} + {1'b0, wide_offset[i*AddBlockW+:AddBlockW]};
+      carried = {1'b0, addr[i*AddBlockW+:AddBlockW]} + {1'b0, wide_offset[i*AddBlockW+:AddBlockW]}
+                + 1'b1;
+      sum[i*AddBlockW+:AddBlockW] = carry ? carried[AddBlockW-1:0] : plain[AddBlockW-1:0];
+      carry = carry ? carried[AddBlockW] : plain[AddBlockW];
+    end
+    return sum;
   endfunction
 
   // The last segment is at most a page, so the low bits of the length suffice

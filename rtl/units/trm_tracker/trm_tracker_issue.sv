@@ -51,6 +51,7 @@ module trm_tracker_issue
 );
 
   localparam int unsigned SpanW = LengthW + 1;
+  localparam int unsigned PagesW = SpanW - PageW;
   localparam int unsigned AtomicBytesNarrow = 4;
   localparam int unsigned AtomicBytesWide = 8;
   localparam int unsigned FailedDepth = 2;
@@ -58,6 +59,8 @@ module trm_tracker_issue
 
   logic s1_valid_q;
   trm_issue_t s1_q;
+  logic [PageW:0] issue_low;
+  logic [PagesW-1:0] issue_high;
   logic [SpanW-1:PageW] issue_pages;
   logic [SpanW-1:PageW] s1_pages_q;
   logic s1_go;
@@ -99,8 +102,22 @@ module trm_tracker_issue
   end
 
   // Count the remote pages that the operation crosses on the way in
-  assign issue_pages = (SpanW - PageW)'((SpanW'(issue_i.op.cmd.remote_addr[PageW-1:0])
-                                         + SpanW'(issue_i.op.cmd.length) - 1'b1) >> PageW);
+  // The low bits move the page count of the length by -1, 0 or +1, so the
+  // three candidates are formed side by side, because one ripple add from
+  // the input port missed the clock.
+  assign issue_low = {1'b0, issue_i.op.cmd.remote_addr[PageW-1:0]}
+                     + {1'b0, issue_i.op.cmd.length[PageW-1:0]};
+  assign issue_high = PagesW'(issue_i.op.cmd.length[LengthW-1:PageW]);
+
+  always_comb begin
+    if (issue_low == '0) begin
+      issue_pages = issue_high - 1'b1;
+    end else if (issue_low > (PageW + 1)'(2 ** PageW)) begin
+      issue_pages = issue_high + 1'b1;
+    end else begin
+      issue_pages = issue_high;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (issue_accept) begin

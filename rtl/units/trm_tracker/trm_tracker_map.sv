@@ -68,6 +68,9 @@ module trm_tracker_map
   logic [BitW-1:0] bit_q;
   logic [BitW-1:0] lookup_bit_q;
   logic lookup_cleared_q;
+  logic lookup_fresh_q;
+  logic lookup_held_q;
+  logic lookup_read;
   logic [MapAddrW:0] clear_ptr_q;
   logic clearing;
   logic clear_we;
@@ -184,8 +187,10 @@ module trm_tracker_map
 
   // Clear the map after reset one word per cycle, so words not yet cleared
   // read as zero and updates wait until the sweep is done
+  // The map is a one-port RAM, so a clear write waits for a cycle without a
+  // lookup
   assign clearing = (clear_ptr_q != (MapAddrW + 1)'(MapWords));
-  assign clear_we = clearing && (state_q != MapWrite);
+  assign clear_we = clearing && (state_q != MapWrite) && !lookup_valid_i;
   assign ram_waddr = clear_we ? clear_ptr_q[MapAddrW-1:0] : word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -205,16 +210,15 @@ module trm_tracker_map
     end
   end
 
-  trm_ram_1r1w #(
+  trm_ram_1p #(
       .Width(MapWordW),
       .Depth(MapWords)
   ) u_map (
       .clk_i  (clk_i),
+      .cs_i   (ram_re || ram_we),
       .we_i   (ram_we),
-      .waddr_i(ram_waddr),
+      .addr_i (ram_we ? ram_waddr : ram_raddr),
       .wdata_i(ram_wdata),
-      .re_i   (ram_re),
-      .raddr_i(ram_raddr),
       .rdata_o(ram_rdata)
   );
 
@@ -228,7 +232,25 @@ module trm_tracker_map
     end
   end
 
-  assign lookup_failed_o = lookup_cleared_q && ram_rdata[lookup_bit_q];
+  // Keep the looked-up bit while the issue stage holds it, because a clear
+  // write leaves the one-port RAM output undefined
+  assign lookup_read = lookup_cleared_q && ram_rdata[lookup_bit_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lookup_fresh_q <= 1'b0;
+    end else begin
+      lookup_fresh_q <= lookup_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (lookup_fresh_q) begin
+      lookup_held_q <= lookup_read;
+    end
+  end
+
+  assign lookup_failed_o = lookup_fresh_q ? lookup_read : lookup_held_q;
 
   // Take the notice once its bit is written
   assign fail_ready_o = clk_en_i && (state_q == MapWrite) && from_notice_q;
@@ -277,6 +299,7 @@ module trm_tracker_map
   // Checks
   `TRM_ASSERT(ClearBeforeUpdate_A, (state_q == MapRead) |-> !clearing)
   `TRM_ASSERT(ReadPortFree_A, (state_q == MapRead) |-> !lookup_valid_i)
+  `TRM_ASSERT(OneAccess_A, !(ram_re && ram_we))
   `TRM_ASSERT(WriteAfterRead_A, (state_q == MapWrite) |-> ($past(state_q) == MapRead))
   `TRM_ASSERT(DrainedBeforeRead_A, (state_q == MapRead) |-> !issue_busy_i)
   `TRM_ASSERT(OneResponse_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
