@@ -47,7 +47,6 @@ module trm_host_port_read
   localparam int unsigned RobAddrW = $clog2(RobBeats);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
-  localparam int unsigned RobWidth = DataW + 2;
   localparam int unsigned OutWidth = $bits(trm_rd_data_t);
   localparam int unsigned ClientW = $clog2(NumRdClients);
   localparam logic [2:0] SizeBeat = 3'd6;
@@ -338,17 +337,31 @@ module trm_host_port_read
     end
   end
 
+  // Keep the response codes apart, so that the data fills whole macros
   trm_ram_1r1w #(
-      .Width(RobWidth),
+      .Width(DataW),
       .Depth(RobBeats)
   ) u_rob (
       .clk_i  (clk_i),
       .we_i   (r_valid_q),
       .waddr_i(r_slot),
-      .wdata_i(r_word_q),
+      .wdata_i(r_word_q.data),
       .re_i   (deliver_any),
       .raddr_i(deliver_slot),
-      .rdata_o(rob_rdata)
+      .rdata_o(rob_rdata.data)
+  );
+
+  trm_ram_1r1w #(
+      .Width($bits(r_word_q.resp)),
+      .Depth(RobBeats)
+  ) u_rob_resp (
+      .clk_i  (clk_i),
+      .we_i   (r_valid_q),
+      .waddr_i(r_slot),
+      .wdata_i(r_word_q.resp),
+      .re_i   (deliver_any),
+      .raddr_i(deliver_slot),
+      .rdata_o(rob_rdata.resp)
   );
 
   // Pick one client whose head beat has landed and whose output has room

@@ -90,7 +90,11 @@ module trm_host_port_write
   logic free_pop;
   wr_id_t free_head;
   logic [PoolCountW-1:0] free_count;
-  logic [PoolCountW-1:0] in_use_q;
+  logic [PoolCountW-1:0] in_use;
+  logic free_next_ready;
+  logic free_next_valid;
+  wr_id_t free_next_head;
+  logic [1:0] free_next_count;
 
   // Ordered ID tags
   logic ordered_push;
@@ -99,6 +103,9 @@ module trm_host_port_write
   logic ordered_pop;
   logic [ClientTagW-1:0] ordered_head;
   logic [OrderedCountW-1:0] ordered_count;
+  logic ordered_room;
+  logic ordered_push_q;
+  logic [ClientTagW-1:0] ordered_tag_q;
 
   // Burst arbitration
   logic [NumWrClients-1:0] burst_eligible;
@@ -141,6 +148,9 @@ module trm_host_port_write
   logic b1_move;
   owner_t owner_rdata;
   owner_t owner_wdata;
+  logic owner_we_q;
+  wr_id_t owner_waddr_q;
+  owner_t owner_wdata_q;
   client_t b1_client;
   trm_wr_rsp_t b1_rsp;
   logic [NumWrClients-1:0] rsp_push;
@@ -158,15 +168,15 @@ module trm_host_port_write
 
   // Hand out never-used IDs first, then recycled ones
   assign fresh_left = (fresh_q != OrderedId);
-  assign pool_available = fresh_left || free_valid;
-  assign pool_id = fresh_left ? fresh_q : free_head;
+  assign pool_available = fresh_left || free_next_valid;
+  assign pool_id = fresh_left ? fresh_q : free_next_head;
 
   // Grant whole bursts
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
   always_comb begin
     for (int unsigned c = 0; c < NumWrClients; c++) begin
-      burst_eligible[c] = wr_req_valid_i[c] && ((c == WrAtomic) ? ordered_ready : pool_available)
+      burst_eligible[c] = wr_req_valid_i[c] && ((c == WrAtomic) ? ordered_room : pool_available)
                           && aw_free && queue_ready && active_q;
     end
   end
@@ -188,6 +198,25 @@ module trm_host_port_write
   assign grant_id = grant_ordered ? OrderedId : pool_id;
   assign free_pop = burst_any && !grant_ordered && !fresh_left;
   assign ordered_push = burst_any && grant_ordered;
+
+  // Queue an ordered tag a cycle after its grant, so that the late grant
+  // stays off the queue's count. Until then the tag takes one more place.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ordered_push_q <= 1'b0;
+    end else begin
+      ordered_push_q <= ordered_push;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (ordered_push) begin
+      ordered_tag_q <= wr_req_i[WrAtomic].tag;
+    end
+  end
+
+  assign ordered_room = ordered_ready
+                        && !(ordered_push_q && (ordered_count == OrderedCountW'(OrderedDepth - 1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -227,17 +256,34 @@ module trm_host_port_write
   assign m_axi_awburst_o = BurstIncr;
 
   // Record the owner of every pool ID
+  // The write waits a cycle in registers, because the grant comes late. A
+  // burst's response needs at least three more cycles to reach the read.
   assign owner_wdata.client = burst_index;
   assign owner_wdata.tag = wr_req_i[burst_index].tag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owner_we_q <= 1'b0;
+    end else begin
+      owner_we_q <= burst_any && !grant_ordered;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (burst_any && !grant_ordered) begin
+      owner_waddr_q <= pool_id;
+      owner_wdata_q <= owner_wdata;
+    end
+  end
 
   trm_ram_1r1w #(
       .Width($bits(owner_t)),
       .Depth(2 ** WrIdW)
   ) u_owner (
       .clk_i  (clk_i),
-      .we_i   (burst_any && !grant_ordered),
-      .waddr_i(pool_id),
-      .wdata_i(owner_wdata),
+      .we_i   (owner_we_q),
+      .waddr_i(owner_waddr_q),
+      .wdata_i(owner_wdata_q),
       .re_i   (b0_move && (b0_id_q != OrderedId)),
       .raddr_i(b0_id_q),
       .rdata_o(owner_rdata)
@@ -254,9 +300,27 @@ module trm_host_port_write
       .in_ready_o (free_ready),
       .in_data_i  (b1_id_q),
       .out_valid_o(free_valid),
-      .out_ready_i(free_pop),
+      .out_ready_i(free_next_ready),
       .out_data_o (free_head),
       .count_o    (free_count)
+  );
+
+  // Take free IDs through two registered entries, so that the late grant
+  // pops only this short queue
+  trm_fifo #(
+      .Width(WrIdW),
+      .Depth(2)
+  ) u_free_next (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (free_valid),
+      .in_ready_o (free_next_ready),
+      .in_data_i  (free_head),
+      .out_valid_o(free_next_valid),
+      .out_ready_i(free_pop),
+      .out_data_o (free_next_head),
+      .count_o    (free_next_count)
   );
 
   trm_fifo_ram #(
@@ -266,9 +330,9 @@ module trm_host_port_write
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (ordered_push),
+      .in_valid_i (ordered_push_q),
       .in_ready_o (ordered_ready),
-      .in_data_i  (wr_req_i[WrAtomic].tag),
+      .in_data_i  (ordered_tag_q),
       .out_valid_o(ordered_valid),
       .out_ready_i(ordered_pop),
       .out_data_o (ordered_head),
@@ -377,15 +441,9 @@ module trm_host_port_write
   assign free_push = b1_move && !b1_ordered_q;
   assign error_burst_o = b1_move && b1_resp_q[1];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_use_q <= '0;
-    end else if ((burst_any && !grant_ordered) && !free_push) begin
-      in_use_q <= in_use_q + 1'b1;
-    end else if (free_push && !(burst_any && !grant_ordered)) begin
-      in_use_q <= in_use_q - 1'b1;
-    end
-  end
+  // Count the pool IDs in use from registers only, because the grant comes
+  // too late in the cycle to step a counter
+  assign in_use = PoolCountW'(fresh_q) - free_count - PoolCountW'(free_next_count);
 
   for (genvar c = 0; c < NumWrClients; c++) begin : g_rsp
     assign rsp_push[c] = b1_move && (b1_client == client_t'(c));
@@ -416,9 +474,11 @@ module trm_host_port_write
                 wr_req_valid_i[c] |-> (32'(wr_req_i[c].addr[7:6]) + 32'(wr_req_i[c].beats) <= 4))
   end
 
-  assign writes_outstanding_o = WrCountW'(in_use_q) + WrCountW'(ordered_count);
-  assign idle_o = (aw_count == '0) && !queue_valid && !w_valid_q && (in_use_q == '0)
-                  && (ordered_count == '0) && !b0_valid_q && !b1_valid_q && (rsp_valid == '0);
+  assign writes_outstanding_o = WrCountW'(in_use) + WrCountW'(ordered_count)
+                                + WrCountW'(ordered_push_q);
+  assign idle_o = (aw_count == '0) && !queue_valid && !w_valid_q && (in_use == '0)
+                  && (ordered_count == '0) && !ordered_push_q && !owner_we_q && !b0_valid_q
+                  && !b1_valid_q && (rsp_valid == '0);
 
   // Checks
 `ifndef SYNTHESIS
@@ -445,7 +505,9 @@ module trm_host_port_write
   `TRM_ASSERT(QueueCountMatches_A, queue_valid == (queue_count != '0))
   `TRM_ASSERT(FreeNeverFull_A, free_push |-> free_ready)
   `TRM_ASSERT(AwNoOverflow_A, burst_any |-> aw_free)
-  `TRM_ASSERT(InUseMatchesPool_A, 32'(in_use_q) + 32'(free_count) == 32'(fresh_q))
+  `TRM_ASSERT(OwnerWrittenBeforeRead_A,
+              !(owner_we_q && b0_move && (b0_id_q != OrderedId) && (b0_id_q == owner_waddr_q)))
+  `TRM_ASSERT(InUseNotAbovePool_A, 32'(free_count) + 32'(free_next_count) <= 32'(fresh_q))
   `TRM_ASSERT(WriteLastMatches_A, w_take |-> (wr_data_i[queue_head.client].last == w_take_last))
   if (WrIds + 1 < 2 ** AxiIdW) begin : g_id_range
     `TRM_ASSERT(ResponseIdInRange_A, m_axi_bvalid_i |-> (32'(m_axi_bid_i) <= WrIds))
