@@ -52,6 +52,9 @@ module trm_host_port_write
   localparam int unsigned ClientW = $clog2(NumWrClients);
   localparam int unsigned BeatW = $clog2(MaxBurstBeats);
   localparam int unsigned BurstQueueDepth = 4;
+  // One more entry in each queue for the burst granted in the cycle before
+  localparam int unsigned AwDepth = 3;
+  localparam int unsigned QueueDepth = BurstQueueDepth + 1;
   localparam int unsigned RspDepth = 2;
   localparam int unsigned PoolCountW = WrIdW + 1;
   localparam logic [2:0] SizeBeat = 3'd6;
@@ -116,17 +119,22 @@ module trm_host_port_write
   wr_id_t grant_id;
   logic aw_free;
   aw_t aw_new;
+  aw_t aw_new_q;
   aw_t aw_head;
   logic aw_valid;
-  logic [1:0] aw_count;
+  logic [$clog2(AwDepth+1)-1:0] aw_count;
+  logic aw_room;
+  logic grant_q;
 
   // W order
   logic queue_ready;
   logic queue_valid;
   logic queue_pop;
   burst_t queue_in;
+  burst_t queue_in_q;
   burst_t queue_head;
-  logic [$clog2(BurstQueueDepth+1)-1:0] queue_count;
+  logic [$clog2(QueueDepth+1)-1:0] queue_count;
+  logic queue_room;
   beat_t w_beat_q;
   logic w_free;
   logic w_take;
@@ -177,7 +185,7 @@ module trm_host_port_write
   always_comb begin
     for (int unsigned c = 0; c < NumWrClients; c++) begin
       burst_eligible[c] = wr_req_valid_i[c] && ((c == WrAtomic) ? ordered_room : pool_available)
-                          && aw_free && queue_ready && active_q;
+                          && aw_room && queue_room && active_q;
     end
   end
 
@@ -210,7 +218,7 @@ module trm_host_port_write
   end
 
   always_ff @(posedge clk_i) begin
-    if (ordered_push) begin
+    if (wr_req_valid_i[WrAtomic]) begin
       ordered_tag_q <= wr_req_i[WrAtomic].tag;
     end
   end
@@ -227,21 +235,41 @@ module trm_host_port_write
   end
 
   // Issue AW
-  // Two entries keep AW ready off the burst arbiter and the ID pool.
+  // A granted burst enters the AW and W queues a cycle later from registers,
+  // because the grant comes too late to load them. The room checks count the
+  // burst on its way.
   assign aw_new.id   = grant_id;
   assign aw_new.addr = wr_req_i[burst_index].addr;
   assign aw_new.len  = beat_t'(wr_req_i[burst_index].beats - 1'b1);
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_q <= 1'b0;
+    end else begin
+      grant_q <= burst_any;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_req_valid_i != '0) begin
+      aw_new_q   <= aw_new;
+      queue_in_q <= queue_in;
+    end
+  end
+
+  assign aw_room = (32'(aw_count) + 32'(grant_q)) < AwDepth;
+  assign queue_room = (32'(queue_count) + 32'(grant_q)) < QueueDepth;
+
   trm_fifo #(
       .Width($bits(aw_t)),
-      .Depth(2)
+      .Depth(AwDepth)
   ) u_aw (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (burst_any),
+      .in_valid_i (grant_q),
       .in_ready_o (aw_free),
-      .in_data_i  (aw_new),
+      .in_data_i  (aw_new_q),
       .out_valid_o(aw_valid),
       .out_ready_i(m_axi_awvalid_o && m_axi_awready_i),
       .out_data_o (aw_head),
@@ -257,7 +285,7 @@ module trm_host_port_write
 
   // Record the owner of every pool ID
   // The write waits a cycle in registers, because the grant comes late. A
-  // burst's response needs at least three more cycles to reach the read.
+  // burst's response needs at least four more cycles to reach the read.
   assign owner_wdata.client = burst_index;
   assign owner_wdata.tag = wr_req_i[burst_index].tag;
 
@@ -270,7 +298,7 @@ module trm_host_port_write
   end
 
   always_ff @(posedge clk_i) begin
-    if (burst_any && !grant_ordered) begin
+    if (wr_req_valid_i != '0) begin
       owner_waddr_q <= pool_id;
       owner_wdata_q <= owner_wdata;
     end
@@ -345,14 +373,14 @@ module trm_host_port_write
 
   trm_fifo #(
       .Width($bits(burst_t)),
-      .Depth(BurstQueueDepth)
+      .Depth(QueueDepth)
   ) u_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (burst_any),
+      .in_valid_i (grant_q),
       .in_ready_o (queue_ready),
-      .in_data_i  (queue_in),
+      .in_data_i  (queue_in_q),
       .out_valid_o(queue_valid),
       .out_ready_i(queue_pop),
       .out_data_o (queue_head),
@@ -476,7 +504,7 @@ module trm_host_port_write
 
   assign writes_outstanding_o = WrCountW'(in_use) + WrCountW'(ordered_count)
                                 + WrCountW'(ordered_push_q);
-  assign idle_o = (aw_count == '0) && !queue_valid && !w_valid_q && (in_use == '0)
+  assign idle_o = !grant_q && (aw_count == '0) && !queue_valid && !w_valid_q && (in_use == '0)
                   && (ordered_count == '0) && !ordered_push_q && !owner_we_q && !b0_valid_q
                   && !b1_valid_q && (rsp_valid == '0);
 
@@ -504,7 +532,8 @@ module trm_host_port_write
 
   `TRM_ASSERT(QueueCountMatches_A, queue_valid == (queue_count != '0))
   `TRM_ASSERT(FreeNeverFull_A, free_push |-> free_ready)
-  `TRM_ASSERT(AwNoOverflow_A, burst_any |-> aw_free)
+  `TRM_ASSERT(AwNoOverflow_A, grant_q |-> aw_free)
+  `TRM_ASSERT(QueueNoOverflow_A, grant_q |-> queue_ready)
   `TRM_ASSERT(OwnerWrittenBeforeRead_A,
               !(owner_we_q && b0_move && (b0_id_q != OrderedId) && (b0_id_q == owner_waddr_q)))
   `TRM_ASSERT(InUseNotAbovePool_A, 32'(free_count) + 32'(free_next_count) <= 32'(fresh_q))
