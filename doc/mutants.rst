@@ -396,11 +396,11 @@ The Result column was last written by a run at commit 3a98492.
    * - M29
      - trm_tracker
      - ``rtl/units/trm_tracker/trm_tracker_map.sv``
-     - 219
+     - 237
      - control
      - and-to-or
-     - ``assign lookup_failed_o = lookup_cleared_q && ram_rdata[lookup_bit_q];``
-     - ``assign lookup_failed_o = lookup_cleared_q || ram_rdata[lookup_bit_q];``
+     - ``assign lookup_read = lookup_cleared_q && ram_rdata[lookup_bit_q];``
+     - ``assign lookup_read = lookup_cleared_q || ram_rdata[lookup_bit_q];``
      - trk_random_small
      - killed
    * - M30
