@@ -460,7 +460,7 @@ known issues until it exists.
      - Not fixed. Posts need trigger-slot credits in the front end, and a
        queue held there needs to give back its commands as a parked queue
        does. Listed in the known issues.
-     - none
+     - ``trigger_slots_full`` (fails, listed in the known issues)
    * - R43
      - A triggered operation stored in a counter's list when its queue is
        disabled completes after the disabled event, against the consumer
