@@ -102,6 +102,10 @@ Targets missed
   front end has 3,607 such endpoints, on the read size of the fetch
   pipeline and the per-queue updates from command stage B (post counts,
   consumer index, read pointers), which need those stages split.
+* The tracker, synthesized alone (``make synth-trm_tracker``), meets 2.5 ns
+  by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
+  are the progress bypass register, which takes the decision stage's own
+  progress update back into the same stage in one cycle.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform

@@ -176,14 +176,14 @@ clock (``margin.txt``).
      - 12.1
      - ``5ec8560``
    * - ``trm_tracker``
-     - 51,951
-     - 12,655
-     - 38,375
-     - 61.9
+     - 60,815
+     - 15,313
+     - 38,715
+     - 148.8
      - 0
-     - 10
-     - 70.3
-     - ``6872d1b``
+     - 5
+     - 204.0
+     - ``c9d53ae``
    * - ``trm_initiator``
      - 34,912
      - 8,308
@@ -239,14 +239,14 @@ clock (``margin.txt``).
      - 118.2
      - ``b2ed6af``
    * - ``trm_host_port``
-     - 64,508
-     - 16,222
-     - 29,906
-     - 77.0
+     - 108,023
+     - 27,201
+     - 33,733
+     - 380.6
      - 0
-     - 7
-     - 72.2
-     - ``6872d1b``
+     - 0
+     - 158.1
+     - ``c9d53ae``
    * - ``trm_rma``
      - 892,924
      - 191,115
@@ -390,8 +390,7 @@ Paths at the edge
 -----------------
 
 The worst endpoint of every run that has endpoints within 200 ps of the
-clock, at the commit of its row in the results. Those of the counter unit are
-discussed above. The others belong to units under change.
+clock, at the commit of its row in the results.
 
 .. list-table::
    :header-rows: 1
@@ -412,15 +411,10 @@ discussed above. The others belong to units under change.
      - 155.5
      - 34
    * - ``trm_tracker``
-     - ``u_handback.entry_q[144]``
-     - ``u_handback.last_remote_q[63]``
-     - 61.9
-     - 10
-   * - ``trm_host_port``
-     - ``u_read.head_id_q[1][4]``
-     - ``u_read.count_q[1][8]``
-     - 77.0
-     - 7
+     - ``bypass_valid_q``
+     - ``bypass_q[56]``
+     - 148.8
+     - 5
    * - ``trm_rma``
      - ``u_frontend.u_fetch.f1_queue_q[3]``
      - ``u_frontend.u_fetch.f2_count_q[2]``

@@ -86,7 +86,8 @@ and the engine-to-engine tests join engines that are all this design, with
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
 [doc/synthesis.rst](doc/synthesis.rst). Every unit meets 2.5 ns alone, and
-all but the ordering unit and the front end keep 200 ps of margin (see the
+all but the ordering unit, the front end and the tracker keep 200 ps of
+margin (see the
 known issues). Layout runs unit by unit from one
 configuration and SDC: every unit under 100,000 cells at full size, and the
 atomic unit, ordering unit and front end in the reduced configuration. The
