@@ -248,14 +248,14 @@ clock (``margin.txt``).
      - 158.1
      - ``c9d53ae``
    * - ``trm_rma``
-     - 892,924
-     - 191,115
-     - 303,435
-     - 26.0
+     - 915,058
+     - 193,779
+     - 306,230
+     - 21.5
      - 0
-     - 209
-     - 127.0
-     - ``b2ed6af``
+     - 2,279
+     - 69.2
+     - ``68a4e09``
 
 The block and every unit meet 2.5 ns in the static timing. The initiator,
 atomic, event and control units have no endpoint within 200 ps of the clock,
@@ -416,15 +416,14 @@ clock, at the commit of its row in the results.
      - 148.8
      - 5
    * - ``trm_rma``
-     - ``u_frontend.u_fetch.f1_queue_q[3]``
-     - ``u_frontend.u_fetch.f2_count_q[2]``
-     - 26.0
-     - 209
+     - ``u_ordering.u_counts.u_retired_issue`` read row
+     - ``u_ordering.u_park.state_q[47]``
+     - 21.5
+     - 2,279
 
-In the block at ``b2ed6af``, 69 of the endpoints under 200 ps lie in the
-front end, 126 in the put path of the target memory engine, fed from the
-decision FIFO of the target front end, 11 in the ordering unit, and 3 in the
-tracker's issue stage, fed from the release register of the ordering unit.
+In the block at ``68a4e09``, 1,690 of the endpoints under 200 ps lie in the
+front end, 526 in the ordering unit, 62 in the atomic unit and 1 in the
+tracker. The tracker, counter unit and host port changed after that commit.
 
 Notes from synthesis
 --------------------
