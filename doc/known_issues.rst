@@ -102,6 +102,11 @@ Targets missed
   front end has 3,607 such endpoints, on the read size of the fetch
   pipeline and the per-queue updates from command stage B (post counts,
   consumer index, read pointers), which need those stages split.
+* The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
+  endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
+  62 on the atomic unit's ticket counts (125.8 ps in the block against
+  292.7 ps alone, from the interlock writers' head registers) and 1 in the
+  tracker.
 * The tracker, synthesized alone (``make synth-trm_tracker``), meets 2.5 ns
   by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
   are the progress bypass register, which takes the decision stage's own
@@ -134,10 +139,9 @@ Checks not rerun
 ----------------
 
 * The block was last synthesized whole (``make synth-trm_rma``) at the
-  commit named in the synthesis notes, where it meets 2.5 ns by 26.0 ps. Every
-  unit changed after that commit was synthesized alone at 2.5 ns with
-  positive static slack, as the synthesis notes give per unit, but the block
-  was not synthesized again with all of them.
+  commit named in the synthesis notes, before the last timing changes of
+  the tracker, counter unit and host port, each of which was then
+  synthesized alone.
 * ``make pnr`` was not run as one target and does not pass. The control unit
   passes every layout criterion. The target memory engine and the event unit
   now route without DRC violations and meet setup and hold at both corners,
