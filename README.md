@@ -71,16 +71,16 @@ and the engine-to-engine tests join engines that are all this design, with
 
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
-| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.501 per cycle | `inline_put_rate` |
-| The same engine to engine, one initiator and eight target engines | 0.48 per cycle | 0.506 per cycle | `e2e_inline_put_rate` |
+| Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.502 per cycle | `inline_put_rate` |
+| The same engine to engine, one initiator and eight target engines | 0.48 per cycle | 0.508 per cycle | `e2e_inline_put_rate` |
 | Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.6% | `put_beat_fill` |
 | Target host write channel busy, 4 KB puts from 16 queues on three engines into a fourth | 95% | 98.5% | `e2e_put_fill` |
-| Initiator host write channel busy, 4 KB gets from 16 queues to three engines | 95% | 99.6% | `e2e_get_fill` |
+| Initiator host write channel busy, 4 KB gets from 16 queues to three engines | 95% | 100% | `e2e_get_fill` |
 | Fetch-add to one word, four initiators, hitting the atomic cache | one per 2 cycles | one per 2.00 cycles | `atomic_add_rate` |
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
 | The same with a 256-byte or 4 KB post-fence put, read ahead while it waits | 6 cycles | 6 cycles, margin 0 | `fence_latency_put`, `fence_latency_put_4k` |
-| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone | within 10% | 99.1% of their rate alone | `replay_fenced_rate` |
+| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone | within 10% | 102.0% of their rate alone | `replay_fenced_rate` |
 | Idle power against full load | at most 5% | 43.8%, missed after two attempts (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
