@@ -121,6 +121,10 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
+* ``make ci`` took 2,010 s (33.5 minutes) on 8 cores with no other work,
+  above the half hour aimed at: lint 19 s, test 559 s, elab 5 s, coverage
+  943 s, formal 435 s and mutants 49 s. The 52 coverage builds and the
+  unbounded proof of the counter's release slots (429 s) take most of it.
 
 Checks not rerun
 ----------------
