@@ -2,17 +2,23 @@
 
 MODEL_SRC := model
 MODEL_OUT := build/model
-MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets
+MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets post_order post_progress post_stall
 MODEL_TIMEOUT := 900
 MODEL_REPLAY_TIMEOUT := 900
 MODEL_CC := cc
 MODEL_CFLAGS := -O2 -mcx16 -pthread
 MODEL_RUMUR_FLAGS := --pack-state off --set-capacity 2147483648
+# Threads of each verifier, all cores unless set (make model MODEL_THREADS=2)
+MODEL_THREADS ?=
+MODEL_RUMUR_FLAGS += $(if $(MODEL_THREADS),--threads $(MODEL_THREADS))
 
 # The fence model ends in an idle state, and the pipeline model clocks forever
 model_deadlock_fence_quiet := stuck
 model_deadlock_atomic_pipe := stuttering
 model_deadlock_atomic_tickets := stuttering
+model_deadlock_post_order := stuck
+model_deadlock_post_progress := stuck
+model_deadlock_post_stall := stuck
 
 # Each counterexample comes back when its fix is switched off
 model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STALE_EPOCH_DROPPED \
@@ -20,6 +26,10 @@ model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STAL
 model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS
 model_fixes_atomic_tickets := FILL_WAITS_FOR_BUCKET TICKET_SEES_FILLS DROP_RETURNS_GRANT \
   OVERFLOW_HOLDS_WRITER FILL_WAITS_ONLY_FOR_GRANTED
+model_fixes_post_order := POST_FAILS_WITHOUT_SLOT WAIT_FOR_ANSWERS RELEASE_ANSWERS_POST \
+  SWITCHED_FENCE_HOLDS_RELEASES
+model_fixes_post_progress :=
+model_fixes_post_stall := RELEASES_PASS_HELD_INPUT
 model_expect_FENCE_WAITS_FOR_RELEASED := post-fence write lands before a pre-fence write
 model_expect_COUNTER_WAITS_FOR_TAKEN := takes effect twice
 model_expect_STALE_EPOCH_DROPPED := a command is taken out of ring order
@@ -32,6 +42,11 @@ model_expect_TICKET_SEES_FILLS := granted write owns its host line
 model_expect_DROP_RETURNS_GRANT := bucket count equals the tickets held
 model_expect_OVERFLOW_HOLDS_WRITER := bucket count within its limit
 model_expect_FILL_WAITS_ONLY_FOR_GRANTED := deadlock
+model_expect_POST_FAILS_WITHOUT_SLOT := deadlock
+model_expect_WAIT_FOR_ANSWERS := quiet completes before an earlier operation
+model_expect_RELEASE_ANSWERS_POST := quiet completes before an earlier operation
+model_expect_SWITCHED_FENCE_HOLDS_RELEASES := post-fence write lands before a pre-fence write
+model_expect_RELEASES_PASS_HELD_INPUT := deadlock
 
 # The ticket run of the pipeline model: two bursts on two colliding blocks,
 # which may be dropped, and two atomics, without software stores or the
@@ -43,10 +58,28 @@ ATOMIC_TICKETS_SETTINGS := -e 's/^  WRITES: 1;/  WRITES: 2;/' \
   -e 's/^  DROPS: false;/  DROPS: true;/' \
   -e 's/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/'
 
+# The progress run of the post model: three commands and a node failure, with
+# the proof that every state can still reach the end of all work, which takes
+# the standard run past the time limit
+POST_PROGRESS_SETTINGS := -e 's/^  COMMANDS: 4;/  COMMANDS: 3;/' \
+  -e 's/^  FAILURES: 0;/  FAILURES: 1;/' \
+  -e '$$a liveness "all work can finish" Quiescent();'
+
+# The stall run of the post model: two trigger slots, one place in front of
+# the counter unit and a release run that lasts until its last release is
+# taken, as a run longer than the front end's release buffer does
+POST_STALL_SETTINGS := -e 's/^  NODES: 2;/  NODES: 1;/' \
+  -e 's/^  TRIGGER_SLOTS: 1;/  TRIGGER_SLOTS: 2;/' \
+  -e 's/^  COUNTER_PATH: 2;/  COUNTER_PATH: 1;/' \
+  -e 's/^  RUN_ENDS_AT_TAKE: false;/  RUN_ENDS_AT_TAKE: true;/'
+
 # Source of each model
 model_source_fence_quiet := $(MODEL_SRC)/fence_quiet.m
 model_source_atomic_pipe := $(MODEL_SRC)/atomic_pipe.m
 model_source_atomic_tickets := $(MODEL_OUT)/atomic_tickets.m
+model_source_post_order := $(MODEL_SRC)/post_order.m
+model_source_post_progress := $(MODEL_OUT)/post_progress.m
+model_source_post_stall := $(MODEL_OUT)/post_stall.m
 
 # One check per model and fix, named <model>-<fix>
 MODEL_COUNTEREXAMPLES := $(foreach m,$(MODEL_NAMES),$(addprefix $(m)-,$(model_fixes_$(m))))
@@ -71,6 +104,26 @@ $(MODEL_OUT)/atomic_tickets.m: $(MODEL_SRC)/atomic_pipe.m $(MODEL_SRC)/model.mk
 $(MODEL_OUT)/atomic_tickets.c: $(MODEL_OUT)/atomic_tickets.m
 	@echo "model: generating $@"
 	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_atomic_tickets) --output $@ $<
+
+$(MODEL_OUT)/post_progress.m: $(MODEL_SRC)/post_order.m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed $(POST_PROGRESS_SETTINGS) $< > $@
+	@grep -q "^  FAILURES: 1;" $@ && grep -q "^liveness" $@ \
+	  || { echo "model: settings of post_progress not applied"; exit 1; }
+
+$(MODEL_OUT)/post_progress.c: $(MODEL_OUT)/post_progress.m
+	@echo "model: generating $@"
+	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_post_progress) --output $@ $<
+
+$(MODEL_OUT)/post_stall.m: $(MODEL_SRC)/post_order.m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed $(POST_STALL_SETTINGS) $< > $@
+	@grep -q "^  RUN_ENDS_AT_TAKE: true;" $@ \
+	  || { echo "model: settings of post_stall not applied"; exit 1; }
+
+$(MODEL_OUT)/post_stall.c: $(MODEL_OUT)/post_stall.m
+	@echo "model: generating $@"
+	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_post_stall) --output $@ $<
 
 $(MODEL_OUT)/%.c: $(MODEL_SRC)/%.m $(MODEL_SRC)/model.mk
 	@mkdir -p $(MODEL_OUT)
