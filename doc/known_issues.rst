@@ -85,6 +85,12 @@ Test weaknesses
   is never sent and holds its slot is not found by it. It also leaves out the
   put path's segment and grant checks, because its harness drives host write
   responses and interlock grants freely. Those checks run in simulation only.
+* The fence model still sends posts and counter commands from the front end,
+  under the earlier rules, so the replay of posts and counter commands
+  decided in the ordering unit is not model-checked. The post and count model checks
+  the new post path without the front end, give-back or epochs, and neither
+  model has queue error or disabled events, counter sets, the trigger slot
+  sweep of a disable, or more than one counter.
 
 Targets missed
 --------------

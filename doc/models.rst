@@ -1,12 +1,15 @@
 Protocol models
 ===============
 
-Two Murphi models check the parts of the engine whose correctness rests on a
-protocol rather than on a datapath. The first is the fence, quiet and failure
-protocol of the ordering unit and the tracker, written as messages between
-units. The second is the atomic unit's pipeline and cache, written cycle by
-cycle. Both run in rumur at the smallest sizes at which requests collide, and
-what they found belongs in the Tahiti-RMA interface specification.
+Three Murphi models check the parts of the engine whose correctness rests on
+a protocol rather than on a datapath. The first is the fence, quiet and
+failure protocol of the ordering unit and the tracker, written as messages
+between units. The second takes the triggered posts, their answers, the
+trigger slots and the two outstanding counts of each queue out of the first,
+so that they fit the time limit. The third is the atomic unit's pipeline and
+cache, written cycle by cycle. All run in rumur at the smallest sizes at
+which requests collide, and what they found belongs in the Tahiti-RMA
+interface specification.
 
 Fence, quiet and failure model
 ------------------------------
@@ -29,8 +32,10 @@ its epoch, unless the queue waits. A fence or quiet is sent only when no post
 of its queue is unanswered and no released operation of its queue is on its
 way to the ordering unit. A counter add or a post takes effect as it leaves
 the front end, and leaves only when every earlier command of its queue has
-been taken. A disabled queue is read again while it waits, and its commands
-are cancelled.
+been taken. These are the post rules of the earlier design. Posts and
+counter commands now take effect in the decision stage, and the post and
+count model checks that path without the front end. A disabled queue is read
+again while it waits, and its commands are cancelled.
 
 The decision stage takes the head of a queue's pipe. A command with a stale
 epoch is dropped. Otherwise a malformed or cancelled command completes at
@@ -125,6 +130,130 @@ The model checks the following.
        has a step, and the liveness property shows that from every state a
        state with every command, operation and quiet completed can be
        reached.
+
+Post and count model
+--------------------
+
+The model (``model/post_order.m``) holds two queues, two destination nodes,
+three tags, one counter and one trigger slot. Software writes four commands
+in all, chosen freely among put, triggered put, counter add, fence and quiet,
+to either queue and either node. A put may also add one to the counter when
+it completes, and a triggered put has a threshold of 0 or 1. The counter
+stays at 1 once it gets there, which is the highest threshold. Each queue has
+a one-entry destination table, an overflow mark, two outstanding counts with
+a select bit, and a count of unanswered posts.
+
+The model has no front end. The decision stage takes the head of each ring
+directly, and a head that must wait either parks (it is taken and its queue
+stops behind it) or blocks (it is not taken and is decided again when its
+wait ends). Which of the two happens is chosen freely at each decision, as a
+free parking slot would decide. Replay, give-back and epochs are left to the
+fence model.
+
+The decision stage handles the heads as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head
+     - Decision
+   * - put
+     - Joins the current count and takes its entry, a free entry, or none
+       (the table is then overflowed). It issues, or it waits for its fenced
+       entry, counted in the entry with the number of entry operations ahead
+       of it.
+   * - triggered put with a credit
+     - Takes a trigger slot credit, counts as unanswered, and goes on the
+       counter command path.
+   * - triggered put without a credit
+     - Completes at once as failed, and the queue goes on.
+   * - counter add
+     - Goes on the counter command path.
+   * - fence or quiet with a post of its queue unanswered
+     - Blocks.
+   * - fence or quiet whose switched wait ended while it was blocked
+     - Completes at once and applies nothing. Every fence tests this,
+       because a fence that switched has cleared the overflow mark.
+   * - fence on a table that is not overflowed
+     - Sets the fenced bit of a busy entry.
+   * - quiet, or fence on an overflowed table
+     - Blocks if the count that is not selected is not zero. Completes at
+       once if the current count is zero, and a fence then clears the
+       overflow mark. Otherwise it switches counts and waits for the old
+       count to drain, and a fence also sets its fenced bit, clears the
+       overflow mark and marks its queue as switched by a fence.
+
+The counter command path holds two commands in decision order. A counter
+command that finds it full, or a post that finds every answer place taken,
+may wait in the decision stage's input register, and no other ring command
+is decided meanwhile. The counter unit takes an add at once. It takes a post
+only when the counter has no release run in progress and one of its slots is
+free. A post whose threshold has passed is answered with its release, which
+waits in the answer buffer and then takes the post's place in the decision
+stage, where it joins the current count and checks its entry as a put does.
+Its credit comes back when the answer arrives. Any other post is stored and
+answered on the stored lane in the same step. An add or a completion that
+brings the counter to a stored post's threshold starts a release run, which
+sends each due post on the path of list releases and ends when the last one
+has left. The decision stage takes a list release at any time, returns its
+credit, and orders it there: it joins the current count, and it parks for
+the drain of the old count when its queue was switched by a fence and that
+count is not zero. Such a release takes an entry as a put does, and leaves
+once the old count has first read zero, even if later operations join that
+count again after the next switch. A slot that the counter unit frees is recycled before it
+can be used again.
+
+The tracker and the fabric are those of the fence model, and so is the node
+failure, which every run leaves off (see Results). Operations retire through the count that they joined, which also lowers the
+entry-ahead count of every operation waiting on the entry.
+
+The model checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is made
+   * - Fence order
+     - When a write lands, no write to the same node that was ordered before
+       a fence of the same queue, and that this write follows, is still
+       unlanded. A ring operation is ordered where the decision stage takes
+       it, a release at once at its post, and a list release where the
+       decision stage takes it. A fence is ordered where it sets its fenced
+       bits.
+   * - Quiet
+     - A quiet completes only after every operation ordered before it has
+       completed, a post's release at once included.
+   * - Waits
+     - Every operation in the count that a quiet or fence drains was ordered
+       before it, so later operations never delay it. The count that is not
+       selected is empty whenever no such wait is open.
+   * - Exactly once
+     - A command, post or answer that takes effect twice is an error, as is a
+       completion from a state that cannot complete. At the end only stored
+       posts whose threshold was never reached may be left.
+   * - Unexpected messages
+     - An answer for an operation that is not posted, a credit returned that
+       was not taken and a post that reaches the counter unit without a free
+       or recycling slot are errors.
+   * - Counts
+     - Both outstanding counts, the table count and the unanswered count
+       equal the operations they stand for. The credits and the counter
+       unit's slots add up to the trigger slots.
+   * - Deadlock
+     - Rumur's stuck check finds every state in which work remains and no
+       rule can fire.
+   * - Progress
+     - In the progress run, every state can reach a state with all work done
+       (rumur's liveness).
+
+The model runs in three settings, all from the same file. The standard run
+is the one described above. The progress run has three commands and adds the
+liveness proof, which does not finish within the time limit with four
+commands. The stall run has one node, two trigger slots, one
+place on the counter command path, and release runs that end only when the
+decision stage has taken their last release, as a run longer than the
+counter unit's and the front end's release buffers does.
 
 Atomic pipeline model
 ---------------------
@@ -230,7 +359,7 @@ The model checks the following.
 Running the models
 ------------------
 
-You run both models from the repository root::
+You run every model from the repository root::
 
    make model
 
@@ -238,6 +367,9 @@ The target generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16``, and runs it with a limit of fifteen minutes. It fails if a
 model reports an error or a deadlock, or does not finish in time. Verifiers,
 logs and traces are written to ``build/model/``. The target runs outside CI.
+A verifier uses every core unless you limit its threads, for example with
+``make model MODEL_THREADS=2`` on a shared machine. One run of a model is
+``make model-run-post_order``, for example.
 
 Each model holds a switch for the fix it led to. To see the counterexample
 again, run::
@@ -263,6 +395,10 @@ of the fence model at a load average near 11 took 61 seconds. The fence
 model row is the model with give-back and refetch, run from its verifier
 built by ``make model`` at a load average near 55. It took 635 seconds, more
 than the former limit of five minutes, so the limit is now fifteen minutes.
+The three post and count rows were measured with the run targets of
+``make model`` for that model, the standard and progress runs on two threads
+(``MODEL_THREADS=2``) and the stall run on one, at a load average between 30
+and 42.
 
 .. list-table::
    :header-rows: 1
@@ -277,6 +413,21 @@ than the former limit of five minutes, so the limit is now fifteen minutes.
      - 23,902,270
      - 635
      - no error
+   * - Post and count, standard run
+     - 1,395,948
+     - 6,517,609
+     - 249
+     - no error
+   * - Post and count, progress run
+     - 65,462
+     - 264,047
+     - 15
+     - no error, liveness proved
+   * - Post and count, stall run
+     - 374,773
+     - 1,776,079
+     - 104
+     - no error
    * - Atomic pipeline, standard run
      - 2,815,729
      - 9,354,067
@@ -287,6 +438,13 @@ than the former limit of five minutes, so the limit is now fifteen minutes.
      - 4,000,811
      - 46
      - no error
+
+The post and count model also holds a node failure, which no run of
+``make model`` turns on. With three commands and one failure it explored
+about 855,000 states in 195 seconds on two threads with no error, and its
+liveness proof was then stopped, because it would have taken about ten
+minutes more. The stall run with a node failure passed 410,000 states in 68
+seconds with its queue still growing, and was stopped.
 
 The fence model before the replay was added (no front end, four commands,
 fetching atomics and a separate target step) was also run once with two node
@@ -374,7 +532,11 @@ Thirteen rules as first written failed. Twelve have a switch in the model
 that ``make model-counterexamples`` turns off, and each counterexample has a
 test.
 The replay and ticket ones were found with the models in the form they have
-now.
+now. The post and count model adds five switches. Four give back rules of
+the earlier design that the design review found wrong, and the model
+reproduces each of its cases. The fifth is a rule of the design notes for
+the trigger slot credits that failed as written. Their tests are not
+written yet.
 
 .. list-table::
    :header-rows: 1
@@ -526,6 +688,59 @@ now.
        while the put waits and then wraps the ring over the passed slots.
        Expected: ``CONSUMER`` stays at the put while it waits, and every
        command that leaves matches the ring contents at its fetch.
+   * - Queue 0 posts A with threshold 1, which takes the only trigger slot
+       and is stored. Queue 1 posts B, which finds no slot and waits, with a
+       put and the counter add that would release A behind it, so nothing
+       ever frees the slot.
+     - A post that finds no credit completes at once as failed, and its
+       queue goes on (switch ``POST_FAILS_WITHOUT_SLOT``).
+     - Top-level test ``trigger_slots_full`` (an expected failure until the
+       rule is built). Expected: every post past the last slot fails once,
+       and the adds behind them release the stored posts.
+   * - Queue Q posts P, whose threshold has passed, and then quiet W. W is
+       decided before the counter unit answers P, finds both counts zero
+       and completes, and P's operation lands after it.
+     - A fence or quiet takes effect only once every earlier post of its
+       queue is answered (switch ``WAIT_FOR_ANSWERS``).
+     - Top-level tests: a post past its threshold then a quiet, and a post,
+       a fence and a put to the post's node, with the release path backed up
+       by other queues' releases. Expected: the quiet completes after the
+       post's operation, and the put lands after it.
+   * - Queue Q posts P, whose threshold has passed, and then quiet W. The
+       counter unit releases P at once and answers the post, W finds no post
+       unanswered and nothing counted and completes, and P's release, still
+       on the path of list releases, is counted only after W.
+     - The answer to a post released at once is its release, which the
+       decision stage takes in the post's place, and the post stays
+       unanswered until then (switch ``RELEASE_ANSWERS_POST``).
+     - The tests of the case above.
+   * - Queue Q holds put A to node 1, whose completion adds to the counter,
+       put B to node 0, which overflows the table, post P to node 0 with
+       threshold 1, which is stored, and fence F, which switches counts and
+       clears the overflow mark. A completes and releases P, whose release
+       finds the entry free, issues and lands at node 0 before B.
+     - A list release of a queue whose fence switched counts, decided while
+       the old count is not zero, parks until that count is zero (switch
+       ``SWITCHED_FENCE_HOLDS_RELEASES``).
+     - Ordering-unit test: a fence on an overflowed table with a slow
+       pre-fence put to a node that the table does not track, and a release
+       to that node while the fence waits. Expected: the release issues only
+       after the operations before the fence have completed.
+   * - Queue 0 posts A with threshold 1, which is stored, and adds one, so
+       A is due and a release run starts. Queue 1 posts C, which waits at
+       the counter unit's input for the run and fills the counter command
+       path, and then post D, which waits in the decision stage's input
+       register. The decision stage takes no list release while D waits, so
+       A's release is never taken, the run never ends, and every queue stops.
+     - The decision stage takes list releases and answers while a counter
+       command or post waits at its input (switch
+       ``RELEASES_PASS_HELD_INPUT``, stall run). The microarchitecture notes
+       now let a counter command or post into the decision stage only with
+       room kept for it, so releases and answers always pass one that waits.
+     - Top-level test: a release run of more posts on one counter than the
+       release buffers hold, while another queue's posts to that counter and
+       counter adds fill the counter command path. Expected: no hang, and
+       every post released once.
 
 Decisions
 ---------
@@ -557,6 +772,25 @@ specification, or in the microarchitecture where it is internal.
 #. An operation whose node fails may already have written its data at the
    target. It still completes as failed, because its acknowledgement is
    dropped.
+#. A post takes a trigger slot credit in the decision stage. One that finds
+   no credit completes at once as failed and its queue goes on, so no queue
+   ever waits for a slot.
+#. A fence or quiet takes effect only once every earlier post of its queue
+   is answered. A post released at once is answered with its release, which
+   the decision stage takes in the post's place, so it joins the count that
+   was current at the post and every later fence and quiet covers it.
+#. A list release is ordered where the decision stage takes it. When its
+   queue was last switched by a fence whose old count has not drained, it
+   parks until that count first reads zero, and a release that takes no
+   entry marks the table overflowed.
+#. A quiet, or a fence on an overflowed table, switches its queue to the
+   other outstanding count and waits for the old one. A second such wait
+   blocks until the first has drained, and operations taken after a switch
+   never join the count it waits for. A fence or quiet whose switched wait
+   ended while it was blocked completes at once when it is decided again,
+   and every fence tests for this.
+#. While a counter command or post waits in the decision stage's input
+   register, the decision stage still takes list releases and answers.
 #. Stage 1 reads its operand from the cache or, for the same word, from the
    writeback register. An operation to the word that stage 1 holds waits one
    cycle, so dependent operations issue every two cycles.
@@ -656,6 +890,37 @@ What the models leave out
        read again while it is blocked. The ordering unit holds a cancelled
        quiet for its queue's whole count, and the front end reads a blocked
        queue again only after its resume, which are stricter orders.
+   * - The front end, give-back, replay epochs and queue events in the post
+       and count model
+     - They do not depend on the kind of command, and the fence model checks
+       them. The replay of posts and counter commands decided in the
+       ordering unit, and queue error and disabled events that wait for
+       answers, are checked by neither model.
+   * - Counter sets, walks, list order, several counters and the trigger
+       slot sweep of a disable, in the post and count model
+     - One counter that stays at its highest threshold, and a release run
+       that sends due posts in any order, give every order of answers and
+       releases that one counter can give. The sweep is not built.
+   * - The number of parking slots and answer places in the post and count
+       model
+     - A release always finds a slot, and a ring head parks or blocks by a
+       free choice. Three open posts never fill the answer buffer, so the
+       wait for a free answer place is reached only in the stall run,
+       through the counter command path.
+   * - Gets, which a fence's drain does not hold
+     - They count as puts do, and only puts are ordered.
+   * - Cycle timing of the ordering unit in the post and count model
+     - A fenced bit clears in the step that releases the parked operation,
+       not two cycles later, and a registered count is read in the step it
+       reaches zero. Each later read only adds waits.
+   * - A node failure in the post and count model, and the liveness proof
+       in its standard run
+     - With either, a run takes more than the limit (see Results). With four
+       commands the liveness proof settled about 300 of its 1.36 million
+       states a second, so it would have taken more than an hour, and it was
+       stopped. The progress run proves liveness with three commands, and
+       the fence model checks the failure sweep, which retires operations
+       through the same completion path.
    * - Floating-point, 32-bit and other integer atomics
      - Every atomic is a read-modify-write of one word on the same stages and
        forwarding path. Fetch-add and compare-swap stand for them.

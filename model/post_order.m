@@ -110,7 +110,8 @@ type
     tracked: boolean;
     -- parked for a drain of its queue's other count, not for its entry
     drain: boolean;
-    -- entry operations ahead of it, or the count it waits on for a drain
+    -- entry operations ahead of it, or 1 until the count it waits on for a
+    -- drain first reads zero
     ahead: Count;
     waitSelect: Select;
     -- released from a counter's list after being stored
@@ -491,6 +492,21 @@ begin
   end;
   queue[q].count[op[p].select] := queue[q].count[op[p].select] - 1;
 
+  -- A release parked for the drain stops counting at zero, because its
+  -- select becomes current again at the next switch
+  if queue[q].count[op[p].select] = 0 then
+    for i: OpId do
+      if op[i].phase = PH_PARKED then
+        if op[i].queue = q & op[i].drain & op[i].ahead > 0 then
+          if op[i].waitSelect = op[p].select then
+            op[i].ahead := 0;
+            undefine op[i].waitSelect;
+          end;
+        end;
+      end;
+    end;
+  end;
+
   -- Update the counter
   if success & op[p].counts & counterValue < MAX_THRESHOLD then
     counterValue := counterValue + 1;
@@ -803,12 +819,12 @@ ruleset q: Queue; slotFree: boolean do
     case CMD_FENCE:
       if queue[q].postsUnanswered > 0 & WAIT_FOR_ANSWERS then
         queue[q].wait := WAIT_ANSWERS;
+      elsif done then
+        -- every fence tests it, because a fence that switched has cleared
+        -- the overflow mark, and it applies nothing
+        CloseSwitch(q);
+        Finish(c);
       elsif !queue[q].overflow then
-        -- a fence that switched cleared the overflow mark, so once its wait
-        -- has ended it is decided as an ordinary fence again
-        if done then
-          CloseSwitch(q);
-        end;
         ApplyFence(q);
         Finish(c);
       else
@@ -884,8 +900,7 @@ end;
 ruleset p: OpId do
   rule "parked operation leaves its slot"
     op[p].phase = PH_PARKED
-    & (op[p].drain -> queue[op[p].queue].count[op[p].waitSelect] = 0)
-    & (!op[p].drain -> op[p].ahead = 0)
+    & op[p].ahead = 0
   ==>
   var
     q: Queue;
@@ -894,7 +909,6 @@ ruleset p: OpId do
     op[p].phase := PH_ISSUED;
     if op[p].drain then
       -- clears no fenced bit
-      undefine op[p].waitSelect;
     elsif op[p].tracked & !EntryHasWaiter(q) then
       if queue[q].entryRefenced then
         queue[q].entryRefenced := false;
@@ -962,6 +976,7 @@ ruleset p: OpId do
       op[p].phase := PH_PARKED;
       op[p].drain := true;
       op[p].waitSelect := old;
+      op[p].ahead := 1;
     else
       EnterTable(p);
     end;
