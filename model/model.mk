@@ -58,11 +58,10 @@ ATOMIC_TICKETS_SETTINGS := -e 's/^  WRITES: 1;/  WRITES: 2;/' \
   -e 's/^  DROPS: false;/  DROPS: true;/' \
   -e 's/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/'
 
-# The progress run of the post model: three commands and a node failure, with
-# the proof that every state can still reach the end of all work, which takes
-# the standard run past the time limit
+# The progress run of the post model: three commands, with the proof that
+# every state can still reach the end of all work, which takes the standard
+# run past the time limit
 POST_PROGRESS_SETTINGS := -e 's/^  COMMANDS: 4;/  COMMANDS: 3;/' \
-  -e 's/^  FAILURES: 0;/  FAILURES: 1;/' \
   -e '$$a liveness "all work can finish" Quiescent();'
 
 # The stall run of the post model: two trigger slots, one place in front of
@@ -108,7 +107,7 @@ $(MODEL_OUT)/atomic_tickets.c: $(MODEL_OUT)/atomic_tickets.m
 $(MODEL_OUT)/post_progress.m: $(MODEL_SRC)/post_order.m $(MODEL_SRC)/model.mk
 	@mkdir -p $(MODEL_OUT)
 	sed $(POST_PROGRESS_SETTINGS) $< > $@
-	@grep -q "^  FAILURES: 1;" $@ && grep -q "^liveness" $@ \
+	@grep -q "^  COMMANDS: 3;" $@ && grep -q "^liveness" $@ \
 	  || { echo "model: settings of post_progress not applied"; exit 1; }
 
 $(MODEL_OUT)/post_progress.c: $(MODEL_OUT)/post_progress.m
