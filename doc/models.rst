@@ -185,27 +185,30 @@ The decision stage handles the heads as follows.
 
 The counter command path holds two commands in decision order. A counter
 command that finds it full, or a post that finds every answer place taken,
-may wait in the decision stage's input register, and no other ring command
-is decided meanwhile. The counter unit takes an add at once. It takes a post
-only when the counter has no release run in progress and one of its slots is
-free. A post whose threshold has passed is answered with its release, which
-waits in the answer buffer and then takes the post's place in the decision
-stage, where it joins the current count and checks its entry as a put does.
-Its credit comes back when the answer arrives. Any other post is stored and
-answered on the stored lane in the same step. An add or a completion that
-brings the counter to a stored post's threshold starts a release run, which
-sends each due post on the path of list releases and ends when the last one
-has left. The decision stage takes a list release at any time, returns its
-credit, and orders it there: it joins the current count, and it parks for
-the drain of the old count when its queue was switched by a fence and that
-count is not zero. Such a release takes an entry as a put does, and leaves
-once the old count has first read zero, even if later operations join that
-count again after the next switch. A slot that the counter unit frees is recycled before it
-can be used again.
+may wait at the decision stage's input, and no other ring command is decided
+meanwhile, but list releases and answers still are. The counter unit takes
+an add at once. It takes a post only when the counter has no release run in
+progress and one of its slots is free. A post whose threshold has passed is
+answered with its release, which waits in the answer buffer and then takes
+the post's place in the decision stage, where it joins the current count and
+checks its entry as a put does. Its credit comes back when the answer
+arrives. Any other post is stored and answered on the stored lane in the
+same step. An add or a completion that brings the counter to a stored post's
+threshold starts a release run, which sends each due post on the path of
+list releases and ends when the last one has left. A slot that the counter
+unit frees is recycled before it can be used again.
+
+The decision stage takes a list release at any time, returns its credit, and
+orders it there. The release joins the current count, and it parks for the
+drain of the old count when its queue was switched by a fence and that count
+is not zero. Such a release takes an entry as a put does, and leaves once
+the old count has first read zero, even if later operations join that count
+again after the next switch.
 
 The tracker and the fabric are those of the fence model, and so is the node
-failure, which every run leaves off (see Results). Operations retire through the count that they joined, which also lowers the
-entry-ahead count of every operation waiting on the entry.
+failure, which every run leaves off (see Results). Operations retire through
+the count that they joined, which also lowers the entry-ahead count of every
+operation waiting on the entry.
 
 The model checks the following.
 
@@ -250,10 +253,10 @@ The model checks the following.
 The model runs in three settings, all from the same file. The standard run
 is the one described above. The progress run has three commands and adds the
 liveness proof, which does not finish within the time limit with four
-commands. The stall run has one node, two trigger slots, one
-place on the counter command path, and release runs that end only when the
-decision stage has taken their last release, as a run longer than the
-counter unit's and the front end's release buffers does.
+commands. The stall run has one node, two trigger slots, one place on the
+counter command path, and release runs that end only when the decision stage
+has taken their last release, as a run longer than the release buffers would
+if the counter unit's runs depended on the ordering unit.
 
 Atomic pipeline model
 ---------------------
@@ -395,10 +398,10 @@ of the fence model at a load average near 11 took 61 seconds. The fence
 model row is the model with give-back and refetch, run from its verifier
 built by ``make model`` at a load average near 55. It took 635 seconds, more
 than the former limit of five minutes, so the limit is now fifteen minutes.
-The three post and count rows were measured with the run targets of
-``make model`` for that model, the standard and progress runs on two threads
-(``MODEL_THREADS=2``) and the stall run on one, at a load average between 30
-and 42.
+The three post and count rows were measured by ``make model``, through its
+run targets for that model with ``MODEL_THREADS=2``, at a load average
+between 26 and 41. The three runs took 6 minutes 11 seconds in all, with
+generation and compilation.
 
 .. list-table::
    :header-rows: 1
@@ -414,19 +417,19 @@ and 42.
      - 635
      - no error
    * - Post and count, standard run
-     - 1,395,948
-     - 6,517,609
-     - 249
+     - 1,395,934
+     - 6,517,588
+     - 200
      - no error
    * - Post and count, progress run
      - 65,462
      - 264,047
-     - 15
+     - 13
      - no error, liveness proved
    * - Post and count, stall run
      - 374,773
      - 1,776,079
-     - 104
+     - 60
      - no error
    * - Atomic pipeline, standard run
      - 2,815,729
@@ -438,6 +441,15 @@ and 42.
      - 4,000,811
      - 46
      - no error
+
+With each of its switches off in turn, the post and count model failed on
+one thread through ``make model-counterexamples`` after 20,289 states and 2
+seconds (``WAIT_FOR_ANSWERS``), 62,663 states and 11 seconds
+(``RELEASE_ANSWERS_POST``), 283,560 states and 130 seconds
+(``POST_FAILS_WITHOUT_SLOT``), 1,149,237 states and 481
+seconds (``SWITCHED_FENCE_HOLDS_RELEASES``), and, in the stall run, 275,853
+states and 79 seconds (``RELEASES_PASS_HELD_INPUT``), at a load average near
+40.
 
 The post and count model also holds a node failure, which no run of
 ``make model`` turns on. With three commands and one failure it explored
@@ -755,9 +767,11 @@ specification, or in the microarchitecture where it is internal.
 #. A quiet covers every operation of its queue that was ordered before the
    decision stage took the quiet, and every post the counter unit has not yet
    answered. A post answered by storing drops out.
-#. A ring command takes effect only where the decision stage takes it. A
-   counter command or post takes effect as it leaves the front end, and
-   leaves only when every earlier command of its queue has been taken.
+#. A ring command takes effect only where the decision stage takes it. The
+   fence model found this rule with counter commands and posts that took
+   effect as they left the front end, and left only once every earlier
+   command of their queue had been taken. They now take effect in the
+   decision stage as well.
 #. A queue whose command must wait stops at the front end, parked or
    blocked, and every later command of it already on its way is dropped by
    its stale epoch. Released operations never carry an epoch.
