@@ -451,6 +451,14 @@ seconds (``SWITCHED_FENCE_HOLDS_RELEASES``), and, in the stall run, 275,853
 states and 79 seconds (``RELEASES_PASS_HELD_INPUT``), at a load average near
 40.
 
+The post and count model was also run once with one queue and five
+commands, enough for a quiet or fence behind a fence's drain and a
+release parked for it. It was generated from the model with those two
+constants changed and the same generator and compiler options, outside
+``make model``, because it takes longer than the limit of five minutes that
+the post runs keep. It explored 2,374,061 states and fired 10,394,292 rules
+in 473 seconds on two threads with no error.
+
 The post and count model also holds a node failure, which no run of
 ``make model`` turns on. With three commands and one failure it explored
 about 855,000 states in 195 seconds on two threads with no error, and its
