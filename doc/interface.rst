@@ -561,8 +561,8 @@ Atomic unit
    * - ``0x0``
      - ``INVALIDATE``
      - RW
-     - write 1 to bit 0 to invalidate the atomic cache. Bit 0 reads as 1 until
-       the invalidation is done.
+     - write 1 to bit 0 to invalidate every line that holds data or has a fill
+       in flight. Bit 0 reads as 1 until each of those lines is invalidated.
    * - ``0x4``
      - ``STATUS``
      - RO
@@ -571,13 +571,40 @@ Atomic unit
 The atomic cache does not see stores by the host processors. When software
 changes a word in host memory that remote atomics use, it must stop the
 atomics on that word and wait for their responses, make its store, then
-invalidate the cache and wait for ``INVALIDATE`` bit 0 to read 0 before
-atomics on the word resume. The invalidation is done only when no fill,
-atomic or write-through is outstanding, including those of atomics already in
-the pipeline when it was requested, and every line is invalid. A put or get
-whose data lands in a cached line needs no such step, because the engine's
-own writes take the coherence interlock. While an invalidation is pending,
-every new atomic waits.
+write ``INVALIDATE`` and wait for bit 0 to read 0 before atomics on the word
+resume. A put or get whose data lands in a cached line needs no such step,
+because the engine's own writes take the coherence interlock.
+
+The write marks every line that holds data or whose fill has been issued.
+An atomic to a marked line waits, and atomics to other lines go on, misses
+included. Each marked line is invalidated once the atomics that issued on it
+before the write have written through and its fill has returned, and the
+atomics waiting for it then refill it in arrival order. That fill is issued
+after every write-through of the marked line has been answered. Bit 0 reads
+0 once no line is marked. Lines filled after the write may then be valid, so
+``STATUS`` need not read zero valid lines. A write while an invalidation is
+pending marks the lines allocated at that moment as well, and the bound
+below runs from the last write.
+
+The invalidation ends within a bound that atomics arriving after the write
+cannot extend. Let t be the cycle in which the last write of ``INVALIDATE``
+is accepted on the register bus, W the longest time from a write-through's
+request handshake to its write response, and F the longest time from a
+fill's request handshake to its data, taken over the write-throughs and
+fills of marked lines. While the host takes every write-through request and
+data beat and the target memory engine takes every atomic result in the
+cycle they are offered, every read of ``INVALIDATE`` accepted at cycle
+t + max(W, F) + 32 or later returns bit 0 clear. The 32 cycles cover the
+pipeline of the last atomic that issued before the write, up to 16
+write-throughs that the unit holds before the host takes them, and the
+return of up to 8 fills. Each cycle in which a write-through request, data
+beat or atomic result is held back adds at most one cycle.
+As an example, with 400-cycle write responses and a fetch-add stream on one
+word every 2 cycles, about 200 write-throughs are outstanding on its line,
+and the invalidation ends within 432 cycles of the write.
+
+Software that writes ``INVALIDATE`` again and again can delay the end of an
+invalidation, and can hold the atomics of a line it keeps marking.
 
 The interlock delays only writes to memory that the cache holds or is
 filling. A put or get-data burst to a 256-byte block with no cached line, no
@@ -1264,6 +1291,10 @@ Requests that meet
    * - atomics from several nodes on one word
      - serialized at the target in arrival order: every fetched value is the
        result of the previous atomic in that order
+   * - atomic and a write of ``INVALIDATE`` on one cached line
+     - an atomic that issued before the write finishes on the cached line. One
+       that had not issued waits, and reads the line from host memory once
+       every earlier write-through of the line has been answered
    * - counter update and post on one counter
      - handled in the order they reach the counter unit
    * - release and walk on one counter

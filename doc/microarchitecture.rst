@@ -254,6 +254,57 @@ stage writes in the same cycle returns the old data, so the operand is taken
 from the result or writeback register instead, as with flops. Without the
 macro define the wrapper builds the same banks from flops.
 
+Software invalidation
+---------------------
+
+A write of 1 to ``INVALIDATE`` marks lines, and each marked line is
+invalidated on its own once it has drained. In the cycle the write is
+accepted, every allocated line is marked except one whose fill still waits to
+issue. That fill goes to the host after the register write, so it reads the
+store that software made before it. A line that holds data, or whose fill is
+in flight, may hold bytes older than the store and is marked.
+
+A marked line is held exactly as a line being filled is held. An operation
+that decides on it, new or replayed, joins the wait list of its host line
+behind the operations that already wait there, and operations to other lines
+go on. The last operation that can issue on a marked line is the one in the
+decide stage in the cycle of the write, because the mark is registered and
+the decide stage reads it in the next cycle. A marked line is invalidated in
+the cycle in which its work count is zero, no issue is in flight and its
+fill, if any, has returned. Its waiting operations then replay in order, and
+the first of them misses and allocates a line, whose fill reads host memory
+after every write-through of the marked line has been answered. The fill data
+of a marked line is written into the line storage but never used.
+
+The invalidation is pending while any line is marked, and bit 0 of
+``INVALIDATE`` reads the OR of the marks. A write while the invalidation is
+pending marks the lines allocated at that moment in the same way, which
+covers lines filled since the first write, and lines marked before stay
+marked. Operations that arrive after a write never add to the work of a
+marked line, so the invalidation ends within one write-through latency of the
+last write plus the pipeline, however many atomics keep arriving. The bound
+is given in the interface specification (section Atomic unit).
+
+The marks are one flop per line beside the drain bits that a write-through
+error sets, and a line is held while either bit is set. Only the marks count
+as pending, so an error during an invalidation does not lengthen it. A mark
+is cleared whenever its line is no longer allocated, also when an interlock
+grant invalidates an idle marked line, when a fill of the line fails, or when
+the line is taken as a victim. The older scheme, which marked every operation
+in the unit and held every new operation while the invalidation was pending,
+is removed with its wait reason and its per-entry flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Where
+   * - Only allocated lines are marked, and never a line whose fill waits to
+       issue
+     - ``trm_atomic_lines``
+   * - No operation issues on a marked line
+     - ``trm_atomic_lines``
+
 Ordering rules inside the block
 -------------------------------
 
@@ -270,9 +321,6 @@ included, a fill issues only with its bucket zero, a dropped burst returns
 its grant, and a fill waits only for granted locks while a lock waits for a
 filling line.
 
-A software invalidation of the atomic cache lets every atomic that is already
-in the unit at the request go on, one waiting for its fill included, and is
-done only once those have written through. Atomics that arrive later wait.
 
 Command fetch
 -------------
