@@ -46,6 +46,20 @@ const
   -- waits for the filling line.
   FILL_WAITS_ONLY_FOR_GRANTED: true;
 
+  -- False marks only lines that hold data at an invalidation request, not
+  -- lines whose fill has been issued.
+  MARK_FILLS_IN_FLIGHT: true;
+
+  -- False invalidates a marked line once its operations have left the
+  -- pipeline, without waiting for their write-throughs.
+  MARK_WAITS_FOR_WRITES: true;
+
+  -- False lets new operations issue on a marked line.
+  MARKED_LINE_HOLDS_OPS: true;
+
+  -- False leaves the marks alone at a request made while one is pending.
+  REQUEST_WHILE_PENDING_MARKS: true;
+
 type
   Line: 0..LINES-1;
   HostLine: 0..HOST_LINES-1;
@@ -95,7 +109,9 @@ type
     ticket: boolean;
     dropped: boolean;
   end;
-  SoftwareState: enum { SW_RUNNING, SW_STORED, SW_INVALIDATING, SW_DONE };
+  -- Software stops atomics on its word, stores, writes the invalidate
+  -- register and waits for it to read done before atomics on the word resume
+  SoftwareState: enum { SW_RUNNING, SW_STORED, SW_WAITING };
 
   Operation: record
     phase: OpPhase;
@@ -120,6 +136,7 @@ type
     data: array[Offset] of Value;
     fill: FillState;
     draining: boolean;
+    marked: boolean;
     opCount: SlotCount;
     writeCount: SlotCount;
   end;
@@ -144,6 +161,7 @@ var
   writesLeft: BurstCount;
   bucketCount: array[Bucket] of BucketCount;
   softwareState: SoftwareState;
+  storesLeft: 0..STORES;
   arrivalsLeft: 0..ATOMICS;
   errorsLeft: 0..ERRORS;
 
@@ -153,6 +171,10 @@ var
   lastWriter: array[Word] of Slot;
   arrived: array[HostLine] of Sequence;
   executed: array[HostLine] of Sequence;
+
+  -- Ghost: write-throughs of operations issued before the last invalidation
+  -- request that have not been answered
+  dueWrites: SlotCount;
 
 -- Address helpers
 
@@ -318,13 +340,27 @@ end;
 -- New operations to a held host line wait as they would behind a fill
 function Held(h: HostLine): boolean;
 begin
-  if LockCovers(h) | softwareState = SW_INVALIDATING then
+  if LockCovers(h) then
     return true;
   end;
   if Present(h) then
-    return cache[LineOf(h)].state = LINE_FILLING | cache[LineOf(h)].draining;
+    return cache[LineOf(h)].state = LINE_FILLING
+         | cache[LineOf(h)].draining
+         | (MARKED_LINE_HOLDS_OPS & cache[LineOf(h)].marked);
   end;
   return false;
+end;
+
+function Pending(): boolean;
+begin
+  return exists l: Line do cache[l].marked end;
+end;
+
+-- Every write-through and fill that the last request has to wait for is done
+function InvalidationDue(): boolean;
+begin
+  return dueWrites = 0
+       & forall l: Line do !(cache[l].marked & cache[l].state = LINE_FILLING) end;
 end;
 
 function Evictable(l: Line): boolean;
@@ -340,16 +376,6 @@ begin
   return cache[l].opCount = 0 & cache[l].writeCount = 0;
 end;
 
-function UnitDrained(): boolean;
-begin
-  for l: Line do
-    if cache[l].state = LINE_FILLING | !LineIdle(l) then
-      return false;
-    end;
-  end;
-  return true;
-end;
-
 function Quiescent(): boolean;
 begin
   for s: Slot do
@@ -360,7 +386,7 @@ begin
   return arrivalsLeft = 0
        & writesLeft = 0
        & forall b: Burst do burst[b].phase = BURST_DONE end
-       & (softwareState = SW_RUNNING | softwareState = SW_DONE);
+       & softwareState = SW_RUNNING;
 end;
 
 -- Queues
@@ -424,6 +450,7 @@ begin
   undefine cache[l];
   cache[l].state := LINE_INVALID;
   cache[l].draining := false;
+  cache[l].marked := false;
   cache[l].opCount := 0;
   cache[l].writeCount := 0;
 end;
@@ -565,6 +592,7 @@ var
   b: Burst;
   h: HostLine;
   k: Bucket;
+  due: boolean;
 begin
   -- Read operand, forwarded from writeback on the same word
   if execute1.busy then
@@ -650,19 +678,19 @@ begin
     end;
   end;
 
-  -- Invalidate a line after an error once its work has drained
+  -- Invalidate a line after an error or an invalidation request once its
+  -- work has drained and its fill has returned
+  due := Pending() & InvalidationDue();
   for d: Line do
     if cache[d].draining & LineIdle(d) then
       Invalidate(d);
-    end;
-  end;
-
-  -- Software invalidation completes once fills and writes have drained
-  if softwareState = SW_INVALIDATING & UnitDrained() then
-    for d: Line do
+    elsif cache[d].marked & cache[d].state = LINE_VALID
+          & (LineIdle(d) | (!MARK_WAITS_FOR_WRITES & cache[d].opCount = 0)) then
       Invalidate(d);
     end;
-    softwareState := SW_DONE;
+  end;
+  if due & Pending() then
+    error "invalidation outlasts the write-throughs and fills it waits for";
   end;
 
   -- Issue fills unless a granted lock covers their line or their bucket
@@ -707,6 +735,7 @@ begin
   for l: Line do
     cache[l].state := LINE_INVALID;
     cache[l].draining := false;
+    cache[l].marked := false;
     cache[l].opCount := 0;
     cache[l].writeCount := 0;
   end;
@@ -730,6 +759,8 @@ begin
     bucketCount[k] := 0;
   end;
   softwareState := SW_RUNNING;
+  storesLeft := STORES;
+  dueWrites := 0;
   arrivalsLeft := ATOMICS;
   errorsLeft := ERRORS;
 end;
@@ -753,7 +784,7 @@ ruleset s: Slot; w: Word; k: OpKind do
     arrivalsLeft > 0
     & op[s].phase = OP_FREE
     & inputCount < INPUT_DEPTH
-    & !(w = STORE_WORD & (softwareState = SW_STORED | softwareState = SW_INVALIDATING))
+    & !(w = STORE_WORD & softwareState != SW_RUNNING)
   ==>
   var
     h: HostLine;
@@ -836,6 +867,9 @@ ruleset injectError: boolean do
     w := op[s].word;
     l := op[s].line;
     cache[l].writeCount := cache[l].writeCount - 1;
+    if dueWrites > 0 then
+      dueWrites := dueWrites - 1;
+    end;
 
     if injectError then
       -- The update may be lost if nothing later on the word carried it
@@ -964,13 +998,15 @@ end;
 
 -- Software store and invalidation
 
+-- A second store may come while the first invalidation is pending
 ruleset v: Value do
   rule "processor stores to a word atomics have left"
-    STORES > 0
-    & softwareState = SW_RUNNING
+    storesLeft > 0
+    & (softwareState = SW_RUNNING | softwareState = SW_WAITING)
     & forall s: Slot do op[s].phase = OP_FREE | op[s].word != STORE_WORD end
   ==>
   begin
+    storesLeft := storesLeft - 1;
     memory[STORE_WORD] := v;
     serial[STORE_WORD] := v;
     undefine alternative[STORE_WORD];
@@ -979,11 +1015,33 @@ ruleset v: Value do
   end;
 end;
 
+-- Mark every line that holds data or whose fill is in flight. The bound runs
+-- from this request, over the write-throughs of the operations issued so far.
 rule "software writes the invalidate register"
   softwareState = SW_STORED
 ==>
 begin
-  softwareState := SW_INVALIDATING;
+  if REQUEST_WHILE_PENDING_MARKS | !Pending() then
+    for l: Line do
+      if cache[l].state = LINE_VALID
+         | (MARK_FILLS_IN_FLIGHT & cache[l].state = LINE_FILLING
+            & cache[l].fill != FILL_WAITING) then
+        cache[l].marked := true;
+      end;
+    end;
+  end;
+  dueWrites := writeQueueCount
+             + (execute1.busy ? 1 : 0)
+             + (execute2.busy ? 1 : 0)
+             + (writeback.busy ? 1 : 0);
+  softwareState := SW_WAITING;
+end;
+
+rule "software reads the invalidation done"
+  softwareState = SW_WAITING & !Pending()
+==>
+begin
+  softwareState := SW_RUNNING;
 end;
 
 rule "all work done"
@@ -1035,6 +1093,13 @@ invariant "granted write owns its host line"
 invariant "bucket count equals the tickets held"
   forall k: Bucket do
     bucketCount[k] = TicketsHeld(k)
+  end;
+
+invariant "only allocated lines are marked, never one whose fill waits to issue"
+  forall l: Line do
+    cache[l].marked
+      -> (cache[l].state = LINE_VALID
+          | (cache[l].state = LINE_FILLING & cache[l].fill != FILL_WAITING))
   end;
 
 invariant "bucket count within its limit"

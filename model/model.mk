@@ -2,7 +2,7 @@
 
 MODEL_SRC := model
 MODEL_OUT := build/model
-MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets
+MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets atomic_invalidate
 MODEL_TIMEOUT := 900
 MODEL_REPLAY_TIMEOUT := 900
 MODEL_CC := cc
@@ -13,6 +13,7 @@ MODEL_RUMUR_FLAGS := --pack-state off --set-capacity 2147483648
 model_deadlock_fence_quiet := stuck
 model_deadlock_atomic_pipe := stuttering
 model_deadlock_atomic_tickets := stuttering
+model_deadlock_atomic_invalidate := stuttering
 
 # Each counterexample comes back when its fix is switched off
 model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STALE_EPOCH_DROPPED \
@@ -43,10 +44,17 @@ ATOMIC_TICKETS_SETTINGS := -e 's/^  WRITES: 1;/  WRITES: 2;/' \
   -e 's/^  DROPS: false;/  DROPS: true;/' \
   -e 's/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/'
 
+# The invalidation run of the pipeline model: two stores, each followed by
+# a write of the invalidate register, so that the second may come while the
+# first is pending, without host errors, which take it past the time limit
+ATOMIC_INVALIDATE_SETTINGS := -e 's/^  STORES: 1;/  STORES: 2;/' \
+  -e 's/^  ERRORS: 1;/  ERRORS: 0;/'
+
 # Source of each model
 model_source_fence_quiet := $(MODEL_SRC)/fence_quiet.m
 model_source_atomic_pipe := $(MODEL_SRC)/atomic_pipe.m
 model_source_atomic_tickets := $(MODEL_OUT)/atomic_tickets.m
+model_source_atomic_invalidate := $(MODEL_OUT)/atomic_invalidate.m
 
 # One check per model and fix, named <model>-<fix>
 MODEL_COUNTEREXAMPLES := $(foreach m,$(MODEL_NAMES),$(addprefix $(m)-,$(model_fixes_$(m))))
@@ -71,6 +79,15 @@ $(MODEL_OUT)/atomic_tickets.m: $(MODEL_SRC)/atomic_pipe.m $(MODEL_SRC)/model.mk
 $(MODEL_OUT)/atomic_tickets.c: $(MODEL_OUT)/atomic_tickets.m
 	@echo "model: generating $@"
 	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_atomic_tickets) --output $@ $<
+
+$(MODEL_OUT)/atomic_invalidate.m: $(MODEL_SRC)/atomic_pipe.m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed $(ATOMIC_INVALIDATE_SETTINGS) $< > $@
+	@grep -q "^  STORES: 2;" $@ || { echo "model: settings of atomic_invalidate not applied"; exit 1; }
+
+$(MODEL_OUT)/atomic_invalidate.c: $(MODEL_OUT)/atomic_invalidate.m
+	@echo "model: generating $@"
+	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_atomic_invalidate) --output $@ $<
 
 $(MODEL_OUT)/%.c: $(MODEL_SRC)/%.m $(MODEL_SRC)/model.mk
 	@mkdir -p $(MODEL_OUT)
