@@ -577,7 +577,10 @@ because the engine's own writes take the coherence interlock.
 
 The write marks every line that holds data or whose fill has been issued.
 An atomic to a marked line waits, and atomics to other lines go on, misses
-included. Each marked line is invalidated once the atomics that issued on it
+included, while fewer than 16 atomics wait in the unit (8 in the reduced
+configuration). Atomics arrive in one stream, so once that many wait for a
+marked line, every later atomic waits at the unit's input until the line is
+invalidated. Each marked line is invalidated once the atomics that issued on it
 before the write have written through and its fill has returned, and the
 atomics waiting for it then refill it in arrival order. That fill is issued
 after every write-through of the marked line has been answered. Bit 0 reads

@@ -267,7 +267,11 @@ in flight, may hold bytes older than the store and is marked.
 A marked line is held exactly as a line being filled is held. An operation
 that decides on it, new or replayed, joins the wait list of its host line
 behind the operations that already wait there, and operations to other lines
-go on. The last operation that can issue on a marked line is the one in the
+go on. The wait storage holds 16 operations (8 in the reduced
+configuration), and the lookup takes an arrival only with an entry free for
+it, so a stream to a marked line fills the storage in 16 arrivals and then
+holds every arrival at the input until the line is invalidated, about one
+write latency. The last operation that can issue on a marked line is the one in the
 decide stage in the cycle of the write, because the mark is registered and
 the decide stage reads it in the next cycle. A marked line is invalidated in
 the cycle in which its work count is zero, no issue is in flight and its

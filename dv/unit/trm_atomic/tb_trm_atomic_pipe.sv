@@ -24,6 +24,11 @@ module tb_trm_atomic_pipe;
   localparam int unsigned HangCycles = 20000;
   localparam int unsigned PollLimit = 2000;
 
+  // An invalidation ends this many cycles after its last write, beyond the
+  // longest write-through or fill latency (interface specification, section
+  // Atomic unit)
+  localparam int unsigned InvalidateSlack = 32;
+
   // ---------------------------------------------------------------------------
   // Device under test
   // ---------------------------------------------------------------------------
@@ -155,6 +160,7 @@ module tb_trm_atomic_pipe;
   int unsigned send_percent;
   int unsigned fill_min;
   int unsigned fill_max;
+  int unsigned fill_hold;
   int unsigned wt_min;
   int unsigned wt_max;
   int unsigned ready_percent;
@@ -270,6 +276,23 @@ module tb_trm_atomic_pipe;
   int unsigned grant_latency_max;
   int unsigned grants;
   int unsigned frozen[longint];
+
+  // Register accesses with their accept cycle, and host latencies measured
+  // from a given cycle on
+  typedef struct {
+    longint accept_cycle;
+    bit write;
+    logic [UnitRegAddrW-1:0] addr;
+    logic [RegDataW-1:0] rdata;
+  } reg_access_t;
+
+  reg_access_t reg_open[$];
+  reg_access_t reg_log[$];
+  longint wt_req_cycles[$];
+  longint fill_req_cycles[$];
+  longint latency_from;
+  int unsigned wt_latency_max;
+  int unsigned fill_latency_max;
 
   // Coverage of the cache paths
   int unsigned evictions;
@@ -795,7 +818,7 @@ module tb_trm_atomic_pipe;
         end
         fill.addr = fill_req.addr;
         fill.serve_cycle = cycle + $urandom_range(fill_min, fill_max);
-        fill.deliver_cycle = fill.serve_cycle + $urandom_range(0, 4);
+        fill.deliver_cycle = fill.serve_cycle + $urandom_range(0, 4) + fill_hold;
         fill.served = 1'b0;
         fill.data = '0;
         fill.resp = chance_permille(fill_error_permille) ? (chance(50) ? AxiSlvErr : AxiDecErr) :
@@ -864,6 +887,40 @@ module tb_trm_atomic_pipe;
 
       // Interlock
       grants += int'(tm_gnt_fire) + int'(trk_gnt_fire);
+
+      // Register accesses, answered one at a time
+      if (reg_rsp_valid) begin
+        reg_access_t done_access;
+        if (reg_open.size() == 0) begin
+          report_error("register response with no request");
+        end else begin
+          done_access = reg_open.pop_front();
+          done_access.rdata = reg_rsp.rdata;
+          reg_log.push_back(done_access);
+        end
+      end
+      if (reg_req_fire) begin
+        reg_open.push_back('{accept_cycle: cycle, write: reg_req.write, addr: reg_req.addr,
+                             rdata: '0});
+      end
+
+      // Host latencies from each request handshake to its answer
+      if (wt_req_fire) wt_req_cycles.push_back(cycle);
+      if (wt_rsp_fire && wt_req_cycles.size() != 0) begin
+        longint issued;
+        issued = wt_req_cycles.pop_front();
+        if (cycle >= latency_from && cycle - issued > wt_latency_max) begin
+          wt_latency_max = int'(cycle - issued);
+        end
+      end
+      if (fill_req_fire) fill_req_cycles.push_back(cycle);
+      if (fill_data_fire && fill_req_cycles.size() != 0) begin
+        longint issued;
+        issued = fill_req_cycles.pop_front();
+        if (cycle >= latency_from && cycle - issued > fill_latency_max) begin
+          fill_latency_max = int'(cycle - issued);
+        end
+      end
     end
   end
 
@@ -903,6 +960,8 @@ module tb_trm_atomic_pipe;
     wt_reqs.delete();
     wt_beats.delete();
     wt_open.delete();
+    wt_req_cycles.delete();
+    fill_req_cycles.delete();
     last_land = 0;
     fill_data_valid = 1'b0;
     wt_rsp_valid = 1'b0;
@@ -1015,6 +1074,90 @@ module tb_trm_atomic_pipe;
       if (rsp.rdata[RegDataW-1:1] != '0) report_error("INVALIDATE reads reserved bits");
     end while (rsp.rdata[0] && polls < PollLimit);
     if (rsp.rdata[0]) report_error("invalidation never ends");
+  endtask
+
+  // Write INVALIDATE and return the cycle in which the write was accepted.
+  // Host latencies count from that cycle on.
+  task automatic request_invalidate(output longint accepted);
+    trm_reg_rsp_t rsp;
+    int unsigned logged;
+    @(negedge clk);
+    logged = reg_log.size();
+    access (1'b1, AtoRegInvalidate, 32'h1, rsp);
+    if (rsp.error) report_error("INVALIDATE write failed");
+    @(negedge clk);
+    accepted = reg_log[logged].accept_cycle;
+    if (!reg_log[logged].write) report_error("the register log lost the INVALIDATE write");
+    $display("%s: INVALIDATE written in cycle %0d", name, accepted);
+  endtask
+
+  // Poll INVALIDATE until it reads done, and return the accept cycle of the
+  // first read that did
+  task automatic poll_invalidate(output longint done_at);
+    trm_reg_rsp_t rsp;
+    int unsigned polls;
+    polls = 0;
+    do begin
+      access (1'b0, AtoRegInvalidate, '0, rsp);
+      polls++;
+    end while (rsp.rdata[0] && polls < PollLimit);
+    if (rsp.rdata[0]) report_error("invalidation never ends");
+    @(negedge clk);
+    done_at = reg_log[reg_log.size()-1].accept_cycle;
+    $display("%s: INVALIDATE read done in cycle %0d after %0d polls", name, done_at, polls);
+  endtask
+
+  // Every read of INVALIDATE accepted from the stated bound on reads done,
+  // with the bound taken from the host latencies seen since the last write
+  task automatic check_invalidate_bound(longint last_write);
+    longint bound;
+    int unsigned latency;
+    int unsigned late_reads;
+    latency = (wt_latency_max > fill_latency_max) ? wt_latency_max : fill_latency_max;
+    bound = last_write + longint'(latency) + InvalidateSlack;
+    late_reads = 0;
+    foreach (reg_log[i]) begin
+      if (!reg_log[i].write && reg_log[i].addr == AtoRegInvalidate
+          && reg_log[i].accept_cycle >= last_write) begin
+        if (reg_log[i].accept_cycle >= bound) late_reads++;
+        if (reg_log[i].accept_cycle >= bound && reg_log[i].rdata[0]) begin
+          report_error($sformatf(
+                       "INVALIDATE reads pending in cycle %0d, past the bound %0d (write in %0d, longest write-through %0d, longest fill %0d)",
+                       reg_log[i].accept_cycle,
+                       bound,
+                       last_write,
+                       wt_latency_max,
+                       fill_latency_max
+                       ));
+        end
+      end
+    end
+    $display("%s: bound cycle %0d (write in %0d, longest write-through %0d, longest fill %0d)",
+             name, bound, last_write, wt_latency_max, fill_latency_max);
+  endtask
+
+  // Fetch-add zero through the cache and expect the given word
+  task automatic read_through(logic [63:0] addr, logic [63:0] expected, string what);
+    int unsigned first;
+    bit found;
+    first = ops.size() + to_send.size();
+    to_send.push_back(fetch_add(addr, '0, 1'b1));
+    found = 1'b0;
+    while (!found) begin
+      @(posedge clk);
+      for (int unsigned seq = first; seq < ops.size(); seq++) begin
+        if (ops[seq].stim.addr == addr && ops[seq].responded) begin
+          found = 1'b1;
+          if (ops[seq].status != ST_OK || ops[seq].value != expected) begin
+            report_error($sformatf("%s fetched %h, expected %h", what, ops[seq].value,
+                                   expected));
+          end else begin
+            $display("%s: %s fetched %h as expected", name, what, expected);
+          end
+          break;
+        end
+      end
+    end
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1380,6 +1523,7 @@ module tb_trm_atomic_pipe;
     if (!$value$plusargs("send=%d", send_percent)) send_percent = 70;
     if (!$value$plusargs("fill_min=%d", fill_min)) fill_min = 10;
     if (!$value$plusargs("fill_max=%d", fill_max)) fill_max = 120;
+    if (!$value$plusargs("fill_hold=%d", fill_hold)) fill_hold = 0;
     if (!$value$plusargs("wt_min=%d", wt_min)) wt_min = 5;
     if (!$value$plusargs("wt_max=%d", wt_max)) wt_max = 150;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 80;
@@ -1513,85 +1657,255 @@ module tb_trm_atomic_pipe;
         end
       end
 
-      // An invalidation requested while an atomic's fill is out is done only
-      // after that atomic has written through, and an atomic that arrives
-      // after the request reads its line only then
+      // A line whose fill is in flight at the request is marked. The fill
+      // returns a word read before a store, which is never used: the line is
+      // invalidated when the fill returns and filled again. An atomic to an
+      // uncached line goes on meanwhile.
       "invalidate_fill": begin
         logic [63:0] first_line;
         logic [63:0] second_line;
+        logic [63:0] stored_addr;
+        logic [63:0] stored_value;
         longint first_fills[$];
+        longint first_returns[$];
         longint second_fills[$];
-        longint first_write;
-        longint first_done;
-        longint done_cycle;
+        longint written;
+        longint done_at;
         int unsigned first_seq;
         bit watching;
         first_line = line_addr(5);
         second_line = line_addr(6);
-        fill_min = 300;
-        fill_max = 300;
+        stored_addr = first_line + 8;
+        stored_value = 64'h5A5A_0123_4567_89AB;
+        fill_min = 10;
+        fill_max = 10;
+        fill_hold = 300;
         wt_min = 40;
         wt_max = 40;
         ready_percent = 100;
-        first_write = 0;
-        first_done = 0;
+        arsp_percent = 100;
         first_seq = ops.size();
         watching = 1'b1;
 
-        // Note the fills of both lines and the response to the first write-through
+        // Note the fills of both lines and the returns of the first
         fork
-          while (watching) begin
-            @(posedge clk);
-            if (fill_req_valid && fill_req_ready) begin
-              if (fill_req.addr == first_line) first_fills.push_back(cycle);
-              if (fill_req.addr == second_line) second_fills.push_back(cycle);
-            end
-            if (wt_req_valid && wt_req_ready && wt_req.addr == first_line && first_write == 0) begin
-              first_write = cycle;
-            end
-            if (wt_rsp_valid && wt_rsp_ready && first_write != 0 && first_done == 0) begin
-              first_done = cycle;
+          begin
+            logic [63:0] requested[$];
+            while (watching) begin
+              @(posedge clk);
+              if (fill_data_valid && fill_data_ready && requested.size() != 0) begin
+                if (requested.pop_front() == first_line) first_returns.push_back(cycle);
+              end
+              if (fill_req_valid && fill_req_ready) begin
+                requested.push_back(fill_req.addr);
+                if (fill_req.addr == first_line) first_fills.push_back(cycle);
+                if (fill_req.addr == second_line) second_fills.push_back(cycle);
+              end
             end
           end
         join_none
 
-        // Miss, then invalidate while the fill is out
+        // Miss, let the fill read the old word, then store and invalidate
         to_send.push_back(fetch_add(first_line + 16, 64'd1, 1'b1));
         while (first_fills.size() == 0) @(posedge clk);
-        $display("%s: first fill requested at cycle %0d", name, first_fills[0]);
+        $display("%s: first fill requested in cycle %0d", name, first_fills[0]);
         repeat (20) @(posedge clk);
-        access (1'b1, AtoRegInvalidate, 32'h1, rsp);
+        memory[word_key(stored_addr)] = stored_value;
+        record_store(word_key(stored_addr), 1 << 30, stored_value);
+        latency_from = cycle;
+        wt_latency_max = 0;
+        fill_latency_max = 0;
+        request_invalidate(written);
         access (1'b0, AtoRegInvalidate, '0, rsp);
-        if (!rsp.rdata[0]) report_error("INVALIDATE reads done while a fill is out");
+        if (!rsp.rdata[0]) report_error("INVALIDATE reads done while a marked fill is out");
 
-        // Send a second atomic to another line and poll until the invalidation is done
+        // An atomic to another line goes on while the invalidation is pending
         to_send.push_back(fetch_add(second_line + 8, 64'd1, 1'b1));
-        polls = 0;
-        do begin
-          access (1'b0, AtoRegInvalidate, '0, rsp);
-          polls++;
-        end while (rsp.rdata[0] && polls < PollLimit);
-        done_cycle = cycle;
-        if (rsp.rdata[0]) report_error("invalidation never ends");
-        wait_quiet("the two fetch-adds around the invalidation");
+        poll_invalidate(done_at);
+        check_invalidate_bound(written);
+        read_through(stored_addr, stored_value, "the stored word after the invalidation");
+        wait_quiet("the fetch-adds around the invalidation");
         watching = 1'b0;
 
-        // Check the order of fills, write-through and invalidation
-        $display("%s: %0d fills of the first line, first write-through answered at cycle %0d",
-                 name, first_fills.size(), first_done);
-        $display("%s: invalidation read done at cycle %0d, second fill requested at cycle %0d",
-                 name, done_cycle, (second_fills.size() != 0) ? second_fills[0] : -1);
-        if (first_fills.size() != 1) begin
-          report_error($sformatf("the first line was filled %0d times", first_fills.size()));
+        $display("%s: first line filled %0d times, first fill returned in cycle %0d", name,
+                 first_fills.size(), (first_returns.size() != 0) ? first_returns[0] : -1);
+        $display("%s: second line's fill requested in cycle %0d", name,
+                 (second_fills.size() != 0) ? second_fills[0] : -1);
+        if (first_returns.size() == 0 || done_at <= first_returns[0]) begin
+          report_error("the invalidation was done before the marked line's fill returned");
         end
-        if (first_done == 0 || done_cycle <= first_done) begin
-          report_error("the invalidation was done before the first atomic wrote through");
+        if (first_fills.size() != 2 || first_returns.size() == 0
+            || first_fills[1] <= first_returns[0]) begin
+          report_error($sformatf("the marked line was filled %0d times, not once more after its fill returned",
+                                 first_fills.size()));
         end
-        if (second_fills.size() == 0 || second_fills[0] <= first_done) begin
-          report_error("the second atomic read its line before the first one wrote through");
+        if (second_fills.size() == 0 || first_returns.size() == 0
+            || second_fills[0] >= first_returns[0]) begin
+          report_error("the atomic to an unmarked line waited for the marked line");
         end
         if (ops[first_seq].status != ST_OK || ops[first_seq+1].status != ST_OK) begin
           report_error("a fetch-add around the invalidation failed");
+        end
+      end
+
+      // Fetch-adds on one word, one every two cycles and each written through
+      // in 400, keep about 200 write-throughs outstanding on its line. An
+      // invalidation still ends within its bound, an atomic to another line
+      // goes on, the stream goes on, and the line is filled again only after
+      // every write-through has been answered. With +twice a second line is
+      // filled after the first write, a word of it stored, and INVALIDATE
+      // written again while the first invalidation is pending.
+      "invalidate_stream": begin
+        logic [63:0] hot_addr;
+        logic [63:0] stored_addr;
+        logic [63:0] stored_value;
+        logic [63:0] other_addr;
+        logic [63:0] other_stored;
+        longint hot_line;
+        longint other_line;
+        longint first_write;
+        longint last_write;
+        longint done_at;
+        longint refill;
+        longint other_fill;
+        longint other_answered;
+        int unsigned outstanding_target;
+        int unsigned open_at_write;
+        int unsigned hot_after_done;
+        int unsigned other_seq;
+        bit twice;
+        bit unmarked_goes_on;
+        bit streaming;
+        bit watching;
+        twice = $test$plusargs("twice");
+        unmarked_goes_on = $test$plusargs("unmarked_goes_on");
+        hot_addr = line_addr(1);
+        stored_addr = hot_addr + 8;
+        stored_value = 64'hC0DE_0000_1111_2222;
+        other_addr = line_addr(2) + 16;
+        other_stored = line_addr(2) + 24;
+        hot_line = longint'(hot_addr >> 6);
+        other_line = longint'(other_addr >> 6);
+        outstanding_target = (RspSlots * 3 / 4 < 196) ? RspSlots * 3 / 4 : 196;
+        wt_min = 400;
+        wt_max = 400;
+        fill_min = 40;
+        fill_max = 40;
+        ready_percent = 100;
+        arsp_percent = 100;
+        refill = 0;
+        other_fill = 0;
+        other_answered = 0;
+        hot_after_done = 0;
+        done_at = 0;
+        first_write = 0;
+        other_seq = '1;
+        streaming = 1'b1;
+        watching = 1'b1;
+
+        // The stream, and a watch on fills and on the other line's write-through
+        fork
+          while (streaming) begin
+            @(negedge clk);
+            if (to_send.size() < 4) begin
+              to_send.push_back(fetch_add(hot_addr, 64'($urandom_range(1, 9)), 1'b1));
+            end
+          end
+          while (watching) begin
+            @(posedge clk);
+            if (fill_req_valid && fill_req_ready && first_write != 0) begin
+              if (longint'(fill_req.addr >> 6) == hot_line && refill == 0) begin
+                refill = cycle;
+                $display("%s: line of the stream filled again in cycle %0d with %0d of its write-throughs open",
+                         name, cycle, wt_open.exists(hot_line) ? wt_open[hot_line] : 0);
+              end
+              if (longint'(fill_req.addr >> 6) == other_line && other_fill == 0) other_fill = cycle;
+            end
+            if (wt_rsp_valid && wt_rsp_ready && other_seq < ops.size()
+                && int'(wt_rsp.tag) == int'(ops[other_seq].slot) && other_answered == 0
+                && !ops[other_seq].responded) begin
+              other_answered = cycle;
+            end
+          end
+        join_none
+
+        // Reach the steady state of the stream
+        while (!(wt_open.exists(hot_line) && wt_open[hot_line] >= outstanding_target)) begin
+          @(posedge clk);
+        end
+
+        // Store a word of the cached line that no atomic uses, then invalidate
+        memory[word_key(stored_addr)] = stored_value;
+        record_store(word_key(stored_addr), 1 << 30, stored_value);
+        open_at_write = wt_open[hot_line];
+        latency_from = cycle;
+        wt_latency_max = 0;
+        fill_latency_max = 0;
+        request_invalidate(first_write);
+        last_write = first_write;
+        $display("%s: %0d write-throughs of the stream's line open at the write", name,
+                 open_at_write);
+
+        // An atomic to an uncached line goes on while the invalidation is pending
+        other_seq = ops.size() + to_send.size();
+        to_send.push_back(fetch_add(other_addr, 64'd1, 1'b1));
+
+        if (twice) begin
+          // Once the other line is filled and its fetch-add issued, store a
+          // word of it and write INVALIDATE again while the first is pending
+          trm_reg_rsp_t rsp_pending;
+          while (other_fill == 0 || !wt_open.exists(other_line) || wt_open[other_line] == 0) begin
+            @(posedge clk);
+          end
+          memory[word_key(other_stored)] = stored_value ^ 64'hFFFF;
+          record_store(word_key(other_stored), 1 << 30, stored_value ^ 64'hFFFF);
+          access (1'b0, AtoRegInvalidate, '0, rsp_pending);
+          if (!rsp_pending.rdata[0]) begin
+            report_error("the first invalidation ended before the second write, so the test shows nothing");
+          end
+          latency_from = cycle;
+          wt_latency_max = 0;
+          fill_latency_max = 0;
+          request_invalidate(last_write);
+        end
+
+        poll_invalidate(done_at);
+        check_invalidate_bound(last_write);
+        $display("%s: invalidation read done %0d cycles after the last write", name,
+                 done_at - last_write);
+
+        // The stored words come from memory, and the stream goes on
+        read_through(stored_addr, stored_value, "the stored word of the stream's line");
+        if (twice) begin
+          read_through(other_stored, stored_value ^ 64'hFFFF,
+                       "the word stored between the two writes");
+          if (other_answered == 0 || done_at <= other_answered) begin
+            report_error("the invalidation was done before the line marked by the second write drained");
+          end
+        end
+        repeat (600) @(posedge clk);
+        streaming = 1'b0;
+        wait_quiet("the stream after the invalidation");
+        watching = 1'b0;
+        foreach (ops[seq]) begin
+          if (ops[seq].stim.addr == hot_addr && ops[seq].response_cycle > done_at) hot_after_done++;
+        end
+
+        $display("%s: %0d fetch-adds of the stream answered after the invalidation", name,
+                 hot_after_done);
+        if (open_at_write < outstanding_target) begin
+          report_error($sformatf("only %0d write-throughs open at the write", open_at_write));
+        end
+        if (hot_after_done == 0) report_error("the stream stopped after the invalidation");
+        if (refill == 0 || refill <= first_write) report_error("the stream's line was never filled again");
+        // The other atomic arrives before the stream fills the wait storage
+        // in the full configuration, and then must not wait for the marked
+        // line. In the reduced one it finds the storage full and waits.
+        $display("%s: atomic to an uncached line taken in cycle %0d, its fill requested in cycle %0d",
+                 name, ops[other_seq].accept_cycle, other_fill);
+        if (other_fill == 0) report_error("the atomic to an uncached line was never filled");
+        if (unmarked_goes_on && other_fill - ops[other_seq].accept_cycle > 64) begin
+          report_error("the atomic to an uncached line waited for the invalidation");
         end
       end
 

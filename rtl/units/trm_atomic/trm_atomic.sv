@@ -100,7 +100,7 @@ module trm_atomic
   logic               [ FillCountW-1:0] fill_count;
   logic                                 fill_room;
   logic               [ValidCountW-1:0] valid_count;
-  logic                                 drained;
+  logic                                 marked;
   logic                                 fill_waiting;
   logic                                 fill_error;
   logic               [      WaitW-1:0] fill_owner;
@@ -122,16 +122,13 @@ module trm_atomic
   logic                                 done;
   logic               [      LineW-1:0] done_line;
   logic                                 done_error;
-  logic                                 flush;
   logic                                 lookup_busy;
   logic                                 lines_busy;
   logic                                 exec_busy;
   logic               [   NumLocks-1:0] lock_active;
   logic               [     BlockW-1:0] lock_block      [  NumLocks];
   logic                                 lock_busy;
-  logic                                 inval_pending_q;
   logic                                 inval_start;
-  logic                                 inval_ahead;
   logic               [ CacheLines-1:0] fill_wait;
   logic               [    BucketW-1:0] fill_wait_bucket[CacheLines];
   logic               [     BlockW-1:0] fill_wait_block;
@@ -139,39 +136,36 @@ module trm_atomic
   logic               [   NumLocks-1:0] lock_granted;
 
   trm_atomic_lookup u_lookup (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clk_en_i       (clk_en_i),
-      .areq_valid_i   (areq_valid_i),
-      .areq_ready_o   (areq_ready_o),
-      .areq_i         (areq_i),
-      .line_addr_i    (line_addr),
-      .line_alloc_i   (line_alloc),
-      .line_hold_i    (line_hold),
-      .victim_valid_i (victim_valid),
-      .victim_line_i  (victim_line),
-      .fill_room_i    (fill_room),
-      .fill_waiting_i (fill_waiting),
-      .fill_error_i   (fill_error),
-      .fill_owner_i   (fill_owner),
-      .alloc_o        (alloc),
-      .alloc_line_o   (alloc_line),
-      .alloc_addr_o   (alloc_addr),
-      .alloc_owner_o  (alloc_owner),
-      .issue_o        (issue),
-      .decide_line_o  (decide_line),
-      .lock_active_i  (lock_active),
-      .lock_block_i   (lock_block),
-      .flush_pending_i(inval_pending_q),
-      .flush_begin_i  (inval_start),
-      .flush_ahead_o  (inval_ahead),
-      .decide_o       (decide),
-      .hazard_i       (hazard),
-      .credit_i       (credit),
-      .fail_valid_o   (fail_valid),
-      .fail_ready_i   (fail_ready),
-      .fail_slot_o    (fail_slot),
-      .busy_o         (lookup_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clk_en_i      (clk_en_i),
+      .areq_valid_i  (areq_valid_i),
+      .areq_ready_o  (areq_ready_o),
+      .areq_i        (areq_i),
+      .line_addr_i   (line_addr),
+      .line_alloc_i  (line_alloc),
+      .line_hold_i   (line_hold),
+      .victim_valid_i(victim_valid),
+      .victim_line_i (victim_line),
+      .fill_room_i   (fill_room),
+      .fill_waiting_i(fill_waiting),
+      .fill_error_i  (fill_error),
+      .fill_owner_i  (fill_owner),
+      .alloc_o       (alloc),
+      .alloc_line_o  (alloc_line),
+      .alloc_addr_o  (alloc_addr),
+      .alloc_owner_o (alloc_owner),
+      .issue_o       (issue),
+      .decide_line_o (decide_line),
+      .lock_active_i (lock_active),
+      .lock_block_i  (lock_block),
+      .decide_o      (decide),
+      .hazard_i      (hazard),
+      .credit_i      (credit),
+      .fail_valid_o  (fail_valid),
+      .fail_ready_i  (fail_ready),
+      .fail_slot_o   (fail_slot),
+      .busy_o        (lookup_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -193,7 +187,7 @@ module trm_atomic
       .done_line_i       (done_line),
       .done_error_i      (done_error),
       .lock_inval_i      (line_inval),
-      .flush_i           (flush),
+      .mark_i            (inval_start),
       .lock_block_i      (lock_block),
       .lock_granted_i    (lock_granted),
       .fill_wait_o       (fill_wait),
@@ -223,7 +217,7 @@ module trm_atomic
       .fill_count_o      (fill_count),
       .fill_room_o       (fill_room),
       .valid_count_o     (valid_count),
-      .drained_o         (drained),
+      .marked_o          (marked),
       .busy_o            (lines_busy)
   );
 
@@ -351,7 +345,7 @@ module trm_atomic
     inval_start = 1'b0;
     unique case (reg_req_i.addr)
       AtoRegInvalidate: begin
-        reg_rsp_d.rdata[0] = inval_pending_q;
+        reg_rsp_d.rdata[0] = marked;
         inval_start = reg_fire && reg_req_i.write && reg_req_i.wdata[0];
       end
       AtoRegStatus: begin
@@ -365,22 +359,11 @@ module trm_atomic
     end
   end
 
-  // Operations that arrive while an invalidation is pending wait for it.
-  // Every line is dropped once those that came before it have written
-  // through and no fill is left.
-  assign flush = inval_pending_q && drained && !inval_ahead;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       reg_rsp_valid_q <= 1'b0;
-      inval_pending_q <= 1'b0;
     end else begin
       reg_rsp_valid_q <= reg_fire;
-      if (inval_start) begin
-        inval_pending_q <= 1'b1;
-      end else if (flush) begin
-        inval_pending_q <= 1'b0;
-      end
     end
   end
 
@@ -397,8 +380,7 @@ module trm_atomic
   // Activity
   // ---------------------------------------------------------------------------
 
-  assign idle_o = !lookup_busy && !lines_busy && !exec_busy && !lock_busy && !reg_rsp_valid_q
-                  && !inval_pending_q;
+  assign idle_o = !lookup_busy && !lines_busy && !exec_busy && !lock_busy && !reg_rsp_valid_q;
 
   // Unused bits
   logic unused_reg;

@@ -28,9 +28,9 @@ module trm_atomic_lines
     input logic [LineW-1:0] done_line_i,
     input logic             done_error_i,
 
-    // Invalidation by the interlock and by software
+    // Invalidation by the interlock, and marks of a software invalidation
     input logic [CacheLines-1:0] lock_inval_i,
-    input logic                  flush_i,
+    input logic                  mark_i,
 
     // Blocks that the interlock covers
     input logic [BlockW-1:0] lock_block_i[NumLocks],
@@ -73,7 +73,7 @@ module trm_atomic_lines
     output logic               [ FillCountW-1:0] fill_count_o,
     output logic                                 fill_room_o,
     output logic               [ValidCountW-1:0] valid_count_o,
-    output logic                                 drained_o,
+    output logic                                 marked_o,
     output logic                                 busy_o
 );
 
@@ -87,6 +87,7 @@ module trm_atomic_lines
   logic [CacheLines-1:0] alloc_q, alloc_d;
   logic [CacheLines-1:0] ready_q, ready_d;
   logic [CacheLines-1:0] drain_q, drain_d;
+  logic [CacheLines-1:0] mark_q, mark_d;
   logic [CacheLines-1:0] fill_busy_q, fill_busy_d;
   logic [CacheLines-1:0] fresh_q, fresh_d;
   logic [WorkCountW-1:0] work_q[CacheLines];
@@ -281,7 +282,7 @@ module trm_atomic_lines
     for (int unsigned l = 0; l < CacheLines; l++) begin
       issued[l] = issued_q && issued_lines_q[l];
       idle[l] = (work_q[l] == '0) && !issued[l];
-      drained_line[l] = drain_q[l] && idle[l];
+      drained_line[l] = (drain_q[l] || mark_q[l]) && ready_q[l] && idle[l];
     end
   end
 
@@ -293,13 +294,17 @@ module trm_atomic_lines
     fill_busy_d = fill_busy_q;
     fresh_d = fresh_q;
 
-    // Drop lines that the interlock takes, drained lines and every line on a flush
+    mark_d = mark_q;
+
+    // Drop lines that the interlock takes and drained lines
     alloc_d = alloc_d & ~((lock_inval_i & ready_q) | drained_line);
     ready_d = ready_d & ~(lock_inval_i | drained_line);
     drain_d = drain_d & ~drained_line;
-    if (flush_i) begin
-      alloc_d = '0;
-      ready_d = '0;
+
+    // Mark every line with data or a fill issued. A fill that has not issued
+    // reads the host after the request, so its line is left alone.
+    if (mark_i) begin
+      mark_d = mark_d | (alloc_q & ~fill_wait_o);
     end
 
     // A write-through error drains its line
@@ -325,11 +330,15 @@ module trm_atomic_lines
       alloc_d[flight_line] = 1'b0;
     end
 
+    // A mark goes with its line
+    mark_d = mark_d & alloc_d;
+
     // A new allocation takes the line whatever was dropped from it
     if (alloc_i) begin
       alloc_d[alloc_line_i] = 1'b1;
       ready_d[alloc_line_i] = 1'b0;
       drain_d[alloc_line_i] = 1'b0;
+      mark_d[alloc_line_i]  = 1'b0;
       fresh_d[alloc_line_i] = 1'b0;
     end
   end
@@ -339,12 +348,14 @@ module trm_atomic_lines
       alloc_q <= '0;
       ready_q <= '0;
       drain_q <= '0;
+      mark_q <= '0;
       fill_busy_q <= '0;
       fresh_q <= '0;
     end else begin
       alloc_q <= alloc_d;
       ready_q <= ready_d;
       drain_q <= drain_d;
+      mark_q <= mark_d;
       fill_busy_q <= fill_busy_d;
       fresh_q <= fresh_d;
     end
@@ -472,13 +483,14 @@ module trm_atomic_lines
   assign line_addr_o = line_addr_q;
   assign line_alloc_o = alloc_q;
   assign line_ready_o = ready_q;
-  assign line_hold_o = alloc_q & (~ready_q | drain_q);
+  assign line_hold_o = alloc_q & (~ready_q | drain_q | mark_q);
   assign line_busy_o = ~idle | (alloc_q & ~ready_q) | decide_line_i;
   assign fill_count_o = fill_count_q;
   assign fill_room_o = (fill_count_q != FillLimit);
   assign valid_count_o = ValidCountW'($countones(ready_q));
-  assign drained_o = ((alloc_q & ~ready_q) == '0) && (idle == '1);
-  assign busy_o = (fill_count_q != '0) || (drain_q != '0) || fill_req_valid_q || cand_valid_q;
+  assign marked_o = (mark_q != '0);
+  assign busy_o = (fill_count_q != '0) || (drain_q != '0) || (mark_q != '0) || fill_req_valid_q
+                  || cand_valid_q;
 
   // Checks
   `TRM_ASSERT(QueueNeverOverflows_A, alloc_i |-> queue_ready)
@@ -490,11 +502,13 @@ module trm_atomic_lines
   `TRM_ASSERT(FillsBounded_A,
               32'(queue_count) + 32'(cand_valid_q) + 32'(flight_count) <= 32'(fill_count_q))
   `TRM_ASSERT(IssueOnReadyLine_A, issue_i |-> (ready_q[issue_line_i] && !drain_q[issue_line_i]))
+  `TRM_ASSERT(NoIssueOnMarkedLine_A, issue_i |-> !mark_q[issue_line_i])
+  `TRM_ASSERT(MarkOnlyAllocated_A, (mark_q & ~alloc_q) == '0)
+  `TRM_ASSERT(MarkNeverOnWaitingFill_A, (mark_q & fill_wait_o) == '0)
   `TRM_ASSERT(DoneOnBusyLine_A, done_i |-> !idle[done_line_i])
   `TRM_ASSERT(WorkOnlyOnLines_A, (~idle & ~alloc_q) == '0)
   `TRM_ASSERT(FillOnlyFilling_A, (fill_busy_q & ~(alloc_q & ~ready_q)) == '0)
   `TRM_ASSERT(ReadyOnlyAllocated_A, (ready_q & ~alloc_q) == '0)
-  `TRM_ASSERT(FlushOnlyDrained_A, flush_i |-> drained_o)
   `TRM_ASSERT(FillRequestHeld_A,
               (fill_req_valid_o && !fill_req_ready_i) |=> fill_req_valid_o && $stable(fill_req_o))
   `TRM_ASSERT(NoFillWriteDuringWriteback_A, fill_write_o |-> !writeback_busy_i)

@@ -32,12 +32,9 @@ module trm_atomic_lookup
     output logic                                issue_o,
     output logic               [CacheLines-1:0] decide_line_o,
 
-    // Interlock locks and software invalidation
-    input  logic [NumLocks-1:0] lock_active_i,
-    input  logic [  BlockW-1:0] lock_block_i   [NumLocks],
-    input  logic                flush_pending_i,
-    input  logic                flush_begin_i,
-    output logic                flush_ahead_o,
+    // Interlock locks
+    input logic [NumLocks-1:0] lock_active_i,
+    input logic [  BlockW-1:0] lock_block_i [NumLocks],
 
     // Execution
     output trm_ato_issue_t                decide_o,
@@ -61,7 +58,6 @@ module trm_atomic_lookup
   logic               [WaitEntries-1:0] wait_valid;
   logic               [WaitEntries-1:0] wait_failed;
   logic               [WaitEntries-1:0] wait_older;
-  logic               [WaitEntries-1:0] wait_early;
   logic               [WaitEntries-1:0] probe_match;
   logic                                 wait_empty;
   logic               [        WaitW:0] free_count;
@@ -74,10 +70,6 @@ module trm_atomic_lookup
   logic                                 take_input;
   logic               [            1:0] inputs_ahead;
   logic                                 input_room;
-  logic               [            1:0] in_count_q;
-  logic               [            1:0] in_count_d;
-  logic               [            1:0] early_inputs_q;
-  logic                                 s1_early_next;
 
   logic                                 s1_valid_q;
   logic                                 s1_replay_q;
@@ -86,7 +78,6 @@ module trm_atomic_lookup
   trm_ato_op_t                          s1_input_q;
   trm_ato_op_t                          s1_op;
   logic                                 s1_load;
-  logic                                 s1_early_q;
 
   logic                                 s2_valid_q;
   logic                                 s2_replay_q;
@@ -99,7 +90,6 @@ module trm_atomic_lookup
   logic                                 s2_load;
   logic                                 s2_leave;
   logic                                 s2_stall;
-  logic                                 s2_early_q;
 
   trm_skid #(
       .Width($bits(trm_areq_t))
@@ -115,33 +105,6 @@ module trm_atomic_lookup
   );
 
   assign areq_ready_o = clk_en_i && in_ready;
-
-  // Count arrivals held in the input buffer, and those of them that came
-  // before the last invalidation request. They leave in order, so the first
-  // ones taken are the early ones.
-  always_comb begin
-    in_count_d = in_count_q;
-    if (areq_valid_i && areq_ready_o) begin
-      in_count_d = in_count_d + 2'd1;
-    end
-    if (in_take) begin
-      in_count_d = in_count_d - 2'd1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      in_count_q <= '0;
-      early_inputs_q <= '0;
-    end else begin
-      in_count_q <= in_count_d;
-      if (flush_begin_i) begin
-        early_inputs_q <= in_count_d;
-      end else if (in_take && early_inputs_q != '0) begin
-        early_inputs_q <= early_inputs_q - 2'd1;
-      end
-    end
-  end
 
   // Every arrival in flight must find a free entry if it has to wait
   assign inputs_ahead = 2'(s1_valid_q && !s1_replay_q) + 2'(s2_valid_q && !s2_replay_q);
@@ -164,19 +127,6 @@ module trm_atomic_lookup
       s1_valid_q <= 1'b0;
     end else if (s1_load) begin
       s1_valid_q <= take_replay || take_input;
-    end
-  end
-
-  // Mark operations that were in the unit when an invalidation was requested
-  assign s1_early_next = take_replay ? wait_early[select_entry] : (early_inputs_q != '0);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s1_early_q <= 1'b0;
-    end else if (s1_load) begin
-      s1_early_q <= (take_replay || take_input) && (flush_begin_i || s1_early_next);
-    end else if (flush_begin_i) begin
-      s1_early_q <= 1'b1;
     end
   end
 
@@ -236,7 +186,6 @@ module trm_atomic_lookup
   logic                              alloc;
   logic                              no_victim;
   logic                              fail_fire;
-  logic                              flush_wait;
   logic                              push;
   logic                              give_back;
   logic                              pop;
@@ -283,17 +232,11 @@ module trm_atomic_lookup
   assign older_waiting = s2_replay_q ? wait_older[s2_entry_q] : ((wait_match & wait_valid) != '0);
   assign failed = s2_replay_q && wait_failed[s2_entry_q];
 
-  // Only arrivals after the invalidation request wait for it. Those already
-  // inside go on, and the invalidation waits for them to write through.
-  assign flush_wait = flush_pending_i && !s2_early_q;
-
   always_comb begin
     reason = '0;
     if (lock_held) begin
       reason.kind  = WAIT_LOCK;
       reason.index = WaitIndexW'(lock_index);
-    end else if (flush_wait) begin
-      reason.kind = WAIT_FLUSH;
     end else if (line_held) begin
       reason.kind  = WAIT_LINE;
       reason.index = WaitIndexW'(line_index);
@@ -308,8 +251,8 @@ module trm_atomic_lookup
   end
 
   assign do_fail = s2_valid_q && failed;
-  assign do_wait = s2_valid_q && !failed && (lock_held || flush_wait || line_held || older_waiting);
-  assign do_hit = s2_valid_q && !failed && !do_wait && present;
+  assign do_wait = s2_valid_q && !failed && (lock_held || line_held || older_waiting);
+  assign do_hit  = s2_valid_q && !failed && !do_wait && present;
   assign do_miss = s2_valid_q && !failed && !do_wait && !present;
 
   // Fill data takes the line storage before new operations do
@@ -356,16 +299,6 @@ module trm_atomic_lookup
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_early_q <= 1'b0;
-    end else if (s2_load) begin
-      s2_early_q <= s1_valid_q && (s1_early_q || flush_begin_i);
-    end else if (flush_begin_i) begin
-      s2_early_q <= 1'b1;
-    end
-  end
-
   // The operation leaving now may take a line or an entry that the next one
   // was not compared with, so correct those two bits as it moves up
   assign same_line = s2_valid_q && (s2_line_q == s1_line_q);
@@ -405,21 +338,17 @@ module trm_atomic_lookup
       .push_op_i      (s2_op_q),
       .push_reason_i  (reason),
       .push_older_i   (wait_match),
-      .push_early_i   (s2_early_q || flush_begin_i),
       .free_entry_o   (free_entry),
       .free_count_o   (free_count),
       .return_i       (give_back),
       .return_entry_i (s2_entry_q),
       .return_reason_i(reason),
-      .return_early_i (s2_early_q || flush_begin_i),
       .pop_i          (pop),
       .pop_entry_i    (s2_entry_q),
       .fail_i         (fill_error_i),
       .fail_entry_i   (fill_owner_i),
       .line_hold_i    (line_hold_i),
       .lock_active_i  (lock_active_i),
-      .flush_pending_i(flush_pending_i),
-      .flush_begin_i  (flush_begin_i),
       .victim_ready_i (victim_ready_q),
       .take_i         (take_replay),
       .select_valid_o (select_valid),
@@ -431,7 +360,6 @@ module trm_atomic_lookup
       .valid_o        (wait_valid),
       .failed_o       (wait_failed),
       .older_o        (wait_older),
-      .early_o        (wait_early),
       .empty_o        (wait_empty)
   );
 
@@ -467,8 +395,6 @@ module trm_atomic_lookup
   assign fail_slot_o = s2_op_q.slot;
 
   assign busy_o = in_valid || s1_valid_q || s2_valid_q || !wait_empty;
-  assign flush_ahead_o = (early_inputs_q != '0) || (s1_valid_q && s1_early_q)
-                         || (s2_valid_q && s2_early_q) || ((wait_valid & wait_early) != '0);
 
   // Checks
   `TRM_ASSERT(AreqHeld_A, (areq_valid_i && !areq_ready_o) |=> areq_valid_i && $stable(areq_i))
@@ -486,11 +412,8 @@ module trm_atomic_lookup
   `TRM_ASSERT(ActionWhenValid_A, (do_fail || do_wait || do_hit || do_miss) == s2_valid_q)
   `TRM_ASSERT(FailHeld_A, (fail_valid_o && !fail_ready_i) |=> fail_valid_o && $stable(fail_slot_o))
   `TRM_ASSERT(ReplayOnlyWhenOldest_A, (issue && s2_replay_q) |-> !wait_older[s2_entry_q])
-  `TRM_ASSERT(IssueOnlyOnHit_A, issue |-> (present && !line_held && !lock_held && !flush_wait))
-  `TRM_ASSERT(AllocOnlyOnMiss_A, alloc |-> (!present && !lock_held && !flush_wait))
-  `TRM_ASSERT(InputCountMatches_A, (in_count_q != '0) == in_valid)
-  `TRM_ASSERT(EarlyInputsHeld_A, early_inputs_q <= in_count_q)
-  `TRM_ASSERT(EarlyOnlyPending_A, flush_ahead_o |-> flush_pending_i)
+  `TRM_ASSERT(IssueOnlyOnHit_A, issue |-> (present && !line_held && !lock_held))
+  `TRM_ASSERT(AllocOnlyOnMiss_A, alloc |-> (!present && !lock_held))
   `TRM_ASSERT_KNOWN(AreqValidKnown_A, areq_valid_i)
 
 endmodule

@@ -30,7 +30,7 @@ package trm_atomic_pkg;
   localparam int unsigned BucketW = $clog2(TicketBuckets);
   localparam int unsigned TicketCountW = 8;
 
-  // Operations waiting for a line, a lock or an invalidation
+  // Operations waiting for a line or a lock
   localparam int unsigned WaitEntries = (CacheLines > 8) ? 16 : 8;
   localparam int unsigned WaitW = $clog2(WaitEntries);
 
@@ -64,12 +64,11 @@ package trm_atomic_pkg;
   endfunction
 
   // Why an operation waits
-  typedef enum logic [2:0] {
-    WAIT_ORDER  = 3'd0,  // behind older operations on its line
-    WAIT_LINE   = 3'd1,  // behind a fill or a drain of a cache line
-    WAIT_LOCK   = 3'd2,  // behind an interlock lock
-    WAIT_FLUSH  = 3'd3,  // behind a software invalidation
-    WAIT_VICTIM = 3'd4   // for a line to allocate and room for its fill
+  typedef enum logic [1:0] {
+    WAIT_ORDER  = 2'd0,  // behind older operations on its line
+    WAIT_LINE   = 2'd1,  // behind a fill, a drain or a mark of a cache line
+    WAIT_LOCK   = 2'd2,  // behind an interlock lock
+    WAIT_VICTIM = 2'd3   // for a line to allocate and room for its fill
   } trm_ato_wait_e;
 
   localparam int unsigned WaitIndexW = (LineW > LockW) ? LineW : LockW;

@@ -1,4 +1,4 @@
-// Atomic operations waiting for a line, lock or invalidation
+// Atomic operations waiting for a line or lock
 
 `include "trm_assert.svh"
 
@@ -15,7 +15,6 @@ module trm_atomic_wait
     input  trm_ato_op_t                          push_op_i,
     input  trm_ato_reason_t                      push_reason_i,
     input  logic               [WaitEntries-1:0] push_older_i,
-    input  logic                                 push_early_i,
     output logic               [      WaitW-1:0] free_entry_o,
     output logic               [        WaitW:0] free_count_o,
 
@@ -23,7 +22,6 @@ module trm_atomic_wait
     input logic                        return_i,
     input logic            [WaitW-1:0] return_entry_i,
     input trm_ato_reason_t             return_reason_i,
-    input logic                        return_early_i,
     input logic                        pop_i,
     input logic            [WaitW-1:0] pop_entry_i,
 
@@ -34,8 +32,6 @@ module trm_atomic_wait
     // What the entries wait for
     input logic [CacheLines-1:0] line_hold_i,
     input logic [  NumLocks-1:0] lock_active_i,
-    input logic                  flush_pending_i,
-    input logic                  flush_begin_i,
     input logic                  victim_ready_i,
 
     // Replay selection, with the operation one cycle after it is taken
@@ -52,14 +48,12 @@ module trm_atomic_wait
     output logic [WaitEntries-1:0] valid_o,
     output logic [WaitEntries-1:0] failed_o,
     output logic [WaitEntries-1:0] older_o,
-    output logic [WaitEntries-1:0] early_o,
     output logic                   empty_o
 );
 
   logic [WaitEntries-1:0] valid_q, valid_d;
   logic [WaitEntries-1:0] flight_q, flight_d;
   logic [WaitEntries-1:0] failed_q, failed_d;
-  logic [WaitEntries-1:0] early_q, early_d;
   logic [WaitEntries-1:0][WaitEntries-1:0] older_q, older_d;
   trm_ato_reason_t reason_q[WaitEntries];
   trm_ato_line_addr_t line_q[WaitEntries];
@@ -88,7 +82,6 @@ module trm_atomic_wait
       case (reason_q[e].kind)
         WAIT_LINE: clear[e] = !line_hold_i[LineW'(reason_q[e].index)];
         WAIT_LOCK: clear[e] = !lock_active_i[LockW'(reason_q[e].index)];
-        WAIT_FLUSH: clear[e] = !flush_pending_i || early_q[e];
         WAIT_VICTIM: clear[e] = victim_ready_i;
         default: clear[e] = 1'b1;
       endcase
@@ -121,20 +114,17 @@ module trm_atomic_wait
     valid_d  = valid_q;
     flight_d = flight_q;
     failed_d = failed_q;
-    early_d  = early_q;
     older_d  = older_q;
     if (take_i) begin
       flight_d[grant_entry] = 1'b1;
     end
     if (return_i) begin
       flight_d[return_entry_i] = 1'b0;
-      early_d[return_entry_i]  = return_early_i;
     end
     if (pop_i) begin
       valid_d[pop_entry_i]  = 1'b0;
       flight_d[pop_entry_i] = 1'b0;
       failed_d[pop_entry_i] = 1'b0;
-      early_d[pop_entry_i]  = 1'b0;
       for (int unsigned e = 0; e < WaitEntries; e++) begin
         older_d[e][pop_entry_i] = 1'b0;
       end
@@ -146,13 +136,7 @@ module trm_atomic_wait
       valid_d[free_entry_o]  = 1'b1;
       flight_d[free_entry_o] = 1'b0;
       failed_d[free_entry_o] = 1'b0;
-      early_d[free_entry_o]  = push_early_i;
       older_d[free_entry_o]  = push_older_i & valid_q;
-    end
-
-    // Every operation held at an invalidation request goes on ahead of it
-    if (flush_begin_i) begin
-      early_d = valid_d;
     end
   end
 
@@ -161,13 +145,11 @@ module trm_atomic_wait
       valid_q  <= '0;
       flight_q <= '0;
       failed_q <= '0;
-      early_q  <= '0;
       older_q  <= '0;
     end else begin
       valid_q  <= valid_d;
       flight_q <= flight_d;
       failed_q <= failed_d;
-      early_q  <= early_d;
       older_q  <= older_d;
     end
   end
@@ -203,7 +185,6 @@ module trm_atomic_wait
 
   assign valid_o  = valid_q;
   assign failed_o = failed_q;
-  assign early_o  = early_q;
   assign empty_o  = (valid_q == '0);
 
   // Checks
@@ -217,7 +198,5 @@ module trm_atomic_wait
   `TRM_ASSERT(FailValidEntry_A, fail_i |-> valid_q[fail_entry_i])
   `TRM_ASSERT(FlightOnlyValid_A, (flight_q & ~valid_q) == '0)
   `TRM_ASSERT(FailedOldest_A, (failed_q & older_o) == '0)
-  `TRM_ASSERT(EarlyOnlyValid_A, (early_q & ~valid_q) == '0)
-  `TRM_ASSERT(EarlyOnlyPending_A, (early_q != '0) |-> flush_pending_i)
 
 endmodule
