@@ -171,24 +171,38 @@ fill that has not been issued waits while a granted lock covers its line or
 its bucket is not zero, and every fill that has not been issued closes its
 bucket.
 
-The model runs in two settings. The standard run has one burst per run, to
-host line 0, three atomics, the software store and invalidation, one host
-error and the progress proof. The ticket run has two bursts to host lines 0
-and 1, which collide in one bucket, and two atomics, with drops and one host
-error, but without the software store or the progress proof, which take it
-past the time limit. It is generated from the same file by ``make model``.
+The model runs in three settings, each under five minutes. The standard run
+has one burst per run, to host line 0, three atomics, one software store and
+invalidation, and the progress proof. The ticket run has two bursts to host
+lines 0 and 1, which collide in one bucket, two atomics and one host error,
+with drops, but without the software store or the progress proof. The
+invalidation run has three atomics, two software stores and one host error,
+with the progress proof but without bursts. The ticket and invalidation runs
+are generated from the same file by ``make model``. A run with the store,
+the burst and the host error together took more than five minutes, so each
+run leaves out one of them.
 
-Host memory fails one write-through or one fill per run. After a
-write-through error, the line is held, its operations and write-throughs
-finish, and then it is invalidated and later operations refill it. After a
-fill error, the oldest operation waiting on the line fails and the others
-refill it.
+Host memory fails one write-through or one fill per run, where errors are
+on. After a write-through error, the line is held, its operations and
+write-throughs finish, and then it is invalidated and later operations
+refill it. After a fill error, the oldest operation waiting on the line
+fails and the others refill it.
 
-Software stores once to word 1 after the atomics on that word have finished,
-and no atomic arrives on that word until its invalidation is done. It then
-writes the invalidate register. The unit holds new operations to every line,
-waits until no fill, operation or write-through is outstanding, and
-invalidates every line.
+Software stores to word 1 after the atomics on that word have finished, and
+then writes the invalidate register. No atomic arrives on that word until
+software has seen the invalidation done. In the invalidation run software
+may store again and write the register a second time while the first
+invalidation is pending. Each write marks every line that is valid or whose
+fill has been issued. A marked line is held as a filling line is, so new
+operations to it join its wait list, and operations to other lines go on.
+In the clock step a marked line that is valid and has no operation or
+write-through outstanding is invalidated, and its waiting operations then
+refill it. The invalidation is pending while any line is marked. A ghost
+count takes the write-throughs outstanding or in the pipeline at the last
+write, and each write-through answered after it counts it down, so once the
+count is zero and no marked line is filling, every write-through and fill
+that the invalidation waits for is done. The model then checks that no line
+is marked at the end of the next clock step.
 
 The model checks the following.
 
@@ -218,6 +232,11 @@ The model checks the following.
    * - Counts
      - A line's operation count equals the operations in its pipeline stages,
        and no count goes below zero.
+   * - Invalidation
+     - Only valid lines and lines whose fill has been issued are marked. Once
+       the write-throughs and fills that the last write of the invalidate
+       register waits for are done, the invalidation ends in the next clock
+       step, so operations that arrive later cannot extend it.
    * - Deadlock
      - Rumur's stuttering check finds every state in which nothing but idle
        clocks can happen before the work is done.

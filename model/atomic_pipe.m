@@ -10,7 +10,7 @@ const
   ATOMICS: 3;
   INPUT_DEPTH: 2;
   FILLS: 1;
-  ERRORS: 1;
+  ERRORS: 0;
   STORES: 1;
   DROPS: false;
   CHECK_PROGRESS: true;
@@ -384,8 +384,8 @@ begin
     end;
   end;
   return arrivalsLeft = 0
-       & writesLeft = 0
-       & forall b: Burst do burst[b].phase = BURST_DONE end
+       & (WRITE_LINES = 0
+          | (writesLeft = 0 & forall b: Burst do burst[b].phase = BURST_DONE end))
        & softwareState = SW_RUNNING;
 end;
 

@@ -18,7 +18,9 @@ model_deadlock_atomic_invalidate := stuttering
 # Each counterexample comes back when its fix is switched off
 model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STALE_EPOCH_DROPPED \
   RELEASES_KEPT STALE_FETCH_DROPPED CONSUMER_COUNTS_TAKEN
-model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS
+model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS MARK_FILLS_IN_FLIGHT MARK_WAITS_FOR_WRITES \
+  MARKED_LINE_HOLDS_OPS
+model_fixes_atomic_invalidate := REQUEST_WHILE_PENDING_MARKS
 model_fixes_atomic_tickets := FILL_WAITS_FOR_BUCKET TICKET_SEES_FILLS DROP_RETURNS_GRANT \
   OVERFLOW_HOLDS_WRITER FILL_WAITS_ONLY_FOR_GRANTED
 model_expect_FENCE_WAITS_FOR_RELEASED := post-fence write lands before a pre-fence write
@@ -35,9 +37,10 @@ model_expect_OVERFLOW_HOLDS_WRITER := bucket count within its limit
 model_expect_FILL_WAITS_ONLY_FOR_GRANTED := deadlock
 
 # The ticket run of the pipeline model: two bursts on two colliding blocks,
-# which may be dropped, and two atomics, without software stores or the
-# progress proof, which take it past the time limit
+# which may be dropped, two atomics and one host error, without software
+# stores or the progress proof, which take it past the time limit
 ATOMIC_TICKETS_SETTINGS := -e 's/^  WRITES: 1;/  WRITES: 2;/' \
+  -e 's/^  ERRORS: 0;/  ERRORS: 1;/' \
   -e 's/^  WRITE_LINES: 1;/  WRITE_LINES: 2;/' \
   -e 's/^  ATOMICS: 3;/  ATOMICS: 2;/' \
   -e 's/^  STORES: 1;/  STORES: 0;/' \
@@ -46,9 +49,11 @@ ATOMIC_TICKETS_SETTINGS := -e 's/^  WRITES: 1;/  WRITES: 2;/' \
 
 # The invalidation run of the pipeline model: two stores, each followed by
 # a write of the invalidate register, so that the second may come while the
-# first is pending, without host errors, which take it past the time limit
+# first is pending, and one host error, without bursts, which take it past
+# the time limit
 ATOMIC_INVALIDATE_SETTINGS := -e 's/^  STORES: 1;/  STORES: 2;/' \
-  -e 's/^  ERRORS: 1;/  ERRORS: 0;/'
+  -e 's/^  ERRORS: 0;/  ERRORS: 1;/' \
+  -e 's/^  WRITE_LINES: 1;/  WRITE_LINES: 0;/'
 
 # Source of each model
 model_source_fence_quiet := $(MODEL_SRC)/fence_quiet.m
