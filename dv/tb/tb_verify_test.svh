@@ -1757,8 +1757,9 @@ class tb_verify_test extends tb_directed_test;
     software.ring(Queue);
     wait_done("a put to the node marked live again");
   endtask
-  // An invalidation requested while a fill is out stays pending until the fill's atomic has
-  // written through, and a new atomic waits for it
+  // An invalidation requested while a fill is out marks the filling line. It stays pending
+  // until the fill returns, the line is read again for its atomic, and an atomic to another
+  // line goes on meanwhile.
   task automatic atomic_invalidate();
     localparam int unsigned Target = 2;
     localparam int unsigned Counter = 8;
@@ -1772,6 +1773,7 @@ class tb_verify_test extends tb_directed_test;
     longint unsigned write_through;
     int fill = -1;
     int other_fill;
+    int refill;
     int unsigned waited = 0;
     int unsigned polls = 0;
     bit [31:0] value;
@@ -1805,7 +1807,7 @@ class tb_verify_test extends tb_directed_test;
     software.read_reg(software.window_addr(WIN_ATOMIC, AtoRegInvalidate), value);
     if (!value[0]) tb_error("INVALIDATE reads 0 while a fill is out");
 
-    // A new atomic arrives while the invalidation is pending
+    // An atomic to another line arrives while the invalidation is pending
     sw[1].ring(0);
     do begin
       wait_cycles(20);
@@ -1824,20 +1826,28 @@ class tb_verify_test extends tb_directed_test;
     list = '{slow_op, later_op};
     wait_ops_within(list, "atomics around an invalidation", 10000);
 
-    // The later atomic read its line only after the earlier one had written through
+    // The later atomic read its own line while the marked fill was out, and the marked line
+    // was read again after its fill returned, before the first atomic wrote through
     other_fill = host_memory[Target].last_read_of(other_word);
+    refill = host_memory[Target].last_read_of(word);
     if (!host_memory[Target].landing_span(word, 8, first, write_through)) begin
       tb_error("the write-through of the first atomic was not seen");
     end else if (other_fill < 0) begin
       tb_error("the later atomic never read its line");
     end else begin
       tb_info($sformatf(
-              "first write-through landed in cycle %0d, later fill accepted in cycle %0d",
-              write_through,
-              host_memory[Target].reads[other_fill].accepted
+              "later fill accepted in cycle %0d, marked line read again in cycle %0d, first write-through landed in cycle %0d",
+              host_memory[Target].reads[other_fill].accepted,
+              host_memory[Target].reads[refill].accepted,
+              write_through
               ));
-      if (host_memory[Target].reads[other_fill].accepted <= write_through) begin
-        tb_error("the later atomic read its line before the pending invalidation was done");
+      if (host_memory[Target].reads[other_fill].accepted >= host_memory[Target].reads[fill].returned) begin
+        tb_error("the later atomic waited for the marked line");
+      end
+      if (refill == fill || host_memory[Target].reads[refill].accepted < host_memory[Target].reads[fill].returned) begin
+        tb_error("the marked line was not read again after its fill returned");
+      end else if (write_through <= host_memory[Target].reads[refill].accepted) begin
+        tb_error("the first atomic wrote through before its line was read again");
       end
     end
     foreach (host_memory[Target].reads[k]) begin
