@@ -323,7 +323,11 @@ once the fill returns. The model of the atomic pipeline fixed four more: a
 write ticket is given only to a block with no allocated line, filling lines
 included, a fill issues only with its bucket zero, a dropped burst returns
 its grant, and a fill waits only for granted locks while a lock waits for a
-filling line.
+filling line. The same model checks the invalidation marks, and each of
+four rules is needed there: a line whose fill has been issued is marked, a
+marked line waits for its write-throughs as well as its operations, new
+operations to a marked line wait, and a write while an invalidation is
+pending marks lines too.
 
 
 Command fetch

@@ -249,7 +249,7 @@ The model checks the following.
 Running the models
 ------------------
 
-You run both models from the repository root::
+You run every model and setting from the repository root::
 
    make model
 
@@ -269,6 +269,10 @@ minutes, checks that the expected property fails, and prints the rules of the
 trace. A single one runs as ``make
 model-counterexample-fence_quiet-STALE_EPOCH_DROPPED``, for example.
 
+Rumur's verifiers use every core by default. On a shared machine you can
+give them fewer, for example with ``MODEL_RUMUR_FLAGS="--pack-state off
+--set-capacity 2147483648 --threads 2"`` on the make command line.
+
 Results
 -------
 
@@ -276,8 +280,11 @@ The table gives the runs of ``make model`` used for this page. They ran on an
 8-core machine shared with other jobs, whose load average stayed between 10
 and 20 for the first atomic pipeline runs and near 42 for the fence model,
 so the times are upper bounds. The two atomic pipeline runs in the table were
-made later, with a load average of about 45, and the standard run took 209 of
-its 300 seconds, so on a busier machine it can run out of time. A later run
+made later, with a load average of about 45. They were run again with the
+invalidation marks on two threads, at a load average between 40 and 45, and those
+figures are in the table. With the store, the burst and the host error all
+in the standard run, that run took 366 seconds (3,619,303 states), so the
+host error moved to the ticket run and to a new invalidation run. A later run
 of the fence model at a load average near 11 took 61 seconds. The fence
 model row is the model with give-back and refetch, run from its verifier
 built by ``make model`` at a load average near 55. It took 635 seconds, more
@@ -297,15 +304,20 @@ than the former limit of five minutes, so the limit is now fifteen minutes.
      - 635
      - no error
    * - Atomic pipeline, standard run
-     - 2,815,729
-     - 9,354,067
-     - 209
+     - 1,822,231
+     - 5,836,616
+     - 183
      - no error, liveness proved
    * - Atomic pipeline, ticket run
      - 1,240,130
      - 4,000,811
-     - 46
+     - 96
      - no error
+   * - Atomic pipeline, invalidation run
+     - 942,564
+     - 3,304,537
+     - 88
+     - no error, liveness proved
 
 The fence model before the replay was added (no front end, four commands,
 fetching atomics and a separate target step) was also run once with two node
@@ -331,7 +343,9 @@ then failed as shown. The first eight rows were found with the fence model
 before the replay was added, and were not run again since. The next three
 are the replay's switches, run with the model as it is now. The atomic
 pipeline rows were made before write tickets were added and have not been run
-again, except for the switches of the counterexamples below.
+again, except for the switches of the counterexamples below and the last four
+rows, which are those switches for the invalidation marks, run with the model
+as it is now.
 
 .. list-table::
    :header-rows: 1
@@ -370,10 +384,17 @@ again, except for the switches of the counterexamples below.
      - operation count no longer matches the pipeline
    * - Line invalidated after the drain
      - deadlock
-   * - Software invalidation waits for fills, operations and write-throughs
+   * - A line whose fill has been issued is marked
+       (``MARK_FILLS_IN_FLIGHT``)
      - fetched value fits no serial order
-   * - Software invalidation waits for operations already in the pipeline
-     - operation count no longer matches the pipeline
+   * - A marked line waits for its write-throughs as well as its operations
+       (``MARK_WAITS_FOR_WRITES``)
+     - write-through count goes below zero
+   * - New operations to a marked line wait (``MARKED_LINE_HOLDS_OPS``)
+     - invalidation outlasts the write-throughs and fills it waits for
+   * - A write while an invalidation is pending marks lines
+       (``REQUEST_WHILE_PENDING_MARKS``, invalidation run)
+     - fetched value fits no serial order
    * - Interlock grant waits for operations and write-throughs
      - operation count no longer matches the pipeline
    * - Fill waits while the interlock is held
@@ -393,7 +414,9 @@ Thirteen rules as first written failed. Twelve have a switch in the model
 that ``make model-counterexamples`` turns off, and each counterexample has a
 test.
 The replay and ticket ones were found with the models in the form they have
-now.
+now. The invalidation marks were written into the model with the unit, and
+no run of it failed. Their four rules have switches as well, and the last
+four rows give the counterexample of each rule switched off, with its test.
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +568,58 @@ now.
        while the put waits and then wraps the ring over the passed slots.
        Expected: ``CONSUMER`` stays at the put while it waits, and every
        command that leaves matches the ring contents at its fetch.
+   * - Atomic A to word 0 misses and its fill is served with the old word
+       1. Software stores word 1 and writes the invalidate register, which
+       marks only valid lines. The fill then returns, the invalidation is
+       done at once, and an atomic to word 1 fetches the old value.
+     - A line whose fill has been issued is marked too, and its fill data is
+       never used (``MARK_FILLS_IN_FLIGHT``).
+     - Atomic-unit tests ``trm_atomic_pipe_invalidate_fill_small`` and
+       ``_full``: a fill is served 10 cycles after its request and returned
+       300 cycles later, and a word of its line is stored and the register
+       written in between. Expected: the register reads pending until the
+       fill has returned, the line is filled a second time after that, a
+       fetch-add to the stored word returns the stored value, and an atomic
+       to an uncached line gets its fill while the marked fill is out.
+   * - Atomic A to word 0 issues on its valid line, and software stores word
+       1 and writes the register. The line is invalidated once A has left
+       the pipeline, before A's write-through is answered.
+     - A marked line is invalidated only once its write-throughs have been
+       answered (``MARK_WAITS_FOR_WRITES``). The model reports the line's
+       write-through count going below zero. In the unit the refill would
+       read host memory before the write-through has landed.
+     - Atomic-unit test ``trm_atomic_pipe_invalidate_stream_full``: a
+       fetch-add to one word every 2 cycles with 400-cycle write responses,
+       and the register written with 192 or more write-throughs open. Expected:
+       the line's next fill is requested with none of its write-throughs
+       open, every fetched value fits one serial order, and host memory ends
+       with the last one.
+   * - Atomic A to word 0 issues on its valid line. Software writes the
+       register, and atomic B to word 0 then issues on the marked line. A's
+       write-through is answered, but the line still waits for B's.
+     - New operations to a marked line wait (``MARKED_LINE_HOLDS_OPS``).
+       With an atomic arriving on the line every cycle, the invalidation
+       would never end.
+     - Atomic-unit tests ``trm_atomic_pipe_invalidate_stream_full`` and
+       ``_small``: the same stream goes on through the invalidation.
+       Expected: every read of ``INVALIDATE`` from the bound of the interface
+       specification on reads done, and the stream's fetch-adds go on after
+       it.
+   * - Atomic A to word 2 keeps host line 1 busy. Software stores word 1 and
+       writes the register, which marks host line 1. Atomic B to word 0 then
+       fills host line 0, software stores word 1 again and writes the
+       register while the first invalidation is pending, and that write marks
+       nothing. Once host line 1 is invalidated the invalidation is done, and
+       an atomic to word 1 fetches the first stored value from host line 0.
+     - A write while an invalidation is pending marks the lines valid then
+       (``REQUEST_WHILE_PENDING_MARKS``).
+     - Atomic-unit test ``trm_atomic_pipe_invalidate_twice_full``: during the
+       fetch-add stream, a fetch-add to another line fills it after the first
+       write, a word of that line is stored, and the register is written again
+       while it reads pending. Expected: the invalidation ends only after that
+       line's write-through has been answered and within the bound from the
+       second write, and a fetch-add to the stored word returns the stored
+       value.
 
 Decisions
 ---------
@@ -614,14 +689,13 @@ specification, or in the microarchitecture where it is internal.
    buckets drain at the same time.
 #. Every grant is returned exactly once, at the write response or, for a
    dropped burst, as soon as it is granted. A request is never withdrawn.
-#. The invalidate register invalidates the whole cache. It is reported done
-   once no fill, operation or write-through is outstanding and every line is
-   invalid. The interface specification (section Atomic unit) names only the
-   fills and write-throughs outstanding at the request. It must also name the
-   operations already in the pipeline, whose write-throughs are issued after
-   the request. Software stops atomics on the words it stores to and waits
-   for their responses, stores, writes the register, waits for done, and then
-   resumes atomics.
+#. A write of the invalidate register marks every line that is valid or
+   whose fill has been issued, also while an invalidation is pending. A
+   marked line is held as a filling line is, and it is invalidated once it
+   is valid and has no operation or write-through outstanding. The register
+   reads done once no line is marked. Software stops atomics on the words it
+   stores to and waits for their responses, stores, writes the register,
+   waits for done, and then resumes atomics on those words.
 
 What the models leave out
 -------------------------
@@ -699,3 +773,23 @@ What the models leave out
    * - Partial writes of a host line by a burst
      - A burst writes its whole host line, which covers every word that a
        cached line can hold.
+   * - The cycle in which the invalidate register is written
+     - The unit registers the marks, so an operation in the decide stage in
+       the cycle of the write still issues on a line that the write marks.
+       In the model the marks take effect between clock steps. That
+       operation is counted in its line's work like any other, and the
+       bound of the interface specification allows for its pipeline.
+   * - The invalidation bound in cycles, and streams of atomics
+     - The model checks the bound as an order of events, with three atomics.
+       The atomic-unit tests ``trm_atomic_pipe_invalidate_*`` check it in
+       cycles under a stream of fetch-adds.
+   * - The size of the wait storage
+     - Each host line's wait list in the model holds every operation. The
+       unit's 16 entries are shared, and a full storage holds new arrivals
+       at the input (see the known issues).
+   * - Bursts in the invalidation run, and the host error in the standard
+       run
+     - With the store, the burst and the error in one run, it took more
+       than five minutes (see Results). The standard run has the store and
+       the burst, the ticket run the burst and the error, and the
+       invalidation run the stores and the error.

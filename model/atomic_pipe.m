@@ -1095,6 +1095,14 @@ invariant "bucket count equals the tickets held"
     bucketCount[k] = TicketsHeld(k)
   end;
 
+invariant "no fill reads a host line under an outstanding write-through"
+  forall l: Line do
+    (cache[l].state = LINE_FILLING & cache[l].fill != FILL_WAITING)
+      -> forall i: SlotIndex do
+           i < writeQueueCount -> HostLineOf(op[writeQueue[i]].word) != cache[l].tag
+         end
+  end;
+
 invariant "only allocated lines are marked, never one whose fill waits to issue"
   forall l: Line do
     cache[l].marked

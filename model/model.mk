@@ -35,6 +35,10 @@ model_expect_TICKET_SEES_FILLS := granted write owns its host line
 model_expect_DROP_RETURNS_GRANT := bucket count equals the tickets held
 model_expect_OVERFLOW_HOLDS_WRITER := bucket count within its limit
 model_expect_FILL_WAITS_ONLY_FOR_GRANTED := deadlock
+model_expect_MARK_FILLS_IN_FLIGHT := fetched value fits no serial order
+model_expect_MARK_WAITS_FOR_WRITES := integer overflow in subtraction
+model_expect_MARKED_LINE_HOLDS_OPS := invalidation outlasts the write-throughs and fills it waits for
+model_expect_REQUEST_WHILE_PENDING_MARKS := fetched value fits no serial order
 
 # The ticket run of the pipeline model: two bursts on two colliding blocks,
 # which may be dropped, two atomics and one host error, without software
