@@ -901,7 +901,7 @@ module tb_trm_atomic_pipe;
       end
       if (reg_req_fire) begin
         reg_open.push_back('{accept_cycle: cycle, write: reg_req.write, addr: reg_req.addr,
-                             rdata: '0});
+                           rdata: '0});
       end
 
       // Host latencies from each request handshake to its answer
@@ -1080,7 +1080,7 @@ module tb_trm_atomic_pipe;
   // Host latencies count from that cycle on.
   task automatic request_invalidate(output longint accepted);
     trm_reg_rsp_t rsp;
-    int unsigned logged;
+    int unsigned  logged;
     @(negedge clk);
     logged = reg_log.size();
     access (1'b1, AtoRegInvalidate, 32'h1, rsp);
@@ -1095,7 +1095,7 @@ module tb_trm_atomic_pipe;
   // first read that did
   task automatic poll_invalidate(output longint done_at);
     trm_reg_rsp_t rsp;
-    int unsigned polls;
+    int unsigned  polls;
     polls = 0;
     do begin
       access (1'b0, AtoRegInvalidate, '0, rsp);
@@ -1149,8 +1149,7 @@ module tb_trm_atomic_pipe;
         if (ops[seq].stim.addr == addr && ops[seq].responded) begin
           found = 1'b1;
           if (ops[seq].status != ST_OK || ops[seq].value != expected) begin
-            report_error($sformatf("%s fetched %h, expected %h", what, ops[seq].value,
-                                   expected));
+            report_error($sformatf("%s fetched %h, expected %h", what, ops[seq].value, expected));
           end else begin
             $display("%s: %s fetched %h as expected", name, what, expected);
           end
@@ -1171,8 +1170,9 @@ module tb_trm_atomic_pipe;
   // Stop a run that makes no progress with work outstanding, in any phase
   always @(posedge clk) begin
     if (rst_n && (outstanding() != 0) && (cycle - last_progress > HangCycles)) begin
-      $display("%s: %0d outstanding, %0d fills and %0d writes at the host, no result or write-through for %0d cycles",
-               name, slot_seq.size(), fills.size(), writes.size(), HangCycles);
+      $display(
+          "%s: %0d outstanding, %0d fills and %0d writes at the host, no result or write-through for %0d cycles",
+          name, slot_seq.size(), fills.size(), writes.size(), HangCycles);
       $fatal(1, "FAIL %s cycle watchdog", name);
     end
   end
@@ -1736,8 +1736,10 @@ module tb_trm_atomic_pipe;
         end
         if (first_fills.size() != 2 || first_returns.size() == 0
             || first_fills[1] <= first_returns[0]) begin
-          report_error($sformatf("the marked line was filled %0d times, not once more after its fill returned",
-                                 first_fills.size()));
+          report_error($sformatf(
+                       "the marked line was filled %0d times, not once more after its fill returned",
+                       first_fills.size()
+                       ));
         end
         if (second_fills.size() == 0 || first_returns.size() == 0
             || second_fills[0] >= first_returns[0]) begin
@@ -1816,8 +1818,9 @@ module tb_trm_atomic_pipe;
             if (fill_req_valid && fill_req_ready && first_write != 0) begin
               if (longint'(fill_req.addr >> 6) == hot_line && refill == 0) begin
                 refill = cycle;
-                $display("%s: line of the stream filled again in cycle %0d with %0d of its write-throughs open",
-                         name, cycle, wt_open.exists(hot_line) ? wt_open[hot_line] : 0);
+                $display(
+                    "%s: line of the stream filled again in cycle %0d with %0d of its write-throughs open",
+                    name, cycle, wt_open.exists(hot_line) ? wt_open[hot_line] : 0);
               end
               if (longint'(fill_req.addr >> 6) == other_line && other_fill == 0) other_fill = cycle;
             end
@@ -1830,7 +1833,9 @@ module tb_trm_atomic_pipe;
         join_none
 
         // Reach the steady state of the stream
-        while (!(wt_open.exists(hot_line) && wt_open[hot_line] >= outstanding_target)) begin
+        while (!(wt_open.exists(
+            hot_line
+        ) && wt_open[hot_line] >= outstanding_target)) begin
           @(posedge clk);
         end
 
@@ -1854,14 +1859,17 @@ module tb_trm_atomic_pipe;
           // Once the other line is filled and its fetch-add issued, store a
           // word of it and write INVALIDATE again while the first is pending
           trm_reg_rsp_t rsp_pending;
-          while (other_fill == 0 || !wt_open.exists(other_line) || wt_open[other_line] == 0) begin
+          while (other_fill == 0 || !wt_open.exists(
+              other_line
+          ) || wt_open[other_line] == 0) begin
             @(posedge clk);
           end
           memory[word_key(other_stored)] = stored_value ^ 64'hFFFF;
           record_store(word_key(other_stored), 1 << 30, stored_value ^ 64'hFFFF);
           access (1'b0, AtoRegInvalidate, '0, rsp_pending);
           if (!rsp_pending.rdata[0]) begin
-            report_error("the first invalidation ended before the second write, so the test shows nothing");
+            report_error(
+                "the first invalidation ended before the second write, so the test shows nothing");
           end
           latency_from = cycle;
           wt_latency_max = 0;
@@ -1880,7 +1888,8 @@ module tb_trm_atomic_pipe;
           read_through(other_stored, stored_value ^ 64'hFFFF,
                        "the word stored between the two writes");
           if (other_answered == 0 || done_at <= other_answered) begin
-            report_error("the invalidation was done before the line marked by the second write drained");
+            report_error(
+                "the invalidation was done before the line marked by the second write drained");
           end
         end
         repeat (600) @(posedge clk);
@@ -1897,12 +1906,14 @@ module tb_trm_atomic_pipe;
           report_error($sformatf("only %0d write-throughs open at the write", open_at_write));
         end
         if (hot_after_done == 0) report_error("the stream stopped after the invalidation");
-        if (refill == 0 || refill <= first_write) report_error("the stream's line was never filled again");
+        if (refill == 0 || refill <= first_write)
+          report_error("the stream's line was never filled again");
         // The other atomic arrives before the stream fills the wait storage
         // in the full configuration, and then must not wait for the marked
         // line. In the reduced one it finds the storage full and waits.
-        $display("%s: atomic to an uncached line taken in cycle %0d, its fill requested in cycle %0d",
-                 name, ops[other_seq].accept_cycle, other_fill);
+        $display(
+            "%s: atomic to an uncached line taken in cycle %0d, its fill requested in cycle %0d",
+            name, ops[other_seq].accept_cycle, other_fill);
         if (other_fill == 0) report_error("the atomic to an uncached line was never filled");
         if (unmarked_goes_on && other_fill - ops[other_seq].accept_cycle > 64) begin
           report_error("the atomic to an uncached line waited for the invalidation");
@@ -1972,8 +1983,11 @@ module tb_trm_atomic_pipe;
           atomic = line_addr(LinesPerBlock * (6 + i)) + 8;
           stream = same_block ? atomic : (atomic ^ 64'h0001_0100);
           stream[BlockLsb-1:0] = '0;
-          if (block_bucket(atomic[63:BlockLsb]) != block_bucket(stream[63:BlockLsb])
-              || (!same_block && atomic[63:BlockLsb] == stream[63:BlockLsb])) begin
+          if (block_bucket(
+                  atomic[63:BlockLsb]
+              ) != block_bucket(
+                  stream[63:BlockLsb]
+              ) || (!same_block && atomic[63:BlockLsb] == stream[63:BlockLsb])) begin
             $fatal(1, "FAIL %s the two blocks of pair %0d do not collide", name, i);
           end
           atomic_addr.push_back(atomic);
@@ -2036,7 +2050,7 @@ module tb_trm_atomic_pipe;
             repeat (4 * StreamHold) @(posedge clk);
             foreach (atomic_addr[i]) to_send.push_back(fetch_add(atomic_addr[i], 64'd1, 1'b1));
             arrived = 0;
-            issued = 0;
+            issued  = 0;
             while (issued < pairs) begin
               @(posedge clk);
               if (areq_valid && areq_ready) begin
@@ -2061,8 +2075,12 @@ module tb_trm_atomic_pipe;
         foreach (atomic_addr[i]) begin
           $display("%s: fill %0d issued %0d cycles after its miss", name, i, issue[i] - arrive[i]);
           if (issue[i] - arrive[i] > longint'(StreamHold + FillWaitMargin)) begin
-            report_error($sformatf("fill %0d waited %0d cycles behind a %0d-cycle write latency",
-                                   i, issue[i] - arrive[i], StreamHold));
+            report_error($sformatf(
+                         "fill %0d waited %0d cycles behind a %0d-cycle write latency",
+                         i,
+                         issue[i] - arrive[i],
+                         StreamHold
+                         ));
           end
         end
         wait_quiet("the atomics in the busy buckets");
@@ -2091,14 +2109,18 @@ module tb_trm_atomic_pipe;
           end
           begin
             do @(posedge clk); while (!(trk_lock_gnt_valid && trk_lock_gnt_ready));
-            if (!u_dut.u_lock.gnt_ticket_o[1]) report_error("the put on an uncached block took a lock");
+            if (!u_dut.u_lock.gnt_ticket_o[1])
+              report_error("the put on an uncached block took a lock");
             to_send.push_back(fetch_add(addr, 64'd1, 1'b1));
           end
         join
         wait_quiet("the fetch-add behind the ticket");
         if (ops[seq].status != ST_OK || ops[seq].value != value) begin
-          report_error($sformatf("the fetch-add after the ticketed put fetched %h, not the put's %h",
-                                 ops[seq].value, value));
+          report_error($sformatf(
+                       "the fetch-add after the ticketed put fetched %h, not the put's %h",
+                       ops[seq].value,
+                       value
+                       ));
         end
       end
 
