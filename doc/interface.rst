@@ -594,14 +594,15 @@ cannot extend. Let t be the cycle in which the last write of ``INVALIDATE``
 is accepted on the register bus, W the longest time from a write-through's
 request handshake to its write response, and F the longest time from a
 fill's request handshake to its data, taken over the write-throughs and
-fills of marked lines. While the host takes every write-through request and
-data beat and the target memory engine takes every atomic result in the
-cycle they are offered, every read of ``INVALIDATE`` accepted at cycle
-t + max(W, F) + 32 or later returns bit 0 clear. The 32 cycles cover the
+fills of marked lines. While the host takes every fill request,
+write-through request and data beat and the target memory engine takes
+every atomic result in the cycle they are offered, every read of
+``INVALIDATE`` accepted at cycle t + max(W, F) + 32 or later returns bit 0
+clear. The 32 cycles cover the
 pipeline of the last atomic that issued before the write, up to 16
 write-throughs that the unit holds before the host takes them, and the
 return of up to 8 fills. Each cycle in which a write-through request, data
-beat or atomic result is held back adds at most one cycle.
+beat, fill request or atomic result is held back adds at most one cycle.
 As an example, with 400-cycle write responses and a fetch-add stream on one
 word every 2 cycles, about 200 write-throughs are outstanding on its line,
 and the invalidation ends within 432 cycles of the write.

@@ -49,11 +49,17 @@ Features not complete
 * A post released at once holds one of eight report credits until the front
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.
-* A write of ``INVALIDATE`` while an invalidation is pending marks every
-  atomic then in the atomic unit again, so the invalidation also waits for
-  atomics that arrived after the first write. Software that writes
-  ``INVALIDATE`` over and over can put off its end for as long as atomics
-  keep arriving.
+* While an atomic cache line is marked for invalidation, the atomics that
+  wait for it hold entries of the atomic unit's wait storage (16, or 8 in
+  the reduced configuration). A stream of atomics to the marked line fills
+  the storage, and every later atomic, to any line, then waits at the unit's
+  input until the line is invalidated, about one host write latency. In
+  ``trm_atomic_pipe_invalidate_stream_small`` an atomic to an uncached line
+  waits more than 100 cycles at the input for this reason.
+* Each write of ``INVALIDATE`` marks the lines whose fill is in flight, and
+  a marked line's fill data is never used. Software that writes the
+  register again before every refill of a line has returned keeps the
+  atomics waiting for that line from ever issuing.
 
 Test weaknesses
 ---------------
