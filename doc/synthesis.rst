@@ -130,8 +130,9 @@ Results
 -------
 
 Every row comes from ``make synth`` at the commit in its last column, except
-those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend`` and
-``trm_ordering``, which come from ``make synth-<unit>`` of that unit alone.
+those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend``,
+``trm_ordering`` and ``trm_atomic``, which come from ``make synth-<unit>`` of
+that unit alone.
 Area is in square microns and includes the macros. Slack is in picoseconds.
 The column before the estimate counts the endpoints within 200 ps of the
 clock (``margin.txt``).
@@ -212,14 +213,14 @@ clock (``margin.txt``).
      - 46.8
      - ``1c7ec2d``
    * - ``trm_atomic``
-     - 134,849
-     - 27,295
-     - 22,359
-     - 254.1
+     - 135,768
+     - 27,340
+     - 22,434
+     - 260.1
      - 0
      - 0
-     - 32.9
-     - ``b2ed6af``
+     - 3.2
+     - ``c15f0bf``
    * - ``trm_counter``
      - 51,462
      - 10,103
