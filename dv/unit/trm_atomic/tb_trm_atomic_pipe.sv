@@ -170,6 +170,7 @@ module tb_trm_atomic_pipe;
   int unsigned reset_at;
   int unsigned lock_count;
   int unsigned stores;
+  int unsigned stores_done;
   bit gating;
   bit expect_evictions;
 
@@ -1498,6 +1499,7 @@ module tb_trm_atomic_pipe;
       record_store(key, 1 << 30, value);
       repeat ($urandom_range(0, 50)) @(posedge clk);
       invalidate(polls);
+      stores_done++;
       frozen.delete(key);
       to_send.push_back(fetch_add(addr, '0, 1'b1));
     end
@@ -1533,6 +1535,7 @@ module tb_trm_atomic_pipe;
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
     if (!$value$plusargs("locks=%d", lock_count)) lock_count = 0;
     if (!$value$plusargs("stores=%d", stores)) stores = 0;
+    stores_done = 0;
     gating = $test$plusargs("gating");
     expect_evictions = $test$plusargs("expect_evictions");
     force_wt_error_on = -1;
@@ -2221,6 +2224,11 @@ module tb_trm_atomic_pipe;
             "compare-swap word holds %h, expected %h", read_word(word_key(cas_word_addr)), expected
             ));
       end
+    end
+    if (stores != 0) begin
+      $display("%s: %0d stores, each followed by an invalidation", name, stores_done);
+      if (stores_done != stores)
+        report_error($sformatf("%0d of %0d stores made", stores_done, stores));
     end
     if (lock_count != 0) begin
       $display("%s: %0d locks granted, slowest grant %0d cycles with write-throughs up to %0d",
