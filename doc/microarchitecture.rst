@@ -267,18 +267,18 @@ in flight, may hold bytes older than the store and is marked.
 A marked line is held exactly as a line being filled is held. An operation
 that decides on it, new or replayed, joins the wait list of its host line
 behind the operations that already wait there, and operations to other lines
-go on. The wait storage holds 16 operations (8 in the reduced
-configuration), and the lookup takes an arrival only with an entry free for
-it, so a stream to a marked line fills the storage in 16 arrivals and then
-holds every arrival at the input until the line is invalidated, about one
-write latency. The last operation that can issue on a marked line is the one in the
-decide stage in the cycle of the write, because the mark is registered and
-the decide stage reads it in the next cycle. A marked line is invalidated in
-the cycle in which its work count is zero, no issue is in flight and its
-fill, if any, has returned. Its waiting operations then replay in order, and
-the first of them misses and allocates a line, whose fill reads host memory
-after every write-through of the marked line has been answered. The fill data
-of a marked line is written into the line storage but never used.
+go on. The wait storage holds 16 operations (8 in the reduced configuration),
+and the lookup takes an arrival only with an entry free for it, so a stream to
+a marked line fills the storage in 16 arrivals and then holds every arrival at
+the input until the line is invalidated, about one write latency. The last
+operation that can issue on a marked line is the one in the decide stage in
+the cycle of the write, because the mark is registered and the decide stage
+reads it in the next cycle. A marked line is invalidated in the cycle in which
+its work count is zero, no issue is in flight and its fill, if any, has
+returned. Its waiting operations then replay in order, and the first of them
+misses and allocates a line, whose fill reads host memory after every write-
+through of the marked line has been answered. The fill data of a marked line
+is written into the line storage but never used.
 
 The invalidation is pending while any line is marked, and bit 0 of
 ``INVALIDATE`` reads the OR of the marks. A write while the invalidation is
@@ -294,9 +294,7 @@ error sets, and a line is held while either bit is set. Only the marks count
 as pending, so an error during an invalidation does not lengthen it. A mark
 is cleared whenever its line is no longer allocated, also when an interlock
 grant invalidates an idle marked line, when a fill of the line fails, or when
-the line is taken as a victim. The older scheme, which marked every operation
-in the unit and held every new operation while the invalidation was pending,
-is removed with its wait reason and its per-entry flags.
+the line is taken as a victim.
 
 .. list-table::
    :header-rows: 1
