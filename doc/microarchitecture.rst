@@ -276,9 +276,9 @@ the cycle of the write, because the mark is registered and the decide stage
 reads it in the next cycle. A marked line is invalidated in the cycle in which
 its work count is zero, no issue is in flight and its fill, if any, has
 returned. Its waiting operations then replay in order, and the first of them
-misses and allocates a line, whose fill reads host memory after every write-
-through of the marked line has been answered. The fill data of a marked line
-is written into the line storage but never used.
+misses and allocates a line, whose fill reads host memory after every
+write-through of the marked line has been answered. The fill data of a marked
+line is written into the line storage but never used.
 
 The invalidation is pending while any line is marked, and bit 0 of
 ``INVALIDATE`` reads the OR of the marks. A write while the invalidation is
