@@ -224,7 +224,8 @@ The model checks the following.
        line of it has a fill in flight or an operation or write-through
        outstanding. A burst whose data lands while a fill of its line is in
        flight is an error (a fill would return data older than a granted
-       write).
+       write). No fill that has been issued covers a host line with a
+       write-through outstanding.
    * - Grants
      - Each bucket's count equals the tickets held in it and never passes its
        limit. A grant returned twice, or by a burst that holds none, is an
