@@ -294,6 +294,8 @@ module tb_trm_atomic_pipe;
   longint latency_from;
   int unsigned wt_latency_max;
   int unsigned fill_latency_max;
+  int unsigned held_cycles;
+  bit held_done;
 
   // Coverage of the cache paths
   int unsigned evictions;
@@ -898,11 +900,23 @@ module tb_trm_atomic_pipe;
           done_access = reg_open.pop_front();
           done_access.rdata = reg_rsp.rdata;
           reg_log.push_back(done_access);
+          if (!done_access.write && done_access.addr == AtoRegInvalidate
+              && !done_access.rdata[0]) begin
+            held_done = 1'b1;
+          end
         end
       end
       if (reg_req_fire) begin
         reg_open.push_back('{accept_cycle: cycle, write: reg_req.write, addr: reg_req.addr,
                            rdata: '0});
+      end
+
+      // Cycles in which the host or the result side holds a transfer back,
+      // until INVALIDATE first reads done
+      if (cycle >= latency_from && !held_done && ((wt_req_valid && !wt_req_ready)
+          || (wt_data_valid && !wt_data_ready) || (fill_req_valid && !fill_req_ready)
+          || (arsp_valid && !arsp_ready))) begin
+        held_cycles++;
       end
 
       // Host latencies from each request handshake to its answer
@@ -1115,7 +1129,7 @@ module tb_trm_atomic_pipe;
     int unsigned latency;
     int unsigned late_reads;
     latency = (wt_latency_max > fill_latency_max) ? wt_latency_max : fill_latency_max;
-    bound = last_write + longint'(latency) + InvalidateSlack;
+    bound = last_write + longint'(latency) + InvalidateSlack + longint'(held_cycles);
     late_reads = 0;
     foreach (reg_log[i]) begin
       if (!reg_log[i].write && reg_log[i].addr == AtoRegInvalidate
@@ -1133,8 +1147,9 @@ module tb_trm_atomic_pipe;
         end
       end
     end
-    $display("%s: bound cycle %0d (write in %0d, longest write-through %0d, longest fill %0d)",
-             name, bound, last_write, wt_latency_max, fill_latency_max);
+    $display(
+        "%s: bound cycle %0d (write in %0d, longest write-through %0d, longest fill %0d, %0d cycles held)",
+        name, bound, last_write, wt_latency_max, fill_latency_max, held_cycles);
   endtask
 
   // Fetch-add zero through the cache and expect the given word
@@ -1717,6 +1732,8 @@ module tb_trm_atomic_pipe;
         record_store(word_key(stored_addr), 1 << 30, stored_value);
         latency_from = cycle;
         wt_latency_max = 0;
+        held_cycles = 0;
+        held_done = 1'b0;
         fill_latency_max = 0;
         request_invalidate(written);
         access (1'b0, AtoRegInvalidate, '0, rsp);
@@ -1796,8 +1813,10 @@ module tb_trm_atomic_pipe;
         wt_max = 400;
         fill_min = 40;
         fill_max = 40;
-        ready_percent = 100;
-        arsp_percent = 100;
+        if (!$test$plusargs("held")) begin
+          ready_percent = 100;
+          arsp_percent  = 100;
+        end
         refill = 0;
         other_fill = 0;
         other_answered = 0;
@@ -1848,6 +1867,8 @@ module tb_trm_atomic_pipe;
         open_at_write = wt_open[hot_line];
         latency_from = cycle;
         wt_latency_max = 0;
+        held_cycles = 0;
+        held_done = 1'b0;
         fill_latency_max = 0;
         request_invalidate(first_write);
         last_write = first_write;
@@ -1876,6 +1897,8 @@ module tb_trm_atomic_pipe;
           end
           latency_from = cycle;
           wt_latency_max = 0;
+          held_cycles = 0;
+          held_done = 1'b0;
           fill_latency_max = 0;
           request_invalidate(last_write);
         end
