@@ -575,37 +575,50 @@ write ``INVALIDATE`` and wait for bit 0 to read 0 before atomics on the word
 resume. A put or get whose data lands in a cached line needs no such step,
 because the engine's own writes take the coherence interlock.
 
-The write marks every line that holds data or whose fill has been issued.
-An atomic to a marked line waits, and atomics to other lines go on, misses
-included, while fewer than 16 atomics wait in the unit (8 in the reduced
-configuration). Atomics arrive in one stream, so once that many wait for a
-marked line, every later atomic waits at the unit's input until the line is
-invalidated. Each marked line is invalidated once the atomics that issued on it
-before the write have written through and its fill has returned, and the
-atomics waiting for it then refill it in arrival order. That fill is issued
-after every write-through of the marked line has been answered. Bit 0 reads
-0 once no line is marked. Lines filled after the write may then be valid, so
+The write marks every line that holds data and every line whose fill has
+been issued. Lines whose fill has not issued yet are not marked, because
+their fills read host memory after the write. An atomic to a marked line
+waits, and atomics to other lines go on, misses included, while fewer than
+16 atomics wait in the unit (8 in the reduced configuration). Atomics arrive
+in one stream, so once that many wait for a marked line, every later atomic
+waits at the unit's input until the line is invalidated.
+
+A marked line is invalidated only when every write-through of it has been
+answered with its write response, no atomic on it is still in the pipeline,
+and its fill, if one was in flight, has returned. Until then the line stays
+allocated, so the engine's own writes to its block take the locked path of
+the coherence interlock and cannot pass those write-throughs. The atomics
+waiting for the line then refill it in arrival order, and that fill reads
+host memory after every write-through of the marked line. Bit 0 reads 0 once
+no line is marked. Lines filled after the write may then be valid, so
 ``STATUS`` need not read zero valid lines. A write while an invalidation is
-pending marks the lines allocated at that moment as well, and the bound
-below runs from the last write.
+pending marks the lines that hold data or have a fill issued at that moment
+as well, and the bound below runs from the last write.
 
 The invalidation ends within a bound that atomics arriving after the write
-cannot extend. Let t be the cycle in which the last write of ``INVALIDATE``
-is accepted on the register bus, W the longest time from a write-through's
-request handshake to its write response, and F the longest time from a
-fill's request handshake to its data, taken over the write-throughs and
-fills of marked lines. While the host takes every fill request,
-write-through request and data beat and the target memory engine takes
-every atomic result in the cycle they are offered, every read of
-``INVALIDATE`` accepted at cycle t + max(W, F) + 32 or later returns bit 0
-clear. The 32 cycles cover the
-pipeline of the last atomic that issued before the write, up to 16
-write-throughs that the unit holds before the host takes them, and the
-return of up to 8 fills. Each cycle in which a write-through request, data
-beat, fill request or atomic result is held back adds at most one cycle.
-As an example, with 400-cycle write responses and a fetch-add stream on one
-word every 2 cycles, about 200 write-throughs are outstanding on its line,
-and the invalidation ends within 432 cycles of the write.
+cannot extend. Every cycle and handshake in it is seen at the atomic unit's
+own ports: its register port, its fill reads and write-throughs to the host
+port, and its results to the target memory engine. Let t be the cycle in
+which the last write of ``INVALIDATE`` is accepted at the register port, W
+the longest time from a write-through's request handshake to its write
+response, and F the longest time from a fill's request handshake to its
+data, taken over the write-throughs and fills of marked lines. A held cycle
+is a cycle in which the unit offers a write-through request, a write-through
+data beat or a fill request that the host port does not take, or an atomic
+result that the target memory engine does not take. Every read of
+``INVALIDATE`` accepted at cycle t + max(W, F) + 32 + H or later returns bit
+0 clear, where H is the number of held cycles from t until bit 0 first reads
+0. The 32 cycles cover the pipeline of the last atomic that issued before
+the write, up to 16 write-throughs that the unit holds before the host port
+takes them, and the return of up to 8 fills. Arbitration inside the host
+port counts in W once it has taken a write-through, and as held cycles
+while it has not. As an example, with 400-cycle write responses, a
+fetch-add stream on one word every 2 cycles and no held cycles, about 200
+write-throughs are outstanding on its line, and the invalidation ends within
+432 cycles of the write. The atomic-unit tests
+``trm_atomic_pipe_invalidate_stream_full``, ``_stream_small``,
+``_twice_full``, ``_fill_small``, ``_fill_full``, ``_held_full`` and
+``_held_small`` measure the bound at these ports.
 
 Software that writes ``INVALIDATE`` again and again can delay the end of an
 invalidation, and can hold the atomics of a line it keeps marking.

@@ -259,10 +259,18 @@ Software invalidation
 
 A write of 1 to ``INVALIDATE`` marks lines, and each marked line is
 invalidated on its own once it has drained. In the cycle the write is
-accepted, every allocated line is marked except one whose fill still waits to
-issue. That fill goes to the host after the register write, so it reads the
-store that software made before it. A line that holds data, or whose fill is
-in flight, may hold bytes older than the store and is marked.
+accepted, every allocated line is marked except those whose fill has not
+issued, of which there can be several, waiting behind their buckets or a lock.
+Their fills go to the host after the register write, so they read the store
+that software made before it. A line that holds data, or whose fill is in
+flight, may hold bytes older than the store and is marked.
+
+Each line keeps a work count of the operations issued on it whose
+write-through has not been answered. The count is raised one cycle after the
+issue, which a register notes in between, and lowered one cycle after the
+write response, so a line whose count is zero and which has no issue noted has
+no operation in the pipeline and no write-through outstanding. A line with
+work is busy for the interlock and is never a victim.
 
 A marked line is held exactly as a line being filled is held. An operation
 that decides on it, new or replayed, joins the wait list of its host line
@@ -274,11 +282,12 @@ the input until the line is invalidated, about one write latency. The last
 operation that can issue on a marked line is the one in the decide stage in
 the cycle of the write, because the mark is registered and the decide stage
 reads it in the next cycle. A marked line is invalidated in the cycle in which
-its work count is zero, no issue is in flight and its fill, if any, has
-returned. Its waiting operations then replay in order, and the first of them
-misses and allocates a line, whose fill reads host memory after every
-write-through of the marked line has been answered. The fill data of a marked
-line is written into the line storage but never used.
+its work count is zero, no issue is noted and its fill, if any, has returned,
+so only after every write-through of it has been answered. Its waiting
+operations then replay in order, and the first of them misses and allocates a
+line, whose fill reads host memory after every write-through of the marked
+line has been answered. The fill data of a marked line is written into the
+line storage but never used.
 
 The invalidation is pending while any line is marked, and bit 0 of
 ``INVALIDATE`` reads the OR of the marks. A write while the invalidation is
