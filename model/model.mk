@@ -2,7 +2,7 @@
 
 MODEL_SRC := model
 MODEL_OUT := build/model
-MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets post_order post_progress post_stall
+MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets atomic_invalidate post_order post_progress post_stall
 MODEL_TIMEOUT := 900
 MODEL_REPLAY_TIMEOUT := 900
 MODEL_CC := cc
@@ -19,11 +19,14 @@ model_deadlock_atomic_tickets := stuttering
 model_deadlock_post_order := stuck
 model_deadlock_post_progress := stuck
 model_deadlock_post_stall := stuck
+model_deadlock_atomic_invalidate := stuttering
 
 # Each counterexample comes back when its fix is switched off
 model_fixes_fence_quiet := FENCE_WAITS_FOR_RELEASED COUNTER_WAITS_FOR_TAKEN STALE_EPOCH_DROPPED \
   RELEASES_KEPT STALE_FETCH_DROPPED CONSUMER_COUNTS_TAKEN
-model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS
+model_fixes_atomic_pipe := GRANT_WAITS_FOR_FILLS MARK_FILLS_IN_FLIGHT MARK_WAITS_FOR_WRITES \
+  MARKED_LINE_HOLDS_OPS
+model_fixes_atomic_invalidate := REQUEST_WHILE_PENDING_MARKS
 model_fixes_atomic_tickets := FILL_WAITS_FOR_BUCKET TICKET_SEES_FILLS DROP_RETURNS_GRANT \
   OVERFLOW_HOLDS_WRITER FILL_WAITS_ONLY_FOR_GRANTED
 model_fixes_post_order := POST_FAILS_WITHOUT_SLOT WAIT_FOR_ANSWERS RELEASE_ANSWERS_POST \
@@ -47,11 +50,16 @@ model_expect_WAIT_FOR_ANSWERS := quiet completes before an earlier operation
 model_expect_RELEASE_ANSWERS_POST := quiet completes before an earlier operation
 model_expect_SWITCHED_FENCE_HOLDS_RELEASES := post-fence write lands before a pre-fence write
 model_expect_RELEASES_PASS_HELD_INPUT := deadlock
+model_expect_MARK_FILLS_IN_FLIGHT := fetched value fits no serial order
+model_expect_MARK_WAITS_FOR_WRITES := integer overflow in subtraction
+model_expect_MARKED_LINE_HOLDS_OPS := invalidation outlasts the write-throughs and fills it waits for
+model_expect_REQUEST_WHILE_PENDING_MARKS := fetched value fits no serial order
 
 # The ticket run of the pipeline model: two bursts on two colliding blocks,
-# which may be dropped, and two atomics, without software stores or the
-# progress proof, which take it past the time limit
+# which may be dropped, two atomics and one host error, without software
+# stores or the progress proof, which take it past the time limit
 ATOMIC_TICKETS_SETTINGS := -e 's/^  WRITES: 1;/  WRITES: 2;/' \
+  -e 's/^  ERRORS: 0;/  ERRORS: 1;/' \
   -e 's/^  WRITE_LINES: 1;/  WRITE_LINES: 2;/' \
   -e 's/^  ATOMICS: 3;/  ATOMICS: 2;/' \
   -e 's/^  STORES: 1;/  STORES: 0;/' \
@@ -72,6 +80,14 @@ POST_STALL_SETTINGS := -e 's/^  NODES: 2;/  NODES: 1;/' \
   -e 's/^  COUNTER_PATH: 2;/  COUNTER_PATH: 1;/' \
   -e 's/^  RUN_ENDS_AT_TAKE: false;/  RUN_ENDS_AT_TAKE: true;/'
 
+# The invalidation run of the pipeline model: two stores, each followed by
+# a write of the invalidate register, so that the second may come while the
+# first is pending, and one host error, without bursts, which take it past
+# the time limit
+ATOMIC_INVALIDATE_SETTINGS := -e 's/^  STORES: 1;/  STORES: 2;/' \
+  -e 's/^  ERRORS: 0;/  ERRORS: 1;/' \
+  -e 's/^  WRITE_LINES: 1;/  WRITE_LINES: 0;/'
+
 # Source of each model
 model_source_fence_quiet := $(MODEL_SRC)/fence_quiet.m
 model_source_atomic_pipe := $(MODEL_SRC)/atomic_pipe.m
@@ -79,6 +95,7 @@ model_source_atomic_tickets := $(MODEL_OUT)/atomic_tickets.m
 model_source_post_order := $(MODEL_SRC)/post_order.m
 model_source_post_progress := $(MODEL_OUT)/post_progress.m
 model_source_post_stall := $(MODEL_OUT)/post_stall.m
+model_source_atomic_invalidate := $(MODEL_OUT)/atomic_invalidate.m
 
 # One check per model and fix, named <model>-<fix>
 MODEL_COUNTEREXAMPLES := $(foreach m,$(MODEL_NAMES),$(addprefix $(m)-,$(model_fixes_$(m))))
@@ -123,6 +140,15 @@ $(MODEL_OUT)/post_stall.m: $(MODEL_SRC)/post_order.m $(MODEL_SRC)/model.mk
 $(MODEL_OUT)/post_stall.c: $(MODEL_OUT)/post_stall.m
 	@echo "model: generating $@"
 	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_post_stall) --output $@ $<
+
+$(MODEL_OUT)/atomic_invalidate.m: $(MODEL_SRC)/atomic_pipe.m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed $(ATOMIC_INVALIDATE_SETTINGS) $< > $@
+	@grep -q "^  STORES: 2;" $@ || { echo "model: settings of atomic_invalidate not applied"; exit 1; }
+
+$(MODEL_OUT)/atomic_invalidate.c: $(MODEL_OUT)/atomic_invalidate.m
+	@echo "model: generating $@"
+	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_atomic_invalidate) --output $@ $<
 
 $(MODEL_OUT)/%.c: $(MODEL_SRC)/%.m $(MODEL_SRC)/model.mk
 	@mkdir -p $(MODEL_OUT)
