@@ -6,10 +6,13 @@ import concurrent.futures
 import hashlib
 import os
 import re
+import resource
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -20,6 +23,11 @@ BUILD_SECONDS = 600
 KILL_GRACE_SECONDS = 5
 TAIL_LINES = 30
 MAX_SEED = 2**31 - 1
+TIMES_NAME = "times.txt"
+UNKNOWN_TIME_SHARE = 10
+
+# Simulated time far beyond any test. A run that reaches it stops and fails.
+POPPY_TIME_LIMIT = 2**62
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_.-]+$")
 EXPECTED_FAIL_PATTERN = re.compile(r"^\.\.\s+expected-fail:\s*(\S+)\s*$")
@@ -132,6 +140,44 @@ def parse_expected_failures(path):
     return names
 
 
+def read_times(path):
+    """Read a table of run times, one '<name> <seconds>' a line."""
+    times = {}
+    if not path.is_file():
+        return times
+    for raw in path.read_text().splitlines():
+        fields = raw.split("#", 1)[0].split()
+        if len(fields) == 2:
+            try:
+                times[fields[0]] = float(fields[1])
+            except ValueError:
+                continue
+    return times
+
+
+def write_times(path, times, title):
+    lines = [f"# {title}"] + [f"{name} {seconds:.1f}" for name, seconds in sorted(times.items())]
+    path.write_text("\n".join(lines) + "\n")
+
+
+def estimate_times(tests, known, key):
+    """Give each test its last run time, or that of the slowest known test of its
+    build, or else a share of its wall-clock limit."""
+    slowest = {}
+    for test in tests:
+        if test.name in known:
+            slowest[key(test)] = max(slowest.get(key(test), 0.0), known[test.name])
+    estimates = {}
+    for test in tests:
+        if test.name in known:
+            estimates[test.name] = known[test.name]
+        elif key(test) in slowest:
+            estimates[test.name] = slowest[key(test)]
+        else:
+            estimates[test.name] = test.wall_seconds / UNKNOWN_TIME_SHARE
+    return estimates
+
+
 def run_logged(command, log, wall_seconds, env=None):
     with open(log, "a") as handle:
         handle.write("$ " + shlex.join(command) + "\n")
@@ -183,25 +229,103 @@ def judge(test, status, overrun, log):
 
 
 class Poppy:
-    """Compiles and runs each test in one call."""
+    """Compiles each testbench configuration once into a cache, then runs its tests from it."""
 
-    def __init__(self, out_dir, threads, _build_flags, coverage=False):
+    def __init__(self, out_dir, threads, _build_flags, coverage=False, build_seconds=BUILD_SECONDS):
         self.out_dir = out_dir
         self.threads = threads
+        self.build_seconds = build_seconds
+        self.cache = out_dir / "cache"
+        self.shared = set()
+        self.ready = {}
+        self.builds = {}
+        self.seconds = {}
+
+    @staticmethod
+    def build_key(test):
+        return (test.top, test.file_list, tuple(test.defines), tuple(test.params), test.random_init)
+
+    @staticmethod
+    def build_label(key):
+        return " ".join([key[0]] + [d.split("+")[-1] for d in key[2]] + [p[2:] for p in key[3]])
+
+    def share(self, tests):
+        """Pick the configurations that more than one test runs. A random start
+        state is compiled into the model and is not cached, so those tests
+        compile on their own."""
+        counts = {}
+        for test in tests:
+            if not test.random_init:
+                counts[self.build_key(test)] = counts.get(self.build_key(test), 0) + 1
+        self.shared = {key for key, count in counts.items() if count > 1}
+        self.ready = {key: threading.Event() for key in self.shared}
+        if self.shared:
+            # Start from an empty cache, so no run can take a model of other sources
+            shutil.rmtree(self.cache, ignore_errors=True)
+            self.cache.mkdir(parents=True)
+            (self.out_dir / "builds").mkdir(parents=True, exist_ok=True)
+
+    def command(self, test, status_file, time_limit):
+        # The cache entry depends on every option but the seed, the status
+        # file and the plusargs, so the build and the runs give the same ones
+        command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
+        command += ["--threads", str(self.threads), "--cache", str(self.cache)]
+        command += ["-timeout", str(time_limit), "--status", str(status_file)]
+        return command + test.defines + test.params
+
+    def build(self, key, test):
+        """Compile one configuration into the cache by a run stopped at time 0."""
+        digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+        log = self.out_dir / "builds" / f"{key[0]}-{digest}.log"
+        status_file = log.with_suffix(".status")
+        log.unlink(missing_ok=True)
+        status_file.unlink(missing_ok=True)
+        command = self.command(test, status_file, 0) + [f"+testname={test.name}"]
+        started = time.monotonic()
+        reason = "not built"
+        try:
+            status, timed_out = run_logged(command, log, self.build_seconds)
+            words = status_file.read_text().split() if status_file.is_file() else []
+            if words[:1] == ["refused"]:
+                reason = "no build"
+            elif timed_out:
+                reason = f"no build within {self.build_seconds} s, so each test compiles on its own"
+            elif words[:1] != ["stopped"]:
+                reason = f"build run ended with '{' '.join(words) or 'no status'}', so each test compiles on its own"
+            else:
+                reason = ""
+        except OSError as error:
+            reason = f"could not start the build ({error}), so each test compiles on its own"
+        finally:
+            self.builds[key] = (reason, log)
+            self.ready[key].set()
+        return key, reason, log, time.monotonic() - started
 
     def run(self, test):
         log = self.out_dir / f"{test.name}.log"
         log.unlink(missing_ok=True)
         status_file = self.out_dir / f"{test.name}.status"
         status_file.unlink(missing_ok=True)
-        command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
-        command += ["--seed", str(test.seed), "--threads", str(self.threads)]
-        command += ["--status", str(status_file)]
-        command += test.defines + test.params
-        if test.random_init:
-            command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
+        key = self.build_key(test)
+        if key in self.shared:
+            # Wait for the build, which was handed to the pool before this test
+            self.ready[key].wait()
+            reason, build_log = self.builds.get(key, ("not built", None))
+            if reason == "no build":
+                log.write_text(f"build log: {os.path.relpath(build_log, ROOT)}\n" + build_log.read_text(errors="replace"))
+                return log, 1, reason
+            command = self.command(test, status_file, POPPY_TIME_LIMIT) + ["--seed", str(test.seed)]
+        else:
+            command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
+            command += ["--seed", str(test.seed), "--threads", str(self.threads)]
+            command += ["--status", str(status_file)]
+            command += test.defines + test.params
+            if test.random_init:
+                command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
         command += [f"+testname={test.name}"] + test.plusargs
+        started = time.monotonic()
         status, timed_out = run_logged(command, log, test.wall_seconds)
+        self.seconds[test.name] = time.monotonic() - started
         if timed_out:
             return log, status, f"no finish within {test.wall_seconds} s"
 
@@ -222,10 +346,15 @@ class Verilator:
         self.coverage = coverage
         self.build_seconds = build_seconds
         self.builds = {}
+        self.seconds = {}
 
     @staticmethod
     def build_key(test):
         return (test.top, test.file_list, tuple(test.defines), tuple(test.params))
+
+    @staticmethod
+    def build_label(key):
+        return " ".join([key[0]] + [d.split("+")[-1] for d in key[2]] + list(key[3]))
 
     def build_dir(self, key):
         digest = hashlib.sha1(repr(key).encode()).hexdigest()[:8]
@@ -283,7 +412,9 @@ class Verilator:
             data.unlink(missing_ok=True)
             command += [f"+verilator+coverage+file+{data}"]
         command += [f"+testname={test.name}"] + test.plusargs
+        started = time.monotonic()
         status, timed_out = run_logged(command, log, test.wall_seconds)
+        self.seconds[test.name] = time.monotonic() - started
         return log, status, f"no finish within {test.wall_seconds} s" if timed_out else ""
 
 
@@ -303,7 +434,9 @@ def main():
     parser.add_argument("--out", type=Path, default=Path("build/test"))
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--build-flags", default="", help="extra options of each build")
-    parser.add_argument("--build-seconds", type=int, default=BUILD_SECONDS, help="Verilator only: limit of each build")
+    parser.add_argument("--build-seconds", type=int, default=BUILD_SECONDS, help="limit of each build")
+    parser.add_argument("--times", type=Path, default=Path("dv/test_times.txt"),
+                        help="run times of an earlier run, to start the slowest tests first")
     parser.add_argument("--coverage", action="store_true", help="Verilator only: build with line and user coverage and keep each run's data")
     args = parser.parse_args()
 
@@ -334,7 +467,8 @@ def main():
         print_now(f"no test to run in {args.list}")
         return 1
 
-    # Run the tests in parallel
+    # Start the slowest tests first, by the times of the last run in the output
+    # folder, else of the table, else of their wall-clock limits
     jobs = max(1, min(args.jobs, len(tests)))
     cores = len(os.sched_getaffinity(0))
     threads = max(1, cores // jobs)
@@ -343,35 +477,67 @@ def main():
     if args.coverage and args.simulator != "verilator":
         print_now("--coverage needs --simulator verilator")
         return 1
+    times_path = args.times if args.times.is_absolute() else ROOT / args.times
+    known = read_times(times_path)
+    known.update(read_times(out_dir / TIMES_NAME))
+    key = SIMULATORS[args.simulator].build_key
+    estimates = estimate_times(tests, known, key)
+    tests = sorted(tests, key=lambda t: (-estimates[t.name], t.name))
+    slowest = {}
+    for test in tests:
+        slowest.setdefault(key(test), estimates[test.name])
+
     started = time.monotonic()
     if args.simulator == "verilator":
-        # Build every testbench configuration once, the largest first, one core each
+        # Build every testbench configuration once, that of the slowest test first, one core each
         keys = {}
         for test in tests:
             keys.setdefault(Verilator.build_key(test), max(test.wall_seconds, keys.get(Verilator.build_key(test), 0)))
         threads = max(1, args.jobs // len(keys))
         simulator = Verilator(out_dir, threads, shlex.split(args.build_flags), args.coverage, args.build_seconds)
-        order = sorted(keys, key=lambda k: (k[0] != "tb_trm_rma", -len(k[2]), k))
+        order = sorted(keys, key=lambda k: (-slowest[k], k))
         print_now(f"Building {len(keys)} testbench configurations, {min(args.jobs, len(keys))} at a time")
         with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, min(args.jobs, len(keys)))) as pool:
             for future in concurrent.futures.as_completed([pool.submit(simulator.build, k, keys[k]) for k in order]):
-                key, reason, log, seconds = future.result()
-                label = " ".join([key[0]] + [d.split("+")[-1] for d in key[2]] + list(key[3]))
+                built, reason, log, seconds = future.result()
                 shown_log = os.path.relpath(log, Path.cwd())
                 if reason:
-                    print_now(f"FAIL build {label} ({reason}, see {shown_log})")
+                    print_now(f"FAIL build {Verilator.build_label(built)} ({reason}, see {shown_log})")
                 else:
-                    print_now(f"BUILT {label} in {seconds:.0f} s")
+                    print_now(f"BUILT {Verilator.build_label(built)} in {seconds:.0f} s")
+        tasks = [(simulator.run, test) for test in tests]
     else:
-        simulator = SIMULATORS[args.simulator](out_dir, threads, shlex.split(args.build_flags))
-    print_now(f"Running {len(tests)} tests from {args.list}, {jobs} at a time")
+        # Hand each shared build to the pool just ahead of the first test that needs it
+        simulator = Poppy(out_dir, threads, shlex.split(args.build_flags), build_seconds=args.build_seconds)
+        simulator.share(tests)
+        tasks = []
+        handed = set()
+        for test in tests:
+            if key(test) in simulator.shared and key(test) not in handed:
+                tasks.append((simulator.build, key(test), test))
+                handed.add(key(test))
+            tasks.append((simulator.run, test))
+        print_now(f"Compiling {len(simulator.shared)} testbench configurations once for their tests")
+    print_now(f"Running {len(tests)} tests from {args.list}, {jobs} at a time, the slowest first")
 
     outcomes = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = {pool.submit(simulator.run, test): test for test in tests}
+        futures = {pool.submit(*task): task for task in tasks}
         try:
             for future in concurrent.futures.as_completed(futures):
-                test = futures[future]
+                task = futures[future]
+                if task[0] != simulator.run:
+                    built, reason, log, seconds = future.result()
+                    shown_log = os.path.relpath(log, Path.cwd())
+                    label = Poppy.build_label(built)
+                    if reason == "no build":
+                        print_now(f"FAIL build {label} ({reason}, see {shown_log})")
+                    elif reason:
+                        print_now(f"note: build {label}: {reason} (see {shown_log})")
+                    else:
+                        print_now(f"BUILT {label} in {seconds:.0f} s")
+                    continue
+                test = task[1]
                 try:
                     log, status, overrun = future.result()
                     passed, reason = judge(test, status, overrun, log)
@@ -380,16 +546,22 @@ def main():
                     passed, reason = False, f"could not run: {error}"
                 outcomes.append(Outcome(test, passed, reason, log))
                 shown_log = os.path.relpath(log, Path.cwd())
+                took = f" ({simulator.seconds[test.name]:.0f} s)" if test.name in simulator.seconds else ""
                 if test.name in expected_failures:
                     print_now(f"XPASS {test.name} (listed as an expected failure)" if passed else f"XFAIL {test.name}")
                 elif passed:
-                    print_now(f"PASS {test.name}")
+                    print_now(f"PASS {test.name}{took}")
                 else:
                     print_now(f"FAIL {test.name} ({reason}, see {shown_log})")
         except KeyboardInterrupt:
             for pending in futures:
                 pending.cancel()
             raise
+
+    # Keep the run times for the order of the next run
+    measured = read_times(out_dir / TIMES_NAME)
+    measured.update(simulator.seconds)
+    write_times(out_dir / TIMES_NAME, measured, f"Wall-clock seconds of each test in its last run by {args.simulator}")
 
     # Show the end of each failing log
     failures = [o for o in outcomes if not o.passed and o.test.name not in expected_failures]
@@ -405,7 +577,8 @@ def main():
     unexpected_passes = [o for o in outcomes if o.test.name in expected_failures and o.passed]
     passed = [o for o in outcomes if o.passed]
     print_now()
-    print_now(f"Finished in {time.monotonic() - started:.0f} s")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print_now(f"Finished in {time.monotonic() - started:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} s CPU")
     print_now(f"{len(passed)} passed, {len(failures)} failed")
     closing = f"{len(expected)} expected failures"
     if unexpected_passes:
