@@ -561,7 +561,7 @@ def main():
     # Keep the run times for the order of the next run
     measured = read_times(out_dir / TIMES_NAME)
     measured.update(simulator.seconds)
-    write_times(out_dir / TIMES_NAME, measured, f"Wall-clock seconds of each test in its last run by {args.simulator}")
+    write_times(out_dir / TIMES_NAME, measured, "Wall-clock seconds of each test in its last run")
 
     # Show the end of each failing log
     failures = [o for o in outcomes if not o.passed and o.test.name not in expected_failures]
