@@ -60,7 +60,7 @@ else \
 fi
 endef
 
-.PHONY: all ci lint test test-verilator soak elab model check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
+.PHONY: all ci lint test test-verilator soak elab model check-tools run-times clean $(LINT_RUNS) $(ELAB_RUNS)
 
 all: lint test elab
 
@@ -93,6 +93,13 @@ test:
 
 test-verilator:
 	$(RUN_TESTS_VERILATOR) --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/vtest --jobs $(JOBS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS)
+
+# Keep the run times of the last test and coverage runs as the order of the next runs
+run-times:
+	@for pair in $(BUILD)/test/times.txt:dv/test_times.txt $(BUILD)/coverage/times.txt:dv/coverage/run_times.txt; do \
+	  if [ -f $${pair%%:*} ]; then cp $${pair%%:*} $${pair#*:}; echo "Copied $${pair%%:*} to $${pair#*:}"; \
+	  else echo "No $${pair%%:*}, so $${pair#*:} is kept"; fi; \
+	done
 
 # Run the mixed random test on many seeds, outside CI
 SEEDS := 20
