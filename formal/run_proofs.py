@@ -13,6 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 DEFAULT_SECONDS = 900
+TIMES_NAME = "times.txt"
 
 OPTION_PATTERN = re.compile(r"^\s*(mode|depth)\s+(\S+)\s*$")
 DONE_PATTERN = re.compile(r"DONE \((\w+), rc=(\d+)\)")
@@ -98,6 +99,19 @@ def run_job(job, out_dir, seconds):
     return name, settings, passed, verdict, elapsed, log
 
 
+def read_times(path):
+    times = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            fields = line.split("#", 1)[0].split()
+            if len(fields) == 2:
+                try:
+                    times[fields[0]] = float(fields[1])
+                except ValueError:
+                    continue
+    return times
+
+
 def describe(settings):
     mode = settings.get("mode", "?")
     if mode == "prove":
@@ -116,6 +130,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     parser.add_argument("--seconds", type=int, default=DEFAULT_SECONDS, help="limit of each proof")
     parser.add_argument("--known-issues", type=Path, default=Path("doc/known_issues.rst"))
+    parser.add_argument("--times", type=Path, default=Path("formal/proof_times.txt"),
+                        help="run times of an earlier run, to start the slowest proofs first")
     args = parser.parse_args()
     known_path = args.known_issues if args.known_issues.is_absolute() else ROOT / args.known_issues
     expected_failures = read_expected_failures(known_path)
@@ -138,17 +154,25 @@ def main():
 
     out_dir = args.out if args.out.is_absolute() else ROOT / args.out
     out_dir.mkdir(parents=True, exist_ok=True)
-    print_now(f"Running {len(jobs)} proofs, {args.jobs} at a time")
+
+    # Start the slowest proofs first, by the last run in the output folder, else
+    # the table. A proof with no time starts ahead of those with one.
+    known = read_times(args.times if args.times.is_absolute() else ROOT / args.times)
+    known.update(read_times(out_dir / TIMES_NAME))
+    jobs.sort(key=lambda job: -known.get(job[0], float(args.seconds)))
+    print_now(f"Running {len(jobs)} proofs, {args.jobs} at a time, the slowest first")
 
     # Run the proofs in parallel and report each as it ends. A proof listed as
     # an expected failure must end in a counterexample, so a time-out, an
     # error or an undecided result still fails the run.
     results = []
+    seconds = {}
     started = time.monotonic()
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         futures = [pool.submit(run_job, job, out_dir, args.seconds) for job in jobs]
         for future in concurrent.futures.as_completed(futures):
             name, settings, passed, verdict, elapsed, log = future.result()
+            seconds[name] = elapsed
             shown = os.path.relpath(log, Path.cwd())
             if name in expected_failures and verdict == "FAIL":
                 results.append((name, "expected"))
@@ -160,6 +184,12 @@ def main():
             else:
                 results.append((name, "failed"))
                 print_now(f"FAIL {name} ({describe(settings)}, {verdict}, see {shown})")
+
+    # Keep the run times for the order of the next run
+    measured = read_times(out_dir / TIMES_NAME)
+    measured.update(seconds)
+    (out_dir / TIMES_NAME).write_text("# Wall-clock seconds of each proof in its last run\n"
+                                     + "".join(f"{name} {value:.1f}\n" for name, value in sorted(measured.items())))
 
     counts = {kind: sum(1 for _, result in results if result == kind)
               for kind in ("passed", "unexpected", "failed", "expected")}
