@@ -78,8 +78,10 @@ Test weaknesses
   interlock writer, the write ticket counts and the ordering unit at its ports
   (``make formal``). The 8-tag, 8-slot and interlock writer proofs are bounded
   (16, 14 and 14 cycles), because the unbounded engine did not converge on
-  them within ten minutes. Every ordering unit proof is bounded, because each
-  cycle past its depth roughly doubles its time.
+  them within ten minutes. The counter's 4-slot proof is unbounded by
+  k-induction on invariants of its own, but the same induction on 8 slots did
+  not finish within ten minutes. Every ordering unit proof is bounded,
+  because each cycle past its depth roughly doubles its time.
 * The target memory proof takes the response engine's slot release as given,
   constrained only by the check that a freed slot is out, so a response that
   is never sent and holds its slot is not found by it. It also leaves out the
@@ -121,10 +123,22 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
-* ``make ci`` took 2,010 s (33.5 minutes) on 8 cores with no other work,
-  above the half hour aimed at: lint 19 s, test 559 s, elab 5 s, coverage
-  943 s, formal 435 s and mutants 49 s. The 52 coverage builds and the
-  unbounded proof of the counter's release slots (429 s) take most of it.
+* ``make ci`` took 2,010 s (33.5 minutes) on 8 idle cores before the tests
+  shared their compiles, the runs started with the slowest and the counter's
+  proof became a k-induction: lint 19 s, test 559 s, elab 5 s, coverage
+  943 s, formal 435 s and mutants 49 s. It has not been measured whole
+  since. The test plan estimates about 1,400 s from runs on a loaded
+  machine. Coverage is now most of it, and the new order cannot take it
+  below its CPU time over 8 cores (795 s). The remaining 400 s or so hold
+  about 15 more top-level tests of one minute each in the simulator, but
+  not 15 of several minutes, because each also runs, several times slower,
+  in the coverage build.
+* The invariants of the counter's proof read the pointers and words of the
+  release unit's FIFOs by hierarchical names, including the flop array of
+  the RAM wrapper, so a change inside ``trm_fifo``, ``trm_fifo_ram`` or
+  ``trm_ram_1r1w`` can break the proof's build. They run in simulation only
+  in the reduced configuration (64 slots), in the two tests of
+  ``formal/tests.list``.
 
 Checks not rerun
 ----------------

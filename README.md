@@ -46,10 +46,11 @@ What is not built yet, and every test that fails, is listed in
 | --- | --- |
 | `make ci` | lint, test, elab, coverage, formal and mutants in turn, each to its end (CI runs this command) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced configuration |
-| `make test` | every unit and top-level test and the measurements, in the simulator |
+| `make test` | every unit and top-level test and the measurements, in the simulator, with one compile per testbench configuration and the slowest tests first |
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
-| `make coverage` | the unit and top-level tests in Verilator with line, branch and cover point coverage, 90% per unit ([doc/test_plan.rst](doc/test_plan.rst)) |
+| `make coverage` | the unit and top-level tests in Verilator with line, branch and cover point coverage, 90% per unit, the longest builds and runs first ([doc/test_plan.rst](doc/test_plan.rst)) |
 | `make formal` | the SymbiYosys proofs of `formal/` ([doc/test_plan.rst](doc/test_plan.rst)) |
+| `make run-times` | copies the run times of the last `make test`, `make coverage` and `make formal` into `dv/test_times.txt`, `dv/coverage/run_times.txt` and `formal/proof_times.txt`, which order the runs of a fresh checkout |
 | `make mutants` | the planted-fault check of the unit tests ([doc/mutants.rst](doc/mutants.rst)) |
 | `make soak SEEDS=N` | the mixed random top-level test on N seeds (not in CI) |
 | `make synth` | synthesis and timing of each unit and the block (not in CI) |
