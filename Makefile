@@ -94,14 +94,6 @@ test:
 test-verilator:
 	$(RUN_TESTS_VERILATOR) --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/vtest --jobs $(JOBS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS)
 
-# Keep the run times of the last test, coverage and proof runs as the order of the next runs
-run-times:
-	@for pair in $(BUILD)/test/times.txt:dv/test_times.txt $(BUILD)/coverage/times.txt:dv/coverage/run_times.txt \
-	  $(BUILD)/formal/times.txt:formal/proof_times.txt; do \
-	  if [ -f $${pair%%:*} ]; then cp $${pair%%:*} $${pair#*:}; echo "Copied $${pair%%:*} to $${pair#*:}"; \
-	  else echo "No $${pair%%:*}, so $${pair#*:} is kept"; fi; \
-	done
-
 # Run the mixed random test on many seeds, outside CI
 SEEDS := 20
 FIRST_SEED := 1000
@@ -121,6 +113,14 @@ elab:
 
 $(ELAB_RUNS): elab-%:
 	$(call run_logged,$@,$(BUILD)/elab/$*.log,$(ELAB_CHECK) $(DEFINES_$*) -f $(FILELIST))
+
+# Keep the run times of the last test, coverage and proof runs as the order of the next runs
+run-times:
+	@for pair in $(BUILD)/test/times.txt:dv/test_times.txt $(BUILD)/coverage/times.txt:dv/coverage/run_times.txt \
+	  $(BUILD)/formal/times.txt:formal/proof_times.txt; do \
+	  if [ -f $${pair%%:*} ]; then cp $${pair%%:*} $${pair#*:}; echo "Copied $${pair%%:*} to $${pair#*:}"; \
+	  else echo "No $${pair%%:*}, so $${pair#*:} is kept"; fi; \
+	done
 
 # Report the commands that the build needs
 check-tools:
