@@ -60,7 +60,7 @@ else \
 fi
 endef
 
-.PHONY: all ci lint test test-verilator soak elab model check-tools clean $(LINT_RUNS) $(ELAB_RUNS)
+.PHONY: all ci lint test test-verilator soak elab model check-tools run-times clean $(LINT_RUNS) $(ELAB_RUNS)
 
 all: lint test elab
 
@@ -113,6 +113,14 @@ elab:
 
 $(ELAB_RUNS): elab-%:
 	$(call run_logged,$@,$(BUILD)/elab/$*.log,$(ELAB_CHECK) $(DEFINES_$*) -f $(FILELIST))
+
+# Keep the run times of the last test, coverage and proof runs as the order of the next runs
+run-times:
+	@for pair in $(BUILD)/test/times.txt:dv/test_times.txt $(BUILD)/coverage/times.txt:dv/coverage/run_times.txt \
+	  $(BUILD)/formal/times.txt:formal/proof_times.txt; do \
+	  if [ -f $${pair%%:*} ]; then cp $${pair%%:*} $${pair#*:}; echo "Copied $${pair%%:*} to $${pair#*:}"; \
+	  else echo "No $${pair%%:*}, so $${pair#*:} is kept"; fi; \
+	done
 
 # Report the commands that the build needs
 check-tools:
