@@ -148,6 +148,11 @@ module tb_fabric
   // Route a whole packet, or drop it when either end has failed
   function automatic void route(tb_packet packet);
     int destination = engine_of(packet.dest[0]);
+    if (destination < 0 && packet.traffic_class == ClassRequest &&
+        phantom_delay_min.exists(packet.dest[0])) begin
+      answer_phantom(packet);
+      return;
+    end
     if (destination < 0) begin
       tb_error($sformatf(
                "fabric: node%0d sent a packet to node %0d, which does not exist",
@@ -181,6 +186,50 @@ module tb_fabric
       return;
     end
     pending[packet.traffic_class][destination].push_back(packet);
+  endfunction
+
+  // Acknowledge a put to a phantom node, after that node's own delay
+  function automatic void answer_phantom(tb_packet packet);
+    trm_pkt_hdr_t hdr = packet.header();
+    trm_pkt_hdr_t answer = '0;
+    tb_packet response = new();
+    int unsigned node = packet.dest[0];
+    if (engine_failed[packet.source]) begin
+      fabric_dropped++;
+      return;
+    end
+    monitor.on_sent(packet);
+    if (hdr.pkt_type != PKT_PUT) begin
+      tb_error($sformatf("fabric: phantom node %0d got %s, it answers puts only", node,
+                         packet.describe()));
+      return;
+    end
+    phantom_landings.push_back('{hdr.src_node, hdr.dst_node, hdr.remote_addr, cycle});
+
+    // Build the acknowledgement as a target would
+    answer.pkt_type = PKT_ACK;
+    answer.src_node = hdr.dst_node;
+    answer.dst_node = hdr.src_node;
+    answer.tag = hdr.tag;
+    answer.remote_addr = hdr.remote_addr;
+    answer.length = hdr.length;
+    answer.atomic_op = hdr.atomic_op;
+    answer.local_addr = hdr.local_addr;
+    answer.status = ST_OK;
+    response.data.push_back('0);
+    response.data[0][HdrW-1:0] = answer;
+    response.keep.push_back('1);
+    response.poison.push_back(1'b0);
+    response.dest.push_back(hdr.src_node);
+    response.serial = next_serial++;
+    response.source = packet.source;
+    response.destination = packet.source;
+    response.traffic_class = ClassResponse;
+    response.source_session = session[packet.source];
+    response.destination_session = session[packet.source];
+    response.request_session = -1;
+    response.due = cycle + random_range(phantom_delay_min[node], phantom_delay_max[node]);
+    pending[ClassResponse][packet.source].push_back(response);
   endfunction
 
   // Pick any due packet for an engine, so packets overtake each other

@@ -347,6 +347,10 @@ class tb_model;
 
   // A target that is not a node of the fabric, or failed before the post, fails the operation
   function automatic bit destination_failed(tb_op op);
+    if (op.target < 0 && phantom_delay_min.exists(op.cmd.dest)) begin
+      op.allow(ST_OK);
+      return 1'b1;
+    end
     if (op.target < 0) begin
       tb_error($sformatf("model: %s names no engine of the fabric", op.describe()));
       return 1'b1;

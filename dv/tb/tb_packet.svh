@@ -348,3 +348,6 @@ class tb_packet_monitor;
     end
   endfunction
 endclass
+
+// Writes at phantom nodes, which land when the fabric has the whole request
+tb_packet_time_t phantom_landings[$];

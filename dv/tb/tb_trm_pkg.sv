@@ -204,6 +204,10 @@ package tb_trm_pkg;
     $display("[%0d] %s", cycle, message);
   endfunction
 
+  // Nodes outside the engines that acknowledge puts on their own, with their delay range
+  int unsigned phantom_delay_min[int unsigned];
+  int unsigned phantom_delay_max[int unsigned];
+
   `include "tb_memory.svh"
 
   // Host memories by engine, shared by the AXI models, software and reference model
