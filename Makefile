@@ -94,15 +94,20 @@ test:
 test-verilator:
 	$(RUN_TESTS_VERILATOR) --list $(TEST_LIST) --known-issues $(KNOWN_ISSUES) --out $(BUILD)/vtest --jobs $(JOBS) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS)
 
-# Run the mixed random test on many seeds, outside CI
+# Run the mixed random test on many seeds, outside CI, in the reduced or full configuration
 SEEDS := 20
 FIRST_SEED := 1000
 SOAK_OPS := 200
 SOAK_ARGS :=
+SOAK_CONFIG := small
 soak:
+	@if [ "$(filter $(SOAK_CONFIG),$(CONFIGS))" != "$(SOAK_CONFIG)" ]; then \
+	  echo "SOAK_CONFIG must be one of: $(CONFIGS)"; \
+	  exit 1; \
+	fi
 	@mkdir -p $(BUILD)/soak
 	@for seed in $$(seq $(FIRST_SEED) $$(($(FIRST_SEED) + $(SEEDS) - 1))); do \
-	  echo "mixed_random_seed$$seed tb_trm_rma dv/tb/tb.f $$seed +define+TRM_SMALL +test=mixed_random +mixed_ops=$(SOAK_OPS) +wall_seconds=1200 $(SOAK_ARGS)"; \
+	  echo "mixed_random_$(SOAK_CONFIG)_seed$$seed tb_trm_rma dv/tb/tb.f $$seed $(DEFINES_$(SOAK_CONFIG)) +test=mixed_random +mixed_ops=$(SOAK_OPS) +wall_seconds=1200 $(SOAK_ARGS)"; \
 	done >$(BUILD)/soak/soak.list
 	$(RUN_TESTS) --list $(BUILD)/soak/soak.list --known-issues /dev/null --out $(BUILD)/soak --jobs $(JOBS)
 

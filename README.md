@@ -51,7 +51,8 @@ What is not built yet, and every test that fails, is listed in
 | `make coverage` | the unit and top-level tests in Verilator with line, branch and cover point coverage, 90% per unit ([doc/test_plan.rst](doc/test_plan.rst)) |
 | `make formal` | the SymbiYosys proofs of `formal/` ([doc/test_plan.rst](doc/test_plan.rst)) |
 | `make mutants` | the planted-fault check of the unit tests ([doc/mutants.rst](doc/mutants.rst)) |
-| `make soak SEEDS=N` | the mixed random top-level test on N seeds (not in CI) |
+| `make soak SEEDS=N` | the mixed random top-level test on N seeds in the reduced configuration (not in CI) |
+| `make soak SEEDS=N SOAK_CONFIG=full` | the same test in the full configuration (not in CI) |
 | `make synth` | synthesis and timing of each unit and the block (not in CI) |
 | `make pnr` | layout of each unit alone at the ASAP7 slow and fast corners, with the equivalence check (not in CI, [doc/layout.rst](doc/layout.rst)) |
 | `make gate-test` | the block netlist from unknown state through reset, and `put_single` on the reduced block netlist (not in CI, after `make synth-trm_rma`) |
