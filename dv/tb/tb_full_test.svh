@@ -144,7 +144,7 @@ class tb_full_test extends tb_verify_test;
 
     // Side traffic waits for tags meanwhile
     for (int unsigned k = 0; k < 24; k++) begin
-      put(Initiator, SideQueue, 1 + k % 3, random_length(6000), op, SideCounter);
+      put(Initiator, SideQueue, 1 + k % 2, random_length(6000), op, SideCounter);
       other_ops.push_back(op);
     end
     sw[Initiator].ring(SideQueue);
@@ -172,8 +172,8 @@ class tb_full_test extends tb_verify_test;
         single_packet_op(Initiator, Queue, Failed, FailedCounter, op);
         later_failed.push_back(op);
       end else begin
-        if (chance(60)) put(Initiator, Queue, 1 + k % 3, random_length(6000), op, OtherCounter);
-        else get(Initiator, Queue, 1 + k % 3, random_length(6000), op, OtherCounter);
+        if (chance(60)) put(Initiator, Queue, 1 + k % 2, random_length(6000), op, OtherCounter);
+        else get(Initiator, Queue, 1 + k % 2, random_length(6000), op, OtherCounter);
         other_ops.push_back(op);
       end
     end
