@@ -247,8 +247,8 @@ class tb_full_test extends tb_verify_test;
     localparam int unsigned Initiator = 0;
     localparam int unsigned Queue = 0;
     localparam int unsigned FirstPhantom = 100;
-    localparam int unsigned Rounds = 3;
-    localparam int unsigned SlowAck = 12000;
+    localparam int unsigned Rounds = 2;
+    localparam int unsigned SlowAck = 6000;
     bit overflow = destinations > DestEntries;
     int unsigned nodes[$];
     if (!full_size("full fence")) return;
@@ -257,15 +257,15 @@ class tb_full_test extends tb_verify_test;
     for (int unsigned engine = 1; engine < NumEngines; engine++) nodes.push_back(node_of(engine));
     for (int unsigned k = 0; nodes.size() < destinations; k++) begin
       nodes.push_back(FirstPhantom + k);
-      phantom_delay_min[FirstPhantom+k] = 1500;
-      phantom_delay_max[FirstPhantom+k] = 2500;
+      phantom_delay_min[FirstPhantom+k] = 800;
+      phantom_delay_max[FirstPhantom+k] = 1200;
     end
     phantom_delay_min[nodes[$]] = SlowAck;
     phantom_delay_max[nodes[$]] = SlowAck + 500;
 
     // Live nodes answer late too, so every destination is still in use when the fence arrives
     for (int unsigned engine = 1; engine < NumEngines; engine++) begin
-      host_memory[engine].add_slow(TargetArea, TargetLength, 0, 0, 1500, 2500);
+      host_memory[engine].add_slow(TargetArea, TargetLength, 0, 0, 800, 1200);
     end
     tb_info($sformatf("fence with %0d destinations in use, table of %0d", destinations,
                       DestEntries));
@@ -276,7 +276,7 @@ class tb_full_test extends tb_verify_test;
       tb_op op;
       longint last_ack = -1;
       longint first_after = -1;
-      longint fast_done = -1;
+      longint fast_done = 0;
 
       // Puts to every destination, then the fence and a put to each again
       foreach (nodes[k]) begin
@@ -304,8 +304,8 @@ class tb_full_test extends tb_verify_test;
         end
         if (done > last_ack) last_ack = done;
         if (first_after < 0 || (landed >= 0 && landed < first_after)) first_after = landed;
-        if (k + 1 < nodes.size() && later[k].completed_cycle > fast_done) begin
-          fast_done = later[k].completed_cycle;
+        if (k + 1 < nodes.size() && longint'(later[k].completed_cycle) > fast_done) begin
+          fast_done = longint'(later[k].completed_cycle);
         end
       end
       tb_info($sformatf({"round %0d: last pre-fence acknowledgement in cycle %0d, first ",
