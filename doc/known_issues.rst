@@ -86,6 +86,22 @@ Test weaknesses
   put path's segment and grant checks, because its harness drives host write
   responses and interlock grants freely. Those checks run in simulation only.
 
+* ``full_threshold_cross`` cannot check that equal thresholds are released in
+  posting order, because release order has no effect at the ports. It checks
+  which posts an add releases, and prints how many neighbouring posts of equal
+  threshold left in posting order without judging it.
+* ``full_fence_table_full`` and ``full_fence_17th_dest`` reach 16 and 17
+  destinations through phantom nodes of the fabric model, which acknowledge
+  puts without a key check or a memory write. Only puts go to them, so the
+  fences at full size are not tested with atomics.
+* ``full_dest_fail_1024`` holds the failing node's host, so no operation to it
+  is acknowledged before the failure. An acknowledgement that races the
+  failure notice at full size is left to ``dest_failure_many_full``.
+* In ``reset_node_1`` to ``reset_node_4`` the AXI4-Lite write data can follow
+  the address by up to two cycles, because the software model draws that
+  delay. The response, read data and write response inputs get no transfer in
+  the first cycle after reset, because nothing is outstanding then.
+
 Targets missed
 --------------
 
