@@ -1,6 +1,8 @@
 // Corner cases at full size, and reset of each node
 
 class tb_full_test extends tb_verify_test;
+  addr_t phantom_next = TargetArea;
+
   function new(virtual tb_ctrl_if #(.Engines(NumEngines)) ctrl, tb_model model);
     super.new(ctrl, model);
   endfunction
@@ -336,7 +338,8 @@ class tb_full_test extends tb_verify_test;
       cmd.length = length;
       cmd.local_addr = allocate(AreaSource, engine, length, 255);
       model.fill_random(engine, cmd.local_addr, length);
-      cmd.remote_addr = TargetArea + 64'(random_range(0, 1 << 20));
+      cmd.remote_addr = phantom_next + random_range(0, 255);
+      phantom_next = (cmd.remote_addr + length + PageBytes - 1) & ~addr_t'(PageBytes - 1);
       cmd.rkey = '{check: 20'(node), index: 12'd1};
       sw[engine].post(queue, cmd, op);
     end
@@ -364,6 +367,7 @@ class tb_full_test extends tb_verify_test;
           phantom_landings[k].target == op.cmd.dest &&
           phantom_landings[k].remote >= op.cmd.remote_addr &&
           phantom_landings[k].remote < op.cmd.remote_addr + op.cmd.length &&
+          phantom_landings[k].cycle >= op.posted_cycle &&
           (first < 0 || phantom_landings[k].cycle < first)) begin
         first = phantom_landings[k].cycle;
       end
