@@ -738,6 +738,10 @@ class tb_full_test extends tb_verify_test;
     // The victim posts its own work, then traffic runs in every direction, some of it to the victim
     check_active = 1'b1;
     traffic_round(victim, victim, 2);
+    for (int unsigned k = 1; k < NumEngines; k++) begin
+      put(victim, 3, (victim + k) % NumEngines, random_range(40000, 60000), op, 7);
+    end
+    sw[victim].ring(3);
     traffic_running = 0;
     for (int engine = 0; engine < NumEngines; engine++) begin
       automatic int index = engine;
