@@ -148,8 +148,9 @@ module tb_fabric
   // Route a whole packet, or drop it when either end has failed
   function automatic void route(tb_packet packet);
     int destination = engine_of(packet.dest[0]);
-    if (destination < 0 && packet.traffic_class == ClassRequest &&
-        phantom_delay_min.exists(packet.dest[0])) begin
+    if (destination < 0 && packet.traffic_class == ClassRequest && phantom_delay_min.exists(
+            packet.dest[0]
+        )) begin
       answer_phantom(packet);
       return;
     end
@@ -200,8 +201,8 @@ module tb_fabric
     end
     monitor.on_sent(packet);
     if (hdr.pkt_type != PKT_PUT) begin
-      tb_error($sformatf("fabric: phantom node %0d got %s, it answers puts only", node,
-                         packet.describe()));
+      tb_error($sformatf(
+               "fabric: phantom node %0d got %s, it answers puts only", node, packet.describe()));
       return;
     end
     phantom_landings.push_back('{hdr.src_node, hdr.dst_node, hdr.remote_addr, cycle});

@@ -28,7 +28,8 @@ class tb_full_test extends tb_verify_test;
   // Refuse to run a full-size case in the reduced build, where it would prove nothing
   function automatic bit full_size(string what);
     if (NumTags < 1024 || DestEntries < 16 || NumTriggered < 1024 || CacheLines < 64) begin
-      tb_error($sformatf("%s needs the full configuration, this build has %0d tags", what, NumTags));
+      tb_error($sformatf("%s needs the full configuration, this build has %0d tags", what, NumTags
+               ));
       return 1'b0;
     end
     return 1'b1;
@@ -136,11 +137,22 @@ class tb_full_test extends tb_verify_test;
     foreach (failed_ops[k]) begin
       if (!failed_ops[k].completed && request_cycle(failed_ops[k]) >= 0) outstanding++;
     end
-    tb_info($sformatf("tracker ACTIVE %0d, %0d operations to node%0d sent and open", active,
-                      outstanding, node_of(Failed)));
+    tb_info($sformatf(
+            "tracker ACTIVE %0d, %0d operations to node%0d sent and open",
+            active,
+            outstanding,
+            node_of(
+                Failed
+            )
+            ));
     if (active != NumTags || outstanding != NumTags) begin
-      tb_error($sformatf("expected all %0d tags held by operations to node%0d before the failure",
-                         NumTags, node_of(Failed)));
+      tb_error($sformatf(
+               "expected all %0d tags held by operations to node%0d before the failure",
+               NumTags,
+               node_of(
+                   Failed
+               )
+               ));
     end
     if (first_quiet.completed) tb_error("the quiet completed before the failure");
 
@@ -185,27 +197,56 @@ class tb_full_test extends tb_verify_test;
 
     // Every operation to the failed node failed once, with its event; every other one succeeded
     if (failures_of(failed_ops, ST_DEST_FAILED) != failed_ops.size()) begin
-      tb_error($sformatf("%0d of %0d operations to node%0d ended DEST_FAILED",
-                         failures_of(failed_ops, ST_DEST_FAILED), failed_ops.size(),
-                         node_of(Failed)));
+      tb_error($sformatf(
+               "%0d of %0d operations to node%0d ended DEST_FAILED",
+               failures_of(
+                   failed_ops, ST_DEST_FAILED
+               ),
+               failed_ops.size(),
+               node_of(
+                   Failed
+               )
+               ));
     end
     if (failures_of(later_failed, ST_DEST_FAILED) != later_failed.size()) begin
-      tb_error($sformatf("%0d of %0d later operations to node%0d ended DEST_FAILED",
-                         failures_of(later_failed, ST_DEST_FAILED), later_failed.size(),
-                         node_of(Failed)));
+      tb_error($sformatf(
+               "%0d of %0d later operations to node%0d ended DEST_FAILED",
+               failures_of(
+                   later_failed, ST_DEST_FAILED
+               ),
+               later_failed.size(),
+               node_of(
+                   Failed
+               )
+               ));
     end
     if (failures_of(other_ops, ST_OK) != other_ops.size()) begin
-      tb_error($sformatf("%0d of %0d operations to live nodes succeeded",
-                         failures_of(other_ops, ST_OK), other_ops.size()));
+      tb_error($sformatf(
+               "%0d of %0d operations to live nodes succeeded",
+               failures_of(
+                   other_ops, ST_OK
+               ),
+               other_ops.size()
+               ));
     end
     if (monitor.requests_sent(node_of(Initiator), node_of(Failed)) != sent_before) begin
-      tb_error($sformatf("node%0d sent requests to node%0d after taking the failure notice",
-                         node_of(Initiator), node_of(Failed)));
+      tb_error($sformatf(
+               "node%0d sent requests to node%0d after taking the failure notice",
+               node_of(
+                   Initiator
+               ),
+               node_of(
+                   Failed
+               )
+               ));
     end
     expected_failures = failed_ops.size() + later_failed.size();
     if (model.failures_seen - failures_before != expected_failures) begin
-      tb_error($sformatf("%0d failure events, expected %0d", model.failures_seen - failures_before,
-                         expected_failures));
+      tb_error($sformatf(
+               "%0d failure events, expected %0d",
+               model.failures_seen - failures_before,
+               expected_failures
+               ));
     end
 
     // The quiet came after every operation ahead of it, and the queue served others around it
@@ -233,13 +274,24 @@ class tb_full_test extends tb_verify_test;
       sw[Initiator].read_counter(counters[k], success_after, failure_after);
       if (success_after - success_before[k] != want_success ||
           failure_after - failure_before[k] != want_failure) begin
-        tb_error($sformatf("counter %0d moved by %0d successes and %0d failures, expected %0d and %0d",
-                           counters[k], success_after - success_before[k],
-                           failure_after - failure_before[k], want_success, want_failure));
+        tb_error($sformatf(
+                 "counter %0d moved by %0d successes and %0d failures, expected %0d and %0d",
+                 counters[k],
+                 success_after - success_before[k],
+                 failure_after - failure_before[k],
+                 want_success,
+                 want_failure
+                 ));
       end
     end
-    tb_info($sformatf("%0d operations to node%0d failed once each, %0d to live nodes succeeded",
-                      expected_failures, node_of(Failed), other_ops.size()));
+    tb_info($sformatf(
+            "%0d operations to node%0d failed once each, %0d to live nodes succeeded",
+            expected_failures,
+            node_of(
+                Failed
+            ),
+            other_ops.size()
+            ));
   endtask
 
   // -------------------------------------------------------------------------------------------
@@ -269,8 +321,8 @@ class tb_full_test extends tb_verify_test;
     for (int unsigned engine = 1; engine < NumEngines; engine++) begin
       host_memory[engine].add_slow(TargetArea, TargetLength, 0, 0, 800, 1200);
     end
-    tb_info($sformatf("fence with %0d destinations in use, table of %0d", destinations,
-                      DestEntries));
+    tb_info($sformatf("fence with %0d destinations in use, table of %0d", destinations, DestEntries
+            ));
 
     for (int unsigned round = 0; round < Rounds; round++) begin
       tb_op earlier[$];
@@ -300,9 +352,16 @@ class tb_full_test extends tb_verify_test;
         if (done < 0 || landed < 0) begin
           tb_error($sformatf("round %0d: packets to node %0d were not seen", round, nodes[k]));
         end else if (landed <= done) begin
-          tb_error($sformatf({"round %0d: a post-fence write to node %0d landed in cycle %0d, ",
-                              "before the pre-fence put completed in %0d"}, round, nodes[k],
-                             landed, done));
+          tb_error($sformatf(
+                   {
+                     "round %0d: a post-fence write to node %0d landed in cycle %0d, ",
+                     "before the pre-fence put completed in %0d"
+                   },
+                   round,
+                   nodes[k],
+                   landed,
+                   done
+                   ));
         end
         if (done > last_ack) last_ack = done;
         if (first_after < 0 || (landed >= 0 && landed < first_after)) first_after = landed;
@@ -310,18 +369,31 @@ class tb_full_test extends tb_verify_test;
           fast_done = longint'(later[k].completed_cycle);
         end
       end
-      tb_info($sformatf({"round %0d: last pre-fence acknowledgement in cycle %0d, first ",
-                         "post-fence landing in %0d, post-fence puts to the fast nodes done by %0d"},
-                        round, last_ack, first_after, fast_done));
+      tb_info($sformatf(
+              {
+                "round %0d: last pre-fence acknowledgement in cycle %0d, first ",
+                "post-fence landing in %0d, post-fence puts to the fast nodes done by %0d"
+              },
+              round,
+              last_ack,
+              first_after,
+              fast_done
+              ));
 
       // Past the table the fence waits for the whole queue, within it only for each destination
       if (overflow && first_after <= last_ack) begin
-        tb_error($sformatf("round %0d: a post-fence write landed before the whole queue completed",
-                           round));
+        tb_error($sformatf(
+                 "round %0d: a post-fence write landed before the whole queue completed", round));
       end
       if (!overflow && fast_done >= op_acked(earlier[$])) begin
-        tb_error($sformatf({"round %0d: with %0d destinations the post-fence puts to fast nodes ",
-                            "waited for the slow node"}, round, destinations));
+        tb_error($sformatf(
+                 {
+                   "round %0d: with %0d destinations the post-fence puts to fast nodes ",
+                   "waited for the slow node"
+                 },
+                 round,
+                 destinations
+                 ));
       end
     end
     wait_done("fences");
@@ -347,8 +419,8 @@ class tb_full_test extends tb_verify_test;
 
   // Cycle in which the last acknowledgement of an operation arrived
   function automatic longint op_acked(tb_op op);
-    return monitor.last_response(node_of(op.engine), op.cmd.dest, op.cmd.remote_addr,
-                                 op.cmd.length);
+    return
+        monitor.last_response(node_of(op.engine), op.cmd.dest, op.cmd.remote_addr, op.cmd.length);
   endfunction
 
   // Cycle in which the first write of an operation landed at its destination
@@ -357,18 +429,20 @@ class tb_full_test extends tb_verify_test;
     longint unsigned last;
     longint unsigned earliest;
     if (op.target >= 0) begin
-      if (!host_memory[op.target].landing_span(op.cmd.remote_addr, op.cmd.length, earliest, last)) begin
+      if (!host_memory[op.target].landing_span(
+              op.cmd.remote_addr, op.cmd.length, earliest, last
+          )) begin
         return -1;
       end
       return earliest;
     end
     foreach (phantom_landings[k]) begin
-      if (phantom_landings[k].initiator == node_of(op.engine) &&
-          phantom_landings[k].target == op.cmd.dest &&
-          phantom_landings[k].remote >= op.cmd.remote_addr &&
-          phantom_landings[k].remote < op.cmd.remote_addr + op.cmd.length &&
-          phantom_landings[k].cycle >= op.posted_cycle &&
-          (first < 0 || phantom_landings[k].cycle < first)) begin
+      if (phantom_landings[k].initiator == node_of(
+              op.engine
+          ) && phantom_landings[k].target == op.cmd.dest &&
+              phantom_landings[k].remote >= op.cmd.remote_addr && phantom_landings[k].remote <
+              op.cmd.remote_addr + op.cmd.length && phantom_landings[k].cycle >= op.posted_cycle &&
+              (first < 0 || phantom_landings[k].cycle < first)) begin
         first = phantom_landings[k].cycle;
       end
     end
@@ -438,13 +512,13 @@ class tb_full_test extends tb_verify_test;
       tb_error($sformatf("%0d of %0d posts taken", consumer, long_posts));
     end
     read_consumer(Initiator, ShortQueue, consumer);
-    if (consumer != 16'(ShortPosts)) tb_error($sformatf("%0d of %0d short posts taken", consumer,
-                                                        ShortPosts));
+    if (consumer != 16'(ShortPosts))
+      tb_error($sformatf("%0d of %0d short posts taken", consumer, ShortPosts));
     wait_cycles(Quiet);
     expect_unsent(long_ops, 0, "before any add");
     expect_unsent(short_ops, 0, "before any add");
-    tb_info($sformatf("%0d posts stored in %0d trigger slots", long_posts + ShortPosts,
-                      NumTriggered));
+    tb_info($sformatf("%0d posts stored in %0d trigger slots", long_posts + ShortPosts, NumTriggered
+            ));
 
     // One add crosses forty thresholds, four posts each
     counter_op(Initiator, CounterQueue, LongTrigger, Crossed, 1'b0);
@@ -454,14 +528,21 @@ class tb_full_test extends tb_verify_test;
     wait_cycles(Quiet);
     sw[Initiator].read_counter(LongDone, success_value, failure_value);
     if (success_value != Crossed * EqualRun || failure_value != 0) begin
-      tb_error($sformatf("the add released %0d posts with %0d failures, expected %0d",
-                         success_value, failure_value, Crossed * EqualRun));
+      tb_error($sformatf(
+               "the add released %0d posts with %0d failures, expected %0d",
+               success_value,
+               failure_value,
+               Crossed * EqualRun
+               ));
     end
     foreach (long_ops[k]) begin
       longint sent = request_cycle(long_ops[k]);
       if (thresholds[k] <= Base + Crossed && sent < longint'(rung)) begin
-        tb_error($sformatf("%s: threshold %0d not released by the add, or released before it",
-                           long_ops[k].describe(), thresholds[k]));
+        tb_error($sformatf(
+                 "%s: threshold %0d not released by the add, or released before it",
+                 long_ops[k].describe(),
+                 thresholds[k]
+                 ));
       end
     end
     expect_unsent(long_ops, Crossed * EqualRun, "above the count");
@@ -473,8 +554,9 @@ class tb_full_test extends tb_verify_test;
       pairs++;
       if (request_cycle(long_ops[k]) > request_cycle(long_ops[k-1])) in_order++;
     end
-    tb_info($sformatf("equal thresholds: %0d of %0d neighbouring pairs left in posting order",
-                      in_order, pairs));
+    tb_info($sformatf(
+            "equal thresholds: %0d of %0d neighbouring pairs left in posting order", in_order, pairs
+            ));
 
     // One add releases the rest of the long list, another the short list
     counter_op(Initiator, CounterQueue, LongTrigger, long_posts, 1'b0);
@@ -488,8 +570,9 @@ class tb_full_test extends tb_verify_test;
   task automatic silent_trigger(int unsigned engine, int unsigned queue, int unsigned target,
                                 int unsigned trigger, longint unsigned threshold,
                                 int unsigned done_counter, output tb_op op);
-    trm_cmd_t cmd = command(OP_PUT_INLINE, node_of(target), queue % TestEventQueues,
-                            done_counter, 1'b0);
+    trm_cmd_t cmd = command(
+        OP_PUT_INLINE, node_of(target), queue % TestEventQueues, done_counter, 1'b0
+    );
     cmd.length = random_range(1, 16);
     cmd.remote_addr = allocate(AreaTarget, target, cmd.length, 255);
     model.fill_random(target, cmd.remote_addr, cmd.length);
@@ -525,8 +608,13 @@ class tb_full_test extends tb_verify_test;
       if (success_value != 0) note_progress();
     end while (success_value + failure_value < value && waited < 400000);
     if (success_value != value || failure_value != 0) begin
-      tb_error($sformatf("counter %0d: %0d successes and %0d failures, expected %0d successes",
-                         index, success_value, failure_value, value));
+      tb_error($sformatf(
+               "counter %0d: %0d successes and %0d failures, expected %0d successes",
+               index,
+               success_value,
+               failure_value,
+               value
+               ));
     end
     tb_info($sformatf("done: %s", what));
   endtask
@@ -568,7 +656,7 @@ class tb_full_test extends tb_verify_test;
               swaps.push_back(op);
             end
             for (int unsigned k = 0; k < 4; k++) begin
-              atomic(index, k % 3, Target, evict_words[random_range(0, EvictWords - 1)], AOP_ADD,
+              atomic(index, k % 3, Target, evict_words[random_range(0, EvictWords-1)], AOP_ADD,
                      1'b1, chance(70), {$urandom, $urandom}, 0, op, 12);
             end
             for (int unsigned queue = 0; queue < 3; queue++) sw[index].ring(queue);
@@ -591,30 +679,42 @@ class tb_full_test extends tb_verify_test;
         longint unsigned step = swaps[s].cmd.payload[64+:32];
         if (swaps[s].cmd.remote_addr != swap_words[k]) continue;
         if (swaps[s].status != ST_OK) begin
-          tb_error($sformatf("%s: completed with %s", swaps[s].describe(),
-                             swaps[s].status.name()));
+          tb_error($sformatf("%s: completed with %s", swaps[s].describe(), swaps[s].status.name()));
           continue;
         end
         if (swaps[s].fetched == step) begin
-          if (won[step]) tb_error($sformatf("word 0x%0h: two compare-swaps won step %0d",
-                                            swap_words[k], step));
+          if (won[step])
+            tb_error($sformatf("word 0x%0h: two compare-swaps won step %0d", swap_words[k], step));
           won[step] = 1'b1;
           successes++;
         end else if (swaps[s].fetched > Steps) begin
-          tb_error($sformatf("%s: fetched 0x%0h, which the word never held",
-                             swaps[s].describe(), swaps[s].fetched));
+          tb_error(
+              $sformatf(
+              "%s: fetched 0x%0h, which the word never held", swaps[s].describe(), swaps[s].fetched
+              ));
         end
       end
       if (final_value != successes) begin
-        tb_error($sformatf("word 0x%0h ends at %0d after %0d winning compare-swaps",
-                           swap_words[k], final_value, successes));
+        tb_error($sformatf(
+                 "word 0x%0h ends at %0d after %0d winning compare-swaps",
+                 swap_words[k],
+                 final_value,
+                 successes
+                 ));
       end else begin
         tb_info($sformatf("word 0x%0h: %0d compare-swaps won", swap_words[k], successes));
       end
     end
     sw[Target].read_reg(sw[Target].window_addr(WIN_ATOMIC, AtoRegStatus), status);
-    tb_info($sformatf("node%0d atomic cache: %0d valid lines of %0d, %0d words touched",
-                      node_of(Target), status[7:0], CacheLines, SwapWords + 1 + EvictWords));
+    tb_info($sformatf(
+            "node%0d atomic cache: %0d valid lines of %0d, %0d words touched",
+            node_of(
+                Target
+            ),
+            status[7:0],
+            CacheLines,
+            SwapWords + 1 + EvictWords
+            ));
   endtask
 
   // -------------------------------------------------------------------------------------------
@@ -655,8 +755,8 @@ class tb_full_test extends tb_verify_test;
         host_memory[initiator].add_error((cmd.local_addr + beat) & ~addr_t'(LineBytes - 1),
                                          LineBytes, AxiSlvErr, 1'b1, 1'b0);
       end else begin
-        host_memory[target].add_error((cmd.remote_addr + beat) & ~addr_t'(LineBytes - 1),
-                                      LineBytes, AxiSlvErr, 1'b0, 1'b1);
+        host_memory[target].add_error((cmd.remote_addr + beat) & ~addr_t'(LineBytes - 1), LineBytes,
+                                      AxiSlvErr, 1'b0, 1'b1);
       end
       sw[initiator].post(1, cmd, op);
       failing.push_back(op);
@@ -691,27 +791,40 @@ class tb_full_test extends tb_verify_test;
       longint unsigned success_value;
       longint unsigned failure_value;
       if (failing[k].status != status) begin
-        tb_error($sformatf("%s: completed with %s, expected %s", failing[k].describe(),
-                           failing[k].status.name(), status.name()));
+        tb_error($sformatf(
+                 "%s: completed with %s, expected %s",
+                 failing[k].describe(),
+                 failing[k].status.name(),
+                 status.name()
+                 ));
       end
       sw[failing[k].engine].read_counter(failing[k].cmd.counter.index, success_value,
                                          failure_value);
       if (success_value != success_before[k] || failure_value != failure_before[k] + 1) begin
-        tb_error($sformatf("%s: counter moved by %0d successes and %0d failures, expected one failure",
-                           failing[k].describe(), success_value - success_before[k],
-                           failure_value - failure_before[k]));
+        tb_error($sformatf(
+                 "%s: counter moved by %0d successes and %0d failures, expected one failure",
+                 failing[k].describe(),
+                 success_value - success_before[k],
+                 failure_value - failure_before[k]
+                 ));
       end
     end
     if (failures_of(clean, ST_OK) != clean.size()) begin
-      tb_error($sformatf("%0d of %0d clean operations succeeded", failures_of(clean, ST_OK),
-                         clean.size()));
+      tb_error($sformatf(
+               "%0d of %0d clean operations succeeded", failures_of(clean, ST_OK), clean.size()));
     end
     if (model.failures_seen - failures_before != failing.size()) begin
-      tb_error($sformatf("%0d failure events, expected %0d", model.failures_seen - failures_before,
-                         failing.size()));
+      tb_error(
+          $sformatf(
+          "%0d failure events, expected %0d", model.failures_seen - failures_before, failing.size()
+          ));
     end
-    tb_info($sformatf("%0d puts failed once with %s, %0d clean operations succeeded",
-                      failing.size(), status.name(), clean.size()));
+    tb_info($sformatf(
+            "%0d puts failed once with %s, %0d clean operations succeeded",
+            failing.size(),
+            status.name(),
+            clean.size()
+            ));
   endtask
 
   // -------------------------------------------------------------------------------------------
@@ -764,8 +877,14 @@ class tb_full_test extends tb_verify_test;
         toward.push_back(model.ops[k]);
       end
     end
-    tb_info($sformatf("node%0d: %0d own operations and %0d toward it open before its reset",
-                      node_of(victim), open_own, open_toward));
+    tb_info($sformatf(
+            "node%0d: %0d own operations and %0d toward it open before its reset",
+            node_of(
+                victim
+            ),
+            open_own,
+            open_toward
+            ));
     if (open_own == 0 || open_toward == 0) begin
       tb_error($sformatf("node%0d was not in mid-traffic when reset", node_of(victim)));
     end
@@ -820,8 +939,13 @@ class tb_full_test extends tb_verify_test;
         @(negedge ctrl.clk_i);
         request.source_session += 1000;
         if (fabric_offers(victim) != 2'b11 || sw[victim].vif.awvalid !== 1'b1) begin
-          tb_error($sformatf("not every input is offered in the first cycle (fabric %b, awvalid %b)",
-                             fabric_offers(victim), sw[victim].vif.awvalid));
+          tb_error($sformatf(
+                   "not every input is offered in the first cycle (fabric %b, awvalid %b)",
+                   fabric_offers(
+                       victim
+                   ),
+                   sw[victim].vif.awvalid
+                   ));
         end
       end
     join_none
@@ -830,13 +954,15 @@ class tb_full_test extends tb_verify_test;
     if (resp != AxiOkay) tb_error($sformatf("first register write got response %0d", resp));
     sw[victim].axil_read(sw[victim].window_addr(WIN_GLOBAL, RegIdleLimit), value, resp, 1'b1);
     if (resp != AxiOkay || value != 40) begin
-      tb_error($sformatf("IDLE_LIMIT reads 0x%0h with response %0d after the first write", value,
-                         resp));
+      tb_error($sformatf(
+               "IDLE_LIMIT reads 0x%0h with response %0d after the first write", value, resp));
     end
     set_default_knobs();
-    while ((fail_notices_accepted[victim] == accepted_before[victim] ||
-            !delivered(node_of(sender), node_of(victim), hdr.remote_addr) ||
-            monitor.open_requests.exists(key)) && waited < Limit) begin
+    while ((fail_notices_accepted[victim] == accepted_before[victim] || !delivered(
+        node_of(sender), node_of(victim), hdr.remote_addr
+    ) || monitor.open_requests.exists(
+        key
+    )) && waited < Limit) begin
       wait_cycles(1);
       waited++;
     end
@@ -849,8 +975,16 @@ class tb_full_test extends tb_verify_test;
       tb_error("the request offered in the first cycle was never answered");
     end
     sw[victim].read_fail_bit(node_of(named), failed);
-    if (!failed) tb_error($sformatf("node%0d: FAIL_MAP does not mark node%0d after the notice",
-                                    node_of(victim), node_of(named)));
+    if (!failed)
+      tb_error($sformatf(
+               "node%0d: FAIL_MAP does not mark node%0d after the notice",
+               node_of(
+                   victim
+               ),
+               node_of(
+                   named
+               )
+               ));
 
     // Every other engine takes a failure notice for the victim and marks it
     for (int engine = 0; engine < NumEngines; engine++) begin
@@ -861,12 +995,16 @@ class tb_full_test extends tb_verify_test;
         waited += 10;
       end
       if (fail_notices_accepted[engine] == accepted_before[engine]) begin
-        tb_error($sformatf("node%0d took no failure notice for the reset node%0d", node_of(engine),
-                           node_of(victim)));
+        tb_error(
+            $sformatf(
+            "node%0d took no failure notice for the reset node%0d", node_of(engine), node_of(victim)
+            ));
       end
       sw[engine].read_fail_bit(node_of(victim), failed);
-      if (!failed) tb_error($sformatf("node%0d: FAIL_MAP does not mark the reset node%0d",
-                                      node_of(engine), node_of(victim)));
+      if (!failed)
+        tb_error(
+            $sformatf(
+            "node%0d: FAIL_MAP does not mark the reset node%0d", node_of(engine), node_of(victim)));
     end
 
     // Operations to it complete as failed without a packet, and those in flight complete
@@ -884,9 +1022,19 @@ class tb_full_test extends tb_verify_test;
       end
     end
     wait_ops_within(toward, "operations that were in flight to the reset node", 20000);
-    tb_info($sformatf("of %0d operations in flight to node%0d: %0d DEST_FAILED, %0d OK",
-                      toward.size(), node_of(victim), failures_of(toward, ST_DEST_FAILED),
-                      failures_of(toward, ST_OK)));
+    tb_info($sformatf(
+            "of %0d operations in flight to node%0d: %0d DEST_FAILED, %0d OK",
+            toward.size(),
+            node_of(
+                victim
+            ),
+            failures_of(
+                toward, ST_DEST_FAILED
+            ),
+            failures_of(
+                toward, ST_OK
+            )
+            ));
 
     // The node comes back, the others clear it, and traffic runs both ways
     bring_up(victim);
