@@ -102,6 +102,8 @@ class tb_full_test extends tb_verify_test;
     int unsigned accepted_before;
     int unsigned sent_before;
     bit [31:0] active;
+    bit [31:0] error_status;
+    bit [31:0] error_info;
     if (!full_size("full_dest_fail_1024")) return;
 
     // The failing node's host never answers, so nothing sent to it completes before the failure
@@ -164,7 +166,8 @@ class tb_full_test extends tb_verify_test;
     sw[Initiator].ring(SideQueue);
     wait_cycles(500);
 
-    // Fail the node
+    // Fail the node, with the error capture cleared just before
+    clear_error_status(Initiator);
     accepted_before = fail_notices_accepted[Initiator];
     tb_info($sformatf("failing node%0d", node_of(Failed)));
     sw[Failed].halt();
@@ -246,6 +249,24 @@ class tb_full_test extends tb_verify_test;
                "%0d failure events, expected %0d",
                model.failures_seen - failures_before,
                expected_failures
+               ));
+    end
+
+    // The failed destination is the first error captured since the clear
+    sw[Initiator].read_reg(sw[Initiator].window_addr(WIN_GLOBAL, RegErrStatus), error_status);
+    sw[Initiator].read_reg(sw[Initiator].window_addr(WIN_GLOBAL, RegErrInfo), error_info);
+    tb_info($sformatf("ERR_STATUS 0x%08h ERR_INFO 0x%08h", error_status, error_info));
+    if (!error_status[0] || error_status[23:16] != ST_DEST_FAILED || error_info != node_of(
+            Failed
+        )) begin
+      tb_error($sformatf(
+               "ERR_STATUS 0x%08h and ERR_INFO 0x%08h, expected status %0d and node %0d",
+               error_status,
+               error_info,
+               ST_DEST_FAILED,
+               node_of(
+                   Failed
+               )
                ));
     end
 
