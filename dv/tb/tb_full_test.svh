@@ -579,12 +579,24 @@ class tb_full_test extends tb_verify_test;
             "equal thresholds: %0d of %0d neighbouring pairs left in posting order", in_order, pairs
             ));
 
-    // One add releases the rest of the long list, another the short list
+    // A post whose threshold has passed leaves at once, with nothing due left in the list
+    silent_trigger(Initiator, ShortQueue, 1, LongTrigger, Base + 10, LongDone, op);
+    sw[Initiator].ring(ShortQueue);
+    wait_count(LongDone, Crossed * EqualRun + 1, "a post below the count");
+    expect_unsent(long_ops, Crossed * EqualRun, "above the count after a post below it");
+
+    // One add releases the rest of the long list, and a set to zero right behind it cancels none
     counter_op(Initiator, CounterQueue, LongTrigger, long_posts, 1'b0);
+    counter_op(Initiator, CounterQueue, LongTrigger, 0, 1'b1);
     counter_op(Initiator, CounterQueue, ShortTrigger, 10, 1'b0);
     sw[Initiator].ring(CounterQueue);
-    wait_count(LongDone, long_posts, "the rest of the long list");
+    wait_count(LongDone, long_posts + 1, "the rest of the long list");
     wait_count(ShortDone, ShortPosts, "the short list");
+    sw[Initiator].read_counter(LongTrigger, success_value, failure_value);
+    if (success_value != 0) begin
+      tb_error($sformatf("counter %0d holds %0d after the set to zero", LongTrigger, success_value
+               ));
+    end
   endtask
 
   // Triggered inline put that writes no event on success, counted on its own counter
