@@ -137,6 +137,12 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
+* The full-size corner tests and ``mixed_random_full`` add to ``make test``
+  and ``make coverage``, which were not rerun whole after they were added.
+  On a machine loaded by other work (load average 40 to 60 on 8 cores) each
+  full-size test took 167 s to 283 s of wall time, and ``mixed_random_full``
+  took 776 s against its limit of 900 s. Each spends about 40,000 cycles
+  clearing the region tables in its bring-up.
 * ``make ci`` took 2,010 s (33.5 minutes) on 8 cores with no other work,
   above the half hour aimed at: lint 19 s, test 559 s, elab 5 s, coverage
   943 s, formal 435 s and mutants 49 s. The 52 coverage builds and the
