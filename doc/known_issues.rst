@@ -100,6 +100,22 @@ Test weaknesses
   model has queue error or disabled events, counter sets, the trigger slot
   sweep of a disable, or more than one counter.
 
+* ``full_threshold_cross`` cannot check that equal thresholds are released in
+  posting order, because release order has no effect at the ports. It checks
+  which posts an add releases, and prints how many neighbouring posts of equal
+  threshold left in posting order without judging it.
+* ``full_fence_table_full`` and ``full_fence_17th_dest`` reach 16 and 17
+  destinations through phantom nodes of the fabric model, which acknowledge
+  puts without a key check or a memory write. Only puts go to them, so the
+  fences at full size are not tested with atomics.
+* ``full_dest_fail_1024`` holds the failing node's host, so no operation to it
+  is acknowledged before the failure. An acknowledgement that races the
+  failure notice at full size is left to ``dest_failure_many_full``.
+* In ``reset_node_1`` to ``reset_node_4`` the AXI4-Lite write data can follow
+  the address by up to two cycles, because the software model draws that
+  delay. The response, read data and write response inputs get no transfer in
+  the first cycle after reset, because nothing is outstanding then.
+
 Targets missed
 --------------
 
@@ -135,6 +151,12 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
+* The full-size corner tests and ``mixed_random_full`` add to ``make test``
+  and ``make coverage``, which were not rerun whole after they were added.
+  On a machine loaded by other work (load average 40 to 60 on 8 cores) each
+  full-size test took 167 s to 283 s of wall time, and ``mixed_random_full``
+  took 776 s against its limit of 900 s. Each spends about 40,000 cycles
+  clearing the region tables in its bring-up.
 * ``make ci`` took 2,010 s (33.5 minutes) on 8 idle cores before the tests
   shared their compiles, the runs started with the slowest and the counter's
   proof became a k-induction: lint 19 s, test 559 s, elab 5 s, coverage
