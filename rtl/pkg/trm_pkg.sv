@@ -472,6 +472,7 @@ package trm_pkg;
     trm_tag_t             tag;
     logic [DestSlotW-1:0] dest_slot;
     logic                 tracked;  // counted in a destination table entry
+    logic                 count_select;  // outstanding count of its queue it joined
   } trm_issue_t;
 
   // tracker to initiator; a held last segment of a put-with-signal comes back
@@ -493,6 +494,7 @@ package trm_pkg;
     logic [RingIndexW-1:0] ring_index;
     logic [DestSlotW-1:0]  dest_slot;
     logic                  tracked;
+    logic                  count_select;
     logic                  event_on_success;
     trm_ctr_ref_t          counter;
     logic [7:0]            event_queue;

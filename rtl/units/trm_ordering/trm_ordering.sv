@@ -586,6 +586,7 @@ module trm_ordering
   assign b_issue_data.tag = tag_head;
   assign b_issue_data.dest_slot = sel_index;
   assign b_issue_data.tracked = |sel;
+  assign b_issue_data.count_select = 1'b0;
 
   trm_ordering_issue u_issue (
       .clk_i                 (clk_i),

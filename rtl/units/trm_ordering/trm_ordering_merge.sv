@@ -67,6 +67,7 @@ module trm_ordering_merge
       own_cpl[i].ring_index = own_op[i].ring_index;
       own_cpl[i].dest_slot = '0;
       own_cpl[i].tracked = 1'b0;
+      own_cpl[i].count_select = 1'b0;
       own_cpl[i].event_on_success = own_op[i].cmd.flags.event_on_success;
       own_cpl[i].counter = own_op[i].cmd.counter;
       own_cpl[i].event_queue = own_op[i].cmd.event_queue;

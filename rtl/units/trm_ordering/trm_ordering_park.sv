@@ -184,6 +184,7 @@ module trm_ordering_park
   assign release_o.tag = tag_q[release_slot];
   assign release_o.dest_slot = entry_q[release_slot];
   assign release_o.tracked = 1'b1;
+  assign release_o.count_select = 1'b0;
 
   // Keep the fenced bit while another operation still waits on the entry, or
   // when a later fence covered the released one
@@ -230,6 +231,7 @@ module trm_ordering_park
   assign prefetch_o.tag = tag_q[notice_slot];
   assign prefetch_o.dest_slot = entry_q[notice_slot];
   assign prefetch_o.tracked = 1'b1;
+  assign prefetch_o.count_select = 1'b0;
   assign notice_take = prefetch_ready_i ? notice_pick : '0;
 
   // Puts whose source is read, not inline data. No notice goes out while the

@@ -152,6 +152,7 @@ module trm_tracker_decide
     cpl_o.ring_index = entry_i.ring_index;
     cpl_o.dest_slot = entry_i.dest_slot;
     cpl_o.tracked = entry_i.tracked;
+    cpl_o.count_select = entry_i.count_select;
     cpl_o.event_on_success = entry_i.event_on_success;
     cpl_o.counter = entry_i.counter;
     cpl_o.event_queue = entry_i.event_queue;

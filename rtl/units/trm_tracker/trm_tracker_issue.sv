@@ -148,6 +148,7 @@ module trm_tracker_issue
     entry_o.dest = s1_q.op.cmd.dest;
     entry_o.dest_slot = s1_q.dest_slot;
     entry_o.tracked = s1_q.tracked;
+    entry_o.count_select = s1_q.count_select;
     entry_o.counter = s1_q.op.cmd.counter;
     entry_o.event_on_success = s1_q.op.cmd.flags.event_on_success;
     entry_o.event_queue = s1_q.op.cmd.event_queue;
@@ -208,6 +209,7 @@ module trm_tracker_issue
     failed_in.cpl.ring_index = s1_q.op.ring_index;
     failed_in.cpl.dest_slot = s1_q.dest_slot;
     failed_in.cpl.tracked = s1_q.tracked;
+    failed_in.cpl.count_select = s1_q.count_select;
     failed_in.cpl.event_on_success = s1_q.op.cmd.flags.event_on_success;
     failed_in.cpl.counter = s1_q.op.cmd.counter;
     failed_in.cpl.event_queue = s1_q.op.cmd.event_queue;

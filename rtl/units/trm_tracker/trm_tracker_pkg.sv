@@ -57,6 +57,7 @@ package trm_tracker_pkg;
     logic [NodeW-1:0]      dest;
     logic [DestSlotW-1:0]  dest_slot;
     logic                  tracked;
+    logic                  count_select;
     trm_ctr_ref_t          counter;
     logic                  event_on_success;
     logic [7:0]            event_queue;
