@@ -1064,9 +1064,25 @@ quiet therefore waits until each earlier post of its queue has been stored in
 its counter's list, or released and taken by the ordering unit ahead of the
 fence or quiet. Once released, an operation is checked against its queue's
 destination table as it stands then, and if it must wait for a fence it does
-so without holding back its queue. A released operation counts in its queue
-from then on, so a fence or quiet that is still waiting for its queue to
-drain also waits for it.
+so without holding back its queue.
+
+A quiet, or a fence that finds more than 16 destinations in use, waits only
+for the operations taken before it. Operations released while it waits do
+not delay it, however many arrive. Counted from the cycle in which the last
+operation taken before it completes, it completes within 2 + n cycles, where
+n is the number of cycles in between in which another completion waits to be
+reported (the quiet bound in Measurement definitions). This holds for a
+quiet or fence that waits in a parking slot. One that
+finds every queue-head slot in use blocks its queue (see Blocked queues) and
+completes only once its queue is read again, which costs a host read but
+still does not depend on later releases.
+
+While such a fence waits, a released put, inline put, put with signal or
+atomic of its own queue waits too, in a parking slot, until every operation
+taken before the fence has completed, because the fence orders it against
+destinations that the table does not track. Released gets of the queue, and
+released operations of other queues, are not held by it. A released
+operation never waits for a fence or quiet of another queue.
 
 An operation that waits for a fence is counted in its queue and in its
 destination's count from the moment it starts to wait. A later fence of the
@@ -1089,7 +1105,11 @@ once the count it waits for reaches zero the queue is offered again from that
 command. Every later command of the queue that was already on its way to the
 ordering unit is discarded and is offered again after it. A command takes
 effect exactly once either way, and commands of one queue take effect in ring
-order.
+order. A blocked quiet or fence on an overflowed table is ordered against
+released operations where it first blocks. Operations released after that
+do not delay it, a blocked fence holds them as a parked one does, and once
+the operations before it have completed it completes as soon as it is
+offered again.
 
 Other queues are not held by a waiting or blocked queue, and go on at one
 command per cycle in all. Twelve of the 16 parking slots (three of four in the
@@ -1097,7 +1117,9 @@ reduced configuration) are for queue heads, and four (one) are kept for
 released triggered operations, which are never blocked or discarded. A
 released operation takes a queue-head slot when every kept one is in use and
 two queue-head slots are free. Only one that finds no slot this way waits at
-the counter unit's release output, without holding up ring commands.
+the counter unit's release output, without holding up ring commands. A
+released operation that waits for a fence keeps its slot while it waits, so
+many such operations can leave later releases of every queue without a slot.
 
 A waiting or blocked queue reads no commands. It gives back the commands it
 has read beyond its oldest untaken one, and it keeps that one only while
@@ -1333,6 +1355,14 @@ target named in the results table of the README.
        source data is read ahead while it waits, so the host read latency
        (400 cycles) must be shorter than the pre-fence round trip (2,000
        cycles) and no other put may hold the read-ahead buffer
+   * - quiet bound
+     - at the ports of the ordering unit, in its unit testbench: from the
+       cycle in which the tracker's completion of the last operation taken
+       before a parked quiet, or a parked fence on an overflowed table, is
+       accepted to the cycle in which the quiet's or fence's completion is
+       first valid on the counter or event output, with both outputs always
+       ready. n counts the cycles in between in which the tracker offers a
+       completion or a completion of the ordering unit's own waits in it
    * - idle power
      - power reported for an idle run against a full-load run, each with its
        own switching activity

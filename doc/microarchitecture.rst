@@ -53,7 +53,7 @@ Unit streams
      - ``trm_op_t``
      - Released triggered commands (``released`` set). The ordering unit takes
        one only when a parking slot is free, so a waiting release never holds
-       up ring commands.
+       up ring commands. Nothing else holds a release at this input.
    * - ``report``
      - ordering unit, front end
      - ``trm_ord_report_t``
@@ -82,8 +82,9 @@ Unit streams
    * - ``issue``
      - ordering unit, tracker
      - ``trm_issue_t``
-     - Operation with its tag, destination slot and whether the slot counts
-       it.
+     - Operation with its tag, destination slot, whether the slot counts
+       it and the outstanding count of its queue that it joined
+       (``count_select``).
    * - ``work``
      - tracker, initiator
      - ``trm_work_t``
@@ -109,7 +110,8 @@ Unit streams
    * - ``cpl`` (tracker)
      - tracker, ordering unit
      - ``trm_cpl_t``
-     - One per issued operation, when it completes.
+     - One per issued operation, when it completes, with the
+       ``count_select`` it was issued with.
    * - ``ctr_cpl``, ``evt_cpl``
      - ordering unit, counter and event units
      - ``trm_cpl_t``
@@ -332,9 +334,9 @@ A ring command that must wait is handled as follows.
      - not taken, rewind
      - that count reaches zero (``resume`` way 2)
    * - Queue error or disabled event with operations in flight
-     - records a wait for the whole count
+     - records a wait for one of the queue's two counts
      - not taken, rewind
-     - the whole count reaches zero, and the front end sends the event again
+     - that count reaches zero, and the front end sends the event again
 
 A parked operation, ring command or release, is counted in its entry and in
 its queue when it parks, as an issued one is. It waits on its own count, the
@@ -345,19 +347,21 @@ the count is not zero, and every later operation to that node waits for the
 parked one to complete.
 
 A blocked queue waits for its entry's count (a put or atomic behind a fence)
-or its whole count (a quiet, a fence on an overflowed table, or a queue
-event). The ordering unit keeps one such wait per queue in flops: a flag, the
-kind, the entry and an 11-bit count. The count is armed with the count that
-the decision saw, which already leaves out the retirement in completion stage
-1 of that cycle. From the next cycle it is lowered in stage 1 by each
-retirement of the entry (entry kind) or of the queue (whole kind), and raised
-by a released operation counted while the queue waits for its whole count.
-An operation only waits on a busy entry, so the count is never armed at zero.
+or for one of its two outstanding counts (a whole-queue wait, see Outstanding
+counts). The ordering unit keeps one such wait per queue in flops: a flag, the
+kind, the entry or count select, whether the block switched counts, and an
+11-bit count. The count is armed with the count that the decision saw, which
+already leaves out the retirement in completion stage 1 of that cycle. From
+the next cycle it is lowered in stage 1 by each retirement of the entry
+(entry kind) or of the queue with the same select (count kind), and raised by
+an operation that joins the waited count, which no operation taken after the
+switch does. An operation only waits on a busy entry or a nonzero count, so
+the count is never armed at zero.
 At zero the unit reports the queue on ``resume``. The resume is registered, so
 it always arrives after the report of the block. A new block of the queue
 replaces its wait: this happens only for the disabled event of a queue that
-was blocked before its commands were cancelled, and the event's wait for the
-whole count covers the old one. A stale resume that arrives after such a
+was blocked before its commands were cancelled, and the event's wait for a
+whole-queue count covers the old one. A stale resume that arrives after such a
 replacement makes the front end send the event again, and it blocks again.
 
 A released ring command lets its queue go on only once the tracker has taken
@@ -389,9 +393,10 @@ idle while a report or resume is pending or a queue is blocked.
 A queue being disabled is read again while it waits in a parking slot, so
 that its untaken commands complete as cancelled. A blocked queue being
 disabled waits for its resume first, because its head would only block again.
-A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
-stage, which blocks the queue until its whole count is zero, and the front
-end then sends the event again. The front end sets the queue's state to
+A cancelled quiet waits for its queue's earlier operations as a quiet does.
+Its disabled event goes through the decision stage, which blocks the queue
+until the earlier operations have completed, and the front end then sends
+the event again. The front end sets the queue's state to
 disabled only when the event is reported taken. A queue error event after a
 fetch error takes the same path ahead of the disabled event, so it is
 written only after every completion of the commands before the failed one,
@@ -430,9 +435,8 @@ Streaming queues therefore always find the rest.
 
 A parked queue may hold nothing after its give-back, so its error or
 disabled event waits for its resume, as a blocked queue's does. A parked
-quiet or fence on an overflowed table waits for its queue's whole count,
-which every operation counted in the queue while it waits raises, as for the
-blocked wait. A read also ends at the ring end, so a refetch near it reads no
+quiet or fence on an overflowed table waits for the old one of its queue's
+two outstanding counts, which nothing taken after it raises. A read also ends at the ring end, so a refetch near it reads no
 command from outside the ring. A queue in the error state gives back nothing. It fetches no more, so a
 command given back could not be read again, and the commands before the
 failed one must still issue.
@@ -500,17 +504,107 @@ one freed by a taken command, then a returned one.
        count as held until they land, so none is in flight at the next
        enable. The epochs in both units are kept through the enable.
 
+Outstanding counts
+------------------
+
+The ordering unit counts, for every queue, the operations that it has counted
+and the tracker has not yet completed. Each queue has two such whole-queue
+counts and a select bit that names the current one. An operation that the
+decision stage counts (it issues, or parks to wait for its entry or for a
+drain) joins the current count, and the select goes with it to the tracker in
+``count_select`` of ``trm_issue_t``. The tracker keeps the bit in the
+operation's entry and returns it in ``count_select`` of ``trm_cpl_t``, so the
+retirement lowers the count that the operation joined, whenever it completes.
+The 16 destination entry counts of a queue are kept once and cover both
+whole-queue counts.
+
+The counts are held as issued and retired numbers modulo 2^11, in the same
+arrays as before. The issued numbers sit beside the destination nodes in one
+1R1W array, which the decision stage reads and writes when it counts an
+operation. The retired numbers are written in completion stage 1 into two
+copies of a 1R1W array, one read by the decision stage and one by the
+retirement. A number set now holds two totals, one per select, so each of the
+three array words grows by 11 bits. The decision stage takes the retirement
+in stage 1 off the total that the retirement's select names. The unit still
+takes one issue and one completion per cycle.
+
+Three flags per queue are kept in flops and read with the decision stage's
+registered queue number, as the replay epochs are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set
+     - Cleared
+   * - ``select``
+     - flips when a whole-queue wait switches counts
+     - flips back at the next switch
+   * - ``fence_switched``
+     - when a fence switches counts
+     - when a quiet or queue event switches counts
+   * - ``head_done``
+     - when a blocked wait that switched counts reaches zero
+     - by the next ring command or queue event of the queue that the
+       decision stage does not drop
+
+A whole-queue wait is a quiet (also a cancelled one), a fence on an
+overflowed table, or a queue error or disabled event. The decision stage
+handles it by the first of these rules that applies.
+
+#. ``head_done`` is set. Its wait ended before it was read again, so it
+   completes at once, or an event is taken. A fence applies no fenced bits
+   here, because it applied them when it switched.
+#. The old count, the one not selected, is not zero, so an earlier wait has
+   not ended. The queue blocks on the old count without switching, and the
+   command is decided again after its resume.
+#. The current count is zero. It completes at once, or an event is taken.
+#. It switches. The select flips at the end of the cycle, and the command
+   waits for the old count, now the one not selected, to reach zero. A quiet
+   or fence parks in a ring slot when one is free and blocks its queue
+   otherwise, and an event always blocks. A fence applies its fenced bits and
+   clears the overflow mark when it switches, also when it blocks.
+
+Everything that the decision stage counts after the switch joins the new
+count, so the count that a parked or blocked wait holds only falls, and a
+stream of releases cannot delay it. Only two counts are ever needed, because
+a queue switches only while its old count is zero. Parking slots and the
+blocked wait compare the retirement's select with the one they wait on, and
+raise their count only for an operation that joins it.
+
+A fence that switches must also order later releases of its queue against
+destinations that the table never tracked. A released put, inline put, put
+with signal or atomic of a queue whose ``fence_switched`` is set, decided
+while the queue's old count is not zero, therefore parks in its reserved slot
+and waits for the old count to reach zero. It is counted on parking as an
+issued operation would be: it joins the current count, and it takes its
+destination's entry, a free entry, or none when the table is full. It leaves
+through the release register one cycle after its registered count reads zero,
+and clears no fenced bit. Released gets are not held, and releases of other
+queues are decided as before. Because the parking slot, not the input, holds
+such a release, the release input holds a release only while no slot can be
+reserved for it, and the release's queue number reaches only the address of
+the table arrays.
+
+A parked quiet or fence whose count reaches zero is offered to the completion
+merge in the next cycle, which takes it when the tracker offers no completion
+and the decision stage's completion FIFO is empty. The retirement meets the
+slot's select only in that drained test. A release parked for a drain becomes
+a candidate for the release register from its registered count alone, so the
+path from the tracker's completion to the release register and the 6-cycle
+fence latency are unchanged.
+
 Fence release path
 ------------------
 
 A parked operation whose fence clears is released by the ordering unit in the
 cycle after the completion that clears it. Changes to a queue's fenced bits
 made by the decision stage are written a cycle late and forwarded to the next
-decision, to keep the table read off the 4,096 bits. Released operations
-wait at their input while any fence is in the decision stage or parked on an
-overflowed table, because such a fence marks no destination the table never
-tracked. The hold is not decoded by queue, to keep the release's queue
-number off the table read. The fenced bit of its entry is
+decision, to keep the table read off the 4,096 bits. A fence on an
+overflowed table marks no destination that the table never tracked, so the
+released operations of its queue wait for its old count instead (see
+Outstanding counts). No release waits at the input for a fence. The fenced
+bit of its entry is
 cleared two cycles after the release, from registers only, to keep the slot
 contents and the release off the 4,096 fenced bits. A decision in between sees
 the entry still fenced and waits behind the released operation. The clear is
