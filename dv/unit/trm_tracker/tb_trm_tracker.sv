@@ -376,6 +376,7 @@ module tb_trm_tracker;
     expected.ring_index = op.op.ring_index;
     expected.dest_slot = op.dest_slot;
     expected.tracked = op.tracked;
+    expected.count_select = op.count_select;
     expected.event_on_success = op.op.cmd.flags.event_on_success;
     expected.counter = op.op.cmd.counter;
     expected.event_queue = op.op.cmd.event_queue;
@@ -455,6 +456,7 @@ module tb_trm_tracker;
     op.op.cmd.rkey = trm_rkey_t'($urandom);
     op.dest_slot = DestSlotW'($urandom);
     op.tracked = 1'($urandom);
+    op.count_select = 1'($urandom);
     region = LocalBase + longint'(with_tag.tag) * RegionBytes;
     pick = $urandom_range(99);
     if (pick < get_percent) begin

@@ -70,6 +70,7 @@ module trm_ordering
     DecideParkEntry,
     DecideParkQueue,
     DecideParkFence,
+    DecideParkDrain,
     DecideComplete
   } decide_e;
 
@@ -154,6 +155,9 @@ module trm_ordering
   logic [SlotW-1:0] park_slot;
   park_kind_e park_kind;
   logic [DestSlotW-1:0] sel_index;
+  logic [DestEntries-1:0] sel;
+  logic join_select;
+  logic wait_select;
   count_t park_count;
   logic counts_op;
   logic advance;
@@ -182,16 +186,21 @@ module trm_ordering
       .park_op_i        (b_op_q),
       .park_tag_i       (tag_head),
       .park_entry_i     (sel_index),
+      .park_tracked_i   (|sel),
+      .park_select_i    (join_select),
+      .wait_select_i    (wait_select),
       .park_count_i     (park_count),
       .park_quiet_i     (park_quiet),
       .count_i          (counts_op),
       .count_queue_i    (b_op_q.queue),
+      .count_select_i   (join_select),
       .fence_i          (fence_applied),
       .fence_queue_i    (b_op_q.queue),
       .retire_i         (cpl_accept),
       .retire_queue_i   (trk_cpl_i.queue),
       .retire_tracked_i (trk_cpl_i.tracked),
       .retire_entry_i   (trk_cpl_i.dest_slot),
+      .retire_select_i  (trk_cpl_i.count_select),
       .release_valid_o  (release_valid),
       .release_ready_i  (release_go),
       .release_o        (release_issue),
@@ -217,35 +226,11 @@ module trm_ordering
   // Table read
   // ---------------------------------------------------------------------------
 
-  // A released operation waits at its input while a fence is in the decision
-  // stage or parked on an overflowed table. Such a fence sets no bit for a
-  // destination the table never tracked, and only its whole count covers it,
-  // so the release is taken once the fence has drained. The hold is not
-  // decoded by queue, to keep the release's queue number off the table read.
-  logic [NumQueues-1:0] overflow_fence_q;
-  logic release_held;
-  logic is_fence;
-
-  assign release_held = (overflow_fence_q != '0) || (b_valid_q && is_fence);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overflow_fence_q <= '0;
-    end else begin
-      if (done_go && (done_op.cmd.opcode == OP_FENCE)) begin
-        overflow_fence_q[done_op.queue] <= 1'b0;
-      end
-      if (park && (park_kind == ParkFence)) begin
-        overflow_fence_q[b_op_q.queue] <= 1'b1;
-      end
-    end
-  end
-
   // A released operation goes first when a parking slot is free, so that it
-  // always has a slot to wait in and never stops ring commands
-  assign advance = (!b_valid_q || b_go)
-                   && ((rel_valid_i && clk_en_i && reserve_avail && !release_held) || a_valid);
-  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail && !release_held;
+  // always has a slot to wait in and never stops ring commands. One behind a
+  // fence of its queue waits in that slot, not here.
+  assign advance = (!b_valid_q || b_go) && ((rel_valid_i && clk_en_i && reserve_avail) || a_valid);
+  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail;
   assign take_new = advance && !take_release;
   assign a_ready = take_new;
   assign rel_ready_o = take_release;
@@ -261,6 +246,15 @@ module trm_ordering
   logic [QueueW-1:0] c1_queue_q;
   logic c1_tracked_q;
   logic [DestSlotW-1:0] c1_entry_q;
+  logic c1_select_q;
+  logic cur_select;
+  logic fence_switched;
+  logic head_done;
+  logic count_switch;
+  logic is_fence;
+  logic head_clear;
+  logic head_done_set;
+  logic [QueueW-1:0] head_done_queue;
 
   // Read again while the decision stage waits, so retirements are never missed
   assign table_re = advance || (b_valid_q && !b_go);
@@ -288,10 +282,21 @@ module trm_ordering
       .retire_queue_i  (trk_cpl_i.queue),
       .retire_tracked_i(trk_cpl_i.tracked),
       .retire_entry_i  (trk_cpl_i.dest_slot),
+      .retire_select_i (trk_cpl_i.count_select),
       .c1_valid_o      (c1_valid_q),
       .c1_queue_o      (c1_queue_q),
       .c1_tracked_o    (c1_tracked_q),
-      .c1_entry_o      (c1_entry_q)
+      .c1_entry_o      (c1_entry_q),
+      .c1_select_o     (c1_select_q),
+      .flag_queue_i    (b_op_q.queue),
+      .select_o        (cur_select),
+      .fence_switched_o(fence_switched),
+      .head_done_o     (head_done),
+      .switch_i        (count_switch),
+      .switch_fence_i  (is_fence),
+      .head_clear_i    (head_clear),
+      .drained_i       (head_done_set),
+      .drained_queue_i (head_done_queue)
   );
 
   // ---------------------------------------------------------------------------
@@ -314,7 +319,9 @@ module trm_ordering
   end
 
   logic c1_same_queue;
-  count_t total;
+  count_t [QueueCounts-1:0] total_of;
+  count_t total_cur;
+  count_t total_old;
   count_t [DestEntries-1:0] count;
   logic [DestEntries-1:0] busy;
   logic [DestEntries-1:0] match;
@@ -330,7 +337,12 @@ module trm_ordering
   // Take off the retirement not yet in the copy, and leave this cycle's to the
   // parking slot, off this path
   assign c1_same_queue = c1_valid_q && (c1_queue_q == b_op_q.queue);
-  assign total = table_now.issued.total - retired_now.total - count_t'(c1_same_queue);
+  for (genvar k = 0; k < QueueCounts; k++) begin : g_total
+    assign total_of[k] = table_now.issued.total[k] - retired_now.total[k]
+                         - count_t'(c1_same_queue && (c1_select_q == 1'(k)));
+  end
+  assign total_cur = total_of[cur_select];
+  assign total_old = total_of[!cur_select];
 
   for (genvar e = 0; e < DestEntries; e++) begin : g_entry
     logic c1_here;
@@ -355,7 +367,6 @@ module trm_ordering
   logic is_disable;
   logic stale;
   logic must_wait;
-  logic [DestEntries-1:0] sel;
   park_kind_e wait_kind;
 
   assign is_op = (b_op_q.status == ST_OK) && (b_op_q.event_type == EV_COMPLETION);
@@ -380,6 +391,24 @@ module trm_ordering
 
   assign stale = is_ring && (b_op_q.epoch != epoch_q[b_op_q.queue]);
 
+  // Whole-queue waits. One whose blocked wait already drained completes. One
+  // behind an earlier wait that has not drained blocks without switching, and
+  // otherwise it switches the queue's count and waits for the old one. An
+  // operation behind a fence that switched waits for the old count as well.
+  logic head_done_here;
+  logic whole_kind;
+  logic whole_after;
+  logic whole_switch;
+  logic drain_wait;
+
+  assign head_done_here = head_done && (is_quiet || is_disable || is_fence);
+  assign whole_kind = !head_done_here && (is_quiet || is_disable || (is_fence && overflow));
+  assign whole_after = whole_kind && (total_old != '0);
+  assign whole_switch = whole_kind && (total_old == '0) && (total_cur != '0);
+  assign drain_wait = is_counted && fence_switched && (total_old != '0);
+  assign join_select = cur_select;
+  assign wait_select = whole_switch ? cur_select : !cur_select;
+
   // What the operation must wait for, if anything
   always_comb begin
     must_wait = 1'b0;
@@ -390,12 +419,13 @@ module trm_ordering
       sel = match;
     end else if (is_counted && any_free) begin
       sel = free_pick;
-    end else if (is_fence && overflow && (total != '0)) begin
+    end
+    if (drain_wait) begin
       must_wait = 1'b1;
-      wait_kind = ParkFence;
-    end else if ((is_quiet || is_disable) && (total != '0)) begin
+      wait_kind = ParkDrain;
+    end else if (whole_after || whole_switch) begin
       must_wait = 1'b1;
-      wait_kind = ParkQueue;
+      wait_kind = is_fence ? ParkFence : ParkQueue;
     end
   end
 
@@ -406,10 +436,12 @@ module trm_ordering
   always_comb begin
     if (stale) begin
       decide = DecideDrop;
-    end else if (must_wait && ((is_ring && !ring_avail) || is_disable)) begin
+    end else if (must_wait && ((is_ring && !ring_avail) || is_disable || whole_after)) begin
       decide = DecideBlock;
     end else if (must_wait && (wait_kind == ParkEntry)) begin
       decide = DecideParkEntry;
+    end else if (must_wait && (wait_kind == ParkDrain)) begin
+      decide = DecideParkDrain;
     end else if (must_wait && (wait_kind == ParkFence)) begin
       decide = DecideParkFence;
     end else if (must_wait) begin
@@ -450,31 +482,45 @@ module trm_ordering
 
   assign b_issue = b_go && (decide == DecideIssue);
   assign b_block = b_go && (decide == DecideBlock);
-  assign fence_applied = b_go && !stale && (decide != DecideBlock) && is_fence;
+  // A fence applies when it switches, also when it blocks, and not again when
+  // it comes back with its wait drained
+  assign fence_applied = b_go && !stale && is_fence && !head_done_here && !whole_after;
   assign b_complete = b_go && (decide == DecideComplete);
-  assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
+  assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry)
+                              || (decide == DecideParkDrain));
   assign tag_take = counts_op;
   assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
-                     || (decide == DecideParkQueue);
+                     || (decide == DecideParkQueue) || (decide == DecideParkDrain);
+  assign count_switch = b_go && !stale && whole_switch;
   assign park = b_go && park_want;
   assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
   assign b_wait = b_go && is_ring && (park || b_block);
   assign reported = (is_ring && !stale) || is_disable;
+  assign head_clear = b_go && reported;
 
   always_comb begin
     case (decide)
       DecideParkEntry: park_kind = ParkEntry;
       DecideParkFence: park_kind = ParkFence;
+      DecideParkDrain: park_kind = ParkDrain;
       default: park_kind = ParkQueue;
     endcase
   end
 
-  assign park_count = (wait_kind == ParkEntry) ? count[sel_index] : total;
+  always_comb begin
+    if (wait_kind == ParkEntry) begin
+      park_count = count[sel_index];
+    end else if (whole_switch) begin
+      park_count = total_cur;
+    end else begin
+      park_count = total_old;
+    end
+  end
 
-  // Count the operation in its queue and entry
+  // Count the operation in its queue's current count and its entry
   always_comb begin
     table_wdata = table_now;
-    table_wdata.issued.total = table_now.issued.total + 1'b1;
+    table_wdata.issued.total[join_select] = table_now.issued.total[join_select] + 1'b1;
     for (int unsigned e = 0; e < DestEntries; e++) begin
       if (sel[e]) begin
         table_wdata.issued.entry[e] = table_now.issued.entry[e] + 1'b1;
@@ -532,11 +578,15 @@ module trm_ordering
       .retire_queue_i        (c1_queue_q),
       .retire_tracked_i      (c1_tracked_q),
       .retire_entry_i        (c1_entry_q),
+      .retire_select_i       (c1_select_q),
       .queue_i               (b_op_q.queue),
       .count_i               (counts_op),
+      .count_select_i        (join_select),
       .block_i               (b_block),
       .block_total_i         (wait_kind != ParkEntry),
       .block_entry_i         (sel_index),
+      .block_select_i        (wait_select),
+      .block_switched_i      (whole_switch),
       .block_count_i         (park_count),
       .slot_resume_i         (slot_resume),
       .slot_resume_queue_i   (slot_resume_queue),
@@ -544,6 +594,8 @@ module trm_ordering
       .release_resume_queue_i(release_resume_queue),
       .blocked_o             (blocked),
       .queue_waits_total_o   (park_quiet),
+      .head_done_o           (head_done_set),
+      .head_done_queue_o     (head_done_queue),
       .resume_valid_o        (resume_valid_o),
       .resume_queue_o        (resume_queue_o),
       .idle_o                (blocked_idle)
@@ -586,7 +638,7 @@ module trm_ordering
   assign b_issue_data.tag = tag_head;
   assign b_issue_data.dest_slot = sel_index;
   assign b_issue_data.tracked = |sel;
-  assign b_issue_data.count_select = 1'b0;
+  assign b_issue_data.count_select = join_select;
 
   trm_ordering_issue u_issue (
       .clk_i                 (clk_i),
@@ -708,9 +760,10 @@ module trm_ordering
 
   `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
-  `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))
+  `TRM_ASSERT(TotalCoversEntries_A,
+              b_valid_q |-> (32'(total_cur) + 32'(total_old) >= 32'(count[sel_index])))
   `TRM_ASSERT(ReleaseNeverDropped_A, (b_valid_q && b_op_q.released) |-> !stale && !b_block)
-  `TRM_ASSERT(BlockOnlyRing_A, b_block |-> (is_ring && !ring_avail) || is_disable)
+  `TRM_ASSERT(BlockOnlyRing_A, b_block |-> (is_ring && (!ring_avail || whole_after)) || is_disable)
   `TRM_ASSERT(EventNeverParks_A, park |-> !is_disable)
   `TRM_ASSERT(BlockedQueueQuiet_A,
               (b_go && is_ring && !stale) |-> !blocked[b_op_q.queue] || (b_op_q.status != ST_OK))
@@ -734,7 +787,7 @@ module trm_ordering
 `ifndef SYNTHESIS
   count_t pre_fence[NumQueues][DestEntries];
   count_t since_fence[NumQueues][DestEntries];
-  count_t outstanding[NumQueues];
+  count_t outstanding[NumQueues][QueueCounts];
   logic retire_tracked;
   logic issue_here;
   logic release_here;
@@ -748,7 +801,7 @@ module trm_ordering
                         && (trk_cpl_i.dest_slot == release_issue.dest_slot);
   assign issue_passes = b_issue && (|sel)
                         && (pre_fence[b_op_q.queue][sel_index] > count_t'(issue_here));
-  assign release_passes = release_go
+  assign release_passes = release_go && release_issue.tracked
       && (pre_fence[release_issue.op.queue][release_issue.dest_slot] > count_t'(release_here));
 
   // The counts are updated in order within the cycle, so they use blocking
@@ -757,7 +810,9 @@ module trm_ordering
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        outstanding[q] = '0;
+        for (int unsigned k = 0; k < QueueCounts; k++) begin
+          outstanding[q][k] = '0;
+        end
         for (int unsigned e = 0; e < DestEntries; e++) begin
           pre_fence[q][e]   = '0;
           since_fence[q][e] = '0;
@@ -774,7 +829,7 @@ module trm_ordering
       if (b_issue && (|sel)) begin
         since_fence[b_op_q.queue][sel_index]++;
       end
-      if (release_go) begin
+      if (release_go && release_issue.tracked) begin
         since_fence[release_issue.op.queue][release_issue.dest_slot]++;
       end
       if (fence_applied) begin
@@ -784,10 +839,10 @@ module trm_ordering
         end
       end
       if (counts_op) begin
-        outstanding[b_op_q.queue]++;
+        outstanding[b_op_q.queue][join_select]++;
       end
       if (cpl_accept) begin
-        outstanding[trk_cpl_i.queue]--;
+        outstanding[trk_cpl_i.queue][trk_cpl_i.count_select]--;
       end
     end
   end
@@ -797,8 +852,11 @@ module trm_ordering
   `TRM_ASSERT(NothingPassesFence_A, !issue_passes && !release_passes)
 
   // Every counted operation retires exactly once
-  `TRM_ASSERT(RetireOnlyIssued_A, !cpl_accept || (outstanding[trk_cpl_i.queue] != '0))
-  `TRM_ASSERT(CountMatchesIssued_A, !b_valid_q || (total == outstanding[b_op_q.queue]))
+  `TRM_ASSERT(RetireOnlyIssued_A,
+              !cpl_accept || (outstanding[trk_cpl_i.queue][trk_cpl_i.count_select] != '0))
+  `TRM_ASSERT(
+      CountMatchesIssued_A,
+      !b_valid_q || ((total_of[0] == outstanding[b_op_q.queue][0]) && (total_of[1] == outstanding[b_op_q.queue][1])))
 `endif
 
   `TRM_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)

@@ -25,12 +25,27 @@ module trm_ordering_counts
     input logic [   QueueW-1:0] retire_queue_i,
     input logic                 retire_tracked_i,
     input logic [DestSlotW-1:0] retire_entry_i,
+    input logic                 retire_select_i,
 
     // retirement in completion stage 1
     output logic                 c1_valid_o,
     output logic [   QueueW-1:0] c1_queue_o,
     output logic                 c1_tracked_o,
-    output logic [DestSlotW-1:0] c1_entry_o
+    output logic [DestSlotW-1:0] c1_entry_o,
+    output logic                 c1_select_o,
+
+    // count select and wait flags of the queue in the decision stage
+    input  logic [QueueW-1:0] flag_queue_i,
+    output logic              select_o,
+    output logic              fence_switched_o,
+    output logic              head_done_o,
+    input  logic              switch_i,
+    input  logic              switch_fence_i,
+    input  logic              head_clear_i,
+
+    // a blocked wait that switched counts has drained
+    input logic              drained_i,
+    input logic [QueueW-1:0] drained_queue_i
 );
 
   table_t table_rdata;
@@ -39,6 +54,7 @@ module trm_ordering_counts
   logic [QueueW-1:0] c1_queue_q;
   logic c1_tracked_q;
   logic [DestSlotW-1:0] c1_entry_q;
+  logic c1_select_q;
   numbers_t c1_wdata;
 
   // ---------------------------------------------------------------------------
@@ -180,6 +196,7 @@ module trm_ordering_counts
       c1_queue_q   <= retire_queue_i;
       c1_tracked_q <= retire_tracked_i;
       c1_entry_q   <= retire_entry_i;
+      c1_select_q  <= retire_select_i;
       if (c1_valid_q && (c1_queue_q == retire_queue_i)) begin
         c1_fwd_data_q <= c1_wdata;
       end
@@ -199,7 +216,7 @@ module trm_ordering_counts
 
   always_comb begin
     c1_wdata = c1_base;
-    c1_wdata.total = c1_base.total + 1'b1;
+    c1_wdata.total[c1_select_q] = c1_base.total[c1_select_q] + 1'b1;
     if (c1_tracked_q) begin
       c1_wdata.entry[c1_entry_q] = c1_base.entry[c1_entry_q] + 1'b1;
     end
@@ -209,6 +226,38 @@ module trm_ordering_counts
   assign c1_queue_o   = c1_queue_q;
   assign c1_tracked_o = c1_tracked_q;
   assign c1_entry_o   = c1_entry_q;
+  assign c1_select_o  = c1_select_q;
+
+  // ---------------------------------------------------------------------------
+  // Count select and wait flags
+  // ---------------------------------------------------------------------------
+
+  logic [NumQueues-1:0] select_q;
+  logic [NumQueues-1:0] fence_switched_q;
+  logic [NumQueues-1:0] head_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_q <= '0;
+      fence_switched_q <= '0;
+      head_done_q <= '0;
+    end else begin
+      if (switch_i) begin
+        select_q[flag_queue_i] <= !select_q[flag_queue_i];
+        fence_switched_q[flag_queue_i] <= switch_fence_i;
+      end
+      if (head_clear_i) begin
+        head_done_q[flag_queue_i] <= 1'b0;
+      end
+      if (drained_i) begin
+        head_done_q[drained_queue_i] <= 1'b1;
+      end
+    end
+  end
+
+  assign select_o = select_q[flag_queue_i];
+  assign fence_switched_o = fence_switched_q[flag_queue_i];
+  assign head_done_o = head_done_q[flag_queue_i];
 
   `TRM_ASSERT(ReadWhileKnown_A, read_i |-> !$isunknown(read_queue_i))
 

@@ -30,10 +30,14 @@ module trm_ordering_park
     input trm_op_t                    park_op_i,
     input trm_tag_t                   park_tag_i,
     input logic       [DestSlotW-1:0] park_entry_i,
+    input logic                       park_tracked_i,
+    input logic                       park_select_i,
+    input logic                       wait_select_i,
     input count_t                     park_count_i,
     input logic                       park_quiet_i,
     input logic                       count_i,
     input logic       [   QueueW-1:0] count_queue_i,
+    input logic                       count_select_i,
 
     // a fence of a queue covers every operation already counted
     input logic              fence_i,
@@ -44,6 +48,7 @@ module trm_ordering_park
     input logic [   QueueW-1:0] retire_queue_i,
     input logic                 retire_tracked_i,
     input logic [DestSlotW-1:0] retire_entry_i,
+    input logic                 retire_select_i,
 
     // released puts and atomics
     output logic       release_valid_o,
@@ -79,7 +84,8 @@ module trm_ordering_park
     SlotReserved,
     SlotWaitEntry,
     SlotWaitQueue,
-    SlotQueueDone
+    SlotQueueDone,
+    SlotWaitDrain
   } slot_state_e;
 
   // Ring commands use the low slots and released operations the kept ones
@@ -91,6 +97,9 @@ module trm_ordering_park
   logic [NumParking-1:0] refenced_q, refenced_d;
   logic [NumParking-1:0] notice_q, notice_d;
   logic [NumParking-1:0][DestSlotW-1:0] entry_q;
+  logic [NumParking-1:0] tracked_q;
+  logic [NumParking-1:0] join_select_q;
+  logic [NumParking-1:0] wait_select_q;
   trm_op_t [NumParking-1:0] op_q;
   trm_tag_t [NumParking-1:0] tag_q;
 
@@ -161,18 +170,27 @@ module trm_ordering_park
   assign ring_avail_o = |ring_free;
   assign ring_slot_o = index_of(lowest(free_slot & RingMask));
 
-  // Retirements and new counts that move the waiting counts
+  // Retirements and new counts that move the waiting counts. A slot that
+  // waits for a drain counts only the queue's count that it waits on.
   for (genvar s = 0; s < NumParking; s++) begin : g_match
     logic queue_match;
     logic entry_match;
+    logic select_match;
+    logic waits_count;
     assign queue_match = (op_q[s].queue == retire_queue_i);
     assign entry_match = retire_tracked_i && (entry_q[s] == retire_entry_i);
+    assign select_match = (wait_select_q[s] == retire_select_i);
+    assign waits_count = (state_q[s] == SlotWaitQueue) || (state_q[s] == SlotWaitDrain);
     assign hit[s] = retire_i && queue_match
                     && (((state_q[s] == SlotWaitEntry) && entry_match)
-                        || (state_q[s] == SlotWaitQueue));
-    assign add[s] = count_i && (op_q[s].queue == count_queue_i) && (state_q[s] == SlotWaitQueue);
-    assign release_cand[s] = (state_q[s] == SlotWaitEntry)
-                             && ((count_q[s] == '0) || ((count_q[s] == count_t'(1)) && hit[s]));
+                        || (waits_count && select_match));
+    assign add[s] = count_i && (op_q[s].queue == count_queue_i) && waits_count
+                    && (wait_select_q[s] == count_select_i);
+    // a drained operation leaves on its registered count alone, to keep the
+    // select off the path from the completion to the release register
+    assign release_cand[s] = ((state_q[s] == SlotWaitEntry)
+                              && ((count_q[s] == '0) || ((count_q[s] == count_t'(1)) && hit[s])))
+                             || ((state_q[s] == SlotWaitDrain) && (count_q[s] == '0));
     assign done_cand[s] = (state_q[s] == SlotQueueDone);
   end
 
@@ -183,8 +201,8 @@ module trm_ordering_park
   assign release_o.op = op_q[release_slot];
   assign release_o.tag = tag_q[release_slot];
   assign release_o.dest_slot = entry_q[release_slot];
-  assign release_o.tracked = 1'b1;
-  assign release_o.count_select = 1'b0;
+  assign release_o.tracked = tracked_q[release_slot];
+  assign release_o.count_select = join_select_q[release_slot];
 
   // Keep the fenced bit while another operation still waits on the entry, or
   // when a later fence covered the released one
@@ -200,7 +218,8 @@ module trm_ordering_park
     end
   end
 
-  assign release_unfence_o = !shared[release_slot] && !refenced_q[release_slot];
+  assign release_unfence_o = (state_q[release_slot] == SlotWaitEntry) && !shared[release_slot]
+                             && !refenced_q[release_slot];
 
   always_comb begin
     unfence_waited_o = 1'b0;
@@ -230,8 +249,8 @@ module trm_ordering_park
   assign prefetch_o.op = op_q[notice_slot];
   assign prefetch_o.tag = tag_q[notice_slot];
   assign prefetch_o.dest_slot = entry_q[notice_slot];
-  assign prefetch_o.tracked = 1'b1;
-  assign prefetch_o.count_select = 1'b0;
+  assign prefetch_o.tracked = tracked_q[notice_slot];
+  assign prefetch_o.count_select = join_select_q[notice_slot];
   assign notice_take = prefetch_ready_i ? notice_pick : '0;
 
   // Puts whose source is read, not inline data. No notice goes out while the
@@ -253,7 +272,8 @@ module trm_ordering_park
   // A retirement in the arming cycle is counted here, off the decision path
   assign arm_hit = retire_i && (retire_queue_i == park_op_i.queue)
                    && ((park_kind_i != ParkEntry)
-                       || (retire_tracked_i && (retire_entry_i == park_entry_i)));
+                       ? (retire_select_i == wait_select_i)
+                       : (retire_tracked_i && (retire_entry_i == park_entry_i)));
   assign arm_count = park_count_i - count_t'(arm_hit);
 
   // Next state of every slot
@@ -270,7 +290,8 @@ module trm_ordering_park
       end
 
       // count retirements and new operations of the queue
-      if ((state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitQueue)) begin
+      if ((state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitQueue)
+          || (state_q[s] == SlotWaitDrain)) begin
         count_d[s] = count_q[s] - count_t'(hit[s]) + count_t'(add[s]);
       end
       // The count reaches zero, decided from the old count so that the
@@ -303,6 +324,8 @@ module trm_ordering_park
       notice_d[park_slot_i] = (park_kind_i == ParkEntry) && reads_source;
       if (park_kind_i == ParkEntry) begin
         state_d[park_slot_i] = SlotWaitEntry;
+      end else if (park_kind_i == ParkDrain) begin
+        state_d[park_slot_i] = SlotWaitDrain;
       end else begin
         state_d[park_slot_i] = (arm_count == '0) ? SlotQueueDone : SlotWaitQueue;
       end
@@ -332,6 +355,9 @@ module trm_ordering_park
         op_q[s] <= park_op_i;
         tag_q[s] <= park_tag_i;
         entry_q[s] <= park_entry_i;
+        tracked_q[s] <= park_tracked_i;
+        join_select_q[s] <= park_select_i;
+        wait_select_q[s] <= wait_select_i;
       end
     end
   end
@@ -363,12 +389,15 @@ module trm_ordering_park
               (decide_i && released_i) |-> (state_q[reserved_slot_i] == SlotReserved))
   `TRM_ASSERT(
       ReleaseParksInOwnSlot_A,
-      (park_i && released_i) |-> (park_slot_i == reserved_slot_i) && (park_kind_i == ParkEntry))
+      (park_i && released_i) |-> (park_slot_i == reserved_slot_i) && ((park_kind_i == ParkEntry) || (park_kind_i == ParkDrain)))
   `TRM_ASSERT(ParkCountNonzero_A, park_i |-> (park_count_i != '0))
   `TRM_ASSERT(NoticeHeldUntilTaken_A,
               (prefetch_valid_o && !prefetch_ready_i) |=> prefetch_valid_o || $past
               (|(release_grant & notice_q)))
   `TRM_COVER(ArmOnRetire_C, park_i && (park_kind_i == ParkEntry) && arm_hit)
+  `TRM_COVER(DrainArmOnRetire_C, park_i && (park_kind_i == ParkDrain) && arm_hit)
+  `TRM_COVER(DrainReleased_C,
+             release_ready_i && release_valid_o && (state_q[release_slot] == SlotWaitDrain))
   `TRM_COVER(KeptSlotsFull_C, (free_slot & ~RingMask) == '0)
   `TRM_COVER(RingSlotsFull_C, (free_slot & RingMask) == '0)
 

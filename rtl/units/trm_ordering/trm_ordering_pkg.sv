@@ -7,8 +7,9 @@ package trm_ordering_pkg;
   // how a parked operation waits
   typedef enum logic [1:0] {
     ParkEntry,  // for its destination entry to drain
-    ParkQueue,  // quiet, for the whole queue to drain
-    ParkFence   // fence on an overflowed table, for the whole queue to drain
+    ParkQueue,  // quiet, for the old count of its queue to drain
+    ParkFence,  // fence on an overflowed table, for the old count to drain
+    ParkDrain   // operation behind such a fence, for the old count to drain
   } park_kind_e;
 
   // parking slots kept for released operations
@@ -19,9 +20,12 @@ package trm_ordering_pkg;
 
   typedef logic [CountW-1:0] count_t;
 
+  // outstanding counts of a queue, named by the select an operation joins
+  localparam int unsigned QueueCounts = 2;
+
   // issued or retired numbers of one queue
   typedef struct packed {
-    count_t total;
+    count_t [QueueCounts-1:0] total;
     count_t [DestEntries-1:0] entry;
   } numbers_t;
 
