@@ -15,6 +15,7 @@ module tb_trm_ordering;
   typedef struct {
     trm_op_t     op;
     int unsigned seq;
+    int unsigned order;
     int unsigned epoch;
     int unsigned after;
     bit          takes_tag;
@@ -198,6 +199,12 @@ module tb_trm_ordering;
   int unsigned disabled_waits;
   int unsigned queue_seq[NumQueues];
   int unsigned queue_epoch[NumQueues];
+  // A head that blocks is ordered against releases where it first blocks,
+  // because a quiet, fence or queue event that blocks switches its queue's
+  // count there. One that blocks behind an earlier wait without switching
+  // waits for more than this, so the quiet check stays sound for it.
+  bit head_blocked[NumQueues];
+  int unsigned head_block_seq[NumQueues];
   int unsigned fences_done[NumQueues];
   int unsigned queue_ring[NumQueues];
   int unsigned last_issued_seq[NumQueues];
@@ -271,6 +278,7 @@ module tb_trm_ordering;
     expected.ring_index = value.ring_index;
     expected.dest_slot = '0;
     expected.tracked = 1'b0;
+    expected.count_select = 1'b0;
     expected.event_on_success = value.cmd.flags.event_on_success;
     expected.counter = value.cmd.counter;
     expected.event_queue = value.cmd.event_queue;
@@ -432,7 +440,7 @@ module tb_trm_ordering;
     foreach (ops[key]) begin
       // an earlier put, get or atomic that failed before issue completes at
       // once, and its report must come first too
-      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && !ops[key].takes_tag
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.order) && !ops[key].takes_tag
           && is_failed_op(ops[key].op)
           && (on_ctr ? (ops[key].want_ctr && !ops[key].seen_ctr)
                      : (ops[key].want_evt && !ops[key].seen_evt))) begin
@@ -443,7 +451,7 @@ module tb_trm_ordering;
                ops[key].op.ring_index
                ));
       end
-      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && ops[key].takes_tag) begin
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.order) && ops[key].takes_tag) begin
         if (!ops[key].completed) begin
           report($sformatf(
                  "quiet ring %0d of queue %0d completed before ring %0d",
@@ -598,6 +606,7 @@ module tb_trm_ordering;
     accepted++;
     item.op = value;
     item.seq = queue_seq[value.queue]++;
+    item.order = item.seq;
     item.takes_tag = is_tag_op(value);
     item.ordered = is_tag_op(value) && !value.released;
     item.issued = 0;
@@ -665,6 +674,8 @@ module tb_trm_ordering;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       queue_seq[q] = 0;
       queue_epoch[q] = 0;
+      head_blocked[q] = 0;
+      head_block_seq[q] = 0;
       fences_done[q] = 0;
       queue_ring[q] = 0;
       last_issued_seq[q] = 0;
@@ -744,7 +755,8 @@ module tb_trm_ordering;
       // the model enters it when a report of that decision would arrive
       if (rel_valid && rel_ready) begin
         progress = 1;
-        rel_entering.push_back('{issue: '{op: rel, tag: '0, dest_slot: '0, tracked: 1'b0},
+        rel_entering.push_back('{issue: '{op: rel, tag: '0, dest_slot: '0, tracked: 1'b0,
+                                           count_select: 1'b0},
                                  due: cycle + 2});
         void'(rel_cmds.pop_front());
       end
@@ -767,7 +779,14 @@ module tb_trm_ordering;
             ring_sent[queue]--;
             taken_count++;
             enter_model(value);
+            if (head_blocked[queue]) begin
+              ops[key_of(value.queue, value.ring_index)].order = head_block_seq[queue];
+              head_blocked[queue] = 0;
+            end
           end
+        end else if (report_value.rewind && !head_blocked[queue]) begin
+          head_blocked[queue] = 1;
+          head_block_seq[queue] = queue_seq[queue];
         end
         if (report_value.rewind) begin
           if (fe_paused[queue]) report($sformatf("queue %0d rewound while it waits", queue));
@@ -1040,6 +1059,7 @@ module tb_trm_ordering;
             value = own_cpl(done.op);
             value.dest_slot = done.dest_slot;
             value.tracked = done.tracked;
+            value.count_select = done.count_select;
             value.status = chance(10) ? ST_TARGET_WRITE : ST_OK;
             trk_cpl <= value;
             trk_cpl_valid <= 1'b1;
