@@ -29,6 +29,9 @@ module tb_trm_ordering;
     bit          seen_ctr;
     bit          seen_evt;
     int unsigned passed;
+    bit          parked;
+    int unsigned cpl_cycle;
+    int unsigned cpl_offers;
     trm_cpl_t    cpl;
   } op_t;
 
@@ -153,6 +156,10 @@ module tb_trm_ordering;
   bit gating;
   bit throughput;
   bit latency;
+  string scenario;
+  bit directed;
+  int unsigned rounds;
+  int unsigned rel_gap;
 
   initial begin
     if (!$value$plusargs("testname=%s", name)) name = "ordering";
@@ -171,6 +178,10 @@ module tb_trm_ordering;
     gating = $test$plusargs("gating");
     throughput = $test$plusargs("throughput");
     latency = $test$plusargs("latency");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    if (!$value$plusargs("rel_gap=%d", rel_gap)) rel_gap = 4;
+    directed = (scenario != "");
     if (num_queues > NumQueues) num_queues = NumQueues;
     if (num_dests > MaxDests) num_dests = MaxDests;
   end
@@ -226,6 +237,22 @@ module tb_trm_ordering;
   int unsigned same_cycle;
   int unsigned worst_release;
   int unsigned releases_timed;
+  // whole-queue waits timed against their bound, and the releases that flow
+  // beside them
+  int unsigned offers;
+  int unsigned waits_timed;
+  int unsigned fences_timed;
+  int unsigned worst_wait;
+  int unsigned worst_wait_n;
+  int unsigned watch_queue;
+  int unsigned watch_wait;
+  int unsigned watch_worst;
+  int unsigned watch_taken;
+  int unsigned watch_beside;
+  int unsigned open_waits[NumQueues];
+  int unsigned switch_old_retire;
+  int unsigned switch_new_retire;
+  bit stream_on;
   bit finished;
   bit draining;
 
@@ -472,6 +499,50 @@ module tb_trm_ordering;
     end
   endtask
 
+  // A parked quiet or fence reports within 2 + n cycles of the completion of
+  // the last operation taken before it, where n counts the cycles in between
+  // in which the tracker offered a completion. Only directed runs keep both
+  // outputs ready and nothing else completing at once, as the bound assumes.
+  task automatic check_wait_bound(op_t item);
+    int unsigned last_cycle;
+    int unsigned last_offers;
+    int unsigned span;
+    int unsigned between;
+    bit found;
+    if (open_waits[item.op.queue] > 0) open_waits[item.op.queue]--;
+    if (!directed) return;
+    found = 0;
+    last_cycle = 0;
+    last_offers = 0;
+    foreach (ops[key]) begin
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.order) && ops[key].takes_tag
+          && ops[key].completed && (!found || (ops[key].cpl_cycle > last_cycle))) begin
+        found = 1;
+        last_cycle = ops[key].cpl_cycle;
+        last_offers = ops[key].cpl_offers;
+      end
+    end
+    if (!found) begin
+      report($sformatf("parked wait ring %0d of queue %0d has no earlier operation",
+                       item.op.ring_index, item.op.queue));
+      return;
+    end
+    span = cycle - last_cycle;
+    between = offers - last_offers - 1;
+    if (span > 2 + between) begin
+      report($sformatf(
+             "%s ring %0d of queue %0d reported %0d cycles after its last earlier completion, bound %0d",
+             is_kind(item.op, OP_FENCE) ? "fence" : "quiet", item.op.ring_index, item.op.queue,
+             span, 2 + between));
+    end
+    if (span > worst_wait) begin
+      worst_wait = span;
+      worst_wait_n = between;
+    end
+    waits_timed++;
+    if (is_kind(item.op, OP_FENCE)) fences_timed++;
+  endtask
+
   // Take a merged completion off the expectations
   task automatic check_output(trm_cpl_t value, bit on_ctr);
     int unsigned key;
@@ -506,6 +577,9 @@ module tb_trm_ordering;
     if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type != EV_COMPLETION)) begin
       check_quiet(ops[key], on_ctr);
     end
+    if (ops[key].parked && !ops[key].seen_ctr && !ops[key].seen_evt) begin
+      check_wait_bound(ops[key]);
+    end
     if (is_kind(ops[key].op, OP_FENCE) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
       fences_done[value.queue]++;
     end
@@ -528,9 +602,8 @@ module tb_trm_ordering;
       needed = 0;
       foreach (ops[other]) begin
         if (!ops[other].completed && (ops[other].op.queue == ops[keys[i]].op.queue)
-            && (ops[other].seq > ops[keys[i]].seq) && is_kind(
-                ops[other].op, OP_QUIET
-            )) begin
+            && (ops[other].seq > ops[keys[i]].seq)
+            && (is_kind(ops[other].op, OP_QUIET) || is_kind(ops[other].op, OP_FENCE))) begin
           needed = 1;
         end
       end
@@ -779,6 +852,11 @@ module tb_trm_ordering;
             ring_sent[queue]--;
             taken_count++;
             enter_model(value);
+            if (report_value.rewind
+                && (is_kind(value, OP_QUIET) || is_kind(value, OP_FENCE))) begin
+              ops[key_of(value.queue, value.ring_index)].parked = 1;
+              open_waits[queue]++;
+            end
             if (head_blocked[queue]) begin
               ops[key_of(value.queue, value.ring_index)].order = head_block_seq[queue];
               head_blocked[queue] = 0;
@@ -897,6 +975,8 @@ module tb_trm_ordering;
         completed++;
         key = key_of(trk_cpl.queue, trk_cpl.ring_index);
         ops[key].completed = 1;
+        ops[key].cpl_cycle = cycle;
+        ops[key].cpl_offers = offers;
         ops[key].cpl = trk_cpl;
         ops[key].want_ctr = wants_ctr(trk_cpl);
         ops[key].want_evt = wants_evt(trk_cpl);
@@ -943,6 +1023,29 @@ module tb_trm_ordering;
         release_timing = 0;
       end
 
+      // tracker offers, the watched queue's releases, and retirements in the
+      // cycle of a count switch
+      if (trk_cpl_valid) offers++;
+      if (rel_valid && (rel.queue == QueueW'(watch_queue))) begin
+        if (rel_ready) begin
+          watch_taken++;
+          if (open_waits[0] > 0) watch_beside++;
+          watch_wait = 0;
+        end else begin
+          watch_wait++;
+          if (watch_wait > watch_worst) watch_worst = watch_wait;
+        end
+      end
+      if (u_dut.count_switch && u_dut.cpl_accept) begin
+        if (u_dut.trk_cpl_i.queue != u_dut.b_op_q.queue) begin
+          // another queue's retirement proves nothing here
+        end else if (u_dut.trk_cpl_i.count_select == u_dut.cur_select) begin
+          switch_old_retire++;
+        end else begin
+          switch_new_retire++;
+        end
+      end
+
       stuck = progress ? 0 : stuck + 1;
       if (stuck > WatchdogCycles) begin
         for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -959,7 +1062,7 @@ module tb_trm_ordering;
 
       // software writes commands, a few per queue at a time, and with gating
       // it pauses now and then so that the unit goes idle
-      if (!draining && (generated < num_ops) && chance(throughput ? 100 : 60)
+      if (!directed && !draining && (generated < num_ops) && chance(throughput ? 100 : 60)
           && !(gating && ((cycle % 400) >= 250))) begin
         trm_op_t next_op;
         int unsigned queue;
@@ -981,7 +1084,7 @@ module tb_trm_ordering;
       // the front end sends the next command of a queue that may go on
       if (!(op_valid && !op_ready)) begin
         op_valid <= 1'b0;
-        if (chance(throughput ? 100 : 70)) begin
+        if (chance((throughput || directed) ? 100 : 70)) begin
           int unsigned start;
           start = throughput ? send_queue : $urandom_range(num_queues - 1);
           for (int unsigned i = 0; i < num_queues; i++) begin
@@ -1003,7 +1106,7 @@ module tb_trm_ordering;
 
       if (!(rel_valid && !rel_ready)) begin
         rel_valid <= 1'b0;
-        if ((rel_cmds.size() > 0) && chance(50)) begin
+        if ((rel_cmds.size() > 0) && (directed || chance(50))) begin
           rel <= rel_cmds[0];
           rel_valid <= 1'b1;
         end
@@ -1028,15 +1131,16 @@ module tb_trm_ordering;
         tag_valid <= 1'b0;
       end else if (!(tag_valid && !tag_ready)) begin
         tag_valid <= 1'b0;
-        if ((free_tags.size() > 0) && (throughput || chance(80))) begin
+        if ((free_tags.size() > 0) && (throughput || directed || chance(80))) begin
           tag <= free_tags[0];
           tag_valid <= 1'b1;
         end
       end
 
-      issue_ready   <= (tracker_sleep == 0) && (throughput || latency || chance(ready_percent));
-      ctr_cpl_ready <= throughput || latency || chance(ready_percent);
-      evt_cpl_ready <= throughput || latency || chance(ready_percent);
+      issue_ready   <= (tracker_sleep == 0)
+                       && (throughput || latency || directed || chance(ready_percent));
+      ctr_cpl_ready <= throughput || latency || directed || chance(ready_percent);
+      evt_cpl_ready <= throughput || latency || directed || chance(ready_percent);
 
       // the tracker model completes issued operations after a random delay
       if (!(trk_cpl_valid && !trk_cpl_ready)) begin
@@ -1051,7 +1155,7 @@ module tb_trm_ordering;
           end
           pick = (due.size() > 0) ? due[$urandom_range(due.size() - 1)] : 0;
           if (chance(50) && (due.size() > 0)) pick = due[0];
-          if ((flight[pick].due <= cycle) && (throughput || chance(70))) begin
+          if ((flight[pick].due <= cycle) && (throughput || directed || chance(70))) begin
             trm_cpl_t   value;
             trm_issue_t done;
             done = flight[pick].issue;
@@ -1089,6 +1193,153 @@ module tb_trm_ordering;
   end
 
   // ---------------------------------------------------------------------------
+  // Directed scenarios
+  // ---------------------------------------------------------------------------
+
+  // Operation of a directed scenario, with its completion on the counter
+  // output when it has no tag
+  function automatic trm_op_t directed_op(int unsigned queue, trm_opcode_e opcode,
+                                          int unsigned dest, bit released);
+    trm_op_t value;
+    value = '0;
+    value.queue = QueueW'(queue);
+    value.ring_index = RingIndexW'(queue_ring[queue]);
+    value.status = ST_OK;
+    value.event_type = EV_COMPLETION;
+    value.released = released;
+    value.cmd.opcode = opcode;
+    value.cmd.dest = NodeW'(16'h0200 + dest);
+    value.cmd.length = 64;
+    value.cmd.local_addr = {$urandom, $urandom};
+    value.cmd.remote_addr = {$urandom, $urandom};
+    value.cmd.counter = trm_ctr_ref_t'($urandom);
+    value.cmd.counter.enable = !is_tag_op(value);
+    value.cmd.event_queue = 8'($urandom);
+    return value;
+  endfunction
+
+  task automatic push_op(trm_op_t value);
+    queue_ring[value.queue]++;
+    generated++;
+    if (value.released) rel_cmds.push_back(value);
+    else ring_cmds[value.queue].push_back(value);
+  endtask
+
+  // Wait until every ring command sent so far has reported
+  task automatic wait_ring_done(int unsigned queue);
+    int unsigned waited;
+    waited = 0;
+    while (((ring_cmds[queue].size() != 0) || (open_waits[queue] != 0)) && (waited < 20000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 20000) report($sformatf("queue %0d did not finish its round", queue));
+  endtask
+
+  // A steady stream of puts released to one queue, one every rel_gap cycles
+  task automatic release_stream(int unsigned queue, int unsigned first_dest, int unsigned dests);
+    int unsigned count;
+    count = 0;
+    while (stream_on) begin
+      repeat (rel_gap) @(negedge clk);
+      if (stream_on && (rel_cmds.size() < 8)) begin
+        push_op(directed_op(queue, OP_PUT, first_dest + (count % dests), 1'b1));
+        count++;
+      end
+    end
+  endtask
+
+  task automatic run_scenario();
+    $display("%s: scenario %s, %0d rounds, a release every %0d cycles", name, scenario, rounds,
+             rel_gap);
+    stream_on = 1;
+    case (scenario)
+      // quiets on a queue that a stream of releases keeps busy, one at a time
+      // or two back to back
+      "quiet_stream", "quiet_pairs": begin
+        watch_queue = NumQueues;
+        fork
+          release_stream(0, 0, 6);
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          for (int unsigned i = 0; i < 6; i++) begin
+            push_op(directed_op(0, OP_PUT, (r + i) % 6, 1'b0));
+          end
+          push_op(directed_op(0, OP_QUIET, 0, 1'b0));
+          if (scenario == "quiet_pairs") push_op(directed_op(0, OP_QUIET, 0, 1'b0));
+          wait_ring_done(0);
+        end
+      end
+      // fences on an overflowed table of queue 0, behind a slow node, while
+      // queue 1 receives a stream of releases
+      "fence_stream": begin
+        watch_queue = 1;
+        fork
+          release_stream(1, 1, 4);
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          for (int unsigned i = 0; i < DestEntries + 2; i++) begin
+            push_op(directed_op(0, OP_PUT, i, 1'b0));
+          end
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          push_op(directed_op(0, OP_PUT, r % (DestEntries + 2), 1'b0));
+          wait_ring_done(0);
+        end
+      end
+      // one put and a quiet sent a growing number of cycles later, so that
+      // the put's completion meets the quiet's switch, beside releases
+      "switch_retire": begin
+        watch_queue = NumQueues;
+        fork
+          release_stream(0, 1, 3);
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          repeat (r % (max_delay + 8)) @(negedge clk);
+          push_op(directed_op(0, OP_QUIET, 0, 1'b0));
+          wait_ring_done(0);
+        end
+      end
+      default: begin
+        $fatal(1, "FAIL %s unknown scenario %s", name, scenario);
+      end
+    endcase
+    stream_on = 0;
+    repeat (rel_gap + 1) @(negedge clk);
+    num_ops = generated;
+  endtask
+
+  // What each scenario must have shown
+  task automatic check_scenario();
+    $display("%s: %0d parked waits timed (%0d fences), longest %0d cycles with %0d offers between",
+             name, waits_timed, fences_timed, worst_wait, worst_wait_n);
+    $display("%s: count switches beside a retirement: %0d of the old count, %0d of the new",
+             name, switch_old_retire, switch_new_retire);
+    if (waits_timed < rounds / 2) begin
+      report($sformatf("only %0d of %0d rounds parked a wait", waits_timed, rounds));
+    end
+    case (scenario)
+      "quiet_pairs": begin
+        if (waits_timed < rounds) report("the second quiet of a pair never parked");
+      end
+      "fence_stream": begin
+        $display("%s: queue %0d took %0d releases, %0d beside a parked fence, longest wait %0d",
+                 name, watch_queue, watch_taken, watch_beside, watch_worst);
+        if (fences_timed < rounds / 2) report("too few fences parked on an overflowed table");
+        if (watch_beside == 0) report("no release of the other queue arrived beside a fence");
+        if (watch_worst > 1) begin
+          report($sformatf("a release of queue %0d waited %0d cycles beside a fence", watch_queue,
+                           watch_worst));
+        end
+      end
+      "switch_retire": begin
+        if (switch_old_retire == 0) report("no retirement of the old count met a switch");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1108,6 +1359,20 @@ module tb_trm_ordering;
     same_cycle = 0;
     worst_release = 0;
     releases_timed = 0;
+    offers = 0;
+    waits_timed = 0;
+    fences_timed = 0;
+    worst_wait = 0;
+    worst_wait_n = 0;
+    watch_queue = NumQueues;
+    watch_wait = 0;
+    watch_worst = 0;
+    watch_taken = 0;
+    watch_beside = 0;
+    switch_old_retire = 0;
+    switch_new_retire = 0;
+    stream_on = 0;
+    for (int unsigned q = 0; q < NumQueues; q++) open_waits[q] = 0;
     finished = 0;
     draining = 0;
     next_queue = 0;
@@ -1139,6 +1404,11 @@ module tb_trm_ordering;
       generated = 0;
       resets_done++;
       rst_n = 1'b1;
+    end
+
+    if (directed) begin
+      num_ops = '1;
+      run_scenario();
     end
 
     // measure the issue rate between a tenth and nine tenths of the operations
@@ -1227,6 +1497,7 @@ module tb_trm_ordering;
     $display("%s: %0d taken, %0d rewinds, %0d resumes, %0d stale commands sent, %0d notices",
              name, taken_count, rewinds, resumes, stale_sent, notices);
     $display("%s: %0d disabled events held for their queue", name, disabled_waits);
+    if (directed) check_scenario();
     if (gating && (gated_cycles == 0)) report("the clock was never gated");
     if (errors != 0) begin
       $fatal(1, "FAIL %s %0d errors", name, errors);
