@@ -167,6 +167,7 @@ module fv_trm_ordering
   logic [Ids-1:0][FenceW-1:0] fences_q;
   logic [Ids-1:0][DestSlotW-1:0] slot_q;
   logic [Ids-1:0] tracked_q;
+  logic [Ids-1:0] select_q;
 
   function automatic logic is_counted(kind_e kind);
     return (kind == KindPut) || (kind == KindInline) || (kind == KindAtomic);
@@ -397,6 +398,7 @@ module fv_trm_ordering
     cpl.ring_index = RingIndexW'(cpl_id);
     cpl.dest_slot = slot_q[cpl_id];
     cpl.tracked = tracked_q[cpl_id];
+    cpl.count_select = select_q[cpl_id];
     cpl.counter.enable = 1'b1;
     cpl.dest = NodeW'(node_q[cpl_id]);
     cpl.length = 32'd8;
@@ -534,6 +536,7 @@ module fv_trm_ordering
     if (issue_take) begin
       slot_q[issue_id] <= issue.dest_slot;
       tracked_q[issue_id] <= issue.tracked;
+      select_q[issue_id] <= issue.count_select;
     end
   end
 
