@@ -251,9 +251,9 @@ ignored.
 
 The engine fetches commands from the consumer index up to the producer index.
 The consumer index counts the commands that have taken effect: issued, waiting
-in a parking slot, completed at once (cancelled, malformed, a fence or a quiet
-with nothing to wait for), or, for a counter command or post, passed to the
-counter unit. You may rewrite a slot only once the consumer index has passed
+in a parking slot, completed at once (cancelled, malformed, a post with no
+free trigger slot, a fence or a quiet with nothing to wait for), or, for a
+counter command or post, passed to the counter unit. You may rewrite a slot only once the consumer index has passed
 it. The engine may have read commands beyond the consumer index and may read
 them again, so the consumer index can lag the fetches by up to 16 commands.
 The producer index must never run ahead of the consumer index by more than
@@ -887,6 +887,9 @@ Status codes
    * - 14
      - ``BAD_REQUEST``
      - the request packet broke the packet format
+   * - 15
+     - ``NO_TRIGGER_SLOT``
+     - a triggered post found every trigger slot in use
 
 The checks at the target are made in the order format, key, bounds, rights,
 and the first that fails gives the status. A request fails the format check
@@ -1031,12 +1034,11 @@ Every operation that takes part in issue completes exactly once, with status
 
 Counter add and counter set change the success count of the counter in their
 counter field. They complete without an event or counter update of their own.
-They are issued in ring order with the queue's other commands, but they reach
-the counters on a path of their own, so their order against the completions of
-earlier operations of the queue is free. A counter command or a triggered post
-leaves for the counter unit only once every earlier command of its queue has
-been taken by the ordering unit, so it takes effect exactly once even when its
-queue is replayed (see Blocked queues).
+They take effect in ring order with the queue's other commands, but they
+reach the counters on a path of their own, so their order against the
+completions of earlier operations of the queue is free. Counter commands and
+triggered posts take effect exactly once, also when their queue is replayed
+(see Blocked queues).
 
 Fence and quiet
 ~~~~~~~~~~~~~~~
@@ -1055,18 +1057,23 @@ and fetched values. The quiet's own completion (its counter update and event)
 is reported after the completions of those operations.
 
 A triggered operation belongs to the queue that posted it. One released at
-its post (its threshold already reached) is ordered at the post, so every later fence and quiet of its queue
-covers it. One stored in a list and released later is ordered when the
-ordering unit takes it, a few cycles after its release, so it follows every
-fence and quiet of its queue that the ordering unit executed before then, and
-a fence or quiet executed in between does not cover it. A fence or
-quiet therefore waits until each earlier post of its queue has been stored in
-its counter's list, or released and taken by the ordering unit ahead of the
-fence or quiet. Once released, an operation is checked against its queue's
-destination table as it stands then, and if it must wait for a fence it does
-so without holding back its queue. A released operation counts in its queue
-from then on, so a fence or quiet that is still waiting for its queue to
-drain also waits for it.
+its post (its threshold already reached) takes the post's place in its queue.
+Every fence of the queue before the post orders it, and every fence and quiet
+after the post covers it, whatever else the engine is releasing at the time.
+One stored in a list and released later is ordered when the ordering unit
+takes it, a few cycles after its release, like a new operation of its queue.
+It follows every fence and quiet of its queue that took effect before then,
+and a fence or quiet that took effect in between does not cover it. Once
+released, an operation is checked against its queue's destination table as
+it stands then, and if it must wait for a fence it does so without holding
+back its queue. A released operation counts in its queue from then on, so a
+quiet that is still waiting for its queue to drain also waits for it.
+
+A fence or quiet takes effect only once every earlier post of its queue has
+been answered: stored in its counter's list, failed with
+``NO_TRIGGER_SLOT``, or released at once and ordered. Until then its queue
+waits as a blocked queue does (see Blocked queues). A queue error or disabled
+event waits for the answers in the same way.
 
 An operation that waits for a fence is counted in its queue and in its
 destination's count from the moment it starts to wait. A later fence of the
@@ -1090,6 +1097,10 @@ command. Every later command of the queue that was already on its way to the
 ordering unit is discarded and is offered again after it. A command takes
 effect exactly once either way, and commands of one queue take effect in ring
 order.
+
+A fence, quiet or queue event that waits for the answers to earlier posts of
+its queue blocks the queue in the same way, without taking effect, and the
+queue is offered again from it once the last of those posts is answered.
 
 Other queues are not held by a waiting or blocked queue, and go on at one
 command per cycle in all. Twelve of the 16 parking slots (three of four in the
@@ -1153,15 +1164,22 @@ the head, one list node every two cycles. The walk adds two cycles for every
 node passed before the post is stored. Completions and posts of other counters
 go on during a walk. Releases of the walked counter wait until the walk ends.
 A post to a counter whose walk or release run is in progress waits until it
-ends, and the counter commands behind it on its path wait too.
+ends, and the counter commands of every queue behind it wait too.
 
 A counter set changes the count at once, while the operations that earlier
 updates made due are still being released. Those releases compare thresholds
 with the highest count written since the counter became due, so a set never
 cancels them.
 
-Up to 1,024 triggered operations can be stored. A post that finds no free slot
-waits, and its queue waits behind it.
+Each post takes one of 1,024 trigger slots (64 in the reduced configuration)
+when the ordering unit takes it. The slot is in use until the post is released
+and its release has been taken by the ordering unit, which for a post
+released at once is a few cycles after the post, and for a stored post a few
+cycles after its release. A post that finds every slot in use completes at
+once with ``NO_TRIGGER_SLOT``: the failure count of the counter in its
+counter field is incremented if that counter is enabled, a completion event
+is written, its trigger counter's list is not changed, and its queue goes on.
+No queue ever waits for a trigger slot.
 
 Destination failure
 ~~~~~~~~~~~~~~~~~~~

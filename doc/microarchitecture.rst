@@ -43,7 +43,7 @@ Unit streams
    * - ``op``
      - front end, ordering unit
      - ``trm_op_t``
-     - Ring commands that are not counter commands or posts, per queue in
+     - Ring commands, counter commands and posts included, per queue in
        ring order, each with its queue's replay epoch, and queue-level events.
        A command may appear more than once when its queue is rewound. A
        status other than ``ST_OK`` means complete at once as failed.
@@ -51,9 +51,9 @@ Unit streams
    * - ``rel``
      - front end, ordering unit
      - ``trm_op_t``
-     - Released triggered commands (``released`` set). The ordering unit takes
-       one only when a parking slot is free, so a waiting release never holds
-       up ring commands.
+     - Triggered commands released from a counter's list (``released``
+       set). The ordering unit takes one only when a parking slot is free, so
+       a waiting release never holds up ring commands.
    * - ``report``
      - ordering unit, front end
      - ``trm_ord_report_t``
@@ -117,20 +117,23 @@ Unit streams
        counter enable bit go to the counter unit. Only failures, completions
        that ask for an event and queue-level events go to the event unit.
    * - ``ctr_cmd``
-     - front end, counter unit
+     - ordering unit, counter unit
      - ``trm_ctr_cmd_t``
-     - Counter add, counter set and triggered posts. A post is accepted only
-       when a trigger slot is free and its counter has no walk or release run
-       in progress.
-   * - ``post_done``
-     - counter unit, front end
-     - queue number
-     - One per post, once it is stored in a list, or, for a post released at
-       once, when the front end takes its release.
+     - Counter adds, counter sets and posts, in the order the decision stage
+       took them. Every post carries a trigger slot credit. The counter unit
+       takes a post only when its counter has no walk or release run in
+       progress.
+   * - ``answer``
+     - counter unit, ordering unit
+     - queue number, ``trm_slot_answer_t``
+     - Two lanes without a ready. The stored lane names the queue of a post
+       just linked into its counter's list. The slot lane hands a slot's
+       command back: a post released at once, or a slot cancelled by a
+       queue disable. Each lane carries at most one answer a cycle.
    * - ``release``
      - counter unit, front end
      - ``trm_release_t``
-     - A released triggered command, issued ahead of queued commands.
+     - A triggered command released from a counter's list.
    * - ``slot``
      - target memory engine, target front end
      - response slot number
@@ -258,10 +261,10 @@ Ordering rules inside the block
 -------------------------------
 
 The protocol model of the fence, quiet and failure rules fixed two internal
-rules. A fence or quiet may leave the front end only when no post of its queue
-is unanswered and no released operation of its queue is still between the
-counter unit and the ordering unit, so the counter unit answers a post that it
-releases at once only when the front end accepts the release. The atomic
+rules. A fence or quiet takes effect only when every earlier post of its queue
+has been answered, and a post released at once is answered with its release,
+which the decision stage orders in the post's place (see Triggered posts). The
+atomic
 unit's interlock grant waits until no operation, write-through or fill of a
 covered line is outstanding, and invalidates a line whose fill was in flight
 once the fill returns. The model of the atomic pipeline fixed four more: a
@@ -281,7 +284,7 @@ Each read of a queue's ring fetches up to four commands and never crosses a
 256-byte block of the host address. A queue has up to four reads in flight,
 and the front end up to 64 over all queues. A queue's cap is 16 commands,
 each counted from the read that fetches it until the ordering unit reports it
-taken, or until it leaves the front end if it is a counter command or post.
+taken.
 
 A queue with a read in flight asks for the next one only while its cap has
 room for the rest of the current block. A read cut short by the cap would
@@ -296,10 +299,8 @@ Blocked-queue replay
 
 A ring command takes effect in exactly one place, the decision stage of the
 ordering unit. The front end keeps every command in its buffer until that
-stage reports it taken, and only then frees the slot. A counter command or a
-post takes effect as it leaves the front end, so it leaves only when every
-earlier command of its queue has been reported taken. It then frees its slot
-at once.
+stage reports it taken, and only then frees the slot. Counter commands and
+posts are ring commands like any other.
 
 Each queue has a two-bit replay epoch, kept in both units, and every ring
 command carries the epoch that its queue had when the front end read it. When
@@ -335,6 +336,11 @@ A ring command that must wait is handled as follows.
      - records a wait for the whole count
      - not taken, rewind
      - the whole count reaches zero, and the front end sends the event again
+   * - Fence, quiet, queue error or disabled event with an unanswered post
+       of its queue
+     - does not take the command, records an answer wait
+     - not taken, rewind
+     - the queue's last post is answered (``resume`` way 3)
 
 A parked operation, ring command or release, is counted in its entry and in
 its queue when it parks, as an issued one is. It waits on its own count, the
@@ -409,8 +415,8 @@ Give-back and refetch
 ---------------------
 
 A command is taken when the decision stage takes it (it issues, parks,
-completes as cancelled or malformed, or completes at once), and a counter
-command or post is taken when it leaves the front end. The consumer index of
+completes as cancelled or malformed, completes at once, or leaves for the
+counter unit). The consumer index of
 a queue counts taken commands. It is raised each time the front end frees a
 slot of the queue, so software may rewrite a ring slot only once its command
 has taken effect, and the front end can read any untaken command from the
@@ -486,9 +492,8 @@ one freed by a taken command, then a returned one.
    * - partly landed stale read
      - Its landed beats are in the queue's list and are returned with it.
        Each later beat is dropped and returns only its own reservation.
-   * - counter command or post in stage B
-     - Stale by the epoch, so it cannot leave in the cycle of the rewind or
-       of the give-back, and it is read again.
+   * - counter command or post on its way to the decision stage
+     - Dropped there by the epoch like any ring command, and read again.
    * - read error on stale data
      - Not reported on ``err_o``, and the queue goes on, because the command
        is read again.
@@ -533,6 +538,149 @@ channel is never interrupted, so a released operation that finds one waits
 for its last beat. The tracker records the operation one cycle before the
 header is built, not in the same cycle, because the failed-node check needs
 that cycle.
+
+Triggered posts
+---------------
+
+Counter adds, counter sets and posts take effect in the decision stage of the
+ordering unit, like every other ring command, and leave it for the counter
+unit on ``ctr_cmd`` in the order they were decided. The front end sends them
+on ``op`` and frees their slots on the taken report. This keeps every
+command of a queue in ring order up to the counter unit, and a command of a
+rewound queue is dropped as stale before it takes effect, so a replay never
+applies a counter change or a post twice. It also gives a post a place to
+fail, and a fence or quiet a place to wait for earlier posts, that is an
+ordinary wait of the decision stage.
+
+The decision stage handles the counter kinds as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Decision
+   * - counter add or set
+     - leaves on ``ctr_cmd``, taken
+   * - post, a trigger slot credit left
+     - takes a credit, counts as unanswered in its queue, leaves on
+       ``ctr_cmd``, taken
+   * - post, no credit left
+     - completes at once with ``NO_TRIGGER_SLOT``, taken
+   * - fence, quiet, queue error or disabled event, a post of its queue
+       unanswered
+     - blocks its queue (answer wait)
+   * - post released at once, from the answer buffer
+     - decided as a released operation, answers its post
+   * - slot cancelled by a queue disable, from the answer buffer
+     - completes at once with ``CANCELLED``
+
+A command that leaves on ``ctr_cmd`` needs a free entry of the two-entry
+buffer in front of the counter unit, as an issue needs the tracker's.
+
+Trigger slot credits
+~~~~~~~~~~~~~~~~~~~~
+
+The ordering unit counts free trigger slots, 1,024 at reset (64 in the
+reduced configuration), and a post takes one in its decision. A credit comes
+back when the decision stage takes the release of a stored post from
+``rel``, and when a slot answer arrives, released at once or cancelled. The
+counter unit frees a slot earlier than that, when its release leaves for the
+front end or its answer is read, so a post that carries a credit always finds
+a slot there, at worst a few cycles late while the slot is recycled. The
+counter unit still checks for a free slot at its input, which asserts that it
+never waits more than those cycles.
+
+A post that finds no credit completes at once with ``NO_TRIGGER_SLOT`` through
+the completion merge, with the failure count of its counter field and a
+completion event, and its queue goes on. No queue waits for a slot, because
+the counter add that would free one may lie behind that wait in another
+queue's ring. The counter unit therefore never holds a post for a slot, and a
+counter add or set never waits behind one.
+
+Answers
+~~~~~~~
+
+The counter unit answers every post it takes. A post linked into its
+counter's list, at once or after a walk, is answered on the stored lane with
+its queue. A post whose threshold has already passed is released at once: its
+command is read from its slot ahead of list releases and sent on the slot
+lane in the next cycle, so it never waits behind a list release that the front
+end has not taken. Neither lane has a ready. The ordering unit is never idle
+while a post is unanswered, so its clock runs whenever an answer can arrive.
+
+For each queue the ordering unit counts the posts that are not yet answered.
+A post counts from its decision until its stored answer arrives, or until its
+release at once has itself been decided. A fence, quiet, queue error event or
+queue disabled event of a queue whose count is not zero does not take effect:
+the decision stage reports it not taken with a rewind, as for a block, and
+sets the queue's answer wait bit. The front end gives back the queue's
+commands as for any wait. When the count of a waiting queue reaches zero, the
+queue is marked ready, and a round-robin pick over the marked queues resumes
+one per cycle on ``resume`` way 3, two registers after the event so that the
+resume always follows the report. The counts are 4 bits wide, because at most
+eight posts are unanswered in the whole unit.
+
+A release at once waits in an eight-entry answer buffer and enters the
+decision stage ahead of list releases and ring commands whenever a parking
+slot can be reserved for it. It is decided as a released operation: it issues,
+or waits in its slot behind a fence of its queue on its destination, and it is
+counted in its queue and entry. It takes the place of its post, for these
+reasons:
+
+* every fence of the queue before the post was applied before the post was
+  decided, so the release sees its fenced bits;
+* every later fence, quiet or queue event of the queue waits for the answer
+  count, which the release lowers only in its own decision, so it is counted
+  before any of them acts;
+* no whole-queue wait can have switched the queue's outstanding count since
+  the post, for the same reason, so the count it joins is the one that was
+  current when the post was taken.
+
+It is not held by a fence in the decision stage or parked on an overflowed
+table, which holds list releases: a fence of its own queue that is still
+parked would have kept the post out of the decision stage, and fences of other
+queues do not order it.
+
+The answer buffer has no ready either, so the unit keeps at most eight posts
+open, from their decision to the decision of their answer. A post waits in the
+decision stage's input register while eight are open. Answers go ahead of it,
+so the wait ends after the counter unit's latency, or the walk of a post that
+needs one, and a reserved parking slot for each release at once.
+
+A post stored in a list is answered when it is stored. Its later release comes
+on ``rel`` through the front end and is ordered where the decision stage takes
+it, like a new operation of its queue. It waits behind a fence of its queue on
+its destination and joins the current count.
+
+Cancelled slots
+~~~~~~~~~~~~~~~
+
+The slot lane carries a cancelled flag so that a disable sweep of the trigger
+slots can complete a queue's stored posts. The sweep is not built. It would
+unlink each slot of the disabled queue from its counter's list and read its
+command onto the slot lane with the flag set, one per cycle, taking the
+cycles that at-once answers leave free. The ordering unit would return the
+slot's credit, pass the command through the answer buffer and decide it as a
+released operation with status ``CANCELLED``, which completes at once with
+its failure count and event. Such a slot answers no post, because its post was
+answered when stored. To keep the answer buffer from overflowing, each
+cancelled slot would count as an open post from the cycle the counter unit
+reads it, against a registered room signal of the ordering unit. The queue's
+disabled event, which already waits for the queue's unanswered posts, would
+also wait for a per-queue sweep bit that the counter unit clears with the
+last cancelled slot of the queue.
+
+Counter unit input
+~~~~~~~~~~~~~~~~~~
+
+The report credits and the post-done stream to the front end are gone. The
+counter unit takes a post when its counter has no walk or release run in
+progress and a slot is free, as before, and adds and sets at once. A post that
+waits for its counter holds the counter commands behind it on ``ctr_cmd``, and
+once the two-entry buffer in front of the counter unit is full, the decision
+stage waits too. The slot of a post answered at once is recycled through a
+four-entry buffer, because a list release taken in the same cycle uses the
+free list's write port.
 
 Read-ahead of parked puts
 -------------------------

@@ -179,7 +179,8 @@ enum trm_status {
   TRM_ST_FETCH = 11,
   TRM_ST_ATOMIC_HOST = 12,
   TRM_ST_SOURCE_READ = 13,
-  TRM_ST_BAD_REQUEST = 14
+  TRM_ST_BAD_REQUEST = 14,
+  TRM_ST_NO_TRIGGER_SLOT = 15
 };
 
 /* Command, 64 bytes in a queue ring */

@@ -196,7 +196,8 @@ package trm_pkg;
     ST_FETCH        = 8'd11,
     ST_ATOMIC_HOST  = 8'd12,
     ST_SOURCE_READ  = 8'd13,
-    ST_BAD_REQUEST  = 8'd14
+    ST_BAD_REQUEST  = 8'd14,
+    ST_NO_TRIGGER_SLOT = 8'd15
   } trm_status_e;
 
   // ---------------------------------------------------------------------------
@@ -502,7 +503,7 @@ package trm_pkg;
     logic [63:0]           remote_addr;
   } trm_cpl_t;
 
-  // front end to counter unit: counter commands and triggered posts
+  // ordering unit to counter unit: counter commands and triggered posts
   typedef enum logic [1:0] {
     CTR_CMD_ADD  = 2'd0,
     CTR_CMD_SET  = 2'd1,
@@ -522,6 +523,13 @@ package trm_pkg;
     logic [QueueW-1:0]     queue;
     logic [RingIndexW-1:0] ring_index;
   } trm_release_t;
+
+  // counter unit to ordering unit: a slot's command handed back, for a post
+  // released at once or a slot cancelled by a queue disable
+  typedef struct packed {
+    logic         cancelled;
+    trm_release_t command;
+  } trm_slot_answer_t;
 
   // ---------------------------------------------------------------------------
   // Target path
