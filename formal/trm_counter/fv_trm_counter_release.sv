@@ -24,7 +24,7 @@ module fv_trm_counter_release
   logic release_valid;
   trm_release_t release_command;
   logic answer_valid;
-  logic [QueueW-1:0] answer_queue;
+  trm_release_t answer_command;
   logic active;
 
   // Hold reset in the first cycle only
@@ -57,7 +57,7 @@ module fv_trm_counter_release
       .release_ready_i (release_ready_i),
       .release_o       (release_command),
       .answer_valid_o  (answer_valid),
-      .answer_queue_o  (answer_queue),
+      .answer_o        (answer_command),
       .active_o        (active)
   );
 

@@ -443,7 +443,9 @@ package trm_pkg;
 
   // replay epoch of a queue, and the ordering unit's reports to the front end
   localparam int unsigned EpochW = 2;
-  localparam int unsigned ResumeWays = 3;
+  localparam int unsigned BlockResumeWays = 3;
+  localparam int unsigned ResumeWays = BlockResumeWays + 1;
+  localparam int unsigned AnswerResumeWay = BlockResumeWays;
 
   typedef struct packed {
     logic [QueueW-1:0] queue;
@@ -502,6 +504,10 @@ package trm_pkg;
     logic [63:0]           local_addr;
     logic [63:0]           remote_addr;
   } trm_cpl_t;
+
+  // posts that the ordering unit has taken and whose answers it has not yet
+  // decided, over all queues
+  localparam int unsigned OpenPosts = 8;
 
   // ordering unit to counter unit: counter commands and triggered posts
   typedef enum logic [1:0] {

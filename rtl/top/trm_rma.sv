@@ -171,9 +171,10 @@ module trm_rma
   logic ctr_cmd_valid;
   logic ctr_cmd_ready;
   trm_ctr_cmd_t ctr_cmd;
-  logic post_done_valid;
-  logic post_done_ready;
-  logic [QueueW-1:0] post_done_queue;
+  logic stored_valid;
+  logic [QueueW-1:0] stored_queue;
+  logic slot_answer_valid;
+  trm_slot_answer_t slot_answer;
   logic release_valid;
   logic release_ready;
   trm_release_t release_op;
@@ -324,9 +325,10 @@ module trm_rma
   // tracker for its tag, and a request reaching the target front end wakes the
   // target memory engine for its slot.
 
-  assign unit_wake[UNIT_FRONTEND]        = rd_data_valid[RdFetch] | post_done_valid
-                                           | release_valid | ord_report_valid | (|resume_valid);
-  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_cpl_valid;
+  assign unit_wake[UNIT_FRONTEND]        = rd_data_valid[RdFetch] | release_valid
+                                           | ord_report_valid | (|resume_valid);
+  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_cpl_valid | stored_valid
+                                           | slot_answer_valid;
   assign unit_wake[UNIT_TRACKER]         = op_valid | issue_valid | rsp_rx_valid | fail_valid_i
                                            | wr_rsp_valid[WrLocal] | trk_lock_gnt_valid;
   assign unit_wake[UNIT_INITIATOR]       = work_valid | rd_data_valid[RdPutData] | park_busy
@@ -404,12 +406,6 @@ module trm_rma
     .op_valid_o           (op_valid),
     .op_ready_i           (op_ready),
     .op_o                 (op),
-    .ctr_cmd_valid_o      (ctr_cmd_valid),
-    .ctr_cmd_ready_i      (ctr_cmd_ready),
-    .ctr_cmd_o            (ctr_cmd),
-    .post_done_valid_i    (post_done_valid),
-    .post_done_ready_o    (post_done_ready),
-    .post_done_queue_i    (post_done_queue),
     .release_valid_i      (release_valid),
     .release_ready_o      (release_ready),
     .release_i            (release_op),
@@ -465,6 +461,13 @@ module trm_rma
     .prefetch_valid_o (notice_valid),
     .prefetch_ready_i (notice_ready),
     .prefetch_o       (notice),
+    .ctr_cmd_valid_o  (ctr_cmd_valid),
+    .ctr_cmd_ready_i  (ctr_cmd_ready),
+    .ctr_cmd_o        (ctr_cmd),
+    .stored_valid_i   (stored_valid),
+    .stored_queue_i   (stored_queue),
+    .answer_valid_i   (slot_answer_valid),
+    .answer_i         (slot_answer),
     .park_busy_o      (park_busy)
   );
 
@@ -723,9 +726,10 @@ module trm_rma
     .ctr_cmd_valid_i  (ctr_cmd_valid),
     .ctr_cmd_ready_o  (ctr_cmd_ready),
     .ctr_cmd_i        (ctr_cmd),
-    .post_done_valid_o(post_done_valid),
-    .post_done_ready_i(post_done_ready),
-    .post_done_queue_o(post_done_queue),
+    .stored_valid_o   (stored_valid),
+    .stored_queue_o   (stored_queue),
+    .answer_valid_o   (slot_answer_valid),
+    .answer_o         (slot_answer),
     .release_valid_o  (release_valid),
     .release_ready_i  (release_ready),
     .release_o        (release_op)
@@ -830,6 +834,7 @@ module trm_rma
   `TRM_ASSERT(a_no_initiator_window, !reg_req_valid[UNIT_INITIATOR])
 
   // a gated unit offers and accepts nothing
+  `TRM_ASSERT(a_answers_awake, (stored_valid | slot_answer_valid) |-> clk_en[UNIT_ORDERING])
   `TRM_ASSERT(a_idle_before_gate, $fell(clk_en[UNIT_TRACKER]) |-> $past(unit_idle[UNIT_TRACKER]))
   `TRM_ASSERT(a_fail_stable, fail_valid_i && !fail_ready_o |=> fail_valid_i && $stable(fail_node_i))
 

@@ -33,9 +33,11 @@ module trm_counter
     output logic         ctr_cmd_ready_o,
     input  trm_ctr_cmd_t ctr_cmd_i,
 
-    output logic              post_done_valid_o,
-    input  logic              post_done_ready_i,
-    output logic [QueueW-1:0] post_done_queue_o,
+    // Answers to posts, with no ready
+    output logic              stored_valid_o,
+    output logic [QueueW-1:0] stored_queue_o,
+    output logic              answer_valid_o,
+    output trm_slot_answer_t  answer_o,
 
     // Released triggered commands
     output logic         release_valid_o,
@@ -46,7 +48,6 @@ module trm_counter
   localparam int unsigned HalfW = 32;
   localparam int unsigned RegOffsetW = 4;
   localparam int unsigned CounterIndexW = $bits(cpl_i.counter.index);
-  localparam int unsigned PostCountW = $clog2(PostCredits + 1);
 
   // Count fields of an access, as the count stages keep them
   typedef struct packed {
@@ -101,7 +102,6 @@ module trm_counter
   counter_t post_index_q;
   logic s0_list;
   logic post_ok;
-  logic [PostCountW-1:0] post_open_q;
   logic alloc_valid;
   slot_t alloc_slot;
   logic engine_valid;
@@ -172,25 +172,9 @@ module trm_counter
   logic [QueueW-1:0] engine_post_done_queue;
   logic engine_active;
 
-  // Reports and releases
-  logic post_done_push;
-  logic [QueueW-1:0] post_done_push_queue;
-  logic post_done_in_ready;
-  logic post_valid;
-  logic [QueueW-1:0] post_queue;
-  logic post_pop;
-  logic [PostCountW-1:0] post_count;
-  logic answer_push;
-  logic [QueueW-1:0] answer_push_queue;
-  logic answer_in_ready;
-  logic answer_valid;
-  logic [QueueW-1:0] answer_queue;
-  logic answer_pop;
-  logic [PostCountW-1:0] answer_count;
-  logic report_hold_q;
-  logic report_answer_q;
-  logic report_answer;
-  logic post_done_pop;
+  // Answers and releases
+  logic now_valid;
+  trm_release_t now_command;
   logic release_valid;
   logic release_active;
 
@@ -271,7 +255,7 @@ module trm_counter
                       && (32'(ctr_cmd_i.cmd.counter.index) < NumCounters);
   assign post_index = counter_t'(ctr_cmd_i.cmd.payload[PayTriggerCounterLsb+:CounterIndexW]);
 
-  // A post needs a free slot and a report credit, and waits while its counter
+  // A post needs a free slot, and waits while its counter
   // is busy or has an access in flight. The counter is checked a cycle ahead,
   // while the post waits at the input, to keep its flag lookup off the input
   // path. The access issued in that cycle is compared from the first stage.
@@ -293,7 +277,7 @@ module trm_counter
 
   assign s0_list = s0_valid_q && ((s0_q.kind != ACCESS_COUNT) || s0_q.releases);
   assign post_ok = post_seen_q && post_clear_q && !(s0_list && (s0_q.index == post_index_q))
-                   && alloc_valid && (post_open_q != PostCountW'(PostCredits)) && !hold_posts;
+                   && alloc_valid && !hold_posts;
 
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
@@ -363,17 +347,6 @@ module trm_counter
       issue_access = cmd_access;
     end else begin
       issue_access = cpl_access;
-    end
-  end
-
-  // Count the posts that are not yet reported
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      post_open_q <= '0;
-    end else if (issue_post && !post_done_pop) begin
-      post_open_q <= post_open_q + 1'b1;
-    end else if (post_done_pop && !issue_post) begin
-      post_open_q <= post_open_q - 1'b1;
     end
   end
 
@@ -665,88 +638,34 @@ module trm_counter
       .release_valid_o (release_valid),
       .release_ready_i (release_ready_i && clk_en_i),
       .release_o       (release_o),
-      .answer_valid_o  (answer_push),
-      .answer_queue_o  (answer_push_queue),
+      .answer_valid_o  (now_valid),
+      .answer_o        (now_command),
       .active_o        (release_active)
   );
 
   assign release_valid_o = release_valid && clk_en_i;
 
-  // Report stored posts, from the pipeline first
-  assign post_done_push = list_post_done || engine_post_done_valid;
-  assign post_done_push_queue = list_post_done ? list_post_done_queue : engine_post_done_queue;
+  // Answer stored posts, from the pipeline first. The engine holds its
+  // answer while the pipeline has one.
+  assign stored_valid_o = (list_post_done || engine_post_done_valid) && clk_en_i;
+  assign stored_queue_o = list_post_done ? list_post_done_queue : engine_post_done_queue;
 
-  trm_fifo #(
-      .Width(QueueW),
-      .Depth(PostCredits)
-  ) u_post_done (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (post_done_push),
-      .in_ready_o (post_done_in_ready),
-      .in_data_i  (post_done_push_queue),
-      .out_valid_o(post_valid),
-      .out_ready_i(post_pop),
-      .out_data_o (post_queue),
-      .count_o    (post_count)
-  );
-
-  // Report posts released at once as the front end takes their releases
-  trm_fifo #(
-      .Width(QueueW),
-      .Depth(PostCredits)
-  ) u_answer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (answer_push),
-      .in_ready_o (answer_in_ready),
-      .in_data_i  (answer_push_queue),
-      .out_valid_o(answer_valid),
-      .out_ready_i(answer_pop),
-      .out_data_o (answer_queue),
-      .count_o    (answer_count)
-  );
-
-  // Merge the two reports, keeping the choice while the front end holds off
-  assign report_answer = report_hold_q ? report_answer_q : answer_valid;
-  assign post_done_valid_o = (report_answer ? answer_valid : post_valid) && clk_en_i;
-  assign post_done_queue_o = report_answer ? answer_queue : post_queue;
-  assign post_done_pop = post_done_valid_o && post_done_ready_i;
-  assign post_pop = post_done_pop && !report_answer;
-  assign answer_pop = post_done_pop && report_answer;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      report_hold_q   <= 1'b0;
-      report_answer_q <= 1'b0;
-    end else begin
-      report_hold_q   <= post_done_valid_o && !post_done_ready_i;
-      report_answer_q <= report_answer;
-    end
-  end
+  // Answer posts released at once with their commands
+  assign answer_valid_o = now_valid && clk_en_i;
+  assign answer_o = '{cancelled: 1'b0, command: now_command};
 
   assign err_o = '0;
 
   assign idle_o = !reg_pending_q && !rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q
-                  && !last_valid_q && !post_valid && !answer_valid && !list_active
+                  && !last_valid_q && !list_active
                   && !engine_active && !release_active;
 
   // Checks
   `TRM_ASSERT(CounterFieldFits_A, CounterIndexW >= CounterW)
   `TRM_ASSERT(RegResponseOneCycle_A, rsp_valid_q |=> !rsp_valid_q)
-  `TRM_ASSERT(PostCountMatches_A, post_valid == (post_count != '0))
-  `TRM_ASSERT(AnswerCountMatches_A, answer_valid == (answer_count != '0))
-  `TRM_ASSERT(PostReportRoom_A, post_done_push |-> post_done_in_ready)
-  `TRM_ASSERT(AnswerRoom_A, answer_push |-> answer_in_ready)
-  `TRM_ASSERT(
-      PostCreditsCoverReports_A,
-      (PostCountW + 1)'(post_count) + (PostCountW + 1)'(answer_count) <= (PostCountW + 1)'(post_open_q))
+  `TRM_ASSERT(AnswersOnlyAwake_A, (list_post_done || engine_post_done_valid || now_valid) |-> clk_en_i)
   `TRM_ASSERT(PostIssueHasSlot_A, issue_post |-> alloc_valid)
   `TRM_ASSERT(PostCheckedAhead_A, issue_post |-> post_seen_q && (post_index_q == post_index))
-  `TRM_ASSERT(IdleWithNothingOpen_A, idle_o |-> (post_open_q == '0))
-  `TRM_ASSERT_STABLE_VALID(PostDoneHeld_A, post_done_valid_o, post_done_ready_i, post_done_queue_o)
   `TRM_ASSERT_STABLE_VALID(ReleaseHeld_A, release_valid_o, release_ready_i, release_o)
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_i, cpl_ready_o, cpl_i)
   `TRM_ASSERT_STABLE_VALID(CmdHeld_A, ctr_cmd_valid_i, ctr_cmd_ready_o, ctr_cmd_i)

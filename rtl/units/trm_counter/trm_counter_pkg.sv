@@ -6,8 +6,8 @@ package trm_counter_pkg;
 
   localparam int unsigned CountW = 64;
 
-  // Posts between acceptance and their done report
-  localparam int unsigned PostCredits = 8;
+  // Posts taken and not yet answered, which the ordering unit bounds
+  localparam int unsigned PostCredits = OpenPosts;
 
   localparam int unsigned CompareBlockW = 8;
   localparam int unsigned CompareBlocks = CountW / CompareBlockW;

@@ -39,14 +39,6 @@ module trm_frontend
     input logic            [ResumeWays-1:0]             resume_valid_i,
     input logic            [ResumeWays-1:0][QueueW-1:0] resume_queue_i,
 
-    output logic         ctr_cmd_valid_o,
-    input  logic         ctr_cmd_ready_i,
-    output trm_ctr_cmd_t ctr_cmd_o,
-
-    input  logic              post_done_valid_i,
-    output logic              post_done_ready_o,
-    input  logic [QueueW-1:0] post_done_queue_i,
-
     input  logic         release_valid_i,
     output logic         release_ready_o,
     input  trm_release_t release_i
@@ -122,7 +114,6 @@ module trm_frontend
   logic l1_fail;
   logic append_valid;
   trm_fe_entry_t append_entry;
-  logic append_fence;
   trm_cmd_t l1_cmd;
 
   // Issue
@@ -269,9 +260,7 @@ module trm_frontend
 
   trm_frontend_decode u_decode (
       .cmd_i      (l1_cmd),
-      .malformed_o(append_entry.malformed),
-      .kind_o     (append_entry.kind),
-      .fence_o    (append_fence)
+      .malformed_o(append_entry.malformed)
   );
 
   // A failed beat stops its queue, and later beats of the queue are dropped.
@@ -307,7 +296,6 @@ module trm_frontend
       .append_valid_i     (append_valid),
       .append_queue_i     (l1_queue_q),
       .append_entry_i     (append_entry),
-      .append_fence_i     (append_fence),
       .queue_draining_i   (queue_draining),
       .event_ready_i      (event_ready),
       .event_error_i      (error_pending_q),
@@ -338,12 +326,6 @@ module trm_frontend
       .report_i           (report_i),
       .resume_valid_i     (resume_valid_i),
       .resume_queue_i     (resume_queue_i),
-      .ctr_cmd_valid_o    (ctr_cmd_valid_o),
-      .ctr_cmd_ready_i    (ctr_cmd_ready_i),
-      .ctr_cmd_o          (ctr_cmd_o),
-      .post_done_valid_i  (post_done_valid_i),
-      .post_done_ready_o  (post_done_ready_o),
-      .post_done_queue_i  (post_done_queue_i),
       .idle_o             (issue_idle)
   );
 

@@ -2,15 +2,12 @@
 
 module trm_frontend_decode
   import trm_pkg::*;
-  import trm_frontend_pkg::*;
 (
     // Only the fields that the rules look at are used
     // verilator lint_off UNUSEDSIGNAL
-    input  trm_cmd_t     cmd_i,
+    input  trm_cmd_t cmd_i,
     // verilator lint_on UNUSEDSIGNAL
-    output logic         malformed_o,
-    output trm_fe_kind_e kind_o,
-    output logic         fence_o
+    output logic     malformed_o
 );
 
   localparam logic [31:0] MaxInlineBytes = 32'(InlineBytes);
@@ -62,8 +59,6 @@ module trm_frontend_decode
   // Per-opcode rules
   always_comb begin
     bad = 1'b0;
-    kind_o = KIND_OP;
-    fence_o = 1'b0;
     unique case (cmd_i.opcode)
       OP_NOP: bad = triggered;
       OP_PUT, OP_PUT_SIGNAL, OP_GET: bad = zero_length;
@@ -72,30 +67,13 @@ module trm_frontend_decode
             (triggered && cmd_i.length > MaxTriggeredInlineBytes);
       end
       OP_ATOMIC: bad = !atomic_op_known || atomic_misaligned;
-      OP_FENCE, OP_QUIET: begin
-        bad = triggered;
-        fence_o = 1'b1;
-      end
-      OP_CTR_ADD: begin
-        bad = triggered;
-        kind_o = KIND_CTR_ADD;
-      end
-      OP_CTR_SET: begin
-        bad = triggered;
-        kind_o = KIND_CTR_SET;
-      end
+      OP_FENCE, OP_QUIET, OP_CTR_ADD, OP_CTR_SET: bad = triggered;
       default: bad = 1'b1;
     endcase
 
-    // A valid triggered command is posted to its counter
-    if (triggered && !bad) begin
-      bad = trigger_fields_bad;
-      kind_o = KIND_POST;
-    end
-
-    if (bad || reserved_set) begin
-      kind_o  = KIND_OP;
-      fence_o = 1'b0;
+    // A triggered command also needs its trigger fields clear
+    if (triggered) begin
+      bad = bad || trigger_fields_bad;
     end
   end
 

@@ -13,7 +13,6 @@ module trm_frontend_issue
     input logic                       append_valid_i,
     input logic          [QueueW-1:0] append_queue_i,
     input trm_fe_entry_t              append_entry_i,
-    input logic                       append_fence_i,
 
     input logic [NumQueues-1:0]                 queue_draining_i,
     input logic [NumQueues-1:0]                 event_ready_i,
@@ -55,20 +54,11 @@ module trm_frontend_issue
     input logic            [ResumeWays-1:0]             resume_valid_i,
     input logic            [ResumeWays-1:0][QueueW-1:0] resume_queue_i,
 
-    output logic         ctr_cmd_valid_o,
-    input  logic         ctr_cmd_ready_i,
-    output trm_ctr_cmd_t ctr_cmd_o,
-
-    input  logic              post_done_valid_i,
-    output logic              post_done_ready_o,
-    input  logic [QueueW-1:0] post_done_queue_i,
-
     output logic idle_o
 );
 
   localparam int unsigned OutFifoDepth = 4;
   localparam int unsigned OutCountW = $clog2(OutFifoDepth + 1);
-  localparam int unsigned RelOpenW = $clog2(OutFifoDepth + 2);
   localparam logic [CmdSlotW:0] AllSlots = (CmdSlotW + 1)'(CmdSlots);
 
   typedef enum logic {
@@ -86,18 +76,10 @@ module trm_frontend_issue
   logic [CmdCountW-1:0] unread_q[NumQueues];
   logic [CmdCountW-1:0] issuable_q[NumQueues];
   logic [EpochW-1:0] epoch_q[NumQueues];
-  logic [NumQueues-1:0] fence_wait_q;
-  logic [NumQueues-1:0] counter_wait_q;
   logic [NumQueues-1:0] blocked_q;
   logic [NumQueues-1:0] parked_q;
   logic [NumQueues-1:0] disable_sent_q;
-  logic [PostCountW-1:0] posts_q[NumQueues];
-  logic [RelOpenW-1:0] rel_open_q[NumQueues];
-  logic [NumQueues-1:0] posts_zero;
   logic [CmdSlotW-1:0] next_q[CmdSlots];
-  logic [CmdSlots-1:0] slot_fence_q;
-  logic [CmdSlots-1:0] slot_post_q;
-  logic [CmdSlots-1:0] slot_counter_q;
 
   // Slot supply
   logic [CmdSlotW:0] fresh_q;
@@ -141,7 +123,6 @@ module trm_frontend_issue
   logic [QueueW-1:0] grant_queue;
   logic [1:0] in_flight;
   logic [OutCountW-1:0] op_count;
-  logic [OutCountW-1:0] ctr_count;
   logic space;
   logic take_queue;
   logic take_cmd;
@@ -157,14 +138,7 @@ module trm_frontend_issue
   logic [CmdSlotW-1:0] b_slot;
   logic b_cmd;
   logic b_stale;
-  logic b_counter;
-  logic b_fence_hold;
-  logic b_counter_hold;
-  logic b_free_hold;
-  logic b_restore;
   logic b_pop;
-  logic b_post;
-  logic b_free;
   logic [CmdSlotW-1:0] b_next;
 
   // Stage C
@@ -181,8 +155,6 @@ module trm_frontend_issue
   // Outputs
   logic free_in_ready;
   logic [CmdSlotW:0] free_count;
-  logic rel_push;
-  logic rel_take;
   logic [OutCountW-1:0] rel_count;
 
   // ---------------------------------------------------------------------------
@@ -239,8 +211,7 @@ module trm_frontend_issue
     for (int queue = 0; queue < NumQueues; queue++) begin
       // A draining queue goes on behind a parked command to cancel the rest,
       // but a blocked one waits, because its head would only block again
-      cmd_ready[queue] = (issuable_q[queue] != '0) && !fence_wait_q[queue] &&
-          !counter_wait_q[queue] && !blocked_q[queue] &&
+      cmd_ready[queue] = (issuable_q[queue] != '0) && !blocked_q[queue] &&
           (!parked_q[queue] || queue_draining_i[queue]) &&
           !(giveback_q && (giveback_queue_q == QueueW'(queue)));
     end
@@ -263,8 +234,7 @@ module trm_frontend_issue
 
   // Issue only what the output FIFOs can take, counting the stages in flight
   assign in_flight = 2'(b_valid_q) + 2'(c_valid_q);
-  assign space = (32'(op_count) + 32'(in_flight) < OutFifoDepth) &&
-      (32'(ctr_count) + 32'(in_flight) < OutFifoDepth);
+  assign space = (32'(op_count) + 32'(in_flight) < OutFifoDepth);
 
   assign take_queue = clk_en_i && grant_valid && space;
   assign take_cmd = take_queue && ((grant_onehot & cmd_ready) != '0);
@@ -295,27 +265,13 @@ module trm_frontend_issue
   // ---------------------------------------------------------------------------
 
   // A command chosen before its queue was rewound is stale and is dropped here
-  // without moving the read pointer. A fence or quiet waits for the posts and
-  // releases before it, and a counter command or post waits until every
-  // earlier command of its queue is taken, because it takes effect as it
-  // leaves. Both go back to the buffer, and their queue sleeps until then.
+  // without moving the read pointer
   assign b_slot = read_q[b_queue_q];
   assign b_next = next_q[b_slot];
   assign b_cmd = b_valid_q && (b_type_q == ISSUE_CMD);
   assign b_stale = b_cmd && ((b_epoch_q != epoch_q[b_queue_q]) ||
                              (report_rewind && (report_queue == b_queue_q)));
-  assign b_counter = slot_counter_q[b_slot] && !queue_draining_i[b_queue_q];
-  assign b_fence_hold = slot_fence_q[b_slot] && !queue_draining_i[b_queue_q] &&
-      (!posts_zero[b_queue_q] || (rel_open_q[b_queue_q] != '0));
-  assign b_counter_hold = b_counter && (linked_q[b_queue_q] != unread_q[b_queue_q]);
-
-  // One slot is freed a cycle, so a counter command waits for a cycle with no
-  // taken report
-  assign b_free_hold = b_counter && report_taken;
-  assign b_restore = b_cmd && !b_stale && (b_fence_hold || b_counter_hold || b_free_hold);
-  assign b_pop = b_cmd && !b_stale && !b_restore;
-  assign b_post = b_pop && slot_post_q[b_slot] && !queue_draining_i[b_queue_q];
-  assign b_free = b_pop && b_counter;
+  assign b_pop = b_cmd && !b_stale;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -378,9 +334,6 @@ module trm_frontend_issue
       .op_valid_o     (op_valid_o),
       .op_ready_i     (op_ready_i),
       .op_o           (op_o),
-      .ctr_cmd_valid_o(ctr_cmd_valid_o),
-      .ctr_cmd_ready_i(ctr_cmd_ready_i),
-      .ctr_cmd_o      (ctr_cmd_o),
       .release_valid_i(release_valid_i),
       .release_ready_o(release_ready_o),
       .release_i      (release_i),
@@ -388,10 +341,7 @@ module trm_frontend_issue
       .rel_ready_i    (rel_ready_i),
       .rel_o          (rel_o),
       .op_count_o     (op_count),
-      .ctr_count_o    (ctr_count),
-      .rel_count_o    (rel_count),
-      .rel_push_o     (rel_push),
-      .rel_take_o     (rel_take)
+      .rel_count_o    (rel_count)
   );
 
   // ---------------------------------------------------------------------------
@@ -421,10 +371,9 @@ module trm_frontend_issue
     end
   end
 
-  // A slot is freed when the ordering unit takes its command, or when a
-  // counter command or post leaves
-  assign free_push = report_taken || b_free;
-  assign free_slot = b_free ? b_slot : head_q[report_queue];
+  // A slot is freed when the ordering unit takes its command
+  assign free_push = report_taken;
+  assign free_slot = head_q[report_queue];
 
   // The one slot freed this cycle is its queue's head, so one lookup of its
   // successor serves every queue
@@ -447,7 +396,7 @@ module trm_frontend_issue
   );
 
   assign pop_valid_o = free_push;
-  assign pop_queue_o = b_free ? b_queue_q : report_queue;
+  assign pop_queue_o = report_queue;
 
   // ---------------------------------------------------------------------------
   // Give-back
@@ -520,9 +469,6 @@ module trm_frontend_issue
       if (linked_q[append_queue_i] != '0) begin
         next_q[tail_q[append_queue_i]] <= alloc_slot;
       end
-      slot_fence_q[alloc_slot] <= append_fence_i;
-      slot_post_q[alloc_slot] <= (append_entry_i.kind == KIND_POST);
-      slot_counter_q[alloc_slot] <= (append_entry_i.kind != KIND_OP);
     end
   end
 
@@ -536,11 +482,7 @@ module trm_frontend_issue
         unread_q[queue] <= '0;
         issuable_q[queue] <= '0;
         epoch_q[queue] <= '0;
-        posts_q[queue] <= '0;
-        rel_open_q[queue] <= '0;
       end
-      fence_wait_q <= '0;
-      counter_wait_q <= '0;
       blocked_q <= '0;
       parked_q <= '0;
       disable_sent_q <= '0;
@@ -553,9 +495,6 @@ module trm_frontend_issue
         logic rewind;
         logic resume;
         logic grant;
-        logic restore;
-        logic post_up;
-        logic post_down;
         logic giveback;
         logic [CmdSlotW-1:0] head;
         logic [CmdCountW-1:0] linked;
@@ -564,12 +503,9 @@ module trm_frontend_issue
         append = append_valid_i && (append_queue_i == QueueW'(queue));
         pop = b_pop && (b_queue_q == QueueW'(queue));
         taken = report_taken && (report_queue == QueueW'(queue));
-        freed = (taken || (b_free && (b_queue_q == QueueW'(queue))));
+        freed = taken;
         rewind = report_rewind && (report_queue == QueueW'(queue));
-        restore = b_restore && (b_queue_q == QueueW'(queue));
         grant = take_cmd && grant_onehot[queue];
-        post_up = b_post && (b_queue_q == QueueW'(queue));
-        post_down = post_done_valid_i && clk_en_i && (post_done_queue_i == QueueW'(queue));
         resume = 1'b0;
         for (int way = 0; way < ResumeWays; way++) begin
           if (resume_valid_q[way] && clk_en_i && (resume_queue_q[way] == QueueW'(queue))) begin
@@ -607,9 +543,8 @@ module trm_frontend_issue
             read_q[queue] <= alloc_slot;
           end
           unread_q[queue] <= unread + CmdCountW'(append);
-          if (append || restore || grant) begin
-            issuable_q[queue] <= issuable_q[queue] + CmdCountW'(append) +
-                CmdCountW'(restore) - CmdCountW'(grant);
+          if (append || grant) begin
+            issuable_q[queue] <= issuable_q[queue] + CmdCountW'(append) - CmdCountW'(grant);
           end
         end
 
@@ -646,37 +581,11 @@ module trm_frontend_issue
             blocked_q[queue] <= 1'b1;
           end
         end
-
-        // Posts and releases a fence or quiet waits for
-        if (post_up != post_down) begin
-          posts_q[queue] <= post_up ? posts_q[queue] + 1'b1 : posts_q[queue] - 1'b1;
-        end
-        if ((rel_push && (release_i.queue == QueueW'(queue))) !=
-            (rel_take && (rel_o.queue == QueueW'(queue)))) begin
-          rel_open_q[queue] <= (rel_push && (release_i.queue == QueueW'(queue))) ?
-              rel_open_q[queue] + 1'b1 : rel_open_q[queue] - 1'b1;
-        end
-        if (rewind || (restore && b_fence_hold) || fence_wait_q[queue]) begin
-          fence_wait_q[queue] <= !rewind && ((restore && b_fence_hold) ||
-              ((!posts_zero[queue] || (rel_open_q[queue] != '0)) && !queue_draining_i[queue]));
-        end
-        if (rewind || (restore && b_counter_hold) || counter_wait_q[queue]) begin
-          counter_wait_q[queue] <= !rewind && ((restore && b_counter_hold) ||
-              ((linked_q[queue] != unread_q[queue]) && !queue_draining_i[queue]));
-        end
       end
     end
   end
 
-  always_comb begin
-    for (int queue = 0; queue < NumQueues; queue++) begin
-      posts_zero[queue] = (posts_q[queue] == '0);
-    end
-  end
-
-  assign post_done_ready_o = clk_en_i;
-
-  assign idle_o = !b_valid_q && !c_valid_q && (op_count == '0) && (ctr_count == '0) &&
+  assign idle_o = !b_valid_q && !c_valid_q && (op_count == '0) &&
       (rel_count == '0) && (ready == '0) && (blocked_q == '0) && (parked_q == '0) &&
       (disable_sent_q == '0) && !report_valid_q && (resume_valid_q == '0);
 
@@ -685,7 +594,6 @@ module trm_frontend_issue
   // ---------------------------------------------------------------------------
 
   `TRM_ASSERT(FreeFifoNoOverflow_A, free_push |-> free_in_ready)
-  `TRM_ASSERT(OneFreePerCycle_A, !(report_taken && b_free))
   `TRM_ASSERT(SlotsAddUp_A,
               32'(free_count) + 32'(returned_count_q) + 32'(CmdSlots) - 32'(fresh_q) <= CmdSlots)
   `TRM_ASSERT(SlotAvailable_A,
@@ -700,16 +608,12 @@ module trm_frontend_issue
   `TRM_COVER(ReturnedSlotUsed_C, returned_pop)
   `TRM_ASSERT(PopHasSlot_A, b_pop |-> (unread_q[b_queue_q] != '0))
   `TRM_ASSERT(TakenWasSent_A, report_taken |-> (linked_q[report_queue] != unread_q[report_queue]))
-  `TRM_ASSERT(CounterOnlyAtHead_A, b_free |-> (read_q[b_queue_q] == head_q[b_queue_q]))
-  `TRM_ASSERT(
-      PostDoneExpected_A,
-      (post_done_valid_i && clk_en_i) |-> (posts_q[post_done_queue_i] != '0) || b_post && (b_queue_q == post_done_queue_i))
   `TRM_ASSERT(EventNotWithCommand_A, event_take |-> !cmd_ready[grant_queue])
-  `TRM_ASSERT(
-      ResumeAfterRewind_A,
-      (report_rewind && (resume_valid_q != '0) && clk_en_i) |-> !(((resume_valid_q[0]) && (resume_queue_q[0] == report_queue)) || ((resume_valid_q[1]) && (resume_queue_q[1] == report_queue)) || ((resume_valid_q[2]) && (resume_queue_q[2] == report_queue))))
+  for (genvar way = 0; way < ResumeWays; way++) begin : g_resume_check
+    `TRM_ASSERT(ResumeAfterRewind_A,
+                (report_rewind && resume_valid_q[way] && clk_en_i) |-> (resume_queue_q[way] != report_queue))
+  end
   `TRM_COVER(StaleDropped_C, b_stale)
-  `TRM_COVER(CounterWaits_C, b_restore && b_counter_hold)
   `TRM_COVER(RewindBesidePop_C, b_pop && report_rewind)
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(LinkedInRange_A, linked_q[queue] <= CmdCountW'(CmdPerQueue))

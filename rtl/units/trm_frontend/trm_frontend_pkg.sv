@@ -6,7 +6,6 @@ package trm_frontend_pkg;
   // counter widths
   localparam int unsigned CmdCountW = $clog2(CmdPerQueue + 1);
   localparam int unsigned ReadCountW = $clog2(FetchReadsPerQueue + 1);
-  localparam int unsigned PostCountW = $clog2(NumTriggered + 1);
   localparam int unsigned CreditW = $clog2(CmdSlots + 1);
   localparam int unsigned FetchCountW = $clog2(CmdsPerFetch + 1);
 
@@ -16,19 +15,10 @@ package trm_frontend_pkg;
   // fetch reads in flight over all queues
   localparam int unsigned OutstandingReads = 64;
 
-  // where a buffered command goes when it issues
-  typedef enum logic [1:0] {
-    KIND_OP      = 2'd0,
-    KIND_CTR_ADD = 2'd1,
-    KIND_CTR_SET = 2'd2,
-    KIND_POST    = 2'd3
-  } trm_fe_kind_e;
-
   // command buffer entry, decoded as it lands
   typedef struct packed {
     trm_cmd_t              cmd;
     logic [RingIndexW-1:0] ring_index;
-    trm_fe_kind_e          kind;
     logic                  malformed;
   } trm_fe_entry_t;
 

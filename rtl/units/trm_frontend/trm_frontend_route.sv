@@ -28,10 +28,6 @@ module trm_frontend_route
     input  logic    op_ready_i,
     output trm_op_t op_o,
 
-    output logic         ctr_cmd_valid_o,
-    input  logic         ctr_cmd_ready_i,
-    output trm_ctr_cmd_t ctr_cmd_o,
-
     input  logic         release_valid_i,
     output logic         release_ready_o,
     input  trm_release_t release_i,
@@ -40,20 +36,14 @@ module trm_frontend_route
     output trm_op_t      rel_o,
 
     output logic [OutCountW-1:0] op_count_o,
-    output logic [OutCountW-1:0] ctr_count_o,
-    output logic [OutCountW-1:0] rel_count_o,
-    output logic                 rel_push_o,
-    output logic                 rel_take_o
+    output logic [OutCountW-1:0] rel_count_o
 );
 
   logic op_push;
   trm_op_t op_in;
   logic op_out_valid;
   logic op_in_ready;
-  logic ctr_push;
-  trm_ctr_cmd_t ctr_in;
-  logic ctr_out_valid;
-  logic ctr_in_ready;
+  logic rel_push;
   logic rel_in_ready;
   logic rel_out_valid;
   trm_op_t rel_in;
@@ -62,37 +52,25 @@ module trm_frontend_route
   // Stage C: route to the output streams
   // ---------------------------------------------------------------------------
 
+  // Counter commands and posts go to the ordering unit like every ring
+  // command, which passes them on to the counter unit
   always_comb begin
     op_push = 1'b0;
-    ctr_push = 1'b0;
     op_in = '0;
-    ctr_in = '0;
     op_in.queue = queue_i;
     op_in.event_type = EV_COMPLETION;
     op_in.status = ST_OK;
     op_in.epoch = epoch_i;
-    ctr_in.queue = queue_i;
-    ctr_in.cmd = entry_i.cmd;
-    ctr_in.ring_index = entry_i.ring_index;
-    ctr_in.kind = CTR_CMD_POST;
     if (valid_i) begin
       unique case (event_i)
         1'b0: begin
+          op_push = 1'b1;
           op_in.cmd = entry_i.cmd;
           op_in.ring_index = entry_i.ring_index;
           if (cancel_i) begin
-            op_push = 1'b1;
             op_in.status = ST_CANCELLED;
-          end else if (entry_i.kind == KIND_OP) begin
-            op_push = 1'b1;
-            op_in.status = entry_i.malformed ? ST_MALFORMED : ST_OK;
-          end else begin
-            ctr_push = 1'b1;
-            unique case (entry_i.kind)
-              KIND_CTR_ADD: ctr_in.kind = CTR_CMD_ADD;
-              KIND_CTR_SET: ctr_in.kind = CTR_CMD_SET;
-              default: ctr_in.kind = CTR_CMD_POST;
-            endcase
+          end else if (entry_i.malformed) begin
+            op_in.status = ST_MALFORMED;
           end
         end
         default: begin
@@ -122,24 +100,7 @@ module trm_frontend_route
       .count_o    (op_count_o)
   );
 
-  trm_fifo #(
-      .Width($bits(trm_ctr_cmd_t)),
-      .Depth(OutFifoDepth)
-  ) u_ctr_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (ctr_push),
-      .in_ready_o (ctr_in_ready),
-      .in_data_i  (ctr_in),
-      .out_valid_o(ctr_out_valid),
-      .out_ready_i(ctr_cmd_ready_i && clk_en_i),
-      .out_data_o (ctr_cmd_o),
-      .count_o    (ctr_count_o)
-  );
-
   assign op_valid_o = op_out_valid && clk_en_i;
-  assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
   // Released operations
@@ -158,8 +119,7 @@ module trm_frontend_route
   end
 
   assign release_ready_o = rel_in_ready && clk_en_i;
-  assign rel_push_o = release_valid_i && release_ready_o;
-  assign rel_take_o = rel_valid_o && rel_ready_i;
+  assign rel_push = release_valid_i && release_ready_o;
 
   trm_fifo #(
       .Width($bits(trm_op_t)),
@@ -168,7 +128,7 @@ module trm_frontend_route
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (rel_push_o),
+      .in_valid_i (rel_push),
       .in_ready_o (rel_in_ready),
       .in_data_i  (rel_in),
       .out_valid_o(rel_out_valid),
@@ -180,9 +140,7 @@ module trm_frontend_route
   assign rel_valid_o = rel_out_valid && clk_en_i;
 
   `TRM_ASSERT(OpFifoNoOverflow_A, op_push |-> op_in_ready)
-  `TRM_ASSERT(CtrFifoNoOverflow_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT_STABLE_VALID(OpHeld_A, op_valid_o, op_ready_i, op_o)
   `TRM_ASSERT_STABLE_VALID(RelHeld_A, rel_valid_o, rel_ready_i, rel_o)
-  `TRM_ASSERT_STABLE_VALID(CtrCmdHeld_A, ctr_cmd_valid_o, ctr_cmd_ready_i, ctr_cmd_o)
 
 endmodule

@@ -2,6 +2,7 @@ rtl/units/trm_ordering/trm_ordering_pkg.sv
 rtl/units/trm_ordering/trm_ordering_park.sv
 rtl/units/trm_ordering/trm_ordering_merge.sv
 rtl/units/trm_ordering/trm_ordering_blocked.sv
+rtl/units/trm_ordering/trm_ordering_answers.sv
 rtl/units/trm_ordering/trm_ordering_issue.sv
 rtl/units/trm_ordering/trm_ordering_counts.sv
 rtl/units/trm_ordering/trm_ordering_fenced.sv

@@ -58,18 +58,29 @@ module trm_ordering
     input  logic       prefetch_ready_i,
     output trm_issue_t prefetch_o,
 
+    // counter commands and posts to the counter unit, and its answers
+    output logic              ctr_cmd_valid_o,
+    input  logic              ctr_cmd_ready_i,
+    output trm_ctr_cmd_t      ctr_cmd_o,
+    input  logic              stored_valid_i,
+    input  logic [QueueW-1:0] stored_queue_i,
+    input  logic              answer_valid_i,
+    input  trm_slot_answer_t  answer_i,
+
     output logic park_busy_o
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DecideDrop,
     DecideBlock,
+    DecideAnswerWait,
     DecideIssue,
     DecideParkEntry,
     DecideParkQueue,
     DecideParkFence,
+    DecideCounter,
     DecideComplete
   } decide_e;
 
@@ -158,6 +169,7 @@ module trm_ordering
   logic counts_op;
   logic advance;
   logic take_release;
+  logic take_answer;
   logic take_new;
   logic cpl_accept;
   logic fence_applied;
@@ -170,7 +182,7 @@ module trm_ordering
       .rst_ni           (rst_ni),
       .reserve_avail_o  (reserve_avail),
       .reserve_slot_o   (reserve_slot),
-      .reserve_i        (take_release),
+      .reserve_i        (take_release || take_answer),
       .ring_avail_o     (ring_avail),
       .ring_slot_o      (ring_slot),
       .decide_i         (b_go),
@@ -214,6 +226,52 @@ module trm_ordering
   assign prefetch_valid_o = prefetch_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
+  // Post answers
+  // ---------------------------------------------------------------------------
+
+  logic answer_head_valid;
+  trm_op_t answer_head_op;
+  logic a_post;
+  logic post_enter;
+  logic post_send;
+  logic post_drop;
+  logic answer_decided;
+  logic answer_block;
+  logic post_credit;
+  logic post_room;
+  logic unanswered;
+  logic answer_resume;
+  logic [QueueW-1:0] answer_resume_queue;
+  logic answers_idle;
+  logic b_answer_q;
+
+  trm_ordering_answers u_answers (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .stored_valid_i  (stored_valid_i),
+      .stored_queue_i  (stored_queue_i),
+      .answer_valid_i  (answer_valid_i),
+      .answer_i        (answer_i),
+      .head_valid_o    (answer_head_valid),
+      .head_op_o       (answer_head_op),
+      .head_take_i     (take_answer),
+      .post_enter_i    (post_enter),
+      .queue_i         (b_op_q.queue),
+      .post_send_i     (post_send),
+      .post_drop_i     (post_drop),
+      .answer_decided_i(answer_decided),
+      .answer_block_i  (answer_block),
+      .list_release_i  (take_release),
+      .credit_o        (post_credit),
+      .room_o          (post_room),
+      .unanswered_o    (unanswered),
+      .resume_valid_o  (answer_resume),
+      .resume_queue_o  (answer_resume_queue),
+      .idle_o          (answers_idle)
+  );
+
+  // ---------------------------------------------------------------------------
   // Table read
   // ---------------------------------------------------------------------------
 
@@ -242,11 +300,24 @@ module trm_ordering
   end
 
   // A released operation goes first when a parking slot is free, so that it
-  // always has a slot to wait in and never stops ring commands
-  assign advance = (!b_valid_q || b_go)
-                   && ((rel_valid_i && clk_en_i && reserve_avail && !release_held) || a_valid);
-  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail && !release_held;
-  assign take_new = advance && !take_release;
+  // always has a slot to wait in and never stops ring commands. A release at
+  // once goes ahead of list releases and is not held by fences, because every
+  // fence of its queue that could order it acted before its post. A post
+  // enters only while the answer buffer has room for its answer.
+  logic answer_go;
+  logic release_go_in;
+  logic new_go;
+
+  assign a_post = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION) && !a_op.released
+                  && a_op.cmd.flags.triggered;
+  assign answer_go = answer_head_valid && reserve_avail;
+  assign release_go_in = rel_valid_i && clk_en_i && reserve_avail && !release_held;
+  assign new_go = a_valid && (!a_post || post_room);
+  assign advance = (!b_valid_q || b_go) && (answer_go || release_go_in || new_go);
+  assign take_answer = advance && answer_go;
+  assign take_release = advance && !answer_go && release_go_in;
+  assign take_new = advance && !answer_go && !release_go_in;
+  assign post_enter = take_new && a_post;
   assign a_ready = take_new;
   assign rel_ready_o = take_release;
 
@@ -265,7 +336,9 @@ module trm_ordering
   // Read again while the decision stage waits, so retirements are never missed
   assign table_re = advance || (b_valid_q && !b_go);
   always_comb begin
-    if (take_release) begin
+    if (take_answer) begin
+      table_raddr = answer_head_op.queue;
+    end else if (take_release) begin
       table_raddr = rel_i.queue;
     end else if (take_new) begin
       table_raddr = a_op.queue;
@@ -308,8 +381,22 @@ module trm_ordering
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      b_op_q   <= take_release ? rel_i : a_op;
+      if (take_answer) begin
+        b_op_q <= answer_head_op;
+      end else if (take_release) begin
+        b_op_q <= rel_i;
+      end else begin
+        b_op_q <= a_op;
+      end
       b_slot_q <= reserve_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_answer_q <= 1'b0;
+    end else if (advance) begin
+      b_answer_q <= take_answer;
     end
   end
 
@@ -353,6 +440,11 @@ module trm_ordering
   logic is_counted;
   logic is_quiet;
   logic is_disable;
+  logic is_post;
+  logic is_counter;
+  logic to_counter;
+  logic post_fail;
+  logic answer_wait;
   logic stale;
   logic must_wait;
   logic [DestEntries-1:0] sel;
@@ -360,7 +452,12 @@ module trm_ordering
 
   assign is_op = (b_op_q.status == ST_OK) && (b_op_q.event_type == EV_COMPLETION);
   assign is_ring = !b_op_q.released && (b_op_q.event_type == EV_COMPLETION);
-  assign needs_tag = is_op && ((b_op_q.cmd.opcode == OP_PUT)
+  assign is_post = is_op && is_ring && b_op_q.cmd.flags.triggered;
+  assign is_counter = is_op && ((b_op_q.cmd.opcode == OP_CTR_ADD)
+                                || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign to_counter = is_counter || (is_post && post_credit);
+  assign post_fail = is_post && !post_credit;
+  assign needs_tag = is_op && !is_post && ((b_op_q.cmd.opcode == OP_PUT)
                                || (b_op_q.cmd.opcode == OP_PUT_INLINE)
                                || (b_op_q.cmd.opcode == OP_PUT_SIGNAL)
                                || (b_op_q.cmd.opcode == OP_GET)
@@ -379,6 +476,10 @@ module trm_ordering
   logic [NumQueues-1:0][EpochW-1:0] epoch_q;
 
   assign stale = is_ring && (b_op_q.epoch != epoch_q[b_op_q.queue]);
+
+  // A fence, quiet or queue event acts only once every earlier post of its
+  // queue is answered
+  assign answer_wait = (is_fence || is_quiet || is_disable) && unanswered;
 
   // What the operation must wait for, if anything
   always_comb begin
@@ -406,6 +507,10 @@ module trm_ordering
   always_comb begin
     if (stale) begin
       decide = DecideDrop;
+    end else if (answer_wait) begin
+      decide = DecideAnswerWait;
+    end else if (to_counter) begin
+      decide = DecideCounter;
     end else if (must_wait && ((is_ring && !ring_avail) || is_disable)) begin
       decide = DecideBlock;
     end else if (must_wait && (wait_kind == ParkEntry)) begin
@@ -442,23 +547,31 @@ module trm_ordering
   logic b_wait;
   logic park_want;
   logic reported;
+  logic ctr_in_ready;
+  logic b_counter;
 
-  assign b_go = b_valid_q && (stale || (decide == DecideBlock)
+  assign b_go = b_valid_q && (stale || (decide == DecideBlock) || answer_wait
                               || ((!needs_tag || (tag_avail && b_issue_ready))
                                   && (needs_tag || b_cpl_ready)
+                                  && (!to_counter || ctr_in_ready)
                                   && (!park_want || b_op_q.released || ring_avail)));
 
   assign b_issue = b_go && (decide == DecideIssue);
   assign b_block = b_go && (decide == DecideBlock);
   assign fence_applied = b_go && !stale && (decide != DecideBlock) && is_fence;
   assign b_complete = b_go && (decide == DecideComplete);
+  assign b_counter = b_go && (decide == DecideCounter);
+  assign answer_block = b_go && (decide == DecideAnswerWait);
+  assign post_send = b_counter && is_post;
+  assign post_drop = b_go && is_post && (stale || post_fail);
+  assign answer_decided = b_go && b_answer_q && (b_op_q.status == ST_OK);
   assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
   assign tag_take = counts_op;
   assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
                      || (decide == DecideParkQueue);
   assign park = b_go && park_want;
   assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
-  assign b_wait = b_go && is_ring && (park || b_block);
+  assign b_wait = b_go && is_ring && (park || b_block || answer_block);
   assign reported = (is_ring && !stale) || is_disable;
 
   always_comb begin
@@ -509,8 +622,8 @@ module trm_ordering
   always_ff @(posedge clk_i) begin
     if (b_go && reported) begin
       report_q.queue  <= b_op_q.queue;
-      report_q.taken  <= !b_block;
-      report_q.rewind <= b_wait || b_block;
+      report_q.taken  <= !b_block && !answer_block;
+      report_q.rewind <= b_wait || b_block || answer_block;
     end
   end
 
@@ -523,6 +636,8 @@ module trm_ordering
 
   logic [NumQueues-1:0] blocked;
   logic blocked_idle;
+  logic [BlockResumeWays-1:0] block_resume_valid;
+  logic [BlockResumeWays-1:0][QueueW-1:0] block_resume_queue;
 
   trm_ordering_blocked u_blocked (
       .clk_i                 (clk_i),
@@ -544,10 +659,13 @@ module trm_ordering
       .release_resume_queue_i(release_resume_queue),
       .blocked_o             (blocked),
       .queue_waits_total_o   (park_quiet),
-      .resume_valid_o        (resume_valid_o),
-      .resume_queue_o        (resume_queue_o),
+      .resume_valid_o        (block_resume_valid),
+      .resume_queue_o        (block_resume_queue),
       .idle_o                (blocked_idle)
   );
+
+  assign resume_valid_o = {answer_resume, block_resume_valid};
+  assign resume_queue_o = {answer_resume_queue, block_resume_queue};
 
   // ---------------------------------------------------------------------------
   // Fenced bits
@@ -608,6 +726,48 @@ module trm_ordering
   );
 
   // ---------------------------------------------------------------------------
+  // Counter commands
+  // ---------------------------------------------------------------------------
+
+  logic ctr_push;
+  trm_ctr_cmd_t ctr_in;
+  logic ctr_out_valid;
+  logic [1:0] ctr_count;
+
+  assign ctr_push = b_counter;
+
+  always_comb begin
+    ctr_in.cmd = b_op_q.cmd;
+    ctr_in.queue = b_op_q.queue;
+    ctr_in.ring_index = b_op_q.ring_index;
+    if (is_post) begin
+      ctr_in.kind = CTR_CMD_POST;
+    end else if (b_op_q.cmd.opcode == OP_CTR_SET) begin
+      ctr_in.kind = CTR_CMD_SET;
+    end else begin
+      ctr_in.kind = CTR_CMD_ADD;
+    end
+  end
+
+  trm_fifo #(
+      .Width($bits(trm_ctr_cmd_t)),
+      .Depth(2)
+  ) u_ctr_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ctr_push),
+      .in_ready_o (ctr_in_ready),
+      .in_data_i  (ctr_in),
+      .out_valid_o(ctr_out_valid),
+      .out_ready_i(ctr_cmd_ready_i && clk_en_i),
+      .out_data_o (ctr_cmd_o),
+      .count_o    (ctr_count)
+  );
+
+  assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
+
+  // ---------------------------------------------------------------------------
   // Retirement
   // ---------------------------------------------------------------------------
 
@@ -619,6 +779,15 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   logic merge_idle;
+  trm_op_t own_op;
+
+  // A post with no trigger slot left completes at once with its own status
+  always_comb begin
+    own_op = b_op_q;
+    if (post_fail) begin
+      own_op.status = ST_NO_TRIGGER_SLOT;
+    end
+  end
 
   trm_ordering_merge u_merge (
       .clk_i          (clk_i),
@@ -633,7 +802,7 @@ module trm_ordering
       .done_go_o      (done_go),
       .own_valid_i    (b_complete),
       .own_ready_o    (b_cpl_ready),
-      .own_op_i       (b_op_q),
+      .own_op_i       (own_op),
       .ctr_cpl_valid_o(ctr_cpl_valid_o),
       .ctr_cpl_ready_i(ctr_cpl_ready_i),
       .ctr_cpl_o      (ctr_cpl_o),
@@ -689,7 +858,7 @@ module trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
-                         done_op.released};
+                         done_op.released, ctr_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -698,7 +867,7 @@ module trm_ordering
 
   assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && issue_idle
                   && fenced_idle && !report_valid_q && blocked_idle
-                  && merge_idle && !rsp_valid_q;
+                  && merge_idle && !rsp_valid_q && answers_idle && !ctr_out_valid;
   assign err_o = '0;
 
   // ---------------------------------------------------------------------------
@@ -715,7 +884,13 @@ module trm_ordering
               (b_go && is_ring && !stale) |-> !blocked[b_op_q.queue] || (b_op_q.status != ST_OK))
   `TRM_ASSERT(
       ResumeAfterReport_A,
-      (resume_valid_o[ResumeWays-1] && report_valid_o) |-> (report_q.queue != resume_queue_o[ResumeWays-1]) || !report_q.rewind)
+      (resume_valid_o[BlockResumeWays-1] && report_valid_o) |-> (report_q.queue != resume_queue_o[BlockResumeWays-1]) || !report_q.rewind)
+  `TRM_ASSERT(
+      AnswerResumeAfterReport_A,
+      (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_q.queue != resume_queue_o[AnswerResumeWay]) || !report_q.rewind)
+  `TRM_ASSERT(PostNeverParks_A, (b_go && is_post) |-> !park && !counts_op)
+  `TRM_ASSERT(AnswerWaitOnlyRing_A, answer_block |-> (is_ring || is_disable))
+  `TRM_ASSERT(CounterCommandRoom_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
   `TRM_COVER(Block_C, b_block)
   `TRM_COVER(StaleDropped_C, b_go && stale)

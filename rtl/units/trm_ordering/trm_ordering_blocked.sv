@@ -33,8 +33,8 @@ module trm_ordering_blocked
     output logic [NumQueues-1:0] blocked_o,
     output logic                 queue_waits_total_o,
 
-    output logic [ResumeWays-1:0]             resume_valid_o,
-    output logic [ResumeWays-1:0][QueueW-1:0] resume_queue_o,
+    output logic [BlockResumeWays-1:0]             resume_valid_o,
+    output logic [BlockResumeWays-1:0][QueueW-1:0] resume_queue_o,
     output logic                              idle_o
 );
 
@@ -98,8 +98,8 @@ module trm_ordering_blocked
 
   // Queues that may go on, registered so that a resume always follows the
   // report of its block
-  logic [ResumeWays-1:0] resume_q;
-  logic [ResumeWays-1:0][QueueW-1:0] resume_queue_q;
+  logic [BlockResumeWays-1:0] resume_q;
+  logic [BlockResumeWays-1:0][QueueW-1:0] resume_queue_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -113,7 +113,7 @@ module trm_ordering_blocked
     resume_queue_q <= {unblock_queue_q, slot_resume_queue_i, release_resume_queue_i};
   end
 
-  assign resume_valid_o = resume_q & {ResumeWays{clk_en_i}};
+  assign resume_valid_o = resume_q & {BlockResumeWays{clk_en_i}};
   assign resume_queue_o = resume_queue_q;
 
   assign idle_o = (resume_q == '0) && !unblock_q && (blocked_q == '0);
