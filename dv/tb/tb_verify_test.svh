@@ -2049,21 +2049,21 @@ class tb_verify_test extends tb_directed_test;
     sw[1].ring(0);
     wait_done("traffic after the reset");
   endtask
-  // Posts beyond the trigger slots wait, and their queue waits behind them, until a release
-  // frees slots
+  // Posts beyond the trigger slots fail at once with NO_TRIGGER_SLOT and their queue goes on.
+  // A counter add then releases every stored post, and the freed slots take new posts.
   task automatic trigger_slots_full();
     localparam int unsigned Initiator = 0;
     localparam int unsigned PostQueue = 1;
     localparam int unsigned OtherQueue = 2;
-    localparam int unsigned RescueQueue = 3;
     localparam int unsigned TriggerCounter = 12;
     localparam int unsigned Extra = 4;
     localparam int unsigned Quiet = 3000;
     tb_software software = sw[Initiator];
-    tb_op posts[$];
+    tb_op stored[$];
+    tb_op failing[$];
+    tb_op later[$];
     tb_op behind;
     tb_op op;
-    longint unsigned added;
     longint unsigned success_value;
     longint unsigned failure_value;
     software.set_counter(TriggerCounter, 100, 0);
@@ -2071,50 +2071,57 @@ class tb_verify_test extends tb_directed_test;
     // Every slot taken by posts that wait for one more success, then more posts and a put
     for (int unsigned k = 0; k < NumTriggered + Extra; k++) begin
       triggered_inline(Initiator, PostQueue, 1 + k % 3, TriggerCounter, 101, op);
-      posts.push_back(op);
+      if (k < NumTriggered) begin
+        stored.push_back(op);
+      end else begin
+        // The post never writes, so the target keeps its bytes
+        op.allowed = '{ST_NO_TRIGGER_SLOT};
+        model.forget_effects(op);
+        for (int unsigned b = 0; b < op.cmd.length; b++) begin
+          model.expected[op.target].write_byte(op.cmd.remote_addr + b,
+                                               host_memory[op.target].read_byte(
+                                                   op.cmd.remote_addr + b));
+        end
+        failing.push_back(op);
+      end
       if (k % 16 == 15) software.ring(PostQueue);
     end
     put(Initiator, PostQueue, 2, 500, behind, 3);
     software.ring(PostQueue);
+    tb_info($sformatf("%0d posts for %0d trigger slots", NumTriggered + Extra, NumTriggered));
+    wait_ops_within(failing, "posts that find no trigger slot", 5000);
+    failing = '{behind};
+    wait_ops_within(failing, "the put behind the failed posts", 5000);
     wait_cycles(Quiet);
-    if (request_cycle(behind) >= 0) begin
-      tb_error("the put behind posts that found no trigger slot left before any slot was freed");
-    end
-    foreach (posts[k]) begin
-      if (request_cycle(posts[k]) >= 0) begin
-        tb_error($sformatf("%s: sent before its threshold was reached", posts[k].describe()));
+    foreach (stored[k]) begin
+      if (request_cycle(stored[k]) >= 0 || stored[k].completed) begin
+        tb_error($sformatf("%s: sent before its threshold was reached", stored[k].describe()));
         break;
       end
     end
 
-    // A counter add from another queue passes the waiting posts and releases the stored ones
-    tb_info($sformatf(
-            "%0d posts for %0d trigger slots, releasing them with a counter add",
-            posts.size(),
-            NumTriggered
-            ));
-    added = cycle;
+    // A counter add from another queue releases the stored posts
     counter_add(Initiator, OtherQueue, TriggerCounter, 1, op);
     software.ring(OtherQueue);
-    wait_cycles(Quiet);
+    wait_ops_within(stored, "posts released by one success", 20000);
     software.read_counter(TriggerCounter, success_value, failure_value);
     tb_info($sformatf("counter %0d success %0d after the add", TriggerCounter, success_value));
-    if (success_value == 100) begin
-      tb_error("the counter add of another queue is held behind the posts that wait for a slot");
 
-      // See whether a put of a third queue is held too, then stop, since nothing can release
-      put(Initiator, RescueQueue, 3, 200, op, TriggerCounter);
-      software.ring(RescueQueue);
-      wait_cycles(Quiet);
-      if (request_cycle(op) < 0) tb_error("a put of a third queue is held as well");
-      return;
+    // The freed slots take new posts, which one more add releases
+    for (int unsigned k = 0; k < Extra; k++) begin
+      triggered_inline(Initiator, PostQueue, 1 + k % 3, TriggerCounter, 102, op);
+      later.push_back(op);
     end
-    wait_ops_within(posts, "posts released by one success", 20000);
-    posts = '{behind};
-    wait_ops_within(posts, "the put behind the posts", 5000);
-    if (request_cycle(behind) >= 0 && request_cycle(behind) < longint'(added)) begin
-      tb_error("the put behind the posts left before the release");
+    software.ring(PostQueue);
+    wait_cycles(Quiet);
+    foreach (later[k]) begin
+      if (later[k].completed) begin
+        tb_error($sformatf("%s: completed before its threshold was reached", later[k].describe()));
+      end
     end
+    counter_add(Initiator, OtherQueue, TriggerCounter, 1, op);
+    software.ring(OtherQueue);
+    wait_ops_within(later, "posts on freed slots", 5000);
     wait_done("posts beyond the trigger slots");
   endtask
   // A fetched value whose local write fails: the atomic fails with LOCAL_WRITE, its update stays

@@ -49,9 +49,10 @@ module tb_trm_counter;
   logic ctr_cmd_valid_i;
   logic ctr_cmd_ready_o;
   trm_ctr_cmd_t ctr_cmd_i;
-  logic post_done_valid_o;
-  logic post_done_ready_i;
-  logic [QueueW-1:0] post_done_queue_o;
+  logic stored_valid_o;
+  logic [QueueW-1:0] stored_queue_o;
+  logic answer_valid_o;
+  trm_slot_answer_t answer_o;
   logic release_valid_o;
   logic release_ready_i;
   trm_release_t release_o;
@@ -80,9 +81,10 @@ module tb_trm_counter;
       .ctr_cmd_valid_i  (ctr_cmd_valid_i),
       .ctr_cmd_ready_o  (ctr_cmd_ready_o),
       .ctr_cmd_i        (ctr_cmd_i),
-      .post_done_valid_o(post_done_valid_o),
-      .post_done_ready_i(post_done_ready_i),
-      .post_done_queue_o(post_done_queue_o),
+      .stored_valid_o   (stored_valid_o),
+      .stored_queue_o   (stored_queue_o),
+      .answer_valid_o   (answer_valid_o),
+      .answer_o         (answer_o),
       .release_valid_o  (release_valid_o),
       .release_ready_i  (release_ready_i),
       .release_o        (release_o)
@@ -92,7 +94,7 @@ module tb_trm_counter;
   // Test state
   // ---------------------------------------------------------------------------
 
-  // A post released at once may be reported only once its release is taken
+  // A post from its acceptance to its answer
   typedef struct {
     int unsigned       id;
     logic [QueueW-1:0] queue;
@@ -125,7 +127,6 @@ module tb_trm_counter;
 
   int unsigned cpl_rate;
   int unsigned cmd_rate;
-  int unsigned post_ready_rate;
   int unsigned release_rate;
   int unsigned same_counter_rate;
 
@@ -286,6 +287,7 @@ module tb_trm_counter;
     ))
       0, 1, 2: begin
         if (in_use >= NumTriggered * 3 / 4) return relieve_slots();
+        if (!post_allowed()) return make_update(index, 1'b0, 64'($urandom_range(3)));
         return make_post(index, random_threshold(index), QueueW'($urandom()));
       end
       3: return make_update(index, 1'b1, chance(50) ? random_value() : model.success[index] - 2);
@@ -308,45 +310,72 @@ module tb_trm_counter;
       posts_open.push_back('{id: cmd.cmd.local_addr[31:0], queue: cmd.queue,
                            at_once: (kind == POST_AT_ONCE), released: 1'b0});
       accepted_at[cmd.cmd.local_addr[31:0]] = now;
+      if (posts_open.size() > OpenPosts) fail("more posts open than the ordering unit allows");
     end else begin
       commands++;
       if (index < NumCounters) note_update(index);
     end
   endtask
 
-  // Match a report to the oldest post of its queue that may be reported
-  task automatic take_post_done(logic [QueueW-1:0] queue);
+  // Match a stored answer to the oldest listed post of its queue
+  task automatic take_stored(logic [QueueW-1:0] queue);
     int found;
-    bit held;
     found = -1;
-    held  = 1'b0;
     foreach (posts_open[i]) begin
-      if (posts_open[i].queue == queue && posts_open[i].at_once && !posts_open[i].released) begin
-        held = 1'b1;
-      end else if (found < 0 && posts_open[i].queue == queue) begin
-        found = i;
-      end
+      if (found < 0 && posts_open[i].queue == queue && !posts_open[i].at_once) found = i;
     end
-    if (found < 0 && held) begin
-      fail($sformatf("post done for queue %0d before the release of its post was taken", queue));
-    end else if (found < 0) begin
-      fail($sformatf("post done for queue %0d with no post open", queue));
+    if (found < 0) begin
+      fail($sformatf("stored answer for queue %0d with no listed post open", queue));
     end else begin
       done_at[posts_open[found].id] = now;
       posts_open.delete(found);
     end
   endtask
 
+  // A list release is owed by the model
   task automatic take_release(trm_release_t command);
     string problem;
     problem = model.take_release(command);
     if (problem != "") fail(problem);
     foreach (posts_open[i]) begin
-      if (posts_open[i].id == command.cmd.local_addr[31:0]) posts_open[i].released = 1'b1;
+      if (posts_open[i].id == command.cmd.local_addr[31:0]) begin
+        fail("a post released at once came on the list release output");
+      end
     end
     released_at[command.cmd.local_addr[31:0]] = now;
     if (first_release_at == 0) first_release_at = now;
   endtask
+
+  // A post released at once is answered with its command
+  task automatic take_answer(trm_slot_answer_t answer);
+    string problem;
+    int found;
+    if (answer.cancelled) fail("a slot answer is marked cancelled");
+    problem = model.take_release(answer.command);
+    if (problem != "") fail(problem);
+    found = -1;
+    foreach (posts_open[i]) begin
+      if (posts_open[i].id == answer.command.cmd.local_addr[31:0]) found = i;
+    end
+    if (found < 0) begin
+      fail("a slot answer for no open post");
+    end else begin
+      if (!posts_open[found].at_once) fail("a listed post was answered with its command");
+      posts_open.delete(found);
+    end
+    released_at[answer.command.cmd.local_addr[31:0]] = now;
+    done_at[answer.command.cmd.local_addr[31:0]] = now;
+    if (first_release_at == 0) first_release_at = now;
+  endtask
+
+  // As the ordering unit does, send a post only with a free slot and room for
+  // its answer. Posts and listed or owed slots may be counted twice here,
+  // which only holds a post back a little longer.
+  function automatic bit post_allowed();
+    int unsigned in_use;
+    in_use = model.listed_total() + model.owed_total_count() + posts_open.size();
+    return (posts_open.size() < OpenPosts) && (in_use < NumTriggered);
+  endfunction
 
   always @(posedge clk_i) begin
     if (rst_ni && !resetting) begin
@@ -390,14 +419,18 @@ module tb_trm_counter;
         end
       end
 
-      // Every release is owed, and every post is reported once
+      // Every release is owed, and every post is answered once
       if (release_valid_o && release_ready_i) begin
         last_progress = now;
         take_release(release_o);
       end
-      if (post_done_valid_o && post_done_ready_i) begin
+      if (answer_valid_o) begin
         last_progress = now;
-        take_post_done(post_done_queue_o);
+        take_answer(answer_o);
+      end
+      if (stored_valid_o) begin
+        last_progress = now;
+        take_stored(stored_queue_o);
       end
       if (err_o !== '0) fail("unexpected error report");
 
@@ -412,7 +445,10 @@ module tb_trm_counter;
         end
       end
       if (!ctr_cmd_valid_i || ctr_cmd_ready_o) begin
-        if (cmd_script.size() != 0) begin
+        if ((cmd_script.size() != 0) && (cmd_script[0].kind == CTR_CMD_POST) && !post_allowed())
+        begin
+          ctr_cmd_valid_i <= 1'b0;
+        end else if (cmd_script.size() != 0) begin
           ctr_cmd_valid_i <= 1'b1;
           ctr_cmd_i <= cmd_script.pop_front();
         end else if (stream_cmd) begin
@@ -437,7 +473,6 @@ module tb_trm_counter;
           reg_req_valid_i <= 1'b0;
         end
       end
-      post_done_ready_i <= chance(post_ready_rate);
       release_ready_i   <= chance(release_rate);
     end
   end
@@ -611,15 +646,14 @@ module tb_trm_counter;
   task automatic drain();
     generating = 1'b0;
     software_running = 1'b0;
-    post_ready_rate = 100;
     if (release_rate == 0) release_rate = 50;
     holding_releases = 1'b0;
     flush_lists();
   endtask
 
   task automatic check_quiet(string when);
-    if (cpl_ready_o || ctr_cmd_ready_o || reg_req_ready_o || reg_rsp_valid_o || post_done_valid_o
-        || release_valid_o) begin
+    if (cpl_ready_o || ctr_cmd_ready_o || reg_req_ready_o || reg_rsp_valid_o || stored_valid_o
+        || answer_valid_o || release_valid_o) begin
       fail($sformatf("a ready or valid is high %s", when));
     end
   endtask
@@ -648,7 +682,6 @@ module tb_trm_counter;
   task automatic new_phase();
     cpl_rate = 10 + 30 * $urandom_range(3);
     cmd_rate = 10 + 30 * $urandom_range(3);
-    post_ready_rate = 20 + 25 * $urandom_range(3);
     release_rate = 10 + 30 * $urandom_range(3);
     same_counter_rate = 20 * $urandom_range(4);
   endtask
@@ -934,68 +967,62 @@ module tb_trm_counter;
     settle("after posts during a run");
   endtask
 
-  // A post released at once is reported only when the front end takes its
-  // release, while a listed post of another queue is reported meanwhile
+  // A post released at once is answered with its command at once, while the
+  // front end holds off a list release that is due ahead of it, and a listed
+  // post of another queue is answered meanwhile
   task automatic case_answer();
     int unsigned index;
     int unsigned other;
+    int unsigned listed_first;
     int unsigned at_once_id;
     int unsigned listed_id;
-    int unsigned waited;
+    release_rate = 100;
     index = used_counter[10];
     other = used_counter[11];
-    release_rate = 100;
-    post_ready_rate = 100;
     set_to(index, 64'd100);
     set_to(other, 64'd0);
     settle("before holding the release");
 
-    // Hold the release input low from here on
+    // Hold the release input low from here on, with a list release due
     holding_releases = 1'b1;
     release_rate = 0;
     repeat (2) @(negedge clk_i);
+    listed_first = post_on_queue(other, 64'd1, QueueW'(4));
+    settle_posts();
+    add_to(other, 64'd1);
+    settle_scripts();
+    repeat (RunCyclesPerNode * 4) @(negedge clk_i);
+    if (model.owed_total_count() == 0) fail("no list release is due");
     at_once_id = post_on_queue(index, 64'd50, QueueW'(2));
     listed_id  = post_on_queue(other, 64'd1000, QueueW'(3));
     settle_scripts();
-    waited = 0;
-    while (!release_valid_o && waited < ReleaseLatency) begin
-      @(negedge clk_i);
-      waited++;
+    repeat (ReleaseLatency) @(negedge clk_i);
+    if (!done_at.exists(at_once_id)) begin
+      fail("a post released at once was not answered while a list release was held");
+    end else if (done_at[at_once_id] - accepted_at[at_once_id] > ReleaseLatency) begin
+      fail($sformatf("a post released at once was answered after %0d cycles",
+                     done_at[at_once_id] - accepted_at[at_once_id]));
+    end else begin
+      $display("%s: answered at once in %0d cycles beside a held list release", testname,
+               done_at[at_once_id] - accepted_at[at_once_id]);
     end
-    if (!release_valid_o) fail("the post released at once was not offered");
-    for (int unsigned cycle = 0; cycle < ReleaseHoldCycles; cycle++) begin
-      @(negedge clk_i);
-      if (release_ready_i) fail("the release input was not held low");
-      if (done_at.exists(at_once_id)) begin
-        fail($sformatf(
-             "a post released at once was reported after %0d cycles of a held release", cycle));
-        break;
-      end
-    end
-    if (!done_at.exists(listed_id)) fail("a listed post was not reported while a release was held");
-    if (released_at.exists(at_once_id)) fail("a release was taken while the input was held low");
+    if (!done_at.exists(listed_id)) fail("a listed post was not answered while a release was held");
+    if (released_at.exists(listed_first)) fail("a release was taken while the input was held low");
 
-    // Take the release, then the report follows
+    // Take the list release
     holding_releases = 1'b0;
     release_rate = 100;
     settle("after the held release");
-    if (!released_at.exists(at_once_id) || !done_at.exists(at_once_id)) begin
-      fail("the held post was not released and reported");
-    end else if (done_at[at_once_id] < released_at[at_once_id]) begin
-      fail("the held post was reported before its release was taken");
-    end else begin
-      $display("%s: release held %0d cycles, reported %0d cycles after it was taken", testname,
-               ReleaseHoldCycles, done_at[at_once_id] - released_at[at_once_id]);
-    end
+    if (!released_at.exists(listed_first)) fail("the held list release was not taken");
     add_to(other, 64'd1000);
     settle("after releasing the listed post");
   endtask
 
-  // A post waits for a free slot while updates go on
+  // Every slot listed: completions still go at one a cycle, and slots freed by
+  // releases take new posts
   task automatic case_exhaust();
     int unsigned taken;
     int unsigned start;
-    longint unsigned waits_before;
     int unsigned id;
     flush_lists();
     for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
@@ -1008,44 +1035,38 @@ module tb_trm_counter;
     settle_posts();
     if (model.listed_total() != NumTriggered) fail("the slots are not all listed");
 
-    // One more post waits, and completions still go at one a cycle
-    waits_before = post_waits;
-    id = post_to(used_counter[0], FarAhead);
-    repeat (5) @(negedge clk_i);
+    // Completions go at one a cycle with every slot in use
     start = completions;
     for (int unsigned i = 0; i < 200; i++) cpl_script.push_back(make_cpl(used_counter[5], 1'b1));
-    repeat (200) @(negedge clk_i);
+    repeat (205) @(negedge clk_i);
     taken = completions - start;
     if (taken < 198)
       fail($sformatf("only %0d completions in 200 cycles with the slots full", taken));
-    if (accepted_at.exists(id)) fail("a post was taken with every slot in use");
-    if (post_waits - waits_before < 150) fail("the post did not wait for a slot");
 
-    // Releases owed but not taken keep their slots
+    // Releases owed but not taken keep their slots, and taking them frees slots
     for (int unsigned i = 0; i < 5; i++) cpl_script.push_back(make_cpl(used_counter[1], 1'b1));
     repeat (100) @(negedge clk_i);
     if (model.owed_total_count() == 0) fail("nothing owed after the completions");
-    if (accepted_at.exists(id)) fail("a post was taken before a slot was freed");
-
-    // Taking a release frees a slot for the waiting post
+    id = post_to(used_counter[0], FarAhead);
     first_release_at = 0;
     holding_releases = 1'b0;
     release_rate = 100;
     settle_scripts();
+    settle_posts();
     if (!accepted_at.exists(id) || accepted_at[id] <= first_release_at) begin
-      fail("the waiting post was not taken after the first release");
+      fail("a post was not taken into a freed slot");
     end
-    $display("%s: a post waited %0d cycles for a slot", testname, post_waits - waits_before);
+    if (model.listed_total() != NumTriggered - 5 + 1) begin
+      fail($sformatf("%0d posts listed after the releases", model.listed_total()));
+    end
     flush_lists();
   endtask
 
-  // Every slot waits in the release queue while the front end holds off. The
-  // posts are listed first and made due together, because a post released at
-  // once keeps its report credit until its release is taken.
+  // Every slot waits in the release queue while the front end holds off, and
+  // updates still go
   task automatic case_backpressure();
     int unsigned start;
     int unsigned taken;
-    int unsigned id;
     for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
     settle("before filling the release queue");
     holding_releases = 1'b1;
@@ -1062,13 +1083,11 @@ module tb_trm_counter;
     $display("%s: %0d releases outstanding", testname, model.owed_total_count());
 
     // Updates still go while every slot waits
-    id = post_to(used_counter[2], 64'd0);
     start = completions;
     for (int unsigned i = 0; i < 200; i++) cpl_script.push_back(make_cpl(used_counter[7], 1'b1));
     repeat (205) @(negedge clk_i);
     taken = completions - start;
     if (taken < 198) fail($sformatf("only %0d completions with the release queue full", taken));
-    if (accepted_at.exists(id)) fail("a post was taken with the release queue full");
 
     // Drain with a slow front end
     holding_releases = 1'b0;
@@ -1094,7 +1113,6 @@ module tb_trm_counter;
     other = used_counter[6];
     nodes = (NumTriggered < 256) ? NumTriggered - 16 : 240;
     release_rate = 100;
-    post_ready_rate = 100;
     set_to(index, 64'd0);
     set_to(other, 64'd0);
     for (int unsigned i = 1; i <= nodes; i++) void'(post_to(index, 64'(10 * i)));
@@ -1175,7 +1193,6 @@ module tb_trm_counter;
 
   task automatic run_directed();
     release_rate = 100;
-    post_ready_rate = 100;
     same_counter_rate = 0;
     set_counters();
     for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
@@ -1190,7 +1207,7 @@ module tb_trm_counter;
     case_add_set();
     $display("%s: passed thresholds", testname);
     case_passed();
-    $display("%s: post released at once with the release input held", testname);
+    $display("%s: post released at once beside a held list release", testname);
     case_answer();
     $display("%s: slot exhaustion", testname);
     case_exhaust();
@@ -1231,7 +1248,6 @@ module tb_trm_counter;
     ctr_cmd_i = '0;
     reg_req_valid_i = 1'b0;
     reg_req_i = '0;
-    post_done_ready_i = 1'b0;
     release_ready_i = 1'b0;
     completions = 0;
     commands = 0;

@@ -44,12 +44,6 @@ module trm_frontend_tb;
   logic op_valid;
   logic op_ready;
   trm_op_t op;
-  logic ctr_valid;
-  logic ctr_ready;
-  trm_ctr_cmd_t ctr;
-  logic post_done_valid;
-  logic post_done_ready;
-  logic [QueueW-1:0] post_done_queue;
   logic release_valid;
   logic release_ready;
   trm_release_t release_op;
@@ -81,12 +75,6 @@ module trm_frontend_tb;
       .op_valid_o        (op_valid),
       .op_ready_i        (op_ready),
       .op_o              (op),
-      .ctr_cmd_valid_o   (ctr_valid),
-      .ctr_cmd_ready_i   (ctr_ready),
-      .ctr_cmd_o         (ctr),
-      .post_done_valid_i (post_done_valid),
-      .post_done_ready_o (post_done_ready),
-      .post_done_queue_i (post_done_queue),
       .release_valid_i   (release_valid),
       .release_ready_o   (release_ready),
       .release_i         (release_op),
@@ -136,16 +124,12 @@ module trm_frontend_tb;
   longint q_emitted[Queues];
   longint q_min_open[Queues];
   longint q_last_op[Queues];
-  longint q_last_ctr[Queues];
   longint q_first_cancel[Queues];
   int q_reads[Queues];
   longint q_commits[Queues];
   longint q_requests[Queues];
   longint q_stale_until[Queues];
-  int q_posts_open[Queues];
-  bit q_hold_posts[Queues];
   bit fetch_data_ready_seen;
-  bit post_done_taken;
   bit release_taken;
   int unsigned reg_accepted = 0;
   int unsigned reg_answered = 0;
@@ -157,11 +141,6 @@ module trm_frontend_tb;
   trm_release_t release_script[$];
   longint release_script_at[$];
   int errors_expected[$];
-  longint post_due[$];
-  int post_queue[$];
-  longint post_index[$];
-  longint done_index;
-  bit open_posts[longint];
 
   // Ordering unit model: epochs, queues told to wait, and what is still to
   // be reported to the front end
@@ -180,7 +159,6 @@ module trm_frontend_tb;
 
   // Knobs
   int unsigned op_ready_pct = 80;
-  int unsigned ctr_ready_pct = 80;
   int unsigned req_ready_pct = 80;
   int unsigned data_valid_pct = 85;
   int unsigned min_latency = 4;
@@ -191,7 +169,6 @@ module trm_frontend_tb;
   int unsigned block_pct = 10;
   int unsigned park_pct = 10;
   int unsigned event_block_pct = 40;
-  int unsigned post_delay_max = 30;
 
   // Statistics
   string test_name;
@@ -771,24 +748,6 @@ module trm_frontend_tb;
         end
   endfunction
 
-  function automatic bit earlier_posts_open(int queue, longint index);
-    for (longint i = q_min_open[queue]; i < index; i++) begin
-      if (entries.exists(
-              key(queue, i)
-          ) && entries[key(
-              queue, i
-          )].kind == KindPost && !entries[key(
-              queue, i
-          )].consumed) begin
-        return 1'b1;
-      end
-    end
-    foreach (open_posts[k]) begin
-      if ((k >> 40) == queue && (k & 64'hff_ffff_ffff) < index) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   // Op-stream commands of the queue that are still to come
   function automatic bit ops_left(int queue, longint below);
     for (longint i = q_min_open[queue]; i < below; i++) begin
@@ -805,8 +764,8 @@ module trm_frontend_tb;
     return 1'b0;
   endfunction
 
-  task automatic check_command(int queue, logic [15:0] ring_index, logic [511:0] cmd, bit on_ctr,
-                               int kind, trm_status_e status);
+  task automatic check_command(int queue, logic [15:0] ring_index, logic [511:0] cmd,
+                               trm_status_e status);
     longint index;
     entry_t entry;
     index = unwrap(queue, ring_index);
@@ -817,45 +776,21 @@ module trm_frontend_tb;
     if (entry.consumed) fail($sformatf("queue %0d index %0d came out twice", queue, index));
     if (entry.cmd !== cmd)
       fail($sformatf("queue %0d index %0d carries the wrong command", queue, index));
-    if (on_ctr) begin
-      if (index <= q_last_ctr[queue])
-        fail($sformatf("queue %0d counter stream out of order", queue));
-      q_last_ctr[queue] = index;
-      if (kind != entry.kind)
-        fail($sformatf("queue %0d index %0d kind %0d, expected %0d", queue, index, kind, entry.kind
-             ));
-      if (index >= q_first_cancel[queue]) fail("command issued after a later one was cancelled");
+    if (index <= q_last_op[queue]) fail($sformatf("queue %0d op stream out of order", queue));
+    q_last_op[queue] = index;
+    if (status == ST_CANCELLED) begin
+      if (!q_draining[queue]) fail($sformatf("queue %0d cancelled while enabled", queue));
+      if (index < q_first_cancel[queue]) q_first_cancel[queue] = index;
+      cancels_seen++;
     end else begin
-      if (index <= q_last_op[queue]) fail($sformatf("queue %0d op stream out of order", queue));
-      q_last_op[queue] = index;
-      if (status == ST_CANCELLED) begin
-        if (!q_draining[queue]) fail($sformatf("queue %0d cancelled while enabled", queue));
-        if (index < q_first_cancel[queue]) q_first_cancel[queue] = index;
-        cancels_seen++;
-      end else begin
-        if (entry.kind != KindOp)
-          fail($sformatf("queue %0d index %0d should go to the counter", queue, index));
-        if (status != (entry.malformed ? ST_MALFORMED : ST_OK)) begin
-          fail(
-              $sformatf(
-              "queue %0d index %0d status %0d, malformed %0d", queue, index, status, entry.malformed
-              ));
-        end
-        if (index >= q_first_cancel[queue]) fail("command issued after a later one was cancelled");
-        if (entry.malformed) malformed_seen++;
-        if (!entry.malformed && (cmd[7:0] == 8'h06 || cmd[7:0] == 8'h07)) begin
-          fences_seen++;
-          if (earlier_posts_open(queue, index)) begin
-            fail($sformatf(
-                 "queue %0d fence at %0d passed an open post (%0d open, oldest %0d)",
-                 queue,
-                 index,
-                 q_posts_open[queue],
-                 q_min_open[queue]
-                 ));
-          end
-        end
+      if (entry.kind != KindOp) ctrs_seen++;
+      if (status != (entry.malformed ? ST_MALFORMED : ST_OK)) begin
+        fail($sformatf("queue %0d index %0d status %0d, malformed %0d", queue, index, status,
+                       entry.malformed));
       end
+      if (index >= q_first_cancel[queue]) fail("command issued after a later one was cancelled");
+      if (entry.malformed) malformed_seen++;
+      if (!entry.malformed && (cmd[7:0] == 8'h06 || cmd[7:0] == 8'h07)) fences_seen++;
     end
     entries[key(queue, index)].consumed = 1'b1;
     q_emitted[queue]++;
@@ -863,27 +798,26 @@ module trm_frontend_tb;
   endtask
 
   always @(negedge clk) begin
-    op_ready  <= $urandom_range(99) < op_ready_pct;
-    ctr_ready <= $urandom_range(99) < ctr_ready_pct;
+    op_ready <= $urandom_range(99) < op_ready_pct;
   end
 
   always @(posedge clk) begin
     cycle++;
     if (!rst_n) begin
       if (reg_req_ready || reg_rsp_valid || fetch_req_valid || fetch_data_ready || op_valid ||
-          ctr_valid || post_done_ready || release_ready || rel_valid || err.valid) begin
+          release_ready || rel_valid || err.valid) begin
         fail("a valid or ready is high in reset");
       end
     end else if (!clk_en) begin
       if (reg_req_ready || reg_rsp_valid || fetch_req_valid || fetch_data_ready || op_valid ||
-          ctr_valid || post_done_ready || release_ready || rel_valid) begin
+          release_ready || rel_valid) begin
         fail("a valid or ready is high with the clock enable low");
       end
     end else begin
       // Nothing is outstanding while the unit says it is idle, and a queue that
       // waits for a report or a resume keeps the unit awake, because neither
       // stream has a ready
-      if (idle && (host_reads.size() != 0 || op_valid || ctr_valid || rel_valid ||
+      if (idle && (host_reads.size() != 0 || op_valid || rel_valid ||
                    fetch_req_valid || reports.size() != 0 || resumes.size() != 0 ||
                    ord_waiting.or())) begin
         fail("idle with work outstanding");
@@ -965,7 +899,7 @@ module trm_frontend_tb;
             ord_epoch[queue] = (ord_epoch[queue] + 1) % (1 << EpochW);
             ord_stop(queue);
           end else begin
-            check_command(queue, op.ring_index, op.cmd, 1'b0, KindOp, op.status);
+            check_command(queue, op.ring_index, op.cmd, op.status);
             if (choice == 1) begin
               parks_made++;
               ord_epoch[queue] = (ord_epoch[queue] + 1) % (1 << EpochW);
@@ -975,25 +909,6 @@ module trm_frontend_tb;
           end
         end else begin
           fail("unknown event type on the op stream");
-        end
-      end
-
-      if (ctr_valid && ctr_ready) begin
-        int kind;
-        last_progress = cycle;
-        ctrs_seen++;
-        kind = (ctr.kind == CTR_CMD_ADD) ? KindAdd : (ctr.kind == CTR_CMD_SET) ? KindSet : KindPost;
-        if (ops_left(int'(ctr.queue), unwrap(int'(ctr.queue), ctr.ring_index))) begin
-          fail($sformatf("queue %0d counter command at %0d left before an earlier command was taken",
-                         ctr.queue, unwrap(int'(ctr.queue), ctr.ring_index)));
-        end
-        check_command(int'(ctr.queue), ctr.ring_index, ctr.cmd, 1'b1, kind, ST_OK);
-        if (kind == KindPost) begin
-          q_posts_open[ctr.queue]++;
-          open_posts[key(int'(ctr.queue), unwrap(int'(ctr.queue), ctr.ring_index))] = 1'b1;
-          post_index.push_back(unwrap(int'(ctr.queue), ctr.ring_index));
-          post_queue.push_back(int'(ctr.queue));
-          post_due.push_back(cycle + $urandom_range(post_delay_max));
         end
       end
 
@@ -1030,7 +945,7 @@ module trm_frontend_tb;
         if (idle !== 1'b1) fail("not idle after reset before any transfer");
       end
       if ((reg_req_valid && reg_req_ready) || (fetch_data_valid && fetch_data_ready) ||
-          (post_done_valid && post_done_ready) || (release_valid && release_ready)) begin
+          (release_valid && release_ready)) begin
         fresh_from_reset = 1'b0;
       end
     end
@@ -1042,35 +957,8 @@ module trm_frontend_tb;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Counter unit model: post credits and releases
+  // Counter unit model: releases
   // ---------------------------------------------------------------------------
-
-  always @(negedge clk) begin
-    if (!rst_n) begin
-      post_done_valid <= 1'b0;
-    end else if (!post_done_valid || post_done_taken) begin
-      post_done_valid <= 1'b0;
-      for (int i = 0; i < post_queue.size(); i++) begin
-        if (post_due[i] <= cycle && !q_hold_posts[post_queue[i]]) begin
-          post_done_valid <= 1'b1;
-          post_done_queue <= QueueW'(post_queue[i]);
-          done_index = post_index[i];
-          post_queue.delete(i);
-          post_index.delete(i);
-          post_due.delete(i);
-          break;
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    post_done_taken = rst_n && post_done_valid && post_done_ready;
-    if (post_done_taken) begin
-      q_posts_open[post_done_queue]--;
-      open_posts.delete(key(int'(post_done_queue), done_index));
-    end
-  end
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -1120,7 +1008,6 @@ module trm_frontend_tb;
     q_emitted[queue] = 0;
     q_min_open[queue] = 0;
     q_last_op[queue] = -1;
-    q_last_ctr[queue] = -1;
     q_first_cancel[queue] = 64'h7fff_ffff_ffff_ffff;
     q_reads[queue] = 0;
     q_commits[queue] = 0;
@@ -1167,7 +1054,7 @@ module trm_frontend_tb;
   endtask
 
   function automatic bit queue_quiet(int queue);
-    if (q_draining[queue] || q_error_pending[queue] || q_posts_open[queue] != 0) return 1'b0;
+    if (q_draining[queue] || q_error_pending[queue]) return 1'b0;
     if (q_enabled[queue] && !q_error[queue] && q_fetch[queue] != q_producer[queue]) return 1'b0;
     if (ops_left(queue, q_landed[queue])) return 1'b0;
     for (longint i = q_min_open[queue]; i < q_landed[queue]; i++) begin
@@ -1184,7 +1071,7 @@ module trm_frontend_tb;
     do begin
       @(posedge clk);
       quiet = (host_reads.size() == 0) && (releases_sent.size() == 0) && !release_valid &&
-          (post_queue.size() == 0) && !post_done_valid && (reports.size() == 0) &&
+          (reports.size() == 0) &&
           (resumes.size() == 0);
       for (int queue = 0; queue < Queues && quiet; queue++) quiet = !ord_waiting[queue];
       for (int queue = 0; queue < Queues && quiet; queue++) quiet = queue_quiet(queue);
@@ -1196,8 +1083,8 @@ module trm_frontend_tb;
                u_dut.fetch_idle, u_dut.issue_idle, u_dut.l1_valid_q, u_dut.reg_state_q);
       $display("pending %b active %b en %b tq %b rv %b", u_dut.u_fetch.pending_q,
                u_dut.queue_active, clk_en, u_dut.u_issue.take_queue, release_valid);
-      $display("ready %b b %0d c %0d op %0d ctr %0d", u_dut.u_issue.ready, u_dut.u_issue.b_valid_q,
-               u_dut.u_issue.c_valid_q, u_dut.u_issue.op_count, u_dut.u_issue.ctr_count);
+      $display("ready %b b %0d c %0d op %0d", u_dut.u_issue.ready, u_dut.u_issue.b_valid_q,
+               u_dut.u_issue.c_valid_q, u_dut.u_issue.op_count);
       fail($sformatf("%s: not idle once quiet", what));
     end
     if (reg_accepted != reg_answered) fail("a register request went unanswered");
@@ -1235,16 +1122,10 @@ module trm_frontend_tb;
       q_error_pending[queue] = 0;
       q_discard[queue] = 0;
       q_reads[queue] = 0;
-      q_posts_open[queue] = 0;
-      q_hold_posts[queue] = 0;
     end
     host_reads.delete();
     releases_sent.delete();
     errors_expected.delete();
-    post_queue.delete();
-    post_index.delete();
-    post_due.delete();
-    open_posts.delete();
     entries.delete();
     beat_index = 0;
   endtask
@@ -1306,203 +1187,77 @@ module trm_frontend_tb;
     check_consumers();
   endtask
 
-  // A fence waits for an earlier post while its queue stops at 16 commands
-  task automatic test_fence_cap();
+  // A post, a counter add and a counter set leave on the op stream in ring
+  // order like any command, and a fence behind the post is offered to the
+  // ordering unit at once. The ordering unit holds the fence twice, as it does
+  // while the post is unanswered, and the queue gives back and reads the fence
+  // and the puts behind it again each time.
+  task automatic test_post_route();
     int queue;
-    int other;
+    int ctrs_before;
+    int fences_before;
+    int stale_before;
+    int unsigned givebacks_before;
+    longint first;
+    longint start;
     logic [511:0] c;
-    $display("[%0d] fence behind an open post, per-queue cap", cycle);
+    $display("[%0d] counter commands and a post on the op stream, a fence held behind them",
+             cycle);
+    release_pct = 0;
+    block_pct = 0;
+    park_pct = 0;
+    wait_quiet("before the post");
     do queue = random_queue(); while (q_enabled[queue]);
-    enable_queue(queue, 7);
-    do other = random_queue(); while (other == queue);
-    if (!q_enabled[other]) enable_queue(other, 5);
-    q_hold_posts[queue] = 1'b1;
+    enable_queue(queue, 5);
+    first = q_producer[queue];
 
-    // A triggered put, a fence, then plain puts
+    // Post, counter add, counter set, fence, then puts
     c = '0;
     c[7:0] = 8'h01;
     c[9] = 1'b1;
     c[63:32] = 64;
-    ring_mem[key(queue, q_producer[queue]%(1<<q_size[queue]))] = c;
+    ring_mem[key(queue, first%(1<<q_size[queue]))] = c;
+    c = '0;
+    c[7:0] = 8'h08;
+    c[463:448] = 16'h0005;
+    ring_mem[key(queue, (first+1)%(1<<q_size[queue]))] = c;
+    c = '0;
+    c[7:0] = 8'h09;
+    c[463:448] = 16'h0006;
+    ring_mem[key(queue, (first+2)%(1<<q_size[queue]))] = c;
     c = '0;
     c[7:0] = 8'h06;
-    ring_mem[key(queue, (q_producer[queue]+1)%(1<<q_size[queue]))] = c;
-    for (int i = 2; i < 60; i++) begin
-      c = random_wide();
-      c[15:8] = 0;
-      c[238:235] = 0;
+    ring_mem[key(queue, (first+3)%(1<<q_size[queue]))] = c;
+    for (int i = 4; i < 10; i++) begin
+      c = '0;
       c[7:0] = 8'h01;
       c[63:32] = 100;
-      ring_mem[key(queue, (q_producer[queue]+i)%(1<<q_size[queue]))] = c;
+      ring_mem[key(queue, (first+i)%(1<<q_size[queue]))] = c;
     end
-    q_producer[queue] += 60;
+    ctrs_before = ctrs_seen;
+    fences_before = fences_seen;
+    stale_before = stale_seen;
+    givebacks_before = givebacks_seen;
+    force_block_queue = queue;
+    force_block_index = first + 3;
+    forced_blocks = 2;
+    q_producer[queue] += 10;
     reg_write(WIN_DOORBELL, 20'(queue << 12), 32'(q_producer[queue] & 16'hffff));
-
-    // Other queues keep flowing while the fence waits
-    for (int i = 0; i < 10; i++) begin
-      post_commands(other, 4);
-      repeat (40) @(negedge clk);
+    start = cycle;
+    while (forced_blocks != 0) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail("the fence was not offered twice behind the post");
     end
-    repeat (300) @(negedge clk);
-    if (q_posts_open[queue] != 1) fail("the post did not reach the counter stream");
-    if (q_fetch[queue] - q_emitted[queue] != PerQueueCap) begin
-      fail($sformatf(
-           "blocked queue holds %0d commands, expected the cap of %0d",
-           q_fetch[queue] - q_emitted[queue],
-           PerQueueCap
-           ));
-    end
-    reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h101, 0, "STATUS with commands buffered");
-    q_hold_posts[queue] = 1'b0;
-    wait_quiet("fence");
-  endtask
-
-  // Watch one queue's released operation, fence and put on the op stream, and
-  // note at the release handshake whether the fence was still buffered and
-  // became ready to issue in that very cycle
-  int probe_queue = -1;
-  logic [511:0] probe_release_cmd;
-  longint probe_fence_index;
-  longint probe_put_index;
-  int probe_release_order;
-  int probe_fence_order;
-  int probe_put_order;
-  bit probe_taken;
-  bit probe_fence_buffered;
-  bit probe_fence_became_ready;
-  bit probe_ready_before;
-  int unsigned probe_op_order = 0;
-
-  always @(posedge clk) begin
-    if (rst_n && clk_en && probe_queue >= 0) begin
-      if (release_valid && release_ready && release_op.queue == QueueW'(probe_queue)) begin
-        probe_taken = 1'b1;
-        probe_fence_buffered = (u_dut.u_issue.issuable_q[probe_queue] == 2);
-        probe_fence_became_ready = u_dut.u_issue.cmd_ready[probe_queue] && !probe_ready_before;
-      end
-      probe_ready_before = u_dut.u_issue.cmd_ready[probe_queue];
-      if (rel_valid && rel_ready) begin
-        probe_op_order++;
-        if (int'(rel.queue) == probe_queue && rel.cmd === probe_release_cmd) begin
-          probe_release_order = probe_op_order;
-        end
-      end
-      if (op_valid && op_ready) begin
-        probe_op_order++;
-        if (int'(op.queue) == probe_queue) begin
-          if (op.ring_index == 16'(probe_fence_index)) begin
-            probe_fence_order = probe_op_order;
-          end
-          if (op.ring_index == 16'(probe_put_index)) begin
-            probe_put_order = probe_op_order;
-          end
-        end
-      end
-    end
-  end
-
-  // A triggered put T to node B is posted, a fence and a put P to B follow,
-  // and the release of T is taken from two cycles before to three cycles
-  // after the post's report. A release taken while the fence is still
-  // buffered must leave on the op stream ahead of it.
-  task automatic test_release_fence();
-    int queue;
-    int hits;
-    logic [15:0] node;
-    logic [511:0] c;
-    longint base;
-    trm_release_t release_t;
-    string note;
-    $display("[%0d] release and fence of one queue in the same cycle", cycle);
-    release_pct = 0;
-    wait_quiet("before the release and fence race");
-    do queue = random_queue(); while (q_enabled[queue]);
-    enable_queue(queue, 6);
-    node = 16'($urandom());
-    hits = 0;
-
-    // Keep the outputs open and report at once, so that only the offset
-    // moves the handshakes
-    op_ready_pct = 100;
-    ctr_ready_pct = 100;
-    post_delay_max = 0;
-    for (int offset = -2; offset <= 3; offset++) begin
-      q_hold_posts[queue] = 1'b1;
-
-      // Triggered put T, fence, put P, all to node B
-      c = '0;
-      c[7:0] = 8'h01;
-      c[9] = 1'b1;
-      c[31:16] = node;
-      c[63:32] = 64;
-      ring_mem[key(queue, q_producer[queue]%(1<<q_size[queue]))] = c;
-      c = '0;
-      c[7:0] = 8'h06;
-      ring_mem[key(queue, (q_producer[queue]+1)%(1<<q_size[queue]))] = c;
-      c = '0;
-      c[7:0] = 8'h01;
-      c[31:16] = node;
-      c[63:32] = 128;
-      ring_mem[key(queue, (q_producer[queue]+2)%(1<<q_size[queue]))] = c;
-      probe_fence_index = q_producer[queue] + 1;
-      probe_put_index = q_producer[queue] + 2;
-      probe_release_order = -1;
-      probe_fence_order = -1;
-      probe_put_order = -1;
-      probe_taken = 1'b0;
-      probe_fence_buffered = 1'b0;
-      probe_fence_became_ready = 1'b0;
-      release_t.cmd = random_wide();
-      release_t.cmd[31:16] = node;
-      release_t.queue = QueueW'(queue);
-      release_t.ring_index = RingIndexW'(q_producer[queue]);
-      probe_release_cmd = release_t.cmd;
-      probe_queue = queue;
-      q_producer[queue] += 3;
-      reg_write(WIN_DOORBELL, 20'(queue << 12), 32'(q_producer[queue] & 16'hffff));
-
-      // Let the fence wait behind the open post
-      base = cycle;
-      while (q_posts_open[queue] == 0) begin
-        @(negedge clk);
-        if (cycle - base > 500) fail("the triggered put was not posted");
-      end
-      repeat (20) @(negedge clk);
-      if (probe_fence_order >= 0) fail("the fence left with its post open");
-
-      // Report the post, and offer the release the given number of cycles
-      // away from the report's handshake
-      @(posedge clk);
-      #1;
-      base = cycle;
-      release_script.push_back(release_t);
-      release_script_at.push_back(base + 2 + offset);
-      repeat (2) @(posedge clk);
-      #1;
-      q_hold_posts[queue] = 1'b0;
-      while (probe_put_order < 0 || probe_release_order < 0) begin
-        @(negedge clk);
-        if (cycle - base > 500) fail("the release, fence and put did not all leave");
-      end
-      note = "";
-      if (probe_fence_buffered) note = {note, ", fence buffered at the release"};
-      if (probe_fence_became_ready) note = {note, " and ready in that cycle"};
-      $display(
-          "[%0d] release %0d cycles from the report: op order release %0d, fence %0d, put %0d%s",
-          cycle, offset, probe_release_order, probe_fence_order, probe_put_order, note);
-      if (!probe_taken) fail("the release was not seen taken");
-      if (probe_fence_order < 0) fail("the fence did not leave");
-      if (probe_fence_buffered && probe_release_order > probe_fence_order) begin
-        fail($sformatf("a release taken %0d cycles from the report left after the fence", offset));
-      end
-      if (probe_fence_buffered && probe_fence_became_ready) hits++;
-    end
-    probe_queue = -1;
-    op_ready_pct = 80;
-    ctr_ready_pct = 80;
-    post_delay_max = 30;
-    if (hits == 0) fail("no release was taken in the cycle the fence became ready");
-    wait_quiet("release and fence");
+    wait_quiet("post and fence");
+    force_block_queue = -1;
+    $display("[%0d] %0d counter commands and posts, %0d fences, %0d stale, %0d give-backs", cycle,
+             ctrs_seen - ctrs_before, fences_seen - fences_before, stale_seen - stale_before,
+             givebacks_seen - givebacks_before);
+    if (ctrs_seen - ctrs_before != 3) fail("the post and counter commands did not leave once each");
+    if (fences_seen - fences_before != 1) fail("the fence was not taken once");
+    if (givebacks_seen - givebacks_before < 2) fail("the queue did not give back at each hold");
+    block_pct = 10;
+    park_pct = 10;
     release_pct = 5;
   endtask
 
@@ -1679,7 +1434,6 @@ module trm_frontend_tb;
     $display("[%0d] disable under traffic on %0d queues", cycle, queues);
     foreach (q_enabled[i]) if (q_enabled[i]) chosen.push_back(i);
     op_ready_pct  = 5;
-    ctr_ready_pct = 5;
     foreach (chosen[i]) post_commands(chosen[i], $urandom_range(4, 20));
     repeat (60) @(negedge clk);
     for (int i = 0; i < queues && i < chosen.size(); i++) begin
@@ -1687,7 +1441,6 @@ module trm_frontend_tb;
       repeat ($urandom_range(20)) @(negedge clk);
     end
     op_ready_pct  = 80;
-    ctr_ready_pct = 80;
     wait_quiet("disable");
     foreach (chosen[i]) begin
       queue = chosen[i];
@@ -1834,7 +1587,6 @@ module trm_frontend_tb;
     reg_req_valid = 1'b0;
     reg_req = '0;
     fetch_data = '0;
-    post_done_queue = '0;
     release_op = '0;
     reset_models();
     do_reset(4);
@@ -1844,8 +1596,7 @@ module trm_frontend_tb;
     test_registers();
     release_pct = 5;
     test_traffic(traffic_queues, 300, "traffic");
-    test_fence_cap();
-    test_release_fence();
+    test_post_route();
     test_block_replay();
     test_giveback();
     fork
@@ -1888,7 +1639,7 @@ module trm_frontend_tb;
       fail("a give-back keeping its head, one giving back all, or a stale beat was never seen");
     end
     if (cancels_seen == 0 || malformed_seen == 0 || released_seen == 0 || fences_seen == 0 ||
-        fetch_errors_seen == 0) begin
+        ctrs_seen == 0 || fetch_errors_seen == 0) begin
       fail("a class of commands was never seen");
     end
     if (fresh_cycles == 0) fail("idle was never checked after reset");

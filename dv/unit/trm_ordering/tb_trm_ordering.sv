@@ -29,7 +29,22 @@ module tb_trm_ordering;
     bit          seen_evt;
     int unsigned passed;
     trm_cpl_t    cpl;
+    bit          is_post;
+    bit          is_counter;
+    bit          sent;
+    bit          failed;
+    bit          answered;
+    int unsigned answered_cycle;
+    int unsigned held_at_report;
+    bit          fenced_over;
   } op_t;
+
+  // An answer of the counter model, due at a cycle
+  typedef struct {
+    op_t         item;
+    bit          at_once;
+    int unsigned due;
+  } answer_t;
 
   // An issued operation waiting for the tracker model
   typedef struct {
@@ -80,6 +95,13 @@ module tb_trm_ordering;
   logic evt_cpl_valid;
   logic evt_cpl_ready;
   trm_cpl_t evt_cpl;
+  logic ctr_cmd_valid;
+  logic ctr_cmd_ready;
+  trm_ctr_cmd_t ctr_cmd;
+  logic stored_valid;
+  logic [QueueW-1:0] stored_queue;
+  logic answer_valid;
+  trm_slot_answer_t answer;
   logic park_busy;
 
   trm_clk_gate u_gate (
@@ -128,6 +150,13 @@ module tb_trm_ordering;
       .evt_cpl_valid_o(evt_cpl_valid),
       .evt_cpl_ready_i(evt_cpl_ready),
       .evt_cpl_o      (evt_cpl),
+      .ctr_cmd_valid_o(ctr_cmd_valid),
+      .ctr_cmd_ready_i(ctr_cmd_ready),
+      .ctr_cmd_o      (ctr_cmd),
+      .stored_valid_i (stored_valid),
+      .stored_queue_i (stored_queue),
+      .answer_valid_i (answer_valid),
+      .answer_i       (answer),
       .park_busy_o    (park_busy)
   );
 
@@ -148,6 +177,12 @@ module tb_trm_ordering;
   int unsigned min_delay;
   int unsigned blockers;
   int unsigned slow_delay;
+  int unsigned counter_percent;
+  int unsigned at_once_percent;
+  int unsigned hold_max;
+  int unsigned answer_max;
+  int unsigned expect_failed;
+  int unsigned expect_answer_waits;
   bit blockers_fence;
   bit gating;
   bit throughput;
@@ -167,6 +202,12 @@ module tb_trm_ordering;
     if (!$value$plusargs("min_delay=%d", min_delay)) min_delay = 1;
     if (!$value$plusargs("blockers=%d", blockers)) blockers = 0;
     if (!$value$plusargs("slow_delay=%d", slow_delay)) slow_delay = 0;
+    if (!$value$plusargs("counter=%d", counter_percent)) counter_percent = 3;
+    if (!$value$plusargs("at_once=%d", at_once_percent)) at_once_percent = 40;
+    if (!$value$plusargs("hold=%d", hold_max)) hold_max = 300;
+    if (!$value$plusargs("answer_delay=%d", answer_max)) answer_max = 30;
+    if (!$value$plusargs("expect_failed=%d", expect_failed)) expect_failed = 0;
+    if (!$value$plusargs("expect_answer_waits=%d", expect_answer_waits)) expect_answer_waits = 0;
     gating = $test$plusargs("gating");
     throughput = $test$plusargs("throughput");
     latency = $test$plusargs("latency");
@@ -196,6 +237,20 @@ module tb_trm_ordering;
   int unsigned stale_sent;
   int unsigned notices;
   int unsigned disabled_waits;
+  answer_t stored_due[$];
+  answer_t slot_due[$];
+  answer_t list_due[$];
+  int unsigned slots_held;
+  int unsigned last_ctr_seq[NumQueues];
+  int unsigned posts_taken;
+  int unsigned posts_sent;
+  int unsigned posts_failed;
+  int unsigned counters_taken;
+  int unsigned counters_sent;
+  int unsigned answers_at_once;
+  int unsigned answers_stored;
+  int unsigned answer_waits;
+  int unsigned quiet_after_at_once;
   int unsigned queue_seq[NumQueues];
   int unsigned queue_epoch[NumQueues];
   int unsigned fences_done[NumQueues];
@@ -230,8 +285,18 @@ module tb_trm_ordering;
     return (int'(queue) << RingIndexW) | int'(ring);
   endfunction
 
-  function automatic bit is_tag_op(trm_op_t value);
+  function automatic bit is_post_op(trm_op_t value);
+    return (value.status == ST_OK) && (value.event_type == EV_COMPLETION) && !value.released
+           && value.cmd.flags.triggered;
+  endfunction
+
+  function automatic bit is_counter_op(trm_op_t value);
     return (value.status == ST_OK) && (value.event_type == EV_COMPLETION)
+           && ((value.cmd.opcode == OP_CTR_ADD) || (value.cmd.opcode == OP_CTR_SET));
+  endfunction
+
+  function automatic bit is_tag_op(trm_op_t value);
+    return (value.status == ST_OK) && (value.event_type == EV_COMPLETION) && !is_post_op(value)
            && ((value.cmd.opcode == OP_PUT) || (value.cmd.opcode == OP_PUT_INLINE)
                || (value.cmd.opcode == OP_PUT_SIGNAL) || (value.cmd.opcode == OP_GET)
                || (value.cmd.opcode == OP_ATOMIC));
@@ -332,11 +397,13 @@ module tb_trm_ordering;
       value.cmd.opcode = OP_FENCE;
     end else if (kind < 67 + fence_percent + quiet_percent) begin
       value.cmd.opcode = OP_QUIET;
-    end else if (kind < 90 - released_percent) begin
+    end else if (kind < 90 - released_percent - counter_percent) begin
       value.cmd.opcode = OP_NOP;
+    end else if (kind < 90 - released_percent) begin
+      value.cmd.opcode = chance(50) ? OP_CTR_ADD : OP_CTR_SET;
     end else if (kind < 90) begin
       value.cmd.opcode = chance(50) ? OP_PUT : OP_ATOMIC;
-      value.released   = !latency;
+      value.cmd.flags.triggered = !latency;
     end else if (kind < 95) begin
       value.cmd.opcode = OP_PUT;
       value.status = chance(50) ? ST_MALFORMED : ST_CANCELLED;
@@ -345,7 +412,7 @@ module tb_trm_ordering;
       value.status = (value.event_type == EV_QUEUE_ERROR) ? ST_FETCH : ST_OK;
     end else begin
       value.cmd.opcode = chance(50) ? OP_PUT : OP_ATOMIC;
-      value.released   = !latency;
+      value.cmd.flags.triggered = !latency;
     end
     // keep most completions visible on an output, and every fence
     if ((!is_tag_op(value) && (latency || chance(85))) || is_kind(value, OP_FENCE)) begin
@@ -375,7 +442,8 @@ module tb_trm_ordering;
     end else begin
       idle_run <= idle ? idle_run + 1 : 0;
       gated_cycles <= gated_cycles + int'(!clk_en);
-      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid) begin
+      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid || stored_valid
+          || answer_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && chance(30)) begin
         clk_en <= 1'b0;
@@ -478,6 +546,21 @@ module tb_trm_ordering;
              ));
       return;
     end
+    // a post that found no trigger slot completes at once with its own status
+    if (ops[key].is_post && !ops[key].sent && (value.status == ST_NO_TRIGGER_SLOT)) begin
+      if (!ops[key].failed) begin
+        ops[key].failed = 1;
+        posts_failed++;
+        ops[key].cpl = own_cpl(ops[key].op);
+        ops[key].cpl.status = ST_NO_TRIGGER_SLOT;
+        ops[key].want_ctr = wants_ctr(ops[key].cpl);
+        ops[key].want_evt = wants_evt(ops[key].cpl);
+        if (ops[key].held_at_report + 5 < NumTriggered) begin
+          report($sformatf("queue %0d ring %0d found no trigger slot with %0d of %0d in use",
+                           value.queue, value.ring_index, ops[key].held_at_report, NumTriggered));
+        end
+      end
+    end
     if (!ops[key].completed) begin
       report($sformatf(
              "queue %0d ring %0d reported before it completed", value.queue, value.ring_index));
@@ -510,7 +593,8 @@ module tb_trm_ordering;
     int unsigned keys[$];
     foreach (ops[key]) begin
       if (ops[key].completed && (ops[key].seen_ctr == ops[key].want_ctr)
-          && (ops[key].seen_evt == ops[key].want_evt)) begin
+          && (ops[key].seen_evt == ops[key].want_evt)
+          && !(ops[key].is_post && !ops[key].answered && !ops[key].failed)) begin
         keys.push_back(key);
       end
     end
@@ -596,6 +680,7 @@ module tb_trm_ordering;
     op_t item;
     int unsigned key;
     accepted++;
+    item = '{default: 0};
     item.op = value;
     item.seq = queue_seq[value.queue]++;
     item.takes_tag = is_tag_op(value);
@@ -620,8 +705,40 @@ module tb_trm_ordering;
       // a completion that neither stream carries cannot be seen
       item.completed = !item.want_ctr && !item.want_evt;
     end
+    // a counter command or a post that leaves for the counter unit completes
+    // nowhere, and a post that fails says so on its completion
+    item.is_post = is_post_op(value);
+    item.is_counter = is_counter_op(value);
+    if (item.is_post || item.is_counter) begin
+      item.want_ctr = 0;
+      item.want_evt = 0;
+      item.completed = 1;
+    end
+    if (item.is_post) begin
+      posts_taken++;
+      item.held_at_report = slots_held;
+    end
+    if (item.is_counter) counters_taken++;
     key = key_of(value.queue, value.ring_index);
+    // a release takes the place of its post
+    if (value.released && ops.exists(key) && ops[key].is_post) ops.delete(key);
     if (ops.exists(key)) report("ring index used twice");
+    // a fence or quiet acts only once every earlier post of its queue is
+    // answered, and a stored answer takes two cycles to reach the decision
+    if (is_kind(value, OP_FENCE) || is_kind(value, OP_QUIET)) begin
+      foreach (ops[other]) begin
+        if ((ops[other].op.queue == value.queue) && ops[other].is_post && !ops[other].failed) begin
+          if (!ops[other].sent) begin
+            ops[other].fenced_over = 1;
+          end else if (!ops[other].answered || (ops[other].answered_cycle + 3 > cycle)) begin
+            report($sformatf("queue %0d ring %0d took effect before post ring %0d was answered",
+                             value.queue, value.ring_index, ops[other].op.ring_index));
+          end else if (ops[other].takes_tag && is_kind(value, OP_QUIET)) begin
+            quiet_after_at_once++;
+          end
+        end
+      end
+    end
     ops[key] = item;
     accept_cycle[key] = cycle;
   endtask
@@ -661,6 +778,16 @@ module tb_trm_ordering;
     end
     accept_cycle.delete();
     flight.delete();
+    stored_due.delete();
+    slot_due.delete();
+    list_due.delete();
+    slots_held = 0;
+    posts_taken = 0;
+    posts_sent = 0;
+    posts_failed = 0;
+    counters_taken = 0;
+    counters_sent = 0;
+    for (int unsigned q = 0; q < NumQueues; q++) last_ctr_seq[q] = 0;
     free_tags.delete();
     for (int unsigned q = 0; q < NumQueues; q++) begin
       queue_seq[q] = 0;
@@ -690,6 +817,11 @@ module tb_trm_ordering;
     issue_ready <= 1'b0;
     ctr_cpl_ready <= 1'b0;
     evt_cpl_ready <= 1'b0;
+    ctr_cmd_ready <= 1'b0;
+    stored_valid <= 1'b0;
+    stored_queue <= '0;
+    answer_valid <= 1'b0;
+    answer <= '0;
     op <= '0;
     tag <= '0;
     trk_cpl <= '0;
@@ -744,6 +876,8 @@ module tb_trm_ordering;
       // the model enters it when a report of that decision would arrive
       if (rel_valid && rel_ready) begin
         progress = 1;
+        if (slots_held == 0) report("a list release with no trigger slot held");
+        else slots_held--;
         rel_entering.push_back('{issue: '{op: rel, tag: '0, dest_slot: '0, tracked: 1'b0},
                                  due: cycle + 2});
         void'(rel_cmds.pop_front());
@@ -771,6 +905,18 @@ module tb_trm_ordering;
         end
         if (report_value.rewind) begin
           if (fe_paused[queue]) report($sformatf("queue %0d rewound while it waits", queue));
+          // a fence or quiet held for the answers to earlier posts
+          if (!report_value.taken && !for_event && (ring_cmds[queue].size() != 0)
+              && (is_kind(ring_cmds[queue][0], OP_FENCE) || is_kind(ring_cmds[queue][0], OP_QUIET)))
+          begin
+            foreach (ops[other]) begin
+              if ((ops[other].op.queue == queue) && ops[other].is_post && !ops[other].failed
+                  && !(ops[other].answered && (ops[other].answered_cycle + 3 <= cycle))) begin
+                answer_waits++;
+                break;
+              end
+            end
+          end
           stale_sent += ring_sent[queue];
           // a disabled event that waits for its queue bumps no epoch
           if (!for_event) begin
@@ -816,6 +962,59 @@ module tb_trm_ordering;
       // tags handed over
       if (tag_valid && tag_ready) begin
         void'(free_tags.pop_front());
+      end
+
+      // counter commands and posts reach the counter model in queue order,
+      // each once, and a post only with a trigger slot free
+      if (ctr_cmd_valid && ctr_cmd_ready) begin
+        int unsigned key;
+        progress = 1;
+        key = key_of(ctr_cmd.queue, ctr_cmd.ring_index);
+        if (!ops.exists(key) || !(ops[key].is_post || ops[key].is_counter) || ops[key].sent
+            || ops[key].failed) begin
+          report($sformatf("counter command of queue %0d ring %0d that the model does not expect",
+                           ctr_cmd.queue, ctr_cmd.ring_index));
+        end else begin
+          if ((ctr_cmd.cmd !== ops[key].op.cmd)
+              || ((ctr_cmd.kind == CTR_CMD_POST) != ops[key].is_post)
+              || (ops[key].is_counter
+                  && ((ctr_cmd.kind == CTR_CMD_SET) != (ops[key].op.cmd.opcode == OP_CTR_SET)))) begin
+            report($sformatf("counter command of queue %0d ring %0d differs from the one sent",
+                             ctr_cmd.queue, ctr_cmd.ring_index));
+          end
+          if ((ops[key].seq < last_ctr_seq[ctr_cmd.queue])) begin
+            report($sformatf("counter command of queue %0d ring %0d out of queue order",
+                             ctr_cmd.queue, ctr_cmd.ring_index));
+          end
+          last_ctr_seq[ctr_cmd.queue] = ops[key].seq;
+          ops[key].sent = 1;
+          if (ops[key].is_counter) counters_sent++;
+          if (ops[key].is_post) begin
+            answer_t due;
+            posts_sent++;
+            if (ops[key].fenced_over) begin
+              report($sformatf("a fence or quiet of queue %0d acted before post ring %0d was sent",
+                               ctr_cmd.queue, ctr_cmd.ring_index));
+            end
+            if (slots_held >= NumTriggered) report("a post was sent with every trigger slot held");
+            slots_held++;
+            due.item = ops[key];
+            due.at_once = chance(at_once_percent);
+            due.due = cycle + $urandom_range(1, answer_max);
+            if (due.at_once) slot_due.push_back(due);
+            else stored_due.push_back(due);
+          end
+        end
+      end
+
+      // list releases of stored posts come later through the release input
+      while ((list_due.size() > 0) && (list_due[0].due <= cycle) && (rel_cmds.size() < 8)) begin
+        trm_op_t value;
+        value = list_due[0].item.op;
+        value.released = 1'b1;
+        value.epoch = '0;
+        rel_cmds.push_back(value);
+        void'(list_due.pop_front());
       end
 
       // issue
@@ -991,6 +1190,62 @@ module tb_trm_ordering;
       end
       prefetch_ready <= chance(60);
 
+      // the counter model takes commands and answers each post once, stored
+      // or released at once, on lanes without a ready
+      ctr_cmd_ready <= throughput || chance(70);
+      stored_valid <= 1'b0;
+      answer_valid <= 1'b0;
+      begin
+        int pick;
+        pick = -1;
+        foreach (stored_due[i]) begin
+          if ((pick < 0) && (stored_due[i].due <= cycle)) pick = i;
+        end
+        if (pick >= 0) begin
+          answer_t due;
+          int unsigned key;
+          due = stored_due[pick];
+          stored_due.delete(pick);
+          key = key_of(due.item.op.queue, due.item.op.ring_index);
+          stored_valid <= 1'b1;
+          stored_queue <= due.item.op.queue;
+          answers_stored++;
+          if (ops.exists(key) && ops[key].is_post) begin
+            ops[key].answered = 1;
+            ops[key].answered_cycle = cycle;
+          end else begin
+            report("a stored post left the model before its answer");
+          end
+          due.due = cycle + $urandom_range(20, hold_max);
+          list_due.push_back(due);
+          list_due.sort() with (item.due);
+        end
+      end
+      if ((slot_due.size() > 0) && (slot_due[0].due <= cycle)) begin
+        answer_t due;
+        op_t item;
+        int unsigned key;
+        due = slot_due.pop_front();
+        item = due.item;
+        item.op.released = 1'b1;
+        item.op.epoch = '0;
+        item.takes_tag = 1;
+        item.ordered = 0;
+        item.completed = 0;
+        item.answered = 1;
+        item.answered_cycle = cycle;
+        answer_valid <= 1'b1;
+        answer <= '{cancelled: 1'b0,
+                    command: '{cmd: due.item.op.cmd, queue: due.item.op.queue,
+                               ring_index: due.item.op.ring_index}};
+        answers_at_once++;
+        slots_held--;
+        // the release takes the post's place in its queue
+        key = key_of(item.op.queue, item.op.ring_index);
+        ops[key] = item;
+        accept_cycle[key] = cycle;
+      end
+
       // the tracker model sleeps now and then, as a gated tracker does, and
       // wakes on an issue
       if (gating) begin
@@ -1100,6 +1355,15 @@ module tb_trm_ordering;
     stale_sent = 0;
     notices = 0;
     disabled_waits = 0;
+    posts_taken = 0;
+    posts_sent = 0;
+    posts_failed = 0;
+    counters_taken = 0;
+    counters_sent = 0;
+    answers_at_once = 0;
+    answers_stored = 0;
+    answer_waits = 0;
+    quiet_after_at_once = 0;
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1176,7 +1440,8 @@ module tb_trm_ordering;
         @(posedge clk);
         waited++;
         open = op_valid || rel_valid || (rel_cmds.size() != 0) || (rel_entering.size() != 0)
-               || (flight.size() != 0)
+               || (flight.size() != 0) || (stored_due.size() != 0) || (slot_due.size() != 0)
+               || (list_due.size() != 0) || ctr_cmd_valid
                || trk_cpl_valid || park_busy || !idle;
         for (int unsigned q = 0; q < NumQueues; q++) begin
           if (ring_cmds[q].size() != 0) open = 1;
@@ -1207,6 +1472,23 @@ module tb_trm_ordering;
     $display("%s: %0d taken, %0d rewinds, %0d resumes, %0d stale commands sent, %0d notices",
              name, taken_count, rewinds, resumes, stale_sent, notices);
     $display("%s: %0d disabled events held for their queue", name, disabled_waits);
+    $display("%s: %0d posts taken, %0d sent, %0d failed for no slot, %0d answered at once, %0d stored",
+             name, posts_taken, posts_sent, posts_failed, answers_at_once, answers_stored);
+    $display("%s: %0d counter commands taken, %0d sent, %0d quiets after a release at once",
+             name, counters_taken, counters_sent, quiet_after_at_once);
+    if (posts_taken != posts_sent + posts_failed) begin
+      report($sformatf("%0d posts taken, but %0d sent and %0d failed", posts_taken, posts_sent,
+                       posts_failed));
+    end
+    if (counters_taken != counters_sent) begin
+      report($sformatf("%0d counter commands taken, %0d sent", counters_taken, counters_sent));
+    end
+    if (posts_failed < expect_failed) begin
+      report($sformatf("only %0d posts failed for no trigger slot", posts_failed));
+    end
+    if (answer_waits < expect_answer_waits) begin
+      report($sformatf("only %0d fences or quiets waited for answers", answer_waits));
+    end
     if (gating && (gated_cycles == 0)) report("the clock was never gated");
     if (errors != 0) begin
       $fatal(1, "FAIL %s %0d errors", name, errors);
