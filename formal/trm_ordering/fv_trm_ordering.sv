@@ -111,6 +111,8 @@ module fv_trm_ordering
   logic idle;
   trm_err_t err;
   logic park_busy;
+  logic ctr_cmd_valid;
+  trm_ctr_cmd_t ctr_cmd;
 
   trm_ordering u_dut (
       .clk_i           (clk_i),
@@ -151,6 +153,13 @@ module fv_trm_ordering
       .prefetch_valid_o(prefetch_valid),
       .prefetch_ready_i(prefetch_ready_i),
       .prefetch_o      (prefetch),
+      .ctr_cmd_valid_o (ctr_cmd_valid),
+      .ctr_cmd_ready_i (1'b1),
+      .ctr_cmd_o       (ctr_cmd),
+      .stored_valid_i  (1'b0),
+      .stored_queue_i  ('0),
+      .answer_valid_i  (1'b0),
+      .answer_i        ('0),
       .park_busy_o     (park_busy)
   );
 
