@@ -335,7 +335,7 @@ module tb_trm_counter;
   // A list release is owed by the model
   task automatic take_release(trm_release_t command);
     string problem;
-    problem = model.take_release(command);
+    problem = model.take_release(command, 1'b0);
     if (problem != "") fail(problem);
     foreach (posts_open[i]) begin
       if (posts_open[i].id == command.cmd.local_addr[31:0]) begin
@@ -351,7 +351,7 @@ module tb_trm_counter;
     string problem;
     int found;
     if (answer.cancelled) fail("a slot answer is marked cancelled");
-    problem = model.take_release(answer.command);
+    problem = model.take_release(answer.command, 1'b1);
     if (problem != "") fail(problem);
     found = -1;
     foreach (posts_open[i]) begin
@@ -1024,13 +1024,16 @@ module tb_trm_counter;
     int unsigned taken;
     int unsigned start;
     int unsigned id;
+    int unsigned near;
     flush_lists();
     for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
     settle("before filling the slots");
     holding_releases = 1'b1;
     release_rate = 0;
+    near = 0;
     for (int unsigned i = 0; i < NumTriggered; i++) begin
       void'(post_to(used_counter[i%UsedCounters], (i % UsedCounters == 1) ? 64'd5 : FarAhead));
+      if (i % UsedCounters == 1) near++;
     end
     settle_posts();
     if (model.listed_total() != NumTriggered) fail("the slots are not all listed");
@@ -1056,7 +1059,7 @@ module tb_trm_counter;
     if (!accepted_at.exists(id) || accepted_at[id] <= first_release_at) begin
       fail("a post was not taken into a freed slot");
     end
-    if (model.listed_total() != NumTriggered - 5 + 1) begin
+    if (model.listed_total() != NumTriggered - near + 1) begin
       fail($sformatf("%0d posts listed after the releases", model.listed_total()));
     end
     flush_lists();

@@ -22,6 +22,7 @@ package tb_trm_counter_pkg;
     int unsigned  index;
     count_t       threshold;
     trm_release_t command;
+    bit           at_once;
   } post_t;
 
   typedef enum int unsigned {
@@ -134,6 +135,7 @@ package tb_trm_counter_pkg;
       entry.index = int'(cmd.cmd.payload[PayTriggerCounterLsb+:11]) % NumCounters;
       entry.threshold = cmd.cmd.payload[PayThresholdLsb+:64];
       entry.command = '{cmd: cmd.cmd, queue: cmd.queue, ring_index: cmd.ring_index};
+      entry.at_once = 1'b0;
       posts[entry.id] = entry;
 
       // Release at once only if nothing listed is at or below the count
@@ -144,6 +146,7 @@ package tb_trm_counter_pkg;
           ) > success[entry.index])) begin
         owed[entry.index].push_back(entry.id);
         owed_count++;
+        posts[entry.id].at_once = 1'b1;
         kind = POST_AT_ONCE;
       end else begin
         // Insert behind every listed operation at or below the threshold
@@ -176,14 +179,27 @@ package tb_trm_counter_pkg;
       endcase
     endfunction
 
-    // Check a release against the owed queue of its counter
-    function string take_release(trm_release_t command);
+    // Check a release against the owed queue of its counter. Releases from
+    // the list leave in list order. A post released at once is answered on a
+    // path of its own, so it may pass list releases still owed.
+    function string take_release(trm_release_t command, bit answer);
       int unsigned id;
       int unsigned index;
+      int position;
       id = command.cmd.local_addr[31:0];
       if (!posts.exists(id)) return $sformatf("release of unknown post %0d", id);
       index = posts[id].index;
-      if (owed[index].size() == 0) begin
+      if (posts[id].at_once != answer) begin
+        return $sformatf("post %0d released on the %s path", id, answer ? "answer" : "list");
+      end
+      position = -1;
+      foreach (owed[index][i]) begin
+        if ((position < 0) && (answer ? (owed[index][i] == id) : !posts[owed[index][i]].at_once))
+        begin
+          position = i;
+        end
+      end
+      if (position < 0) begin
         return $sformatf(
             "post %0d (threshold %0d) released early, counter %0d at %0d",
             id,
@@ -192,12 +208,12 @@ package tb_trm_counter_pkg;
             success[index]
         );
       end
-      if (owed[index][0] != id) begin
+      if (owed[index][position] != id) begin
         return $sformatf("post %0d released on counter %0d, expected post %0d first", id, index,
-                         owed[index][0]);
+                         owed[index][position]);
       end
       if (command !== posts[id].command) return $sformatf("post %0d released altered", id);
-      void'(owed[index].pop_front());
+      owed[index].delete(position);
       owed_count--;
       posts.delete(id);
       released++;

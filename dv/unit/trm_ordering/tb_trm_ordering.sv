@@ -594,7 +594,8 @@ module tb_trm_ordering;
     foreach (ops[key]) begin
       if (ops[key].completed && (ops[key].seen_ctr == ops[key].want_ctr)
           && (ops[key].seen_evt == ops[key].want_evt)
-          && !(ops[key].is_post && !ops[key].answered && !ops[key].failed)) begin
+          && !(ops[key].is_post && !ops[key].answered && !ops[key].failed)
+          && !(ops[key].is_counter && !ops[key].sent)) begin
         keys.push_back(key);
       end
     end
@@ -1476,6 +1477,7 @@ module tb_trm_ordering;
              name, posts_taken, posts_sent, posts_failed, answers_at_once, answers_stored);
     $display("%s: %0d counter commands taken, %0d sent, %0d quiets after a release at once",
              name, counters_taken, counters_sent, quiet_after_at_once);
+    $display("%s: %0d fences or quiets held for answers", name, answer_waits);
     if (posts_taken != posts_sent + posts_failed) begin
       report($sformatf("%0d posts taken, but %0d sent and %0d failed", posts_taken, posts_sent,
                        posts_failed));
