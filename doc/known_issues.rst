@@ -26,9 +26,22 @@ Features not complete
   is read again after its wait, about one host read later.
 * A queue in the error state that waits keeps all its commands until its
   wait ends, also those after the failed one.
-* Every released operation waits at the ordering unit's input while any
-  fence is parked on an overflowed table, which lasts until that fence's
-  queue has drained, so releases of every queue can wait a round trip.
+* A released put or atomic that waits behind a fence of its own queue on an
+  overflowed table holds its parking slot until the operations before the
+  fence have completed. A stream of such releases can take every kept slot
+  and every queue-head slot that a release may use, and releases of every
+  queue then wait at the front end's release output until that fence's
+  queue drains.
+* A quiet or a fence on an overflowed table that finds no free queue-head
+  parking slot blocks its queue, and completes only once its queue is read
+  again after the drain, about one host read later. The bound of 2 + n
+  cycles holds only for one that parks. A whole-queue wait that arrives
+  while the old count of its queue is still not zero (a cancelled quiet
+  read during a disable) also blocks, and is decided again after the drain.
+* After a fence on an overflowed table completes, an entry counting a
+  release that waited behind it keeps its fenced bit while that release is
+  outstanding, so a later put or atomic of the queue to the same node waits
+  for the release although no fence lies between them.
 * A released operation waits at the front end's release output when no kept
   slot is free and fewer than two queue-head slots are. A post that the
   counter unit released at once stays unanswered while it waits, so the fence
@@ -42,10 +55,6 @@ Features not complete
   inline puts and fences.
   The proofs leave out the queue disabled event, counter commands and puts
   with signal, and hold the clock enable high.
-* A released operation counts in its queue when the ordering unit takes it,
-  so a fence on an overflowed table or a quiet that waits for its whole count
-  also waits for releases taken while it waits. A steady stream of releases
-  to the queue can delay it for as long as the stream lasts.
 * A post released at once holds one of eight report credits until the front
   end takes its release, so with a long release backlog a ninth such post
   stalls the counter command path and any counter add or set behind it.

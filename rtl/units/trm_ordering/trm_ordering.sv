@@ -58,19 +58,30 @@ module trm_ordering
     input  logic       prefetch_ready_i,
     output trm_issue_t prefetch_o,
 
+    // counter commands and posts to the counter unit, and its answers
+    output logic              ctr_cmd_valid_o,
+    input  logic              ctr_cmd_ready_i,
+    output trm_ctr_cmd_t      ctr_cmd_o,
+    input  logic              stored_valid_i,
+    input  logic [QueueW-1:0] stored_queue_i,
+    input  logic              answer_valid_i,
+    input  trm_slot_answer_t  answer_i,
+
     output logic park_busy_o
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DecideDrop,
     DecideBlock,
+    DecideAnswerWait,
     DecideIssue,
     DecideParkEntry,
     DecideParkQueue,
     DecideParkFence,
     DecideParkDrain,
+    DecideCounter,
     DecideComplete
   } decide_e;
 
@@ -162,6 +173,7 @@ module trm_ordering
   logic counts_op;
   logic advance;
   logic take_release;
+  logic take_answer;
   logic take_new;
   logic cpl_accept;
   logic fence_applied;
@@ -174,7 +186,7 @@ module trm_ordering
       .rst_ni           (rst_ni),
       .reserve_avail_o  (reserve_avail),
       .reserve_slot_o   (reserve_slot),
-      .reserve_i        (take_release),
+      .reserve_i        (take_release || take_answer),
       .ring_avail_o     (ring_avail),
       .ring_slot_o      (ring_slot),
       .decide_i         (b_go),
@@ -223,15 +235,75 @@ module trm_ordering
   assign prefetch_valid_o = prefetch_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
+  // Post answers
+  // ---------------------------------------------------------------------------
+
+  logic answer_head_valid;
+  trm_op_t answer_head_op;
+  logic a_post;
+  logic post_enter;
+  logic post_send;
+  logic post_drop;
+  logic answer_decided;
+  logic answer_block;
+  logic post_credit;
+  logic post_room;
+  logic unanswered;
+  logic answer_resume;
+  logic [QueueW-1:0] answer_resume_queue;
+  logic answers_idle;
+  logic b_answer_q;
+
+  trm_ordering_answers u_answers (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .stored_valid_i  (stored_valid_i),
+      .stored_queue_i  (stored_queue_i),
+      .answer_valid_i  (answer_valid_i),
+      .answer_i        (answer_i),
+      .head_valid_o    (answer_head_valid),
+      .head_op_o       (answer_head_op),
+      .head_take_i     (take_answer),
+      .post_enter_i    (post_enter),
+      .queue_i         (b_op_q.queue),
+      .post_send_i     (post_send),
+      .post_drop_i     (post_drop),
+      .answer_decided_i(answer_decided),
+      .answer_block_i  (answer_block),
+      .list_release_i  (take_release),
+      .credit_o        (post_credit),
+      .room_o          (post_room),
+      .unanswered_o    (unanswered),
+      .resume_valid_o  (answer_resume),
+      .resume_queue_o  (answer_resume_queue),
+      .idle_o          (answers_idle)
+  );
+
+  // ---------------------------------------------------------------------------
   // Table read
   // ---------------------------------------------------------------------------
 
   // A released operation goes first when a parking slot is free, so that it
   // always has a slot to wait in and never stops ring commands. One behind a
-  // fence of its queue waits in that slot, not here.
-  assign advance = (!b_valid_q || b_go) && ((rel_valid_i && clk_en_i && reserve_avail) || a_valid);
-  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail;
-  assign take_new = advance && !take_release;
+  // fence of its queue waits in that slot, not here. A release at once goes
+  // ahead of list releases and is not held by fences, because every fence of
+  // its queue that could order it acted before its post. A post enters only
+  // while the answer buffer has room for its answer.
+  logic answer_go;
+  logic release_go_in;
+  logic new_go;
+
+  assign a_post = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION) && !a_op.released
+                  && a_op.cmd.flags.triggered;
+  assign answer_go = answer_head_valid && reserve_avail;
+  assign release_go_in = rel_valid_i && clk_en_i && reserve_avail;
+  assign new_go = a_valid && (!a_post || post_room);
+  assign advance = (!b_valid_q || b_go) && (answer_go || release_go_in || new_go);
+  assign take_answer = advance && answer_go;
+  assign take_release = advance && !answer_go && release_go_in;
+  assign take_new = advance && !answer_go && !release_go_in;
+  assign post_enter = take_new && a_post;
   assign a_ready = take_new;
   assign rel_ready_o = take_release;
 
@@ -259,7 +331,9 @@ module trm_ordering
   // Read again while the decision stage waits, so retirements are never missed
   assign table_re = advance || (b_valid_q && !b_go);
   always_comb begin
-    if (take_release) begin
+    if (take_answer) begin
+      table_raddr = answer_head_op.queue;
+    end else if (take_release) begin
       table_raddr = rel_i.queue;
     end else if (take_new) begin
       table_raddr = a_op.queue;
@@ -313,8 +387,22 @@ module trm_ordering
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      b_op_q   <= take_release ? rel_i : a_op;
+      if (take_answer) begin
+        b_op_q <= answer_head_op;
+      end else if (take_release) begin
+        b_op_q <= rel_i;
+      end else begin
+        b_op_q <= a_op;
+      end
       b_slot_q <= reserve_slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_answer_q <= 1'b0;
+    end else if (advance) begin
+      b_answer_q <= take_answer;
     end
   end
 
@@ -365,13 +453,23 @@ module trm_ordering
   logic is_counted;
   logic is_quiet;
   logic is_disable;
+  logic is_post;
+  logic is_counter;
+  logic to_counter;
+  logic post_fail;
+  logic answer_wait;
   logic stale;
   logic must_wait;
   park_kind_e wait_kind;
 
   assign is_op = (b_op_q.status == ST_OK) && (b_op_q.event_type == EV_COMPLETION);
   assign is_ring = !b_op_q.released && (b_op_q.event_type == EV_COMPLETION);
-  assign needs_tag = is_op && ((b_op_q.cmd.opcode == OP_PUT)
+  assign is_post = is_op && is_ring && b_op_q.cmd.flags.triggered;
+  assign is_counter = is_op && ((b_op_q.cmd.opcode == OP_CTR_ADD)
+                                || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign to_counter = is_counter || (is_post && post_credit);
+  assign post_fail = is_post && !post_credit;
+  assign needs_tag = is_op && !is_post && ((b_op_q.cmd.opcode == OP_PUT)
                                || (b_op_q.cmd.opcode == OP_PUT_INLINE)
                                || (b_op_q.cmd.opcode == OP_PUT_SIGNAL)
                                || (b_op_q.cmd.opcode == OP_GET)
@@ -391,10 +489,15 @@ module trm_ordering
 
   assign stale = is_ring && (b_op_q.epoch != epoch_q[b_op_q.queue]);
 
+  // A fence, quiet or queue event acts only once every earlier post of its
+  // queue is answered
+  assign answer_wait = (is_fence || is_quiet || is_disable) && unanswered;
+
   // Whole-queue waits. One whose blocked wait already drained completes. One
   // behind an earlier wait that has not drained blocks without switching, and
   // otherwise it switches the queue's count and waits for the old one. An
-  // operation behind a fence that switched waits for the old count as well.
+  // operation behind a fence that switched waits for the old count as well,
+  // but not a release at once, which its post placed ahead of that fence.
   logic head_done_here;
   logic whole_kind;
   logic whole_after;
@@ -402,10 +505,11 @@ module trm_ordering
   logic drain_wait;
 
   assign head_done_here = head_done && (is_quiet || is_disable || is_fence);
-  assign whole_kind = !head_done_here && (is_quiet || is_disable || (is_fence && overflow));
+  assign whole_kind = !head_done_here && !answer_wait
+                      && (is_quiet || is_disable || (is_fence && overflow));
   assign whole_after = whole_kind && (total_old != '0);
   assign whole_switch = whole_kind && (total_old == '0) && (total_cur != '0);
-  assign drain_wait = is_counted && fence_switched && (total_old != '0);
+  assign drain_wait = is_counted && !b_answer_q && fence_switched && (total_old != '0);
   assign join_select = cur_select;
   assign wait_select = whole_switch ? cur_select : !cur_select;
 
@@ -436,6 +540,10 @@ module trm_ordering
   always_comb begin
     if (stale) begin
       decide = DecideDrop;
+    end else if (answer_wait) begin
+      decide = DecideAnswerWait;
+    end else if (to_counter) begin
+      decide = DecideCounter;
     end else if (must_wait && ((is_ring && !ring_avail) || is_disable || whole_after)) begin
       decide = DecideBlock;
     end else if (must_wait && (wait_kind == ParkEntry)) begin
@@ -474,18 +582,26 @@ module trm_ordering
   logic b_wait;
   logic park_want;
   logic reported;
+  logic ctr_in_ready;
+  logic b_counter;
 
-  assign b_go = b_valid_q && (stale || (decide == DecideBlock)
+  assign b_go = b_valid_q && (stale || (decide == DecideBlock) || answer_wait
                               || ((!needs_tag || (tag_avail && b_issue_ready))
-                                  && (needs_tag || b_cpl_ready)
+                                  && (needs_tag || to_counter || b_cpl_ready)
+                                  && (!to_counter || ctr_in_ready)
                                   && (!park_want || b_op_q.released || ring_avail)));
 
   assign b_issue = b_go && (decide == DecideIssue);
   assign b_block = b_go && (decide == DecideBlock);
   // A fence applies when it switches, also when it blocks, and not again when
   // it comes back with its wait drained
-  assign fence_applied = b_go && !stale && is_fence && !head_done_here && !whole_after;
+  assign fence_applied = b_go && !stale && is_fence && !answer_wait && !head_done_here && !whole_after;
   assign b_complete = b_go && (decide == DecideComplete);
+  assign b_counter = b_go && (decide == DecideCounter);
+  assign answer_block = b_go && (decide == DecideAnswerWait);
+  assign post_send = b_counter && is_post;
+  assign post_drop = b_go && is_post && (stale || post_fail);
+  assign answer_decided = b_go && b_answer_q && (b_op_q.status == ST_OK);
   assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry)
                               || (decide == DecideParkDrain));
   assign tag_take = counts_op;
@@ -494,7 +610,7 @@ module trm_ordering
   assign count_switch = b_go && !stale && whole_switch;
   assign park = b_go && park_want;
   assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
-  assign b_wait = b_go && is_ring && (park || b_block);
+  assign b_wait = b_go && is_ring && (park || b_block || answer_block);
   assign reported = (is_ring && !stale) || is_disable;
   assign head_clear = b_go && reported;
 
@@ -555,8 +671,8 @@ module trm_ordering
   always_ff @(posedge clk_i) begin
     if (b_go && reported) begin
       report_q.queue  <= b_op_q.queue;
-      report_q.taken  <= !b_block;
-      report_q.rewind <= b_wait || b_block;
+      report_q.taken  <= !b_block && !answer_block;
+      report_q.rewind <= b_wait || b_block || answer_block;
     end
   end
 
@@ -569,6 +685,8 @@ module trm_ordering
 
   logic [NumQueues-1:0] blocked;
   logic blocked_idle;
+  logic [BlockResumeWays-1:0] block_resume_valid;
+  logic [BlockResumeWays-1:0][QueueW-1:0] block_resume_queue;
 
   trm_ordering_blocked u_blocked (
       .clk_i                 (clk_i),
@@ -596,10 +714,13 @@ module trm_ordering
       .queue_waits_total_o   (park_quiet),
       .head_done_o           (head_done_set),
       .head_done_queue_o     (head_done_queue),
-      .resume_valid_o        (resume_valid_o),
-      .resume_queue_o        (resume_queue_o),
+      .resume_valid_o        (block_resume_valid),
+      .resume_queue_o        (block_resume_queue),
       .idle_o                (blocked_idle)
   );
+
+  assign resume_valid_o = {answer_resume, block_resume_valid};
+  assign resume_queue_o = {answer_resume_queue, block_resume_queue};
 
   // ---------------------------------------------------------------------------
   // Fenced bits
@@ -661,6 +782,48 @@ module trm_ordering
   );
 
   // ---------------------------------------------------------------------------
+  // Counter commands
+  // ---------------------------------------------------------------------------
+
+  logic ctr_push;
+  trm_ctr_cmd_t ctr_in;
+  logic ctr_out_valid;
+  logic [1:0] ctr_count;
+
+  assign ctr_push = b_counter;
+
+  always_comb begin
+    ctr_in.cmd = b_op_q.cmd;
+    ctr_in.queue = b_op_q.queue;
+    ctr_in.ring_index = b_op_q.ring_index;
+    if (is_post) begin
+      ctr_in.kind = CTR_CMD_POST;
+    end else if (b_op_q.cmd.opcode == OP_CTR_SET) begin
+      ctr_in.kind = CTR_CMD_SET;
+    end else begin
+      ctr_in.kind = CTR_CMD_ADD;
+    end
+  end
+
+  trm_fifo #(
+      .Width($bits(trm_ctr_cmd_t)),
+      .Depth(2)
+  ) u_ctr_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ctr_push),
+      .in_ready_o (ctr_in_ready),
+      .in_data_i  (ctr_in),
+      .out_valid_o(ctr_out_valid),
+      .out_ready_i(ctr_cmd_ready_i && clk_en_i),
+      .out_data_o (ctr_cmd_o),
+      .count_o    (ctr_count)
+  );
+
+  assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
+
+  // ---------------------------------------------------------------------------
   // Retirement
   // ---------------------------------------------------------------------------
 
@@ -672,6 +835,15 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   logic merge_idle;
+  trm_op_t own_op;
+
+  // A post with no trigger slot left completes at once with its own status
+  always_comb begin
+    own_op = b_op_q;
+    if (post_fail) begin
+      own_op.status = ST_NO_TRIGGER_SLOT;
+    end
+  end
 
   trm_ordering_merge u_merge (
       .clk_i          (clk_i),
@@ -686,7 +858,7 @@ module trm_ordering
       .done_go_o      (done_go),
       .own_valid_i    (b_complete),
       .own_ready_o    (b_cpl_ready),
-      .own_op_i       (b_op_q),
+      .own_op_i       (own_op),
       .ctr_cpl_valid_o(ctr_cpl_valid_o),
       .ctr_cpl_ready_i(ctr_cpl_ready_i),
       .ctr_cpl_o      (ctr_cpl_o),
@@ -742,7 +914,7 @@ module trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
-                         done_op.released};
+                         done_op.released, ctr_count};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -751,7 +923,7 @@ module trm_ordering
 
   assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && issue_idle
                   && fenced_idle && !report_valid_q && blocked_idle
-                  && merge_idle && !rsp_valid_q;
+                  && merge_idle && !rsp_valid_q && answers_idle && !ctr_out_valid;
   assign err_o = '0;
 
   // ---------------------------------------------------------------------------
@@ -769,7 +941,13 @@ module trm_ordering
               (b_go && is_ring && !stale) |-> !blocked[b_op_q.queue] || (b_op_q.status != ST_OK))
   `TRM_ASSERT(
       ResumeAfterReport_A,
-      (resume_valid_o[ResumeWays-1] && report_valid_o) |-> (report_q.queue != resume_queue_o[ResumeWays-1]) || !report_q.rewind)
+      (resume_valid_o[BlockResumeWays-1] && report_valid_o) |-> (report_q.queue != resume_queue_o[BlockResumeWays-1]) || !report_q.rewind)
+  `TRM_ASSERT(
+      AnswerResumeAfterReport_A,
+      (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_q.queue != resume_queue_o[AnswerResumeWay]) || !report_q.rewind)
+  `TRM_ASSERT(PostNeverParks_A, (b_go && is_post) |-> !park && !counts_op)
+  `TRM_ASSERT(AnswerWaitOnlyRing_A, answer_block |-> (is_ring || is_disable))
+  `TRM_ASSERT(CounterCommandRoom_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
   `TRM_COVER(Block_C, b_block)
   `TRM_COVER(StaleDropped_C, b_go && stale)
