@@ -42,6 +42,12 @@ Features not complete
   release that waited behind it keeps its fenced bit while that release is
   outstanding, so a later put or atomic of the queue to the same node waits
   for the release although no fence lies between them.
+* A drained quiet or fence waits in the completion merge behind every
+  tracker completion, so its bound grows by one cycle for each completion
+  that the tracker offers meanwhile, later operations of its own queue
+  included. While it waits, the decision stage takes no command that
+  completes at once, of any queue, and the releases behind such a command
+  wait too.
 * A released operation waits at the front end's release output when no kept
   slot is free and fewer than two queue-head slots are. A post that the
   counter unit released at once stays unanswered while it waits, so the fence
@@ -66,6 +72,15 @@ Features not complete
 
 Test weaknesses
 ---------------
+
+* The ordering unit testbench orders a quiet or queue event that blocked at
+  its first block when it checks the quiet's completion, which is right for
+  one that switched counts there. For one that blocked for post answers or
+  behind an earlier wait, the design waits for more than the check asks.
+* The bound of 2 + n cycles for a parked quiet or fence, and the rate of
+  another queue's releases beside a fence on an overflowed table, are
+  checked only in the ordering unit testbench (``ord_quiet_stream_*``,
+  ``ord_quiet_pairs_small``, ``ord_fence_stream_*``), not at the top level.
 
 * ``trigger_thresholds`` checks that equal thresholds are released in posting
   order by the order in which their inline puts leave the engine, although

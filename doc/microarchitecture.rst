@@ -560,12 +560,17 @@ overflowed table, or a queue error or disabled event. The decision stage
 handles it by the first of these rules that applies.
 
 #. ``head_done`` is set. Its wait ended before it was read again, so it
-   completes at once, or an event is taken. A fence applies no fenced bits
-   here, because it applied them when it switched.
+   completes at once, or an event is taken. This rule is tested for every
+   fence, because a fence that switched cleared the overflow mark and comes
+   back looking like a fence on a table that has room. It applies nothing
+   here: a second clear of the overflow mark would drop the mark that
+   untracked releases taken since the switch have set.
 #. The old count, the one not selected, is not zero, so an earlier wait has
    not ended. The queue blocks on the old count without switching, and the
    command is decided again after its resume.
-#. The current count is zero. It completes at once, or an event is taken.
+#. The current count is zero. It completes at once, or an event is taken. A
+   fence applies its fenced bits (none are busy) and clears the overflow
+   mark, as every fence that takes effect does.
 #. It switches. The select flips at the end of the cycle, and the command
    waits for the old count, now the one not selected, to reach zero. A quiet
    or fence parks in a ring slot when one is free and blocks its queue
@@ -585,9 +590,11 @@ with signal or atomic of a queue whose ``fence_switched`` is set, decided
 while the queue's old count is not zero, therefore parks in its reserved slot
 and waits for the old count to reach zero. It is counted on parking as an
 issued operation would be: it joins the current count, and it takes its
-destination's entry, a free entry, or none when the table is full. It leaves
-through the release register one cycle after its registered count reads zero,
-and clears no fenced bit. Released gets are not held, nor is a release at
+destination's entry, a free entry, or none when the table is full, which
+marks the table overflowed. It leaves through the release register one cycle
+after its registered count reads zero and clears no fenced bit. It stops
+counting at zero, because its select becomes the current one again at the
+queue's next switch. Released gets are not held, nor is a release at
 once, which its post placed ahead of the fence, and releases of other queues
 are decided as before. A ring put or atomic that met the same condition
 would wait the same way, but the queue's ring is stopped while its fence

@@ -184,8 +184,11 @@ module trm_ordering_park
     assign hit[s] = retire_i && queue_match
                     && (((state_q[s] == SlotWaitEntry) && entry_match)
                         || (waits_count && select_match));
+    // A drained release stops counting, because its select becomes current
+    // again at the queue's next switch
     assign add[s] = count_i && (op_q[s].queue == count_queue_i) && waits_count
-                    && (wait_select_q[s] == count_select_i);
+                    && (wait_select_q[s] == count_select_i)
+                    && !((state_q[s] == SlotWaitDrain) && (count_q[s] == '0));
     // a drained operation leaves on its registered count alone, to keep the
     // select off the path from the completion to the release register
     assign release_cand[s] = ((state_q[s] == SlotWaitEntry)
