@@ -1080,10 +1080,10 @@ not delay it, however many arrive. Counted from the cycle in which the last
 operation taken before it completes, it completes within 2 + n cycles, where
 n is the number of cycles in between in which another completion waits to be
 reported (the quiet bound in Measurement definitions). This holds for a
-quiet or fence that waits in a parking slot. One that
-finds every queue-head slot in use blocks its queue (see Blocked queues) and
-completes only once its queue is read again, which costs a host read but
-still does not depend on later releases.
+quiet or fence that waits in a parking slot. One that finds every queue-head
+slot in use blocks its queue (see Blocked queues) and completes only once its
+queue is read again, which costs a host read but still does not depend on
+later releases.
 
 While such a fence waits, a put, inline put, put with signal or atomic
 released from a list to its own queue waits too, in a parking slot, until
