@@ -42,6 +42,9 @@ Features not complete
   release that waited behind it keeps its fenced bit while that release is
   outstanding, so a later put or atomic of the queue to the same node waits
   for the release although no fence lies between them.
+* The second outstanding count adds 11 bits to each of the ordering unit's
+  three count arrays, which takes them from 26 to 32 register-file macros in
+  the full configuration, against the macro budget of the power rule.
 * A drained quiet or fence waits in the completion merge behind every
   tracker completion, so its bound grows by one cycle for each completion
   that the tracker offers meanwhile, later operations of its own queue

@@ -531,7 +531,10 @@ arrays as before. The issued numbers sit beside the destination nodes in one
 operation. The retired numbers are written in completion stage 1 into two
 copies of a 1R1W array, one read by the decision stage and one by the
 retirement. A number set now holds two totals, one per select, so each of the
-three array words grows by 11 bits. The decision stage takes the retirement
+three array words grows by 11 bits. In the 128 x 64 register-file shape that
+the RAM wrapper picks for them, the issued array grows from 14 to 16 macros
+and each retired copy from 6 to 8, six macros more in the full configuration
+(counted from the wrapper's shape choice, not from a synthesis run). The decision stage takes the retirement
 in stage 1 off the total that the retirement's select names. The unit still
 takes one issue and one completion per cycle.
 
