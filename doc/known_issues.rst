@@ -122,13 +122,19 @@ Targets missed
   in progress on the request channel waits for that packet's last beat.
 * The ordering unit and the front end, each synthesized alone
   (``make synth-trm_ordering``, ``make synth-trm_frontend``), meet 2.5 ns by
-  155.5 ps and 18.3 ps, short of the 200 ps kept as margin for layout. The
-  ordering unit's 34 endpoints under 200 ps start at the tracker's
-  completion input and end in the release register, and registering that
-  input would cost a cycle of the fence latency, which has no margin. The
-  front end has 3,607 such endpoints, on the read size of the fetch
-  pipeline and the per-queue updates from command stage B (post counts,
-  consumer index, read pointers), which need those stages split.
+  84.8 ps and 18.3 ps, short of the 200 ps kept as margin for layout. The
+  ordering unit's figure is from its two-count design before the triggered
+  posts were merged into it. Its 67 endpoints under 200 ps all start at
+  completion stage 1 or at the known flags of the retired array, and run
+  through both outstanding counts and the whole-queue wait rules into the
+  parking slots' counts and states (65) or into the table read flags (2).
+  The arming count of a parked wait could be taken a cycle later, from the
+  slot's own retirements, to shorten them. The front end has 3,607 such endpoints, on the read size of the
+  fetch pipeline and the per-queue updates from command stage B (post
+  counts, consumer index, read pointers), which need those stages split.
+* The ordering unit with the triggered posts merged does not synthesize:
+  the buffer of post answers is a flop memory of 4,296 bits, over the
+  4,096-bit limit of the synthesis flow.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against

@@ -167,14 +167,14 @@ clock (``margin.txt``).
      - 17.9
      - ``a2c356f``
    * - ``trm_ordering``
-     - 118,337
-     - 25,367
-     - 24,631
-     - 155.5
+     - 119,776
+     - 26,482
+     - 26,719
+     - 84.8
      - 0
-     - 34
-     - 12.1
-     - ``5ec8560``
+     - 67
+     - -5.1
+     - ``855fc60``
    * - ``trm_tracker``
      - 60,815
      - 15,313
@@ -406,10 +406,10 @@ clock, at the commit of its row in the results.
      - 18.3
      - 3,607
    * - ``trm_ordering``
-     - ``trk_cpl_i[228]``
-     - ``u_issue.release_q[483]``
-     - 155.5
-     - 34
+     - ``u_counts.c1_queue_q[7]``
+     - ``u_park.count_q[10]``
+     - 84.8
+     - 67
    * - ``trm_tracker``
      - ``bypass_valid_q``
      - ``bypass_q[56]``
