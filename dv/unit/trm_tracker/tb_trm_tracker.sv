@@ -314,6 +314,9 @@ module tb_trm_tracker;
   int unsigned stuck;
   int unsigned cycle;
   int unsigned swept;
+  // completions by the outstanding count select they return, all and failed
+  int unsigned select_seen[2];
+  int unsigned failed_select_seen[2];
   int unsigned handbacks;
   int unsigned bursts_written;
   int unsigned write_errors;
@@ -1386,6 +1389,8 @@ module tb_trm_tracker;
         int unsigned key;
         progress = 1;
         completed++;
+        select_seen[cpl.count_select]++;
+        if (cpl.status == ST_DEST_FAILED) failed_select_seen[cpl.count_select]++;
         key = int'(cpl.ring_index);
         if (expect_cpl.exists(key)) begin
           if (cpl !== expect_cpl[key]) begin
@@ -1787,6 +1792,14 @@ module tb_trm_tracker;
         name, local_done, bursts_written, write_errors, handbacks);
     $display("%s: %0d bursts dropped by a sweep, %0d of them before their grant", name,
              bursts_dropped, bursts_dropped_ungranted);
+    $display("%s: completions with count select 0 and 1: %0d and %0d, failed %0d and %0d", name,
+             select_seen[0], select_seen[1], failed_select_seen[0], failed_select_seen[1]);
+    if ((completed > 100) && ((select_seen[0] == 0) || (select_seen[1] == 0))) begin
+      report("completions did not return both count selects");
+    end
+    if ((swept > 20) && ((failed_select_seen[0] == 0) || (failed_select_seen[1] == 0))) begin
+      report("failed completions did not return both count selects");
+    end
     begin
       int unsigned min_grants;
       if (!$value$plusargs("min_grants=%d", min_grants)) min_grants = 0;
