@@ -183,6 +183,7 @@ module tb_trm_ordering;
   int unsigned answer_max;
   int unsigned expect_failed;
   int unsigned expect_answer_waits;
+  int unsigned expect_quiet_at_once;
   bit blockers_fence;
   bit gating;
   bit throughput;
@@ -208,6 +209,9 @@ module tb_trm_ordering;
     if (!$value$plusargs("answer_delay=%d", answer_max)) answer_max = 30;
     if (!$value$plusargs("expect_failed=%d", expect_failed)) expect_failed = 0;
     if (!$value$plusargs("expect_answer_waits=%d", expect_answer_waits)) expect_answer_waits = 0;
+    if (!$value$plusargs("expect_quiet_at_once=%d", expect_quiet_at_once)) begin
+      expect_quiet_at_once = 0;
+    end
     gating = $test$plusargs("gating");
     throughput = $test$plusargs("throughput");
     latency = $test$plusargs("latency");
@@ -464,11 +468,16 @@ module tb_trm_ordering;
           ) && (ops[key].op.queue == item.op.queue) && (ops[key].op.cmd.dest == item.op.cmd.dest) &&
               (ops[key].epoch < item.after)) begin
         report($sformatf(
-               "queue %0d ring %0d to node %h issued before ring %0d behind a fence",
+               "queue %0d ring %0d to node %h issued before ring %0d behind a fence (released %0d, from a post %0d, answered at %0d, entered at %0d, issued %0d)",
                item.op.queue,
                item.op.ring_index,
                item.op.cmd.dest,
-               ops[key].op.ring_index
+               ops[key].op.ring_index,
+               ops[key].op.released,
+               ops[key].is_post,
+               ops[key].answered_cycle,
+               accept_cycle[key],
+               ops[key].issued
                ));
       end
     end
@@ -1487,6 +1496,9 @@ module tb_trm_ordering;
     end
     if (posts_failed < expect_failed) begin
       report($sformatf("only %0d posts failed for no trigger slot", posts_failed));
+    end
+    if (quiet_after_at_once < expect_quiet_at_once) begin
+      report($sformatf("only %0d quiets followed a release at once", quiet_after_at_once));
     end
     if (answer_waits < expect_answer_waits) begin
       report($sformatf("only %0d fences or quiets waited for answers", answer_waits));

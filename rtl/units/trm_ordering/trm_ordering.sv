@@ -558,7 +558,7 @@ module trm_ordering
 
   assign b_issue = b_go && (decide == DecideIssue);
   assign b_block = b_go && (decide == DecideBlock);
-  assign fence_applied = b_go && !stale && (decide != DecideBlock) && is_fence;
+  assign fence_applied = b_go && !stale && (decide != DecideBlock) && !answer_wait && is_fence;
   assign b_complete = b_go && (decide == DecideComplete);
   assign b_counter = b_go && (decide == DecideCounter);
   assign answer_block = b_go && (decide == DecideAnswerWait);
@@ -890,6 +890,7 @@ module trm_ordering
       (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_q.queue != resume_queue_o[AnswerResumeWay]) || !report_q.rewind)
   `TRM_ASSERT(PostNeverParks_A, (b_go && is_post) |-> !park && !counts_op)
   `TRM_ASSERT(AnswerWaitOnlyRing_A, answer_block |-> (is_ring || is_disable))
+  `TRM_ASSERT(AnswerWaitChangesNothing_A, answer_block |-> !fence_applied && !counts_op && !park)
   `TRM_ASSERT(CounterCommandRoom_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
   `TRM_COVER(Block_C, b_block)
