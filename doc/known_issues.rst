@@ -12,14 +12,22 @@ Features not complete
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
   read and a compare in separate cycles.
-* A queue whose oldest untaken command is a post that finds no free trigger
-  slot, or a fence or quiet held in the front end for unanswered posts,
-  keeps its commands, because only a wait in the ordering unit gives them
-  back. Sixteen such queues fill the command buffer, and the post at the
-  head of the counter command path holds every counter command behind it.
-* A disable does not say what becomes of a queue's triggered operations
-  stored in a counter's list. One released after the disabled event
-  completes after it and counts in the queue once it is enabled again.
+* A post to a counter whose walk or release run is in progress waits at the
+  counter unit's input and holds every counter command and post behind it.
+  Once the two-entry buffer in front of the counter unit is full, the
+  ordering unit's decision stage waits too, so ring commands of every queue
+  wait for the walk, which takes two cycles per node passed.
+* The ordering unit keeps at most eight posts open, from their entry into the
+  decision stage to their answer. A ninth post waits at the decision stage's
+  input, and the ring commands of every queue behind it wait with it, until
+  an answer is stored or a release at once is decided. Answers go ahead of
+  it, so the wait lasts the counter unit's latency, or a walk, or until a
+  parking slot can be reserved for a release at once.
+* A queue disable does not sweep the trigger slots. A post of the queue
+  stored in a counter's list stays there and keeps its slot, and once
+  released it completes after the disabled event and counts in the queue
+  when it is enabled again. The answer stream carries a cancelled flag for
+  the sweep, which is not built.
 * A waiting queue keeps its head only while fewer than a quarter of the
   command slots are in use, decided at its give-back, and keeps it for as
   long as it waits. Under load no head is kept, so the command that blocked
@@ -29,10 +37,10 @@ Features not complete
 * Every released operation waits at the ordering unit's input while any
   fence is parked on an overflowed table, which lasts until that fence's
   queue has drained, so releases of every queue can wait a round trip.
-* A released operation waits at the front end's release output when no kept
-  slot is free and fewer than two queue-head slots are. A post that the
-  counter unit released at once stays unanswered while it waits, so the fence
-  or quiet behind it in its queue waits too.
+* A release from a counter's list waits at the front end's release output,
+  and a release at once in the ordering unit's answer buffer, when no kept
+  parking slot is free and fewer than two queue-head slots are. A fence or
+  quiet behind the post of a release at once waits with it.
 * The ordering unit's properties that nothing passes a fence to a fenced
   destination and that every counted operation retires exactly once are
   proved at its ports to 9 cycles only, and its progress bounds to 14, with
@@ -40,15 +48,12 @@ Features not complete
   them. Only a proof on one queue with five nodes reaches the overflow
   (``trm_ordering_overflow``, 11 cycles). The fence proof sends only puts,
   inline puts and fences.
-  The proofs leave out the queue disabled event, counter commands and puts
-  with signal, and hold the clock enable high.
+  The proofs leave out the queue disabled event, counter commands, posts and
+  their answers, and puts with signal, and hold the clock enable high.
 * A released operation counts in its queue when the ordering unit takes it,
   so a fence on an overflowed table or a quiet that waits for its whole count
   also waits for releases taken while it waits. A steady stream of releases
   to the queue can delay it for as long as the stream lasts.
-* A post released at once holds one of eight report credits until the front
-  end takes its release, so with a long release backlog a ninth such post
-  stalls the counter command path and any counter add or set behind it.
 * A write of ``INVALIDATE`` while an invalidation is pending marks every
   atomic then in the atomic unit again, so the invalidation also waits for
   atomics that arrived after the first write. Software that writes
@@ -58,6 +63,16 @@ Features not complete
 Test weaknesses
 ---------------
 
+* The ordering unit's testbench accepts a post that fails with
+  ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
+  were held by posts it had sent, because the slots freed between the
+  decision and the report are not tracked exactly. It checks that a fence or
+  quiet acted at least three cycles after the answers of the earlier posts of
+  its queue were driven, which is looser than the unit needs by one cycle for
+  a stored answer and by three for a release at once.
+* No assertion checks that a release at once joins the outstanding count
+  that its post joined. The microarchitecture notes argue that no count
+  switch of its queue can fall between the two.
 * ``trigger_thresholds`` checks that equal thresholds are released in posting
   order by the order in which their inline puts leave the engine, although
   the specification leaves the departure order of one queue's packets free.
@@ -158,10 +173,3 @@ Failing tests
   full ring that waits behind a fence reach 87.2% of their rate alone, below
   the 90% that the test asks. In ``make test`` the same test measures 98.2%
   and is reported as an unexpected pass. The cause has not been traced.
-
-.. expected-fail: trigger_slots_full
-
-* ``trigger_slots_full`` fails because a post that finds every trigger slot
-  in use holds up the commands of every queue, so no counter add or
-  completion can release the stored posts and the engine stops.
-

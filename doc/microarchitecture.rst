@@ -672,7 +672,8 @@ The decision stage handles the counter kinds as follows.
      - completes at once with ``CANCELLED``
 
 A command that leaves on ``ctr_cmd`` needs a free entry of the two-entry
-buffer in front of the counter unit, as an issue needs the tracker's.
+buffer in front of the counter unit, as an issue needs the tracker's, and no
+other outlet.
 
 Trigger slot credits
 ~~~~~~~~~~~~~~~~~~~~
@@ -733,10 +734,8 @@ reasons:
   the post, for the same reason, so the count it joins is the one that was
   current when the post was taken.
 
-It is not held by a fence in the decision stage or parked on an overflowed
-table, which holds list releases: a fence of its own queue that is still
-parked would have kept the post out of the decision stage, and fences of other
-queues do not order it.
+The decision stage does not check the count select of the release against
+the post's, because the argument above makes them equal by construction.
 
 The answer buffer has no ready either, so the unit keeps at most eight posts
 open, from their decision to the decision of their answer. A post waits in the

@@ -28,7 +28,7 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 | 1,024-entry request tracker with generations | built and tested |
 | Per-queue destination tables, fence and quiet, with blocked queues replayed from the front end and waiting queues giving back their command slots | built and tested, see the known issues |
 | Read-ahead of the first packet of puts that wait for a fence | built and tested |
-| 2,048 success and failure counters with triggered operations | built and tested, see the known issues (posts beyond the trigger slots) |
+| 2,048 success and failure counters with triggered operations | built and tested, see the known issues (walks, open posts, disable) |
 | 256 event rings with interrupt moderation | built and tested |
 | AXI4 master with 256 read IDs and a 1,024-beat reorder buffer shared by its clients | built and tested |
 | Per-unit idle detection and clock enables | built and tested |
