@@ -17,8 +17,8 @@ Features not complete
   Once the two-entry buffer in front of the counter unit is full, the
   ordering unit's decision stage waits too, so ring commands of every queue
   wait for the walk, which takes two cycles per node passed.
-* The ordering unit keeps at most eight posts open, from their entry into the
-  decision stage to their answer. A ninth post waits at the decision stage's
+* The ordering unit keeps at most seven posts open, from their entry into the
+  decision stage to their answer. An eighth post waits at the decision stage's
   input, and the ring commands of every queue behind it wait with it, until
   an answer is stored or a release at once is decided. Answers go ahead of
   it, so the wait lasts the counter unit's latency, or a walk, or until a

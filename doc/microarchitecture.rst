@@ -716,9 +716,9 @@ commands as for any wait. When the count of a waiting queue reaches zero, the
 queue is marked ready, and a round-robin pick over the marked queues resumes
 one per cycle on ``resume`` way 3, two registers after the event so that the
 resume always follows the report. The counts are 4 bits wide, because at most
-eight posts are unanswered in the whole unit.
+seven posts are unanswered in the whole unit.
 
-A release at once waits in an eight-entry answer buffer and enters the
+A release at once waits in a seven-entry answer buffer and enters the
 decision stage ahead of list releases and ring commands whenever a parking
 slot can be reserved for it. It is decided as a released operation: it issues,
 or waits in its slot behind a fence of its queue on its destination, and it is
@@ -737,11 +737,13 @@ reasons:
 The decision stage does not check the count select of the release against
 the post's, because the argument above makes them equal by construction.
 
-The answer buffer has no ready either, so the unit keeps at most eight posts
+The answer buffer has no ready either, so the unit keeps at most seven posts
 open, from their decision to the decision of their answer. A post waits in the
-decision stage's input register while eight are open. Answers go ahead of it,
+decision stage's input register while seven are open. Answers go ahead of it,
 so the wait ends after the counter unit's latency, or the walk of a post that
-needs one, and a reserved parking slot for each release at once.
+needs one, and a reserved parking slot for each release at once. Seven entries
+keep the buffer (3,759 bits) under the 4,096 bits that synthesis allows for
+an array held in flops.
 
 A post stored in a list is answered when it is stored. Its later release comes
 on ``rel`` through the front end and is ordered where the decision stage takes

@@ -140,6 +140,8 @@ Draws
      - 13a32850393b01230db9ae87bc2c380efd7f95ed
    * - M35 (trm_event, data)
      - c7baba0903fd0da5535c5d6d555120e643455f68
+   * - M36 (trm_frontend, control)
+     - 8011450a800b6fdedc96fedeb92b21175313c288
 
 Rows
 ----
@@ -149,7 +151,7 @@ repository while the check runs, and none of them is in the design.
 
 The Result column was last written by a run at commit 3a98492.
 
-.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f, M34 from commit 13a32850393b, M35 from commit c7baba0903fd
+.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f, M34 from commit 13a32850393b, M35 from commit c7baba0903fd, M36 from commit 8011450a800b
    :header-rows: 1
    :widths: 4 10 22 4 6 10 40 40 14 12
 
@@ -202,16 +204,6 @@ The Result column was last written by a run at commit 3a98492.
      - ``if (s1_op_q.wdata[0] && !s1_enabled_q) begin``
      - ``if (s1_op_q.wdata[0] && s1_enabled_q) begin``
      - trm_event_random
-     - killed
-   * - M09
-     - trm_frontend
-     - ``rtl/units/trm_frontend/trm_frontend_decode.sv``
-     - 91
-     - control
-     - drop-not
-     - ``if (triggered && !bad) begin``
-     - ``if (triggered && bad) begin``
-     - trm_frontend_small
      - killed
    * - M10
      - trm_frontend
@@ -463,6 +455,16 @@ The Result column was last written by a run at commit 3a98492.
      - ``irq_q <= '1;``
      - trm_event_random
      - killed
+   * - M36
+     - trm_frontend
+     - ``rtl/units/trm_frontend/trm_frontend_issue.sv``
+     - 254
+     - control
+     - negate-if
+     - ``if (take_queue) begin``
+     - ``if (!(take_queue)) begin``
+     - trm_frontend_small
+     -
 
 Waived rows
 -----------
@@ -555,3 +557,8 @@ Removed rows
      - ``s1_fields_q.dest <= cpl_i.dest;``
      - ``s1_fields_q.dest <= s1_fields_q.dest;``
      - line gone at commit c7baba0903fd
+   * - M09
+     - ``rtl/units/trm_frontend/trm_frontend_decode.sv``
+     - ``if (triggered && !bad) begin``
+     - ``if (triggered && bad) begin``
+     - line gone at commit 8011450a800b

@@ -509,7 +509,7 @@ package trm_pkg;
 
   // posts that the ordering unit has taken and whose answers it has not yet
   // decided, over all queues
-  localparam int unsigned OpenPosts = 8;
+  localparam int unsigned OpenPosts = 7;
 
   // ordering unit to counter unit: counter commands and triggered posts
   typedef enum logic [1:0] {

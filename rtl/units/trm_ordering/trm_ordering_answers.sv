@@ -43,6 +43,11 @@ module trm_ordering_answers
   localparam int unsigned CreditW = $clog2(NumTriggered + 1);
   localparam logic [CreditW-1:0] AllCredits = CreditW'(NumTriggered);
 
+  localparam int unsigned AnswerGroupSize = (NumQueues < 16) ? NumQueues : 16;
+  localparam int unsigned AnswerGroups = NumQueues / AnswerGroupSize;
+  localparam int unsigned AnswerGroupW = (AnswerGroups > 1) ? $clog2(AnswerGroups) : 1;
+  localparam int unsigned AnswerMemberW = $clog2(AnswerGroupSize);
+
   typedef logic [OpenW-1:0] open_t;
 
   // ---------------------------------------------------------------------------
@@ -176,18 +181,57 @@ module trm_ordering_answers
   end
 
   // Resume one ready queue a cycle, a cycle after it is marked, so that the
-  // resume follows the report of its block
+  // resume follows the report of its block. The pick goes round the groups of
+  // 16 queues and takes the lowest ready queue of its group, because one
+  // round-robin pick over every queue is too deep for the clock.
+  logic [AnswerGroups-1:0] group_ready;
+  // The group index is enough
+  // verilator lint_off UNUSEDSIGNAL
+  logic [AnswerGroups-1:0] group_pick;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [AnswerGroupW-1:0] group_index;
+  logic [AnswerGroupSize-1:0] member_ready;
+  logic [AnswerGroupSize-1:0] member_pick;
+  logic [AnswerMemberW-1:0] member_index;
+
+  for (genvar g = 0; g < AnswerGroups; g++) begin : g_group
+    assign group_ready[g] = |ready_q[g*AnswerGroupSize+:AnswerGroupSize];
+  end
+
   trm_rr_arb #(
-      .N(NumQueues)
+      .N(AnswerGroups)
   ) u_pick (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .req_i      (ready_q),
+      .req_i      (group_ready),
       .advance_i  (pick_valid),
-      .gnt_o      (pick),
-      .gnt_idx_o  (pick_queue),
+      .gnt_o      (group_pick),
+      .gnt_idx_o  (group_index),
       .gnt_valid_o(pick_valid)
   );
+
+  assign member_ready = ready_q[32'(group_index)*AnswerGroupSize+:AnswerGroupSize];
+  assign member_pick = member_ready & (~member_ready + 1'b1);
+
+  always_comb begin
+    member_index = '0;
+    for (int unsigned m = 0; m < AnswerGroupSize; m++) begin
+      if (member_pick[m]) begin
+        member_index = member_index | AnswerMemberW'(m);
+      end
+    end
+  end
+
+  always_comb begin
+    pick = '0;
+    pick[32'(group_index)*AnswerGroupSize+:AnswerGroupSize] = member_pick;
+  end
+
+  if (AnswerGroups > 1) begin : g_groups
+    assign pick_queue = QueueW'({group_index, member_index});
+  end else begin : g_one_group
+    assign pick_queue = QueueW'(member_index);
+  end
 
   logic resume_q;
   logic [QueueW-1:0] resume_queue_q;
