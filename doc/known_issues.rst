@@ -108,15 +108,19 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The ordering unit and the front end, each synthesized alone
-  (``make synth-trm_ordering``, ``make synth-trm_frontend``), meet 2.5 ns by
-  155.5 ps and 18.3 ps, short of the 200 ps kept as margin for layout. The
-  ordering unit's 34 endpoints under 200 ps start at the tracker's
-  completion input and end in the release register, and registering that
-  input would cost a cycle of the fence latency, which has no margin. The
-  front end has 3,607 such endpoints, on the read size of the fetch
-  pipeline and the per-queue updates from command stage B (post counts,
-  consumer index, read pointers), which need those stages split.
+* The front end, synthesized alone (``make synth-trm_frontend``), misses
+  2.5 ns by 42.0 ps at two endpoints, the read size of the fetch pipeline
+  (``u_fetch.f1_queue_q`` to ``u_fetch.f2_count_q``). The same path met the
+  clock by 18.3 ps before counter commands and posts moved to the ordering
+  unit. The path's logic did not change, but the netlist buffers the queue
+  select differently, and the stage needs to be split. The front end has 132
+  endpoints under 200 ps, down from 3,607, because stage B no longer keeps
+  post counts or holds counter commands.
+* The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
+  2.5 ns by 192.9 ps, short of the 200 ps kept as margin for layout. Its 12
+  endpoints under 200 ps start at the tracker's completion input and end in
+  the release register, and registering that input would cost a cycle of the
+  fence latency, which has no margin.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against

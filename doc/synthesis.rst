@@ -130,8 +130,9 @@ Results
 -------
 
 Every row comes from ``make synth`` at the commit in its last column, except
-those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend`` and
-``trm_ordering``, which come from ``make synth-<unit>`` of that unit alone.
+those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend``,
+``trm_ordering`` and ``trm_counter``, which come from ``make synth-<unit>`` of
+that unit alone.
 Area is in square microns and includes the macros. Slack is in picoseconds.
 The column before the estimate counts the endpoints within 200 ps of the
 clock (``margin.txt``).
@@ -158,23 +159,23 @@ clock (``margin.txt``).
      - 944.1
      - ``b2ed6af``
    * - ``trm_frontend``
-     - 278,081
-     - 50,619
-     - 47,021
-     - 18.3
-     - 0
-     - 3,607
-     - 17.9
-     - ``a2c356f``
+     - 237,332
+     - 43,604
+     - 41,055
+     - -42.0
+     - 2
+     - 132
+     - 9.9
+     - ``6788449``
    * - ``trm_ordering``
-     - 118,337
-     - 25,367
-     - 24,631
-     - 155.5
+     - 147,765
+     - 32,908
+     - 30,587
+     - 192.9
      - 0
-     - 34
-     - 12.1
-     - ``5ec8560``
+     - 12
+     - 95.1
+     - ``6788449``
    * - ``trm_tracker``
      - 60,815
      - 15,313
@@ -221,14 +222,14 @@ clock (``margin.txt``).
      - 32.9
      - ``b2ed6af``
    * - ``trm_counter``
-     - 51,462
-     - 10,103
-     - 64,705
-     - 315.8
+     - 50,265
+     - 9,898
+     - 64,573
+     - 478.9
      - 0
      - 0
-     - 158.2
-     - ``173c738``
+     - 239.1
+     - ``6788449``
    * - ``trm_event``
      - 70,512
      - 12,709
@@ -401,15 +402,15 @@ clock, at the commit of its row in the results.
      - Slack
      - Endpoints under 200 ps
    * - ``trm_frontend``
-     - ``u_fetch.f1_queue_q[2]``
-     - ``u_fetch.f2_count_q[1]``
-     - 18.3
-     - 3,607
+     - ``u_fetch.f1_queue_q[1]``
+     - ``u_fetch.f2_count_q[0]``
+     - -42.0
+     - 132
    * - ``trm_ordering``
-     - ``trk_cpl_i[228]``
-     - ``u_issue.release_q[483]``
-     - 155.5
-     - 34
+     - ``trk_cpl_i[206]``
+     - ``u_issue.release_q[429]``
+     - 192.9
+     - 12
    * - ``trm_tracker``
      - ``bypass_valid_q``
      - ``bypass_q[56]``
