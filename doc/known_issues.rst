@@ -14,9 +14,10 @@ Features not complete
   read and a compare in separate cycles.
 * A post to a counter whose walk or release run is in progress waits at the
   counter unit's input and holds every counter command and post behind it.
-  Once the two-entry buffer in front of the counter unit is full, the
-  ordering unit's decision stage waits too, so ring commands of every queue
-  wait for the walk, which takes two cycles per node passed.
+  Once the buffer in front of the counter unit is full, the next counter
+  command or post waits at the ordering unit's decision stage input, and the
+  ring commands of every queue wait behind it for as long as the walk lasts
+  (two cycles per node passed). Releases and answers pass it.
 * The ordering unit keeps at most seven posts open, from their entry into the
   decision stage to their answer. An eighth post waits at the decision stage's
   input, and the ring commands of every queue behind it wait with it, until

@@ -127,7 +127,7 @@ Unit streams
      - Counter adds, counter sets and posts, in the order the decision stage
        took them. Every post carries a trigger slot credit. The counter unit
        takes a post only when its counter has no walk or release run in
-       progress.
+       progress and a slot is free, which it always is or soon will be.
    * - ``answer``
      - counter unit, ordering unit
      - queue number, ``trm_slot_answer_t``
@@ -671,9 +671,13 @@ The decision stage handles the counter kinds as follows.
    * - slot cancelled by a queue disable, from the answer buffer
      - completes at once with ``CANCELLED``
 
-A command that leaves on ``ctr_cmd`` needs a free entry of the two-entry
-buffer in front of the counter unit, as an issue needs the tracker's, and no
-other outlet.
+A counter command or post enters the decision stage only while the
+three-entry buffer in front of the counter unit has room for it and for one
+still in the decision stage. It therefore never waits in the decision stage,
+and list releases and releases at once, which enter ahead of ring commands,
+always pass one that waits at the stage's input. A counter unit that stops
+taking commands, during a walk for example, holds the ring commands behind
+the waiting one, but no release and no answer.
 
 Trigger slot credits
 ~~~~~~~~~~~~~~~~~~~~
@@ -775,10 +779,13 @@ The report credits and the post-done stream to the front end are gone. The
 counter unit takes a post when its counter has no walk or release run in
 progress and a slot is free, as before, and adds and sets at once. A post that
 waits for its counter holds the counter commands behind it on ``ctr_cmd``, and
-once the two-entry buffer in front of the counter unit is full, the decision
-stage waits too. The slot of a post answered at once is recycled through a
-four-entry buffer, because a list release taken in the same cycle uses the
-free list's write port.
+once the buffer in front of the counter unit is full, the next counter command
+or post waits at the decision stage's input. The counter unit's walks, release
+runs and slot recycling never depend on the ordering unit taking a release,
+because its release queue holds every slot, so such a wait always ends. The
+slot of a post answered at once is recycled through a five-entry buffer,
+because a list release taken in the same cycle uses the free list's write
+port.
 
 Read-ahead of parked puts
 -------------------------

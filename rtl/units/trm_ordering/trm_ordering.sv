@@ -71,6 +71,10 @@ module trm_ordering
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
+  // Counter commands toward the counter unit, one more than a stream needs,
+  // so that one enters the decision stage only with room kept for it
+  localparam int unsigned CtrDepth = 3;
+  localparam int unsigned CtrCountW = $clog2(CtrDepth + 1);
 
   typedef enum logic [3:0] {
     DecideDrop,
@@ -292,12 +296,28 @@ module trm_ordering
   logic answer_go;
   logic release_go_in;
   logic new_go;
+  logic a_counter;
+  logic b_holds_counter;
+  logic ctr_space;
+  logic [CtrCountW-1:0] ctr_count;
 
   assign a_post = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION) && !a_op.released
                   && a_op.cmd.flags.triggered;
+  assign a_counter = a_post || ((a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION)
+                                && ((a_op.cmd.opcode == OP_CTR_ADD)
+                                    || (a_op.cmd.opcode == OP_CTR_SET)));
   assign answer_go = answer_head_valid && reserve_avail;
   assign release_go_in = rel_valid_i && clk_en_i && reserve_avail;
-  assign new_go = a_valid && (!a_post || post_room);
+
+  // A counter command or post enters only with room on ctr_cmd for it and for
+  // one still in the decision stage, so it never waits there and releases
+  // and answers always pass it
+  assign b_holds_counter = b_valid_q && (b_op_q.status == ST_OK)
+                           && (b_op_q.event_type == EV_COMPLETION) && !b_op_q.released
+                           && (b_op_q.cmd.flags.triggered || (b_op_q.cmd.opcode == OP_CTR_ADD)
+                               || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign ctr_space = (32'(ctr_count) + 32'(b_holds_counter)) < CtrDepth;
+  assign new_go = a_valid && (!a_post || post_room) && (!a_counter || ctr_space);
   assign advance = (!b_valid_q || b_go) && (answer_go || release_go_in || new_go);
   assign take_answer = advance && answer_go;
   assign take_release = advance && !answer_go && release_go_in;
@@ -787,7 +807,6 @@ module trm_ordering
   logic ctr_push;
   trm_ctr_cmd_t ctr_in;
   logic ctr_out_valid;
-  logic [1:0] ctr_count;
 
   assign ctr_push = b_counter;
 
@@ -806,7 +825,7 @@ module trm_ordering
 
   trm_fifo #(
       .Width($bits(trm_ctr_cmd_t)),
-      .Depth(2)
+      .Depth(CtrDepth)
   ) u_ctr_cmd (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -913,7 +932,7 @@ module trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
-                         done_op.released, ctr_count};
+                         done_op.released};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -948,6 +967,7 @@ module trm_ordering
   `TRM_ASSERT(AnswerWaitOnlyRing_A, answer_block |-> (is_ring || is_disable))
   `TRM_ASSERT(AnswerWaitChangesNothing_A, answer_block |-> !fence_applied && !counts_op && !park)
   `TRM_ASSERT(CounterCommandRoom_A, ctr_push |-> ctr_in_ready)
+  `TRM_ASSERT(CounterNeverWaits_A, (b_valid_q && to_counter) |-> ctr_in_ready)
   `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
   `TRM_COVER(Block_C, b_block)
   `TRM_COVER(StaleDropped_C, b_go && stale)
