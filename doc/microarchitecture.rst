@@ -65,9 +65,11 @@ Unit streams
        before it applies them.
    * - ``resume``
      - ordering unit, front end
-     - three queue numbers, each with a valid
+     - four queue numbers, each with a valid
      - Queues that may go on: a ring command left its parking slot by release
-       or completion, or a blocked queue's count reached zero. No ready.
+       or completion, a blocked queue's count reached zero, or the last
+       unanswered post of a queue that waits for answers was answered. No
+       ready.
    * - ``prefetch``
      - ordering unit, initiator
      - ``trm_issue_t``
@@ -125,7 +127,7 @@ Unit streams
      - Counter adds, counter sets and posts, in the order the decision stage
        took them. Every post carries a trigger slot credit. The counter unit
        takes a post only when its counter has no walk or release run in
-       progress.
+       progress and a slot is free, which it always is or soon will be.
    * - ``answer``
      - counter unit, ordering unit
      - queue number, ``trm_slot_answer_t``
@@ -683,8 +685,13 @@ The decision stage handles the counter kinds as follows.
    * - slot cancelled by a queue disable, from the answer buffer
      - completes at once with ``CANCELLED``
 
-A command that leaves on ``ctr_cmd`` needs a free entry of the two-entry
-buffer in front of the counter unit, as an issue needs the tracker's.
+A counter command or post enters the decision stage only while the
+three-entry buffer in front of the counter unit has room for it and for one
+still in the decision stage. It therefore never waits in the decision stage,
+and list releases and releases at once, which enter ahead of ring commands,
+always pass one that waits at the stage's input. A counter unit that stops
+taking commands, during a walk for example, holds the ring commands behind
+the waiting one, but no release and no answer.
 
 Trigger slot credits
 ~~~~~~~~~~~~~~~~~~~~
@@ -727,9 +734,9 @@ commands as for any wait. When the count of a waiting queue reaches zero, the
 queue is marked ready, and a round-robin pick over the marked queues resumes
 one per cycle on ``resume`` way 3, two registers after the event so that the
 resume always follows the report. The counts are 4 bits wide, because at most
-eight posts are unanswered in the whole unit.
+seven posts are unanswered in the whole unit.
 
-A release at once waits in an eight-entry answer buffer and enters the
+A release at once waits in a seven-entry answer buffer and enters the
 decision stage ahead of list releases and ring commands whenever a parking
 slot can be reserved for it. It is decided as a released operation: it issues,
 or waits in its slot behind a fence of its queue on its destination, and it is
@@ -745,16 +752,16 @@ reasons:
   the post, for the same reason, so the count it joins is the one that was
   current when the post was taken.
 
-It is not held by a fence in the decision stage or parked on an overflowed
-table, which holds list releases: a fence of its own queue that is still
-parked would have kept the post out of the decision stage, and fences of other
-queues do not order it.
+The decision stage does not check the count select of the release against
+the post's, because the argument above makes them equal by construction.
 
-The answer buffer has no ready either, so the unit keeps at most eight posts
+The answer buffer has no ready either, so the unit keeps at most seven posts
 open, from their decision to the decision of their answer. A post waits in the
-decision stage's input register while eight are open. Answers go ahead of it,
+decision stage's input register while seven are open. Answers go ahead of it,
 so the wait ends after the counter unit's latency, or the walk of a post that
-needs one, and a reserved parking slot for each release at once.
+needs one, and a reserved parking slot for each release at once. Seven entries
+keep the buffer (3,759 bits) under the 4,096 bits that synthesis allows for
+an array held in flops.
 
 A post stored in a list is answered when it is stored. Its later release comes
 on ``rel`` through the front end and is ordered where the decision stage takes
@@ -786,10 +793,13 @@ The report credits and the post-done stream to the front end are gone. The
 counter unit takes a post when its counter has no walk or release run in
 progress and a slot is free, as before, and adds and sets at once. A post that
 waits for its counter holds the counter commands behind it on ``ctr_cmd``, and
-once the two-entry buffer in front of the counter unit is full, the decision
-stage waits too. The slot of a post answered at once is recycled through a
-four-entry buffer, because a list release taken in the same cycle uses the
-free list's write port.
+once the buffer in front of the counter unit is full, the next counter command
+or post waits at the decision stage's input. The counter unit's walks, release
+runs and slot recycling never depend on the ordering unit taking a release,
+because its release queue holds every slot, so such a wait always ends. The
+slot of a post answered at once is recycled through a five-entry buffer,
+because a list release taken in the same cycle uses the free list's write
+port.
 
 Read-ahead of parked puts
 -------------------------

@@ -71,6 +71,10 @@ module trm_ordering
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
+  // Counter commands toward the counter unit, one more than a stream needs,
+  // so that one enters the decision stage only with room kept for it
+  localparam int unsigned CtrDepth = 3;
+  localparam int unsigned CtrCountW = $clog2(CtrDepth + 1);
 
   typedef enum logic [3:0] {
     DecideDrop,
@@ -287,18 +291,33 @@ module trm_ordering
   // A released operation goes first when a parking slot is free, so that it
   // always has a slot to wait in and never stops ring commands. One behind a
   // fence of its queue waits in that slot, not here. A release at once goes
-  // ahead of list releases and is not held by fences, because every fence of
-  // its queue that could order it acted before its post. A post enters only
-  // while the answer buffer has room for its answer.
+  // ahead of list releases, and a post enters only while the answer buffer
+  // has room for its answer.
   logic answer_go;
   logic release_go_in;
   logic new_go;
+  logic a_counter;
+  logic b_holds_counter;
+  logic ctr_space;
+  logic [CtrCountW-1:0] ctr_count;
 
   assign a_post = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION) && !a_op.released
                   && a_op.cmd.flags.triggered;
+  assign a_counter = a_post || ((a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION)
+                                && ((a_op.cmd.opcode == OP_CTR_ADD)
+                                    || (a_op.cmd.opcode == OP_CTR_SET)));
   assign answer_go = answer_head_valid && reserve_avail;
   assign release_go_in = rel_valid_i && clk_en_i && reserve_avail;
-  assign new_go = a_valid && (!a_post || post_room);
+
+  // A counter command or post enters only with room on ctr_cmd for it and for
+  // one still in the decision stage, so it never waits there and releases
+  // and answers always pass it
+  assign b_holds_counter = b_valid_q && (b_op_q.status == ST_OK)
+                           && (b_op_q.event_type == EV_COMPLETION) && !b_op_q.released
+                           && (b_op_q.cmd.flags.triggered || (b_op_q.cmd.opcode == OP_CTR_ADD)
+                               || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign ctr_space = (32'(ctr_count) + 32'(b_holds_counter)) < CtrDepth;
+  assign new_go = a_valid && (!a_post || post_room) && (!a_counter || ctr_space);
   assign advance = (!b_valid_q || b_go) && (answer_go || release_go_in || new_go);
   assign take_answer = advance && answer_go;
   assign take_release = advance && !answer_go && release_go_in;
@@ -594,8 +613,10 @@ module trm_ordering
   assign b_issue = b_go && (decide == DecideIssue);
   assign b_block = b_go && (decide == DecideBlock);
   // A fence applies when it switches, also when it blocks, and not again when
-  // it comes back with its wait drained
-  assign fence_applied = b_go && !stale && is_fence && !answer_wait && !head_done_here && !whole_after;
+  // it comes back with its wait drained. A fence that waits for the answers to
+  // earlier posts does not apply.
+  assign fence_applied = b_go && !stale && is_fence && !head_done_here && !whole_after
+                         && !answer_wait;
   assign b_complete = b_go && (decide == DecideComplete);
   assign b_counter = b_go && (decide == DecideCounter);
   assign answer_block = b_go && (decide == DecideAnswerWait);
@@ -607,12 +628,12 @@ module trm_ordering
   assign tag_take = counts_op;
   assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
                      || (decide == DecideParkQueue) || (decide == DecideParkDrain);
-  assign count_switch = b_go && !stale && whole_switch;
+  assign count_switch = b_go && !stale && whole_switch && !answer_wait;
   assign park = b_go && park_want;
   assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
   assign b_wait = b_go && is_ring && (park || b_block || answer_block);
   assign reported = (is_ring && !stale) || is_disable;
-  assign head_clear = b_go && reported;
+  assign head_clear = b_go && reported && !answer_wait;
 
   always_comb begin
     case (decide)
@@ -788,7 +809,6 @@ module trm_ordering
   logic ctr_push;
   trm_ctr_cmd_t ctr_in;
   logic ctr_out_valid;
-  logic [1:0] ctr_count;
 
   assign ctr_push = b_counter;
 
@@ -807,7 +827,7 @@ module trm_ordering
 
   trm_fifo #(
       .Width($bits(trm_ctr_cmd_t)),
-      .Depth(2)
+      .Depth(CtrDepth)
   ) u_ctr_cmd (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -914,7 +934,7 @@ module trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
-                         done_op.released, ctr_count};
+                         done_op.released};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -947,7 +967,9 @@ module trm_ordering
       (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_q.queue != resume_queue_o[AnswerResumeWay]) || !report_q.rewind)
   `TRM_ASSERT(PostNeverParks_A, (b_go && is_post) |-> !park && !counts_op)
   `TRM_ASSERT(AnswerWaitOnlyRing_A, answer_block |-> (is_ring || is_disable))
+  `TRM_ASSERT(AnswerWaitChangesNothing_A, answer_block |-> !fence_applied && !counts_op && !park)
   `TRM_ASSERT(CounterCommandRoom_A, ctr_push |-> ctr_in_ready)
+  `TRM_ASSERT(CounterNeverWaits_A, (b_valid_q && to_counter) |-> ctr_in_ready)
   `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
   `TRM_COVER(Block_C, b_block)
   `TRM_COVER(StaleDropped_C, b_go && stale)
