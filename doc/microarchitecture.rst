@@ -536,9 +536,10 @@ retirement. A number set now holds two totals, one per select, so each of the
 three array words grows by 11 bits. In the 128 x 64 register-file shape that
 the RAM wrapper picks for them, the issued array grows from 14 to 16 macros
 and each retired copy from 6 to 8, six macros more in the full configuration
-(counted from the wrapper's shape choice, not from a synthesis run). The decision stage takes the retirement
-in stage 1 off the total that the retirement's select names. The unit still
-takes one issue and one completion per cycle.
+(counted from the wrapper's shape choice, not from a synthesis run). The
+decision stage takes the retirement in stage 1 off the total that the
+retirement's select names. The unit still takes one issue and one completion
+per cycle.
 
 Three flags per queue are kept in flops and read with the decision stage's
 registered queue number, as the replay epochs are.
@@ -561,8 +562,10 @@ registered queue number, as the replay epochs are.
        decision stage does not drop
 
 A whole-queue wait is a quiet (also a cancelled one), a fence on an
-overflowed table, or a queue error or disabled event. The decision stage
-handles it by the first of these rules that applies.
+overflowed table, or a queue error or disabled event. One that still waits
+for the answers to earlier posts of its queue waits for them first (see
+Triggered posts) and does not switch. Otherwise the decision stage handles
+it by the first of these rules that applies.
 
 #. ``head_done`` is set. Its wait ended before it was read again, so it
    completes at once, or an event is taken. This rule is tested for every
@@ -571,8 +574,9 @@ handles it by the first of these rules that applies.
    here: a second clear of the overflow mark would drop the mark that
    untracked releases taken since the switch have set.
 #. The old count, the one not selected, is not zero, so an earlier wait has
-   not ended. The queue blocks on the old count without switching, and the
-   command is decided again after its resume.
+   not ended (a cancelled quiet read again during a disable, for example).
+   The queue blocks on the old count without switching, and the command is
+   decided again after its resume.
 #. The current count is zero. It completes at once, or an event is taken. A
    fence applies its fenced bits (none are busy) and clears the overflow
    mark, as every fence that takes effect does.
@@ -603,10 +607,9 @@ queue's next switch. Released gets are not held, nor is a release at
 once, which its post placed ahead of the fence, and releases of other queues
 are decided as before. A ring put or atomic that met the same condition
 would wait the same way, but the queue's ring is stopped while its fence
-waits. Because the parking slot, not the input, holds
-such a release, the release input holds a release only while no slot can be
-reserved for it, and the release's queue number reaches only the address of
-the table arrays.
+waits. Because the parking slot, not the input, holds such a release, the
+release input holds a release only while no slot can be reserved for it, and
+the release's queue number reaches only the address of the table arrays.
 
 A parked quiet or fence whose count reaches zero is offered to the completion
 merge in the next cycle, which takes it when the tracker offers no completion
