@@ -109,6 +109,7 @@ module trm_ordering_park
   logic ring_spare;
   logic [NumParking-1:0] occupied;
   logic [NumParking-1:0] hit;
+  logic [NumParking-1:0] entry_hit;
   logic [NumParking-1:0] add;
   logic [NumParking-1:0] release_cand;
   logic [NumParking-1:0] release_grant;
@@ -189,10 +190,12 @@ module trm_ordering_park
     assign add[s] = count_i && (op_q[s].queue == count_queue_i) && waits_count
                     && (wait_select_q[s] == count_select_i)
                     && !((state_q[s] == SlotWaitDrain) && (count_q[s] == '0));
-    // a drained operation leaves on its registered count alone, to keep the
-    // select off the path from the completion to the release register
+    // Keep the select off the path from the completion to the release
+    // register: an entry wait uses its own retirement term, and a drained
+    // operation leaves on its registered count alone
+    assign entry_hit[s] = retire_i && queue_match && entry_match;
     assign release_cand[s] = ((state_q[s] == SlotWaitEntry)
-                              && ((count_q[s] == '0) || ((count_q[s] == count_t'(1)) && hit[s])))
+                              && ((count_q[s] == '0) || ((count_q[s] == count_t'(1)) && entry_hit[s])))
                              || ((state_q[s] == SlotWaitDrain) && (count_q[s] == '0));
     assign done_cand[s] = (state_q[s] == SlotQueueDone);
   end
