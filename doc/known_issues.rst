@@ -144,10 +144,13 @@ Targets missed
   endpoints under 200 ps, down from 3,607, because stage B no longer keeps
   post counts or holds counter commands.
 * The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
-  2.5 ns by 192.9 ps, short of the 200 ps kept as margin for layout. Its 12
-  endpoints under 200 ps start at the tracker's completion input and end in
-  the release register, and registering that input would cost a cycle of the
-  fence latency, which has no margin.
+  2.5 ns by 155.1 ps, short of the 200 ps kept as margin for layout. Its 2
+  endpoints under 200 ps start at the row select of the retired array's
+  macros and run through both outstanding counts and the whole-queue wait
+  rules into a parking slot's count. The arming count of a parked wait could
+  be taken a cycle later to shorten them. The path from the tracker's
+  completion input to the release register, which cannot be registered
+  without a cycle of the fence latency, is no longer among them.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against

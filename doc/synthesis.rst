@@ -168,14 +168,14 @@ clock (``margin.txt``).
      - 9.9
      - ``6788449``
    * - ``trm_ordering``
-     - 147,765
-     - 32,908
-     - 30,587
-     - 192.9
+     - 149,416
+     - 33,448
+     - 30,840
+     - 155.1
      - 0
-     - 12
-     - 95.1
-     - ``6788449``
+     - 2
+     - 18.4
+     - ``3f33b6f``
    * - ``trm_tracker``
      - 60,815
      - 15,313
@@ -407,10 +407,10 @@ clock, at the commit of its row in the results.
      - -42.0
      - 132
    * - ``trm_ordering``
-     - ``trk_cpl_i[206]``
-     - ``u_issue.release_q[429]``
-     - 192.9
-     - 12
+     - ``u_counts.u_retired_issue.gen_macros.read_row_q``
+     - ``u_park.count_q[164]``
+     - 155.1
+     - 2
    * - ``trm_tracker``
      - ``bypass_valid_q``
      - ``bypass_q[56]``
