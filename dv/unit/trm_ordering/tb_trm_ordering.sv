@@ -7,6 +7,7 @@ module tb_trm_ordering;
   import trm_pkg::*;
 
   localparam int unsigned WatchdogCycles = 4000;
+  localparam int unsigned WaitBound = 4;
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned MaxDests = 32;
   localparam int unsigned TestTags = (NumTags < 256) ? NumTags : 256;
@@ -584,10 +585,10 @@ module tb_trm_ordering;
     end
   endtask
 
-  // A parked quiet or fence reports within 2 + n cycles of the completion of
-  // the last operation taken before it parked, where n counts the cycles in between
-  // in which the tracker offered a completion. Only directed runs keep both
-  // outputs ready and nothing else completing at once, as the bound assumes.
+  // A parked quiet or fence reports within 4 cycles of the completion of the
+  // last operation taken before it parked. Only directed runs keep both
+  // outputs ready, as the bound assumes. The tracker's offers in between are
+  // counted for the report only, because a drained wait goes ahead of them.
   task automatic check_wait_bound(op_t item);
     int unsigned last_cycle;
     int unsigned last_offers;
@@ -614,11 +615,11 @@ module tb_trm_ordering;
     end
     span = cycle - last_cycle;
     between = offers - last_offers - 1;
-    if (span > 2 + between) begin
+    if (span > WaitBound) begin
       report($sformatf(
              "%s ring %0d of queue %0d reported %0d cycles after its last earlier completion, bound %0d",
              is_kind(item.op, OP_FENCE) ? "fence" : "quiet", item.op.ring_index, item.op.queue,
-             span, 2 + between));
+             span, WaitBound));
     end
     if (span > worst_wait) begin
       worst_wait = span;

@@ -59,13 +59,13 @@ module trm_ordering
     output trm_issue_t prefetch_o,
 
     // counter commands and posts to the counter unit, and its answers
-    output logic              ctr_cmd_valid_o,
-    input  logic              ctr_cmd_ready_i,
-    output trm_ctr_cmd_t      ctr_cmd_o,
-    input  logic              stored_valid_i,
-    input  logic [QueueW-1:0] stored_queue_i,
-    input  logic              answer_valid_i,
-    input  trm_slot_answer_t  answer_i,
+    output logic                          ctr_cmd_valid_o,
+    input  logic                          ctr_cmd_ready_i,
+    output trm_ctr_cmd_t                  ctr_cmd_o,
+    input  logic                          stored_valid_i,
+    input  logic             [QueueW-1:0] stored_queue_i,
+    input  logic                          answer_valid_i,
+    input  trm_slot_answer_t              answer_i,
 
     output logic park_busy_o
 );
@@ -341,6 +341,8 @@ module trm_ordering
   logic cur_select;
   logic fence_switched;
   logic head_done;
+  logic head_event;
+  logic head_done_event;
   logic count_switch;
   logic is_fence;
   logic head_clear;
@@ -385,11 +387,13 @@ module trm_ordering
       .select_o        (cur_select),
       .fence_switched_o(fence_switched),
       .head_done_o     (head_done),
+      .head_event_o    (head_event),
       .switch_i        (count_switch),
       .switch_fence_i  (is_fence),
       .head_clear_i    (head_clear),
       .drained_i       (head_done_set),
-      .drained_queue_i (head_done_queue)
+      .drained_queue_i (head_done_queue),
+      .drained_event_i (head_done_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -523,7 +527,9 @@ module trm_ordering
   logic whole_switch;
   logic drain_wait;
 
-  assign head_done_here = head_done && (is_quiet || is_disable || is_fence);
+  // Only the command that blocked may use its drained wait: a queue event
+  // never uses a quiet's or fence's, which a disable may have given back
+  assign head_done_here = head_done && (head_event ? is_disable : (is_quiet || is_fence));
   assign whole_kind = !head_done_here && !answer_wait
                       && (is_quiet || is_disable || (is_fence && overflow));
   assign whole_after = whole_kind && (total_old != '0);
@@ -726,6 +732,7 @@ module trm_ordering
       .block_entry_i         (sel_index),
       .block_select_i        (wait_select),
       .block_switched_i      (whole_switch),
+      .block_event_i         (is_disable),
       .block_count_i         (park_count),
       .slot_resume_i         (slot_resume),
       .slot_resume_queue_i   (slot_resume_queue),
@@ -735,6 +742,7 @@ module trm_ordering
       .queue_waits_total_o   (park_quiet),
       .head_done_o           (head_done_set),
       .head_done_queue_o     (head_done_queue),
+      .head_done_event_o     (head_done_event),
       .resume_valid_o        (block_resume_valid),
       .resume_queue_o        (block_resume_queue),
       .idle_o                (blocked_idle)
@@ -847,7 +855,7 @@ module trm_ordering
   // Retirement
   // ---------------------------------------------------------------------------
 
-  assign trk_cpl_ready_o = clk_en_i && merge_ready;
+  assign trk_cpl_ready_o = clk_en_i && merge_ready && !done_valid;
   assign cpl_accept = trk_cpl_valid_i && trk_cpl_ready_o;
 
   // ---------------------------------------------------------------------------

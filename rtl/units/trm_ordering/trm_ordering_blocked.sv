@@ -26,6 +26,7 @@ module trm_ordering_blocked
     input logic   [DestSlotW-1:0] block_entry_i,
     input logic                   block_select_i,
     input logic                   block_switched_i,
+    input logic                   block_event_i,
     input count_t                 block_count_i,
 
     // queues that a parking slot or the release register lets go on
@@ -40,10 +41,11 @@ module trm_ordering_blocked
     // a wait that switched counts reached zero
     output logic              head_done_o,
     output logic [QueueW-1:0] head_done_queue_o,
+    output logic              head_done_event_o,
 
     output logic [BlockResumeWays-1:0]             resume_valid_o,
     output logic [BlockResumeWays-1:0][QueueW-1:0] resume_queue_o,
-    output logic                              idle_o
+    output logic                                   idle_o
 );
 
   // A blocked queue counts down what it waits for from the retirements, and is
@@ -54,6 +56,7 @@ module trm_ordering_blocked
   logic [NumQueues-1:0][DestSlotW-1:0] blocked_entry_q;
   logic [NumQueues-1:0] blocked_select_q;
   logic [NumQueues-1:0] blocked_switched_q;
+  logic [NumQueues-1:0] blocked_event_q;
   count_t [NumQueues-1:0] blocked_count_q;
   logic blocked_hit;
   logic blocked_add;
@@ -75,6 +78,7 @@ module trm_ordering_blocked
 
   logic unblock;
   logic unblock_switched_q;
+  logic unblock_event_q;
 
   assign unblock = blocked_hit && (blocked_next == '0) && !(blocked_add && (queue_i == retire_queue_i));
 
@@ -84,6 +88,7 @@ module trm_ordering_blocked
       unblock_q <= 1'b0;
       unblock_queue_q <= '0;
       unblock_switched_q <= 1'b0;
+      unblock_event_q <= 1'b0;
     end else begin
       unblock_q <= 1'b0;
       unblock_switched_q <= 1'b0;
@@ -93,6 +98,7 @@ module trm_ordering_blocked
         unblock_queue_q <= retire_queue_i;
         unblock_switched_q <= blocked_switched_q[retire_queue_i]
                               && !(block_i && (queue_i == retire_queue_i));
+        unblock_event_q <= blocked_event_q[retire_queue_i];
       end
       if (block_i) begin
         blocked_q[queue_i] <= 1'b1;
@@ -102,6 +108,7 @@ module trm_ordering_blocked
 
   assign head_done_o = unblock_switched_q;
   assign head_done_queue_o = unblock_queue_q;
+  assign head_done_event_o = unblock_event_q;
 
   always_ff @(posedge clk_i) begin
     if (blocked_hit) begin
@@ -116,6 +123,7 @@ module trm_ordering_blocked
       blocked_entry_q[queue_i] <= block_entry_i;
       blocked_select_q[queue_i] <= block_select_i;
       blocked_switched_q[queue_i] <= block_switched_i;
+      blocked_event_q[queue_i] <= block_event_i;
       blocked_count_q[queue_i] <= block_count_i;
     end
   end

@@ -39,13 +39,15 @@ module trm_ordering_counts
     output logic              select_o,
     output logic              fence_switched_o,
     output logic              head_done_o,
+    output logic              head_event_o,
     input  logic              switch_i,
     input  logic              switch_fence_i,
     input  logic              head_clear_i,
 
     // a blocked wait that switched counts has drained
     input logic              drained_i,
-    input logic [QueueW-1:0] drained_queue_i
+    input logic [QueueW-1:0] drained_queue_i,
+    input logic              drained_event_i
 );
 
   table_t table_rdata;
@@ -235,12 +237,14 @@ module trm_ordering_counts
   logic [NumQueues-1:0] select_q;
   logic [NumQueues-1:0] fence_switched_q;
   logic [NumQueues-1:0] head_done_q;
+  logic [NumQueues-1:0] head_event_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_q <= '0;
       fence_switched_q <= '0;
       head_done_q <= '0;
+      head_event_q <= '0;
     end else begin
       if (switch_i) begin
         select_q[flag_queue_i] <= !select_q[flag_queue_i];
@@ -250,7 +254,8 @@ module trm_ordering_counts
         head_done_q[flag_queue_i] <= 1'b0;
       end
       if (drained_i) begin
-        head_done_q[drained_queue_i] <= 1'b1;
+        head_done_q[drained_queue_i]  <= 1'b1;
+        head_event_q[drained_queue_i] <= drained_event_i;
       end
     end
   end
@@ -258,6 +263,7 @@ module trm_ordering_counts
   assign select_o = select_q[flag_queue_i];
   assign fence_switched_o = fence_switched_q[flag_queue_i];
   assign head_done_o = head_done_q[flag_queue_i];
+  assign head_event_o = head_event_q[flag_queue_i];
 
   `TRM_ASSERT(ReadWhileKnown_A, read_i |-> !$isunknown(read_queue_i))
 

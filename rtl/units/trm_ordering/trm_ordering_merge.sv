@@ -96,13 +96,14 @@ module trm_ordering_merge
       .count_o    (b_cpl_count)
   );
 
-  // Tracker completions first, then those of the decision stage, then drained
-  // quiets and fences. A drained quiet may follow a completion of its queue
-  // that waits here, so it goes only once this FIFO is empty, and the
-  // decision stage adds nothing while a quiet or fence waits.
+  // Tracker completions go first, then those of the decision stage. A drained
+  // quiet or fence goes ahead of both once the FIFO, which may hold an earlier
+  // completion of its queue, is empty, so that later completions never hold
+  // it. The decision stage adds nothing while a quiet or fence waits, and
+  // the tracker waits for it.
   assign merge_ready_o = ctr_in_ready && evt_in_ready;
-  assign done_go_o = clk_en_i && merge_ready_o && !trk_cpl_valid_i && done_valid_i && !b_cpl_valid;
-  assign b_cpl_pop = clk_en_i && merge_ready_o && !trk_cpl_valid_i && b_cpl_valid;
+  assign done_go_o = clk_en_i && merge_ready_o && done_valid_i && !b_cpl_valid;
+  assign b_cpl_pop = clk_en_i && merge_ready_o && b_cpl_valid && (done_valid_i || !trk_cpl_valid_i);
   assign own_ready_o = b_cpl_in_ready && !done_valid_i;
   assign merge_push = cpl_accept_i || done_go_o || b_cpl_pop;
 
