@@ -1077,10 +1077,9 @@ event waits for the answers in the same way.
 A quiet, or a fence that finds more than 16 destinations in use, waits only
 for the operations taken before it. Operations released while it waits do
 not delay it, however many arrive. Counted from the cycle in which the last
-operation taken before it completes, it completes within 2 + n cycles, where
-n is the number of cycles in between in which another completion waits to be
-reported (the quiet bound in Measurement definitions). This holds for a
-quiet or fence that waits in a parking slot. One that finds every queue-head
+operation taken before it completes, it completes within 4 cycles (the quiet
+bound in Measurement definitions). This holds for a quiet or fence that
+waits in a parking slot. One that finds every queue-head
 slot in use blocks its queue (see Blocked queues) and completes only once its
 queue is read again, which costs a host read but still does not depend on
 later releases.
@@ -1380,8 +1379,7 @@ target named in the results table of the README.
        before a parked quiet, or a parked fence on an overflowed table, is
        accepted to the cycle in which the quiet's or fence's completion is
        first valid on the counter or event output, with both outputs always
-       ready. n counts the cycles in between in which the tracker offers a
-       completion or a completion of the ordering unit's own waits in it
+       ready
    * - idle power
      - power reported for an idle run against a full-load run, each with its
        own switching activity

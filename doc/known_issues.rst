@@ -43,8 +43,8 @@ Features not complete
   queue drains.
 * A quiet or a fence on an overflowed table that finds no free queue-head
   parking slot blocks its queue, and completes only once its queue is read
-  again after the drain, about one host read later. The bound of 2 + n
-  cycles holds only for one that parks. A whole-queue wait that arrives
+  again after the drain, about one host read later. The bound of 4 cycles
+  holds only for one that parks. A whole-queue wait that arrives
   while the old count of its queue is still not zero (a cancelled quiet
   read during a disable) also blocks, and is decided again after the drain.
 * After a fence on an overflowed table completes, an entry counting a
@@ -54,12 +54,19 @@ Features not complete
 * The second outstanding count adds 11 bits to each of the ordering unit's
   three count arrays, which takes them from 26 to 32 register-file macros in
   the full configuration, against the macro budget of the power rule.
-* A drained quiet or fence waits in the completion merge behind every
-  tracker completion, so its bound grows by one cycle for each completion
-  that the tracker offers meanwhile, later operations of its own queue
-  included. While it waits, the decision stage takes no command that
-  completes at once, of any queue, and the releases behind such a command
-  wait too.
+* The second outstanding count could stay out of the macros: both totals of
+  the issued array and of one retired copy in flops (5,632 bits each) would
+  keep the three arrays at 26 macros. This was not done.
+* A fence on an overflowed table stops its queue's ring while it waits, so
+  the first put after it is decided only after the fence completes, its
+  queue is resumed and the front end offers it again. Its header leaves
+  about 12 cycles after the last earlier acknowledgement when the queue kept
+  that put as its head, and about one host read later when it did not,
+  against the 6 cycles of ``fence_latency``, which uses a table with room.
+  These figures are estimated from the pipeline, not measured.
+* A queue event may use a drained-wait flag only when an event set it. No
+  unit or top-level test reaches the case in which a disable gives back a
+  blocked quiet that is never read again before the disabled event.
 * A release from a counter's list waits at the front end's release output,
   and a release at once in the ordering unit's answer buffer, when no kept
   parking slot is free and fewer than two queue-head slots are. A fence or
@@ -86,7 +93,7 @@ Test weaknesses
   its first block when it checks the quiet's completion, which is right for
   one that switched counts there. For one that blocked for post answers or
   behind an earlier wait, the design waits for more than the check asks.
-* The bound of 2 + n cycles for a parked quiet or fence, and the rate of
+* The bound of 4 cycles for a parked quiet or fence, and the rate of
   another queue's releases beside a fence on an overflowed table, are
   checked only in the ordering unit testbench (``ord_quiet_stream_*``,
   ``ord_quiet_pairs_small``, ``ord_fence_stream_*``), not at the top level.

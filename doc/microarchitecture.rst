@@ -557,7 +557,8 @@ registered queue number, as the replay epochs are.
      - when a fence switches counts
      - when a quiet or queue event switches counts
    * - ``head_done``
-     - when a blocked wait that switched counts reaches zero
+     - when a blocked wait that switched counts reaches zero, with a second
+       bit that says whether a queue event or a quiet or fence blocked
      - by the next ring command or queue event of the queue that the
        decision stage does not drop
 
@@ -567,9 +568,12 @@ for the answers to earlier posts of its queue waits for them first (see
 Triggered posts) and does not switch. Otherwise the decision stage handles
 it by the first of these rules that applies.
 
-#. ``head_done`` is set. Its wait ended before it was read again, so it
-   completes at once, or an event is taken. This rule is tested for every
-   fence, because a fence that switched cleared the overflow mark and comes
+#. ``head_done`` is set by a command of the same kind, a queue event for an
+   event and a quiet or fence for those. Its wait ended before it was read
+   again, so it completes at once, or an event is taken. A queue event never
+   uses a quiet's flag, because a disable can give back a blocked quiet that
+   is then never read again, and the disabled event must still wait for
+   everything taken before it. This rule is tested for every fence, because a fence that switched cleared the overflow mark and comes
    back looking like a fence on a table that has room. It applies nothing
    here: a second clear of the overflow mark would drop the mark that
    untracked releases taken since the switch have set.
@@ -611,9 +615,17 @@ waits. Because the parking slot, not the input, holds such a release, the
 release input holds a release only while no slot can be reserved for it, and
 the release's queue number reaches only the address of the table arrays.
 
+Every parking slot, ring or release, stores the ``count_select`` that its
+operation joined when it parked, and the release register sends that one to
+the tracker, also when the queue has switched meanwhile. An operation parked
+behind a fenced entry before a quiet's switch therefore retires from the count
+that the quiet waits for.
+
 A parked quiet or fence whose count reaches zero is offered to the completion
-merge in the next cycle, which takes it when the tracker offers no completion
-and the decision stage's completion FIFO is empty. The retirement meets the
+merge in the next cycle. The merge takes it ahead of tracker completions once
+the decision stage's completion FIFO, which may hold an earlier completion of
+its queue, is empty, and the tracker's completion input waits meanwhile, so
+later completions of any queue never hold it. The retirement meets the
 slot's select only in that drained test. A release parked for a drain becomes
 a candidate for the release register from its registered count alone, so the
 path from the tracker's completion to the release register and the 6-cycle
