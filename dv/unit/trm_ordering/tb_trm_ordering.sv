@@ -315,6 +315,7 @@ module tb_trm_ordering;
   int unsigned watch_beside;
   int unsigned open_waits[NumQueues];
   int unsigned switch_old_retire;
+  int unsigned parked_at_switch;
   int unsigned switch_new_retire;
   bit stream_on;
 
@@ -1254,6 +1255,7 @@ module tb_trm_ordering;
           if (watch_wait > watch_worst) watch_worst = watch_wait;
         end
       end
+      if (u_dut.count_switch && (u_dut.park_used != 0)) parked_at_switch++;
       if (u_dut.count_switch && u_dut.cpl_accept) begin
         if (u_dut.trk_cpl_i.queue != u_dut.b_op_q.queue) begin
           // another queue's retirement proves nothing here
@@ -1580,6 +1582,20 @@ module tb_trm_ordering;
           wait_ring_done(0);
         end
       end
+      // a post's release parks behind a fence on a slow node before a
+      // quiet switches, and must retire from the count that the quiet waits
+      // for, or the quiet never completes
+      "park_switch": begin
+        watch_queue = 0;
+        for (int unsigned r = 0; r < rounds; r++) begin
+          push_posts(0, 1, 0, 1);
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          repeat (60) @(negedge clk);
+          push_op(directed_op(0, OP_QUIET, 0, 1'b0));
+          wait_ring_done(0);
+        end
+      end
       default: begin
         $fatal(1, "FAIL %s unknown scenario %s", name, scenario);
       end
@@ -1601,7 +1617,9 @@ module tb_trm_ordering;
     if (waits_timed < rounds / 2) begin
       report($sformatf("only %0d of %0d rounds parked a wait", waits_timed, rounds));
     end
-    if (watch_beside == 0) report("no release arrived beside a parked wait");
+    if ((watch_beside == 0) && (scenario != "park_switch")) begin
+      report("no release arrived beside a parked wait");
+    end
     case (scenario)
       "quiet_pairs": begin
         if (waits_timed < rounds) report("the second quiet of a pair never parked");
@@ -1615,6 +1633,10 @@ module tb_trm_ordering;
       end
       "switch_retire": begin
         if (switch_old_retire == 0) report("no retirement of the old count met a switch");
+      end
+      "park_switch": begin
+        $display("%s: %0d count switches with an operation parked", name, parked_at_switch);
+        if (parked_at_switch < rounds / 2) report("too few switches found an operation parked");
       end
       default: ;
     endcase
@@ -1651,6 +1673,7 @@ module tb_trm_ordering;
     watch_taken = 0;
     watch_beside = 0;
     switch_old_retire = 0;
+    parked_at_switch = 0;
     switch_new_retire = 0;
     stream_on = 0;
     for (int unsigned q = 0; q < NumQueues; q++) open_waits[q] = 0;
