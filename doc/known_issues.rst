@@ -40,23 +40,25 @@ Features not complete
   fence have completed. A stream of such releases can take every kept slot
   and every queue-head slot that a release may use, and releases of every
   queue then wait at the front end's release output until that fence's
-  queue drains.
+  queue drains. Releases at once of other queues wait in the answer buffer
+  meanwhile, and once the open posts reach their limit, a post of any queue
+  stops the decision stage's input, and every queue's ring commands with it.
 * A quiet or a fence on an overflowed table that finds no free queue-head
   parking slot blocks its queue, and completes only once its queue is read
   again after the drain, about one host read later. The bound of 4 cycles
-  holds only for one that parks. A whole-queue wait that arrives
-  while the old count of its queue is still not zero (a cancelled quiet
-  read during a disable) also blocks, and is decided again after the drain.
+  holds only for one that parks. A whole-queue wait that arrives while the
+  old count of its queue is still not zero (a cancelled quiet read during a
+  disable) also blocks, and is decided again after the drain.
 * After a fence on an overflowed table completes, an entry counting a
   release that waited behind it keeps its fenced bit while that release is
   outstanding, so a later put or atomic of the queue to the same node waits
   for the release although no fence lies between them.
 * The second outstanding count adds 11 bits to each of the ordering unit's
   three count arrays, which takes them from 26 to 32 register-file macros in
-  the full configuration, against the macro budget of the power rule.
-* The second outstanding count could stay out of the macros: both totals of
-  the issued array and of one retired copy in flops (5,632 bits each) would
-  keep the three arrays at 26 macros. This was not done.
+  the full configuration, against the macro budget of the power rule. Both
+  totals of the issued array and of one retired copy could be held in flops
+  instead (5,632 bits each), which would keep the arrays at 26 macros. This
+  was not done.
 * A fence on an overflowed table stops its queue's ring while it waits, so
   the first put after it is decided only after the fence completes, its
   queue is resumed and the front end offers it again. Its header leaves
