@@ -12,27 +12,67 @@ Features not complete
   passed, where the plan allows one RAM access per node. The counter unit
   registers its RAM outputs to meet the clock, so each step of the walk is a
   read and a compare in separate cycles.
-* A queue whose oldest untaken command is a post that finds no free trigger
-  slot, or a fence or quiet held in the front end for unanswered posts,
-  keeps its commands, because only a wait in the ordering unit gives them
-  back. Sixteen such queues fill the command buffer, and the post at the
-  head of the counter command path holds every counter command behind it.
-* A disable does not say what becomes of a queue's triggered operations
-  stored in a counter's list. One released after the disabled event
-  completes after it and counts in the queue once it is enabled again.
+* A post to a counter whose walk or release run is in progress waits at the
+  counter unit's input and holds every counter command and post behind it.
+  Once the buffer in front of the counter unit is full, the next counter
+  command or post waits at the ordering unit's decision stage input, and the
+  ring commands of every queue wait behind it for as long as the walk lasts
+  (two cycles per node passed). Releases and answers pass it.
+* The ordering unit keeps at most seven posts open, from their entry into the
+  decision stage to their answer. An eighth post waits at the decision stage's
+  input, and the ring commands of every queue behind it wait with it, until
+  an answer is stored or a release at once is decided. Answers go ahead of
+  it, so the wait lasts the counter unit's latency, or a walk, or until a
+  parking slot can be reserved for a release at once.
+* A queue disable does not sweep the trigger slots. A post of the queue
+  stored in a counter's list stays there and keeps its slot, and once
+  released it completes after the disabled event and counts in the queue
+  when it is enabled again. The answer stream carries a cancelled flag for
+  the sweep, which is not built.
 * A waiting queue keeps its head only while fewer than a quarter of the
   command slots are in use, decided at its give-back, and keeps it for as
   long as it waits. Under load no head is kept, so the command that blocked
   is read again after its wait, about one host read later.
 * A queue in the error state that waits keeps all its commands until its
   wait ends, also those after the failed one.
-* Every released operation waits at the ordering unit's input while any
-  fence is parked on an overflowed table, which lasts until that fence's
-  queue has drained, so releases of every queue can wait a round trip.
-* A released operation waits at the front end's release output when no kept
-  slot is free and fewer than two queue-head slots are. A post that the
-  counter unit released at once stays unanswered while it waits, so the fence
-  or quiet behind it in its queue waits too.
+* A released put or atomic that waits behind a fence of its own queue on an
+  overflowed table holds its parking slot until the operations before the
+  fence have completed. A stream of such releases can take every kept slot
+  and every queue-head slot that a release may use, and releases of every
+  queue then wait at the front end's release output until that fence's
+  queue drains. Releases at once of other queues wait in the answer buffer
+  meanwhile, and once the open posts reach their limit, a post of any queue
+  stops the decision stage's input, and every queue's ring commands with it.
+* A quiet or a fence on an overflowed table that finds no free queue-head
+  parking slot blocks its queue, and completes only once its queue is read
+  again after the drain, about one host read later. The bound of 4 cycles
+  holds only for one that parks. A whole-queue wait that arrives while the
+  old count of its queue is still not zero (a cancelled quiet read during a
+  disable) also blocks, and is decided again after the drain.
+* After a fence on an overflowed table completes, an entry counting a
+  release that waited behind it keeps its fenced bit while that release is
+  outstanding, so a later put or atomic of the queue to the same node waits
+  for the release although no fence lies between them.
+* The second outstanding count adds 11 bits to each of the ordering unit's
+  three count arrays, which takes them from 26 to 32 register-file macros in
+  the full configuration, against the macro budget of the power rule. Both
+  totals of the issued array and of one retired copy could be held in flops
+  instead (5,632 bits each), which would keep the arrays at 26 macros. This
+  was not done.
+* A fence on an overflowed table stops its queue's ring while it waits, so
+  the first put after it is decided only after the fence completes, its
+  queue is resumed and the front end offers it again. Its header leaves
+  about 12 cycles after the last earlier acknowledgement when the queue kept
+  that put as its head, and about one host read later when it did not,
+  against the 6 cycles of ``fence_latency``, which uses a table with room.
+  These figures are estimated from the pipeline, not measured.
+* A queue event may use a drained-wait flag only when an event set it. No
+  unit or top-level test reaches the case in which a disable gives back a
+  blocked quiet that is never read again before the disabled event.
+* A release from a counter's list waits at the front end's release output,
+  and a release at once in the ordering unit's answer buffer, when no kept
+  parking slot is free and fewer than two queue-head slots are. A fence or
+  quiet behind the post of a release at once waits with it.
 * The ordering unit's properties that nothing passes a fence to a fenced
   destination and that every counted operation retires exactly once are
   proved at its ports to 9 cycles only, and its progress bounds to 14, with
@@ -40,15 +80,8 @@ Features not complete
   them. Only a proof on one queue with five nodes reaches the overflow
   (``trm_ordering_overflow``, 11 cycles). The fence proof sends only puts,
   inline puts and fences.
-  The proofs leave out the queue disabled event, counter commands and puts
-  with signal, and hold the clock enable high.
-* A released operation counts in its queue when the ordering unit takes it,
-  so a fence on an overflowed table or a quiet that waits for its whole count
-  also waits for releases taken while it waits. A steady stream of releases
-  to the queue can delay it for as long as the stream lasts.
-* A post released at once holds one of eight report credits until the front
-  end takes its release, so with a long release backlog a ninth such post
-  stalls the counter command path and any counter add or set behind it.
+  The proofs leave out the queue disabled event, counter commands, posts and
+  their answers, and puts with signal, and hold the clock enable high.
 * While an atomic cache line is marked for invalidation, the atomics that
   wait for it hold entries of the atomic unit's wait storage (16, or 8 in
   the reduced configuration). A stream of atomics to the marked line fills
@@ -64,6 +97,24 @@ Features not complete
 Test weaknesses
 ---------------
 
+* The ordering unit testbench orders a quiet or queue event that blocked at
+  its first block when it checks the quiet's completion, which is right for
+  one that switched counts there. For one that blocked for post answers or
+  behind an earlier wait, the design waits for more than the check asks.
+* The bound of 4 cycles for a parked quiet or fence, and the rate of
+  another queue's releases beside a fence on an overflowed table, are
+  checked only in the ordering unit testbench (``ord_quiet_stream_*``,
+  ``ord_quiet_pairs_small``, ``ord_fence_stream_*``), not at the top level.
+* The ordering unit's testbench accepts a post that fails with
+  ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
+  were held by posts it had sent, because the slots freed between the
+  decision and the report are not tracked exactly. It checks that a fence or
+  quiet acted at least three cycles after the answers of the earlier posts of
+  its queue were driven, which is looser than the unit needs by one cycle for
+  a stored answer and by three for a release at once.
+* No assertion checks that a release at once joins the outstanding count
+  that its post joined. The microarchitecture notes argue that no count
+  switch of its queue can fall between the two.
 * ``trigger_thresholds`` checks that equal thresholds are released in posting
   order by the order in which their inline puts leave the engine, although
   the specification leaves the departure order of one queue's packets free.
@@ -123,15 +174,22 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The ordering unit and the front end, each synthesized alone
-  (``make synth-trm_ordering``, ``make synth-trm_frontend``), meet 2.5 ns by
-  155.5 ps and 18.3 ps, short of the 200 ps kept as margin for layout. The
-  ordering unit's 34 endpoints under 200 ps start at the tracker's
-  completion input and end in the release register, and registering that
-  input would cost a cycle of the fence latency, which has no margin. The
-  front end has 3,607 such endpoints, on the read size of the fetch
-  pipeline and the per-queue updates from command stage B (post counts,
-  consumer index, read pointers), which need those stages split.
+* The front end, synthesized alone (``make synth-trm_frontend``), misses
+  2.5 ns by 42.0 ps at two endpoints, the read size of the fetch pipeline
+  (``u_fetch.f1_queue_q`` to ``u_fetch.f2_count_q``). The same path met the
+  clock by 18.3 ps before counter commands and posts moved to the ordering
+  unit. The path's logic did not change, but the netlist buffers the queue
+  select differently, and the stage needs to be split. The front end has 132
+  endpoints under 200 ps, down from 3,607, because stage B no longer keeps
+  post counts or holds counter commands.
+* The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
+  2.5 ns by 155.1 ps, short of the 200 ps kept as margin for layout. Its 2
+  endpoints under 200 ps start at the row select of the retired array's
+  macros and run through both outstanding counts and the whole-queue wait
+  rules into a parking slot's count. The arming count of a parked wait could
+  be taken a cycle later to shorten them. The path from the tracker's
+  completion input to the release register, which cannot be registered
+  without a cycle of the fence latency, is no longer among them.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against
@@ -206,10 +264,3 @@ Failing tests
   full ring that waits behind a fence reach 87.2% of their rate alone, below
   the 90% that the test asks. In ``make test`` the same test measures 98.2%
   and is reported as an unexpected pass. The cause has not been traced.
-
-.. expected-fail: trigger_slots_full
-
-* ``trigger_slots_full`` fails because a post that finds every trigger slot
-  in use holds up the commands of every queue, so no counter add or
-  completion can release the stored posts and the engine stops.
-

@@ -43,7 +43,7 @@ Unit streams
    * - ``op``
      - front end, ordering unit
      - ``trm_op_t``
-     - Ring commands that are not counter commands or posts, per queue in
+     - Ring commands, counter commands and posts included, per queue in
        ring order, each with its queue's replay epoch, and queue-level events.
        A command may appear more than once when its queue is rewound. A
        status other than ``ST_OK`` means complete at once as failed.
@@ -51,9 +51,10 @@ Unit streams
    * - ``rel``
      - front end, ordering unit
      - ``trm_op_t``
-     - Released triggered commands (``released`` set). The ordering unit takes
-       one only when a parking slot is free, so a waiting release never holds
-       up ring commands.
+     - Triggered commands released from a counter's list (``released``
+       set). The ordering unit takes one only when a parking slot is free, so
+       a waiting release never holds up ring commands. Nothing else holds a
+       release at this input.
    * - ``report``
      - ordering unit, front end
      - ``trm_ord_report_t``
@@ -64,9 +65,11 @@ Unit streams
        before it applies them.
    * - ``resume``
      - ordering unit, front end
-     - three queue numbers, each with a valid
+     - four queue numbers, each with a valid
      - Queues that may go on: a ring command left its parking slot by release
-       or completion, or a blocked queue's count reached zero. No ready.
+       or completion, a blocked queue's count reached zero, or the last
+       unanswered post of a queue that waits for answers was answered. No
+       ready.
    * - ``prefetch``
      - ordering unit, initiator
      - ``trm_issue_t``
@@ -82,8 +85,9 @@ Unit streams
    * - ``issue``
      - ordering unit, tracker
      - ``trm_issue_t``
-     - Operation with its tag, destination slot and whether the slot counts
-       it.
+     - Operation with its tag, destination slot, whether the slot counts
+       it and the outstanding count of its queue that it joined
+       (``count_select``).
    * - ``work``
      - tracker, initiator
      - ``trm_work_t``
@@ -109,7 +113,8 @@ Unit streams
    * - ``cpl`` (tracker)
      - tracker, ordering unit
      - ``trm_cpl_t``
-     - One per issued operation, when it completes.
+     - One per issued operation, when it completes, with the
+       ``count_select`` it was issued with.
    * - ``ctr_cpl``, ``evt_cpl``
      - ordering unit, counter and event units
      - ``trm_cpl_t``
@@ -117,20 +122,23 @@ Unit streams
        counter enable bit go to the counter unit. Only failures, completions
        that ask for an event and queue-level events go to the event unit.
    * - ``ctr_cmd``
-     - front end, counter unit
+     - ordering unit, counter unit
      - ``trm_ctr_cmd_t``
-     - Counter add, counter set and triggered posts. A post is accepted only
-       when a trigger slot is free and its counter has no walk or release run
-       in progress.
-   * - ``post_done``
-     - counter unit, front end
-     - queue number
-     - One per post, once it is stored in a list, or, for a post released at
-       once, when the front end takes its release.
+     - Counter adds, counter sets and posts, in the order the decision stage
+       took them. Every post carries a trigger slot credit. The counter unit
+       takes a post only when its counter has no walk or release run in
+       progress and a slot is free, which it always is or soon will be.
+   * - ``answer``
+     - counter unit, ordering unit
+     - queue number, ``trm_slot_answer_t``
+     - Two lanes without a ready. The stored lane names the queue of a post
+       just linked into its counter's list. The slot lane hands a slot's
+       command back: a post released at once, or a slot cancelled by a
+       queue disable. Each lane carries at most one answer a cycle.
    * - ``release``
      - counter unit, front end
      - ``trm_release_t``
-     - A released triggered command, issued ahead of queued commands.
+     - A triggered command released from a counter's list.
    * - ``slot``
      - target memory engine, target front end
      - response slot number
@@ -320,10 +328,10 @@ Ordering rules inside the block
 -------------------------------
 
 The protocol model of the fence, quiet and failure rules fixed two internal
-rules. A fence or quiet may leave the front end only when no post of its queue
-is unanswered and no released operation of its queue is still between the
-counter unit and the ordering unit, so the counter unit answers a post that it
-releases at once only when the front end accepts the release. The atomic
+rules. A fence or quiet takes effect only when every earlier post of its queue
+has been answered, and a post released at once is answered with its release,
+which the decision stage orders in the post's place (see Triggered posts). The
+atomic
 unit's interlock grant waits until no operation, write-through or fill of a
 covered line is outstanding, and invalidates a line whose fill was in flight
 once the fill returns. The model of the atomic pipeline fixed four more: a
@@ -344,7 +352,7 @@ Each read of a queue's ring fetches up to four commands and never crosses a
 256-byte block of the host address. A queue has up to four reads in flight,
 and the front end up to 64 over all queues. A queue's cap is 16 commands,
 each counted from the read that fetches it until the ordering unit reports it
-taken, or until it leaves the front end if it is a counter command or post.
+taken.
 
 A queue with a read in flight asks for the next one only while its cap has
 room for the rest of the current block. A read cut short by the cap would
@@ -359,10 +367,8 @@ Blocked-queue replay
 
 A ring command takes effect in exactly one place, the decision stage of the
 ordering unit. The front end keeps every command in its buffer until that
-stage reports it taken, and only then frees the slot. A counter command or a
-post takes effect as it leaves the front end, so it leaves only when every
-earlier command of its queue has been reported taken. It then frees its slot
-at once.
+stage reports it taken, and only then frees the slot. Counter commands and
+posts are ring commands like any other.
 
 Each queue has a two-bit replay epoch, kept in both units, and every ring
 command carries the epoch that its queue had when the front end read it. When
@@ -395,9 +401,14 @@ A ring command that must wait is handled as follows.
      - not taken, rewind
      - that count reaches zero (``resume`` way 2)
    * - Queue error or disabled event with operations in flight
-     - records a wait for the whole count
+     - records a wait for one of the queue's two counts
      - not taken, rewind
-     - the whole count reaches zero, and the front end sends the event again
+     - that count reaches zero, and the front end sends the event again
+   * - Fence, quiet, queue error or disabled event with an unanswered post
+       of its queue
+     - does not take the command, records an answer wait
+     - not taken, rewind
+     - the queue's last post is answered (``resume`` way 3)
 
 A parked operation, ring command or release, is counted in its entry and in
 its queue when it parks, as an issued one is. It waits on its own count, the
@@ -408,19 +419,21 @@ the count is not zero, and every later operation to that node waits for the
 parked one to complete.
 
 A blocked queue waits for its entry's count (a put or atomic behind a fence)
-or its whole count (a quiet, a fence on an overflowed table, or a queue
-event). The ordering unit keeps one such wait per queue in flops: a flag, the
-kind, the entry and an 11-bit count. The count is armed with the count that
-the decision saw, which already leaves out the retirement in completion stage
-1 of that cycle. From the next cycle it is lowered in stage 1 by each
-retirement of the entry (entry kind) or of the queue (whole kind), and raised
-by a released operation counted while the queue waits for its whole count.
-An operation only waits on a busy entry, so the count is never armed at zero.
+or for one of its two outstanding counts (a whole-queue wait, see Outstanding
+counts). The ordering unit keeps one such wait per queue in flops: a flag, the
+kind, the entry or count select, whether the block switched counts, and an
+11-bit count. The count is armed with the count that the decision saw, which
+already leaves out the retirement in completion stage 1 of that cycle. From
+the next cycle it is lowered in stage 1 by each retirement of the entry
+(entry kind) or of the queue with the same select (count kind), and raised by
+an operation that joins the waited count, which no operation taken after the
+switch does. An operation only waits on a busy entry or a nonzero count, so
+the count is never armed at zero.
 At zero the unit reports the queue on ``resume``. The resume is registered, so
 it always arrives after the report of the block. A new block of the queue
 replaces its wait: this happens only for the disabled event of a queue that
-was blocked before its commands were cancelled, and the event's wait for the
-whole count covers the old one. A stale resume that arrives after such a
+was blocked before its commands were cancelled, and the event's wait for a
+whole-queue count covers the old one. A stale resume that arrives after such a
 replacement makes the front end send the event again, and it blocks again.
 
 A released ring command lets its queue go on only once the tracker has taken
@@ -452,9 +465,10 @@ idle while a report or resume is pending or a queue is blocked.
 A queue being disabled is read again while it waits in a parking slot, so
 that its untaken commands complete as cancelled. A blocked queue being
 disabled waits for its resume first, because its head would only block again.
-A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
-stage, which blocks the queue until its whole count is zero, and the front
-end then sends the event again. The front end sets the queue's state to
+A cancelled quiet waits for its queue's earlier operations as a quiet does.
+Its disabled event goes through the decision stage, which blocks the queue
+until the earlier operations have completed, and the front end then sends
+the event again. The front end sets the queue's state to
 disabled only when the event is reported taken. A queue error event after a
 fetch error takes the same path ahead of the disabled event, so it is
 written only after every completion of the commands before the failed one,
@@ -472,8 +486,8 @@ Give-back and refetch
 ---------------------
 
 A command is taken when the decision stage takes it (it issues, parks,
-completes as cancelled or malformed, or completes at once), and a counter
-command or post is taken when it leaves the front end. The consumer index of
+completes as cancelled or malformed, completes at once, or leaves for the
+counter unit). The consumer index of
 a queue counts taken commands. It is raised each time the front end frees a
 slot of the queue, so software may rewrite a ring slot only once its command
 has taken effect, and the front end can read any untaken command from the
@@ -493,10 +507,10 @@ Streaming queues therefore always find the rest.
 
 A parked queue may hold nothing after its give-back, so its error or
 disabled event waits for its resume, as a blocked queue's does. A parked
-quiet or fence on an overflowed table waits for its queue's whole count,
-which every operation counted in the queue while it waits raises, as for the
-blocked wait. A read also ends at the ring end, so a refetch near it reads no
-command from outside the ring. A queue in the error state gives back nothing. It fetches no more, so a
+quiet or fence on an overflowed table waits for the old one of its queue's
+two outstanding counts, which nothing taken after it raises. A read also
+ends at the ring end, so a refetch near it reads no command from outside the
+ring. A queue in the error state gives back nothing. It fetches no more, so a
 command given back could not be read again, and the commands before the
 failed one must still issue.
 
@@ -549,9 +563,8 @@ one freed by a taken command, then a returned one.
    * - partly landed stale read
      - Its landed beats are in the queue's list and are returned with it.
        Each later beat is dropped and returns only its own reservation.
-   * - counter command or post in stage B
-     - Stale by the epoch, so it cannot leave in the cycle of the rewind or
-       of the give-back, and it is read again.
+   * - counter command or post on its way to the decision stage
+     - Dropped there by the epoch like any ring command, and read again.
    * - read error on stale data
      - Not reported on ``err_o``, and the queue goes on, because the command
        is read again.
@@ -563,17 +576,135 @@ one freed by a taken command, then a returned one.
        count as held until they land, so none is in flight at the next
        enable. The epochs in both units are kept through the enable.
 
+Outstanding counts
+------------------
+
+The ordering unit counts, for every queue, the operations that it has counted
+and the tracker has not yet completed. Each queue has two such whole-queue
+counts and a select bit that names the current one. An operation that the
+decision stage counts (it issues, or parks to wait for its entry or for a
+drain) joins the current count, and the select goes with it to the tracker in
+``count_select`` of ``trm_issue_t``. The tracker keeps the bit in the
+operation's entry and returns it in ``count_select`` of ``trm_cpl_t``, so the
+retirement lowers the count that the operation joined, whenever it completes.
+The 16 destination entry counts of a queue are kept once and cover both
+whole-queue counts.
+
+The counts are held as issued and retired numbers modulo 2^11, in the same
+arrays as before. The issued numbers sit beside the destination nodes in one
+1R1W array, which the decision stage reads and writes when it counts an
+operation. The retired numbers are written in completion stage 1 into two
+copies of a 1R1W array, one read by the decision stage and one by the
+retirement. A number set now holds two totals, one per select, so each of the
+three array words grows by 11 bits. In the 128 x 64 register-file shape that
+the RAM wrapper picks for them, the issued array grows from 14 to 16 macros
+and each retired copy from 6 to 8, six macros more in the full configuration
+(counted from the wrapper's shape choice, not from a synthesis run). The
+decision stage takes the retirement in stage 1 off the total that the
+retirement's select names. The unit still takes one issue and one completion
+per cycle.
+
+Three flags per queue are kept in flops and read with the decision stage's
+registered queue number, as the replay epochs are.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Flag
+     - Set
+     - Cleared
+   * - ``select``
+     - flips when a whole-queue wait switches counts
+     - flips back at the next switch
+   * - ``fence_switched``
+     - when a fence switches counts
+     - when a quiet or queue event switches counts
+   * - ``head_done``
+     - when a blocked wait that switched counts reaches zero, with a second
+       bit that says whether a queue event or a quiet or fence blocked
+     - by the next ring command or queue event of the queue that the
+       decision stage does not drop
+
+A whole-queue wait is a quiet (also a cancelled one), a fence on an
+overflowed table, or a queue error or disabled event. One that still waits
+for the answers to earlier posts of its queue waits for them first (see
+Triggered posts) and does not switch. Otherwise the decision stage handles
+it by the first of these rules that applies.
+
+#. ``head_done`` is set by a command of the same kind, a queue event for an
+   event and a quiet or fence for those. Its wait ended before it was read
+   again, so it completes at once, or an event is taken. A queue event never
+   uses a quiet's flag, because a disable can give back a blocked quiet that
+   is then never read again, and the disabled event must still wait for
+   everything taken before it. This rule is tested for every fence, because a fence that switched cleared the overflow mark and comes
+   back looking like a fence on a table that has room. It applies nothing
+   here: a second clear of the overflow mark would drop the mark that
+   untracked releases taken since the switch have set.
+#. The old count, the one not selected, is not zero, so an earlier wait has
+   not ended (a cancelled quiet read again during a disable, for example).
+   The queue blocks on the old count without switching, and the command is
+   decided again after its resume.
+#. The current count is zero. It completes at once, or an event is taken. A
+   fence applies its fenced bits (none are busy) and clears the overflow
+   mark, as every fence that takes effect does.
+#. It switches. The select flips at the end of the cycle, and the command
+   waits for the old count, now the one not selected, to reach zero. A quiet
+   or fence parks in a ring slot when one is free and blocks its queue
+   otherwise, and an event always blocks. A fence applies its fenced bits and
+   clears the overflow mark when it switches, also when it blocks.
+
+Everything that the decision stage counts after the switch joins the new
+count, so the count that a parked or blocked wait holds only falls, and a
+stream of releases cannot delay it. Only two counts are ever needed, because
+a queue switches only while its old count is zero. Parking slots and the
+blocked wait compare the retirement's select with the one they wait on, and
+raise their count only for an operation that joins it.
+
+A fence that switches must also order later releases of its queue against
+destinations that the table never tracked. A released put, inline put, put
+with signal or atomic of a queue whose ``fence_switched`` is set, decided
+while the queue's old count is not zero, therefore parks in its reserved slot
+and waits for the old count to reach zero. It is counted on parking as an
+issued operation would be: it joins the current count, and it takes its
+destination's entry, a free entry, or none when the table is full, which
+marks the table overflowed. It leaves through the release register one cycle
+after its registered count reads zero and clears no fenced bit. It stops
+counting at zero, because its select becomes the current one again at the
+queue's next switch. Released gets are not held, nor is a release at
+once, which its post placed ahead of the fence, and releases of other queues
+are decided as before. A ring put or atomic that met the same condition
+would wait the same way, but the queue's ring is stopped while its fence
+waits. Because the parking slot, not the input, holds such a release, the
+release input holds a release only while no slot can be reserved for it, and
+the release's queue number reaches only the address of the table arrays.
+
+Every parking slot, ring or release, stores the ``count_select`` that its
+operation joined when it parked, and the release register sends that one to
+the tracker, also when the queue has switched meanwhile. An operation parked
+behind a fenced entry before a quiet's switch therefore retires from the count
+that the quiet waits for.
+
+A parked quiet or fence whose count reaches zero is offered to the completion
+merge in the next cycle. The merge takes it ahead of tracker completions once
+the decision stage's completion FIFO, which may hold an earlier completion of
+its queue, is empty, and the tracker's completion input waits meanwhile, so
+later completions of any queue never hold it. The retirement meets the
+slot's select only in that drained test. A release parked for a drain becomes
+a candidate for the release register from its registered count alone, so the
+path from the tracker's completion to the release register and the 6-cycle
+fence latency are unchanged.
+
 Fence release path
 ------------------
 
 A parked operation whose fence clears is released by the ordering unit in the
 cycle after the completion that clears it. Changes to a queue's fenced bits
 made by the decision stage are written a cycle late and forwarded to the next
-decision, to keep the table read off the 4,096 bits. Released operations
-wait at their input while any fence is in the decision stage or parked on an
-overflowed table, because such a fence marks no destination the table never
-tracked. The hold is not decoded by queue, to keep the release's queue
-number off the table read. The fenced bit of its entry is
+decision, to keep the table read off the 4,096 bits. A fence on an
+overflowed table marks no destination that the table never tracked, so the
+released operations of its queue wait for its old count instead (see
+Outstanding counts). No release waits at the input for a fence. The fenced
+bit of its entry is
 cleared two cycles after the release, from registers only, to keep the slot
 contents and the release off the 4,096 fenced bits. A decision in between sees
 the entry still fenced and waits behind the released operation. The clear is
@@ -596,6 +727,157 @@ channel is never interrupted, so a released operation that finds one waits
 for its last beat. The tracker records the operation one cycle before the
 header is built, not in the same cycle, because the failed-node check needs
 that cycle.
+
+Triggered posts
+---------------
+
+Counter adds, counter sets and posts take effect in the decision stage of the
+ordering unit, like every other ring command, and leave it for the counter
+unit on ``ctr_cmd`` in the order they were decided. The front end sends them
+on ``op`` and frees their slots on the taken report. This keeps every
+command of a queue in ring order up to the counter unit, and a command of a
+rewound queue is dropped as stale before it takes effect, so a replay never
+applies a counter change or a post twice. It also gives a post a place to
+fail, and a fence or quiet a place to wait for earlier posts, that is an
+ordinary wait of the decision stage.
+
+The decision stage handles the counter kinds as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Command
+     - Decision
+   * - counter add or set
+     - leaves on ``ctr_cmd``, taken
+   * - post, a trigger slot credit left
+     - takes a credit, counts as unanswered in its queue, leaves on
+       ``ctr_cmd``, taken
+   * - post, no credit left
+     - completes at once with ``NO_TRIGGER_SLOT``, taken
+   * - fence, quiet, queue error or disabled event, a post of its queue
+       unanswered
+     - blocks its queue (answer wait)
+   * - post released at once, from the answer buffer
+     - decided as a released operation, answers its post
+   * - slot cancelled by a queue disable, from the answer buffer
+     - completes at once with ``CANCELLED``
+
+A counter command or post enters the decision stage only while the
+three-entry buffer in front of the counter unit has room for it and for one
+still in the decision stage. It therefore never waits in the decision stage,
+and list releases and releases at once, which enter ahead of ring commands,
+always pass one that waits at the stage's input. A counter unit that stops
+taking commands, during a walk for example, holds the ring commands behind
+the waiting one, but no release and no answer.
+
+Trigger slot credits
+~~~~~~~~~~~~~~~~~~~~
+
+The ordering unit counts free trigger slots, 1,024 at reset (64 in the
+reduced configuration), and a post takes one in its decision. A credit comes
+back when the decision stage takes the release of a stored post from
+``rel``, and when a slot answer arrives, released at once or cancelled. The
+counter unit frees a slot earlier than that, when its release leaves for the
+front end or its answer is read, so a post that carries a credit always finds
+a slot there, at worst a few cycles late while the slot is recycled. The
+counter unit still checks for a free slot at its input, which asserts that it
+never waits more than those cycles.
+
+A post that finds no credit completes at once with ``NO_TRIGGER_SLOT`` through
+the completion merge, with the failure count of its counter field and a
+completion event, and its queue goes on. No queue waits for a slot, because
+the counter add that would free one may lie behind that wait in another
+queue's ring. The counter unit therefore never holds a post for a slot, and a
+counter add or set never waits behind one.
+
+Answers
+~~~~~~~
+
+The counter unit answers every post it takes. A post linked into its
+counter's list, at once or after a walk, is answered on the stored lane with
+its queue. A post whose threshold has already passed is released at once: its
+command is read from its slot ahead of list releases and sent on the slot
+lane in the next cycle, so it never waits behind a list release that the front
+end has not taken. Neither lane has a ready. The ordering unit is never idle
+while a post is unanswered, so its clock runs whenever an answer can arrive.
+
+For each queue the ordering unit counts the posts that are not yet answered.
+A post counts from its decision until its stored answer arrives, or until its
+release at once has itself been decided. A fence, quiet, queue error event or
+queue disabled event of a queue whose count is not zero does not take effect:
+the decision stage reports it not taken with a rewind, as for a block, and
+sets the queue's answer wait bit. The front end gives back the queue's
+commands as for any wait. When the count of a waiting queue reaches zero, the
+queue is marked ready, and a round-robin pick over the marked queues resumes
+one per cycle on ``resume`` way 3, two registers after the event so that the
+resume always follows the report. The counts are 4 bits wide, because at most
+seven posts are unanswered in the whole unit.
+
+A release at once waits in a seven-entry answer buffer and enters the
+decision stage ahead of list releases and ring commands whenever a parking
+slot can be reserved for it. It is decided as a released operation: it issues,
+or waits in its slot behind a fence of its queue on its destination, and it is
+counted in its queue and entry. It takes the place of its post, for these
+reasons:
+
+* every fence of the queue before the post was applied before the post was
+  decided, so the release sees its fenced bits;
+* every later fence, quiet or queue event of the queue waits for the answer
+  count, which the release lowers only in its own decision, so it is counted
+  before any of them acts;
+* no whole-queue wait can have switched the queue's outstanding count since
+  the post, for the same reason, so the count it joins is the one that was
+  current when the post was taken.
+
+The decision stage does not check the count select of the release against
+the post's, because the argument above makes them equal by construction.
+
+The answer buffer has no ready either, so the unit keeps at most seven posts
+open, from their decision to the decision of their answer. A post waits in the
+decision stage's input register while seven are open. Answers go ahead of it,
+so the wait ends after the counter unit's latency, or the walk of a post that
+needs one, and a reserved parking slot for each release at once. Seven entries
+keep the buffer (3,759 bits) under the 4,096 bits that synthesis allows for
+an array held in flops.
+
+A post stored in a list is answered when it is stored. Its later release comes
+on ``rel`` through the front end and is ordered where the decision stage takes
+it, like a new operation of its queue. It waits behind a fence of its queue on
+its destination and joins the current count.
+
+Cancelled slots
+~~~~~~~~~~~~~~~
+
+The slot lane carries a cancelled flag so that a disable sweep of the trigger
+slots can complete a queue's stored posts. The sweep is not built. It would
+unlink each slot of the disabled queue from its counter's list and read its
+command onto the slot lane with the flag set, one per cycle, taking the
+cycles that at-once answers leave free. The ordering unit would return the
+slot's credit, pass the command through the answer buffer and decide it as a
+released operation with status ``CANCELLED``, which completes at once with
+its failure count and event. Such a slot answers no post, because its post was
+answered when stored. To keep the answer buffer from overflowing, each
+cancelled slot would count as an open post from the cycle the counter unit
+reads it, against a registered room signal of the ordering unit. The queue's
+disabled event, which already waits for the queue's unanswered posts, would
+also wait for a per-queue sweep bit that the counter unit clears with the
+last cancelled slot of the queue.
+
+Counter unit input
+~~~~~~~~~~~~~~~~~~
+
+The report credits and the post-done stream to the front end are gone. The
+counter unit takes a post when its counter has no walk or release run in
+progress and a slot is free, as before, and adds and sets at once. A post that
+waits for its counter holds the counter commands behind it on ``ctr_cmd``, and
+once the buffer in front of the counter unit is full, the next counter command
+or post waits at the decision stage's input. The counter unit's walks, release
+runs and slot recycling never depend on the ordering unit taking a release,
+because its release queue holds every slot, so such a wait always ends. The
+slot of a post answered at once is recycled through a five-entry buffer,
+because a list release taken in the same cycle uses the free list's write
+port.
 
 Read-ahead of parked puts
 -------------------------

@@ -131,7 +131,7 @@ Results
 
 Every row comes from ``make synth`` at the commit in its last column, except
 those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend``,
-``trm_ordering`` and ``trm_atomic``, which come from ``make synth-<unit>`` of
+``trm_ordering``, ``trm_atomic`` and ``trm_counter``, which come from ``make synth-<unit>`` of
 that unit alone.
 Area is in square microns and includes the macros. Slack is in picoseconds.
 The column before the estimate counts the endpoints within 200 ps of the
@@ -159,23 +159,23 @@ clock (``margin.txt``).
      - 944.1
      - ``b2ed6af``
    * - ``trm_frontend``
-     - 278,081
-     - 50,619
-     - 47,021
-     - 18.3
-     - 0
-     - 3,607
-     - 17.9
-     - ``a2c356f``
+     - 237,332
+     - 43,604
+     - 41,055
+     - -42.0
+     - 2
+     - 132
+     - 9.9
+     - ``6788449``
    * - ``trm_ordering``
-     - 118,337
-     - 25,367
-     - 24,631
-     - 155.5
+     - 149,416
+     - 33,448
+     - 30,840
+     - 155.1
      - 0
-     - 34
-     - 12.1
-     - ``5ec8560``
+     - 2
+     - 18.4
+     - ``3f33b6f``
    * - ``trm_tracker``
      - 60,815
      - 15,313
@@ -222,14 +222,14 @@ clock (``margin.txt``).
      - 3.2
      - ``c15f0bf``
    * - ``trm_counter``
-     - 51,462
-     - 10,103
-     - 64,705
-     - 315.8
+     - 50,265
+     - 9,898
+     - 64,573
+     - 478.9
      - 0
      - 0
-     - 158.2
-     - ``173c738``
+     - 239.1
+     - ``6788449``
    * - ``trm_event``
      - 70,512
      - 12,709
@@ -402,15 +402,15 @@ clock, at the commit of its row in the results.
      - Slack
      - Endpoints under 200 ps
    * - ``trm_frontend``
-     - ``u_fetch.f1_queue_q[2]``
-     - ``u_fetch.f2_count_q[1]``
-     - 18.3
-     - 3,607
+     - ``u_fetch.f1_queue_q[1]``
+     - ``u_fetch.f2_count_q[0]``
+     - -42.0
+     - 132
    * - ``trm_ordering``
-     - ``trk_cpl_i[228]``
-     - ``u_issue.release_q[483]``
-     - 155.5
-     - 34
+     - ``u_counts.u_retired_issue.gen_macros.read_row_q``
+     - ``u_park.count_q[164]``
+     - 155.1
+     - 2
    * - ``trm_tracker``
      - ``bypass_valid_q``
      - ``bypass_q[56]``

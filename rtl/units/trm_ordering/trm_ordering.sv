@@ -58,18 +58,34 @@ module trm_ordering
     input  logic       prefetch_ready_i,
     output trm_issue_t prefetch_o,
 
+    // counter commands and posts to the counter unit, and its answers
+    output logic                          ctr_cmd_valid_o,
+    input  logic                          ctr_cmd_ready_i,
+    output trm_ctr_cmd_t                  ctr_cmd_o,
+    input  logic                          stored_valid_i,
+    input  logic             [QueueW-1:0] stored_queue_i,
+    input  logic                          answer_valid_i,
+    input  trm_slot_answer_t              answer_i,
+
     output logic park_busy_o
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
+  // Counter commands toward the counter unit, one more than a stream needs,
+  // so that one enters the decision stage only with room kept for it
+  localparam int unsigned CtrDepth = 3;
+  localparam int unsigned CtrCountW = $clog2(CtrDepth + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     DecideDrop,
     DecideBlock,
+    DecideAnswerWait,
     DecideIssue,
     DecideParkEntry,
     DecideParkQueue,
     DecideParkFence,
+    DecideParkDrain,
+    DecideCounter,
     DecideComplete
   } decide_e;
 
@@ -154,10 +170,14 @@ module trm_ordering
   logic [SlotW-1:0] park_slot;
   park_kind_e park_kind;
   logic [DestSlotW-1:0] sel_index;
+  logic [DestEntries-1:0] sel;
+  logic join_select;
+  logic wait_select;
   count_t park_count;
   logic counts_op;
   logic advance;
   logic take_release;
+  logic take_answer;
   logic take_new;
   logic cpl_accept;
   logic fence_applied;
@@ -170,7 +190,7 @@ module trm_ordering
       .rst_ni           (rst_ni),
       .reserve_avail_o  (reserve_avail),
       .reserve_slot_o   (reserve_slot),
-      .reserve_i        (take_release),
+      .reserve_i        (take_release || take_answer),
       .ring_avail_o     (ring_avail),
       .ring_slot_o      (ring_slot),
       .decide_i         (b_go),
@@ -182,16 +202,21 @@ module trm_ordering
       .park_op_i        (b_op_q),
       .park_tag_i       (tag_head),
       .park_entry_i     (sel_index),
+      .park_tracked_i   (|sel),
+      .park_select_i    (join_select),
+      .wait_select_i    (wait_select),
       .park_count_i     (park_count),
       .park_quiet_i     (park_quiet),
       .count_i          (counts_op),
       .count_queue_i    (b_op_q.queue),
+      .count_select_i   (join_select),
       .fence_i          (fence_applied),
       .fence_queue_i    (b_op_q.queue),
       .retire_i         (cpl_accept),
       .retire_queue_i   (trk_cpl_i.queue),
       .retire_tracked_i (trk_cpl_i.tracked),
       .retire_entry_i   (trk_cpl_i.dest_slot),
+      .retire_select_i  (trk_cpl_i.count_select),
       .release_valid_o  (release_valid),
       .release_ready_i  (release_go),
       .release_o        (release_issue),
@@ -214,39 +239,90 @@ module trm_ordering
   assign prefetch_valid_o = prefetch_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
+  // Post answers
+  // ---------------------------------------------------------------------------
+
+  logic answer_head_valid;
+  trm_op_t answer_head_op;
+  logic a_post;
+  logic post_enter;
+  logic post_send;
+  logic post_drop;
+  logic answer_decided;
+  logic answer_block;
+  logic post_credit;
+  logic post_room;
+  logic unanswered;
+  logic answer_resume;
+  logic [QueueW-1:0] answer_resume_queue;
+  logic answers_idle;
+  logic b_answer_q;
+
+  trm_ordering_answers u_answers (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .stored_valid_i  (stored_valid_i),
+      .stored_queue_i  (stored_queue_i),
+      .answer_valid_i  (answer_valid_i),
+      .answer_i        (answer_i),
+      .head_valid_o    (answer_head_valid),
+      .head_op_o       (answer_head_op),
+      .head_take_i     (take_answer),
+      .post_enter_i    (post_enter),
+      .queue_i         (b_op_q.queue),
+      .post_send_i     (post_send),
+      .post_drop_i     (post_drop),
+      .answer_decided_i(answer_decided),
+      .answer_block_i  (answer_block),
+      .list_release_i  (take_release),
+      .credit_o        (post_credit),
+      .room_o          (post_room),
+      .unanswered_o    (unanswered),
+      .resume_valid_o  (answer_resume),
+      .resume_queue_o  (answer_resume_queue),
+      .idle_o          (answers_idle)
+  );
+
+  // ---------------------------------------------------------------------------
   // Table read
   // ---------------------------------------------------------------------------
 
-  // A released operation waits at its input while a fence is in the decision
-  // stage or parked on an overflowed table. Such a fence sets no bit for a
-  // destination the table never tracked, and only its whole count covers it,
-  // so the release is taken once the fence has drained. The hold is not
-  // decoded by queue, to keep the release's queue number off the table read.
-  logic [NumQueues-1:0] overflow_fence_q;
-  logic release_held;
-  logic is_fence;
-
-  assign release_held = (overflow_fence_q != '0) || (b_valid_q && is_fence);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      overflow_fence_q <= '0;
-    end else begin
-      if (done_go && (done_op.cmd.opcode == OP_FENCE)) begin
-        overflow_fence_q[done_op.queue] <= 1'b0;
-      end
-      if (park && (park_kind == ParkFence)) begin
-        overflow_fence_q[b_op_q.queue] <= 1'b1;
-      end
-    end
-  end
-
   // A released operation goes first when a parking slot is free, so that it
-  // always has a slot to wait in and never stops ring commands
-  assign advance = (!b_valid_q || b_go)
-                   && ((rel_valid_i && clk_en_i && reserve_avail && !release_held) || a_valid);
-  assign take_release = advance && rel_valid_i && clk_en_i && reserve_avail && !release_held;
-  assign take_new = advance && !take_release;
+  // always has a slot to wait in and never stops ring commands. One behind a
+  // fence of its queue waits in that slot, not here. A release at once goes
+  // ahead of list releases, and a post enters only while the answer buffer
+  // has room for its answer.
+  logic answer_go;
+  logic release_go_in;
+  logic new_go;
+  logic a_counter;
+  logic b_holds_counter;
+  logic ctr_space;
+  logic [CtrCountW-1:0] ctr_count;
+
+  assign a_post = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION) && !a_op.released
+                  && a_op.cmd.flags.triggered;
+  assign a_counter = a_post || ((a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION)
+                                && ((a_op.cmd.opcode == OP_CTR_ADD)
+                                    || (a_op.cmd.opcode == OP_CTR_SET)));
+  assign answer_go = answer_head_valid && reserve_avail;
+  assign release_go_in = rel_valid_i && clk_en_i && reserve_avail;
+
+  // A counter command or post enters only with room on ctr_cmd for it and for
+  // one still in the decision stage, so it never waits there and releases
+  // and answers always pass it
+  assign b_holds_counter = b_valid_q && (b_op_q.status == ST_OK)
+                           && (b_op_q.event_type == EV_COMPLETION) && !b_op_q.released
+                           && (b_op_q.cmd.flags.triggered || (b_op_q.cmd.opcode == OP_CTR_ADD)
+                               || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign ctr_space = (32'(ctr_count) + 32'(b_holds_counter)) < CtrDepth;
+  assign new_go = a_valid && (!a_post || post_room) && (!a_counter || ctr_space);
+  assign advance = (!b_valid_q || b_go) && (answer_go || release_go_in || new_go);
+  assign take_answer = advance && answer_go;
+  assign take_release = advance && !answer_go && release_go_in;
+  assign take_new = advance && !answer_go && !release_go_in;
+  assign post_enter = take_new && a_post;
   assign a_ready = take_new;
   assign rel_ready_o = take_release;
 
@@ -261,11 +337,24 @@ module trm_ordering
   logic [QueueW-1:0] c1_queue_q;
   logic c1_tracked_q;
   logic [DestSlotW-1:0] c1_entry_q;
+  logic c1_select_q;
+  logic cur_select;
+  logic fence_switched;
+  logic head_done;
+  logic head_event;
+  logic head_done_event;
+  logic count_switch;
+  logic is_fence;
+  logic head_clear;
+  logic head_done_set;
+  logic [QueueW-1:0] head_done_queue;
 
   // Read again while the decision stage waits, so retirements are never missed
   assign table_re = advance || (b_valid_q && !b_go);
   always_comb begin
-    if (take_release) begin
+    if (take_answer) begin
+      table_raddr = answer_head_op.queue;
+    end else if (take_release) begin
       table_raddr = rel_i.queue;
     end else if (take_new) begin
       table_raddr = a_op.queue;
@@ -288,10 +377,23 @@ module trm_ordering
       .retire_queue_i  (trk_cpl_i.queue),
       .retire_tracked_i(trk_cpl_i.tracked),
       .retire_entry_i  (trk_cpl_i.dest_slot),
+      .retire_select_i (trk_cpl_i.count_select),
       .c1_valid_o      (c1_valid_q),
       .c1_queue_o      (c1_queue_q),
       .c1_tracked_o    (c1_tracked_q),
-      .c1_entry_o      (c1_entry_q)
+      .c1_entry_o      (c1_entry_q),
+      .c1_select_o     (c1_select_q),
+      .flag_queue_i    (b_op_q.queue),
+      .select_o        (cur_select),
+      .fence_switched_o(fence_switched),
+      .head_done_o     (head_done),
+      .head_event_o    (head_event),
+      .switch_i        (count_switch),
+      .switch_fence_i  (is_fence),
+      .head_clear_i    (head_clear),
+      .drained_i       (head_done_set),
+      .drained_queue_i (head_done_queue),
+      .drained_event_i (head_done_event)
   );
 
   // ---------------------------------------------------------------------------
@@ -308,13 +410,29 @@ module trm_ordering
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      b_op_q   <= take_release ? rel_i : a_op;
+      if (take_answer) begin
+        b_op_q <= answer_head_op;
+      end else if (take_release) begin
+        b_op_q <= rel_i;
+      end else begin
+        b_op_q <= a_op;
+      end
       b_slot_q <= reserve_slot;
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_answer_q <= 1'b0;
+    end else if (advance) begin
+      b_answer_q <= take_answer;
+    end
+  end
+
   logic c1_same_queue;
-  count_t total;
+  count_t [QueueCounts-1:0] total_of;
+  count_t total_cur;
+  count_t total_old;
   count_t [DestEntries-1:0] count;
   logic [DestEntries-1:0] busy;
   logic [DestEntries-1:0] match;
@@ -330,7 +448,12 @@ module trm_ordering
   // Take off the retirement not yet in the copy, and leave this cycle's to the
   // parking slot, off this path
   assign c1_same_queue = c1_valid_q && (c1_queue_q == b_op_q.queue);
-  assign total = table_now.issued.total - retired_now.total - count_t'(c1_same_queue);
+  for (genvar k = 0; k < QueueCounts; k++) begin : g_total
+    assign total_of[k] = table_now.issued.total[k] - retired_now.total[k]
+                         - count_t'(c1_same_queue && (c1_select_q == 1'(k)));
+  end
+  assign total_cur = total_of[cur_select];
+  assign total_old = total_of[!cur_select];
 
   for (genvar e = 0; e < DestEntries; e++) begin : g_entry
     logic c1_here;
@@ -353,14 +476,23 @@ module trm_ordering
   logic is_counted;
   logic is_quiet;
   logic is_disable;
+  logic is_post;
+  logic is_counter;
+  logic to_counter;
+  logic post_fail;
+  logic answer_wait;
   logic stale;
   logic must_wait;
-  logic [DestEntries-1:0] sel;
   park_kind_e wait_kind;
 
   assign is_op = (b_op_q.status == ST_OK) && (b_op_q.event_type == EV_COMPLETION);
   assign is_ring = !b_op_q.released && (b_op_q.event_type == EV_COMPLETION);
-  assign needs_tag = is_op && ((b_op_q.cmd.opcode == OP_PUT)
+  assign is_post = is_op && is_ring && b_op_q.cmd.flags.triggered;
+  assign is_counter = is_op && ((b_op_q.cmd.opcode == OP_CTR_ADD)
+                                || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign to_counter = is_counter || (is_post && post_credit);
+  assign post_fail = is_post && !post_credit;
+  assign needs_tag = is_op && !is_post && ((b_op_q.cmd.opcode == OP_PUT)
                                || (b_op_q.cmd.opcode == OP_PUT_INLINE)
                                || (b_op_q.cmd.opcode == OP_PUT_SIGNAL)
                                || (b_op_q.cmd.opcode == OP_GET)
@@ -380,6 +512,32 @@ module trm_ordering
 
   assign stale = is_ring && (b_op_q.epoch != epoch_q[b_op_q.queue]);
 
+  // A fence, quiet or queue event acts only once every earlier post of its
+  // queue is answered
+  assign answer_wait = (is_fence || is_quiet || is_disable) && unanswered;
+
+  // Whole-queue waits. One whose blocked wait already drained completes. One
+  // behind an earlier wait that has not drained blocks without switching, and
+  // otherwise it switches the queue's count and waits for the old one. An
+  // operation behind a fence that switched waits for the old count as well,
+  // but not a release at once, which its post placed ahead of that fence.
+  logic head_done_here;
+  logic whole_kind;
+  logic whole_after;
+  logic whole_switch;
+  logic drain_wait;
+
+  // Only the command that blocked may use its drained wait: a queue event
+  // never uses a quiet's or fence's, which a disable may have given back
+  assign head_done_here = head_done && (head_event ? is_disable : (is_quiet || is_fence));
+  assign whole_kind = !head_done_here && !answer_wait
+                      && (is_quiet || is_disable || (is_fence && overflow));
+  assign whole_after = whole_kind && (total_old != '0);
+  assign whole_switch = whole_kind && (total_old == '0) && (total_cur != '0);
+  assign drain_wait = is_counted && !b_answer_q && fence_switched && (total_old != '0);
+  assign join_select = cur_select;
+  assign wait_select = whole_switch ? cur_select : !cur_select;
+
   // What the operation must wait for, if anything
   always_comb begin
     must_wait = 1'b0;
@@ -390,12 +548,13 @@ module trm_ordering
       sel = match;
     end else if (is_counted && any_free) begin
       sel = free_pick;
-    end else if (is_fence && overflow && (total != '0)) begin
+    end
+    if (drain_wait) begin
       must_wait = 1'b1;
-      wait_kind = ParkFence;
-    end else if ((is_quiet || is_disable) && (total != '0)) begin
+      wait_kind = ParkDrain;
+    end else if (whole_after || whole_switch) begin
       must_wait = 1'b1;
-      wait_kind = ParkQueue;
+      wait_kind = is_fence ? ParkFence : ParkQueue;
     end
   end
 
@@ -406,10 +565,16 @@ module trm_ordering
   always_comb begin
     if (stale) begin
       decide = DecideDrop;
-    end else if (must_wait && ((is_ring && !ring_avail) || is_disable)) begin
+    end else if (answer_wait) begin
+      decide = DecideAnswerWait;
+    end else if (to_counter) begin
+      decide = DecideCounter;
+    end else if (must_wait && ((is_ring && !ring_avail) || is_disable || whole_after)) begin
       decide = DecideBlock;
     end else if (must_wait && (wait_kind == ParkEntry)) begin
       decide = DecideParkEntry;
+    end else if (must_wait && (wait_kind == ParkDrain)) begin
+      decide = DecideParkDrain;
     end else if (must_wait && (wait_kind == ParkFence)) begin
       decide = DecideParkFence;
     end else if (must_wait) begin
@@ -442,39 +607,63 @@ module trm_ordering
   logic b_wait;
   logic park_want;
   logic reported;
+  logic ctr_in_ready;
+  logic b_counter;
 
-  assign b_go = b_valid_q && (stale || (decide == DecideBlock)
+  assign b_go = b_valid_q && (stale || (decide == DecideBlock) || answer_wait
                               || ((!needs_tag || (tag_avail && b_issue_ready))
-                                  && (needs_tag || b_cpl_ready)
+                                  && (needs_tag || to_counter || b_cpl_ready)
+                                  && (!to_counter || ctr_in_ready)
                                   && (!park_want || b_op_q.released || ring_avail)));
 
   assign b_issue = b_go && (decide == DecideIssue);
   assign b_block = b_go && (decide == DecideBlock);
-  assign fence_applied = b_go && !stale && (decide != DecideBlock) && is_fence;
+  // A fence applies when it switches, also when it blocks, and not again when
+  // it comes back with its wait drained. A fence that waits for the answers to
+  // earlier posts does not apply.
+  assign fence_applied = b_go && !stale && is_fence && !head_done_here && !whole_after
+                         && !answer_wait;
   assign b_complete = b_go && (decide == DecideComplete);
-  assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
+  assign b_counter = b_go && (decide == DecideCounter);
+  assign answer_block = b_go && (decide == DecideAnswerWait);
+  assign post_send = b_counter && is_post;
+  assign post_drop = b_go && is_post && (stale || post_fail);
+  assign answer_decided = b_go && b_answer_q && (b_op_q.status == ST_OK);
+  assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry)
+                              || (decide == DecideParkDrain));
   assign tag_take = counts_op;
   assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
-                     || (decide == DecideParkQueue);
+                     || (decide == DecideParkQueue) || (decide == DecideParkDrain);
+  assign count_switch = b_go && !stale && whole_switch && !answer_wait;
   assign park = b_go && park_want;
   assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
-  assign b_wait = b_go && is_ring && (park || b_block);
+  assign b_wait = b_go && is_ring && (park || b_block || answer_block);
   assign reported = (is_ring && !stale) || is_disable;
+  assign head_clear = b_go && reported && !answer_wait;
 
   always_comb begin
     case (decide)
       DecideParkEntry: park_kind = ParkEntry;
       DecideParkFence: park_kind = ParkFence;
+      DecideParkDrain: park_kind = ParkDrain;
       default: park_kind = ParkQueue;
     endcase
   end
 
-  assign park_count = (wait_kind == ParkEntry) ? count[sel_index] : total;
+  always_comb begin
+    if (wait_kind == ParkEntry) begin
+      park_count = count[sel_index];
+    end else if (whole_switch) begin
+      park_count = total_cur;
+    end else begin
+      park_count = total_old;
+    end
+  end
 
-  // Count the operation in its queue and entry
+  // Count the operation in its queue's current count and its entry
   always_comb begin
     table_wdata = table_now;
-    table_wdata.issued.total = table_now.issued.total + 1'b1;
+    table_wdata.issued.total[join_select] = table_now.issued.total[join_select] + 1'b1;
     for (int unsigned e = 0; e < DestEntries; e++) begin
       if (sel[e]) begin
         table_wdata.issued.entry[e] = table_now.issued.entry[e] + 1'b1;
@@ -509,8 +698,8 @@ module trm_ordering
   always_ff @(posedge clk_i) begin
     if (b_go && reported) begin
       report_q.queue  <= b_op_q.queue;
-      report_q.taken  <= !b_block;
-      report_q.rewind <= b_wait || b_block;
+      report_q.taken  <= !b_block && !answer_block;
+      report_q.rewind <= b_wait || b_block || answer_block;
     end
   end
 
@@ -523,6 +712,8 @@ module trm_ordering
 
   logic [NumQueues-1:0] blocked;
   logic blocked_idle;
+  logic [BlockResumeWays-1:0] block_resume_valid;
+  logic [BlockResumeWays-1:0][QueueW-1:0] block_resume_queue;
 
   trm_ordering_blocked u_blocked (
       .clk_i                 (clk_i),
@@ -532,11 +723,16 @@ module trm_ordering
       .retire_queue_i        (c1_queue_q),
       .retire_tracked_i      (c1_tracked_q),
       .retire_entry_i        (c1_entry_q),
+      .retire_select_i       (c1_select_q),
       .queue_i               (b_op_q.queue),
       .count_i               (counts_op),
+      .count_select_i        (join_select),
       .block_i               (b_block),
       .block_total_i         (wait_kind != ParkEntry),
       .block_entry_i         (sel_index),
+      .block_select_i        (wait_select),
+      .block_switched_i      (whole_switch),
+      .block_event_i         (is_disable),
       .block_count_i         (park_count),
       .slot_resume_i         (slot_resume),
       .slot_resume_queue_i   (slot_resume_queue),
@@ -544,10 +740,16 @@ module trm_ordering
       .release_resume_queue_i(release_resume_queue),
       .blocked_o             (blocked),
       .queue_waits_total_o   (park_quiet),
-      .resume_valid_o        (resume_valid_o),
-      .resume_queue_o        (resume_queue_o),
+      .head_done_o           (head_done_set),
+      .head_done_queue_o     (head_done_queue),
+      .head_done_event_o     (head_done_event),
+      .resume_valid_o        (block_resume_valid),
+      .resume_queue_o        (block_resume_queue),
       .idle_o                (blocked_idle)
   );
+
+  assign resume_valid_o = {answer_resume, block_resume_valid};
+  assign resume_queue_o = {answer_resume_queue, block_resume_queue};
 
   // ---------------------------------------------------------------------------
   // Fenced bits
@@ -586,6 +788,7 @@ module trm_ordering
   assign b_issue_data.tag = tag_head;
   assign b_issue_data.dest_slot = sel_index;
   assign b_issue_data.tracked = |sel;
+  assign b_issue_data.count_select = join_select;
 
   trm_ordering_issue u_issue (
       .clk_i                 (clk_i),
@@ -608,10 +811,51 @@ module trm_ordering
   );
 
   // ---------------------------------------------------------------------------
+  // Counter commands
+  // ---------------------------------------------------------------------------
+
+  logic ctr_push;
+  trm_ctr_cmd_t ctr_in;
+  logic ctr_out_valid;
+
+  assign ctr_push = b_counter;
+
+  always_comb begin
+    ctr_in.cmd = b_op_q.cmd;
+    ctr_in.queue = b_op_q.queue;
+    ctr_in.ring_index = b_op_q.ring_index;
+    if (is_post) begin
+      ctr_in.kind = CTR_CMD_POST;
+    end else if (b_op_q.cmd.opcode == OP_CTR_SET) begin
+      ctr_in.kind = CTR_CMD_SET;
+    end else begin
+      ctr_in.kind = CTR_CMD_ADD;
+    end
+  end
+
+  trm_fifo #(
+      .Width($bits(trm_ctr_cmd_t)),
+      .Depth(CtrDepth)
+  ) u_ctr_cmd (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (ctr_push),
+      .in_ready_o (ctr_in_ready),
+      .in_data_i  (ctr_in),
+      .out_valid_o(ctr_out_valid),
+      .out_ready_i(ctr_cmd_ready_i && clk_en_i),
+      .out_data_o (ctr_cmd_o),
+      .count_o    (ctr_count)
+  );
+
+  assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
+
+  // ---------------------------------------------------------------------------
   // Retirement
   // ---------------------------------------------------------------------------
 
-  assign trk_cpl_ready_o = clk_en_i && merge_ready;
+  assign trk_cpl_ready_o = clk_en_i && merge_ready && !done_valid;
   assign cpl_accept = trk_cpl_valid_i && trk_cpl_ready_o;
 
   // ---------------------------------------------------------------------------
@@ -619,6 +863,15 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   logic merge_idle;
+  trm_op_t own_op;
+
+  // A post with no trigger slot left completes at once with its own status
+  always_comb begin
+    own_op = b_op_q;
+    if (post_fail) begin
+      own_op.status = ST_NO_TRIGGER_SLOT;
+    end
+  end
 
   trm_ordering_merge u_merge (
       .clk_i          (clk_i),
@@ -633,7 +886,7 @@ module trm_ordering
       .done_go_o      (done_go),
       .own_valid_i    (b_complete),
       .own_ready_o    (b_cpl_ready),
-      .own_op_i       (b_op_q),
+      .own_op_i       (own_op),
       .ctr_cpl_valid_o(ctr_cpl_valid_o),
       .ctr_cpl_ready_i(ctr_cpl_ready_i),
       .ctr_cpl_o      (ctr_cpl_o),
@@ -698,7 +951,7 @@ module trm_ordering
 
   assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && issue_idle
                   && fenced_idle && !report_valid_q && blocked_idle
-                  && merge_idle && !rsp_valid_q;
+                  && merge_idle && !rsp_valid_q && answers_idle && !ctr_out_valid;
   assign err_o = '0;
 
   // ---------------------------------------------------------------------------
@@ -707,15 +960,24 @@ module trm_ordering
 
   `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
-  `TRM_ASSERT(TotalCoversEntries_A, b_valid_q |-> (32'(total) >= 32'(count[sel_index])))
+  `TRM_ASSERT(TotalCoversEntries_A,
+              b_valid_q |-> (32'(total_cur) + 32'(total_old) >= 32'(count[sel_index])))
   `TRM_ASSERT(ReleaseNeverDropped_A, (b_valid_q && b_op_q.released) |-> !stale && !b_block)
-  `TRM_ASSERT(BlockOnlyRing_A, b_block |-> (is_ring && !ring_avail) || is_disable)
+  `TRM_ASSERT(BlockOnlyRing_A, b_block |-> (is_ring && (!ring_avail || whole_after)) || is_disable)
   `TRM_ASSERT(EventNeverParks_A, park |-> !is_disable)
   `TRM_ASSERT(BlockedQueueQuiet_A,
               (b_go && is_ring && !stale) |-> !blocked[b_op_q.queue] || (b_op_q.status != ST_OK))
   `TRM_ASSERT(
       ResumeAfterReport_A,
-      (resume_valid_o[ResumeWays-1] && report_valid_o) |-> (report_q.queue != resume_queue_o[ResumeWays-1]) || !report_q.rewind)
+      (resume_valid_o[BlockResumeWays-1] && report_valid_o) |-> (report_q.queue != resume_queue_o[BlockResumeWays-1]) || !report_q.rewind)
+  `TRM_ASSERT(
+      AnswerResumeAfterReport_A,
+      (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_q.queue != resume_queue_o[AnswerResumeWay]) || !report_q.rewind)
+  `TRM_ASSERT(PostNeverParks_A, (b_go && is_post) |-> !park && !counts_op)
+  `TRM_ASSERT(AnswerWaitOnlyRing_A, answer_block |-> (is_ring || is_disable))
+  `TRM_ASSERT(AnswerWaitChangesNothing_A, answer_block |-> !fence_applied && !counts_op && !park)
+  `TRM_ASSERT(CounterCommandRoom_A, ctr_push |-> ctr_in_ready)
+  `TRM_ASSERT(CounterNeverWaits_A, (b_valid_q && to_counter) |-> ctr_in_ready)
   `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
   `TRM_COVER(Block_C, b_block)
   `TRM_COVER(StaleDropped_C, b_go && stale)
@@ -733,7 +995,7 @@ module trm_ordering
 `ifndef SYNTHESIS
   count_t pre_fence[NumQueues][DestEntries];
   count_t since_fence[NumQueues][DestEntries];
-  count_t outstanding[NumQueues];
+  count_t outstanding[NumQueues][QueueCounts];
   logic retire_tracked;
   logic issue_here;
   logic release_here;
@@ -747,7 +1009,7 @@ module trm_ordering
                         && (trk_cpl_i.dest_slot == release_issue.dest_slot);
   assign issue_passes = b_issue && (|sel)
                         && (pre_fence[b_op_q.queue][sel_index] > count_t'(issue_here));
-  assign release_passes = release_go
+  assign release_passes = release_go && release_issue.tracked
       && (pre_fence[release_issue.op.queue][release_issue.dest_slot] > count_t'(release_here));
 
   // The counts are updated in order within the cycle, so they use blocking
@@ -756,7 +1018,9 @@ module trm_ordering
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        outstanding[q] = '0;
+        for (int unsigned k = 0; k < QueueCounts; k++) begin
+          outstanding[q][k] = '0;
+        end
         for (int unsigned e = 0; e < DestEntries; e++) begin
           pre_fence[q][e]   = '0;
           since_fence[q][e] = '0;
@@ -773,7 +1037,7 @@ module trm_ordering
       if (b_issue && (|sel)) begin
         since_fence[b_op_q.queue][sel_index]++;
       end
-      if (release_go) begin
+      if (release_go && release_issue.tracked) begin
         since_fence[release_issue.op.queue][release_issue.dest_slot]++;
       end
       if (fence_applied) begin
@@ -783,10 +1047,10 @@ module trm_ordering
         end
       end
       if (counts_op) begin
-        outstanding[b_op_q.queue]++;
+        outstanding[b_op_q.queue][join_select]++;
       end
       if (cpl_accept) begin
-        outstanding[trk_cpl_i.queue]--;
+        outstanding[trk_cpl_i.queue][trk_cpl_i.count_select]--;
       end
     end
   end
@@ -796,8 +1060,11 @@ module trm_ordering
   `TRM_ASSERT(NothingPassesFence_A, !issue_passes && !release_passes)
 
   // Every counted operation retires exactly once
-  `TRM_ASSERT(RetireOnlyIssued_A, !cpl_accept || (outstanding[trk_cpl_i.queue] != '0))
-  `TRM_ASSERT(CountMatchesIssued_A, !b_valid_q || (total == outstanding[b_op_q.queue]))
+  `TRM_ASSERT(RetireOnlyIssued_A,
+              !cpl_accept || (outstanding[trk_cpl_i.queue][trk_cpl_i.count_select] != '0))
+  `TRM_ASSERT(
+      CountMatchesIssued_A,
+      !b_valid_q || ((total_of[0] == outstanding[b_op_q.queue][0]) && (total_of[1] == outstanding[b_op_q.queue][1])))
 `endif
 
   `TRM_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)
