@@ -24,7 +24,7 @@ prove_4: read_slang --top fv_trm_counter_release -G Slots=4 -U SYNTHESIS -D TRM_
 bmc_8: read_slang --top fv_trm_counter_release -G Slots=8 -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_counter_pkg.sv trm_counter_release.sv fv_trm_counter_release.sv
 cover_4: read_slang --top fv_trm_counter_release -G Slots=4 -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_counter_pkg.sv trm_counter_release.sv fv_trm_counter_release.sv
 prep -top fv_trm_counter_release
-chformal -assert2assume c:*StoreOnlyInUse_A c:*PipelineReleaseInUse_A c:*EngineReleaseInUse_A c:*OneReleasePush_A c:*NoAnswerTwice_A
+chformal -assert2assume c:*StoreOnlyInUse_A c:*PipelineReleaseInUse_A c:*EngineReleaseInUse_A c:*OneReleasePush_A c:*NoAnswerTwice_A c:*EngineNotAnswered_A
 
 [files]
 rtl/common/trm_assert.svh

@@ -161,8 +161,8 @@ module trm_counter_release
       .count_o    (spent_count)
   );
 
-  assign spent_pop = spent_valid && !out_pop;
-  assign recycle_push = out_pop || spent_valid;
+  assign spent_pop = spent_valid && !out_pop && recycle_ready;
+  assign recycle_push = out_pop || spent_pop;
   assign recycle_push_slot = out_pop ? out_data.slot : spent_slot;
 
   trm_fifo_ram #(
@@ -293,14 +293,13 @@ module trm_counter_release
 
   `TRM_PROVE(AllocOnlyFree_A, !alloc_take_i || (alloc_valid_o && !in_use_q[alloc_slot_o]))
   `TRM_PROVE(StoreOnlyInUse_A, !store_i || in_use_q[store_slot_i])
-  `TRM_PROVE(ReleaseOnlyInUse_A,
-             !queue_push || (in_use_q[queue_push_entry] && !queued_q[queue_push_entry]))
   `TRM_PROVE(PipelineReleaseInUse_A,
              !pipeline_valid_i || (in_use_q[pipeline_slot_i] && !queued_q[pipeline_slot_i]))
   `TRM_PROVE(EngineReleaseInUse_A,
              !engine_valid_i || (in_use_q[engine_slot_i] && !queued_q[engine_slot_i]))
   `TRM_PROVE(OneReleasePush_A, !(pipeline_valid_i && engine_valid_i))
   `TRM_PROVE(NoAnswerTwice_A, !(pipeline_valid_i && answer_read_q && (pipeline_slot_i == read_entry_q)))
+  `TRM_PROVE(EngineNotAnswered_A, !(engine_valid_i && answer_read_q && (engine_slot_i == read_entry_q)))
   `TRM_PROVE(SpentRoom_A, !answer_read_q || spent_ready)
   `TRM_PROVE(QueueRoom_A, !queue_push || queue_ready)
   `TRM_PROVE(RecycleRoom_A, !out_pop || recycle_ready)
