@@ -253,9 +253,10 @@ The engine fetches commands from the consumer index up to the producer index.
 The consumer index counts the commands that have taken effect: issued, waiting
 in a parking slot, completed at once (cancelled, malformed, a post with no
 free trigger slot, a fence or a quiet with nothing to wait for), or, for a
-counter command or post, passed to the counter unit. You may rewrite a slot only once the consumer index has passed
-it. The engine may have read commands beyond the consumer index and may read
-them again, so the consumer index can lag the fetches by up to 16 commands.
+counter command or post, passed to the counter unit. You may rewrite a slot
+only once the consumer index has passed it. The engine may have read commands
+beyond the consumer index and may read them again, so the consumer index can
+lag the fetches by up to 16 commands.
 The producer index must never run ahead of the consumer index by more than
 2^SIZE. Reading a doorbell returns zero.
 
