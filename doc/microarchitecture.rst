@@ -782,10 +782,10 @@ waits for its counter holds the counter commands behind it on ``ctr_cmd``, and
 once the buffer in front of the counter unit is full, the next counter command
 or post waits at the decision stage's input. The counter unit's walks, release
 runs and slot recycling never depend on the ordering unit taking a release,
-because its release queue holds every slot, so such a wait always ends. The
-slot of a post answered at once is recycled through a five-entry buffer,
-because a list release taken in the same cycle uses the free list's write
-port.
+because its release queue holds every slot, so such a wait always ends. A
+slot is freed as soon as its command is read, into the output buffer toward
+the front end or onto the answer, because nothing reads the slot again, and
+the one read a cycle frees at most one slot a cycle.
 
 Read-ahead of parked puts
 -------------------------

@@ -50,18 +50,9 @@ module trm_counter_release
   localparam logic [FreshW-1:0] AllFresh = FreshW'(Slots);
   localparam int unsigned SpareDepth = 2;
   localparam int unsigned SpareCountW = $clog2(SpareDepth + 1);
-  // Answered slots wait here while list releases use the recycle queue's
-  // input. Every answer and every list release takes a read cycle, so the
-  // backlog stays within the output buffer's depth and the reads in flight.
-  localparam int unsigned SpentDepth = OutDepth + 2;
-  localparam int unsigned SpentCountW = $clog2(SpentDepth + 1);
 
   typedef slot_t entry_t;
 
-  typedef struct packed {
-    slot_t        slot;
-    trm_release_t command;
-  } out_t;
 
   // Free slots
   logic [FreshW-1:0] fresh_q;
@@ -74,13 +65,7 @@ module trm_counter_release
   logic spare_ready;
   slot_t spare_slot;
   logic [SpareCountW-1:0] spare_count;
-  logic spent_ready;
-  logic spent_valid;
-  slot_t spent_slot;
-  logic spent_pop;
-  logic [SpentCountW-1:0] spent_count;
   logic recycle_push;
-  slot_t recycle_push_slot;
 
   // Release queue and read
   logic queue_push;
@@ -98,12 +83,9 @@ module trm_counter_release
   logic [OutCountW:0] occupancy;
 
   // Output
-  out_t out_in;
   logic out_ready;
   logic out_valid;
-  out_t out_data;
   logic [OutCountW-1:0] out_count;
-  logic out_pop;
 
   // ---------------------------------------------------------------------------
   // Free slots
@@ -144,26 +126,10 @@ module trm_counter_release
       .count_o    (spare_count)
   );
 
-  // Recycle slots from list releases first, then answered ones
-  trm_fifo #(
-      .Width(TrigSlotW),
-      .Depth(SpentDepth)
-  ) u_spent (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (answer_read_q),
-      .in_ready_o (spent_ready),
-      .in_data_i  (read_entry_q),
-      .out_valid_o(spent_valid),
-      .out_ready_i(spent_pop),
-      .out_data_o (spent_slot),
-      .count_o    (spent_count)
-  );
-
-  assign spent_pop = spent_valid && !out_pop && recycle_ready;
-  assign recycle_push = out_pop || spent_pop;
-  assign recycle_push_slot = out_pop ? out_data.slot : spent_slot;
+  // Free a slot once its command is read, into the output buffer or onto
+  // the answer, because nothing reads the slot again. One read a cycle means
+  // one free a cycle.
+  assign recycle_push = read_q || answer_read_q;
 
   trm_fifo_ram #(
       .Width(TrigSlotW),
@@ -174,7 +140,7 @@ module trm_counter_release
       .flush_i    (1'b0),
       .in_valid_i (recycle_push),
       .in_ready_o (recycle_ready),
-      .in_data_i  (recycle_push_slot),
+      .in_data_i  (read_entry_q),
       .out_valid_o(recycle_valid),
       .out_ready_i(spare_fill && !fresh_left),
       .out_data_o (recycle_slot),
@@ -244,10 +210,9 @@ module trm_counter_release
   // Output
   // ---------------------------------------------------------------------------
 
-  assign out_in = '{slot: read_entry_q, command: command_rdata};
 
   trm_fifo #(
-      .Width($bits(out_t)),
+      .Width($bits(trm_release_t)),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
@@ -255,21 +220,19 @@ module trm_counter_release
       .flush_i    (1'b0),
       .in_valid_i (read_q),
       .in_ready_o (out_ready),
-      .in_data_i  (out_in),
+      .in_data_i  (command_rdata),
       .out_valid_o(out_valid),
       .out_ready_i(release_ready_i),
-      .out_data_o (out_data),
+      .out_data_o (release_o),
       .count_o    (out_count)
   );
 
-  assign out_pop = out_valid && release_ready_i;
   assign release_valid_o = out_valid;
-  assign release_o = out_data.command;
 
   assign answer_valid_o = answer_read_q;
   assign answer_o = command_rdata;
 
-  assign active_o = queue_valid || read_q || answer_read_q || out_valid || spent_valid;
+  assign active_o = queue_valid || read_q || answer_read_q || out_valid;
 
   // Checks
 `ifndef SYNTHESIS
@@ -283,10 +246,9 @@ module trm_counter_release
       queued_q <= '0;
     end else begin
       if (alloc_take_i) in_use_q[alloc_slot_o] <= 1'b1;
-      if (out_pop) in_use_q[out_data.slot] <= 1'b0;
-      if (answer_read_q) in_use_q[read_entry_q] <= 1'b0;
+      if (recycle_push) in_use_q[read_entry_q] <= 1'b0;
       if (queue_push) queued_q[queue_push_entry] <= 1'b1;
-      if (out_pop) queued_q[out_data.slot] <= 1'b0;
+      if (read) queued_q[queue_entry] <= 1'b0;
     end
   end
 `endif
@@ -298,16 +260,14 @@ module trm_counter_release
   `TRM_PROVE(EngineReleaseInUse_A,
              !engine_valid_i || (in_use_q[engine_slot_i] && !queued_q[engine_slot_i]))
   `TRM_PROVE(OneReleasePush_A, !(pipeline_valid_i && engine_valid_i))
-  `TRM_PROVE(NoAnswerTwice_A, !(pipeline_valid_i && answer_read_q && (pipeline_slot_i == read_entry_q)))
-  `TRM_PROVE(EngineNotAnswered_A, !(engine_valid_i && answer_read_q && (engine_slot_i == read_entry_q)))
-  `TRM_PROVE(SpentRoom_A, !answer_read_q || spent_ready)
+  `TRM_PROVE(NoAnswerTwice_A, !(pipeline_valid_i && recycle_push && (pipeline_slot_i == read_entry_q)))
+  `TRM_PROVE(EngineNotAnswered_A, !(engine_valid_i && recycle_push && (engine_slot_i == read_entry_q)))
   `TRM_PROVE(QueueRoom_A, !queue_push || queue_ready)
-  `TRM_PROVE(RecycleRoom_A, !out_pop || recycle_ready)
+  `TRM_PROVE(RecycleRoom_A, !recycle_push || recycle_ready)
   `TRM_PROVE(OutputRoom_A, !read_q || out_ready)
   `TRM_PROVE(SlotsAddUp_A, 32'($countones(in_use_q)
-             ) + 32'(recycle_count) + 32'(spare_count) + 32'(spent_count) == 32'(fresh_q))
-  `TRM_PROVE(QueuedAddUp_A, 32'($countones(queued_q)
-             ) == 32'(queue_count) + 32'(read_q) + 32'(out_count))
+             ) + 32'(recycle_count) + 32'(spare_count) == 32'(fresh_q))
+  `TRM_PROVE(QueuedAddUp_A, 32'($countones(queued_q)) == 32'(queue_count))
   `TRM_PROVE(ReadWhileOutputEmpty_A,
              !queue_valid || (out_count != '0) || read_q || read || pipeline_valid_i)
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
