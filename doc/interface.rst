@@ -548,6 +548,10 @@ Ordering unit
      - ``PARKED``
      - RO
      - parking slots in use
+   * - ``0x4``
+     - ``TRIGGER_FREE``
+     - RO
+     - free trigger slots as the ordering unit counts them
 
 Atomic unit
 ~~~~~~~~~~~
@@ -1073,7 +1077,10 @@ A fence or quiet takes effect only once every earlier post of its queue has
 been answered: stored in its counter's list, failed with
 ``NO_TRIGGER_SLOT``, or released at once and ordered. Until then its queue
 waits as a blocked queue does (see Blocked queues). A queue error or disabled
-event waits for the answers in the same way.
+event waits for the answers in the same way. Equal thresholds are released
+in posting order where the releases leave the counter unit. A post released
+at once can take effect before an earlier post of the same counter and
+threshold whose list release is still on its way to the ordering unit.
 
 A quiet, or a fence that finds more than 16 destinations in use, waits only
 for the operations taken before it. Operations released while it waits do
@@ -1199,8 +1206,10 @@ Each post takes one of 1,024 trigger slots (64 in the reduced configuration)
 when the ordering unit takes it. The slot is in use until the post is released
 and its release has been taken by the ordering unit, which for a post
 released at once is a few cycles after the post, and for a stored post a few
-cycles after its release. A post that finds every slot in use completes at
-once with ``NO_TRIGGER_SLOT``: the failure count of the counter in its
+cycles after its release. ``TRIGGER_FREE`` in the ordering unit's window
+reads the slots free by that count, and a post fails exactly when the count
+is zero as the ordering unit takes it. A post that finds every slot in use
+completes at once with ``NO_TRIGGER_SLOT``: the failure count of the counter in its
 counter field is incremented if that counter is enabled, a completion event
 is written, its trigger counter's list is not changed, and its queue goes on.
 No queue ever waits for a trigger slot.

@@ -716,10 +716,14 @@ release at once has itself been decided. A fence, quiet, queue error event or
 queue disabled event of a queue whose count is not zero does not take effect:
 the decision stage reports it not taken with a rewind, as for a block, and
 sets the queue's answer wait bit. The front end gives back the queue's
-commands as for any wait. When the count of a waiting queue reaches zero, the
-queue is marked ready, and a round-robin pick over the marked queues resumes
-one per cycle on ``resume`` way 3, two registers after the event so that the
-resume always follows the report. The counts are 4 bits wide, because at most
+commands as for any wait. The ready mark is a level: a queue is marked ready
+in any cycle in which its answer wait bit, or the answer wait decided in that
+cycle, is set and its count after that cycle's answers is zero. An answer
+that arrives in the cycle of the fence's own decision therefore marks the
+queue ready at once, although the decision saw the count before it. A pick
+that goes round groups of 16 queues resumes one marked queue per cycle on
+``resume`` way 3, two registers after the event so that the resume always
+follows the report. The counts are 4 bits wide, because at most
 seven posts are unanswered in the whole unit.
 
 A release at once waits in a seven-entry answer buffer and enters the

@@ -121,6 +121,10 @@ enum trm_queue_state {
 #define TRM_TRK_ACTIVE          (TRM_WIN_TRACKER + 0x0008u)
 #define TRM_TRK_FAIL_MAP(w)     (TRM_WIN_TRACKER + 0x2000u + 4u * (uint32_t)(w))
 
+/* Ordering unit */
+#define TRM_ORD_PARKED          (TRM_WIN_ORDERING + 0x0u)
+#define TRM_ORD_TRIGGER_FREE    (TRM_WIN_ORDERING + 0x4u)
+
 /* Atomic unit */
 #define TRM_ATO_INVALIDATE      (TRM_WIN_ATOMIC + 0x0u)
 #define TRM_ATO_STATUS          (TRM_WIN_ATOMIC + 0x4u)

@@ -406,6 +406,7 @@ package trm_pkg;
 
   // ordering unit (window 10)
   localparam logic [UnitRegAddrW-1:0] OrdRegParked = 20'h00000;
+  localparam logic [UnitRegAddrW-1:0] OrdRegTriggerFree = 20'h00004;
 
   // atomic unit (window 7)
   localparam logic [UnitRegAddrW-1:0] AtoRegInvalidate = 20'h00000;

@@ -273,8 +273,9 @@ module trm_counter_release
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
   `TRM_ASSERT_KNOWN(ReleaseReadyKnown_A, release_ready_i)
 
-  // Release progress, in cycles that the front end is ready and no answer
-  // takes the read. A queued slot waits behind at most every other slot.
+  // Release progress, in cycles that the front end is ready, no answer takes
+  // the read and the output buffer has room for it. A queued slot waits
+  // behind at most every other slot.
 `ifndef SYNTHESIS
   localparam int unsigned ReleaseBound = Slots;
   localparam int unsigned ReleaseWaitW = $clog2(ReleaseBound + 2);
@@ -291,7 +292,7 @@ module trm_counter_release
       for (int unsigned s = 0; s < Slots; s++) begin
         if (!queued_q[s]) begin
           release_wait_q[s] <= '0;
-        end else if (release_ready_i && !pipeline_valid_i
+        end else if (release_ready_i && !pipeline_valid_i && (occupancy < (OutCountW + 1)'(OutDepth))
                      && (release_wait_q[s] <= ReleaseWaitW'(ReleaseBound))) begin
           release_wait_q[s] <= release_wait_q[s] + 1'b1;
         end

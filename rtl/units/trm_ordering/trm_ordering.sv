@@ -251,6 +251,7 @@ module trm_ordering
   logic answer_decided;
   logic answer_block;
   logic post_credit;
+  logic [$clog2(NumTriggered + 1)-1:0] trigger_free;
   logic post_room;
   logic unanswered;
   logic answer_resume;
@@ -277,6 +278,7 @@ module trm_ordering
       .answer_block_i  (answer_block),
       .list_release_i  (take_release),
       .credit_o        (post_credit),
+      .credits_o       (trigger_free),
       .room_o          (post_room),
       .unanswered_o    (unanswered),
       .resume_valid_o  (answer_resume),
@@ -915,19 +917,26 @@ module trm_ordering
     end
   end
 
-  // Parked operations, the only register of the window
+  // Parked operations and free trigger slots, both read-only
   always_ff @(posedge clk_i) begin
     if (reg_accept) begin
-      rsp_q.error <= (reg_req_i.addr != OrdRegParked);
-      rsp_q.rdata <= ((reg_req_i.addr == OrdRegParked) && !reg_req_i.write)
-                     ? RegDataW'(park_used) : '0;
+      rsp_q.error <= (reg_req_i.addr != OrdRegParked) && (reg_req_i.addr != OrdRegTriggerFree);
+      if (reg_req_i.write) begin
+        rsp_q.rdata <= '0;
+      end else if (reg_req_i.addr == OrdRegParked) begin
+        rsp_q.rdata <= RegDataW'(park_used);
+      end else if (reg_req_i.addr == OrdRegTriggerFree) begin
+        rsp_q.rdata <= RegDataW'(trigger_free);
+      end else begin
+        rsp_q.rdata <= '0;
+      end
     end
   end
 
   assign reg_rsp_valid_o = rsp_valid_q && clk_en_i;
   assign reg_rsp_o = rsp_q;
 
-  // The control unit decodes the window, the only register is read-only, and
+  // The control unit decodes the window, both registers are read-only, and
   // a completion does not say whether its operation was released
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;

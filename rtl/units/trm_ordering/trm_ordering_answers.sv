@@ -31,6 +31,7 @@ module trm_ordering_answers
     input logic              list_release_i,
 
     output logic credit_o,
+    output logic [$clog2(NumTriggered + 1)-1:0] credits_o,
     output logic room_o,
     output logic unanswered_o,
 
@@ -101,6 +102,7 @@ module trm_ordering_answers
   end
 
   assign credit_o = (credit_q != '0);
+  assign credits_o = credit_q;
 
   // ---------------------------------------------------------------------------
   // Open posts
@@ -270,6 +272,8 @@ module trm_ordering_answers
   `TRM_ASSERT(SlotLaneNoCancelYet_A, answer_valid_i |-> !answer_i.cancelled)
   `TRM_ASSERT(WaitingQueueSendsNothing_A, post_send_i |-> !wait_q[queue_i] && !ready_q[queue_i])
   `TRM_COVER(ReadyOnStored_C, stored_valid_i && wait_q[stored_queue_i])
+  `TRM_COVER(ReadyInBlockCycle_C, stored_valid_i && answer_block_i && (stored_queue_i == queue_i)
+             && (count_q[queue_i] == open_t'(1)))
   `TRM_COVER(ReadyOnDecided_C, answer_decided_i && wait_q[queue_i])
   `TRM_COVER(NoCredit_C, !credit_o)
   `TRM_COVER(NoRoom_C, !room_q)
