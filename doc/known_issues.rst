@@ -17,18 +17,33 @@ Features not complete
   Once the buffer in front of the counter unit is full, the next counter
   command or post waits at the ordering unit's decision stage input, and the
   ring commands of every queue wait behind it for as long as the walk lasts
-  (two cycles per node passed). Releases and answers pass it.
+  (two cycles per node passed). Releases and answers pass it. One queue that
+  keeps posting thresholds in the middle of a long list can repeat this
+  without end, so counter adds and sets of other queues do wait behind its
+  posts, against the plan. A post whose counter is busy would have to wait
+  apart from the stream, or be refused so that only its queue waits.
 * The ordering unit keeps at most seven posts open, from their entry into the
   decision stage to their answer. An eighth post waits at the decision stage's
   input, and the ring commands of every queue behind it wait with it, until
   an answer is stored or a release at once is decided. Answers go ahead of
   it, so the wait lasts the counter unit's latency, or a walk, or until a
-  parking slot can be reserved for a release at once.
+  parking slot can be reserved for a release at once. Releases of a queue
+  whose fence waits for an overflowed table to drain can hold every release
+  slot, and then seven releases at once of another queue stay in the answer
+  buffer and the eighth post of any queue stops every queue until that drain
+  ends. A full answer buffer would have to be a wait of the posting queue
+  alone, and releases that wait for a drain would have to leave one slot
+  free.
 * A queue disable does not sweep the trigger slots. A post of the queue
   stored in a counter's list stays there and keeps its slot, and once
   released it completes after the disabled event and counts in the queue
-  when it is enabled again. The answer stream carries a cancelled flag for
-  the sweep, which is not built.
+  when it is enabled again, possibly under a new owner. Each such teardown
+  keeps a slot until the counter reaches the threshold. The answer stream
+  carries a cancelled flag for the sweep, which is not built. A sweep alone
+  would also miss a release that has left the counter unit but waits at the
+  front end's release output when the queue is disabled, so the disabled
+  event must also wait for the queue's releases in flight, or the decision
+  stage must complete releases of a draining queue with ``CANCELLED``.
 * A waiting queue keeps its head only while fewer than a quarter of the
   command slots are in use, decided at its give-back, and keeps it for as
   long as it waits. Under load no head is kept, so the command that blocked
@@ -38,6 +53,11 @@ Features not complete
 * Every released operation waits at the ordering unit's input while any
   fence is parked on an overflowed table, which lasts until that fence's
   queue has drained, so releases of every queue can wait a round trip.
+* A post released at once can take effect before an earlier post of the same
+  counter and threshold whose list release still waits at the front end's
+  release output, so a fence after the later post can order a put behind it
+  but not behind the earlier one. Posting order of equal thresholds holds
+  only where releases leave the counter unit.
 * A release from a counter's list waits at the front end's release output,
   and a release at once in the ordering unit's answer buffer, when no kept
   parking slot is free and fewer than two queue-head slots are. A fence or
@@ -67,10 +87,14 @@ Test weaknesses
 * The ordering unit's testbench accepts a post that fails with
   ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
   were held by posts it had sent, because the slots freed between the
-  decision and the report are not tracked exactly. It checks that a fence or
+  decision and the report are not tracked exactly. No test reads
+  ``TRIGGER_FREE`` yet to predict a failure exactly. It checks that a fence or
   quiet acted at least three cycles after the answers of the earlier posts of
   its queue were driven, which is looser than the unit needs by one cycle for
   a stored answer and by three for a release at once.
+* No directed test delivers the last answer of a queue in the cycle of its
+  fence's decision. A cover point (``ReadyInBlockCycle_C``) marks the case,
+  and whether the random ordering tests reach it was not measured.
 * No assertion checks that a release at once joins the outstanding count
   that its post joined. The microarchitecture notes argue that no count
   switch of its queue can fall between the two.
