@@ -1099,13 +1099,17 @@ released operation takes a queue-head slot when every kept one is in use and
 two queue-head slots are free. Only one that finds no slot this way waits at
 the counter unit's release output, without holding up ring commands.
 
-A waiting or blocked queue reads no commands. It gives back the commands it
-has read beyond its oldest untaken one, and it keeps that one only while
-few command slots are in use. When it goes on, it reads the given-back
-commands again from the ring, so its next command after a wait can wait for
-a host read. A queue in the error state keeps the commands it has read.
-Queues that stream beside waiting queues always find room for their
-commands.
+A waiting or blocked queue reads no commands, whatever it waits for. It gives
+back the commands it has read, except that it may keep its oldest untaken
+one. Kept commands come from an allowance of a quarter of the command buffer
+(64 commands, 16 in the reduced configuration), one per waiting queue, taken
+in the order in which queues start to wait. A queue that starts to wait once
+the allowance is used keeps nothing. A queue in the error state or being
+disabled keeps nothing. A kept command returns its place in the allowance
+when it takes effect. When a queue goes on, a kept command is offered at once
+and the given-back commands are read again from the ring, so they wait about
+one host read. At least three quarters of the command buffer therefore
+always serve queues that are not waiting.
 
 The ``PARKED`` register counts the parking slots in use. A blocked queue
 holds no slot, and its ``STATUS`` bit 8 stays set while it holds commands.
@@ -1182,8 +1186,9 @@ Queue disable
 
 Clearing a queue's enable bit stops its fetches. Commands that are buffered
 but not issued complete with ``CANCELLED``, including a command that blocks
-its queue while it is still buffered. Commands that a waiting queue has given
-back are not read again and get no completion. When the queue reads
+its queue while it is still buffered. A queue that waits when it is disabled,
+or starts to wait while it drains, gives back every untaken command, and
+those commands are not read again and get no completion. When the queue reads
 disabled, every command before ``CONSUMER`` has completed and no command at
 or after it has taken effect. The queue disabled event carries that final
 ``CONSUMER`` as its ring index.
@@ -1230,7 +1235,9 @@ Errors
        every later one are dropped, the queue enters the error state, and once
        nothing of the queue is in flight a queue error event with ``FETCH`` is
        written to its error event queue, with the consumer index as its ring
-       index
+       index. A queue in the error state that waits reads the commands before
+       the failed one again after its wait, and an error on that read moves
+       the failed command to the one read in error
    * - malformed command
      - the command fails with ``MALFORMED``, the queue goes on
    * - failed destination

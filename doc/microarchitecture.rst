@@ -289,7 +289,8 @@ leave the next read off the block boundary, so that one would be short too,
 and with short reads the four reads per queue no longer cover the host read
 latency at the inline-put rate. A queue with no read in flight fetches what
 fits. A queue that waits behind a fence, a quiet or a block asks for no read
-at all (see Give-back and refetch).
+at all (see Give-back and refetch). A queue in the error state asks for
+reads only while it refetches the commands before its failed one.
 
 Blocked-queue replay
 --------------------
@@ -386,9 +387,11 @@ ordering unit has not taken, while a queue is parked or blocked, and while a
 queue's error or disabled event has not been reported, and the ordering unit is not
 idle while a report or resume is pending or a queue is blocked.
 
-A queue being disabled is read again while it waits in a parking slot, so
-that its untaken commands complete as cancelled. A blocked queue being
-disabled waits for its resume first, because its head would only block again.
+A queue that is disabled while it waits gives back its kept head (see
+Give-back and refetch), so it holds no command until its resume. A queue
+disabled after its give-back kept nothing in the first place. A blocked queue
+being disabled waits for its resume before its event is sent, because the
+decision stage still holds its wait.
 A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
 stage, which blocks the queue until its whole count is zero, and the front
 end then sends the event again. The front end sets the queue's state to
@@ -416,26 +419,77 @@ slot of the queue, so software may rewrite a ring slot only once its command
 has taken effect, and the front end can read any untaken command from the
 ring again.
 
-One cycle after a rewind report, the front end gives back the slots of the
-waiting queue. It keeps the queue's head, its oldest untaken command, while
-fewer than a quarter of the command slots are in use (64, or 16 in the
-reduced configuration, counting slots reserved for reads in flight), and
-returns every other command of the queue. The queue's fetch index moves back
-to the consumer index, or one past it when the head is kept, and the queue
-asks for no read while it waits. When its resume arrives, a kept head is
-offered at once and fetching starts again from the fetch index. Every kept
-head is a slot in use, so kept heads never pass a quarter of the slots, and
-waiting queues hold no other slot apart from reads still in flight.
-Streaming queues therefore always find the rest.
+Every rewind report starts the same give-back, one cycle later, whatever the
+decision stage waits for: a fenced destination, a quiet, an overflowed
+table, answers about earlier posts, or a queue event. The front end does not
+look at the cause. In the give-back cycle the queue's untaken commands are
+returned except its head, the oldest one, if the queue may keep it. The
+queue's fetch index moves back to the consumer index, or one past it when the
+head is kept, and the queue asks for no read while it waits. When its resume
+arrives, a kept head is offered at once and fetching starts again from the
+fetch index, so every command but the head waits about one host read.
+
+Kept heads come from a shared allowance of a quarter of the command slots
+(64, or 16 in the reduced configuration). A queue keeps at most one command,
+its head, and holds at most one unit of the allowance. The front end keeps a
+flag per queue and a count of the flags that are set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Flag and count
+   * - give-back of an active queue that holds a command, with its flag set
+     - keeps its head, flag and count unchanged
+   * - give-back of an active queue that holds a command, flag clear, count
+       below the allowance
+     - keeps its head, sets the flag, count up by one
+   * - any other give-back (allowance used, nothing held, queue in the error
+       state or draining)
+     - keeps nothing, clears the flag, count down by one if it was set
+   * - the kept head is taken (taken report, or a counter command or post
+       leaves)
+     - clears the flag one cycle later, count down by one
+   * - the queue is disabled while it waits with its flag set
+     - a give-back that keeps nothing, as above
+
+Because the allowance is taken first come, a queue that starts to wait once
+it is used up keeps nothing, even if the waits that took it are long. Every
+other command slot serves queues that move, apart from the slots of stale
+reads, which are free again within one host read latency. The flag is cleared
+one cycle after the take, from a registered copy of the freed queue, to keep
+the count off the per-queue updates of command stage B. A give-back in that
+cycle already treats the flag as clear. The keep decision reads only
+registers (the give-back queue, the flags, the count and the queue state), so
+it adds no logic to stage B or to the fetch pipeline's read size.
+
+A register write that disables a queue waits while a give-back or a rewind
+is pending, so the give-back it may start cannot meet another one, and a
+give-back that is pending cannot keep the head of a queue that the write
+disables. A disabled queue therefore holds no command while it waits, and
+its given-back commands are never read again and get no completion.
+
+A queue in the error state also gives back every command at a wait, and reads
+them again after its resume, up to the command whose read failed. A fetch
+error leaves the buffer holding exactly the untaken commands before the
+failed one, because reads land in order and every later beat of the queue is
+dropped. At its give-back the queue's refetch count is raised by the number of
+commands returned, and the queue stops dropping beats. Each beat that lands
+for it lowers the count, and when the count reaches zero the queue drops
+beats again and fetches no more. Reads past the failed command that were sent
+with the refetch land and are dropped, and a read error on them is ignored. A
+read error on a refetched command is a new fetch error at that index, which
+ends the refetch there, so the error event still names the first command that
+did not take effect. The queue error event waits until the refetch has ended
+and nothing of the queue is held. ``PRODUCER`` is not changed by any of this,
+because the refetch count, not the producer index, bounds the refetch.
 
 A parked queue may hold nothing after its give-back, so its error or
 disabled event waits for its resume, as a blocked queue's does. A parked
 quiet or fence on an overflowed table waits for its queue's whole count,
 which every operation counted in the queue while it waits raises, as for the
 blocked wait. A read also ends at the ring end, so a refetch near it reads no
-command from outside the ring. A queue in the error state gives back nothing. It fetches no more, so a
-command given back could not be read again, and the commands before the
-failed one must still issue.
+command from outside the ring.
 
 The returned slots form a list of their own, linked through the same
 next-slot table as the queue lists, so a give-back of any length is a single
@@ -457,14 +511,17 @@ one freed by a taken command, then a returned one.
    * - read in the fetch pipeline, not yet sent
      - cancelled, and the queue asks again after its resume
    * - beat landing in the cycle of the give-back
-     - dropped with the stale reads
+     - dropped with the stale reads, and not counted in the refetch
    * - command of the queue in stage B or C
      - dropped by the epoch, in stage B or in the decision stage, as before
    * - queue disabled while it waits
-     - The kept head is cancelled when the queue is read again, and the
-       given-back commands are never read again, because a draining queue
-       fetches nothing. They get no completion, and the consumer index stops
-       at the first of them.
+     - The write starts a give-back of the kept head, and the queue holds
+       nothing. The given-back commands are never read again, because a
+       draining queue fetches nothing. They get no completion, and the
+       consumer index stops at the first of them.
+   * - queue disabled in the cycle its resume arrives
+     - The give-back still happens in the next cycle, and the queue is not
+       offered in that cycle, so nothing of it is in flight.
    * - quiet that waits
      - A parked quiet is taken, so everything after it is given back and read
        again only after the quiet completes. A blocked quiet is the head and
@@ -472,11 +529,18 @@ one freed by a taken command, then a returned one.
    * - destination failure
      - The queue resumes once its operations to the node have completed with
        ``DEST_FAILED`` and fetches again as after any wait.
-   * - fetch error on a refetch
+   * - fetch error on a refetch of an active queue
      - The queue enters the error state as on a first fetch. The error
        event's ring index is the consumer index, which is the failed command.
    * - fetch error before the wait
-     - The queue is in the error state and keeps its commands (see above).
+     - The queue is in the error state, keeps nothing at the give-back and
+       refetches up to the failed command (see above).
+   * - second wait during a refetch
+     - The commands returned are added to the refetch count, and the stale
+       reads in flight, which never lowered it, are dropped.
+   * - kept head taken in the cycle before the give-back (a parked head)
+     - The flag is treated as clear, so the queue keeps its new head only if
+       the allowance has room, counting the unit that is being returned.
    * - taken report of a parked command
      - The report frees the command's slot and raises the consumer index in
        its own cycle, and the give-back follows a cycle later, so the fetch
@@ -498,7 +562,8 @@ one freed by a taken command, then a returned one.
    * - disable and enable again
      - A queue reads disabled only once it holds nothing, and stale reads
        count as held until they land, so none is in flight at the next
-       enable. The epochs in both units are kept through the enable.
+       enable. The epochs in both units are kept through the enable, and the
+       flag and the refetch count are clear.
 
 Fence release path
 ------------------
