@@ -127,6 +127,9 @@ module trm_frontend_tb;
   bit q_error_pending[Queues];
   bit q_discard[Queues];
   longint q_error_index[Queues];
+  longint q_error_at[Queues];
+  bit q_refetch[Queues];
+  longint q_refetch_end[Queues];
   logic [63:0] q_base[Queues];
   int q_size[Queues];
   logic [7:0] q_eq[Queues];
@@ -177,6 +180,10 @@ module trm_frontend_tb;
   int force_block_queue = -1;
   longint force_block_index;
   int forced_blocks = 0;
+  int force_error_queue = -1;
+  longint force_error_index;
+  bit hold_resumes = 1'b0;
+  longint resume_seen_at[Queues];
 
   // Knobs
   int unsigned op_ready_pct = 80;
@@ -213,6 +220,10 @@ module trm_frontend_tb;
   int unsigned event_blocks = 0;
   int unsigned givebacks_seen = 0;
   int unsigned heads_kept = 0;
+  int unsigned refetched_beats = 0;
+  bit giveback_kept[$];
+  int giveback_queues[$];
+  longint head_taken_at[longint];
   int unsigned stale_beats = 0;
 
   function automatic longint key(int queue, longint index);
@@ -551,6 +562,9 @@ module trm_frontend_tb;
         if (error_per_mille != 0 && $urandom_range(999) < error_per_mille) begin
           read.resp[beat] = $urandom_range(1) ? AxiSlvErr : AxiDecErr;
         end
+        if (queue == force_error_queue && q_fetch[queue] + beat == force_error_index) begin
+          read.resp[beat] = AxiSlvErr;
+        end
       end
       read.due = cycle + $urandom_range(min_latency, max_latency);
       if (host_reads.size() != 0 && host_reads[$].due > read.due) read.due = host_reads[$].due;
@@ -581,6 +595,19 @@ module trm_frontend_tb;
                        queue, index, q_min_open[queue], q_landed[queue]));
       end
       if (index > q_min_open[queue]) heads_kept++;
+      giveback_kept.push_back(index > q_min_open[queue]);
+      giveback_queues.push_back(queue);
+
+      // A queue in the error state keeps nothing and reads again up to the
+      // failed command. Its state changes two cycles after the failed beat.
+      if (q_error[queue] && q_error_pending[queue]) begin
+        if (index > q_min_open[queue] && cycle > q_error_at[queue] + 2) begin
+          fail($sformatf("queue %0d in the error state kept its head", queue));
+        end
+        q_refetch[queue] = 1'b1;
+        q_refetch_end[queue] = q_error_index[queue];
+        q_discard[queue] = (index >= q_error_index[queue]);
+      end
       for (longint i = index; i < q_landed[queue]; i++) begin
         if (entries.exists(key(queue, i))) begin
           if (entries[key(queue, i)].consumed) begin
@@ -628,11 +655,16 @@ module trm_frontend_tb;
       if (read.seq < q_stale_until[queue] ||
           (u_dut.giveback_valid && int'(u_dut.giveback_queue) == queue)) begin
         stale_beats++;
+      end else if (q_refetch[queue] && !q_discard[queue] && index >= q_refetch_end[queue]) begin
+        // read again past the failed command
+        q_discard[queue] = 1'b1;
       end else if (!q_discard[queue]) begin
+        if (q_refetch[queue]) refetched_beats++;
         if (read.resp[beat_index] != AxiOkay) begin
           q_discard[queue] = 1'b1;
           q_error_pending[queue] = 1'b1;
           q_error_index[queue] = index;
+          q_error_at[queue] = cycle;
           if (!q_draining[queue]) q_error[queue] = 1'b1;
           errors_expected.push_back(queue);
         end else begin
@@ -642,6 +674,7 @@ module trm_frontend_tb;
           entry.consumed = 1'b0;
           entries[key(queue, index)] = entry;
           q_landed[queue] = index + 1;
+          if (q_refetch[queue] && index + 1 >= q_refetch_end[queue]) q_discard[queue] = 1'b1;
         end
       end
       if (beat_index == read.beats - 1) begin
@@ -689,8 +722,24 @@ module trm_frontend_tb;
   task automatic ord_stop(int queue);
     ord_waiting[queue] = 1'b1;
     ord_stopped_at[queue] = cycle;
-    ord_resume_at[queue] = cycle + $urandom_range(4, 80);
+    ord_resume_at[queue] = hold_resumes ? 64'h7fff_ffff_ffff_ffff : cycle + $urandom_range(4, 80);
   endtask
+
+  // Resume held queues four cycles apart, so their heads do not queue up
+  task automatic release_held();
+    longint at = cycle;
+    hold_resumes = 1'b0;
+    foreach (ord_waiting[queue]) begin
+      if (ord_waiting[queue]) begin
+        at += 4;
+        ord_resume_at[queue] = at;
+      end
+    end
+  endtask
+
+  function automatic longint taken_cycle(int queue, longint index);
+    return head_taken_at.exists(key(queue, index)) ? head_taken_at[key(queue, index)] : -1;
+  endfunction
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -715,6 +764,7 @@ module trm_frontend_tb;
         for (int way = 0; way < ResumeWays; way++) begin
           if (resume_valid[way]) begin
             q_stopped[resume_queue[way]] = 1'b0;
+            resume_seen_at[resume_queue[way]] = cycle;
             void'(resumes.pop_front());
           end
         end
@@ -858,6 +908,7 @@ module trm_frontend_tb;
       end
     end
     entries[key(queue, index)].consumed = 1'b1;
+    head_taken_at[key(queue, index)] = cycle;
     q_emitted[queue]++;
     advance_open(queue);
   endtask
@@ -1129,6 +1180,7 @@ module trm_frontend_tb;
     q_error[queue] = 1'b0;
     q_error_pending[queue] = 1'b0;
     q_discard[queue] = 1'b0;
+    q_refetch[queue] = 1'b0;
     begin
       longint stale[$];
       foreach (entries[k]) if ((k >> 40) == queue) stale.push_back(k);
@@ -1234,6 +1286,7 @@ module trm_frontend_tb;
       q_error[queue] = 0;
       q_error_pending[queue] = 0;
       q_discard[queue] = 0;
+      q_refetch[queue] = 0;
       q_reads[queue] = 0;
       q_posts_open[queue] = 0;
       q_hold_posts[queue] = 0;
@@ -1614,7 +1667,18 @@ module trm_frontend_tb;
     force_block_index = first;
     forced_blocks = 3;
     q_producer[queue] += 5;
+
+    // Hold the op stream until all five have landed, so the commands behind
+    // the put are on their way when it blocks
+    op_ready_pct = 0;
     reg_write(WIN_DOORBELL, 20'(queue << 12), 32'(q_producer[queue] & 16'hffff));
+    start = cycle;
+    while (q_landed[queue] < first + 5) begin
+      @(negedge clk);
+      if (cycle - start > 2000) fail("the five commands never landed");
+    end
+    repeat (4) @(negedge clk);
+    op_ready_pct = 80;
     start = cycle;
     while (forced_blocks != 0) begin
       @(negedge clk);
@@ -1628,6 +1692,200 @@ module trm_frontend_tb;
     if (ctrs_seen - ctrs_before != 2) fail("the counter add and the post did not leave once each");
     if (malformed_seen - malformed_before != 1) fail("the malformed command was not taken once");
     if (stale_seen == stale_before) fail("no command behind the blocked put became stale");
+    block_pct = 10;
+    park_pct = 10;
+    release_pct = 5;
+  endtask
+
+  // Waiting queues keep heads from an allowance of a quarter of the slots,
+  // first come. Each queue is blocked at its first put and held there, one
+  // after another, so the order of their give-backs is known.
+  task automatic block_held(int queues, output int order[$]);
+    int queue;
+    int unsigned givebacks_earlier;
+    order.delete();
+    hold_resumes = 1'b1;
+    block_pct = 100;
+    for (int i = 0; i < queues; i++) begin
+      do queue = random_queue(); while (q_enabled[queue]);
+      enable_queue(queue, 4);
+      givebacks_earlier = givebacks_seen;
+      puts_only = 1'b1;
+      post_commands(queue, 6);
+      puts_only = 1'b0;
+      while (givebacks_seen == givebacks_earlier) begin
+        @(negedge clk);
+        if (cycle - last_progress > 4000) fail($sformatf("queue %0d never gave back", queue));
+      end
+      if (giveback_queues[$] != queue) fail("a give-back of another queue");
+      order.push_back(queue);
+    end
+  endtask
+
+  task automatic test_allowance();
+    localparam int unsigned Allowance = CmdSlots / 4;
+    int queues;
+    int order[$];
+    int kept;
+    longint head_at[Queues];
+    $display("[%0d] kept heads from the allowance of %0d slots", cycle, Allowance);
+    release_pct = 0;
+    block_pct = 0;
+    park_pct = 0;
+    wait_quiet("before the allowance");
+    disable_all();
+    min_latency = 60;
+    max_latency = 80;
+    queues = (Queues > Allowance + 2) ? Allowance + 2 : Queues;
+    giveback_kept.delete();
+    giveback_queues.delete();
+    head_taken_at.delete();
+
+    // First come: the first Allowance queues keep their heads
+    block_held(queues, order);
+    kept = 0;
+    foreach (order[i]) begin
+      if (giveback_kept[i]) kept++;
+      if (giveback_kept[i] != (i < Allowance)) begin
+        fail($sformatf("waiting queue %0d of %0d %s its head", i + 1, queues,
+                       giveback_kept[i] ? "kept" : "did not keep"));
+      end
+    end
+    $display("[%0d] %0d of %0d waiting queues kept their heads", cycle, kept, queues);
+
+    // Kept heads are offered at once after the resume, the others after a
+    // host read
+    block_pct = 0;
+    foreach (order[i]) begin
+      advance_open(order[i]);
+      head_at[order[i]] = q_min_open[order[i]];
+      resume_seen_at[order[i]] = -1;
+    end
+    release_held();
+    wait_quiet("allowance released");
+    foreach (order[i]) begin
+      int queue = order[i];
+      longint taken_at = taken_cycle(queue, head_at[queue]);
+      longint delay = taken_at - resume_seen_at[queue];
+      if (resume_seen_at[queue] < 0 || taken_at < 0) begin
+        fail($sformatf("queue %0d head never offered after its resume", queue));
+      end else if (giveback_kept[i] ? (delay >= min_latency) : (delay < min_latency)) begin
+        fail($sformatf("queue %0d head offered %0d cycles after its resume, kept %0d", queue,
+                       delay, giveback_kept[i]));
+      end
+    end
+
+    // The allowance came back as the kept heads were taken
+    disable_all();
+    giveback_kept.delete();
+    giveback_queues.delete();
+    block_held((Queues > Allowance) ? Allowance : Queues, order);
+    foreach (giveback_kept[i]) begin
+      if (!giveback_kept[i]) fail("the allowance was not returned after the kept heads were taken");
+    end
+    block_pct = 0;
+    release_held();
+    wait_quiet("allowance returned");
+    disable_all();
+    min_latency = 4;
+    max_latency = 40;
+    block_pct = 10;
+    park_pct = 10;
+    release_pct = 5;
+  endtask
+
+  // A waiting queue that kept its head gives it back when it is disabled, and
+  // the head is never offered again
+  task automatic test_disable_kept();
+    int order[$];
+    int queue;
+    longint head;
+    int unsigned givebacks_earlier;
+    int unsigned cancels_before;
+    $display("[%0d] disable of a waiting queue with a kept head", cycle);
+    release_pct = 0;
+    block_pct = 0;
+    park_pct = 0;
+    wait_quiet("before the disable of a kept head");
+    disable_all();
+    giveback_kept.delete();
+    giveback_queues.delete();
+    head_taken_at.delete();
+    block_held(1, order);
+    queue = order[0];
+    if (!giveback_kept[0]) fail("the only waiting queue did not keep its head");
+    advance_open(queue);
+    head = q_min_open[queue];
+    givebacks_earlier = givebacks_seen;
+    cancels_before = cancels_seen;
+    disable_queue(queue);
+    repeat (4) @(negedge clk);
+    if (givebacks_seen != givebacks_earlier + 1 || giveback_queues[$] != queue || giveback_kept[$]) begin
+      fail("the disable did not give back the kept head");
+    end
+    block_pct = 0;
+    release_held();
+    wait_quiet("disabled kept head");
+    if (cancels_seen != cancels_before) fail("the given-back head was cancelled");
+    if (taken_cycle(queue, head) >= 0) fail("the given-back head was offered");
+    block_pct = 10;
+    park_pct = 10;
+    release_pct = 5;
+  endtask
+
+  // A queue in the error state gives back all its commands when it waits, and
+  // reads those before the failed one again after its resume
+  task automatic test_error_giveback();
+    int queue;
+    longint first;
+    int unsigned errors_before;
+    int unsigned givebacks_before;
+    int unsigned refetched_before;
+    $display("[%0d] give-back of a queue in the error state", cycle);
+    release_pct = 0;
+    block_pct = 0;
+    park_pct = 0;
+    wait_quiet("before the error give-back");
+    disable_all();
+    do queue = random_queue(); while (q_enabled[queue]);
+    enable_queue(queue, 5);
+    first = q_producer[queue];
+    force_error_queue = queue;
+    force_error_index = first + 9;
+    force_block_queue = queue;
+    force_block_index = first + 2;
+    forced_blocks = 1;
+    errors_before = fetch_errors_seen;
+    givebacks_before = givebacks_seen;
+    refetched_before = refetched_beats;
+
+    // Hold the op stream until the failed beat has landed, so the queue is in
+    // the error state when its third put blocks
+    op_ready_pct = 0;
+    puts_only = 1'b1;
+    post_commands(queue, 14);
+    puts_only = 1'b0;
+    while (!q_error[queue]) begin
+      @(negedge clk);
+      if (cycle - last_progress > 4000) fail("the forced fetch error never landed");
+    end
+    repeat (8) @(negedge clk);
+    op_ready_pct = 80;
+    wait_quiet("error give-back");
+    force_error_queue = -1;
+    force_block_queue = -1;
+    if (givebacks_seen == givebacks_before) fail("the queue in the error state did not give back");
+    if (refetched_beats - refetched_before < 7) begin
+      fail($sformatf("%0d commands read again, expected the 7 before the failed one",
+                     refetched_beats - refetched_before));
+    end
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h18), 32'h3, 0, "STATUS error after the refetch");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h14), 32'((first + 9) & 16'hffff), 0,
+               "CONSUMER at the failed command after the refetch");
+    reg_expect(WIN_QUEUE, queue_reg(queue, 'h10), 32'(q_producer[queue] & 16'hffff), 0,
+               "PRODUCER after the refetch");
+    disable_queue(queue);
+    wait_quiet("error give-back disabled");
     block_pct = 10;
     park_pct = 10;
     release_pct = 5;
@@ -1863,6 +2121,9 @@ module trm_frontend_tb;
     disable_all();
     test_errors(4);
     disable_all();
+    test_allowance();
+    test_disable_kept();
+    test_error_giveback();
     release_pct = 0;
     test_rate();
     release_pct = 5;

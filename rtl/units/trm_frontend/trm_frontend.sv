@@ -75,11 +75,15 @@ module trm_frontend
   logic [NumQueues-1:0] discard_q;
   logic [NumQueues-1:0] error_pending_q;
   logic [CmdCountW-1:0] held_q[NumQueues];
+  logic [CmdCountW-1:0] refetch_q[NumQueues];
   logic [RingIndexW-1:0] consumer_q[NumQueues];
   logic [CreditW-1:0] credits_q;
 
   // Per-queue views for the pipelines
   logic [NumQueues-1:0] queue_active;
+  logic [NumQueues-1:0] queue_fetch;
+  logic [NumQueues-1:0] refetch_open;
+  logic [NumQueues-1:0] queue_refetch;
   logic [NumQueues-1:0] queue_draining;
   logic [NumQueues-1:0] event_ready;
   logic [NumQueues-1:0][CmdCountW-1:0] queue_held;
@@ -100,12 +104,21 @@ module trm_frontend
   logic read_stale;
   logic fetch_idle;
 
-  // Give-back
+  // Give-back and kept heads
   logic keep_head;
   logic giveback_valid;
   logic [QueueW-1:0] giveback_queue;
+  logic giveback_keep;
   logic [CmdCountW-1:0] giveback_count;
   logic [RingIndexW-1:0] giveback_index;
+  logic giveback_busy;
+  logic drop_valid;
+  logic [NumQueues-1:0] kept_q;
+  logic [KeptCountW-1:0] kept_count_q;
+  logic freed_valid_q;
+  logic [QueueW-1:0] freed_queue_q;
+  logic kept_release;
+  logic giveback_had;
 
   // Landing
   logic [1:0] beat_q;
@@ -123,6 +136,7 @@ module trm_frontend
   logic append_valid;
   trm_fe_entry_t append_entry;
   logic append_fence;
+  logic append_refetch;
   trm_cmd_t l1_cmd;
 
   // Issue
@@ -175,11 +189,18 @@ module trm_frontend
     for (int queue = 0; queue < NumQueues; queue++) begin
       queue_active[queue] = (state_q[queue] == QST_ACTIVE);
       queue_draining[queue] = (state_q[queue] == QST_DRAINING);
+      // A queue in the error state reads again what it gave back, up to the
+      // command whose read failed, and drops beats once that is done. The
+      // count goes on when the queue is disabled, so that beats past the
+      // failed command are still dropped.
+      refetch_open[queue] = error_pending_q[queue] && !discard_q[queue];
+      queue_refetch[queue] = (state_q[queue] == QST_ERROR) && refetch_open[queue];
+      queue_fetch[queue] = queue_active[queue] || queue_refetch[queue];
       queue_held[queue] = held_q[queue];
       queue_event_queue[queue] = event_queue_q[queue];
       queue_consumer[queue] = consumer_q[queue];
       // A queue reports its error, then its disable, once nothing of it is left
-      event_ready[queue] = (held_q[queue] == '0) &&
+      event_ready[queue] = (held_q[queue] == '0) && !queue_refetch[queue] &&
           (error_pending_q[queue] || state_q[queue] == QST_DRAINING);
     end
   end
@@ -192,7 +213,7 @@ module trm_frontend
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
       .clk_en_i         (enable),
-      .queue_active_i   (queue_active),
+      .queue_fetch_i    (queue_fetch),
       .queue_held_i     (queue_held),
       .queue_waiting_i  (queue_waiting),
       .free_credits_i   (credits_q),
@@ -282,6 +303,7 @@ module trm_frontend
   assign append_valid = l1_valid_q && !l1_drop;
   assign append_entry.cmd = l1_cmd;
   assign append_entry.ring_index = l1_index_q;
+  assign append_refetch = append_valid && refetch_open[l1_queue_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,9 +338,12 @@ module trm_frontend
       .pop_valid_o        (pop_valid),
       .pop_queue_o        (pop_queue),
       .keep_head_i        (keep_head),
-      .giveback_hold_i    (discard_q),
+      .drop_valid_i       (drop_valid),
+      .drop_queue_i       (reg_queue),
+      .giveback_busy_o    (giveback_busy),
       .giveback_valid_o   (giveback_valid),
       .giveback_queue_o   (giveback_queue),
+      .giveback_keep_o    (giveback_keep),
       .giveback_count_o   (giveback_count),
       .giveback_index_o   (giveback_index),
       .queue_waiting_o    (queue_waiting),
@@ -363,9 +388,55 @@ module trm_frontend
     end
   end
 
-  // Keep a waiting queue's head only while few slots are in use. Every kept
-  // head is in use, so kept heads never pass a quarter of the slots.
-  assign keep_head = (credits_q > AllCredits - CreditW'(KeepHeadSlots));
+  // ---------------------------------------------------------------------------
+  // Kept heads
+  // ---------------------------------------------------------------------------
+
+  // Register the freed queue, to keep the allowance off the per-queue updates
+  // of stage B. A flag freed last cycle is treated as clear.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_valid_q <= 1'b0;
+      freed_queue_q <= '0;
+    end else begin
+      freed_valid_q <= pop_valid;
+      if (pop_valid) begin
+        freed_queue_q <= pop_queue;
+      end
+    end
+  end
+
+  assign kept_release = freed_valid_q && kept_q[freed_queue_q];
+  assign giveback_had = kept_q[giveback_queue] &&
+      !(kept_release && (freed_queue_q == giveback_queue));
+
+  // An active queue keeps its head with the unit it holds, or with a new one
+  // while the allowance has room
+  assign keep_head = (state_q[giveback_queue] == QST_ACTIVE) &&
+      (giveback_had || (kept_count_q < KeptCountW'(KeptSlots)));
+
+  // A disable gives back a waiting queue's kept head
+  assign drop_valid = cfg_disable && kept_q[reg_queue] && queue_waiting[reg_queue] &&
+      !(kept_release && (freed_queue_q == reg_queue));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q <= '0;
+      kept_count_q <= '0;
+    end else begin
+      if (kept_release) begin
+        kept_q[freed_queue_q] <= 1'b0;
+      end
+      if (giveback_valid) begin
+        kept_q[giveback_queue] <= giveback_keep;
+      end
+      if (kept_release || (giveback_valid && (giveback_keep != giveback_had))) begin
+        kept_count_q <= kept_count_q - KeptCountW'(kept_release) +
+            KeptCountW'(giveback_valid && giveback_keep && !giveback_had) -
+            KeptCountW'(giveback_valid && !giveback_keep && giveback_had);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -373,6 +444,7 @@ module trm_frontend
         state_q[queue] <= QST_DISABLED;
         event_queue_q[queue] <= '0;
         held_q[queue] <= '0;
+        refetch_q[queue] <= '0;
         consumer_q[queue] <= '0;
       end
       discard_q <= '0;
@@ -402,9 +474,20 @@ module trm_frontend
           consumer_q[queue] <= consumer_q[queue] + 1'b1;
         end
 
+        // Refetch of a queue in the error state, counted from its give-back
+        if (given && (state_q[queue] == QST_ERROR)) begin
+          refetch_q[queue] <= refetch_q[queue] + giveback_count;
+          discard_q[queue] <= (refetch_q[queue] + giveback_count == '0);
+        end
+        if (landed && append_valid && refetch_open[queue]) begin
+          refetch_q[queue] <= refetch_q[queue] - 1'b1;
+          discard_q[queue] <= (refetch_q[queue] == CmdCountW'(1));
+        end
+
         // Landing
         if (landed && l1_fail) begin
           discard_q[queue] <= 1'b1;
+          refetch_q[queue] <= '0;
           error_pending_q[queue] <= 1'b1;
           if (state_q[queue] == QST_ACTIVE) begin
             state_q[queue] <= QST_ERROR;
@@ -429,6 +512,7 @@ module trm_frontend
         if (selected && cfg_enable) begin
           state_q[queue] <= QST_ACTIVE;
           consumer_q[queue] <= '0;
+          refetch_q[queue] <= '0;
           discard_q[queue] <= 1'b0;
           error_pending_q[queue] <= 1'b0;
         end
@@ -514,8 +598,9 @@ module trm_frontend
               rsp_d.rdata = RegDataW'(cfg_size);
             end
             QRegControl: begin
-              // Wait until the fetch pipeline has let go of the queue
-              if (reg_q.write && cfg_busy) begin
+              // Wait until the fetch pipeline has let go of the queue, and
+              // until no give-back is pending that a disable could meet
+              if (reg_q.write && (cfg_busy || giveback_busy)) begin
                 rsp_load = 1'b0;
                 reg_state_d = RegExecute;
               end else if (reg_q.write) begin
@@ -599,8 +684,19 @@ module trm_frontend
   `TRM_ASSERT(CreditsInRange_A, credits_q <= AllCredits)
   `TRM_ASSERT(CommitHasCredits_A, commit_valid |-> (credits_q >= CreditW'(commit_count)))
   `TRM_ASSERT(ErrorOnePulse_A, err_o.valid |=> !err_o.valid || $past(l1_fail))
+  `TRM_ASSERT(KeptWithinAllowance_A, kept_count_q <= KeptCountW'(KeptSlots))
+  `TRM_ASSERT(KeptCounted_A, 32'(kept_count_q) == $countones(kept_q))
+  `TRM_ASSERT(KeptOnlyActive_A, giveback_valid && giveback_keep |-> queue_active[giveback_queue])
+  `TRM_COVER(
+      KeptAllowanceFull_C,
+      giveback_valid && !giveback_keep && (giveback_count != '0) && queue_active[giveback_queue])
+  `TRM_COVER(KeptDropped_C, drop_valid)
+  `TRM_COVER(Refetching_C, append_refetch)
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(HeldInRange_A, held_q[queue] <= MaxHeld)
+    `TRM_ASSERT(RefetchWithinHeld_A, refetch_q[queue] <= MaxHeld)
+    `TRM_ASSERT(RefetchOnlyInError_A, (refetch_q[queue] != '0) |-> (state_q[queue] != QST_ACTIVE))
+    `TRM_ASSERT(DisabledKeepsNothing_A, (state_q[queue] == QST_DISABLED) |-> !kept_q[queue])
     `TRM_ASSERT(DisabledHoldsNothing_A, (state_q[queue] == QST_DISABLED) |-> (held_q[queue] == '0))
   end
 

@@ -10,7 +10,7 @@ module trm_frontend_fetch
     input logic rst_ni,
     input logic clk_en_i,
 
-    input logic [NumQueues-1:0]                queue_active_i,
+    input logic [NumQueues-1:0]                queue_fetch_i,
     input logic [NumQueues-1:0][CmdCountW-1:0] queue_held_i,
     input logic [NumQueues-1:0]                queue_waiting_i,
     input logic [  CreditW-1:0]                free_credits_i,
@@ -153,7 +153,7 @@ module trm_frontend_fetch
           block_offset(base_block_q[queue], fetch_index_q[queue][BlockW-1:0], ring_size_q[queue]));
       busy[queue] = (f1_valid_q && f1_queue_q == QueueW'(queue)) ||
           (f2_valid_q && f2_queue_q == QueueW'(queue));
-      request[queue] = queue_active_i[queue] && pending_q[queue] && !busy[queue] &&
+      request[queue] = queue_fetch_i[queue] && pending_q[queue] && !busy[queue] &&
           (reads_q[queue] < MaxReads) && (queue_held_i[queue] < MaxHeld) &&
           ((reads_q[queue] == '0) ||
            (queue_held_i[queue] <= MaxHeld - CmdCountW'(block_rest[queue]))) &&
@@ -277,7 +277,7 @@ module trm_frontend_fetch
   logic f2_more;
 
   assign req_room = (32'(req_count) + 32'(f3_valid_q)) < ReqFifoDepth;
-  assign commit = f2_valid_q && !f2_cancel && (f2_count_q != '0) && queue_active_i[f2_queue_q] &&
+  assign commit = f2_valid_q && !f2_cancel && (f2_count_q != '0) && queue_fetch_i[f2_queue_q] &&
       req_room &&
       read_in_ready && (free_credits_i >= CreditW'(f2_count_q));
   assign f2_next_index = f2_index_q + RingIndexW'(f2_count_q);
@@ -490,7 +490,7 @@ module trm_frontend_fetch
   );
 
   assign idle_o = !f1_valid_q && !f2_valid_q && !f3_valid_q && (req_count == '0) &&
-      (read_count == '0) && ((pending_q & queue_active_i) == '0);
+      (read_count == '0) && ((pending_q & queue_fetch_i) == '0);
 
   // ---------------------------------------------------------------------------
   // Assertions

@@ -26,9 +26,12 @@ module trm_frontend_issue
 
     // slots of a waiting queue given back, and where its fetch starts again
     input  logic                  keep_head_i,
-    input  logic [ NumQueues-1:0] giveback_hold_i,
+    input  logic                  drop_valid_i,
+    input  logic [    QueueW-1:0] drop_queue_i,
+    output logic                  giveback_busy_o,
     output logic                  giveback_valid_o,
     output logic [    QueueW-1:0] giveback_queue_o,
+    output logic                  giveback_keep_o,
     output logic [ CmdCountW-1:0] giveback_count_o,
     output logic [RingIndexW-1:0] giveback_index_o,
 
@@ -453,22 +456,28 @@ module trm_frontend_issue
   // Give-back
   // ---------------------------------------------------------------------------
 
-  // Give back the slots of a queue in the cycle after its rewind. Nothing
-  // else of the queue moves in that cycle: its beats are dropped, its
-  // commands in stage B are stale and it is not chosen.
+  // Give back the slots of a queue in the cycle after its rewind, or after
+  // the disable of a waiting queue that kept its head. Nothing else of the
+  // queue moves in that cycle: its beats are dropped, its commands in stage B
+  // are stale and it is not chosen. The register bus holds a disable while
+  // this is busy, so the two never meet.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       giveback_q <= 1'b0;
       giveback_queue_q <= '0;
     end else begin
-      giveback_q <= report_rewind || (giveback_q && !clk_en_i);
+      giveback_q <= report_rewind || drop_valid_i || (giveback_q && !clk_en_i);
       if (report_rewind) begin
         giveback_queue_q <= report_queue;
+      end else if (drop_valid_i) begin
+        giveback_queue_q <= drop_queue_i;
       end
     end
   end
 
-  // Keep the head while few slots are in use, and return the rest as one
+  assign giveback_busy_o = giveback_q || report_rewind;
+
+  // Keep the head if the allowance lets the queue, and return the rest as one
   // chain from the first returned slot to the queue's tail
   assign giveback_head = head_q[giveback_queue_q];
   assign giveback_linked = linked_q[giveback_queue_q];
@@ -476,11 +485,10 @@ module trm_frontend_issue
   assign giveback_first = giveback_keep ? next_q[giveback_head] : giveback_head;
   assign giveback_count = giveback_linked - CmdCountW'(giveback_keep);
 
-  // A queue whose fetch failed keeps its commands, because it cannot read
-  // them again and those before the failed one must still issue
-  assign giveback_fire = giveback_q && clk_en_i && !giveback_hold_i[giveback_queue_q];
+  assign giveback_fire = giveback_q && clk_en_i;
   assign giveback_valid_o = giveback_fire;
   assign giveback_queue_o = giveback_queue_q;
+  assign giveback_keep_o = giveback_keep;
   assign giveback_count_o = giveback_fire ? giveback_count : '0;
   assign giveback_index_o = queue_consumer_i[giveback_queue_q] + RingIndexW'(giveback_keep);
 
@@ -693,8 +701,12 @@ module trm_frontend_issue
   `TRM_ASSERT(
       GivebackQueueStill_A,
       giveback_fire |-> !(append_valid_i && append_queue_i == giveback_queue_q) && !(free_push && pop_queue_o == giveback_queue_q) && !(b_pop && b_queue_q == giveback_queue_q))
-  `TRM_ASSERT(GivebackWaits_A,
-              giveback_fire |-> (parked_q[giveback_queue_q] || blocked_q[giveback_queue_q]))
+  // A disable can meet its queue's resume, so only a rewind's give-back is
+  // sure to find the queue waiting
+  `TRM_ASSERT(GivebackWaits_A, giveback_fire && $past(report_rewind)
+                               |-> (parked_q[giveback_queue_q] || blocked_q[giveback_queue_q]))
+  `TRM_ASSERT(DropWaits_A, drop_valid_i |-> queue_waiting_o[drop_queue_i])
+  `TRM_ASSERT(DropNotWithRewind_A, drop_valid_i |-> !giveback_busy_o)
   `TRM_COVER(GivebackKeeps_C, giveback_q && giveback_keep && (giveback_count != '0))
   `TRM_COVER(GivebackAll_C, giveback_q && !giveback_keep && (giveback_count != '0))
   `TRM_COVER(ReturnedSlotUsed_C, returned_pop)

@@ -10,8 +10,9 @@ package trm_frontend_pkg;
   localparam int unsigned CreditW = $clog2(CmdSlots + 1);
   localparam int unsigned FetchCountW = $clog2(CmdsPerFetch + 1);
 
-  // a waiting queue keeps its head only while fewer slots than this are in use
-  localparam int unsigned KeepHeadSlots = CmdSlots / 4;
+  // heads that waiting queues may keep, one each
+  localparam int unsigned KeptSlots = CmdSlots / 4;
+  localparam int unsigned KeptCountW = $clog2(KeptSlots + 1);
 
   // fetch reads in flight over all queues
   localparam int unsigned OutstandingReads = 64;
