@@ -1185,10 +1185,11 @@ Queue disable
 ~~~~~~~~~~~~~
 
 Clearing a queue's enable bit stops its fetches. Commands that are buffered
-but not issued complete with ``CANCELLED``, including a command that blocks
-its queue while it is still buffered. A queue that waits when it is disabled,
-or starts to wait while it drains, gives back every untaken command, and
-those commands are not read again and get no completion. When the queue reads
+but not issued complete with ``CANCELLED``, including the command kept by a
+queue that waits in a parking slot. A blocked queue gives back its kept
+command when it is disabled, and a queue that starts to wait while it drains
+gives back every untaken command. Given-back commands are not read again and
+get no completion. When the queue reads
 disabled, every command before ``CONSUMER`` has completed and no command at
 or after it has taken effect. The queue disabled event carries that final
 ``CONSUMER`` as its ring index.

@@ -20,12 +20,10 @@ Features not complete
 * A disable does not say what becomes of a queue's triggered operations
   stored in a counter's list. One released after the disabled event
   completes after it and counts in the queue once it is enabled again.
-* A waiting queue keeps its head only while fewer than a quarter of the
-  command slots are in use, decided at its give-back, and keeps it for as
-  long as it waits. Under load no head is kept, so the command that blocked
-  is read again after its wait, about one host read later.
-* A queue in the error state that waits keeps all its commands until its
-  wait ends, also those after the failed one.
+* A register write to a queue's ``CONTROL`` waits while a give-back or a
+  rewind report is pending in the front end, so that a disable never meets
+  another give-back. Rewinds in nearly every cycle could hold such a write
+  for as long as they last.
 * Every released operation waits at the ordering unit's input while any
   fence is parked on an overflowed table, which lasts until that fence's
   queue has drained, so releases of every queue can wait a round trip.

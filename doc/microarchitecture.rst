@@ -387,11 +387,11 @@ ordering unit has not taken, while a queue is parked or blocked, and while a
 queue's error or disabled event has not been reported, and the ordering unit is not
 idle while a report or resume is pending or a queue is blocked.
 
-A queue that is disabled while it waits gives back its kept head (see
-Give-back and refetch), so it holds no command until its resume. A queue
-disabled after its give-back kept nothing in the first place. A blocked queue
-being disabled waits for its resume before its event is sent, because the
-decision stage still holds its wait.
+A queue being disabled is read again while it waits in a parking slot, so
+that its kept head completes as cancelled. A blocked queue that is disabled
+gives back its kept head instead (see Give-back and refetch), and waits for
+its resume before its event is sent, because the decision stage still holds
+its wait.
 A cancelled quiet waits for its queue's whole count as a quiet does. Its disabled event goes through the decision
 stage, which blocks the queue until its whole count is zero, and the front
 end then sends the event again. The front end sets the queue's state to
@@ -450,8 +450,11 @@ flag per queue and a count of the flags that are set.
    * - the kept head is taken (taken report, or a counter command or post
        leaves)
      - clears the flag one cycle later, count down by one
-   * - the queue is disabled while it waits with its flag set
+   * - the queue is disabled while it is blocked with its flag set
      - a give-back that keeps nothing, as above
+   * - the queue is disabled while it is parked with its flag set
+     - none, because the kept head is read again at once and cancelled,
+       which returns the unit when it is taken
 
 Because the allowance is taken first come, a queue that starts to wait once
 it is used up keeps nothing, even if the waits that took it are long. Every
@@ -466,7 +469,9 @@ it adds no logic to stage B or to the fetch pipeline's read size.
 A register write that disables a queue waits while a give-back or a rewind
 is pending, so the give-back it may start cannot meet another one, and a
 give-back that is pending cannot keep the head of a queue that the write
-disables. A disabled queue therefore holds no command while it waits, and
+disables. A blocked queue gives back its kept head at the disable, because
+the head could only be cancelled after the resume, which can be a long time
+away. A disabled queue therefore holds no command while it is blocked, and
 its given-back commands are never read again and get no completion.
 
 A queue in the error state also gives back every command at a wait, and reads
@@ -515,10 +520,11 @@ one freed by a taken command, then a returned one.
    * - command of the queue in stage B or C
      - dropped by the epoch, in stage B or in the decision stage, as before
    * - queue disabled while it waits
-     - The write starts a give-back of the kept head, and the queue holds
-       nothing. The given-back commands are never read again, because a
-       draining queue fetches nothing. They get no completion, and the
-       consumer index stops at the first of them.
+     - A blocked queue's kept head is given back by the write, and a parked
+       queue's kept head is read again and cancelled. The given-back
+       commands are never read again, because a draining queue fetches
+       nothing. They get no completion, and the consumer index stops at the
+       first of them.
    * - queue disabled in the cycle its resume arrives
      - The give-back still happens in the next cycle, and the queue is not
        offered in that cycle, so nothing of it is in flight.
@@ -535,6 +541,11 @@ one freed by a taken command, then a returned one.
    * - fetch error before the wait
      - The queue is in the error state, keeps nothing at the give-back and
        refetches up to the failed command (see above).
+   * - queue disabled during a refetch
+     - The refetch count goes on for the reads in flight, so their commands
+       before the failed one are cancelled and the rest is dropped. Nothing
+       more is read, and both queue events carry the consumer index where it
+       stopped.
    * - second wait during a refetch
      - The commands returned are added to the refetch count, and the stale
        reads in flight, which never lowered it, are dropped.

@@ -88,6 +88,7 @@ module trm_frontend
   logic [NumQueues-1:0] event_ready;
   logic [NumQueues-1:0][CmdCountW-1:0] queue_held;
   logic [NumQueues-1:0] queue_waiting;
+  logic [NumQueues-1:0] queue_blocked;
   logic [NumQueues-1:0] disable_sent;
   logic disabled_valid;
   logic [QueueW-1:0] disabled_queue;
@@ -347,6 +348,7 @@ module trm_frontend
       .giveback_count_o   (giveback_count),
       .giveback_index_o   (giveback_index),
       .queue_waiting_o    (queue_waiting),
+      .queue_blocked_o    (queue_blocked),
       .disable_sent_o     (disable_sent),
       .disabled_valid_o   (disabled_valid),
       .disabled_queue_o   (disabled_queue),
@@ -415,8 +417,9 @@ module trm_frontend
   assign keep_head = (state_q[giveback_queue] == QST_ACTIVE) &&
       (giveback_had || (kept_count_q < KeptCountW'(KeptSlots)));
 
-  // A disable gives back a waiting queue's kept head
-  assign drop_valid = cfg_disable && kept_q[reg_queue] && queue_waiting[reg_queue] &&
+  // A disable gives back a blocked queue's kept head, which would otherwise
+  // wait for the resume. A parked queue's kept head is cancelled at once.
+  assign drop_valid = cfg_disable && kept_q[reg_queue] && queue_blocked[reg_queue] &&
       !(kept_release && (freed_queue_q == reg_queue));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

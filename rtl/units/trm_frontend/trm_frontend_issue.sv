@@ -37,6 +37,7 @@ module trm_frontend_issue
 
     // queues that wait, and drained queues whose disabled event took effect
     output logic [NumQueues-1:0] queue_waiting_o,
+    output logic [NumQueues-1:0] queue_blocked_o,
     output logic [NumQueues-1:0] disable_sent_o,
     output logic                 disabled_valid_o,
     output logic [   QueueW-1:0] disabled_queue_o,
@@ -233,6 +234,7 @@ module trm_frontend_issue
   logic [NumQueues-1:0] event_hold;
 
   assign queue_waiting_o = blocked_q | parked_q;
+  assign queue_blocked_o = blocked_q;
   assign disable_sent_o = disable_sent_q;
   // A parked queue may hold nothing after its give-back, and its events
   // wait for its resume as a blocked queue's do
@@ -457,7 +459,7 @@ module trm_frontend_issue
   // ---------------------------------------------------------------------------
 
   // Give back the slots of a queue in the cycle after its rewind, or after
-  // the disable of a waiting queue that kept its head. Nothing else of the
+  // the disable of a blocked queue that kept its head. Nothing else of the
   // queue moves in that cycle: its beats are dropped, its commands in stage B
   // are stale and it is not chosen. The register bus holds a disable while
   // this is busy, so the two never meet.
@@ -705,7 +707,7 @@ module trm_frontend_issue
   // sure to find the queue waiting
   `TRM_ASSERT(GivebackWaits_A, giveback_fire && $past(report_rewind)
                                |-> (parked_q[giveback_queue_q] || blocked_q[giveback_queue_q]))
-  `TRM_ASSERT(DropWaits_A, drop_valid_i |-> queue_waiting_o[drop_queue_i])
+  `TRM_ASSERT(DropBlocked_A, drop_valid_i |-> blocked_q[drop_queue_i])
   `TRM_ASSERT(DropNotWithRewind_A, drop_valid_i |-> !giveback_busy_o)
   `TRM_COVER(GivebackKeeps_C, giveback_q && giveback_keep && (giveback_count != '0))
   `TRM_COVER(GivebackAll_C, giveback_q && !giveback_keep && (giveback_count != '0))
