@@ -111,6 +111,8 @@ module fv_trm_ordering
   logic idle;
   trm_err_t err;
   logic park_busy;
+  logic ctr_cmd_valid;
+  trm_ctr_cmd_t ctr_cmd;
 
   trm_ordering u_dut (
       .clk_i           (clk_i),
@@ -151,6 +153,13 @@ module fv_trm_ordering
       .prefetch_valid_o(prefetch_valid),
       .prefetch_ready_i(prefetch_ready_i),
       .prefetch_o      (prefetch),
+      .ctr_cmd_valid_o (ctr_cmd_valid),
+      .ctr_cmd_ready_i (1'b1),
+      .ctr_cmd_o       (ctr_cmd),
+      .stored_valid_i  (1'b0),
+      .stored_queue_i  ('0),
+      .answer_valid_i  (1'b0),
+      .answer_i        ('0),
       .park_busy_o     (park_busy)
   );
 
@@ -167,6 +176,7 @@ module fv_trm_ordering
   logic [Ids-1:0][FenceW-1:0] fences_q;
   logic [Ids-1:0][DestSlotW-1:0] slot_q;
   logic [Ids-1:0] tracked_q;
+  logic [Ids-1:0] select_q;
 
   function automatic logic is_counted(kind_e kind);
     return (kind == KindPut) || (kind == KindInline) || (kind == KindAtomic);
@@ -397,6 +407,7 @@ module fv_trm_ordering
     cpl.ring_index = RingIndexW'(cpl_id);
     cpl.dest_slot = slot_q[cpl_id];
     cpl.tracked = tracked_q[cpl_id];
+    cpl.count_select = select_q[cpl_id];
     cpl.counter.enable = 1'b1;
     cpl.dest = NodeW'(node_q[cpl_id]);
     cpl.length = 32'd8;
@@ -534,6 +545,7 @@ module fv_trm_ordering
     if (issue_take) begin
       slot_q[issue_id] <= issue.dest_slot;
       tracked_q[issue_id] <= issue.tracked;
+      select_q[issue_id] <= issue.count_select;
     end
   end
 

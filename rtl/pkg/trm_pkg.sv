@@ -196,7 +196,8 @@ package trm_pkg;
     ST_FETCH        = 8'd11,
     ST_ATOMIC_HOST  = 8'd12,
     ST_SOURCE_READ  = 8'd13,
-    ST_BAD_REQUEST  = 8'd14
+    ST_BAD_REQUEST  = 8'd14,
+    ST_NO_TRIGGER_SLOT = 8'd15
   } trm_status_e;
 
   // ---------------------------------------------------------------------------
@@ -442,7 +443,9 @@ package trm_pkg;
 
   // replay epoch of a queue, and the ordering unit's reports to the front end
   localparam int unsigned EpochW = 2;
-  localparam int unsigned ResumeWays = 3;
+  localparam int unsigned BlockResumeWays = 3;
+  localparam int unsigned ResumeWays = BlockResumeWays + 1;
+  localparam int unsigned AnswerResumeWay = BlockResumeWays;
 
   typedef struct packed {
     logic [QueueW-1:0] queue;
@@ -472,6 +475,7 @@ package trm_pkg;
     trm_tag_t             tag;
     logic [DestSlotW-1:0] dest_slot;
     logic                 tracked;  // counted in a destination table entry
+    logic                 count_select;  // outstanding count of its queue it joined
   } trm_issue_t;
 
   // tracker to initiator; a held last segment of a put-with-signal comes back
@@ -493,6 +497,7 @@ package trm_pkg;
     logic [RingIndexW-1:0] ring_index;
     logic [DestSlotW-1:0]  dest_slot;
     logic                  tracked;
+    logic                  count_select;
     logic                  event_on_success;
     trm_ctr_ref_t          counter;
     logic [7:0]            event_queue;
@@ -502,7 +507,11 @@ package trm_pkg;
     logic [63:0]           remote_addr;
   } trm_cpl_t;
 
-  // front end to counter unit: counter commands and triggered posts
+  // posts that the ordering unit has taken and whose answers it has not yet
+  // decided, over all queues
+  localparam int unsigned OpenPosts = 7;
+
+  // ordering unit to counter unit: counter commands and triggered posts
   typedef enum logic [1:0] {
     CTR_CMD_ADD  = 2'd0,
     CTR_CMD_SET  = 2'd1,
@@ -522,6 +531,13 @@ package trm_pkg;
     logic [QueueW-1:0]     queue;
     logic [RingIndexW-1:0] ring_index;
   } trm_release_t;
+
+  // counter unit to ordering unit: a slot's command handed back, for a post
+  // released at once or a slot cancelled by a queue disable
+  typedef struct packed {
+    logic         cancelled;
+    trm_release_t command;
+  } trm_slot_answer_t;
 
   // ---------------------------------------------------------------------------
   // Target path

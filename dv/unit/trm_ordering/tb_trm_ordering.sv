@@ -15,6 +15,7 @@ module tb_trm_ordering;
   typedef struct {
     trm_op_t     op;
     int unsigned seq;
+    int unsigned order;
     int unsigned epoch;
     int unsigned after;
     bit          takes_tag;
@@ -28,8 +29,26 @@ module tb_trm_ordering;
     bit          seen_ctr;
     bit          seen_evt;
     int unsigned passed;
+    bit          parked;
+    int unsigned cpl_cycle;
+    int unsigned cpl_offers;
     trm_cpl_t    cpl;
+    bit          is_post;
+    bit          is_counter;
+    bit          sent;
+    bit          failed;
+    bit          answered;
+    int unsigned answered_cycle;
+    int unsigned held_at_report;
+    bit          fenced_over;
   } op_t;
+
+  // An answer of the counter model, due at a cycle
+  typedef struct {
+    op_t         item;
+    bit          at_once;
+    int unsigned due;
+  } answer_t;
 
   // An issued operation waiting for the tracker model
   typedef struct {
@@ -80,6 +99,13 @@ module tb_trm_ordering;
   logic evt_cpl_valid;
   logic evt_cpl_ready;
   trm_cpl_t evt_cpl;
+  logic ctr_cmd_valid;
+  logic ctr_cmd_ready;
+  trm_ctr_cmd_t ctr_cmd;
+  logic stored_valid;
+  logic [QueueW-1:0] stored_queue;
+  logic answer_valid;
+  trm_slot_answer_t answer;
   logic park_busy;
 
   trm_clk_gate u_gate (
@@ -128,6 +154,13 @@ module tb_trm_ordering;
       .evt_cpl_valid_o(evt_cpl_valid),
       .evt_cpl_ready_i(evt_cpl_ready),
       .evt_cpl_o      (evt_cpl),
+      .ctr_cmd_valid_o(ctr_cmd_valid),
+      .ctr_cmd_ready_i(ctr_cmd_ready),
+      .ctr_cmd_o      (ctr_cmd),
+      .stored_valid_i (stored_valid),
+      .stored_queue_i (stored_queue),
+      .answer_valid_i (answer_valid),
+      .answer_i       (answer),
       .park_busy_o    (park_busy)
   );
 
@@ -148,10 +181,21 @@ module tb_trm_ordering;
   int unsigned min_delay;
   int unsigned blockers;
   int unsigned slow_delay;
+  int unsigned counter_percent;
+  int unsigned at_once_percent;
+  int unsigned hold_max;
+  int unsigned answer_max;
+  int unsigned expect_failed;
+  int unsigned expect_answer_waits;
+  int unsigned expect_quiet_at_once;
   bit blockers_fence;
   bit gating;
   bit throughput;
   bit latency;
+  string scenario;
+  bit directed;
+  int unsigned rounds;
+  int unsigned rel_gap;
 
   initial begin
     if (!$value$plusargs("testname=%s", name)) name = "ordering";
@@ -167,10 +211,24 @@ module tb_trm_ordering;
     if (!$value$plusargs("min_delay=%d", min_delay)) min_delay = 1;
     if (!$value$plusargs("blockers=%d", blockers)) blockers = 0;
     if (!$value$plusargs("slow_delay=%d", slow_delay)) slow_delay = 0;
+    if (!$value$plusargs("counter=%d", counter_percent)) counter_percent = 3;
+    if (!$value$plusargs("at_once=%d", at_once_percent)) at_once_percent = 40;
+    if (!$value$plusargs("hold=%d", hold_max)) hold_max = 300;
+    if (!$value$plusargs("answer_delay=%d", answer_max)) answer_max = 30;
+    if (!$value$plusargs("expect_failed=%d", expect_failed)) expect_failed = 0;
+    if (!$value$plusargs("expect_answer_waits=%d", expect_answer_waits)) expect_answer_waits = 0;
+    if (!$value$plusargs("expect_quiet_at_once=%d", expect_quiet_at_once)) begin
+      expect_quiet_at_once = 0;
+    end
     gating = $test$plusargs("gating");
     throughput = $test$plusargs("throughput");
     latency = $test$plusargs("latency");
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    if (!$value$plusargs("rel_gap=%d", rel_gap)) rel_gap = 4;
+    directed = (scenario != "");
     if (num_queues > NumQueues) num_queues = NumQueues;
+    stream_queue = num_queues - 1;
     if (num_dests > MaxDests) num_dests = MaxDests;
   end
 
@@ -196,8 +254,28 @@ module tb_trm_ordering;
   int unsigned stale_sent;
   int unsigned notices;
   int unsigned disabled_waits;
+  answer_t stored_due[$];
+  answer_t slot_due[$];
+  answer_t list_due[$];
+  int unsigned slots_held;
+  int unsigned last_ctr_seq[NumQueues];
+  int unsigned posts_taken;
+  int unsigned posts_sent;
+  int unsigned posts_failed;
+  int unsigned counters_taken;
+  int unsigned counters_sent;
+  int unsigned answers_at_once;
+  int unsigned answers_stored;
+  int unsigned answer_waits;
+  int unsigned quiet_after_at_once;
   int unsigned queue_seq[NumQueues];
   int unsigned queue_epoch[NumQueues];
+  // A head that blocks is ordered against releases where it first blocks,
+  // because a quiet, fence or queue event that blocks switches its queue's
+  // count there. One that blocks behind an earlier wait without switching
+  // waits for more than this, so the quiet check stays sound for it.
+  bit head_blocked[NumQueues];
+  int unsigned head_block_seq[NumQueues];
   int unsigned fences_done[NumQueues];
   int unsigned queue_ring[NumQueues];
   int unsigned last_issued_seq[NumQueues];
@@ -219,6 +297,29 @@ module tb_trm_ordering;
   int unsigned same_cycle;
   int unsigned worst_release;
   int unsigned releases_timed;
+  // whole-queue waits timed against their bound, and the releases that flow
+  // beside them
+  int unsigned offers;
+  int unsigned waits_timed;
+  int unsigned fences_timed;
+  int unsigned worst_wait;
+  int unsigned worst_wait_n;
+  int unsigned watch_queue;
+  int unsigned watch_wait;
+  int unsigned watch_worst;
+  int unsigned watch_taken;
+  int unsigned watch_beside;
+  int unsigned open_waits[NumQueues];
+  int unsigned switch_old_retire;
+  int unsigned switch_new_retire;
+  bit stream_on;
+
+  // A release stream draws on posts of a spare queue that the counter model
+  // keeps listed, because every list release returns a trigger slot that a
+  // post took
+  int unsigned stream_queue;
+  int unsigned stream_slots;
+  int unsigned stream_posts_open;
   bit finished;
   bit draining;
 
@@ -230,8 +331,18 @@ module tb_trm_ordering;
     return (int'(queue) << RingIndexW) | int'(ring);
   endfunction
 
-  function automatic bit is_tag_op(trm_op_t value);
+  function automatic bit is_post_op(trm_op_t value);
+    return (value.status == ST_OK) && (value.event_type == EV_COMPLETION) && !value.released
+           && value.cmd.flags.triggered;
+  endfunction
+
+  function automatic bit is_counter_op(trm_op_t value);
     return (value.status == ST_OK) && (value.event_type == EV_COMPLETION)
+           && ((value.cmd.opcode == OP_CTR_ADD) || (value.cmd.opcode == OP_CTR_SET));
+  endfunction
+
+  function automatic bit is_tag_op(trm_op_t value);
+    return (value.status == ST_OK) && (value.event_type == EV_COMPLETION) && !is_post_op(value)
            && ((value.cmd.opcode == OP_PUT) || (value.cmd.opcode == OP_PUT_INLINE)
                || (value.cmd.opcode == OP_PUT_SIGNAL) || (value.cmd.opcode == OP_GET)
                || (value.cmd.opcode == OP_ATOMIC));
@@ -271,6 +382,7 @@ module tb_trm_ordering;
     expected.ring_index = value.ring_index;
     expected.dest_slot = '0;
     expected.tracked = 1'b0;
+    expected.count_select = 1'b0;
     expected.event_on_success = value.cmd.flags.event_on_success;
     expected.counter = value.cmd.counter;
     expected.event_queue = value.cmd.event_queue;
@@ -332,11 +444,13 @@ module tb_trm_ordering;
       value.cmd.opcode = OP_FENCE;
     end else if (kind < 67 + fence_percent + quiet_percent) begin
       value.cmd.opcode = OP_QUIET;
-    end else if (kind < 90 - released_percent) begin
+    end else if (kind < 90 - released_percent - counter_percent) begin
       value.cmd.opcode = OP_NOP;
+    end else if (kind < 90 - released_percent) begin
+      value.cmd.opcode = chance(50) ? OP_CTR_ADD : OP_CTR_SET;
     end else if (kind < 90) begin
       value.cmd.opcode = chance(50) ? OP_PUT : OP_ATOMIC;
-      value.released   = !latency;
+      value.cmd.flags.triggered = !latency;
     end else if (kind < 95) begin
       value.cmd.opcode = OP_PUT;
       value.status = chance(50) ? ST_MALFORMED : ST_CANCELLED;
@@ -345,7 +459,7 @@ module tb_trm_ordering;
       value.status = (value.event_type == EV_QUEUE_ERROR) ? ST_FETCH : ST_OK;
     end else begin
       value.cmd.opcode = chance(50) ? OP_PUT : OP_ATOMIC;
-      value.released   = !latency;
+      value.cmd.flags.triggered = !latency;
     end
     // keep most completions visible on an output, and every fence
     if ((!is_tag_op(value) && (latency || chance(85))) || is_kind(value, OP_FENCE)) begin
@@ -375,7 +489,8 @@ module tb_trm_ordering;
     end else begin
       idle_run <= idle ? idle_run + 1 : 0;
       gated_cycles <= gated_cycles + int'(!clk_en);
-      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid) begin
+      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid || stored_valid
+          || answer_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && chance(30)) begin
         clk_en <= 1'b0;
@@ -396,11 +511,16 @@ module tb_trm_ordering;
           ) && (ops[key].op.queue == item.op.queue) && (ops[key].op.cmd.dest == item.op.cmd.dest) &&
               (ops[key].epoch < item.after)) begin
         report($sformatf(
-               "queue %0d ring %0d to node %h issued before ring %0d behind a fence",
+               "queue %0d ring %0d to node %h issued before ring %0d behind a fence (released %0d, from a post %0d, answered at %0d, entered at %0d, issued %0d)",
                item.op.queue,
                item.op.ring_index,
                item.op.cmd.dest,
-               ops[key].op.ring_index
+               ops[key].op.ring_index,
+               ops[key].op.released,
+               ops[key].is_post,
+               ops[key].answered_cycle,
+               accept_cycle[key],
+               ops[key].issued
                ));
       end
     end
@@ -432,7 +552,7 @@ module tb_trm_ordering;
     foreach (ops[key]) begin
       // an earlier put, get or atomic that failed before issue completes at
       // once, and its report must come first too
-      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && !ops[key].takes_tag
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.order) && !ops[key].takes_tag
           && is_failed_op(ops[key].op)
           && (on_ctr ? (ops[key].want_ctr && !ops[key].seen_ctr)
                      : (ops[key].want_evt && !ops[key].seen_evt))) begin
@@ -443,7 +563,7 @@ module tb_trm_ordering;
                ops[key].op.ring_index
                ));
       end
-      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.seq) && ops[key].takes_tag) begin
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.order) && ops[key].takes_tag) begin
         if (!ops[key].completed) begin
           report($sformatf(
                  "quiet ring %0d of queue %0d completed before ring %0d",
@@ -464,6 +584,50 @@ module tb_trm_ordering;
     end
   endtask
 
+  // A parked quiet or fence reports within 2 + n cycles of the completion of
+  // the last operation taken before it, where n counts the cycles in between
+  // in which the tracker offered a completion. Only directed runs keep both
+  // outputs ready and nothing else completing at once, as the bound assumes.
+  task automatic check_wait_bound(op_t item);
+    int unsigned last_cycle;
+    int unsigned last_offers;
+    int unsigned span;
+    int unsigned between;
+    bit found;
+    if (open_waits[item.op.queue] > 0) open_waits[item.op.queue]--;
+    if (!directed) return;
+    found = 0;
+    last_cycle = 0;
+    last_offers = 0;
+    foreach (ops[key]) begin
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.order) && ops[key].takes_tag
+          && ops[key].completed && (!found || (ops[key].cpl_cycle > last_cycle))) begin
+        found = 1;
+        last_cycle = ops[key].cpl_cycle;
+        last_offers = ops[key].cpl_offers;
+      end
+    end
+    if (!found) begin
+      report($sformatf("parked wait ring %0d of queue %0d has no earlier operation",
+                       item.op.ring_index, item.op.queue));
+      return;
+    end
+    span = cycle - last_cycle;
+    between = offers - last_offers - 1;
+    if (span > 2 + between) begin
+      report($sformatf(
+             "%s ring %0d of queue %0d reported %0d cycles after its last earlier completion, bound %0d",
+             is_kind(item.op, OP_FENCE) ? "fence" : "quiet", item.op.ring_index, item.op.queue,
+             span, 2 + between));
+    end
+    if (span > worst_wait) begin
+      worst_wait = span;
+      worst_wait_n = between;
+    end
+    waits_timed++;
+    if (is_kind(item.op, OP_FENCE)) fences_timed++;
+  endtask
+
   // Take a merged completion off the expectations
   task automatic check_output(trm_cpl_t value, bit on_ctr);
     int unsigned key;
@@ -477,6 +641,21 @@ module tb_trm_ordering;
              value.ring_index
              ));
       return;
+    end
+    // a post that found no trigger slot completes at once with its own status
+    if (ops[key].is_post && !ops[key].sent && (value.status == ST_NO_TRIGGER_SLOT)) begin
+      if (!ops[key].failed) begin
+        ops[key].failed = 1;
+        posts_failed++;
+        ops[key].cpl = own_cpl(ops[key].op);
+        ops[key].cpl.status = ST_NO_TRIGGER_SLOT;
+        ops[key].want_ctr = wants_ctr(ops[key].cpl);
+        ops[key].want_evt = wants_evt(ops[key].cpl);
+        if (ops[key].held_at_report + 5 < NumTriggered) begin
+          report($sformatf("queue %0d ring %0d found no trigger slot with %0d of %0d in use",
+                           value.queue, value.ring_index, ops[key].held_at_report, NumTriggered));
+        end
+      end
     end
     if (!ops[key].completed) begin
       report($sformatf(
@@ -498,6 +677,9 @@ module tb_trm_ordering;
     if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type != EV_COMPLETION)) begin
       check_quiet(ops[key], on_ctr);
     end
+    if (ops[key].parked && !ops[key].seen_ctr && !ops[key].seen_evt) begin
+      check_wait_bound(ops[key]);
+    end
     if (is_kind(ops[key].op, OP_FENCE) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
       fences_done[value.queue]++;
     end
@@ -510,7 +692,9 @@ module tb_trm_ordering;
     int unsigned keys[$];
     foreach (ops[key]) begin
       if (ops[key].completed && (ops[key].seen_ctr == ops[key].want_ctr)
-          && (ops[key].seen_evt == ops[key].want_evt)) begin
+          && (ops[key].seen_evt == ops[key].want_evt)
+          && !(ops[key].is_post && !ops[key].answered && !ops[key].failed)
+          && !(ops[key].is_counter && !ops[key].sent)) begin
         keys.push_back(key);
       end
     end
@@ -520,9 +704,8 @@ module tb_trm_ordering;
       needed = 0;
       foreach (ops[other]) begin
         if (!ops[other].completed && (ops[other].op.queue == ops[keys[i]].op.queue)
-            && (ops[other].seq > ops[keys[i]].seq) && is_kind(
-                ops[other].op, OP_QUIET
-            )) begin
+            && (ops[other].seq > ops[keys[i]].seq)
+            && (is_kind(ops[other].op, OP_QUIET) || is_kind(ops[other].op, OP_FENCE))) begin
           needed = 1;
         end
       end
@@ -596,8 +779,10 @@ module tb_trm_ordering;
     op_t item;
     int unsigned key;
     accepted++;
+    item = '{default: 0};
     item.op = value;
     item.seq = queue_seq[value.queue]++;
+    item.order = item.seq;
     item.takes_tag = is_tag_op(value);
     item.ordered = is_tag_op(value) && !value.released;
     item.issued = 0;
@@ -620,8 +805,40 @@ module tb_trm_ordering;
       // a completion that neither stream carries cannot be seen
       item.completed = !item.want_ctr && !item.want_evt;
     end
+    // a counter command or a post that leaves for the counter unit completes
+    // nowhere, and a post that fails says so on its completion
+    item.is_post = is_post_op(value);
+    item.is_counter = is_counter_op(value);
+    if (item.is_post || item.is_counter) begin
+      item.want_ctr = 0;
+      item.want_evt = 0;
+      item.completed = 1;
+    end
+    if (item.is_post) begin
+      posts_taken++;
+      item.held_at_report = slots_held;
+    end
+    if (item.is_counter) counters_taken++;
     key = key_of(value.queue, value.ring_index);
+    // a release takes the place of its post
+    if (value.released && ops.exists(key) && ops[key].is_post) ops.delete(key);
     if (ops.exists(key)) report("ring index used twice");
+    // a fence or quiet acts only once every earlier post of its queue is
+    // answered, and a stored answer takes two cycles to reach the decision
+    if (is_kind(value, OP_FENCE) || is_kind(value, OP_QUIET)) begin
+      foreach (ops[other]) begin
+        if ((ops[other].op.queue == value.queue) && ops[other].is_post && !ops[other].failed) begin
+          if (!ops[other].sent) begin
+            ops[other].fenced_over = 1;
+          end else if (!ops[other].answered || (ops[other].answered_cycle + 3 > cycle)) begin
+            report($sformatf("queue %0d ring %0d took effect before post ring %0d was answered",
+                             value.queue, value.ring_index, ops[other].op.ring_index));
+          end else if (ops[other].takes_tag && is_kind(value, OP_QUIET)) begin
+            quiet_after_at_once++;
+          end
+        end
+      end
+    end
     ops[key] = item;
     accept_cycle[key] = cycle;
   endtask
@@ -661,10 +878,24 @@ module tb_trm_ordering;
     end
     accept_cycle.delete();
     flight.delete();
+    stored_due.delete();
+    slot_due.delete();
+    list_due.delete();
+    slots_held = 0;
+    stream_slots = 0;
+    stream_posts_open = 0;
+    posts_taken = 0;
+    posts_sent = 0;
+    posts_failed = 0;
+    counters_taken = 0;
+    counters_sent = 0;
+    for (int unsigned q = 0; q < NumQueues; q++) last_ctr_seq[q] = 0;
     free_tags.delete();
     for (int unsigned q = 0; q < NumQueues; q++) begin
       queue_seq[q] = 0;
       queue_epoch[q] = 0;
+      head_blocked[q] = 0;
+      head_block_seq[q] = 0;
       fences_done[q] = 0;
       queue_ring[q] = 0;
       last_issued_seq[q] = 0;
@@ -690,6 +921,11 @@ module tb_trm_ordering;
     issue_ready <= 1'b0;
     ctr_cpl_ready <= 1'b0;
     evt_cpl_ready <= 1'b0;
+    ctr_cmd_ready <= 1'b0;
+    stored_valid <= 1'b0;
+    stored_queue <= '0;
+    answer_valid <= 1'b0;
+    answer <= '0;
     op <= '0;
     tag <= '0;
     trk_cpl <= '0;
@@ -744,7 +980,10 @@ module tb_trm_ordering;
       // the model enters it when a report of that decision would arrive
       if (rel_valid && rel_ready) begin
         progress = 1;
-        rel_entering.push_back('{issue: '{op: rel, tag: '0, dest_slot: '0, tracked: 1'b0},
+        if (slots_held == 0) report("a list release with no trigger slot held");
+        else slots_held--;
+        rel_entering.push_back('{issue: '{op: rel, tag: '0, dest_slot: '0, tracked: 1'b0,
+                                           count_select: 1'b0},
                                  due: cycle + 2});
         void'(rel_cmds.pop_front());
       end
@@ -767,10 +1006,34 @@ module tb_trm_ordering;
             ring_sent[queue]--;
             taken_count++;
             enter_model(value);
+            if (report_value.rewind
+                && (is_kind(value, OP_QUIET) || is_kind(value, OP_FENCE))) begin
+              ops[key_of(value.queue, value.ring_index)].parked = 1;
+              open_waits[queue]++;
+            end
+            if (head_blocked[queue]) begin
+              ops[key_of(value.queue, value.ring_index)].order = head_block_seq[queue];
+              head_blocked[queue] = 0;
+            end
           end
+        end else if (report_value.rewind && !head_blocked[queue]) begin
+          head_blocked[queue] = 1;
+          head_block_seq[queue] = queue_seq[queue];
         end
         if (report_value.rewind) begin
           if (fe_paused[queue]) report($sformatf("queue %0d rewound while it waits", queue));
+          // a fence or quiet held for the answers to earlier posts
+          if (!report_value.taken && !for_event && (ring_cmds[queue].size() != 0)
+              && (is_kind(ring_cmds[queue][0], OP_FENCE) || is_kind(ring_cmds[queue][0], OP_QUIET)))
+          begin
+            foreach (ops[other]) begin
+              if ((ops[other].op.queue == queue) && ops[other].is_post && !ops[other].failed
+                  && !(ops[other].answered && (ops[other].answered_cycle + 3 <= cycle))) begin
+                answer_waits++;
+                break;
+              end
+            end
+          end
           stale_sent += ring_sent[queue];
           // a disabled event that waits for its queue bumps no epoch
           if (!for_event) begin
@@ -816,6 +1079,59 @@ module tb_trm_ordering;
       // tags handed over
       if (tag_valid && tag_ready) begin
         void'(free_tags.pop_front());
+      end
+
+      // counter commands and posts reach the counter model in queue order,
+      // each once, and a post only with a trigger slot free
+      if (ctr_cmd_valid && ctr_cmd_ready) begin
+        int unsigned key;
+        progress = 1;
+        key = key_of(ctr_cmd.queue, ctr_cmd.ring_index);
+        if (!ops.exists(key) || !(ops[key].is_post || ops[key].is_counter) || ops[key].sent
+            || ops[key].failed) begin
+          report($sformatf("counter command of queue %0d ring %0d that the model does not expect",
+                           ctr_cmd.queue, ctr_cmd.ring_index));
+        end else begin
+          if ((ctr_cmd.cmd !== ops[key].op.cmd)
+              || ((ctr_cmd.kind == CTR_CMD_POST) != ops[key].is_post)
+              || (ops[key].is_counter
+                  && ((ctr_cmd.kind == CTR_CMD_SET) != (ops[key].op.cmd.opcode == OP_CTR_SET)))) begin
+            report($sformatf("counter command of queue %0d ring %0d differs from the one sent",
+                             ctr_cmd.queue, ctr_cmd.ring_index));
+          end
+          if ((ops[key].seq < last_ctr_seq[ctr_cmd.queue])) begin
+            report($sformatf("counter command of queue %0d ring %0d out of queue order",
+                             ctr_cmd.queue, ctr_cmd.ring_index));
+          end
+          last_ctr_seq[ctr_cmd.queue] = ops[key].seq;
+          ops[key].sent = 1;
+          if (ops[key].is_counter) counters_sent++;
+          if (ops[key].is_post) begin
+            answer_t due;
+            posts_sent++;
+            if (ops[key].fenced_over) begin
+              report($sformatf("a fence or quiet of queue %0d acted before post ring %0d was sent",
+                               ctr_cmd.queue, ctr_cmd.ring_index));
+            end
+            if (slots_held >= NumTriggered) report("a post was sent with every trigger slot held");
+            slots_held++;
+            due.item = ops[key];
+            due.at_once = chance(at_once_percent) && !(directed && (ctr_cmd.queue == stream_queue));
+            due.due = cycle + $urandom_range(1, answer_max);
+            if (due.at_once) slot_due.push_back(due);
+            else stored_due.push_back(due);
+          end
+        end
+      end
+
+      // list releases of stored posts come later through the release input
+      while ((list_due.size() > 0) && (list_due[0].due <= cycle) && (rel_cmds.size() < 8)) begin
+        trm_op_t value;
+        value = list_due[0].item.op;
+        value.released = 1'b1;
+        value.epoch = '0;
+        rel_cmds.push_back(value);
+        void'(list_due.pop_front());
       end
 
       // issue
@@ -878,6 +1194,8 @@ module tb_trm_ordering;
         completed++;
         key = key_of(trk_cpl.queue, trk_cpl.ring_index);
         ops[key].completed = 1;
+        ops[key].cpl_cycle = cycle;
+        ops[key].cpl_offers = offers;
         ops[key].cpl = trk_cpl;
         ops[key].want_ctr = wants_ctr(trk_cpl);
         ops[key].want_evt = wants_evt(trk_cpl);
@@ -924,6 +1242,29 @@ module tb_trm_ordering;
         release_timing = 0;
       end
 
+      // tracker offers, the watched queue's releases, and retirements in the
+      // cycle of a count switch
+      if (trk_cpl_valid) offers++;
+      if (rel_valid && (rel.queue == QueueW'(watch_queue))) begin
+        if (rel_ready) begin
+          watch_taken++;
+          if (open_waits[0] > 0) watch_beside++;
+          watch_wait = 0;
+        end else begin
+          watch_wait++;
+          if (watch_wait > watch_worst) watch_worst = watch_wait;
+        end
+      end
+      if (u_dut.count_switch && u_dut.cpl_accept) begin
+        if (u_dut.trk_cpl_i.queue != u_dut.b_op_q.queue) begin
+          // another queue's retirement proves nothing here
+        end else if (u_dut.trk_cpl_i.count_select == u_dut.cur_select) begin
+          switch_old_retire++;
+        end else begin
+          switch_new_retire++;
+        end
+      end
+
       stuck = progress ? 0 : stuck + 1;
       if (stuck > WatchdogCycles) begin
         for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -940,7 +1281,7 @@ module tb_trm_ordering;
 
       // software writes commands, a few per queue at a time, and with gating
       // it pauses now and then so that the unit goes idle
-      if (!draining && (generated < num_ops) && chance(throughput ? 100 : 60)
+      if (!directed && !draining && (generated < num_ops) && chance(throughput ? 100 : 60)
           && !(gating && ((cycle % 400) >= 250))) begin
         trm_op_t next_op;
         int unsigned queue;
@@ -962,7 +1303,7 @@ module tb_trm_ordering;
       // the front end sends the next command of a queue that may go on
       if (!(op_valid && !op_ready)) begin
         op_valid <= 1'b0;
-        if (chance(throughput ? 100 : 70)) begin
+        if (chance((throughput || directed) ? 100 : 70)) begin
           int unsigned start;
           start = throughput ? send_queue : $urandom_range(num_queues - 1);
           for (int unsigned i = 0; i < num_queues; i++) begin
@@ -984,12 +1325,73 @@ module tb_trm_ordering;
 
       if (!(rel_valid && !rel_ready)) begin
         rel_valid <= 1'b0;
-        if ((rel_cmds.size() > 0) && chance(50)) begin
+        if ((rel_cmds.size() > 0) && (directed || chance(50))) begin
           rel <= rel_cmds[0];
           rel_valid <= 1'b1;
         end
       end
       prefetch_ready <= chance(60);
+
+      // the counter model takes commands and answers each post once, stored
+      // or released at once, on lanes without a ready
+      ctr_cmd_ready <= throughput || directed || chance(70);
+      stored_valid <= 1'b0;
+      answer_valid <= 1'b0;
+      begin
+        int pick;
+        pick = -1;
+        foreach (stored_due[i]) begin
+          if ((pick < 0) && (stored_due[i].due <= cycle)) pick = i;
+        end
+        if (pick >= 0) begin
+          answer_t due;
+          int unsigned key;
+          due = stored_due[pick];
+          stored_due.delete(pick);
+          key = key_of(due.item.op.queue, due.item.op.ring_index);
+          stored_valid <= 1'b1;
+          stored_queue <= due.item.op.queue;
+          answers_stored++;
+          if (ops.exists(key) && ops[key].is_post) begin
+            ops[key].answered = 1;
+            ops[key].answered_cycle = cycle;
+          end else begin
+            report("a stored post left the model before its answer");
+          end
+          if (directed && (due.item.op.queue == stream_queue)) begin
+            stream_slots++;
+            stream_posts_open--;
+          end else begin
+            due.due = cycle + $urandom_range(20, hold_max);
+            list_due.push_back(due);
+            list_due.sort() with (item.due);
+          end
+        end
+      end
+      if ((slot_due.size() > 0) && (slot_due[0].due <= cycle)) begin
+        answer_t due;
+        op_t item;
+        int unsigned key;
+        due = slot_due.pop_front();
+        item = due.item;
+        item.op.released = 1'b1;
+        item.op.epoch = '0;
+        item.takes_tag = 1;
+        item.ordered = 0;
+        item.completed = 0;
+        item.answered = 1;
+        item.answered_cycle = cycle;
+        answer_valid <= 1'b1;
+        answer <= '{cancelled: 1'b0,
+                    command: '{cmd: due.item.op.cmd, queue: due.item.op.queue,
+                               ring_index: due.item.op.ring_index}};
+        answers_at_once++;
+        slots_held--;
+        // the release takes the post's place in its queue
+        key = key_of(item.op.queue, item.op.ring_index);
+        ops[key] = item;
+        accept_cycle[key] = cycle;
+      end
 
       // the tracker model sleeps now and then, as a gated tracker does, and
       // wakes on an issue
@@ -1009,15 +1411,16 @@ module tb_trm_ordering;
         tag_valid <= 1'b0;
       end else if (!(tag_valid && !tag_ready)) begin
         tag_valid <= 1'b0;
-        if ((free_tags.size() > 0) && (throughput || chance(80))) begin
+        if ((free_tags.size() > 0) && (throughput || directed || chance(80))) begin
           tag <= free_tags[0];
           tag_valid <= 1'b1;
         end
       end
 
-      issue_ready   <= (tracker_sleep == 0) && (throughput || latency || chance(ready_percent));
-      ctr_cpl_ready <= throughput || latency || chance(ready_percent);
-      evt_cpl_ready <= throughput || latency || chance(ready_percent);
+      issue_ready   <= (tracker_sleep == 0)
+                       && (throughput || latency || directed || chance(ready_percent));
+      ctr_cpl_ready <= throughput || latency || directed || chance(ready_percent);
+      evt_cpl_ready <= throughput || latency || directed || chance(ready_percent);
 
       // the tracker model completes issued operations after a random delay
       if (!(trk_cpl_valid && !trk_cpl_ready)) begin
@@ -1032,7 +1435,7 @@ module tb_trm_ordering;
           end
           pick = (due.size() > 0) ? due[$urandom_range(due.size() - 1)] : 0;
           if (chance(50) && (due.size() > 0)) pick = due[0];
-          if ((flight[pick].due <= cycle) && (throughput || chance(70))) begin
+          if ((flight[pick].due <= cycle) && (throughput || directed || chance(70))) begin
             trm_cpl_t   value;
             trm_issue_t done;
             done = flight[pick].issue;
@@ -1040,6 +1443,7 @@ module tb_trm_ordering;
             value = own_cpl(done.op);
             value.dest_slot = done.dest_slot;
             value.tracked = done.tracked;
+            value.count_select = done.count_select;
             value.status = chance(10) ? ST_TARGET_WRITE : ST_OK;
             trk_cpl <= value;
             trk_cpl_valid <= 1'b1;
@@ -1069,6 +1473,162 @@ module tb_trm_ordering;
   end
 
   // ---------------------------------------------------------------------------
+  // Directed scenarios
+  // ---------------------------------------------------------------------------
+
+  // Operation of a directed scenario, with its completion on the counter
+  // output when it has no tag
+  function automatic trm_op_t directed_op(int unsigned queue, trm_opcode_e opcode,
+                                          int unsigned dest, bit released);
+    trm_op_t value;
+    value = '0;
+    value.queue = QueueW'(queue);
+    value.ring_index = RingIndexW'(queue_ring[queue]);
+    value.status = ST_OK;
+    value.event_type = EV_COMPLETION;
+    value.released = released;
+    value.cmd.opcode = opcode;
+    value.cmd.dest = NodeW'(16'h0200 + dest);
+    value.cmd.length = 64;
+    value.cmd.local_addr = {$urandom, $urandom};
+    value.cmd.remote_addr = {$urandom, $urandom};
+    value.cmd.counter = trm_ctr_ref_t'($urandom);
+    value.cmd.counter.enable = !is_tag_op(value);
+    value.cmd.event_queue = 8'($urandom);
+    return value;
+  endfunction
+
+  task automatic push_op(trm_op_t value);
+    queue_ring[value.queue]++;
+    generated++;
+    if (value.released) rel_cmds.push_back(value);
+    else ring_cmds[value.queue].push_back(value);
+  endtask
+
+  // Wait until every ring command sent so far has reported
+  task automatic wait_ring_done(int unsigned queue);
+    int unsigned waited;
+    waited = 0;
+    while (((ring_cmds[queue].size() != 0) || (open_waits[queue] != 0)) && (waited < 20000)) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 20000) report($sformatf("queue %0d did not finish its round", queue));
+  endtask
+
+  // A steady stream of puts released to one queue, one every rel_gap cycles
+  task automatic release_stream(int unsigned queue, int unsigned first_dest, int unsigned dests);
+    int unsigned count;
+    count = 0;
+    while (stream_on) begin
+      repeat (rel_gap) @(negedge clk);
+      if (stream_on && (stream_slots + stream_posts_open < 8)) begin
+        trm_op_t post;
+        post = directed_op(stream_queue, OP_PUT, 0, 1'b0);
+        post.cmd.flags.triggered = 1'b1;
+        post.cmd.counter.enable = 1'b1;
+        stream_posts_open++;
+        push_op(post);
+      end
+      if (stream_on && (rel_cmds.size() < 8) && (stream_slots != 0)) begin
+        stream_slots--;
+        push_op(directed_op(queue, OP_PUT, first_dest + (count % dests), 1'b1));
+        count++;
+      end
+    end
+  endtask
+
+  task automatic run_scenario();
+    $display("%s: scenario %s, %0d rounds, a release every %0d cycles", name, scenario, rounds,
+             rel_gap);
+    stream_on = 1;
+    case (scenario)
+      // quiets on a queue that a stream of releases keeps busy, one at a time
+      // or two back to back
+      "quiet_stream", "quiet_pairs": begin
+        watch_queue = NumQueues;
+        fork
+          release_stream(0, 0, 6);
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          for (int unsigned i = 0; i < 6; i++) begin
+            push_op(directed_op(0, OP_PUT, (r + i) % 6, 1'b0));
+          end
+          push_op(directed_op(0, OP_QUIET, 0, 1'b0));
+          if (scenario == "quiet_pairs") push_op(directed_op(0, OP_QUIET, 0, 1'b0));
+          wait_ring_done(0);
+        end
+      end
+      // fences on an overflowed table of queue 0, behind a slow node, while
+      // queue 1 receives a stream of releases
+      "fence_stream": begin
+        watch_queue = 1;
+        fork
+          release_stream(1, 1, 4);
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          for (int unsigned i = 0; i < DestEntries + 2; i++) begin
+            push_op(directed_op(0, OP_PUT, i, 1'b0));
+          end
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          push_op(directed_op(0, OP_PUT, r % (DestEntries + 2), 1'b0));
+          wait_ring_done(0);
+        end
+      end
+      // one put and a quiet sent a growing number of cycles later, so that
+      // the put's completion meets the quiet's switch, beside releases
+      "switch_retire": begin
+        watch_queue = NumQueues;
+        fork
+          release_stream(0, 1, 3);
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          repeat (r % (max_delay + 8)) @(negedge clk);
+          push_op(directed_op(0, OP_QUIET, 0, 1'b0));
+          wait_ring_done(0);
+        end
+      end
+      default: begin
+        $fatal(1, "FAIL %s unknown scenario %s", name, scenario);
+      end
+    endcase
+    stream_on = 0;
+    repeat (rel_gap + 1) @(negedge clk);
+    num_ops = generated;
+  endtask
+
+  // What each scenario must have shown
+  task automatic check_scenario();
+    $display("%s: %0d parked waits timed (%0d fences), longest %0d cycles with %0d offers between",
+             name, waits_timed, fences_timed, worst_wait, worst_wait_n);
+    $display("%s: count switches beside a retirement: %0d of the old count, %0d of the new",
+             name, switch_old_retire, switch_new_retire);
+    if (waits_timed < rounds / 2) begin
+      report($sformatf("only %0d of %0d rounds parked a wait", waits_timed, rounds));
+    end
+    case (scenario)
+      "quiet_pairs": begin
+        if (waits_timed < rounds) report("the second quiet of a pair never parked");
+      end
+      "fence_stream": begin
+        $display("%s: queue %0d took %0d releases, %0d beside a parked fence, longest wait %0d",
+                 name, watch_queue, watch_taken, watch_beside, watch_worst);
+        if (fences_timed < rounds / 2) report("too few fences parked on an overflowed table");
+        if (watch_beside == 0) report("no release of the other queue arrived beside a fence");
+        if (watch_worst > 1) begin
+          report($sformatf("a release of queue %0d waited %0d cycles beside a fence", watch_queue,
+                           watch_worst));
+        end
+      end
+      "switch_retire": begin
+        if (switch_old_retire == 0) report("no retirement of the old count met a switch");
+      end
+      default: ;
+    endcase
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
@@ -1088,6 +1648,20 @@ module tb_trm_ordering;
     same_cycle = 0;
     worst_release = 0;
     releases_timed = 0;
+    offers = 0;
+    waits_timed = 0;
+    fences_timed = 0;
+    worst_wait = 0;
+    worst_wait_n = 0;
+    watch_queue = NumQueues;
+    watch_wait = 0;
+    watch_worst = 0;
+    watch_taken = 0;
+    watch_beside = 0;
+    switch_old_retire = 0;
+    switch_new_retire = 0;
+    stream_on = 0;
+    for (int unsigned q = 0; q < NumQueues; q++) open_waits[q] = 0;
     finished = 0;
     draining = 0;
     next_queue = 0;
@@ -1100,6 +1674,15 @@ module tb_trm_ordering;
     stale_sent = 0;
     notices = 0;
     disabled_waits = 0;
+    posts_taken = 0;
+    posts_sent = 0;
+    posts_failed = 0;
+    counters_taken = 0;
+    counters_sent = 0;
+    answers_at_once = 0;
+    answers_stored = 0;
+    answer_waits = 0;
+    quiet_after_at_once = 0;
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1119,6 +1702,11 @@ module tb_trm_ordering;
       generated = 0;
       resets_done++;
       rst_n = 1'b1;
+    end
+
+    if (directed) begin
+      num_ops = '1;
+      run_scenario();
     end
 
     // measure the issue rate between a tenth and nine tenths of the operations
@@ -1176,7 +1764,8 @@ module tb_trm_ordering;
         @(posedge clk);
         waited++;
         open = op_valid || rel_valid || (rel_cmds.size() != 0) || (rel_entering.size() != 0)
-               || (flight.size() != 0)
+               || (flight.size() != 0) || (stored_due.size() != 0) || (slot_due.size() != 0)
+               || (list_due.size() != 0) || ctr_cmd_valid
                || trk_cpl_valid || park_busy || !idle;
         for (int unsigned q = 0; q < NumQueues; q++) begin
           if (ring_cmds[q].size() != 0) open = 1;
@@ -1207,6 +1796,28 @@ module tb_trm_ordering;
     $display("%s: %0d taken, %0d rewinds, %0d resumes, %0d stale commands sent, %0d notices",
              name, taken_count, rewinds, resumes, stale_sent, notices);
     $display("%s: %0d disabled events held for their queue", name, disabled_waits);
+    $display("%s: %0d posts taken, %0d sent, %0d failed for no slot, %0d answered at once, %0d stored",
+             name, posts_taken, posts_sent, posts_failed, answers_at_once, answers_stored);
+    $display("%s: %0d counter commands taken, %0d sent, %0d quiets after a release at once",
+             name, counters_taken, counters_sent, quiet_after_at_once);
+    $display("%s: %0d fences or quiets held for answers", name, answer_waits);
+    if (posts_taken != posts_sent + posts_failed) begin
+      report($sformatf("%0d posts taken, but %0d sent and %0d failed", posts_taken, posts_sent,
+                       posts_failed));
+    end
+    if (counters_taken != counters_sent) begin
+      report($sformatf("%0d counter commands taken, %0d sent", counters_taken, counters_sent));
+    end
+    if (posts_failed < expect_failed) begin
+      report($sformatf("only %0d posts failed for no trigger slot", posts_failed));
+    end
+    if (quiet_after_at_once < expect_quiet_at_once) begin
+      report($sformatf("only %0d quiets followed a release at once", quiet_after_at_once));
+    end
+    if (answer_waits < expect_answer_waits) begin
+      report($sformatf("only %0d fences or quiets waited for answers", answer_waits));
+    end
+    if (directed) check_scenario();
     if (gating && (gated_cycles == 0)) report("the clock was never gated");
     if (errors != 0) begin
       $fatal(1, "FAIL %s %0d errors", name, errors);
