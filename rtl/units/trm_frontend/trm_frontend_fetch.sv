@@ -99,6 +99,9 @@ module trm_frontend_fetch
   logic [QueueW-1:0] f1_queue_q;
   logic [RingIndexW-1:0] f1_producer_q;
   logic [RingIndexW-1:0] f1_index_q;
+  logic [RingSizeW-1:0] f1_size_q;
+  logic [BlockW-1:0] f1_block_q;
+  logic [CmdCountW-1:0] f1_held_q;
 
   logic f2_valid_q;
   logic [QueueW-1:0] f2_queue_q;
@@ -196,14 +199,19 @@ module trm_frontend_fetch
     end
   end
 
-  // Take the indexes with the grant, to keep their selection off the size
-  // path. A doorbell in the grant cycle is missed, which only shortens this
-  // read, because the queue stays pending. Nothing else of a granted queue
-  // moves its fetch index before stage 2.
+  // Take the queue's fetch state with the grant, to keep every per-queue
+  // selection off the size path. A doorbell in the grant cycle is missed,
+  // which only shortens this read, because the queue stays pending. Nothing
+  // else of a granted queue moves its fetch index before stage 2, and its
+  // held count can only fall until then, because only its own commit raises
+  // it, so the count taken here is safe for the cap.
   always_ff @(posedge clk_i) begin
     if (take) begin
       f1_producer_q <= producer_q[grant_queue];
       f1_index_q <= fetch_index_q[grant_queue];
+      f1_size_q <= ring_size_q[grant_queue];
+      f1_block_q <= base_block_q[grant_queue];
+      f1_held_q <= queue_held_i[grant_queue];
     end
   end
 
@@ -233,15 +241,15 @@ module trm_frontend_fetch
 
   assign f1_producer = f1_producer_q;
   assign f1_index = f1_index_q;
-  assign f1_size = ring_size_q[f1_queue_q];
+  assign f1_size = f1_size_q;
   assign f1_ring_commands = (RingIndexW + 1)'(1) << f1_size;
   assign f1_pos = f1_index & PosW'(f1_ring_commands - 1'b1);
   assign f1_available = f1_producer - f1_index;
   assign f1_to_end = f1_ring_commands - (RingIndexW + 1)'(f1_pos);
-  assign f1_room = MaxHeld - queue_held_i[f1_queue_q];
+  assign f1_room = MaxHeld - f1_held_q;
 
   // Stop at the next 256-byte block of the host address
-  assign f1_block_used = {1'b0, base_block_q[f1_queue_q] + f1_pos[1:0]};
+  assign f1_block_used = {1'b0, f1_block_q + f1_pos[1:0]};
   assign f1_count = min_fetch(
       min_fetch(
           cap_fetch({1'b0, f1_available}), cap_fetch(f1_to_end)
@@ -507,6 +515,7 @@ module trm_frontend_fetch
       CommitWithinCaps_A,
       commit |-> (reads_q[f2_queue_q] < MaxReads) && (32'(queue_held_i[f2_queue_q]) + 32'(f2_count_q) <= CmdPerQueue))
   `TRM_ASSERT(BaseReadPortFree_A, base_read_grant_o |-> !f1_valid_q)
+  `TRM_ASSERT(HeldOnlyFalls_A, f1_valid_q |-> (queue_held_i[f1_queue_q] <= f1_held_q))
   `TRM_ASSERT(
       RoomForBlock_A,
       f1_valid_q && (reads_q[f1_queue_q] != '0) |-> (f1_room >= CmdCountW'(3'd4 - f1_block_used)))
