@@ -200,6 +200,9 @@ module trm_frontend_tb;
   int unsigned refetched_beats = 0;
   bit giveback_kept[$];
   int giveback_queues[$];
+  bit first_kept[int];
+  bit last_kept[Queues];
+  bit resume_kept[Queues];
   longint head_taken_at[longint];
   int unsigned stale_beats = 0;
 
@@ -574,6 +577,8 @@ module trm_frontend_tb;
       if (index > q_min_open[queue]) heads_kept++;
       giveback_kept.push_back(index > q_min_open[queue]);
       giveback_queues.push_back(queue);
+      if (!first_kept.exists(queue)) first_kept[queue] = (index > q_min_open[queue]);
+      last_kept[queue] = (index > q_min_open[queue]);
 
       // A queue in the error state keeps nothing and reads again up to the
       // failed command. Its state changes two cycles after the failed beat.
@@ -742,6 +747,7 @@ module trm_frontend_tb;
           if (resume_valid[way]) begin
             q_stopped[resume_queue[way]] = 1'b0;
             resume_seen_at[resume_queue[way]] = cycle;
+            resume_kept[resume_queue[way]] = last_kept[resume_queue[way]];
             void'(resumes.pop_front());
           end
         end
@@ -1457,22 +1463,20 @@ module trm_frontend_tb;
   // after another, so the order of their give-backs is known.
   task automatic block_held(int queues, output int order[$]);
     int queue;
-    int unsigned givebacks_earlier;
     order.delete();
+    first_kept.delete();
     hold_resumes = 1'b1;
     block_pct = 100;
     for (int i = 0; i < queues; i++) begin
       do queue = random_queue(); while (q_enabled[queue]);
       enable_queue(queue, 4);
-      givebacks_earlier = givebacks_seen;
       puts_only = 1'b1;
-      post_commands(queue, 6);
+      post_commands(queue, 3);
       puts_only = 1'b0;
-      while (givebacks_seen == givebacks_earlier) begin
+      while (!first_kept.exists(queue)) begin
         @(negedge clk);
         if (cycle - last_progress > 4000) fail($sformatf("queue %0d never gave back", queue));
       end
-      if (giveback_queues[$] != queue) fail("a give-back of another queue");
       order.push_back(queue);
     end
   endtask
@@ -1500,10 +1504,10 @@ module trm_frontend_tb;
     block_held(queues, order);
     kept = 0;
     foreach (order[i]) begin
-      if (giveback_kept[i]) kept++;
-      if (giveback_kept[i] != (i < Allowance)) begin
+      if (first_kept[order[i]]) kept++;
+      if (first_kept[order[i]] != (i < Allowance)) begin
         fail($sformatf("waiting queue %0d of %0d %s its head", i + 1, queues,
-                       giveback_kept[i] ? "kept" : "did not keep"));
+                       first_kept[order[i]] ? "kept" : "did not keep"));
       end
     end
     $display("[%0d] %0d of %0d waiting queues kept their heads", cycle, kept, queues);
@@ -1524,9 +1528,9 @@ module trm_frontend_tb;
       longint delay = taken_at - resume_seen_at[queue];
       if (resume_seen_at[queue] < 0 || taken_at < 0) begin
         fail($sformatf("queue %0d head never offered after its resume", queue));
-      end else if (giveback_kept[i] ? (delay >= min_latency) : (delay < min_latency)) begin
+      end else if (resume_kept[queue] ? (delay >= min_latency) : (delay < min_latency)) begin
         fail($sformatf("queue %0d head offered %0d cycles after its resume, kept %0d", queue,
-                       delay, giveback_kept[i]));
+                       delay, resume_kept[queue]));
       end
     end
 
@@ -1535,8 +1539,10 @@ module trm_frontend_tb;
     giveback_kept.delete();
     giveback_queues.delete();
     block_held((Queues > Allowance) ? Allowance : Queues, order);
-    foreach (giveback_kept[i]) begin
-      if (!giveback_kept[i]) fail("the allowance was not returned after the kept heads were taken");
+    foreach (order[i]) begin
+      if (!first_kept[order[i]]) begin
+        fail("the allowance was not returned after the kept heads were taken");
+      end
     end
     block_pct = 0;
     release_held();
@@ -1568,7 +1574,7 @@ module trm_frontend_tb;
     head_taken_at.delete();
     block_held(1, order);
     queue = order[0];
-    if (!giveback_kept[0]) fail("the only waiting queue did not keep its head");
+    if (!first_kept[queue]) fail("the only waiting queue did not keep its head");
     advance_open(queue);
     head = q_min_open[queue];
     givebacks_earlier = givebacks_seen;
@@ -1583,6 +1589,52 @@ module trm_frontend_tb;
     wait_quiet("disabled kept head");
     if (cancels_seen != cancels_before) fail("the given-back head was cancelled");
     if (taken_cycle(queue, head) >= 0) fail("the given-back head was offered");
+    block_pct = 10;
+    park_pct = 10;
+    release_pct = 5;
+  endtask
+
+  // A kept head goes back while the other queues find fewer free slots than
+  // one read needs
+  task automatic test_reclaim();
+    int order[$];
+    int queue;
+    int others[$];
+    int other;
+    longint start;
+    $display("[%0d] kept head given back while slots run short", cycle);
+    release_pct = 0;
+    block_pct = 0;
+    park_pct = 0;
+    wait_quiet("before the reclaim");
+    disable_all();
+    block_held(1, order);
+    queue = order[0];
+    if (!first_kept[queue]) fail("the only waiting queue did not keep its head");
+    block_pct = 0;
+
+    // Fill the buffer: nothing leaves while the op stream is held
+    op_ready_pct = 0;
+    for (int i = 0; i < CmdSlots / 16 + 2 && i < Queues - 1; i++) begin
+      do other = random_queue(); while (q_enabled[other]);
+      enable_queue(other, 5);
+      others.push_back(other);
+    end
+    foreach (others[i]) begin
+      puts_only = 1'b1;
+      post_commands(others[i], 16);
+      puts_only = 1'b0;
+    end
+    start = cycle;
+    while (last_kept[queue]) begin
+      @(negedge clk);
+      if (cycle - start > 3000) fail("the kept head was not given back while slots ran short");
+    end
+    $display("[%0d] kept head given back %0d cycles after the buffer filled", cycle, cycle - start);
+    op_ready_pct = 80;
+    release_held();
+    wait_quiet("reclaim");
+    disable_all();
     block_pct = 10;
     park_pct = 10;
     release_pct = 5;
@@ -1874,6 +1926,7 @@ module trm_frontend_tb;
     disable_all();
     test_allowance();
     test_disable_kept();
+    test_reclaim();
     test_error_giveback();
     release_pct = 0;
     test_rate();

@@ -45,6 +45,7 @@ module trm_frontend
 );
 
   localparam logic [CreditW-1:0] AllCredits = CreditW'(CmdSlots);
+  localparam logic [CreditW-1:0] ReclaimCredits = CreditW'(CmdsPerFetch);
   localparam logic [CmdCountW-1:0] MaxHeld = CmdCountW'(CmdPerQueue);
   localparam int unsigned DoorbellShift = 12;
   localparam int unsigned QueueRegShift = 6;
@@ -106,6 +107,17 @@ module trm_frontend
   logic [RingIndexW-1:0] giveback_index;
   logic giveback_busy;
   logic drop_valid;
+  logic [QueueW-1:0] drop_queue;
+  logic drop_pending_q;
+  logic disable_drop;
+  logic [NumQueues-1:0] reclaim_request;
+  logic reclaim_valid;
+  logic [QueueW-1:0] reclaim_queue;
+  logic reclaim_fire;
+  // The reclaim picker uses the grant index only
+  // verilator lint_off UNUSEDSIGNAL
+  logic [NumQueues-1:0] reclaim_onehot;
+  // verilator lint_on UNUSEDSIGNAL
   logic [NumQueues-1:0] kept_q;
   logic [KeptCountW-1:0] kept_count_q;
   logic freed_valid_q;
@@ -328,7 +340,7 @@ module trm_frontend
       .pop_queue_o        (pop_queue),
       .keep_head_i        (keep_head),
       .drop_valid_i       (drop_valid),
-      .drop_queue_i       (reg_queue),
+      .drop_queue_i       (drop_queue),
       .giveback_busy_o    (giveback_busy),
       .giveback_valid_o   (giveback_valid),
       .giveback_queue_o   (giveback_queue),
@@ -395,14 +407,48 @@ module trm_frontend
       !(kept_release && (freed_queue_q == giveback_queue));
 
   // An active queue keeps its head with the unit it holds, or with a new one
-  // while the allowance has room
-  assign keep_head = (state_q[giveback_queue] == QST_ACTIVE) &&
+  // while the allowance has room. A give-back that drops a kept head keeps
+  // nothing.
+  assign keep_head = !drop_pending_q && (state_q[giveback_queue] == QST_ACTIVE) &&
       (giveback_had || (kept_count_q < KeptCountW'(KeptSlots)));
 
   // A disable gives back a blocked queue's kept head, which would otherwise
   // wait for the resume. A parked queue's kept head is cancelled at once.
-  assign drop_valid = cfg_disable && kept_q[reg_queue] && queue_blocked[reg_queue] &&
+  assign disable_drop = cfg_disable && kept_q[reg_queue] && queue_blocked[reg_queue] &&
       !(kept_release && (freed_queue_q == reg_queue));
+
+  // Give back kept heads one at a time while fewer slots are free than one
+  // read needs, so that waiting queues hold slots only while moving queues
+  // can spare them. A draining queue is left out, because its parked head is
+  // read again to be cancelled.
+  assign reclaim_request = kept_q & queue_waiting & queue_active;
+
+  trm_frontend_arb #(
+      .N        (NumQueues),
+      .GroupSize(16)
+  ) u_reclaim_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (reclaim_request),
+      .take_i     (reclaim_fire),
+      .gnt_valid_o(reclaim_valid),
+      .gnt_o      (reclaim_onehot),
+      .gnt_idx_o  (reclaim_queue)
+  );
+
+  assign reclaim_fire = enable && reclaim_valid && (credits_q < ReclaimCredits) &&
+      !giveback_busy && !disable_drop && !drop_pending_q && !kept_release;
+
+  assign drop_valid = disable_drop || reclaim_fire;
+  assign drop_queue = disable_drop ? reg_queue : reclaim_queue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_pending_q <= 1'b0;
+    end else if (drop_valid || giveback_valid) begin
+      drop_pending_q <= drop_valid;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -675,7 +721,9 @@ module trm_frontend
   `TRM_COVER(
       KeptAllowanceFull_C,
       giveback_valid && !giveback_keep && (giveback_count != '0) && queue_active[giveback_queue])
-  `TRM_COVER(KeptDropped_C, drop_valid)
+  `TRM_COVER(KeptDropped_C, disable_drop)
+  `TRM_COVER(KeptReclaimed_C, reclaim_fire)
+  `TRM_ASSERT(DropKeepsNothing_A, giveback_valid && drop_pending_q |-> !giveback_keep)
   `TRM_COVER(Refetching_C, append_refetch)
   for (genvar queue = 0; queue < NumQueues; queue++) begin : g_check
     `TRM_ASSERT(HeldInRange_A, held_q[queue] <= MaxHeld)

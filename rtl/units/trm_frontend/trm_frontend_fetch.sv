@@ -192,7 +192,8 @@ module trm_frontend_fetch
       f1_valid_q <= 1'b0;
       f1_queue_q <= '0;
     end else begin
-      f1_valid_q <= take;
+      // A give-back in the grant cycle moves the fetch index under the grant
+      f1_valid_q <= take && !(giveback_valid_i && (giveback_queue_i == grant_queue));
       if (take) begin
         f1_queue_q <= grant_queue;
       end

@@ -615,7 +615,7 @@ module trm_frontend_issue
   // sure to find the queue waiting
   `TRM_ASSERT(GivebackWaits_A, giveback_fire && $past(report_rewind)
                                |-> (parked_q[giveback_queue_q] || blocked_q[giveback_queue_q]))
-  `TRM_ASSERT(DropBlocked_A, drop_valid_i |-> blocked_q[drop_queue_i])
+  `TRM_ASSERT(DropWaits_A, drop_valid_i |-> queue_waiting_o[drop_queue_i])
   `TRM_ASSERT(DropNotWithRewind_A, drop_valid_i |-> !giveback_busy_o)
   `TRM_COVER(GivebackKeeps_C, giveback_q && giveback_keep && (giveback_count != '0))
   `TRM_COVER(GivebackAll_C, giveback_q && !giveback_keep && (giveback_count != '0))
