@@ -1140,7 +1140,8 @@ one. Kept commands come from an allowance of a quarter of the command buffer
 in the order in which queues start to wait. A queue that starts to wait once
 the allowance is used keeps nothing. A queue in the error state or being
 disabled keeps nothing. A kept command returns its place in the allowance
-when it takes effect. When a queue goes on, a kept command is offered at once
+when it takes effect, and is given back while other queues find fewer than
+four free command slots. When a queue goes on, a kept command is offered at once
 and the given-back commands are read again from the ring, so they wait about
 one host read. At least three quarters of the command buffer therefore
 always serve queues that are not waiting.

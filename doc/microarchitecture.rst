@@ -466,6 +466,10 @@ flag per queue and a count of the flags that are set.
      - clears the flag one cycle later, count down by one
    * - the queue is disabled while it is blocked with its flag set
      - a give-back that keeps nothing, as above
+   * - fewer than four slots are free and an active queue waits with its
+       flag set
+     - a give-back that keeps nothing, as above, for one such queue chosen
+       round robin
    * - the queue is disabled while it is parked with its flag set
      - none, because the kept head is read again at once and cancelled,
        which returns the unit when it is taken
@@ -473,7 +477,20 @@ flag per queue and a count of the flags that are set.
 Because the allowance is taken first come, a queue that starts to wait once
 it is used up keeps nothing, even if the waits that took it are long. Every
 other command slot serves queues that move, apart from the slots of stale
-reads, which are free again within one host read latency. The flag is cleared
+reads, which are free again within one host read latency.
+
+Three quarters of the buffer is not always enough for the queues that move.
+With 400-cycle host reads, 16 queues that stream inline puts at their full
+rate need about 14 commands each in flight, more than the 192 slots that a
+full allowance leaves. The front end therefore takes kept heads back while
+fewer slots are free than one read needs (four): each cycle with no give-back
+pending, it chooses one active waiting queue with its flag set, round robin,
+and gives its head back. A queue whose head was taken back reads it again
+after its resume, as if it had kept nothing, and may keep a head again at its
+next wait. A draining queue is left out, because its parked head is read
+again to be cancelled. A give-back started this way or by a disable can
+follow the queue's resume by one cycle, so a fetch grant of the queue in that
+cycle is dropped, and the queue asks again. The flag is cleared
 one cycle after the take, from a registered copy of the freed queue, to keep
 the count off the per-queue updates of command stage B. A give-back in that
 cycle already treats the flag as clear. The keep decision reads only
