@@ -33,6 +33,14 @@ Features not complete
   rewind report is pending in the front end, so that a disable never meets
   another give-back. Rewinds in nearly every cycle could hold such a write
   for as long as they last.
+* While fewer than four command slots are free, the front end gives kept
+  heads back, so under sustained load a waiting queue keeps no head for long
+  and reads its blocked command again after its wait, about one host read
+  later. Kept heads save that read only while the buffer has slots to spare.
+* A queue in the error state that refetches after a wait may read up to 16
+  commands past the failed one before its refetch count runs out, because
+  the fetch is not bounded by the failed index. Those reads are dropped when
+  they land.
 * Every released operation waits at the ordering unit's input while any
   fence is parked on an overflowed table, which lasts until that fence's
   queue has drained, so releases of every queue can wait a round trip.
@@ -62,6 +70,11 @@ Features not complete
 Test weaknesses
 ---------------
 
+* The front end's unit test checks the first-come order of the kept-head
+  allowance only in the full configuration, because the reduced one has 16
+  queues and an allowance of 16, so every waiting queue may keep its head.
+  The allowance count and its bound are otherwise checked by assertions in
+  the front end.
 * The ordering unit's testbench accepts a post that fails with
   ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
   were held by posts it had sent, because the slots freed between the
@@ -112,9 +125,12 @@ Targets missed
   (``u_fetch.f1_queue_q`` to ``u_fetch.f2_count_q``). The same path met the
   clock by 18.3 ps before counter commands and posts moved to the ordering
   unit. The path's logic did not change, but the netlist buffers the queue
-  select differently, and the stage needs to be split. The front end has 132
-  endpoints under 200 ps, down from 3,607, because stage B no longer keeps
-  post counts or holds counter commands.
+  select differently. The front end has 132 endpoints under 200 ps, down
+  from 3,607, because stage B no longer keeps post counts or holds counter
+  commands. These figures predate two later changes that were not
+  synthesized: stage 1 now takes the ring size, block offset and held count
+  with the grant, which removes the three queue selections from the read size
+  path, and a second 256-queue picker chooses the kept heads to give back.
 * The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
   2.5 ns by 192.9 ps, short of the 200 ps kept as margin for layout. Its 12
   endpoints under 200 ps start at the tracker's completion input and end in
