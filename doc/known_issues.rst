@@ -37,6 +37,12 @@ Features not complete
   heads back, so under sustained load a waiting queue keeps no head for long
   and reads its blocked command again after its wait, about one host read
   later. Kept heads save that read only while the buffer has slots to spare.
+* Reads in flight of a queue that starts to wait are marked stale but still
+  count in the front end's limit of 64 fetch reads until they land. When 16
+  queues with four reads each start to wait together, no other queue can
+  start a fetch read for one host read latency (about 400 cycles with slow
+  host memory), and streaming queues run dry after the commands they hold.
+  Not measured.
 * A queue in the error state that refetches after a wait may read up to 16
   commands past the failed one before its refetch count runs out, because
   the fetch is not bounded by the failed index. Those reads are dropped when

@@ -555,9 +555,13 @@ one freed by a taken command, then a returned one.
        commands are never read again, because a draining queue fetches
        nothing. They get no completion, and the consumer index stops at the
        first of them.
-   * - queue disabled in the cycle its resume arrives
-     - The give-back still happens in the next cycle, and the queue is not
-       offered in that cycle, so nothing of it is in flight.
+   * - queue disabled, or its kept head taken back, in the cycle its resume
+       arrives
+     - The resume takes effect through a register, so the queue is not
+       offered in the cycle of the pick, and it is not offered in the cycle
+       of the give-back either. Nothing of it is on its way, although the
+       give-back bumps no epoch, and a fetch grant of the queue in the
+       give-back cycle is dropped.
    * - quiet that waits
      - A parked quiet is taken, so everything after it is given back and read
        again only after the quiet completes. A blocked quiet is the head and

@@ -604,6 +604,21 @@ module trm_frontend_tb;
     end
   end
 
+  // A kept head given back in the cycle its queue's resume takes effect must
+  // not be offered as well, which the output checks would see as a command
+  // that came out after it was given back
+  int unsigned drops_at_resume = 0;
+  always @(posedge clk) begin
+    if (rst_n && clk_en && u_dut.drop_valid) begin
+      for (int way = 0; way < ResumeWays; way++) begin
+        if (u_dut.u_issue.resume_valid_q[way] &&
+            (u_dut.u_issue.resume_queue_q[way] == u_dut.drop_queue)) begin
+          drops_at_resume++;
+        end
+      end
+    end
+  end
+
   // Data in request order, with gaps
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -1945,6 +1960,8 @@ module trm_frontend_tb;
              blocks_made, parks_made, stale_seen, event_blocks);
     $display("[%0d] %0d give-backs, %0d heads kept, %0d stale beats dropped", cycle,
              givebacks_seen, heads_kept, stale_beats);
+    $display("[%0d] %0d kept heads given back in the cycle of their queue's resume", cycle,
+             drops_at_resume);
     if (blocks_made == 0 || parks_made == 0 || stale_seen == 0 || event_blocks == 0) begin
       fail("a block, park, stale command or held disabled event was never seen");
     end

@@ -617,6 +617,17 @@ module trm_frontend_issue
                                |-> (parked_q[giveback_queue_q] || blocked_q[giveback_queue_q]))
   `TRM_ASSERT(DropWaits_A, drop_valid_i |-> queue_waiting_o[drop_queue_i])
   `TRM_ASSERT(DropNotWithRewind_A, drop_valid_i |-> !giveback_busy_o)
+  // A give-back without a rewind bumps no epoch, so no current command of its
+  // queue may be on its way, neither when it is asked for nor when it fires
+  `TRM_ASSERT(
+      DropNothingSent_A,
+      drop_valid_i |-> !(b_cmd && (b_queue_q == drop_queue_i) && (b_epoch_q == epoch_q[drop_queue_i])) && !(c_valid_q && (c_type_q == ISSUE_CMD) && (c_queue_q == drop_queue_i) && (c_epoch_q == epoch_q[drop_queue_i])) && !(take_queue && (grant_queue == drop_queue_i)))
+  `TRM_ASSERT(GivebackNotChosen_A,
+              giveback_q |-> !(take_queue && (grant_queue == giveback_queue_q)))
+  for (genvar way = 0; way < ResumeWays; way++) begin : g_drop_cover
+    `TRM_COVER(DropAtResume_C,
+               drop_valid_i && resume_valid_q[way] && (resume_queue_q[way] == drop_queue_i))
+  end
   `TRM_COVER(GivebackKeeps_C, giveback_q && giveback_keep && (giveback_count != '0))
   `TRM_COVER(GivebackAll_C, giveback_q && !giveback_keep && (giveback_count != '0))
   `TRM_COVER(ReturnedSlotUsed_C, returned_pop)
