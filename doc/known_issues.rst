@@ -196,5 +196,16 @@ Failing tests
 * ``giveback_full_ring`` fails in ``make coverage``, where the simulator's
   random sequence differs: three queues streaming beside one queue with a
   full ring that waits behind a fence reach 87.2% of their rate alone, below
-  the 90% that the test asks. In ``make test`` the same test measures 98.2%
-  and is reported as an unexpected pass. The cause has not been traced.
+  the 90% that the test asks. In ``make test`` the same test measures 100.8%
+  and is reported as an unexpected pass. The drop is in the reference window,
+  not beside the waiting queue. Under ``make test-verilator``, before the
+  kept heads were taken back under load, the rate beside the waiting queue
+  was 0.0988 puts per cycle against 0.0980 in ``make test``, but the rate
+  alone was 0.1109 against 0.0999, which gave 89.1%. Each window is 150 puts
+  of about 1,400 cycles. In every window but that fast one, the second and
+  third queues complete their first put 100 to 350 cycles after the first
+  queue, so the window's length is set by when they get going, and this
+  depends on the random host and fabric latencies of the first puts. The
+  waiting queue holds one kept head and one parking slot, and nothing of it
+  was found in the streaming queues' way. What the later queues wait on at
+  the start of a window was not traced further.
