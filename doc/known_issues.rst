@@ -196,12 +196,15 @@ Failing tests
 * ``giveback_full_ring`` fails in ``make coverage``, where the simulator's
   random sequence differs: three queues streaming beside one queue with a
   full ring that waits behind a fence reach 87.2% of their rate alone, below
-  the 90% that the test asks. In ``make test`` the same test measures 100.8%
-  and is reported as an unexpected pass. The drop is in the reference window,
-  not beside the waiting queue. Under ``make test-verilator``, before the
-  kept heads were taken back under load, the rate beside the waiting queue
-  was 0.0988 puts per cycle against 0.0980 in ``make test``, but the rate
-  alone was 0.1109 against 0.0999, which gave 89.1%. Each window is 150 puts
+  the 90% that the test asks. ``make coverage`` was not run again on the
+  current design. The same test now measures 100.8% in ``make test`` and
+  92.3% in ``make test-verilator`` (0.1026 puts per cycle beside the waiting
+  queue, 0.1111 alone), and both report an unexpected pass. The drop is in
+  the reference window, not beside the waiting queue. Under ``make
+  test-verilator``, before counter commands moved to the ordering unit, the
+  rate beside the waiting queue was 0.0988 puts per cycle against 0.0980 in
+  ``make test``, but the rate alone was 0.1109 against 0.0999, which gave
+  89.1%. Each window is 150 puts
   of about 1,400 cycles. In every window but that fast one, the second and
   third queues complete their first put 100 to 350 cycles after the first
   queue, so the window's length is set by when they get going, and this
