@@ -461,8 +461,7 @@ flag per queue and a count of the flags that are set.
    * - any other give-back (allowance used, nothing held, queue in the error
        state or draining)
      - keeps nothing, clears the flag, count down by one if it was set
-   * - the kept head is taken (taken report, or a counter command or post
-       leaves)
+   * - the kept head is taken (its taken report)
      - clears the flag one cycle later, count down by one
    * - the queue is disabled while it is blocked with its flag set
      - a give-back that keeps nothing, as above
@@ -479,6 +478,12 @@ it is used up keeps nothing, even if the waits that took it are long. Every
 other command slot serves queues that move, apart from the slots of stale
 reads, which are free again within one host read latency.
 
+The flag is cleared one cycle after the take, from a registered copy of the
+freed queue, to keep the count off the per-queue updates of command stage B.
+A give-back in that cycle already treats the flag as clear. The keep decision
+reads only registers (the give-back queue, the flags, the count and the queue
+state), so it adds no logic to stage B or to the fetch pipeline's read size.
+
 Three quarters of the buffer is not always enough for the queues that move.
 With 400-cycle host reads, 16 queues that stream inline puts at their full
 rate need about 14 commands each in flight, more than the 192 slots that a
@@ -490,12 +495,7 @@ after its resume, as if it had kept nothing, and may keep a head again at its
 next wait. A draining queue is left out, because its parked head is read
 again to be cancelled. A give-back started this way or by a disable can
 follow the queue's resume by one cycle, so a fetch grant of the queue in that
-cycle is dropped, and the queue asks again. The flag is cleared
-one cycle after the take, from a registered copy of the freed queue, to keep
-the count off the per-queue updates of command stage B. A give-back in that
-cycle already treats the flag as clear. The keep decision reads only
-registers (the give-back queue, the flags, the count and the queue state), so
-it adds no logic to stage B or to the fetch pipeline's read size.
+cycle is dropped, and the queue asks again.
 
 A register write that disables a queue waits while a give-back or a rewind
 is pending, so the give-back it may start cannot meet another one, and a
