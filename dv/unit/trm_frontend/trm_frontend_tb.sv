@@ -1758,6 +1758,14 @@ module trm_frontend_tb;
     int queue;
     $display("[%0d] disable under traffic on %0d queues", cycle, queues);
     foreach (q_enabled[i]) if (q_enabled[i]) chosen.push_back(i);
+
+    // Enable more queues if few are, because a queue that waits when it is
+    // disabled may hold no command to cancel
+    while (chosen.size() < queues && chosen.size() < Queues) begin
+      do queue = random_queue(); while (q_enabled[queue] || q_draining[queue]);
+      enable_queue(queue, 5);
+      chosen.push_back(queue);
+    end
     op_ready_pct  = 5;
     foreach (chosen[i]) post_commands(chosen[i], $urandom_range(4, 20));
     repeat (60) @(negedge clk);
