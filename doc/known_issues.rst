@@ -44,12 +44,6 @@ Features not complete
   front end's release output when the queue is disabled, so the disabled
   event must also wait for the queue's releases in flight, or the decision
   stage must complete releases of a draining queue with ``CANCELLED``.
-* A waiting queue keeps its head only while fewer than a quarter of the
-  command slots are in use, decided at its give-back, and keeps it for as
-  long as it waits. Under load no head is kept, so the command that blocked
-  is read again after its wait, about one host read later.
-* A queue in the error state that waits keeps all its commands until its
-  wait ends, also those after the failed one.
 * A released put or atomic that waits behind a fence of its own queue on an
   overflowed table holds its parking slot until the operations before the
   fence have completed. A stream of such releases can take every kept slot
@@ -89,6 +83,24 @@ Features not complete
   release output, so a fence after the later post can order a put behind it
   but not behind the earlier one. Posting order of equal thresholds holds
   only where releases leave the counter unit.
+* A register write to a queue's ``CONTROL`` waits while a give-back or a
+  rewind report is pending in the front end, so that a disable never meets
+  another give-back. Rewinds in nearly every cycle could hold such a write
+  for as long as they last.
+* While fewer than four command slots are free, the front end gives kept
+  heads back, so under sustained load a waiting queue keeps no head for long
+  and reads its blocked command again after its wait, about one host read
+  later. Kept heads save that read only while the buffer has slots to spare.
+* Reads in flight of a queue that starts to wait are marked stale but still
+  count in the front end's limit of 64 fetch reads until they land. When 16
+  queues with four reads each start to wait together, no other queue can
+  start a fetch read for one host read latency (about 400 cycles with slow
+  host memory), and streaming queues run dry after the commands they hold.
+  Not measured.
+* A queue in the error state that refetches after a wait may read up to 16
+  commands past the failed one before its refetch count runs out, because
+  the fetch is not bounded by the failed index. Those reads are dropped when
+  they land.
 * A release from a counter's list waits at the front end's release output,
   and a release at once in the ordering unit's answer buffer, when no kept
   parking slot is free and fewer than two queue-head slots are. A fence or
@@ -125,6 +137,11 @@ Test weaknesses
   another queue's releases beside a fence on an overflowed table, are
   checked only in the ordering unit testbench (``ord_quiet_stream_*``,
   ``ord_quiet_pairs_small``, ``ord_fence_stream_*``), not at the top level.
+* The front end's unit test checks the first-come order of the kept-head
+  allowance only in the full configuration, because the reduced one has 16
+  queues and an allowance of 16, so every waiting queue may keep its head.
+  The allowance count and its bound are otherwise checked by assertions in
+  the front end.
 * The ordering unit's testbench accepts a post that fails with
   ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
   were held by posts it had sent, because the slots freed between the
@@ -203,9 +220,12 @@ Targets missed
   (``u_fetch.f1_queue_q`` to ``u_fetch.f2_count_q``). The same path met the
   clock by 18.3 ps before counter commands and posts moved to the ordering
   unit. The path's logic did not change, but the netlist buffers the queue
-  select differently, and the stage needs to be split. The front end has 132
-  endpoints under 200 ps, down from 3,607, because stage B no longer keeps
-  post counts or holds counter commands.
+  select differently. The front end has 132 endpoints under 200 ps, down
+  from 3,607, because stage B no longer keeps post counts or holds counter
+  commands. These figures predate two later changes that were not
+  synthesized: stage 1 now takes the ring size, block offset and held count
+  with the grant, which removes the three queue selections from the read size
+  path, and a second 256-queue picker chooses the kept heads to give back.
 * The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
   2.5 ns by 155.1 ps, short of the 200 ps kept as margin for layout. Its 2
   endpoints under 200 ps start at the row select of the retired array's
@@ -286,5 +306,19 @@ Failing tests
 * ``giveback_full_ring`` fails in ``make coverage``, where the simulator's
   random sequence differs: three queues streaming beside one queue with a
   full ring that waits behind a fence reach 87.2% of their rate alone, below
-  the 90% that the test asks. In ``make test`` the same test measures 98.2%
-  and is reported as an unexpected pass. The cause has not been traced.
+  the 90% that the test asks. ``make coverage`` was not run again on the
+  current design. The same test now measures 100.8% in ``make test`` and
+  92.3% in ``make test-verilator`` (0.1026 puts per cycle beside the waiting
+  queue, 0.1111 alone), and both report an unexpected pass. The drop is in
+  the reference window, not beside the waiting queue. Under ``make
+  test-verilator``, before counter commands moved to the ordering unit, the
+  rate beside the waiting queue was 0.0988 puts per cycle against 0.0980 in
+  ``make test``, but the rate alone was 0.1109 against 0.0999, which gave
+  89.1%. Each window is 150 puts
+  of about 1,400 cycles. In every window but that fast one, the second and
+  third queues complete their first put 100 to 350 cycles after the first
+  queue, so the window's length is set by when they get going, and this
+  depends on the random host and fabric latencies of the first puts. The
+  waiting queue holds one kept head and one parking slot, and nothing of it
+  was found in the streaming queues' way. What the later queues wait on at
+  the start of a window was not traced further.
