@@ -390,10 +390,11 @@ module tb_trm_rma;
   `include "tb_mixed_test.svh"
   `include "tb_directed_test.svh"
   `include "tb_verify_test.svh"
+  `include "tb_wait_test.svh"
 
   // Test
   initial begin
-    tb_verify_test test;
+    tb_wait_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start
