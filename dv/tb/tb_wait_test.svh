@@ -433,6 +433,7 @@ class tb_wait_test extends tb_verify_test;
     int unsigned free_slots;
     for (int unsigned c = 0; c < Counters; c++) software.set_counter(FirstCounter + c, 100, 0);
     software.set_counter(BurstCounter, 0, 0);
+    software.set_counter(Completion, 0, 0);
 
     // Thresholds 101 to 107 on each counter, the even ones from the victim, so that every victim
     // post has neighbours on both sides in its list
@@ -531,11 +532,11 @@ class tb_wait_test extends tb_verify_test;
   // target's cache is invalidated in the middle of the stream
   task automatic invalidate_under_fetch_add();
     localparam int unsigned Target = 1;
-    localparam int unsigned PerEngine = 160;
+    localparam int unsigned PerEngine = 250;
     localparam int unsigned Counter = 9;
     localparam int unsigned WriteExtra = 340;
     localparam int unsigned Margin = 32;
-    localparam int unsigned StartAfter = 40;
+    localparam int unsigned StartAfter = 100;
     tb_software software = sw[Target];
     addr_t word;
     addr_t line;
@@ -593,16 +594,11 @@ class tb_wait_test extends tb_verify_test;
       wait_cycles(10);
       waited += 10;
     end
-    foreach (host_memory[Target].landings[k]) begin
-      if (host_memory[Target].landings[k].line == line >> LineShift &&
-          host_memory[Target].landings[k].answered == 0) begin
-        outstanding++;
-      end
-    end
+    outstanding = host_open_writes[Target];
     software.write_reg(software.window_addr(WIN_ATOMIC, AtoRegInvalidate), 32'd1);
     written = cycle;
     tb_info($sformatf(
-            "INVALIDATE written by cycle %0d, %0d write-throughs landed and %0d unanswered",
+            "INVALIDATE written by cycle %0d, %0d write-throughs landed and %0d host writes open",
             written,
             landed,
             outstanding
@@ -862,6 +858,7 @@ class tb_wait_test extends tb_verify_test;
     localparam int unsigned ReleaseExtra = 1500;
     localparam int unsigned Gap = 150;
     localparam int unsigned EventPathCycles = 64;
+    localparam int unsigned ReleaseLeaves = 500;
     localparam int unsigned Slow = 1;
     tb_op earlier[$];
     tb_op released[$];
@@ -871,6 +868,7 @@ class tb_wait_test extends tb_verify_test;
     tb_op op;
     bit reached;
     bit adding = 1'b1;
+    longint unsigned added[Releases];
     longint last_before = -1;
     longint last_ack = -1;
     longint waiter_event;
@@ -921,8 +919,10 @@ class tb_wait_test extends tb_verify_test;
     fork
       begin
         for (int unsigned k = 0; k < Releases; k++) begin
-          counter_add(Initiator, AddQueue, TriggerCounter, 1, op);
+          tb_op add_op;
+          counter_add(Initiator, AddQueue, TriggerCounter, 1, add_op);
           sw[Initiator].ring(AddQueue);
+          added[k] = cycle;
           wait_cycles(Gap);
         end
         adding = 1'b0;
@@ -931,10 +931,10 @@ class tb_wait_test extends tb_verify_test;
     list = earlier;
     list.push_back(waiter);
     wait_ops_within(list, "the wait and the work taken before it", 40000);
-    wait(!adding);
     foreach (released[k]) begin
       if (!released[k].completed) open_releases++;
     end
+    wait(!adding);
 
     // The wait's completion against the last completion before it
     foreach (earlier[k]) begin
@@ -966,7 +966,18 @@ class tb_wait_test extends tb_verify_test;
                          2 + between + EventPathCycles));
     end
     if (open_releases == 0) begin
-      tb_error("every release had completed by the end of the stream, so nothing was open");
+      tb_error("every release had completed when the wait did, so the stream delayed nothing");
+    end
+
+    // Releases of the queue are not held by its wait: each one rung well before the wait ended
+    // has left by then
+    foreach (released[k]) begin
+      if (waiter_event >= 0 && added[k] != 0 && added[k] + ReleaseLeaves < waiter_event &&
+          (request_cycle(released[k]) < 0 || request_cycle(released[k]) > waiter_event)) begin
+        tb_error($sformatf("%s: released in cycle %0d but still not sent when the wait ended in %0d",
+                           released[k].describe(), added[k], waiter_event));
+        break;
+      end
     end
     if (!with_quiet) begin
       list = '{after};
@@ -1010,6 +1021,7 @@ class tb_wait_test extends tb_verify_test;
       tb_op released[$];
       longint first = -1;
       longint last = -1;
+      longint unsigned rung;
 
       // In the second phase a fence waits on an overflowed table, with a put parked behind it
       if (phase == 1) begin
@@ -1041,6 +1053,7 @@ class tb_wait_test extends tb_verify_test;
       wait_consumer(Initiator, ReleaseQueue, sw[Initiator].producer[ReleaseQueue], 10000, reached);
       counter_add(Initiator, AddQueue, TriggerCounter, 1, op);
       sw[Initiator].ring(AddQueue);
+      rung = cycle;
       wait_ops_within(released, "released puts", 20000);
       foreach (released[k]) begin
         longint sent = request_cycle(released[k]);
@@ -1050,9 +1063,16 @@ class tb_wait_test extends tb_verify_test;
         if (sent >= 0 && (first < 0 || sent < first)) first = sent;
         if (acknowledged > last) last = acknowledged;
       end
-      rate[phase] = (first >= 0 && last > first) ? real'(Releases) / real'(last - first) : 0.0;
-      tb_info($sformatf("%0d releases between cycles %0d and %0d: %.4f per cycle", Releases, first,
-                        last, rate[phase]));
+      rate[phase] = (first >= 0 && last > longint'(rung)) ? real'(Releases) / real'(last - rung) :
+          0.0;
+      tb_info($sformatf(
+              "add rung in cycle %0d, %0d releases sent from cycle %0d and acknowledged by %0d: %.4f per cycle",
+              rung,
+              Releases,
+              first,
+              last,
+              rate[phase]
+              ));
     end
     if (ahead.completed) tb_error("the put ahead of the fence completed during the releases");
     if (request_cycle(after) >= 0) tb_error("the put behind the fence left during the releases");
