@@ -2049,77 +2049,72 @@ class tb_verify_test extends tb_directed_test;
     sw[1].ring(0);
     wait_done("traffic after the reset");
   endtask
-  // Posts beyond the trigger slots fail at once with their own status, and their queue goes on
+  // Posts beyond the trigger slots wait, and their queue waits behind them, until a release
+  // frees slots
   task automatic trigger_slots_full();
     localparam int unsigned Initiator = 0;
     localparam int unsigned PostQueue = 1;
     localparam int unsigned OtherQueue = 2;
+    localparam int unsigned RescueQueue = 3;
     localparam int unsigned TriggerCounter = 12;
     localparam int unsigned Extra = 4;
     localparam int unsigned Quiet = 3000;
-    localparam trm_status_e NoTriggerSlot = trm_status_e'(8'd15);
     tb_software software = sw[Initiator];
     tb_op posts[$];
-    tb_op refused[$];
-    tb_op list[$];
     tb_op behind;
     tb_op op;
+    longint unsigned added;
+    longint unsigned success_value;
+    longint unsigned failure_value;
     software.set_counter(TriggerCounter, 100, 0);
 
     // Every slot taken by posts that wait for one more success, then more posts and a put
     for (int unsigned k = 0; k < NumTriggered + Extra; k++) begin
       triggered_inline(Initiator, PostQueue, 1 + k % 3, TriggerCounter, 101, op);
-      if (k < NumTriggered) posts.push_back(op);
-      else begin
-        op.allowed = '{NoTriggerSlot};
-        refused.push_back(op);
-      end
+      posts.push_back(op);
       if (k % 16 == 15) software.ring(PostQueue);
     end
     put(Initiator, PostQueue, 2, 500, behind, 3);
     software.ring(PostQueue);
-
-    // The posts without a slot fail, and the put behind them goes out with every slot still held
-    list = refused;
-    list.push_back(behind);
-    wait_ops_within(list, "posts that found no trigger slot and the put behind them", 10000);
-    foreach (refused[k]) begin
-      if (request_cycle(refused[k]) >= 0) begin
-        tb_error($sformatf("%s: sent a request after it found no trigger slot",
-                           refused[k].describe()));
-      end
-
-      // Nothing was sent, so the target bytes are what the host memory holds
-      model.forget_effects(refused[k]);
-      for (int unsigned b = 0; b < refused[k].cmd.length; b++) begin
-        model.expected[refused[k].target].write_byte(
-            refused[k].cmd.remote_addr + b,
-            host_memory[refused[k].target].read_byte(refused[k].cmd.remote_addr + b));
-      end
-    end
     wait_cycles(Quiet);
+    if (request_cycle(behind) >= 0) begin
+      tb_error("the put behind posts that found no trigger slot left before any slot was freed");
+    end
     foreach (posts[k]) begin
-      if (posts[k].completed || request_cycle(posts[k]) >= 0) begin
-        tb_error($sformatf("%s: left before its threshold was reached", posts[k].describe()));
+      if (request_cycle(posts[k]) >= 0) begin
+        tb_error($sformatf("%s: sent before its threshold was reached", posts[k].describe()));
         break;
       end
     end
 
-    // A counter add from another queue releases every stored post
-    tb_info($sformatf("%0d posts stored and %0d refused, releasing the stored ones with an add",
-                      posts.size(), refused.size()));
+    // A counter add from another queue passes the waiting posts and releases the stored ones
+    tb_info($sformatf(
+            "%0d posts for %0d trigger slots, releasing them with a counter add",
+            posts.size(),
+            NumTriggered
+            ));
+    added = cycle;
     counter_add(Initiator, OtherQueue, TriggerCounter, 1, op);
     software.ring(OtherQueue);
-    wait_ops_within(posts, "posts released by one success", 20000);
+    wait_cycles(Quiet);
+    software.read_counter(TriggerCounter, success_value, failure_value);
+    tb_info($sformatf("counter %0d success %0d after the add", TriggerCounter, success_value));
+    if (success_value == 100) begin
+      tb_error("the counter add of another queue is held behind the posts that wait for a slot");
 
-    // The released slots take posts again
-    list.delete();
-    for (int unsigned k = 0; k < Extra; k++) begin
-      triggered_inline(Initiator, PostQueue, 1 + k % 3, TriggerCounter, 101, op);
-      list.push_back(op);
+      // See whether a put of a third queue is held too, then stop, since nothing can release
+      put(Initiator, RescueQueue, 3, 200, op, TriggerCounter);
+      software.ring(RescueQueue);
+      wait_cycles(Quiet);
+      if (request_cycle(op) < 0) tb_error("a put of a third queue is held as well");
+      return;
     end
-    software.ring(PostQueue);
-    wait_ops_within(list, "posts after the release, released at once", 10000);
+    wait_ops_within(posts, "posts released by one success", 20000);
+    posts = '{behind};
+    wait_ops_within(posts, "the put behind the posts", 5000);
+    if (request_cycle(behind) >= 0 && request_cycle(behind) < longint'(added)) begin
+      tb_error("the put behind the posts left before the release");
+    end
     wait_done("posts beyond the trigger slots");
   endtask
   // A fetched value whose local write fails: the atomic fails with LOCAL_WRITE, its update stays
