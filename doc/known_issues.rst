@@ -159,9 +159,11 @@ Failing tests
   the 90% that the test asks. In ``make test`` the same test measures 98.2%
   and is reported as an unexpected pass. The cause has not been traced.
 
-.. expected-fail: trigger_slots_full
+.. expected-fail: disable_sweep_posts
 
-* ``trigger_slots_full`` fails because a post that finds every trigger slot
-  in use holds up the commands of every queue, so no counter add or
-  completion can release the stored posts and the engine stops.
+* ``disable_sweep_posts`` fails because a disable does not sweep the trigger
+  slots. The posts that a disabled queue left in counters' lists are never
+  completed, the queue reads disabled without them, and their slots stay in
+  use, so a later burst of posts that needs those slots fails with
+  ``NO_TRIGGER_SLOT``.
 
