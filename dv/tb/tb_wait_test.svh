@@ -693,8 +693,40 @@ class tb_wait_test extends tb_verify_test;
     knobs.fabric_delay_max = 40;
   endfunction
 
+  // Eight-byte inline puts from a set of queues, each ring filled before its doorbell, and their
+  // rate from the first request to the last acknowledgement
+  task automatic stream_inline(int unsigned engine, int unsigned first_queue, int unsigned queues,
+                               int unsigned per_queue, int counter, output real rate);
+    tb_op stream[$];
+    tb_op op;
+    longint first = -1;
+    longint last = -1;
+    for (int unsigned k = 0; k < per_queue; k++) begin
+      for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
+        inline_put(engine, queue, 1 + (queue + k) % 2, 8, op, counter);
+        stream.push_back(op);
+      end
+    end
+    for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
+      sw[engine].ring(queue);
+    end
+    wait_ops_within(stream, "streaming inline puts", 20000);
+    foreach (stream[k]) begin
+      longint sent = request_cycle(stream[k]);
+      longint acknowledged = monitor.last_response(node_of(engine), stream[k].cmd.dest,
+                                                   stream[k].cmd.remote_addr,
+                                                   stream[k].cmd.length);
+      if (sent >= 0 && (first < 0 || sent < first)) first = sent;
+      if (acknowledged > last) last = acknowledged;
+    end
+    rate = (first >= 0 && last > first) ? real'(stream.size()) / real'(last - first) : 0.0;
+    tb_info($sformatf("%0d inline puts from %0d queues between cycles %0d and %0d: %.4f per cycle",
+                      stream.size(), queues, first, last, rate));
+  endtask
+
   // Sixty-four queues in the error state after fetch errors and 64 fenced behind a slow node,
-  // while 16 queues stream puts at no less than 90% of their rate alone
+  // while 16 queues stream inline puts at no less than 90% of their rate alone. Command reads
+  // take 100 cycles, so the streaming queues need most of the command buffer for their rate.
   task automatic error_and_fenced_queues_rate();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
@@ -704,7 +736,7 @@ class tb_wait_test extends tb_verify_test;
     localparam int unsigned FirstStream = TestQueues;
     localparam int unsigned FirstError = FirstStream + StreamQueues;
     localparam int unsigned FirstFenced = FirstError + ErrorQueues;
-    localparam int unsigned PerQueue = 20;
+    localparam int unsigned PerQueue = 48;
     localparam int unsigned Faulted = 3;
     localparam int unsigned Dropped = 5;
     localparam int unsigned Behind = 14;
@@ -728,11 +760,13 @@ class tb_wait_test extends tb_verify_test;
     end
     knobs.watchdog_cycles = 80000;
     steady_timing();
+    knobs.read_latency_min = 100;
+    knobs.read_latency_max = 100;
     widen_event_rings(Initiator);
     setup_queues(Initiator, FirstStream, StreamQueues + ErrorQueues + FencedQueues);
 
     tb_info("phase 1: streaming queues alone");
-    stream_puts(Initiator, FirstStream, StreamQueues, PerQueue, StreamCounter, alone);
+    stream_inline(Initiator, FirstStream, StreamQueues, PerQueue, StreamCounter, alone);
 
     // Queues in the error state: the read of their fourth command fails while the third waits
     // behind a fence
@@ -786,7 +820,7 @@ class tb_wait_test extends tb_verify_test;
                          in_error, ErrorQueues));
     end
 
-    stream_puts(Initiator, FirstStream, StreamQueues, PerQueue, StreamCounter, beside);
+    stream_inline(Initiator, FirstStream, StreamQueues, PerQueue, StreamCounter, beside);
     foreach (ahead[k]) begin
       if (ahead[k].completed) begin
         tb_error("a put to the slow node completed during the second stream");
@@ -794,7 +828,7 @@ class tb_wait_test extends tb_verify_test;
       end
     end
     tb_info($sformatf(
-            "streaming rate %.4f puts per cycle beside the waiting queues, %.4f alone (%.1f%%)",
+            "streaming rate %.4f per cycle beside the waiting queues, %.4f alone (%.1f%%)",
             beside,
             alone,
             (alone > 0.0) ? 100.0 * beside / alone : 0.0
