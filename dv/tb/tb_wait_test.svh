@@ -334,6 +334,7 @@ class tb_wait_test extends tb_verify_test;
     tb_op op;
     bit reached;
     int unsigned waited = 0;
+    int unsigned unsent;
     longint acknowledged;
     knobs.watchdog_cycles = 40000;
     sw[Initiator].set_counter(BacklogCounter, 0, 0);
@@ -368,14 +369,19 @@ class tb_wait_test extends tb_verify_test;
       wait_cycles(5);
       waited += 5;
     end
-    tb_info($sformatf("%0d backlog releases on their way, ringing queue %0d",
-                      backlog.size() - count_completed(backlog), Queue));
+    unsent = 0;
+    foreach (backlog[k]) if (request_cycle(backlog[k]) < 0) unsent++;
+    tb_info($sformatf("%0d backlog releases not yet sent, ringing queue %0d", unsent, Queue));
+    if (unsent < backlog_posts / 2) begin
+      tb_error("the backlog had mostly left before the queue was rung, so nothing was backed up");
+    end
     sw[Initiator].ring(Queue);
     list = '{passed, waiter};
     if (!with_quiet) list.push_back(later);
     wait_ops_within(list, "the post released at once and the commands behind it", 40000);
     acknowledged = monitor.last_response(node_of(Initiator), passed.cmd.dest,
                                          passed.cmd.remote_addr, passed.cmd.length);
+
     if (with_quiet) begin
       longint quiet_event = event_issued(waiter);
       tb_info($sformatf("post acknowledged in cycle %0d, quiet's event issued in cycle %0d",
