@@ -731,8 +731,8 @@ class tb_wait_test extends tb_verify_test;
   endtask
 
   // Sixty-four queues in the error state after fetch errors and 64 fenced behind a slow node,
-  // while 16 queues stream inline puts at no less than 90% of their rate alone. Command reads
-  // take 100 cycles, so the streaming queues need most of the command buffer for their rate.
+  // while 16 queues stream inline puts at no less than 90% of their rate alone. Host reads take
+  // 400 cycles, so a streaming queue needs most of its 16 command slots for its rate.
   task automatic error_and_fenced_queues_rate();
     localparam int unsigned Initiator = 0;
     localparam int unsigned Slow = 3;
@@ -766,8 +766,8 @@ class tb_wait_test extends tb_verify_test;
     end
     knobs.watchdog_cycles = 80000;
     steady_timing();
-    knobs.read_latency_min = 100;
-    knobs.read_latency_max = 100;
+    knobs.read_latency_min = 400;
+    knobs.read_latency_max = 400;
     widen_event_rings(Initiator);
     setup_queues(Initiator, FirstStream, StreamQueues + ErrorQueues + FencedQueues);
 
