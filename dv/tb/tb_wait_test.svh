@@ -744,7 +744,7 @@ class tb_wait_test extends tb_verify_test;
     localparam int unsigned FirstFenced = FirstError + ErrorQueues;
     localparam int unsigned PerQueue = 48;
     localparam int unsigned Faulted = 3;
-    localparam int unsigned Dropped = 5;
+    localparam int unsigned Dropped = 13;
     localparam int unsigned Behind = 14;
     localparam int unsigned SlowWrite = 15000;
     localparam int unsigned WaitCounter = 1;
