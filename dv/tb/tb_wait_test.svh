@@ -700,23 +700,50 @@ class tb_wait_test extends tb_verify_test;
   endfunction
 
   // Eight-byte inline puts from a set of queues, each ring filled before its doorbell, and their
-  // rate from the first request to the last acknowledgement
+  // rate from the first request to the last acknowledgement. They ask for no event, so that the
+  // event writes do not set the rate.
   task automatic stream_inline(int unsigned engine, int unsigned first_queue, int unsigned queues,
                                int unsigned per_queue, int counter, output real rate);
     tb_op stream[$];
     tb_op op;
     longint first = -1;
     longint last = -1;
+    int unsigned waited = 0;
+    int unsigned open_count;
     for (int unsigned k = 0; k < per_queue; k++) begin
       for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
-        inline_put(engine, queue, 1 + (queue + k) % 2, 8, op, counter);
+        int unsigned target = 1 + (queue + k) % 2;
+        trm_cmd_t cmd = command(OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter,
+                                1'b0);
+        cmd.length = 8;
+        cmd.remote_addr = allocate(AreaTarget, target, 8, 255);
+        model.fill_random(target, cmd.remote_addr, 8);
+        cmd.rkey = sw[target].rkey(RegionMain);
+        cmd.payload[63:0] = {$urandom, $urandom};
+        sw[engine].post(queue, cmd, op);
         stream.push_back(op);
       end
     end
     for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
       sw[engine].ring(queue);
     end
-    wait_ops_within(stream, "streaming inline puts", 20000);
+
+    // The puts write no event, so wait for their acknowledgements
+    do begin
+      wait_cycles(50);
+      waited += 50;
+      open_count = 0;
+      foreach (stream[k]) begin
+        if (monitor.last_response(node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr,
+                                  8) < 0) begin
+          open_count++;
+        end
+      end
+    end while (open_count != 0 && waited < 20000);
+    if (open_count != 0) begin
+      tb_error($sformatf("%0d of %0d streaming inline puts were not acknowledged", open_count,
+                         stream.size()));
+    end
     foreach (stream[k]) begin
       longint sent = request_cycle(stream[k]);
       longint acknowledged = monitor.last_response(node_of(engine), stream[k].cmd.dest,
