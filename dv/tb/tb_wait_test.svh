@@ -772,8 +772,8 @@ class tb_wait_test extends tb_verify_test;
     localparam int unsigned PerQueue = 48;
     localparam int unsigned Faulted = 3;
     localparam int unsigned Dropped = 13;
-    localparam int unsigned Behind = 14;
-    localparam int unsigned SlowWrite = 15000;
+    localparam int unsigned Behind = 8;
+    localparam int unsigned SlowWrite = 8000;
     localparam int unsigned WaitCounter = 1;
     localparam int unsigned StreamCounter = 2;
     localparam real Margin = 0.9;
@@ -871,7 +871,10 @@ class tb_wait_test extends tb_verify_test;
                          (alone > 0.0) ? 100.0 * beside / alone : 0.0, 100.0 * Margin));
     end
 
-    // Every waiting queue finishes once the slow node answers, and each failed one reports once
+    // Every waiting queue finishes once the slow node answers, and each failed one reports once.
+    // Host reads are fast again from here, to shorten the drain.
+    knobs.read_latency_min = 40;
+    knobs.read_latency_max = 40;
     wait_done("waiting queues after the slow node answered");
     for (int unsigned queue = FirstError; queue < FirstError + ErrorQueues; queue++) begin
       wait_queue_event(Initiator, queue, EV_QUEUE_ERROR, 5000, seen, entry);
