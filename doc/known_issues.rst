@@ -151,14 +151,6 @@ Checks not rerun
 Failing tests
 -------------
 
-.. expected-fail: giveback_full_ring
-
-* ``giveback_full_ring`` fails in ``make coverage``, where the simulator's
-  random sequence differs: three queues streaming beside one queue with a
-  full ring that waits behind a fence reach 87.2% of their rate alone, below
-  the 90% that the test asks. In ``make test`` the same test measures 98.2%
-  and is reported as an unexpected pass. The cause has not been traced.
-
 .. expected-fail: error_and_fenced_queues_rate
 
 * ``error_and_fenced_queues_rate`` fails: 16 queues streaming eight-byte
@@ -178,4 +170,18 @@ Failing tests
   completed, the queue reads disabled without them, and their slots stay in
   use, so a later burst of posts that needs those slots fails with
   ``NO_TRIGGER_SLOT``.
+
+.. expected-fail: giveback_full_ring
+
+* ``giveback_full_ring`` fails in ``make coverage``, where the simulator's
+  random sequence differs: three queues streaming beside one queue with a
+  full ring that waits behind a fence reach 87.2% of their rate alone, below
+  the 90% that the test asks. In ``make test`` the same test measures 98.2%
+  and is reported as an unexpected pass. The cause has not been traced.
+
+.. expected-fail: trigger_slots_full
+
+* ``trigger_slots_full`` fails because a post that finds every trigger slot
+  in use holds up the commands of every queue, so no counter add or
+  completion can release the stored posts and the engine stops.
 
