@@ -772,7 +772,7 @@ class tb_wait_test extends tb_verify_test;
     localparam int unsigned PerQueue = 48;
     localparam int unsigned Faulted = 3;
     localparam int unsigned Dropped = 13;
-    localparam int unsigned Behind = 8;
+    localparam int unsigned Behind = 3;
     localparam int unsigned SlowWrite = 8000;
     localparam int unsigned WaitCounter = 1;
     localparam int unsigned StreamCounter = 2;
