@@ -77,8 +77,8 @@ class tb_wait_test extends tb_verify_test;
       model.expected[op.target].write_byte(op.cmd.remote_addr + k, before_post[op.serial][k]);
     end
     if (request_cycle(op) >= 0) begin
-      tb_error($sformatf("%s: completed with %s but sent a request", op.describe(),
-                         op.status.name()));
+      tb_error($sformatf("%s: completed with %s but sent a request", op.describe(), op.status.name()
+               ));
     end
   endfunction
 
@@ -210,8 +210,11 @@ class tb_wait_test extends tb_verify_test;
     int unsigned waited;
     longint unsigned failures_before;
     if (NumTriggered >= Posts || NumQueues < FirstQueue + Queues) begin
-      tb_error($sformatf("%0d trigger slots and %0d queues: the test needs the full configuration",
-                         NumTriggered, NumQueues));
+      tb_error($sformatf(
+               "%0d trigger slots and %0d queues: the test needs the full configuration",
+               NumTriggered,
+               NumQueues
+               ));
       return;
     end
     knobs.watchdog_cycles = 60000;
@@ -221,8 +224,8 @@ class tb_wait_test extends tb_verify_test;
     for (int unsigned q = 0; q < Queues; q++) sw[Initiator].set_counter(FirstTrigger + q, 0, 0);
 
     // Phase 1: every post is taken before any add, so the posts past the last slot fail
-    tb_info($sformatf("phase 1: %0d posts for %0d trigger slots, adds rung afterwards", Posts,
-                      NumTriggered));
+    tb_info($sformatf(
+            "phase 1: %0d posts for %0d trigger slots, adds rung afterwards", Posts, NumTriggered));
     for (int unsigned k = 0; k < PerQueue; k++) begin
       for (int unsigned q = 0; q < Queues; q++) begin
         post_triggered(Initiator, FirstQueue + q, 1 + (q + k) % 3, random_range(1, 16),
@@ -238,18 +241,28 @@ class tb_wait_test extends tb_verify_test;
 
     // The failures arrive as completions, and nothing is released yet
     waited = 0;
-    while (count_completed(all) < Posts - NumTriggered && waited < 5000) begin
+    while (count_completed(
+        all
+    ) < Posts - NumTriggered && waited < 5000) begin
       wait_cycles(50);
       waited += 50;
     end
     wait_cycles(500);
     sw[Initiator].poll_once();
     failed = count_status(all, StNoTriggerSlot);
-    tb_info($sformatf("%0d posts failed with NO_TRIGGER_SLOT, %0d completed in all", failed,
-                      count_completed(all)));
+    tb_info(
+        $sformatf(
+        "%0d posts failed with NO_TRIGGER_SLOT, %0d completed in all", failed, count_completed(all)
+        ));
     if (failed != Posts - NumTriggered || count_completed(all) != failed) begin
-      tb_error($sformatf("%0d posts failed and %0d completed before any add, expected %0d failures",
-                         failed, count_completed(all), Posts - NumTriggered));
+      tb_error($sformatf(
+               "%0d posts failed and %0d completed before any add, expected %0d failures",
+               failed,
+               count_completed(
+                   all
+               ),
+               Posts - NumTriggered
+               ));
     end
 
     // Within a queue the failed posts are its last ones, and they leave nothing behind
@@ -260,8 +273,10 @@ class tb_wait_test extends tb_verify_test;
           failing = 1'b1;
           expect_untouched(posts[q][k]);
         end else if (failing) begin
-          tb_error($sformatf("%s: stored although an earlier post of its queue found no slot",
-                             posts[q][k].describe()));
+          tb_error($sformatf(
+                   "%s: stored although an earlier post of its queue found no slot",
+                   posts[q][k].describe()
+                   ));
         end
       end
     end
@@ -298,8 +313,11 @@ class tb_wait_test extends tb_verify_test;
     failed = count_status(all, StNoTriggerSlot);
     tb_info($sformatf("%0d of %0d posts failed with NO_TRIGGER_SLOT", failed, Posts));
     if (failed > Posts - NumTriggered) begin
-      tb_error($sformatf("%0d posts failed, but at most %0d can find every slot in use", failed,
-                         Posts - NumTriggered));
+      tb_error($sformatf(
+               "%0d posts failed, but at most %0d can find every slot in use",
+               failed,
+               Posts - NumTriggered
+               ));
     end
     foreach (all[k]) if (all[k].completed && all[k].status != ST_OK) expect_untouched(all[k]);
     for (int unsigned q = 0; q < Queues; q++) begin
@@ -384,24 +402,37 @@ class tb_wait_test extends tb_verify_test;
 
     if (with_quiet) begin
       longint quiet_event = event_issued(waiter);
-      tb_info($sformatf("post acknowledged in cycle %0d, quiet's event issued in cycle %0d",
-                        acknowledged, quiet_event));
+      tb_info($sformatf(
+              "post acknowledged in cycle %0d, quiet's event issued in cycle %0d",
+              acknowledged,
+              quiet_event
+              ));
       if (acknowledged < 0 || quiet_event < 0) begin
         tb_error("the post's acknowledgement or the quiet's event was not seen");
       end else if (quiet_event <= acknowledged) begin
-        tb_error($sformatf("%s: completed before the put of the post ahead of it was acknowledged",
-                           waiter.describe()));
+        tb_error($sformatf(
+                 "%s: completed before the put of the post ahead of it was acknowledged",
+                 waiter.describe()
+                 ));
       end
-      if (waiter.completed && passed.completed &&
-          event_issued(waiter) <= event_issued(passed)) begin
+      if (waiter.completed && passed.completed && event_issued(
+              waiter
+          ) <= event_issued(
+              passed
+          )) begin
         tb_error("the quiet was reported before the post's put that it waited for");
       end
     end else begin
-      tb_info($sformatf("post acknowledged in cycle %0d, put after the fence sent in cycle %0d",
-                        acknowledged, request_cycle(later)));
+      tb_info($sformatf(
+              "post acknowledged in cycle %0d, put after the fence sent in cycle %0d",
+              acknowledged,
+              request_cycle(
+                  later
+              )
+              ));
       if (acknowledged < 0 || request_cycle(later) <= acknowledged) begin
-        tb_error($sformatf("%s: sent before the post ahead of the fence was acknowledged",
-                           later.describe()));
+        tb_error($sformatf(
+                 "%s: sent before the post ahead of the fence was acknowledged", later.describe()));
       end
       expect_landed_after(passed, later, "fence after a post released at once");
     end
@@ -471,21 +502,31 @@ class tb_wait_test extends tb_verify_test;
       software.read_reg(software.queue_reg(Victim, QRegStatus), status);
     end while ((status[1:0] != QST_DISABLED || status[8]) && waited < 20000);
     if (status[1:0] != QST_DISABLED || status[8]) begin
-      tb_error($sformatf("node%0d queue %0d: STATUS 0x%0h %0d cycles after the disable",
-                         node_of(Initiator), Victim, status, waited));
+      tb_error($sformatf(
+               "node%0d queue %0d: STATUS 0x%0h %0d cycles after the disable",
+               node_of(
+                   Initiator
+               ),
+               Victim,
+               status,
+               waited
+               ));
     end
     wait_queue_event(Initiator, Victim, EV_QUEUE_DISABLED, 5000, seen, entry);
     if (!seen) tb_error("no queue disabled event");
     software.poll_once();
     software.read_reg(software.queue_reg(Victim, QRegConsumer), consumer);
     if (seen && entry.ring_index != consumer[15:0]) begin
-      tb_error($sformatf("the queue disabled event carries index %0d, CONSUMER reads %0d",
-                         entry.ring_index, consumer[15:0]));
+      tb_error($sformatf(
+               "the queue disabled event carries index %0d, CONSUMER reads %0d",
+               entry.ring_index,
+               consumer[15:0]
+               ));
     end
     foreach (victims[k]) begin
       if (!victims[k].completed) begin
-        tb_error($sformatf("%s: not completed when its queue read disabled",
-                           victims[k].describe()));
+        tb_error($sformatf("%s: not completed when its queue read disabled", victims[k].describe()
+                 ));
       end else begin
         expect_untouched(victims[k]);
       end
@@ -507,8 +548,13 @@ class tb_wait_test extends tb_verify_test;
     wait_cycles(500);
     software.poll_once();
     if (count_completed(burst) != 0) begin
-      tb_error($sformatf("%0d of the %0d new posts completed before their threshold",
-                         count_completed(burst), burst.size()));
+      tb_error($sformatf(
+               "%0d of the %0d new posts completed before their threshold",
+               count_completed(
+                   burst
+               ),
+               burst.size()
+               ));
     end
 
     // Thresholds past every stored post release the kept ones alone
@@ -621,8 +667,9 @@ class tb_wait_test extends tb_verify_test;
       waited = cycle - written;
     end while (value[0] && waited < 20000);
     if (value[0]) tb_error("the invalidation did not end within 20000 cycles");
-    tb_info($sformatf("INVALIDATE read 0 by cycle %0d, %0d cycles after the write", cleared,
-                      cleared - written));
+    tb_info($sformatf(
+            "INVALIDATE read 0 by cycle %0d, %0d cycles after the write", cleared, cleared - written
+            ));
     wait_all();
     wait_ops_within(stream, "the fetch-add stream", 40000);
 
@@ -655,8 +702,11 @@ class tb_wait_test extends tb_verify_test;
             (last_pending_read > written) ? last_pending_read - written : 0
             ));
     if (last_pending_read >= written + bound) begin
-      tb_error($sformatf("INVALIDATE still read 1 in a read started %0d cycles after the write, bound %0d",
-                         last_pending_read - written, bound));
+      tb_error($sformatf(
+               "INVALIDATE still read 1 in a read started %0d cycles after the write, bound %0d",
+               last_pending_read - written,
+               bound
+               ));
     end
 
     // The refill read the line only after every write-through issued before it was answered
@@ -669,8 +719,11 @@ class tb_wait_test extends tb_verify_test;
         tb_landing_t landing = host_memory[Target].landings[k];
         if (landing.line == line >> LineShift && landing.issued < accepted &&
             (landing.answered == 0 || landing.answered > accepted)) begin
-          tb_error($sformatf("the refill in cycle %0d read under a write-through issued in cycle %0d",
-                             accepted, landing.issued));
+          tb_error($sformatf(
+                   "the refill in cycle %0d read under a write-through issued in cycle %0d",
+                   accepted,
+                   landing.issued
+                   ));
           break;
         end
       end
@@ -713,8 +766,9 @@ class tb_wait_test extends tb_verify_test;
     for (int unsigned k = 0; k < per_queue; k++) begin
       for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
         int unsigned target = 1 + (queue + k) % 2;
-        trm_cmd_t cmd = command(OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter,
-                                1'b0);
+        trm_cmd_t cmd = command(
+            OP_PUT_INLINE, node_of(target), queue % TestEventQueues, counter, 1'b0
+        );
         cmd.length = 8;
         cmd.remote_addr = allocate(AreaTarget, target, 8, 255);
         model.fill_random(target, cmd.remote_addr, 8);
@@ -734,27 +788,35 @@ class tb_wait_test extends tb_verify_test;
       waited += 50;
       open_count = 0;
       foreach (stream[k]) begin
-        if (monitor.last_response(node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr,
-                                  8) < 0) begin
+        if (monitor.last_response(
+                node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr, 8
+            ) < 0) begin
           open_count++;
         end
       end
     end while (open_count != 0 && waited < 20000);
     if (open_count != 0) begin
-      tb_error($sformatf("%0d of %0d streaming inline puts were not acknowledged", open_count,
-                         stream.size()));
+      tb_error($sformatf(
+               "%0d of %0d streaming inline puts were not acknowledged", open_count, stream.size()
+               ));
     end
     foreach (stream[k]) begin
       longint sent = request_cycle(stream[k]);
-      longint acknowledged = monitor.last_response(node_of(engine), stream[k].cmd.dest,
-                                                   stream[k].cmd.remote_addr,
-                                                   stream[k].cmd.length);
+      longint acknowledged = monitor.last_response(
+          node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr, stream[k].cmd.length
+      );
       if (sent >= 0 && (first < 0 || sent < first)) first = sent;
       if (acknowledged > last) last = acknowledged;
     end
     rate = (first >= 0 && last > first) ? real'(stream.size()) / real'(last - first) : 0.0;
-    tb_info($sformatf("%0d inline puts from %0d queues between cycles %0d and %0d: %.4f per cycle",
-                      stream.size(), queues, first, last, rate));
+    tb_info($sformatf(
+            "%0d inline puts from %0d queues between cycles %0d and %0d: %.4f per cycle",
+            stream.size(),
+            queues,
+            first,
+            last,
+            rate
+            ));
   endtask
 
   // Sixty-four queues in the error state after fetch errors and 64 fenced behind a slow node,
@@ -787,8 +849,9 @@ class tb_wait_test extends tb_verify_test;
     bit seen;
     trm_event_t entry;
     if (NumQueues < FirstFenced + FencedQueues) begin
-      tb_error($sformatf("this build has %0d queues, the test needs %0d", NumQueues,
-                         FirstFenced + FencedQueues));
+      tb_error(
+          $sformatf(
+          "this build has %0d queues, the test needs %0d", NumQueues, FirstFenced + FencedQueues));
       return;
     end
     knobs.watchdog_cycles = 80000;
@@ -803,8 +866,8 @@ class tb_wait_test extends tb_verify_test;
 
     // Queues in the error state: the read of their fourth command fails while the third waits
     // behind a fence
-    tb_info($sformatf("phase 2: %0d queues in the error state and %0d fenced", ErrorQueues,
-                      FencedQueues));
+    tb_info($sformatf(
+            "phase 2: %0d queues in the error state and %0d fenced", ErrorQueues, FencedQueues));
     for (int unsigned queue = FirstError; queue < FirstError + ErrorQueues; queue++) begin
       slow_put(Initiator, queue, Slow, random_range(64, 512), op, WaitCounter, SlowWrite,
                SlowWrite + 1000);
@@ -812,8 +875,9 @@ class tb_wait_test extends tb_verify_test;
       fence(Initiator, queue, op);
       put(Initiator, queue, Slow, random_range(64, 512), op, WaitCounter);
       for (int unsigned k = 0; k < Dropped; k++) begin
-        trm_cmd_t cmd = prepare_put(Initiator, queue, 1 + k % 2, random_range(64, 512),
-                                    WaitCounter);
+        trm_cmd_t cmd = prepare_put(
+            Initiator, queue, 1 + k % 2, random_range(64, 512), WaitCounter
+        );
         post_unmodelled(Initiator, queue, cmd);
       end
       host_memory[Initiator].add_error(ring_slot(Initiator, queue, Faulted), LineBytes, AxiSlvErr,
@@ -832,15 +896,20 @@ class tb_wait_test extends tb_verify_test;
       end
       sw[Initiator].ring(queue);
     end
-    while (monitor.requests_sent(node_of(Initiator), node_of(Slow)) < ErrorQueues + FencedQueues &&
-           waited < 10000) begin
+    while (monitor.requests_sent(
+        node_of(Initiator), node_of(Slow)
+    ) < ErrorQueues + FencedQueues && waited < 10000) begin
       wait_cycles(50);
       waited += 50;
     end
     if (monitor.requests_sent(node_of(Initiator), node_of(Slow)) < ErrorQueues + FencedQueues) begin
-      tb_error($sformatf("only %0d of %0d waiting queues issued their first put",
-                         monitor.requests_sent(node_of(Initiator), node_of(Slow)),
-                         ErrorQueues + FencedQueues));
+      tb_error($sformatf(
+               "only %0d of %0d waiting queues issued their first put",
+               monitor.requests_sent(
+                   node_of(Initiator), node_of(Slow)
+               ),
+               ErrorQueues + FencedQueues
+               ));
     end
     wait_cycles(500);
     for (int unsigned queue = FirstError; queue < FirstError + ErrorQueues; queue++) begin
@@ -849,8 +918,10 @@ class tb_wait_test extends tb_verify_test;
     end
     tb_info($sformatf("%0d of %0d queues read the error state", in_error, ErrorQueues));
     if (in_error != ErrorQueues) begin
-      tb_error($sformatf("only %0d of %0d queues with a failed fetch are in the error state",
-                         in_error, ErrorQueues));
+      tb_error(
+          $sformatf(
+          "only %0d of %0d queues with a failed fetch are in the error state", in_error, ErrorQueues
+          ));
     end
 
     stream_inline(Initiator, FirstStream, StreamQueues, PerQueue, StreamCounter, beside);
@@ -867,8 +938,11 @@ class tb_wait_test extends tb_verify_test;
             (alone > 0.0) ? 100.0 * beside / alone : 0.0
             ));
     if (alone <= 0.0 || beside < Margin * alone) begin
-      tb_error($sformatf("the streaming rate fell to %.1f%% of its rate alone, below %.0f%%",
-                         (alone > 0.0) ? 100.0 * beside / alone : 0.0, 100.0 * Margin));
+      tb_error($sformatf(
+               "the streaming rate fell to %.1f%% of its rate alone, below %.0f%%",
+               (alone > 0.0) ? 100.0 * beside / alone : 0.0,
+               100.0 * Margin
+               ));
     end
 
     // Every waiting queue finishes once the slow node answers, and each failed one reports once.
@@ -878,8 +952,9 @@ class tb_wait_test extends tb_verify_test;
     wait_done("waiting queues after the slow node answered");
     for (int unsigned queue = FirstError; queue < FirstError + ErrorQueues; queue++) begin
       wait_queue_event(Initiator, queue, EV_QUEUE_ERROR, 5000, seen, entry);
-      if (!seen || entry.status != ST_FETCH || entry.ring_index != Faulted ||
-          count_queue_events(Initiator, queue, EV_QUEUE_ERROR) != 1) begin
+      if (!seen || entry.status != ST_FETCH || entry.ring_index != Faulted || count_queue_events(
+              Initiator, queue, EV_QUEUE_ERROR
+          ) != 1) begin
         tb_error($sformatf(
                  "node%0d queue %0d: %0d queue error events, the first %s at index %0d, expected one FETCH at %0d",
                  node_of(
@@ -945,13 +1020,13 @@ class tb_wait_test extends tb_verify_test;
     int unsigned between;
     int unsigned open_releases = 0;
     if (!with_quiet && NumEngines <= DestEntries) begin
-      tb_error($sformatf("%0d nodes do not overflow a table of %0d entries", NumEngines,
-                         DestEntries));
+      tb_error($sformatf("%0d nodes do not overflow a table of %0d entries", NumEngines, DestEntries
+               ));
       return;
     end
-    knobs.watchdog_cycles = 40000;
+    knobs.watchdog_cycles  = 40000;
     knobs.aw_ready_percent = 100;
-    knobs.w_ready_percent = 100;
+    knobs.w_ready_percent  = 100;
     sw[Initiator].set_counter(TriggerCounter, 0, 0);
 
     // Posts of the queue, each released by one add of the stream
@@ -982,8 +1057,8 @@ class tb_wait_test extends tb_verify_test;
     if (!with_quiet) put(Initiator, Queue, Slow, random_range(64, 1024), after, Completion);
     sw[Initiator].ring(Queue);
     wait_consumer(Initiator, Queue, waiter.ring_index + 1, 10000, reached);
-    tb_info($sformatf("%s taken, starting one add every %0d cycles",
-                      with_quiet ? "quiet" : "fence", Gap));
+    tb_info($sformatf(
+            "%s taken, starting one add every %0d cycles", with_quiet ? "quiet" : "fence", Gap));
 
     // The stream of releases runs until every post is released
     fork
@@ -1004,14 +1079,14 @@ class tb_wait_test extends tb_verify_test;
     foreach (released[k]) begin
       if (!released[k].completed) open_releases++;
     end
-    wait(!adding);
+    wait (!adding);
 
     // The wait's completion against the last completion before it
     foreach (earlier[k]) begin
       longint issued = event_issued(earlier[k]);
-      longint acknowledged = monitor.last_response(node_of(Initiator), earlier[k].cmd.dest,
-                                                   earlier[k].cmd.remote_addr,
-                                                   earlier[k].cmd.length);
+      longint acknowledged = monitor.last_response(
+          node_of(Initiator), earlier[k].cmd.dest, earlier[k].cmd.remote_addr, earlier[k].cmd.length
+      );
       if (issued < 0) tb_error($sformatf("%s: no completion event seen", earlier[k].describe()));
       if (issued > last_before) last_before = issued;
       if (acknowledged > last_ack) last_ack = acknowledged;
@@ -1031,9 +1106,12 @@ class tb_wait_test extends tb_verify_test;
     end else if (waiter_event < last_before) begin
       tb_error($sformatf("%s: reported before the work taken before it", waiter.describe()));
     end else if (waiter_event - last_before > 2 + between + EventPathCycles) begin
-      tb_error($sformatf("%s: completed %0d cycles after the last work before it, bound %0d",
-                         waiter.describe(), waiter_event - last_before,
-                         2 + between + EventPathCycles));
+      tb_error($sformatf(
+               "%s: completed %0d cycles after the last work before it, bound %0d",
+               waiter.describe(),
+               waiter_event - last_before,
+               2 + between + EventPathCycles
+               ));
     end
     if (open_releases == 0) begin
       tb_error("every release had completed when the wait did, so the stream delayed nothing");
@@ -1043,9 +1121,17 @@ class tb_wait_test extends tb_verify_test;
     // has left by then
     foreach (released[k]) begin
       if (waiter_event >= 0 && added[k] != 0 && added[k] + ReleaseLeaves < waiter_event &&
-          (request_cycle(released[k]) < 0 || request_cycle(released[k]) > waiter_event)) begin
-        tb_error($sformatf("%s: released in cycle %0d but still not sent when the wait ended in %0d",
-                           released[k].describe(), added[k], waiter_event));
+          (request_cycle(
+              released[k]
+          ) < 0 || request_cycle(
+              released[k]
+          ) > waiter_event)) begin
+        tb_error($sformatf(
+                 "%s: released in cycle %0d but still not sent when the wait ended in %0d",
+                 released[k].describe(),
+                 added[k],
+                 waiter_event
+                 ));
         break;
       end
     end
@@ -1053,8 +1139,8 @@ class tb_wait_test extends tb_verify_test;
       list = '{after};
       wait_ops_within(list, "the put after the fence", 20000);
       if (request_cycle(after) <= last_ack) begin
-        tb_error($sformatf("%s: sent before the last acknowledgement ahead of the fence",
-                           after.describe()));
+        tb_error($sformatf(
+                 "%s: sent before the last acknowledgement ahead of the fence", after.describe()));
       end
     end
     wait_done("a wait beside a stream of releases");
@@ -1080,8 +1166,8 @@ class tb_wait_test extends tb_verify_test;
     bit reached;
     bit [31:0] value;
     if (NumEngines <= DestEntries) begin
-      tb_error($sformatf("%0d nodes do not overflow a table of %0d entries", NumEngines,
-                         DestEntries));
+      tb_error($sformatf("%0d nodes do not overflow a table of %0d entries", NumEngines, DestEntries
+               ));
       return;
     end
     knobs.watchdog_cycles = 40000;
@@ -1107,8 +1193,8 @@ class tb_wait_test extends tb_verify_test;
         wait_consumer(Initiator, FenceQueue, op.ring_index + 1, 10000, reached);
         wait_cycles(500);
         read_parked(Initiator, value);
-        tb_info($sformatf("phase 2: fence on an overflowed table taken, %0d parking slots in use",
-                          value));
+        tb_info($sformatf(
+                "phase 2: fence on an overflowed table taken, %0d parking slots in use", value));
       end else begin
         tb_info("phase 1: releases with no fence waiting");
       end
@@ -1127,9 +1213,14 @@ class tb_wait_test extends tb_verify_test;
       wait_ops_within(released, "released puts", 20000);
       foreach (released[k]) begin
         longint sent = request_cycle(released[k]);
-        longint acknowledged = monitor.last_response(node_of(Initiator), released[k].cmd.dest,
-                                                     released[k].cmd.remote_addr,
-                                                     released[k].cmd.length);
+        longint acknowledged = monitor.last_response(
+            node_of(
+                Initiator
+            ),
+            released[k].cmd.dest,
+            released[k].cmd.remote_addr,
+            released[k].cmd.length
+        );
         if (sent >= 0 && (first < 0 || sent < first)) first = sent;
         if (acknowledged > last) last = acknowledged;
       end
@@ -1146,11 +1237,18 @@ class tb_wait_test extends tb_verify_test;
     end
     if (ahead.completed) tb_error("the put ahead of the fence completed during the releases");
     if (request_cycle(after) >= 0) tb_error("the put behind the fence left during the releases");
-    tb_info($sformatf("release rate %.4f beside the fence, %.4f without (%.1f%%)", rate[1], rate[0],
-                      (rate[0] > 0.0) ? 100.0 * rate[1] / rate[0] : 0.0));
+    tb_info($sformatf(
+            "release rate %.4f beside the fence, %.4f without (%.1f%%)",
+            rate[1],
+            rate[0],
+            (rate[0] > 0.0) ? 100.0 * rate[1] / rate[0] : 0.0
+            ));
     if (rate[0] <= 0.0 || rate[1] < Margin * rate[0]) begin
-      tb_error($sformatf("the release rate fell to %.1f%% of its rate without the fence, below %.0f%%",
-                         (rate[0] > 0.0) ? 100.0 * rate[1] / rate[0] : 0.0, 100.0 * Margin));
+      tb_error($sformatf(
+               "the release rate fell to %.1f%% of its rate without the fence, below %.0f%%",
+               (rate[0] > 0.0) ? 100.0 * rate[1] / rate[0] : 0.0,
+               100.0 * Margin
+               ));
     end
     wait_done("releases beside a fence on an overflowed table");
   endtask
