@@ -885,7 +885,7 @@ class tb_wait_test extends tb_verify_test;
       sw[Initiator].ring(queue);
     end
 
-    // Fenced queues with many commands behind the fence
+    // Fenced queues with commands behind the fence
     for (int unsigned queue = FirstFenced; queue < FirstFenced + FencedQueues; queue++) begin
       slow_put(Initiator, queue, Slow, random_range(64, 512), op, WaitCounter, SlowWrite,
                SlowWrite + 1000);
