@@ -154,7 +154,7 @@ Failing tests
 .. expected-fail: error_and_fenced_queues_rate
 
 * ``error_and_fenced_queues_rate`` fails: 16 queues streaming eight-byte
-  inline puts with 400-cycle host reads reach 75% to 82% of their rate alone
+  inline puts with 400-cycle host reads reach 75% to 86% of their rate alone
   beside 64 queues in the error state and 64 fenced queues, against the 90%
   asked. Each streaming queue needs about 14 commands in flight at that read
   latency, and the kept heads of the fenced queues leave 12 slots per
