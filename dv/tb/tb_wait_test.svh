@@ -835,7 +835,7 @@ class tb_wait_test extends tb_verify_test;
     localparam int unsigned Faulted = 3;
     localparam int unsigned Dropped = 13;
     localparam int unsigned Behind = 3;
-    localparam int unsigned SlowWrite = 8000;
+    localparam int unsigned SlowWrite = 6500;
     localparam int unsigned WaitCounter = 1;
     localparam int unsigned StreamCounter = 2;
     localparam real Margin = 0.9;
