@@ -151,18 +151,6 @@ Checks not rerun
 Failing tests
 -------------
 
-.. expected-fail: error_and_fenced_queues_rate
-
-* ``error_and_fenced_queues_rate`` fails: 16 queues streaming eight-byte
-  inline puts with 400-cycle host reads reach 75% to 86% of their rate alone
-  beside 64 queues in the error state and 64 fenced queues, against the 90%
-  asked. Each streaming queue needs about 14 commands in flight at that read
-  latency, and the kept heads of the fenced queues leave 12 slots per
-  streaming queue. Whether the 90% applies at this read latency is an open
-  question. With the testbench's default read latency the stream is not
-  limited by command slots, and the test then passes on the design before
-  this change as well.
-
 .. expected-fail: disable_sweep_posts
 
 * ``disable_sweep_posts`` fails because a disable does not sweep the trigger
