@@ -86,6 +86,20 @@ Test weaknesses
   put path's segment and grant checks, because its harness drives host write
   responses and interlock grants freely. Those checks run in simulation only.
 
+* ``invalidate_under_fetch_add`` takes W and F of the invalidation bound at
+  the AXI port, not at the atomic unit's own ports, and counts no held
+  cycles, because neither is visible at the top level. Every host and fabric
+  ready is held high to keep held cycles few, but the host port's own
+  latency and any held cycle inside the engine make the test's bound tighter
+  than the specification's, so a failure must be confirmed in the atomic
+  unit's testbench. The whole-queue wait bounds at the top level likewise
+  add an allowance of 64 cycles for the event path that the specification
+  does not give.
+* The overflow tests of the wait rules (``fence_overflow_release_stream_bound``
+  and ``fence_overflow_other_releases``) run in the reduced configuration with
+  five engines, because the four-engine testbench has no 17 destinations to
+  overflow a full-size table.
+
 Targets missed
 --------------
 
