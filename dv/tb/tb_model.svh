@@ -16,6 +16,9 @@ class tb_op;
   int target;
   int unsigned epoch;
   trm_status_e allowed[$];
+
+  // Set by a test that knows a triggered operation was released after a fence took effect
+  bit released_behind_fence;
   bit optional;
   bit any_status;
   bit any_error;
@@ -75,10 +78,11 @@ class tb_op;
     return text;
   endfunction
 
-  // A triggered operation is ordered at its release, which the model cannot see
+  // A triggered operation is ordered at its release, which the model cannot see unless the
+  // test marks it
   function automatic bit orders_under_fence();
     return cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_ATOMIC} &&
-        !cmd.flags.triggered;
+        (!cmd.flags.triggered || released_behind_fence);
   endfunction
 endclass
 

@@ -24,6 +24,8 @@ class tb_wait_test extends tb_verify_test;
       "quiet_release_stream_bound": release_stream_bound(1'b1);
       "fence_overflow_release_stream_bound": release_stream_bound(1'b0);
       "fence_overflow_other_releases": fence_overflow_other_releases();
+      "release_run_counter_path_full": release_run_counter_path_full();
+      "switched_fence_release_order": switched_fence_release_order();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -1251,5 +1253,234 @@ class tb_wait_test extends tb_verify_test;
                ));
     end
     wait_done("releases beside a fence on an overflowed table");
+  endtask
+  // -------------------------------------------------------------------------------------------
+  // Release runs and fences found by the model of triggered posts
+
+  // Requests an operation sent, for a put that fits one packet
+  function automatic int unsigned requests_of(tb_op op);
+    int unsigned count = 0;
+    foreach (monitor.requests_sent_at[k]) begin
+      if (monitor.requests_sent_at[k].initiator == node_of(op.engine) &&
+          monitor.requests_sent_at[k].target == op.cmd.dest &&
+          monitor.requests_sent_at[k].remote == op.cmd.remote_addr) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // One queue's posts on a counter are released in one run, longer than the release buffers,
+  // while two other queues keep the counter command path full with adds and more posts on the
+  // same counter.
+  task automatic release_run_counter_path_full();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned StoreQueue = 0;
+    localparam int unsigned StreamQueue = 1;
+    localparam int unsigned AddQueue = 2;
+    localparam int unsigned TriggerCounter = 12;
+    localparam int unsigned OtherCounter = 13;
+    localparam int unsigned Completion = 6;
+    localparam int unsigned Stored = 40;
+    localparam int unsigned StreamPosts = 15;
+    localparam int unsigned OtherAdds = 60;
+    tb_op stored[$];
+    tb_op streamed[$];
+    tb_op all[$];
+    tb_op op;
+    bit reached;
+    longint unsigned rung;
+    longint unsigned stream_done = 0;
+    longint first_release = -1;
+    longint last_release = -1;
+    int unsigned early = 0;
+    int unsigned last_threshold;
+    if (NumTriggered < Stored + StreamPosts) begin
+      tb_error($sformatf("%0d trigger slots cannot hold %0d posts", NumTriggered,
+                         Stored + StreamPosts));
+      return;
+    end
+    knobs.watchdog_cycles = 40000;
+    sw[Initiator].set_counter(TriggerCounter, 0, 0);
+    sw[Initiator].set_counter(OtherCounter, 0, 0);
+    sw[Initiator].set_counter(Completion, 0, 0);
+
+    // Store the run, every post with threshold 1
+    tb_info($sformatf("storing %0d posts on counter %0d", Stored, TriggerCounter));
+    for (int unsigned k = 0; k < Stored; k++) begin
+      post_triggered(Initiator, StoreQueue, 1 + k % 3, random_range(1, 16), TriggerCounter, 1,
+                     Completion, op);
+      stored.push_back(op);
+      all.push_back(op);
+    end
+    sw[Initiator].ring(StoreQueue);
+    wait_consumer(Initiator, StoreQueue, Stored, 10000, reached);
+    wait_cycles(300);
+    sw[Initiator].poll_once();
+    if (count_completed(stored) != 0) begin
+      tb_error($sformatf("%0d posts completed before their threshold", count_completed(stored)));
+    end
+
+    // Fill both streams before ringing: the first add makes the run due, and the rest keep
+    // arriving at the counter unit while the run is released
+    last_threshold = 1 + 2 * StreamPosts;
+    counter_add(Initiator, StreamQueue, TriggerCounter, 1, op);
+    for (int unsigned k = 0; k < StreamPosts; k++) begin
+      post_triggered(Initiator, StreamQueue, 1 + k % 3, random_range(1, 16), TriggerCounter,
+                     (k == StreamPosts - 1) ? last_threshold : random_range(1, last_threshold),
+                     Completion, op);
+      streamed.push_back(op);
+      all.push_back(op);
+      counter_add(Initiator, StreamQueue, TriggerCounter, 1, op);
+      counter_add(Initiator, StreamQueue, OtherCounter, 1, op);
+      counter_add(Initiator, StreamQueue, TriggerCounter, 1, op);
+    end
+    for (int unsigned k = 0; k < OtherAdds; k++) begin
+      counter_add(Initiator, AddQueue, (k % 2 == 0) ? OtherCounter : TriggerCounter, 1, op);
+    end
+    sw[Initiator].ring(AddQueue);
+    sw[Initiator].ring(StreamQueue);
+    rung = cycle;
+
+    // Note when both streams have been taken
+    fork
+      begin
+        bit [31:0] stream_consumer;
+        bit [31:0] add_consumer;
+        int unsigned waited = 0;
+        do begin
+          wait_cycles(10);
+          waited += 10;
+          sw[Initiator].read_reg(sw[Initiator].queue_reg(StreamQueue, QRegConsumer),
+                                 stream_consumer);
+          sw[Initiator].read_reg(sw[Initiator].queue_reg(AddQueue, QRegConsumer), add_consumer);
+        end while ((stream_consumer[15:0] != sw[Initiator].producer[StreamQueue][15:0] ||
+                    add_consumer[15:0] != sw[Initiator].producer[AddQueue][15:0]) &&
+                   waited < 20000);
+        stream_done = cycle;
+      end
+    join_none
+    wait_ops_within(all, "the release run and the posts of the stream", 30000);
+    wait fork;
+
+    // Each post sent exactly one request
+    foreach (all[k]) begin
+      int unsigned requests = requests_of(all[k]);
+      if (requests != 1) begin
+        tb_error($sformatf("%s: sent %0d requests, expected exactly one", all[k].describe(),
+                           requests));
+      end
+    end
+    foreach (stored[k]) begin
+      longint sent = request_cycle(stored[k]);
+      if (sent < 0) continue;
+      if (first_release < 0 || sent < first_release) first_release = sent;
+      if (sent > last_release) last_release = sent;
+      if (sent < longint'(stream_done)) early++;
+    end
+    tb_info($sformatf(
+            "streams rung in cycle %0d and taken by %0d, run sent from %0d to %0d, %0d sent while the streams ran",
+            rung, stream_done, first_release, last_release, early));
+    if (early == 0) begin
+      tb_error("no release of the run left while the streams were taken, so the path was not loaded"
+               );
+    end
+
+    // Counters as the model has them
+    expect_counter(Initiator, TriggerCounter, model.success[Initiator][TriggerCounter],
+                   model.failure[Initiator][TriggerCounter], "trigger counter");
+    expect_counter(Initiator, OtherCounter, model.success[Initiator][OtherCounter],
+                   model.failure[Initiator][OtherCounter], "other counter");
+    expect_counter(Initiator, Completion, model.success[Initiator][Completion],
+                   model.failure[Initiator][Completion], "completions of the posts");
+    if (model.success[Initiator][Completion] != Stored + StreamPosts) begin
+      tb_error($sformatf("the model counts %0d completions, expected %0d",
+                         model.success[Initiator][Completion], Stored + StreamPosts));
+    end
+    wait_done("a release run beside a full counter command path");
+  endtask
+
+  // A post stored behind a put that overflows the destination table is released after the
+  // fence that follows it took effect, so it must land after that put.
+  task automatic switched_fence_release_order();
+    localparam int unsigned Initiator = 0;
+    localparam int unsigned Queue = 1;
+    localparam int unsigned FirstNode = 1;
+    localparam int unsigned OverflowNode = 0;
+    localparam int unsigned TriggerCounter = 12;
+    localparam int unsigned Completion = 6;
+    localparam int unsigned FirstWrite = 2000;
+    localparam int unsigned OverflowWrite = 6000;
+    tb_op first_put;
+    tb_op overflow_put;
+    tb_op post;
+    tb_op fence_op;
+    tb_op list[$];
+    tb_op op;
+    bit reached;
+    longint unsigned taken;
+    longint unsigned overflow_first, overflow_last, post_first, post_last;
+    if (NumEngines <= DestEntries) begin
+      tb_error($sformatf("%0d nodes do not overflow a table of %0d entries", NumEngines, DestEntries
+               ));
+      return;
+    end
+    knobs.watchdog_cycles = 40000;
+    sw[Initiator].set_counter(TriggerCounter, 0, 0);
+    sw[Initiator].set_counter(Completion, 0, 0);
+
+    // Put A, puts to the other nodes, then the slow put B that overflows the table
+    slow_put(Initiator, Queue, FirstNode, random_range(64, 1024), first_put, TriggerCounter,
+             FirstWrite, FirstWrite + 100);
+    list.push_back(first_put);
+    for (int unsigned target = 0; target < NumEngines; target++) begin
+      if (target == FirstNode || target == OverflowNode) continue;
+      put(Initiator, Queue, target, random_range(64, 1024), op, Completion);
+      list.push_back(op);
+    end
+    slow_put(Initiator, Queue, OverflowNode, random_range(64, 1024), overflow_put, Completion,
+             OverflowWrite, OverflowWrite + 100);
+    list.push_back(overflow_put);
+
+    // Post P waits for A's completion, and fence F follows it
+    post_triggered(Initiator, Queue, OverflowNode, random_range(64, 1024), TriggerCounter, 1,
+                   Completion, post);
+    fence(Initiator, Queue, fence_op);
+    list.push_back(post);
+    list.push_back(fence_op);
+    sw[Initiator].ring(Queue);
+    wait_consumer(Initiator, Queue, fence_op.ring_index + 1, 10000, reached);
+    taken = cycle;
+    tb_info($sformatf("fence taken by cycle %0d", taken));
+
+    // The post is released after the fence took effect, so the model orders it behind the fence
+    post.epoch = model.fence_epoch[Initiator][Queue];
+    post.released_behind_fence = 1'b1;
+    wait_ops_within(list, "the puts, the post and the fence", 30000);
+
+    // The case needs A to finish after the fence was taken and before B
+    tb_info($sformatf(
+            "A completed in cycle %0d, B in %0d, P sent in %0d",
+            first_put.completed_cycle,
+            overflow_put.completed_cycle,
+            request_cycle(
+                post
+            )
+            ));
+    if (first_put.completed_cycle <= taken) begin
+      tb_error("A completed before the fence was taken, so the post was not released behind it");
+    end
+    if (overflow_put.completed_cycle <= first_put.completed_cycle) begin
+      tb_error("B completed before A, so the released post had nothing to wait for");
+    end
+    // The model's fence check skips a pair whose writes it did not see, so require them here
+    if (model.write_span(overflow_put, overflow_first, overflow_last) &&
+        model.write_span(post, post_first, post_last)) begin
+      tb_info($sformatf("B landed from cycle %0d to %0d, P from %0d to %0d", overflow_first,
+                        overflow_last, post_first, post_last));
+    end else begin
+      tb_error("the writes of B or P were not seen at node 0, so the fence order goes unchecked");
+    end
+    wait_done("a post released behind a fence on an overflowed table");
   endtask
 endclass
