@@ -62,6 +62,20 @@ Test weaknesses
   order by the order in which their inline puts leave the engine, although
   the specification leaves the departure order of one queue's packets free.
   Release order has no other effect at the ports.
+* ``release_run_counter_path_full`` sees the counter command path only from
+  the ports. It checks that the run's releases were sent before the other
+  two queues' commands had all been taken, with ``CONSUMER`` polled every 10
+  cycles, not that the path was full in any given cycle. The depth of the
+  release buffers is not visible at the ports, so the test relies on 40
+  posts being more than they hold. A second release of a post is found by
+  its request count, which works because every post is an inline put of one
+  packet.
+* ``switched_fence_release_order`` runs one timing from one seed: A
+  completes about 2,300 cycles after the fence was taken and B about 4,000
+  cycles after A. The model's fence check covers the released post only
+  because the test marks it as released behind the fence, once it has seen
+  A complete after the fence was taken. The check was not shown to fail on a
+  design that lets the post pass B.
 * The mixed random test checks fence order only between operations with
   writes of their own. Atomics on a shared word and triggered operations are
   left out, because the landing of one of them cannot be told apart or its
