@@ -74,8 +74,9 @@ Test weaknesses
   completes about 2,300 cycles after the fence was taken and B about 4,000
   cycles after A. The model's fence check covers the released post only
   because the test marks it as released behind the fence, once it has seen
-  A complete after the fence was taken. The check was not shown to fail on a
-  design that lets the post pass B.
+  A complete after the fence was taken. The check was seen to fail only with
+  the fence left out of the test, where the post landed about 3,700 cycles
+  before B, not on a design that lets a released post pass B.
 * The mixed random test checks fence order only between operations with
   writes of their own. Atomics on a shared word and triggered operations are
   left out, because the landing of one of them cannot be told apart or its
