@@ -160,6 +160,21 @@ Test weaknesses
   order by the order in which their inline puts leave the engine, although
   the specification leaves the departure order of one queue's packets free.
   Release order has no other effect at the ports.
+* ``release_run_counter_path_full`` sees the counter command path only from
+  the ports. It checks that the run's releases were sent before the other
+  two queues' commands had all been taken, with ``CONSUMER`` polled every 10
+  cycles, not that the path was full in any given cycle. The depth of the
+  release buffers is not visible at the ports, so the test relies on 40
+  posts being more than they hold. A second release of a post is found by
+  its request count, which works because every post is an inline put of one
+  packet.
+* ``switched_fence_release_order`` runs one timing from one seed: A
+  completes about 2,300 cycles after the fence was taken and B about 4,000
+  cycles after A. The model's fence check covers the released post only
+  because the test marks it as released behind the fence, once it has seen
+  A complete after the fence was taken. The check was seen to fail only with
+  the fence left out of the test, where the post landed about 3,700 cycles
+  before B, not on a design that lets a released post pass B.
 * The mixed random test checks fence order only between operations with
   writes of their own. Atomics on a shared word and triggered operations are
   left out, because the landing of one of them cannot be told apart or its
@@ -207,6 +222,20 @@ Test weaknesses
   the address by up to two cycles, because the software model draws that
   delay. The response, read data and write response inputs get no transfer in
   the first cycle after reset, because nothing is outstanding then.
+
+* ``invalidate_under_fetch_add`` takes W and F of the invalidation bound at
+  the AXI port, not at the atomic unit's own ports, and counts no held
+  cycles, because neither is visible at the top level. Every host and fabric
+  ready is held high to keep held cycles few, but the host port's own
+  latency and any held cycle inside the engine make the test's bound tighter
+  than the specification's, so a failure must be confirmed in the atomic
+  unit's testbench. The whole-queue wait bounds at the top level likewise
+  add an allowance of 64 cycles for the event path that the specification
+  does not give.
+* The overflow tests of the wait rules (``fence_overflow_release_stream_bound``
+  and ``fence_overflow_other_releases``) run in the reduced configuration with
+  five engines, because the four-engine testbench has no 17 destinations to
+  overflow a full-size table.
 
 Targets missed
 --------------
@@ -300,6 +329,14 @@ Checks not rerun
 
 Failing tests
 -------------
+
+.. expected-fail: disable_sweep_posts
+
+* ``disable_sweep_posts`` fails because a disable does not sweep the trigger
+  slots. The posts that a disabled queue left in counters' lists are never
+  completed, the queue reads disabled without them, and their slots stay in
+  use, so a later burst of posts that needs those slots fails with
+  ``NO_TRIGGER_SLOT``.
 
 .. expected-fail: giveback_full_ring
 
