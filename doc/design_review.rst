@@ -8,7 +8,10 @@ to R17, and the protocol models found R18 and R19. A review of the revised
 plan found R20 to R24, and a review of the revised design, worked from its
 documents and models, found R25 to R35. The formal proofs of the ordering
 unit found R36 and R37, a top-level test found R38, and a review of the
-give-back of waiting queues found R39 to R47. Each row gives the failing case, its severity, the fix or
+give-back of waiting queues found R39 to R47. A review of the plan's
+release revision found R48 to R53, the model of triggered posts and outstanding
+counts found R54, and a review of the design of every wait that holds only its
+own queue, worked from its documents and models, found R55 to R68. Each row gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. A row that says "not
 yet covered" names the test that will cover it, and that test is listed in the
 known issues until it exists.
@@ -506,3 +509,201 @@ known issues until it exists.
        microarchitecture states it.
      - ``trm_frontend_small`` and ``_full`` (every read is checked against
        the ring end)
+   * - R48
+     - Sixteen queues each post 65 triggered puts on their own counter,
+       each followed by the counter add that fires them. After 1,024 posts
+       every queue's 65th post finds no trigger slot and waits, every add
+       sits behind its own queue's wait, and every queue hangs.
+     - deadlock
+     - A post takes a trigger slot credit in the ordering unit's decision
+       stage. With none left it completes at once with ``NO_TRIGGER_SLOT``,
+       its failure count and an error event, and its queue goes on.
+     - ``trigger_slots_exhaust`` (full size), ``trigger_slots_full``,
+       ``ord_posts_no_slot_small``, post model switch
+       ``POST_FAILS_WITHOUT_SLOT``
+   * - R49
+     - Queue Q posts P, whose threshold has passed, then quiet W. P's
+       release reaches the ordering unit after W, so W waits for it while
+       it waits behind W, or W completes before P lands. With a fence and a
+       put to P's node instead, the put can issue before P.
+     - deadlock, ordering violation
+     - Every post is answered to the ordering unit, which always takes
+       answers. A release at once takes its post's place and joins the
+       count current at the post. A fence, quiet or queue event waits, as a
+       blocked queue does, until every earlier post of its queue is
+       answered.
+     - ``post_answer_quiet``, ``post_answer_fence``, ``ord_posts_small``,
+       post model switches ``WAIT_FOR_ANSWERS`` and
+       ``RELEASE_ANSWERS_POST``
+   * - R50
+     - A queue with posts stored in counters' lists is disabled. The posts
+       keep their slots, repeated teardowns leak every slot, and a post
+       released later completes on the counter and event queue of a new
+       owner.
+     - hang, data corruption
+     - Not fixed. The disable sweep of the trigger slots is not built. The
+       answer stream carries a cancelled flag for it, and the known issues
+       list the leak.
+     - ``disable_sweep_posts`` (fails, listed in the known issues)
+   * - R51
+     - Four initiators fetch-add one word with 400-cycle write responses,
+       so the line always has about 200 write-throughs open. An
+       invalidation that waits for the atomics present at the request drops
+       the line under open writes, and one that waits for the line to go
+       idle never ends.
+     - data corruption, hang
+     - The request marks every line that holds data or has a fill issued.
+       New atomics to a marked line wait as behind a fill, and each marked
+       line is invalidated once its write-throughs are answered. The end is
+       bounded by the longest write-through or fill plus 32 cycles.
+     - ``invalidate_under_fetch_add`` (full size),
+       ``trm_atomic_pipe_invalidate_*``, atomic model switches ``MARK_*``
+       and ``REQUEST_WHILE_PENDING_MARKS``
+   * - R52
+     - Sixty-four queues wait on fences or sit in the error state, each
+       keeping command slots, so the buffer is held and the other queues
+       cannot fetch.
+     - starvation
+     - Every wait gives back its queue's commands. Kept heads come from a
+       shared allowance of a quarter of the buffer, first come, and are
+       taken back while fewer than four slots are free. Queues in the error
+       state or disabled keep nothing.
+     - ``error_and_fenced_queues_rate`` (full size, 105.6% of the rate
+       alone), ``trm_frontend_small`` and ``_full``
+   * - R53
+     - The arrays need more macros than the power rule allows, and banked
+       destination tables read all 16 node IDs on every put.
+     - target missed
+     - Not fixed in this revision. The arrays keep their organization, and
+       idle power is listed in the known issues.
+     - none yet (``make synth``, ``make power``)
+   * - R54
+     - Queue 0's post A is stored and its add starts a release run. Queue
+       1's post C waits at the counter unit for the run and fills the
+       counter command path, and its post D waits in the decision stage,
+       which then takes no list release, so the run never ends.
+     - deadlock
+     - A counter command or post enters the decision stage only with room
+       kept in front of the counter unit, and releases and answers pass one
+       that waits at the input.
+     - ``release_run_counter_path_full``, post model switch
+       ``RELEASES_PASS_HELD_INPUT``
+   * - R55
+     - A quiet blocks and switches counts, a released get joins the new
+       count, and the queue is disabled, so the quiet is never read again.
+       When the old count drains, the disabled event finds the drained-wait
+       flag set and is taken while the get is in flight.
+     - ordering violation
+     - The drained-wait flag records whether an event set it, and an event
+       uses only an event's flag.
+     - not yet covered: no test reaches a disable that gives back a blocked
+       quiet never read again (listed in the known issues)
+   * - R56
+     - A kept head is taken back in the cycle after its queue's resume,
+       while it is on its way to the decision stage, so it takes effect and
+       is read again from the ring.
+     - data corruption
+     - None needed. The resume takes effect through a register, so the
+       queue is not offered in the pick cycle, and the give-back queue is
+       kept out of the arbiter in the give-back cycle. Assertions check
+       both.
+     - ``trm_frontend_small_seed2`` (a take-back meets its queue's resume),
+       assertions ``DropNothingSent_A`` and ``GivebackNotChosen_A``
+   * - R57
+     - A drained quiet or fence is merged only when the tracker offers no
+       completion, so a stream of other queues' completions delays it
+       without bound, and meanwhile every command that completes at once
+       waits.
+     - starvation
+     - A drained wait goes ahead of tracker completions once the completion
+       queue is empty, and the tracker waits for it.
+     - ``ord_quiet_stream_*``, ``ord_quiet_pairs_small``,
+       ``ord_fence_stream_*`` (bound of 4 cycles)
+   * - R58
+     - A release parks behind a fence in the old count, a quiet switches,
+       and the release leaves with the queue's current select, so the old
+       count never drains.
+     - hang (spec gap)
+     - Every parking slot keeps the select its operation joined, and the
+       release register sends that one. The microarchitecture states it.
+     - ``ord_park_switch_small``
+   * - R59
+     - Releases waiting for one queue's drain fill the release slots,
+       releases at once of a second queue fill the answer buffer, and a
+       post of any queue then stops the decision stage's input for the
+       length of the drain.
+     - starvation
+     - Not fixed. Listed in the known issues with the fix: a full answer
+       buffer becomes a wait of the posting queue only, and a slot is kept
+       that drain-waiting releases may not take.
+     - none
+   * - R60
+     - A post that waits for a walk on its counter holds the counter
+       commands of every queue, and then every ring command, for up to
+       about a thousand cycles, and one queue can repeat it.
+     - starvation
+     - Not fixed. Releases and answers pass such a post, but ring commands
+       wait. Listed in the known issues.
+     - none
+   * - R61
+     - The disable sweep is not built, and a sweep alone would miss a
+       release that has left the counter unit and waits at the front end
+       when its queue is disabled.
+     - hang, data corruption
+     - Not fixed, as R50. The notes and the known issues describe both
+       cases.
+     - ``disable_sweep_posts`` (fails, listed in the known issues)
+   * - R62
+     - The last answer of a queue's posts arrives in the cycle of the
+       fence's decision. A ready mark built on the falling count would
+       never resume the queue.
+     - spec gap
+     - The ready mark is a level, and an answer in the fence's own cycle
+       marks the queue ready at once. The notes state it.
+     - cover point ``ReadyInBlockCycle_C`` only, no directed test
+   * - R63
+     - The second outstanding count crosses a column boundary of each count
+       array and adds six register-file macros.
+     - performance (power)
+     - Not fixed. The known issues give the flop alternative.
+     - none
+   * - R64
+     - The documents disagree on when a marked line is invalidated, do not
+       define its work count, and do not name where the invalidation bound
+       is measured.
+     - spec gap
+     - The interface states once that a marked line is invalidated after
+       every write-through is answered, and the bound is measured at the
+       atomic unit's ports.
+     - ``trm_atomic_pipe_invalidate_stream_*``, ``_twice_full``,
+       ``_held_*``
+   * - R65
+     - Sixteen queues that start to wait together leave 64 stale reads that
+       hold the front end's fetch read limit for one host read latency.
+     - performance
+     - Not fixed. Listed in the known issues.
+     - none
+   * - R66
+     - Two posts with equal thresholds: the later one is released at once
+       and takes effect before the earlier one's list release, so a fence
+       between them orders only the later one.
+     - ordering violation
+     - Not fixed. The specification now says that posting order of equal
+       thresholds holds where releases leave the counter unit. Listed in
+       the known issues.
+     - none
+   * - R67
+     - A post-fence put behind a fence on a full destination table leaves
+       about 12 cycles after the last acknowledgement, or one host read
+       later if its queue kept no head.
+     - target missed (spec gap)
+     - Not fixed. Listed in the known issues against the 6-cycle figure,
+       which ``fence_latency`` measures with a table that has room.
+     - none
+   * - R68
+     - When a post must fail for lack of a trigger slot cannot be seen at
+       the ports, so a test of the 1,024th post passes or fails on timing.
+     - spec gap
+     - The ordering unit's ``TRIGGER_FREE`` register gives the free slot
+       count.
+     - not yet covered: no test reads ``TRIGGER_FREE``
