@@ -14,57 +14,18 @@ module fv_trm_counter_release_inv
     input logic  [            Slots-1:0]                        in_use_q,
     input logic  [            Slots-1:0]                        queued_q,
     input logic                                                 read_q,
+    input logic                                                 answer_read_q,
     input slot_t                                                read_slot_q,
     input logic  [            Slots-1:0][$clog2(Slots + 2)-1:0] release_wait_q
 );
 
   localparam int unsigned TallyW = $clog2(Slots + 3) + 1;
-  localparam int unsigned CommandW = $bits(trm_release_t);
   localparam int unsigned OutDepth = 3;
   localparam int unsigned SpareDepth = 2;
   localparam int unsigned AddrW = $clog2(Slots);
 
   typedef logic [TallyW-1:0] tally_t;
   typedef logic [TallyW-1:0] place_t;
-
-  // Cycles in which the front end is ready until a queued release leaves,
-  // found by following the queue, read stage and output buffer with the
-  // front end ready in every cycle
-  function automatic int unsigned cycles_to_release(logic in_out, logic in_read, int unsigned index,
-                                                    int unsigned out_count, logic read_full);
-    int unsigned held = out_count;
-    logic reading = read_full;
-    logic at_out = in_out;
-    logic at_read = in_read;
-    int unsigned place = index;
-    logic leaving;
-    logic read;
-    for (int unsigned cycle = 1; cycle <= 2 * Slots + 4; cycle++) begin
-      leaving = (held != 0);
-      if (at_out && (place == 0)) begin
-        return cycle;
-      end
-      read = !at_out && !at_read && ((held + 32'(reading)) < OutDepth);
-
-      // Move the release one step along
-      if (at_out) begin
-        place = place - 1;
-      end else if (at_read) begin
-        at_out  = 1'b1;
-        at_read = 1'b0;
-        place   = held - 32'(leaving);
-      end else if (read) begin
-        if (place == 0) begin
-          at_read = 1'b1;
-        end else begin
-          place = place - 1;
-        end
-      end
-      held = held - 32'(leaving) + 32'(reading);
-      reading = read;
-    end
-    return 2 * Slots + 5;
-  endfunction
 
   // Low in the first cycle after reset only
   logic started_q;
@@ -82,19 +43,14 @@ module fv_trm_counter_release_inv
   tally_t spare_has[Slots];
   tally_t recycle_has[Slots];
   tally_t queue_has[Slots];
-  tally_t read_has[Slots];
-  tally_t out_has[Slots];
 
-  // Place of each slot in the release queue and in the output buffer
+  // Place of each slot in the release queue
   place_t queue_place[Slots];
-  place_t out_place[Slots];
 
   // Entries that name no slot
   logic spare_wild;
   logic recycle_wild;
   logic queue_wild;
-  logic read_wild;
-  logic out_wild;
 
   // Pointer distances of the two RAM FIFOs and the two flop FIFOs
   logic [AddrW:0] recycle_ram_count;
@@ -114,19 +70,14 @@ module fv_trm_counter_release_inv
 
     for (int unsigned v = 0; v < Slots; v++) begin
       queue_place[v] = '0;
-      out_place[v] = '0;
       fresh_has[v] = tally_t'(32'(fresh_q) <= v);
       spare_has[v] = '0;
       recycle_has[v] = '0;
       queue_has[v] = '0;
-      read_has[v] = tally_t'(read_q && (32'(read_slot_q) == v));
-      out_has[v] = '0;
     end
     spare_wild = 1'b0;
     recycle_wild = 1'b0;
     queue_wild = 1'b0;
-    read_wild = read_q && (32'(read_slot_q) >= Slots);
-    out_wild = 1'b0;
 
     // Spare slots, oldest at the read pointer
     for (int unsigned i = 0; i < SpareDepth; i++) begin
@@ -165,8 +116,8 @@ module fv_trm_counter_release_inv
     // Release queue, output registers and RAM alike
     for (int unsigned s = 0; s < 2; s++) begin
       held = (u_queue.allocated_q == 2'd2) || ((u_queue.allocated_q == 2'd1) && (u_queue.head_q == 1'(s)));
-      value = slot_t'((u_queue.pending_q && (u_queue.pending_slot_q == 1'(s))) ?
-          u_queue.u_ram.gen_flops.rdata_q : u_queue.slot_q[s]);
+      value = (u_queue.pending_q && (u_queue.pending_slot_q == 1'(s))) ?
+          u_queue.u_ram.gen_flops.rdata_q : u_queue.slot_q[s];
       queue_wild |= held && (32'(value) >= Slots);
       for (int unsigned v = 0; v < Slots; v++) begin
         queue_has[v] += tally_t'(held && (32'(value) == v));
@@ -178,7 +129,7 @@ module fv_trm_counter_release_inv
     for (int unsigned a = 0; a < Slots; a++) begin
       offset = AddrW'(a - 32'(u_queue.ram_read_ptr_q));
       held   = ((AddrW + 1)'(offset) < queue_ram_count);
-      value  = slot_t'(u_queue.u_ram.gen_flops.storage_q[a]);
+      value  = u_queue.u_ram.gen_flops.storage_q[a];
       queue_wild |= held && (32'(value) >= Slots);
       for (int unsigned v = 0; v < Slots; v++) begin
         queue_has[v] += tally_t'(held && (32'(value) == v));
@@ -188,18 +139,6 @@ module fv_trm_counter_release_inv
       end
     end
 
-    // Output buffer, oldest at the read pointer
-    for (int unsigned i = 0; i < OutDepth; i++) begin
-      held  = (32'(u_out.count_q) > i);
-      value = u_out.storage_q[(32'(u_out.read_ptr_q)+i)%OutDepth][CommandW+:$bits(slot_t)];
-      out_wild |= held && (32'(value) >= Slots);
-      for (int unsigned v = 0; v < Slots; v++) begin
-        out_has[v] += tally_t'(held && (32'(value) == v));
-        if (held && (32'(value) == v)) begin
-          out_place[v] = place_t'(i);
-        end
-      end
-    end
   end
 
   // Every slot is exactly one of fresh, spare, recycled or in use
@@ -208,31 +147,30 @@ module fv_trm_counter_release_inv
 
   for (genvar v = 0; v < Slots; v++) begin : g_slot
     assign slot_placed[v] = (fresh_has[v] + spare_has[v] + recycle_has[v] + tally_t'(in_use_q[v]) == tally_t'(1));
-    assign release_placed[v] = (queue_has[v] + read_has[v] + out_has[v] == tally_t'(queued_q[v]))
-        && (!queued_q[v] || in_use_q[v]);
+    assign release_placed[v] = (queue_has[v] == tally_t'(queued_q[v])) && (!queued_q[v] || in_use_q[v]);
   end
 
   `TRM_PROVE(FreshInRange_A, 32'(fresh_q) <= Slots)
   `TRM_PROVE(SlotPlacedOnce_A, slot_placed == '1)
   `TRM_PROVE(ReleasePlacedOnce_A, release_placed == '1)
   `TRM_PROVE(FreeEntriesInRange_A, !spare_wild && !recycle_wild)
-  `TRM_PROVE(ReleaseEntriesInRange_A, !queue_wild && !read_wild && !out_wild)
+  `TRM_PROVE(ReleaseEntriesInRange_A, !queue_wild)
   `TRM_PROVE(OutputOccupancy_A, 32'(u_out.count_q) + 32'(read_q) <= OutDepth)
 
-  // A queued release has waited no longer than the bound less the ready
-  // cycles it still needs, and the wait of a release just taken is in bound
+  // A slot being read is held in use until the next cycle frees it, and it
+  // has already left the queue. The two reads share one port.
+  `TRM_PROVE(OneReadAtOnce_A, !(read_q && answer_read_q))
+  `TRM_PROVE(
+      ReadSlotInUse_A,
+      !(read_q || answer_read_q) || ((32'(read_slot_q) < Slots) && in_use_q[read_slot_q] && !queued_q[read_slot_q]))
+
+  // A queued release has waited no longer than the bound less the counted
+  // cycles it still needs, one for each entry ahead of it and one for its
+  // own read. A release that has left the queue is in bound.
   logic [Slots-1:0] wait_in_bound;
 
   for (genvar v = 0; v < Slots; v++) begin : g_wait
-    int unsigned to_go;
-    assign to_go = cycles_to_release(
-        out_has[v] != '0,
-        read_has[v] != '0,
-        (out_has[v] != '0) ? 32'(out_place[v]) : 32'(queue_place[v]),
-        32'(u_out.count_q),
-        read_q
-    );
-    assign wait_in_bound[v] = queued_q[v] ? (32'(release_wait_q[v]) + to_go <= Slots)
+    assign wait_in_bound[v] = queued_q[v] ? (32'(release_wait_q[v]) + 32'(queue_place[v]) + 1 <= Slots)
                                           : (32'(release_wait_q[v]) <= Slots);
   end
 
@@ -255,7 +193,7 @@ module fv_trm_counter_release_inv
   // The first cycle after reset holds the reset state
   `TRM_PROVE(
       FirstCycleEmpty_A,
-      started_q || ((fresh_q == '0) && (in_use_q == '0) && (queued_q == '0) && !read_q && (u_spare.count_q == '0) && (u_out.count_q == '0) && (u_recycle.count_q == '0) && (u_queue.count_q == '0) && !u_spare.ready_q && !u_out.ready_q && !u_recycle.ready_q && !u_queue.ready_q && (u_recycle.allocated_q == '0) && (u_queue.allocated_q == '0) && !u_recycle.pending_q && !u_queue.pending_q && (u_recycle.ram_write_ptr_q == u_recycle.ram_read_ptr_q) && (u_queue.ram_write_ptr_q == u_queue.ram_read_ptr_q) && (u_spare.write_ptr_q == '0) && (u_spare.read_ptr_q == '0) && (u_out.write_ptr_q == '0) && (u_out.read_ptr_q == '0) && (u_recycle.head_q == u_recycle.tail_q) && (u_queue.head_q == u_queue.tail_q)))
+      started_q || ((fresh_q == '0) && (in_use_q == '0) && (queued_q == '0) && !read_q && !answer_read_q && (u_spare.count_q == '0) && (u_out.count_q == '0) && (u_recycle.count_q == '0) && (u_queue.count_q == '0) && !u_spare.ready_q && !u_out.ready_q && !u_recycle.ready_q && !u_queue.ready_q && (u_recycle.allocated_q == '0) && (u_queue.allocated_q == '0) && !u_recycle.pending_q && !u_queue.pending_q && (u_recycle.ram_write_ptr_q == u_recycle.ram_read_ptr_q) && (u_queue.ram_write_ptr_q == u_queue.ram_read_ptr_q) && (u_spare.write_ptr_q == '0) && (u_spare.read_ptr_q == '0) && (u_out.write_ptr_q == '0) && (u_out.read_ptr_q == '0) && (u_recycle.head_q == u_recycle.tail_q) && (u_queue.head_q == u_queue.tail_q)))
 
 endmodule
 
@@ -268,6 +206,7 @@ bind trm_counter_release fv_trm_counter_release_inv #(
     .in_use_q      (in_use_q),
     .queued_q      (queued_q),
     .read_q        (read_q),
-    .read_slot_q   (read_entry_q.slot),
+    .answer_read_q (answer_read_q),
+    .read_slot_q   (read_entry_q),
     .release_wait_q(release_wait_q)
 );

@@ -2,9 +2,9 @@
 #
 # The unbounded task is a k-induction of depth 3. The invariants bound in
 # from fv_trm_counter_release_inv.sv place every slot and every queued release
-# exactly once and give each queued release the ready cycles it still needs,
-# which makes the properties inductive. Without them, PDR took 429 s on an idle
-# machine and did not converge on 8 slots within ten minutes.
+# exactly once and give each queued release the counted cycles it still needs,
+# which makes the properties inductive. Without them, PDR did not end within
+# 900 s on 4 slots.
 
 [tasks]
 prove_4 prove
