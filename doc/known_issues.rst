@@ -308,13 +308,6 @@ Targets missed
 Checks not rerun
 ----------------
 
-* The unbounded proof of the counter's trigger slots
-  (``trm_counter_release_prove_4``, part of ``make formal``) no longer ends
-  within its 900 s limit since posts released at once are read from their
-  slot ahead of list releases and slots are freed at their read. Before that
-  change it ended in 429 s. The bounded proof with eight slots
-  (``trm_counter_release_bmc_8``, 14 cycles) and the cover pass, so
-  ``make formal`` fails on this time-out until the proof is eased or split.
 * The unit synthesis figures of the ordering unit, front end and counter
   unit were taken before the counter command buffer grew to three entries,
   the ``TRIGGER_FREE`` register was added and the counter unit frees a slot
