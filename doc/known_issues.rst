@@ -244,17 +244,10 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The front end, synthesized alone (``make synth-trm_frontend``), misses
-  2.5 ns by 42.0 ps at two endpoints, the read size of the fetch pipeline
-  (``u_fetch.f1_queue_q`` to ``u_fetch.f2_count_q``). The same path met the
-  clock by 18.3 ps before counter commands and posts moved to the ordering
-  unit. The path's logic did not change, but the netlist buffers the queue
-  select differently. The front end has 132 endpoints under 200 ps, down
-  from 3,607, because stage B no longer keeps post counts or holds counter
-  commands. These figures predate two later changes that were not
-  synthesized: stage 1 now takes the ring size, block offset and held count
-  with the grant, which removes the three queue selections from the read size
-  path, and a second 256-queue picker chooses the kept heads to give back.
+* The front end, synthesized alone (``make synth-trm_frontend`` at 3bcb2c6),
+  meets 2.5 ns by 58.0 ps, short of the 200 ps kept as margin for layout.
+  Its 172 endpoints under 200 ps end in the fetch index register of stage 1
+  (``u_fetch.f1_index_q``), from the queue of stage 2 (``u_fetch.f2_queue_q``).
 * The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
   2.5 ns by 155.1 ps, short of the 200 ps kept as margin for layout. Its 2
   endpoints under 200 ps start at the row select of the retired array's
@@ -308,8 +301,8 @@ Targets missed
 Checks not rerun
 ----------------
 
-* The unit synthesis figures of the ordering unit, front end and counter
-  unit were taken before the counter command buffer grew to three entries,
+* The unit synthesis figures of the ordering unit and counter unit were
+  taken before the counter command buffer grew to three entries,
   the ``TRIGGER_FREE`` register was added and the counter unit frees a slot
   at its read.
 

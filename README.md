@@ -26,14 +26,14 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 | Puts and inline puts, segmented at 4 KB, with protection checks at the target | built and tested |
 | Acknowledgement after the write responses of every byte | built and tested |
 | 1,024-entry request tracker with generations | built and tested |
-| Per-queue destination tables, fence and quiet, with blocked queues replayed from the front end and waiting queues giving back their command slots | built and tested, see the known issues |
+| Per-queue destination tables, fence and quiet, with two outstanding counts per queue, blocked queues replayed from the front end, and every waiting queue giving back its command slots, keeping heads only from a shared quarter of the buffer | built and tested, see the known issues |
 | Read-ahead of the first packet of puts that wait for a fence | built and tested |
-| 2,048 success and failure counters with triggered operations | built and tested, see the known issues (walks, open posts, disable) |
+| 2,048 success and failure counters with triggered operations, every post answered to the ordering unit, and posts beyond the 1,024 trigger slots failed at once | built and tested, see the known issues (the disable sweep of stored posts is not built, and walks and open posts can hold other queues) |
 | 256 event rings with interrupt moderation | built and tested |
 | AXI4 master with 256 read IDs and a 1,024-beat reorder buffer shared by its clients | built and tested |
 | Per-unit idle detection and clock enables | built and tested |
 | Gets with local writes, destination failure sweep | built and tested |
-| Atomics in 32 and 64 bits, FP32 and FP64 add, the 64-line atomic cache with its coherence interlock and write tickets | built and tested |
+| Atomics in 32 and 64 bits, FP32 and FP64 add, the 64-line atomic cache with its coherence interlock, write tickets and an invalidation that drains each marked line | built and tested |
 | Format checks of every request at the target | built and tested |
 | Put-with-signal | built and tested |
 
