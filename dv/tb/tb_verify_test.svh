@@ -1198,7 +1198,7 @@ class tb_verify_test extends tb_directed_test;
     expect_no_register(Engine, software.window_addr(WIN_ATOMIC, 'h8), "atomic unit offset 0x8");
     expect_no_register(Engine, software.window_addr(WIN_HOST, 'h10), "host port offset 0x10");
     expect_no_register(Engine, {4'd9, 20'h0}, "window 9");
-    expect_no_register(Engine, software.window_addr(WIN_ORDERING, 'h4), "ordering offset 0x4");
+    expect_no_register(Engine, software.window_addr(WIN_ORDERING, 'h8), "ordering offset 0x8");
     for (int unsigned window = 11; window < 16; window++) begin
       expect_no_register(Engine, {4'(window), 20'h0}, $sformatf("window %0d", window));
     end
@@ -1211,6 +1211,9 @@ class tb_verify_test extends tb_directed_test;
     software.axil_write(software.window_addr(WIN_GLOBAL, RegNodeId), 32'h0000_0777, resp);
     software.expect_reg(software.window_addr(WIN_GLOBAL, RegNodeId), node_of(Engine),
                         "NODE_ID after a write");
+    software.axil_write(software.window_addr(WIN_ORDERING, OrdRegTriggerFree), 32'h0000_0003, resp);
+    software.expect_reg(software.window_addr(WIN_ORDERING, OrdRegTriggerFree), NumTriggered,
+                        "TRIGGER_FREE with no post stored, after a write");
     software.expect_reg(software.window_addr(WIN_TRACKER, TrkRegFailSet), 0, "FAIL_SET");
     software.expect_reg(software.window_addr(WIN_TRACKER, TrkRegFailClear), 0, "FAIL_CLEAR");
     software.expect_reg(software.window_addr(WIN_DOORBELL, 0), 0, "queue 0 doorbell");
