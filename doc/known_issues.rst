@@ -248,14 +248,15 @@ Targets missed
   meets 2.5 ns by 58.0 ps, short of the 200 ps kept as margin for layout.
   Its 172 endpoints under 200 ps end in the fetch index register of stage 1
   (``u_fetch.f1_index_q``), from the queue of stage 2 (``u_fetch.f2_queue_q``).
-* The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
-  2.5 ns by 155.1 ps, short of the 200 ps kept as margin for layout. Its 2
-  endpoints under 200 ps start at the row select of the retired array's
-  macros and run through both outstanding counts and the whole-queue wait
-  rules into a parking slot's count. The arming count of a parked wait could
-  be taken a cycle later to shorten them. The path from the tracker's
-  completion input to the release register, which cannot be registered
-  without a cycle of the fence latency, is no longer among them.
+* The ordering unit, synthesized alone (``make synth-trm_ordering`` at
+  d131218), meets 2.5 ns by 158.9 ps, short of the 200 ps kept as margin
+  for layout. Its 53 endpoints under 200 ps run from the completion stage's
+  queue register (``u_counts.c1_queue_q``) through both outstanding counts
+  and the whole-queue wait rules into the parking slots' counts
+  (``u_park.count_q``). The arming count of a parked wait could be taken a
+  cycle later to shorten them. The path from the tracker's completion input
+  to the release register, which cannot be registered without a cycle of the
+  fence latency, is not among them.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against
@@ -301,10 +302,9 @@ Targets missed
 Checks not rerun
 ----------------
 
-* The unit synthesis figures of the ordering unit and counter unit were
-  taken before the counter command buffer grew to three entries,
-  the ``TRIGGER_FREE`` register was added and the counter unit frees a slot
-  at its read.
+* The counter unit, synthesized alone (``make synth-trm_counter`` at d131218),
+  meets 2.5 ns by 522.9 ps. The unit synthesis figures of the other units
+  were not taken again on the merged design.
 
 * The block was last synthesized whole (``make synth-trm_rma``) at the
   commit named in the synthesis notes, before the last timing changes of
