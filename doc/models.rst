@@ -757,17 +757,18 @@ counterexample of each rule switched off, with its test.
        ever frees the slot.
      - A post that finds no credit completes at once as failed, and its
        queue goes on (switch ``POST_FAILS_WITHOUT_SLOT``).
-     - Top-level test ``trigger_slots_full`` (an expected failure until the
-       rule is built). Expected: every post past the last slot fails once,
-       and the adds behind them release the stored posts.
+     - Top-level tests ``trigger_slots_full`` and ``trigger_slots_exhaust``
+       (full size). Expected: every post past the last slot fails once, and
+       the adds behind them release the stored posts.
    * - Queue Q posts P, whose threshold has passed, and then quiet W. W is
        decided before the counter unit answers P, finds both counts zero
        and completes, and P's operation lands after it.
      - A fence or quiet takes effect only once every earlier post of its
        queue is answered (switch ``WAIT_FOR_ANSWERS``).
-     - Top-level tests: a post past its threshold then a quiet, and a post,
-       a fence and a put to the post's node, with the release path backed up
-       by other queues' releases. Expected: the quiet completes after the
+     - Top-level tests ``post_answer_quiet`` and ``post_answer_fence``: a
+       post past its threshold then a quiet, and a post, a fence and a put to
+       the post's node, with the release path backed up by other queues'
+       releases. Expected: the quiet completes after the
        post's operation, and the put lands after it.
    * - Queue Q posts P, whose threshold has passed, and then quiet W. The
        counter unit releases P at once and answers the post, W finds no post
@@ -785,10 +786,8 @@ counterexample of each rule switched off, with its test.
      - A list release of a queue whose fence switched counts, decided while
        the old count is not zero, parks until that count is zero (switch
        ``SWITCHED_FENCE_HOLDS_RELEASES``).
-     - Ordering-unit test: a fence on an overflowed table with a slow
-       pre-fence put to a node that the table does not track, and a release
-       to that node while the fence waits. Expected: the release issues only
-       after the operations before the fence have completed.
+     - Top-level test ``switched_fence_release_order``: the case above with
+       B slow at node 0. Expected: P's write lands at node 0 only after B's.
    * - Queue 0 posts A with threshold 1, which is stored, and adds one, so
        A is due and a release run starts. Queue 1 posts C, which waits at
        the counter unit's input for the run and fills the counter command
@@ -800,10 +799,10 @@ counterexample of each rule switched off, with its test.
        ``RELEASES_PASS_HELD_INPUT``, stall run). The microarchitecture notes
        now let a counter command or post into the decision stage only with
        room kept for it, so releases and answers always pass one that waits.
-     - Top-level test: a release run of more posts on one counter than the
-       release buffers hold, while another queue's posts to that counter and
-       counter adds fill the counter command path. Expected: no hang, and
-       every post released once.
+     - Top-level test ``release_run_counter_path_full``: a release run of
+       more posts on one counter than the release buffers hold, while other
+       queues' posts to that counter and counter adds fill the counter command
+       path. Expected: no hang, and every post released once.
    * - Atomic A to word 0 misses and its fill is served with the old word
        1. Software stores word 1 and writes the invalidate register, which
        marks only valid lines. The fill then returns, the invalidation is
