@@ -135,8 +135,11 @@ Test weaknesses
   behind an earlier wait, the design waits for more than the check asks.
 * The bound of 4 cycles for a parked quiet or fence, and the rate of
   another queue's releases beside a fence on an overflowed table, are
-  checked only in the ordering unit testbench (``ord_quiet_stream_*``,
-  ``ord_quiet_pairs_small``, ``ord_fence_stream_*``), not at the top level.
+  checked exactly only in the ordering unit testbench (``ord_quiet_stream_*``,
+  ``ord_quiet_pairs_small``, ``ord_fence_stream_*``). At the top level,
+  ``quiet_release_stream_bound`` and ``fence_overflow_release_stream_bound``
+  see the completion only as an event write, and allow 64 cycles more for
+  the event path.
 * The front end's unit test checks the first-come order of the kept-head
   allowance only in the full configuration, because the reduced one has 16
   queues and an allowance of 16, so every waiting queue may keep its head.
