@@ -285,16 +285,14 @@ Targets missed
   full-size test took 167 s to 283 s of wall time, and ``mixed_random_full``
   took 776 s against its limit of 900 s. Each spends about 40,000 cycles
   clearing the region tables in its bring-up.
-* ``make ci`` took 2,010 s (33.5 minutes) on 8 idle cores before the tests
-  shared their compiles, the runs started with the slowest and the counter's
-  proof became a k-induction: lint 19 s, test 559 s, elab 5 s, coverage
-  943 s, formal 435 s and mutants 49 s. It has not been measured whole
-  since. The test plan estimates about 1,400 s from runs on a loaded
-  machine. Coverage is now most of it, and the new order cannot take it
-  below its CPU time over 8 cores (795 s). The remaining 400 s or so hold
-  about 15 more top-level tests of one minute each in the simulator, but
-  not 15 of several minutes, because each also runs, several times slower,
-  in the coverage build.
+* ``make ci`` took 2,861 s (47.7 minutes) on 8 cores with no other work, run
+  whole by ``.ci/run`` in a fresh clone, above the half hour aimed at: lint
+  21 s, test 1,054 s, elaboration 5 s, coverage 1,555 s, formal 185 s and
+  mutants 41 s. The shared compiles, the slowest-first order and the
+  k-induction proof saved time, but the new top-level tests, several of them
+  in the full configuration, added more. The test step is held by
+  ``replay_fenced_rate`` (643 s) and ``mixed_random_full`` (571 s), and the
+  coverage step by its 9,005 s of CPU time.
 * The invariants of the counter's proof read the pointers and words of the
   release unit's FIFOs by hierarchical names, including the flop array of
   the RAM wrapper, so a change inside ``trm_fifo``, ``trm_fifo_ram`` or
