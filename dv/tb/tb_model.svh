@@ -19,6 +19,12 @@ class tb_op;
 
   // Set by a test that knows a triggered operation was released after a fence took effect
   bit released_behind_fence;
+
+  // Released at its post, so it keeps the post's place in its queue's order
+  bit kept_place;
+
+  // Position of its completion among the events that its engine's software has read
+  int unsigned event_index;
   bit optional;
   bit any_status;
   bit any_error;
@@ -82,7 +88,7 @@ class tb_op;
   // test marks it
   function automatic bit orders_under_fence();
     return cmd.opcode inside {OP_PUT, OP_PUT_INLINE, OP_PUT_SIGNAL, OP_ATOMIC} &&
-        (!cmd.flags.triggered || released_behind_fence);
+        (!cmd.flags.triggered || released_behind_fence || kept_place);
   endfunction
 endclass
 
@@ -195,6 +201,9 @@ class tb_model;
   int unsigned failures_seen;
   int unsigned events_seen[NumEngines];
   trm_event_t other_events[NumEngines][$];
+
+  // Position of the last queue disabled event of each queue among its engine's events
+  int unsigned disabled_event_index[NumEngines][NumQueues];
 
   // Atomics by target engine and word, and atomics posted to each 8-byte word
   tb_atomic_word atomic_words[bit [71:0]];
@@ -594,6 +603,9 @@ class tb_model;
           ));
     end
     if (event_entry.event_type != EV_COMPLETION) begin
+      if (event_entry.event_type == EV_QUEUE_DISABLED && event_entry.queue < NumQueues) begin
+        disabled_event_index[engine][event_entry.queue] = events_seen[engine];
+      end
       other_events[engine].push_back(event_entry);
       tb_info($sformatf(
               "node%0d event queue %0d: %s for queue %0d index %0d, status %s",
@@ -645,6 +657,7 @@ class tb_model;
                event_entry.remote_addr
                ));
     end
+    op.event_index = events_seen[engine];
     if (event_entry.status == ST_OK && op.silent) begin
       tb_error($sformatf(
                "%s: successful completion wrote an event it did not ask for", op.describe()));
@@ -684,12 +697,12 @@ class tb_model;
     end
 
     // Quiet: every earlier operation of its queue has completed, except a triggered one that
-    // may still wait in its counter's list
+    // may still wait in its counter's list. One released at its post keeps the post's place.
     if (op.cmd.opcode == OP_QUIET && status == ST_OK) begin
       foreach (ops[other]) begin
         if (ops[other].engine == op.engine && ops[other].queue == op.queue &&
             ops[other].serial < op.serial && !ops[other].silent &&
-            !ops[other].cmd.flags.triggered) begin
+            (!ops[other].cmd.flags.triggered || ops[other].kept_place)) begin
           tb_error($sformatf("%s: quiet completed before %s", op.describe(), ops[other].describe()
                    ));
         end
@@ -722,6 +735,38 @@ class tb_model;
         atomic_words[{8'(op.target), op.atomic_addr}].remove(op);
       end
     end
+  endfunction
+
+  // A post whose threshold had passed is released in its post's place: every fence of its queue
+  // before the post orders it, and every later fence and quiet covers it
+  function automatic void release_at_once(tb_op op);
+    op.kept_place = 1'b1;
+  endfunction
+
+  // A post released from its counter's list takes its place when it leaves the ordering unit.
+  // Call it once every fence and quiet of the queue that must order it has taken effect and
+  // before any later one does.
+  function automatic void released_from_list(tb_op op);
+    op.epoch = fence_epoch[op.engine][op.queue];
+    op.released_behind_fence = 1'b1;
+  endfunction
+
+  // A stored post of a queue being disabled completes exactly once as cancelled and writes
+  // nothing. Call it while the post is still stored, so host memory holds the bytes before it.
+  function automatic void expect_swept(tb_op op);
+    op.allowed = '{ST_CANCELLED};
+    op.any_status = 1'b0;
+    op.any_error = 1'b0;
+    op.optional = 1'b0;
+    if (op.target >= 0 && op.cmd.opcode inside {OP_PUT, OP_PUT_INLINE}) begin
+      for (addr_t k = 0; k < op.cmd.length; k++) begin
+        expected[op.target].write_byte(op.cmd.remote_addr + k, host_memory[op.target].read_byte(
+                                       op.cmd.remote_addr + k));
+      end
+    end
+    op.check_engine.delete();
+    op.check_addr.delete();
+    op.check_count.delete();
   endfunction
 
   // A queue was disabled: what is still buffered may be cancelled, and either way its effects
