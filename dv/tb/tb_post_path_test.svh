@@ -871,7 +871,8 @@ class tb_post_path_test extends tb_wait_test;
   // One queue takes, in five rounds, 20 posts, puts to every node with a slow one among them,
   // and a fence on its overflowed table. Each round's 20 posts are released while that fence
   // waits, 100 in all, together with two stored posts of each of the 15 other queues. The
-  // other queues' releases must keep 90% of their rate without the fence.
+  // other queues' releases must keep 90% of their rate without the fence. The reduced
+  // configuration's 64 trigger slots hold one round and the others' posts, not all 100.
   task automatic fence_overflow_many_releases();
     localparam int unsigned Initiator = 0;
     localparam int unsigned AddQueue = 0;
@@ -883,7 +884,7 @@ class tb_post_path_test extends tb_wait_test;
     localparam int unsigned FenceCounter = 12;
     localparam int unsigned OtherCounter = 13;
     localparam int unsigned Completion = 6;
-    localparam int unsigned SlowWrite = 1500;
+    localparam int unsigned SlowWrite = 2500;
     tb_op rounds_ahead[Rounds][$];
     tb_op fences[Rounds];
     tb_op released[Rounds][$];
@@ -910,8 +911,10 @@ class tb_post_path_test extends tb_wait_test;
     other_release_round(Initiator, AddQueue, FenceQueue, OtherCounter, PerOther, Completion, -1,
                         0, alone);
 
-    // Every round of the fenced queue, written to its ring at once
     for (int unsigned round = 0; round < Rounds; round++) begin
+      longint last_ack = -1;
+
+      // Write the round once the last one has drained, so that one round holds trigger slots
       for (int unsigned k = 0; k < PerRound; k++) begin
         int unsigned target = (k % (NumEngines - 1) >= Slow) ? k % (NumEngines - 1) + 1 :
             k % (NumEngines - 1);
@@ -932,11 +935,8 @@ class tb_post_path_test extends tb_wait_test;
       end
       fence(Initiator, FenceQueue, fences[round]);
       all.push_back(fences[round]);
-    end
-    sw[Initiator].ring(FenceQueue);
+      sw[Initiator].ring(FenceQueue);
 
-    for (int unsigned round = 0; round < Rounds; round++) begin
-      longint last_ack = -1;
       wait_consumer(Initiator, FenceQueue, fences[round].ring_index + 1, 20000, reached);
       tb_info($sformatf("round %0d: fence taken, releasing its %0d posts beside the others'",
                         round, PerRound));
