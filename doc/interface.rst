@@ -287,7 +287,8 @@ The producer index must never run ahead of the consumer index by more than
      - ``CONTROL``
      - RW
      - 0
-     - bit 0: enable. Bits 15:8: error event queue.
+     - bit 0: enable. Bits 15:8: error event queue. A write is answered
+       within K cycles (see Triggered operations).
    * - ``0x10``
      - ``PRODUCER``
      - RO
@@ -1105,26 +1106,9 @@ which means remotely visible for puts and atomics and landed locally for gets
 and fetched values. The quiet's own completion (its counter update and event)
 is reported after the completions of those operations.
 
-A triggered operation belongs to the queue that posted it. One released at
-its post (its threshold already reached) takes the post's place in its queue.
-Every fence of the queue before the post orders it, and every fence and quiet
-after the post covers it, whatever else the engine is releasing at the time.
-One stored in a list and released later is ordered when the ordering unit
-takes it, a few cycles after its release, like a new operation of its queue.
-It follows every fence and quiet of its queue that took effect before then,
-and a fence or quiet that took effect in between does not cover it. Once
-released, an operation is checked against its queue's destination table as
-it stands then, and if it must wait for a fence it does so without holding
-back its queue.
-
-A fence or quiet takes effect only once every earlier post of its queue has
-been answered: stored in its counter's list, failed with
-``NO_TRIGGER_SLOT``, or released at once and ordered. Until then its queue
-waits as a blocked queue does (see Blocked queues). A queue error or disabled
-event waits for the answers in the same way. Equal thresholds are released
-in posting order where the releases leave the counter unit. A post released
-at once can take effect before an earlier post of the same counter and
-threshold whose list release is still on its way to the ordering unit.
+A triggered operation takes its place in its queue's order at its post or at
+its issue, as described under Triggered operations, and fences and quiets
+order it from there.
 
 A quiet, or a fence that finds more than 16 destinations in use, waits only
 for the operations taken before it. Operations released while it waits do
@@ -1137,16 +1121,17 @@ queue is read again, which costs a host read but still does not depend on
 later releases.
 
 While such a fence waits, a put, inline put, put with signal or atomic
-released from a list to its own queue waits too, in a parking slot, until
-every operation taken before the fence has completed, because the fence
-orders it against destinations that the table does not track. Released gets
-of the queue, and released operations of other queues, are not held by it. A
-released operation never waits for a fence or quiet of another queue.
+released from a list to its own queue waits too, until every operation taken
+before the fence has completed, because the fence orders it against
+destinations that the table does not track. Released gets of the queue, and
+released operations of other queues, are not held by it. A released
+operation never waits for a fence or quiet of another queue.
 
-An operation that waits for a fence is counted in its queue and in its
+A ring command that waits for a fence is counted in its queue and in its
 destination's count from the moment it starts to wait. A later fence of the
 queue therefore covers it, and a later operation to the same destination
-waits for it to complete.
+waits for it to complete. A released operation that waits is counted only
+from its issue (see Triggered operations).
 
 When a fenced destination's count reaches zero, the waiting queue head and any
 parked operation to that destination that started to wait before the same
@@ -1177,12 +1162,8 @@ queue is offered again from it once the last of those posts is answered.
 Other queues are not held by a waiting or blocked queue, and go on at one
 command per cycle in all. Twelve of the 16 parking slots (three of four in the
 reduced configuration) are for queue heads, and four (one) are kept for
-released triggered operations, which are never blocked or discarded. A
-released operation takes a queue-head slot when every kept one is in use and
-two queue-head slots are free. Only one that finds no slot this way waits at
-the counter unit's release output, without holding up ring commands. A
-released operation that waits for a fence keeps its slot while it waits, so
-many such operations can leave later releases of every queue without a slot.
+released triggered operations, which are never blocked or discarded. A queue
+holds at most one kept slot (see Triggered operations).
 
 A waiting or blocked queue reads no commands, whatever it waits for. It gives
 back the commands it has read, except that it may keep its oldest untaken
@@ -1232,18 +1213,11 @@ Triggered operations
 A counter holds the triggered operations posted to it in a list ordered by
 threshold, with equal thresholds in posting order. When its success count
 reaches or passes the threshold of the list's head, the head is released, and
-so on down the list, so one update can release several operations. They are
-released in list order. A post whose threshold the success count has already
+so on down the list, so one update can release several operations. They leave
+the list in list order. A post whose threshold the success count has already
 reached is released at once, provided nothing in the list is at or below the
 count. A counter set that follows an update is applied only after every
 operation that the update made due has been released.
-
-A post that must be linked between the head and the tail walks the list from
-the head, one list node every two cycles. The walk adds two cycles for every
-node passed before the post is stored. Completions and posts of other counters
-go on during a walk. Releases of the walked counter wait until the walk ends.
-A post to a counter whose walk or release run is in progress waits until it
-ends, and the counter commands of every queue behind it wait too.
 
 A counter set changes the count at once, while the operations that earlier
 updates made due are still being released. Those releases compare thresholds
@@ -1252,15 +1226,102 @@ cancels them.
 
 Each post takes one of 1,024 trigger slots (64 in the reduced configuration)
 when the ordering unit takes it. The slot is in use until the post is released
-and its release has been taken by the ordering unit, which for a post
-released at once is a few cycles after the post, and for a stored post a few
-cycles after its release. ``TRIGGER_FREE`` in the ordering unit's window
-reads the slots free by that count, and a post fails exactly when the count
-is zero as the ordering unit takes it. A post that finds every slot in use
-completes at once with ``NO_TRIGGER_SLOT``: the failure count of the counter in its
-counter field is incremented if that counter is enabled, a completion event
-is written, its trigger counter's list is not changed, and its queue goes on.
-No queue ever waits for a trigger slot.
+and the ordering unit has taken the release, which for a post released at once
+is a few cycles after the post, and for a stored post a few cycles after its
+release unless the release must wait. ``TRIGGER_FREE`` in the ordering unit's
+window reads the slots free by that count, and a post fails exactly when the
+count is zero as the ordering unit takes it. A post that finds every slot in
+use completes at once with ``NO_TRIGGER_SLOT``: the failure count of the
+counter in its counter field is incremented if that counter is enabled, a
+completion event is written, its trigger counter's list is not changed, and
+its queue goes on. No queue ever waits for a trigger slot, and a released
+operation that waits holds nothing but its slot. You must budget the slots
+across your queues.
+
+Walks
+^^^^^
+
+A post whose threshold falls between the head and the tail of its counter's
+list is linked by a walk from the head. A walk takes at most W cycles for
+every list node passed plus C cycles, counted from the cycle in which the
+counter unit takes the post, whatever other counters do meanwhile. Adds,
+sets, appends and releases of every counter go on during a walk. An add to
+the walked counter changes its count at once, and the counter's releases wait
+until the walk has linked its post. The operations that are then due leave
+the list before another walk of that counter starts, so a due operation
+waits for at most one walk of its counter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bound
+     - Symbol
+     - Cycles
+   * - walk, for every list node passed
+     - W
+     - *not set*
+   * - walk, beyond the nodes passed
+     - C
+     - *not set*
+   * - ``CONTROL`` write, from its address and data handshakes to its write
+       response
+     - K
+     - *not set*
+
+A bound shown as *not set* is not yet part of this specification, and the
+tests that check it fail until it is set.
+
+Where a release takes its place
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A triggered operation belongs to the queue that posted it. Its place in the
+queue's order depends on how it was released:
+
+* A post released at once keeps its post's place. Every fence of the queue
+  before the post orders it, and every fence and quiet after the post waits
+  until it has been issued. A put after such a fence therefore lands after
+  it, and such a quiet completes after it has completed.
+* An operation released from a list takes its place in the cycle in which
+  the ordering unit issues it, as a new operation of its queue. Every fence
+  and quiet of the queue that took effect before then orders it, and one that
+  takes effect later does not wait for it. If it must wait for a fence, it
+  waits until its destination has no operation outstanding, so it also
+  follows every operation that later fences of the queue ordered ahead of
+  themselves.
+
+A fence, quiet or queue event of a queue takes effect only once every earlier
+post of the queue is stored in its counter's list, has failed with
+``NO_TRIGGER_SLOT``, or, if it was released at once, has been issued. Until
+then its queue waits as a blocked queue does (see Blocked queues). You can
+see that a command has taken effect when ``CONSUMER`` has passed it.
+
+Equal thresholds are released in posting order where the releases leave the
+counter's list. A post released at once can take effect before an earlier
+post of the same counter and threshold whose list release has not been
+issued yet.
+
+Order of released operations
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Operations of one queue that counters release can leave the engine in another
+order than they were released, because each takes its place only when it is
+issued. A released operation that must wait for a fence of its own queue
+waits in a parking slot kept for releases if its queue holds none and one is
+free. Otherwise it goes back to the counter unit, and the queue's releases
+are offered again, in any order, once the wait that stopped it has ended.
+Releases that need not wait and reach the ordering unit before that are
+issued. A released operation never waits behind a release, fence or quiet of
+another queue.
+
+Posts and other queues
+^^^^^^^^^^^^^^^^^^^^^^
+
+A post never holds another queue. Counter adds and sets of every queue never
+wait behind a post, whether it walks, waits for its answer or has a release
+that waits. A post that finds the room of the post path full (the counter
+command stream or the walker) is not taken: its queue waits as a blocked
+queue does, and the next operation of another queue is taken in the same
+cycle.
 
 Destination failure
 ~~~~~~~~~~~~~~~~~~~
@@ -1295,6 +1356,20 @@ When nothing of the
 queue is buffered or in flight, the queue's state becomes disabled and a
 queue disabled event is written to its error event queue. Until then the
 state reads draining, with ``STATUS`` bit 8 set.
+
+A disable also sweeps the queue's posts. The engine stops taking the
+queue's posts, waits until every post it has taken is stored or released,
+and then completes every post of the queue that is stored in a counter's
+list, released but not issued, or on its way to the ordering unit, exactly
+once with ``CANCELLED``. Each such completion increments the failure count of
+the counter in the post's counter field and writes a completion event, and
+all of them are reported before the queue disabled event. A post that is
+being linked by a walk is swept once the walk has linked it. Nothing of the
+queue is issued after its disabled event. Once the queue reads disabled,
+``TRIGGER_FREE`` reads as it did before the swept posts were taken. A queue
+that you enable again, with the same ring or a new one, starts with nothing
+of its old ring: no later update releases an old post, and no old post is
+reported or counted again.
 
 Errors
 ~~~~~~
@@ -1374,7 +1449,8 @@ Requests that meet
    * - counter update and post on one counter
      - handled in the order they reach the counter unit
    * - release and walk on one counter
-     - the walk completes first
+     - the walk links its post first, and the due releases follow before
+       the next walk of that counter
    * - completions of one queue
      - reported in the order the operations completed, a quiet after those
        it waited for

@@ -240,6 +240,32 @@ Test weaknesses
   five engines, because the four-engine testbench has no 17 destinations to
   overflow a full-size table.
 
+* The walk bound (W and C) and the ``CONTROL`` write bound (K) are not set
+  in the interface specification. ``walk_bound_full``, ``disable_own_walk``
+  and ``disable_other_walk`` read them from constants at the top of
+  ``dv/tb/tb_post_path_test.svh`` and fail while those are zero, so they
+  cannot pass before both the specification and the constants are set.
+* A walk is not visible at the ports. ``walk_bound_full`` starts the counter
+  stream once the first of 12 posts into the middle of its 600-node list has
+  been taken and reports how many were taken by the end, but it cannot show
+  that a walk ran through the whole window. ``disable_own_walk`` disables the
+  queue once its first walking post has been taken, and cannot show that a
+  post of the queue was in the walker at that moment.
+* The reduced configuration has 16 queues and 64 trigger slots. In
+  ``passed_posts_fenced_rate`` the 200 posts of the fenced queue come in five
+  rounds of 40, each behind a fence of its own, beside 15 streaming queues
+  rather than 16. ``fence_overflow_many_releases`` likewise releases its 100
+  operations in five rounds of 20, one round per fence, beside 15 other
+  queues, so at most 20 of them wait at once.
+* The reference model has no model of the counters' lists. A test tells it
+  which posts were released at once and which list releases were issued
+  after a given fence, so the fence and quiet checks of triggered operations
+  cover only the tests that do so.
+* ``release_order_free`` places its eight releases to the free node between
+  the first and the second release to the fenced node, because a second
+  release that must wait stops the queue's later releases until the fence
+  ends. With the free releases last, they may wait for the fence.
+
 Targets missed
 --------------
 
@@ -358,3 +384,53 @@ Failing tests
   waiting queue holds one kept head and one parking slot, and nothing of it
   was found in the streaming queues' way. What the later queues wait on at
   the start of a window was not traced further.
+
+.. expected-fail: passed_posts_fenced_rate
+
+* ``passed_posts_fenced_rate`` fails because the ordering unit keeps at most
+  seven posts open over all queues. The fenced queue's releases at once to
+  its fenced node stay open until that fence drains, so the posts of every
+  queue wait. Its first 40 posts were taken only about 6,000 cycles after
+  they were rung, after the slow put had completed, and the 15 other queues
+  posted and put at 0.0824 operations per cycle against 0.2557 alone
+  (32.2%).
+
+.. expected-fail: disable_own_walk
+
+* ``disable_own_walk`` fails because a disable does not sweep the trigger
+  slots. Ten of the queue's twelve posts stayed in the counter's list, the
+  queue read disabled without them, ``TRIGGER_FREE`` read 14 instead of 24,
+  and the add after the enable released them into the new ring. The
+  ``CONTROL`` write bound is not set either.
+
+.. expected-fail: disable_other_walk
+
+* ``disable_other_walk`` fails for the same reason: none of the twelve stored
+  posts of the disabled queue was cancelled while another queue's posts
+  walked past them. The ``CONTROL`` write bound is not set either.
+
+.. expected-fail: walk_bound_full
+
+* ``walk_bound_full`` fails because a post to a counter whose walk is in
+  progress waits at the counter unit's input and holds the counter commands
+  of every queue. Counter adds and sets ran at 0.1323 per cycle beside the
+  walks against 0.8224 alone (16.1%), and the last of the 100 due releases
+  left 8,732 cycles after its update was rung. The walk bound is not set
+  either.
+
+.. expected-fail: release_order_free
+
+* ``release_order_free`` fails because releases of one queue leave the
+  counter unit in one stream. The first release to the fenced node parks in
+  the free slot, and the eight releases to the free node behind it wait at
+  the front end's release output until the fence's put is acknowledged. They
+  were sent 8 to 22 cycles after that acknowledgement.
+
+.. expected-fail: fence_overflow_many_releases
+
+* ``fence_overflow_many_releases`` fails because the fenced queue's
+  releases take the kept parking slot and then wait at the front end's
+  release output, where the other queues' releases queue behind them until
+  the fence drains. The other queues' releases ran at 0.0112 per cycle
+  beside the fence against 0.0962 alone (11.7%), and each round's slow put
+  completed before they did.
