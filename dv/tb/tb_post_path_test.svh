@@ -725,7 +725,7 @@ class tb_post_path_test extends tb_wait_test;
     expect_rate(beside, alone, "counter adds and sets");
 
     // Every due release leaves within the longest walk of the list, one run behind another
-    due = list[0:Crossed-1];
+    for (int unsigned k = 0; k < Crossed; k++) due.push_back(list[k]);
     wait_ops_within(due, "the due releases", 20000);
     walk_limit = walk_bound(ListPosts + MidPosts);
     for (int unsigned k = 0; k < Crossed; k++) begin
