@@ -1360,12 +1360,13 @@ state reads draining, with ``STATUS`` bit 8 set.
 A disable also sweeps the queue's posts. The engine stops taking the
 queue's posts, waits until every post it has taken is stored or released,
 and then completes every post of the queue that is stored in a counter's
-list, released but not issued, or on its way to the ordering unit, exactly
-once with ``CANCELLED``. Each such completion increments the failure count of
-the counter in the post's counter field and writes a completion event, and
-all of them are reported before the queue disabled event. A post that is
-being linked by a walk is swept once the walk has linked it. Nothing of the
-queue is issued after its disabled event. Once the queue reads disabled,
+list or released but not yet taken by the ordering unit exactly once with
+``CANCELLED``. Each such completion increments the failure count of the
+counter in the post's counter field and writes a completion event, and all
+of them are reported before the queue disabled event. A post that is being
+linked by a walk is swept once the walk has linked it. A released operation
+that already waits in a parking slot completes normally, as a parked ring
+command does. Nothing of the queue is released after its disabled event. Once the queue reads disabled,
 ``TRIGGER_FREE`` reads as it did before the swept posts were taken. A queue
 that you enable again, with the same ring or a new one, starts with nothing
 of its old ring: no later update releases an old post, and no old post is
