@@ -413,9 +413,9 @@ Failing tests
 
 * ``walk_bound_full`` fails because a post to a counter whose walk is in
   progress waits at the counter unit's input and holds the counter commands
-  of every queue. Counter adds and sets ran at 0.1323 per cycle beside the
-  walks against 0.8224 alone (16.1%), and the last of the 100 due releases
-  left 8,732 cycles after its update was rung. The walk bound is not set
+  of every queue. Counter adds and sets ran at 0.1669 per cycle beside the
+  walks against 0.8719 alone (19.1%), and the last of the 100 due releases
+  left 8,725 cycles after its update was rung. The walk bound is not set
   either.
 
 .. expected-fail: release_order_free

@@ -656,7 +656,7 @@ class tb_post_path_test extends tb_wait_test;
     localparam int unsigned ListPosts = 600;
     localparam int unsigned MidPosts = 12;
     localparam int unsigned Crossed = 100;
-    localparam int unsigned PerQueue = 96;
+    localparam int unsigned PerQueue = 128;
     localparam int unsigned ListRingLog2 = 10;
 
     // Test allowances, not figures of the specification: the add's fetch and decode and the
