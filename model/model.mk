@@ -1,8 +1,9 @@
 # Murphi model checks
 
 MODEL_SRC := model
-MODEL_OUT := build/model
-MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets atomic_invalidate post_order post_progress post_stall
+MODEL_OUT := $(BUILD)/model
+MODEL_NAMES := fence_quiet atomic_pipe atomic_tickets atomic_invalidate post_order post_progress post_stall \
+  post_release post_disable post_walk post_chain
 MODEL_TIMEOUT := 900
 MODEL_REPLAY_TIMEOUT := 900
 MODEL_CC := cc
@@ -19,6 +20,10 @@ model_deadlock_atomic_tickets := stuttering
 model_deadlock_post_order := stuck
 model_deadlock_post_progress := stuck
 model_deadlock_post_stall := stuck
+model_deadlock_post_release := stuck
+model_deadlock_post_disable := stuck
+model_deadlock_post_walk := stuck
+model_deadlock_post_chain := stuck
 model_deadlock_atomic_invalidate := stuttering
 
 # Each counterexample comes back when its fix is switched off
@@ -33,6 +38,11 @@ model_fixes_post_order := POST_FAILS_WITHOUT_SLOT WAIT_FOR_ANSWERS RELEASE_ANSWE
   SWITCHED_FENCE_HOLDS_RELEASES
 model_fixes_post_progress :=
 model_fixes_post_stall := RELEASES_PASS_HELD_INPUT
+model_fixes_post_release := AT_ONCE_OPEN_UNTIL_LEAVES
+model_fixes_post_disable := REPORT_WAITS_FOR_PARKED
+model_fixes_post_walk := WALK_HOLDS_RELEASES SWEEP_WAITS_FOR_ANSWERS SWEEP_WAITS_FOR_WALK \
+  RELEASES_CANCELLED_AT_DECISION
+model_fixes_post_chain := WALKER_KEEPS_POSTING_ORDER DUE_CHAIN_BEFORE_WALK
 model_expect_FENCE_WAITS_FOR_RELEASED := post-fence write lands before a pre-fence write
 model_expect_COUNTER_WAITS_FOR_TAKEN := takes effect twice
 model_expect_STALE_EPOCH_DROPPED := a command is taken out of ring order
@@ -50,6 +60,14 @@ model_expect_WAIT_FOR_ANSWERS := quiet completes before an earlier operation
 model_expect_RELEASE_ANSWERS_POST := quiet completes before an earlier operation
 model_expect_SWITCHED_FENCE_HOLDS_RELEASES := post-fence write lands before a pre-fence write
 model_expect_RELEASES_PASS_HELD_INPUT := deadlock
+model_expect_AT_ONCE_OPEN_UNTIL_LEAVES := quiet completes before an earlier operation
+model_expect_REPORT_WAITS_FOR_PARKED := outlives its disabled report
+model_expect_WALK_HOLDS_RELEASES := a walk reads a slot that is not in its counter's list
+model_expect_SWEEP_WAITS_FOR_ANSWERS := outlives its disabled report
+model_expect_SWEEP_WAITS_FOR_WALK := a walk reads a slot that is not in its counter's list
+model_expect_RELEASES_CANCELLED_AT_DECISION := a release of a disabled queue issues
+model_expect_WALKER_KEEPS_POSTING_ORDER := equal thresholds released out of posting order
+model_expect_DUE_CHAIN_BEFORE_WALK := a due release waits for a second walk
 model_expect_MARK_FILLS_IN_FLIGHT := fetched value fits no serial order
 model_expect_MARK_WAITS_FOR_WRITES := integer overflow in subtraction
 model_expect_MARKED_LINE_HOLDS_OPS := invalidation outlasts the write-throughs and fills it waits for
@@ -80,6 +98,38 @@ POST_STALL_SETTINGS := -e 's/^  NODES: 2;/  NODES: 1;/' \
   -e 's/^  COUNTER_PATH: 2;/  COUNTER_PATH: 1;/' \
   -e 's/^  RUN_ENDS_AT_TAKE: false;/  RUN_ENDS_AT_TAKE: true;/'
 
+# The disable run of the released list model: one disable, without the quiet
+POST_DISABLE_SETTINGS := -e 's/^  QUIETS: 1;/  QUIETS: 0;/' \
+  -e 's/^  DISABLES: 0;/  DISABLES: 1;/'
+
+# The walk run of the released list model: three trigger slots, thresholds
+# up to 2, three posts, two counter adds and a disable, without puts,
+# fences or quiets
+POST_WALK_SETTINGS := -e 's/^  TRIGGER_SLOTS: 2;/  TRIGGER_SLOTS: 3;/' \
+  -e 's/^  MAX_THRESHOLD: 1;/  MAX_THRESHOLD: 2;/' \
+  -e 's/^  POSTS: 2;/  POSTS: 3;/' \
+  -e 's/^  ADDS: 1;/  ADDS: 2;/' \
+  -e 's/^  PUTS: 1;/  PUTS: 0;/' \
+  -e 's/^  FENCES: 1;/  FENCES: 0;/' \
+  -e 's/^  QUIETS: 1;/  QUIETS: 0;/' \
+  -e 's/^  DISABLES: 0;/  DISABLES: 1;/'
+
+# The chain run of the released list model: one queue with four tags, four
+# posts, room for two, two counter adds and thresholds up to 2, so that a
+# post can wait in the walker while a later one of the same threshold
+# arrives
+POST_CHAIN_SETTINGS := -e 's/^  TRIGGER_SLOTS: 2;/  TRIGGER_SLOTS: 3;/' \
+  -e 's/^  MAX_THRESHOLD: 1;/  MAX_THRESHOLD: 2;/' \
+  -e 's/^  QUEUES: 2;/  QUEUES: 1;/' \
+  -e 's/^  OPS: 3;/  OPS: 4;/' \
+  -e 's/^  RING_SIZE: 4;/  RING_SIZE: 6;/' \
+  -e 's/^  POST_ROOM: 1;/  POST_ROOM: 2;/' \
+  -e 's/^  POSTS: 2;/  POSTS: 4;/' \
+  -e 's/^  ADDS: 1;/  ADDS: 2;/' \
+  -e 's/^  PUTS: 1;/  PUTS: 0;/' \
+  -e 's/^  FENCES: 1;/  FENCES: 0;/' \
+  -e 's/^  QUIETS: 1;/  QUIETS: 0;/'
+
 # The invalidation run of the pipeline model: two stores, each followed by
 # a write of the invalidate register, so that the second may come while the
 # first is pending, and one host error, without bursts, which take it past
@@ -96,6 +146,10 @@ model_source_post_order := $(MODEL_SRC)/post_order.m
 model_source_post_progress := $(MODEL_OUT)/post_progress.m
 model_source_post_stall := $(MODEL_OUT)/post_stall.m
 model_source_atomic_invalidate := $(MODEL_OUT)/atomic_invalidate.m
+model_source_post_release := $(MODEL_SRC)/post_release.m
+model_source_post_disable := $(MODEL_OUT)/post_disable.m
+model_source_post_walk := $(MODEL_OUT)/post_walk.m
+model_source_post_chain := $(MODEL_OUT)/post_chain.m
 
 # One check per model and fix, named <model>-<fix>
 MODEL_COUNTEREXAMPLES := $(foreach m,$(MODEL_NAMES),$(addprefix $(m)-,$(model_fixes_$(m))))
@@ -141,6 +195,36 @@ $(MODEL_OUT)/post_stall.c: $(MODEL_OUT)/post_stall.m
 	@echo "model: generating $@"
 	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_post_stall) --output $@ $<
 
+$(MODEL_OUT)/post_disable.m: $(MODEL_SRC)/post_release.m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed $(POST_DISABLE_SETTINGS) $< > $@
+	@grep -q "^  DISABLES: 1;" $@ && grep -q "^  QUIETS: 0;" $@ \
+	  || { echo "model: settings of post_disable not applied"; exit 1; }
+
+$(MODEL_OUT)/post_disable.c: $(MODEL_OUT)/post_disable.m
+	@echo "model: generating $@"
+	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_post_disable) --output $@ $<
+
+$(MODEL_OUT)/post_walk.m: $(MODEL_SRC)/post_release.m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed $(POST_WALK_SETTINGS) $< > $@
+	@grep -q "^  TRIGGER_SLOTS: 3;" $@ && grep -q "^  FENCES: 0;" $@ \
+	  || { echo "model: settings of post_walk not applied"; exit 1; }
+
+$(MODEL_OUT)/post_walk.c: $(MODEL_OUT)/post_walk.m
+	@echo "model: generating $@"
+	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_post_walk) --output $@ $<
+
+$(MODEL_OUT)/post_chain.m: $(MODEL_SRC)/post_release.m $(MODEL_SRC)/model.mk
+	@mkdir -p $(MODEL_OUT)
+	sed $(POST_CHAIN_SETTINGS) $< > $@
+	@grep -q "^  POSTS: 4;" $@ && grep -q "^  QUEUES: 1;" $@ \
+	  || { echo "model: settings of post_chain not applied"; exit 1; }
+
+$(MODEL_OUT)/post_chain.c: $(MODEL_OUT)/post_chain.m
+	@echo "model: generating $@"
+	rumur $(MODEL_RUMUR_FLAGS) --deadlock-detection $(model_deadlock_post_chain) --output $@ $<
+
 $(MODEL_OUT)/atomic_invalidate.m: $(MODEL_SRC)/atomic_pipe.m $(MODEL_SRC)/model.mk
 	@mkdir -p $(MODEL_OUT)
 	sed $(ATOMIC_INVALIDATE_SETTINGS) $< > $@
@@ -164,7 +248,7 @@ $(MODEL_OUT)/%.bin: $(MODEL_OUT)/%.c
 $(MODEL_NAMES:%=model-run-%): model-run-%: $(MODEL_OUT)/%.bin
 	@echo "model: checking $* (limit $(MODEL_TIMEOUT) s, log $(MODEL_OUT)/$*.log)"
 	@status=0; \
-	timeout $(MODEL_TIMEOUT) ./$< > $(MODEL_OUT)/$*.log 2>&1 || status=$$?; \
+	timeout $(MODEL_TIMEOUT) $(abspath $<) > $(MODEL_OUT)/$*.log 2>&1 || status=$$?; \
 	grep -E "states, .* rules fired" $(MODEL_OUT)/$*.log | sed 's/^[[:space:]]*/model: $*: /'; \
 	if [ $$status -eq 124 ]; then \
 	  echo "model: $* did not finish within $(MODEL_TIMEOUT) s"; exit 1; \
@@ -191,7 +275,7 @@ $(MODEL_OUT)/$(1)-$(2).c: $(MODEL_OUT)/$(1)-$(2).m
 model-counterexample-$(1)-$(2): $(MODEL_OUT)/$(1)-$(2).bin
 	@echo "model: replaying the counterexample of $(1) with $(2) off"
 	@status=0; \
-	timeout $(MODEL_REPLAY_TIMEOUT) ./$$< > $(MODEL_OUT)/$(1)-$(2).log 2>&1 || status=$$$$?; \
+	timeout $(MODEL_REPLAY_TIMEOUT) $$(abspath $$<) > $(MODEL_OUT)/$(1)-$(2).log 2>&1 || status=$$$$?; \
 	if [ $$$$status -ne 1 ] || ! grep -q "$(model_expect_$(2))" $(MODEL_OUT)/$(1)-$(2).log; then \
 	  echo "model: $(1) did not reproduce: $(model_expect_$(2))"; exit 1; \
 	fi
