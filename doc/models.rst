@@ -1,13 +1,15 @@
 Protocol models
 ===============
 
-Three Murphi models check the parts of the engine whose correctness rests on
+Four Murphi models check the parts of the engine whose correctness rests on
 a protocol rather than on a datapath. The first is the fence, quiet and
 failure protocol of the ordering unit and the tracker, written as messages
 between units. The second takes the triggered posts, their answers, the
 trigger slots and the two outstanding counts of each queue out of the first,
-so that they fit the time limit. The third is the atomic unit's pipeline and
-cache, written cycle by cycle. All run in rumur at the smallest sizes at
+so that they fit the time limit. The third checks the post and release path
+as its last revision builds it, with released lists per queue, the walker
+and the disable sweep. The fourth is the atomic unit's pipeline and cache,
+written cycle by cycle. All run in rumur at the smallest sizes at
 which requests collide, and what they found belongs in the Tahiti-RMA
 interface specification.
 
@@ -258,6 +260,165 @@ counter command path, and release runs that end only when the decision stage
 has taken their last release, as a run longer than the release buffers would
 if the counter unit's runs depended on the ordering unit.
 
+The shared limit of open posts, the answer buffer, the one release stream
+and the release runs of this model are those of the release revision. The
+released list and sweep model checks the rules that replace them.
+
+Released list and sweep model
+-----------------------------
+
+The model (``model/post_release.m``) checks the post and release path as the
+revision of that path builds it: released lists per queue, the hand-back of
+a release that must wait, where a release takes its place, open posts
+counted per queue, the walker beside the update pipeline, and the disable
+sweep. It holds two queues, one destination node, one counter, two trigger
+slots, one kept parking slot, post room for one post, one place on the
+counter command path and two on the release stream. A triggered operation
+keeps its tag as its trigger slot. Software writes up to a set number of
+commands of each kind to either queue, whose ring holds four, before the
+first decision, and it may disable a queue at any time. Writing every
+command first loses no order of events, because the decision stage may take
+a command at any time after it is written.
+
+Each queue has a destination table of one entry, whose count is the sum of
+its two outstanding counts, with a fenced bit. It also has a count of open
+posts, a count of unanswered posts, its ready bit (the level that tells the
+counter unit that the queue can take a release now) and a mark for a release
+of the queue in a kept parking slot. The decision stage takes the head of a
+ring as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Head
+     - Decision
+   * - put
+     - Waits while its entry is fenced and busy. Otherwise it joins the
+       current count and issues.
+   * - triggered put, no trigger slot free
+     - Completes at once as failed, and the queue goes on.
+   * - triggered put, trigger slot free
+     - Is refused while the post room or the counter command path is full,
+       and its queue waits while other queues go on. Otherwise it takes a
+       slot and post room, opens a post, and goes to the counter unit with
+       the current count select.
+   * - counter add
+     - Waits for room on the counter command path.
+   * - fence
+     - Waits until its queue has no open post, then sets the fenced bit of
+       a busy entry.
+   * - quiet
+     - Waits until its queue has no open post. It completes at once when
+       the current count is zero. Otherwise it switches counts and holds
+       its queue until the old count has drained.
+   * - any command of a disabled queue
+     - Completes as cancelled.
+
+The decision stage takes the head of the release stream at any time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Release
+     - Decision
+   * - of a disabled queue
+     - Completes as cancelled, and its trigger slot is freed.
+   * - whose entry is fenced and busy
+     - Parks if its queue holds no parked release and a kept slot is free,
+       and its trigger slot is freed. Otherwise it is handed back to the
+       head of its queue's released list, and the queue's ready bit is
+       cleared until the entry no longer blocks.
+   * - any other
+     - Its trigger slot is freed and it leaves the ordering unit. A list
+       release joins the current count and takes its place in its queue's
+       order there. A release at once joins the count select of its post
+       and closes its open post.
+
+A parked release leaves in the same way once its entry no longer blocks.
+
+Posts and adds reach the counter unit in decision order. An add raises the
+count at once, whatever the walker does. A post of a counter that has posts
+in the walker goes to the walker behind them. Otherwise a post whose
+threshold has passed, while the head of the list is not due, is answered at
+once and appended to its queue's released list. Any other post is linked as
+the only node, appended at or above the tail's threshold or prepended below
+the head's, and answered, or else it goes to the walker. The walker walks
+one post at a time, and it starts a walk only while the head is not due. A
+post that waited in the walker is placed again when its walk starts, because
+the list may have changed. A walk step reads the threshold of the next node
+and moves on when that is at or below the post's threshold. Otherwise the
+walk keeps the next link it read and writes its links in a later step, which
+answers the post. While a walk runs, the counter's due heads wait. At any
+other time the counter releases a due head to the tail of its queue's
+released list, one per step. The counter unit sends the head of the released
+list of any queue whose ready bit is set, while the release stream has room,
+which stands for every order that the round-robin pick can give.
+
+A disable cancels the queue's commands and sets its ready bit, so that its
+released list drains. The sweep starts once no post of the queue is
+unanswered. It reads every trigger slot once, in any order, and waits at a
+slot in the counter's list while a walk runs. A slot of the queue in the
+counter's list is unlinked, one in the queue's released list is taken off,
+and each completes as cancelled and is freed. The queue reports disabled
+once the sweep has ended and the queue has no command left, no open post,
+nothing in either count, no release on the release stream and no release
+in a kept slot.
+
+Operations issue to the node, and a write lands and is acknowledged in one
+step, at any time. The model checks the following.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - How it is made
+   * - Ownership
+     - Every trigger slot is in exactly the one place that its state names
+       (the counter command path, the walker, the counter's list, its own
+       queue's released list or the release stream). Credits and held
+       slots add up to the trigger slots, post room and unanswered posts to
+       the post room, and the kept slots hold at most one release of each
+       queue. A walk that reads a slot that has left the list, links after
+       one, or writes a next link that has changed since it read it is an
+       error.
+   * - Fence order
+     - As in the post and count model. A list release is ordered where it
+       leaves the ordering unit, and a release at once at its post.
+   * - Quiet
+     - A quiet completes only after every operation ordered before it,
+       releases at once included.
+   * - Posting order
+     - A release from the counter's list, or at once, finds no earlier post
+       of the same threshold still in the list or the walker.
+   * - Due releases
+     - A walk never starts while a release that was due when the last walk
+       wrote its links is still in the list, so a due release waits for at
+       most one walk.
+   * - Disable
+     - No release of a disabled queue issues from the release stream, and
+       nothing of the queue is left anywhere when it reports disabled.
+   * - Exactly once
+     - An operation that completes twice is an error. At the end only list
+       nodes whose threshold was not reached may be left.
+   * - Counts
+     - Both outstanding counts and the open and unanswered post counts equal
+       the operations they stand for. The list is ordered by threshold. The
+       count that no quiet waits for is empty.
+   * - Deadlock
+     - Rumur's stuck check finds every state in which work remains and no
+       rule can fire.
+
+The model runs in four settings from the same file, because one run with
+every feature did not finish within five minutes. The release run has
+thresholds 0 and 1, one put, two triggered puts, one counter add, one fence
+and one quiet. The disable run has the same commands without the quiet, and
+one disable. The walk run has three trigger slots, thresholds up to 2, three
+triggered puts, two counter adds and one disable, so that a walk can meet
+the sweep, a due head and a second post. The chain run is the walk run on
+one queue with four tags, a ring of six commands, four triggered puts, post
+room for two and no disable, so that a post can wait in the walker while a
+later post of the same threshold arrives.
+
 Atomic pipeline model
 ---------------------
 
@@ -389,7 +550,8 @@ You run every model and setting from the repository root::
 The target generates each verifier with rumur, compiles it with
 ``cc -O2 -mcx16``, and runs it with a limit of fifteen minutes. It fails if a
 model reports an error or a deadlock, or does not finish in time. Verifiers,
-logs and traces are written to ``build/model/``. The target runs outside CI.
+logs and traces are written to ``build/model/``, or to ``model/`` in the
+folder that ``BUILD`` names. The target runs outside CI.
 A verifier uses every core unless you limit its threads, for example with
 ``make model MODEL_THREADS=2`` on a shared machine. One run of a model is
 ``make model-run-post_order``, for example.
@@ -428,7 +590,10 @@ than the former limit of five minutes, so the limit is now fifteen minutes.
 The three post and count rows were measured by ``make model``, through its
 run targets for that model with ``MODEL_THREADS=2``, at a load average
 between 26 and 41. The three runs took 6 minutes 11 seconds in all, with
-generation and compilation.
+generation and compilation. The four released list and sweep rows were
+measured by ``make model`` through their run targets with
+``MODEL_THREADS=1``, on one core each, at a load average between 24 and 38.
+They took 4 minutes 42 seconds in all, with generation and compilation.
 
 .. list-table::
    :header-rows: 1
@@ -457,6 +622,26 @@ generation and compilation.
      - 374,773
      - 1,776,079
      - 60
+     - no error
+   * - Released list and sweep, release run
+     - 168,271
+     - 430,821
+     - 27
+     - no error
+   * - Released list and sweep, disable run
+     - 465,169
+     - 1,856,535
+     - 70
+     - no error
+   * - Released list and sweep, walk run
+     - 947,486
+     - 3,760,056
+     - 98
+     - no error
+   * - Released list and sweep, chain run
+     - 66,211
+     - 161,853
+     - 7
      - no error
    * - Atomic pipeline, standard run
      - 1,822,231
@@ -600,6 +785,13 @@ the trigger slot credits that failed as written. The invalidation marks
 were written into the atomic pipeline model with the unit, and no run of
 it failed. Their four rules have switches as well, and the table gives the
 counterexample of each rule switched off, with its test.
+
+The released list and sweep model adds eight switches. Two are rules of the
+revision of the post and release path that failed as written, and the first
+two rows of its part of the table give their counterexamples and the fixes
+now in the model. The top-level tests of these two rows are not written
+yet. The other six remove rules of that revision, and four of them
+reproduce the design review's cases.
 
 .. list-table::
    :header-rows: 1
@@ -855,6 +1047,85 @@ counterexample of each rule switched off, with its test.
        line's write-through has been answered and within the bound from the
        second write, and a fetch-add to the stored word returns the stored
        value.
+   * - Queue Q issues put A to node N and posts T to N on counter X with
+       threshold 1, which is linked. A fence F sets N's fenced bit, an add
+       brings X to 1, and T is released and parks in a kept slot. Q is
+       disabled, the sweep finds nothing of Q, A is acknowledged, and Q
+       reports disabled while T still sits in its kept slot, so T's write
+       leaves after the report.
+     - The disabled report also waits until no release of the queue is in
+       a kept parking slot (``REPORT_WAITS_FOR_PARKED``, disable run). A
+       release in a kept slot has been taken, so it leaves as a parked ring
+       command does, and only the report waits for it.
+     - Top-level test: queue 0 rings put A to node 1, whose target holds
+       the acknowledgement for 500 cycles, a triggered put T to node 1 on
+       counter 5 with threshold 1, a fence and an add of 1 to counter 5.
+       Once T has parked, software disables queue 0. Expected: T completes
+       exactly once, and no request or completion of queue 0 follows its
+       disabled event. The rule as written lets T's request and completion
+       come after the event.
+   * - Counter X holds A (threshold 1) and B (threshold 2) at 0. Post P2
+       with threshold 1 needs a walk and waits in the walker. An add
+       brings X to 1, and A, the due head, is released, because no walk of
+       X is in progress. Post P3 with threshold 1 then finds X at 1 and
+       nothing due in the list, is released at once, and leaves before
+       P2, which was posted first with the same threshold.
+     - A post whose counter has posts in the walker goes to the walker
+       behind them, and a post is placed again when its walk starts
+       (``WALKER_KEEPS_POSTING_ORDER``, chain run).
+     - Top-level test: counter 5 holds A (threshold 1) and B (threshold 2)
+       of queue 0 at 0, and the walker is kept busy by a walk of a long
+       list on counter 6. Queue 1 posts P2 to node 2, adds 1 to counter 5
+       and posts P3 to node 3, both with threshold 1 on counter 5, with no
+       fence on either node. Expected: the releases of counter 5 leave in
+       the order A, P2, P3, and P2's request leaves before P3's. The rule
+       as written lets P3 leave first.
+   * - Queue Q issues put A and fence F0, posts P to A's node past its
+       threshold, and writes quiet W. P's release parks behind F0 and
+       closes its open post, so W switches counts with only A in the old
+       one and completes before P leaves the engine (design review case
+       23).
+     - A release at once stays open until it leaves the ordering unit
+       (``AT_ONCE_OPEN_UNTIL_LEAVES``, release run).
+     - Top-level tests of the review's case: a post past its threshold to a
+       fenced destination, then a quiet, and then a fence and a put to the
+       same node, with one kept slot free. Expected: the quiet completes
+       after P's completion, and the put lands after P.
+   * - Counter X holds A (threshold 1) and C (threshold 2), and post P with
+       threshold 1 walks from A. An add brings X to 1 and A is released
+       during the walk, so the walk reads a slot that has left the list.
+     - The walked counter's releases wait until the walk has written its
+       links (``WALK_HOLDS_RELEASES``, walk run).
+     - Counter-unit test: an add that makes the head due during a walk
+       that starts at the head.
+   * - A walk ends with a due head in the list. The head is released, but
+       the next post starts a walk before the due node behind it leaves,
+       so that release waits for a second walk (design review case 26).
+     - The chain of due heads runs to its end before another walk of the
+       counter starts (``DUE_CHAIN_BEFORE_WALK``, chain run).
+     - The review's full-size test of one update crossing 100 thresholds
+       while another queue posts into the middle of the list.
+   * - Q posts T and is disabled while T is still on the counter command
+       path. The sweep finds nothing, Q reports disabled, and T is linked
+       afterwards (design review case 25).
+     - The sweep starts only once every post of the queue is answered
+       (``SWEEP_WAITS_FOR_ANSWERS``, walk run).
+     - The review's test of a disable while a post of the queue walks a
+       long list, and ``disable_sweep_posts``.
+   * - Q1's post P walks from Q0's slot A. Q0 is disabled, and the sweep
+       unlinks A under the walk, which then reads a freed slot (design
+       review case 25).
+     - A slot of a counter with a walk in progress is unlinked only after
+       the walk has written its links (``SWEEP_WAITS_FOR_WALK``, walk
+       run).
+     - The review's test of a disable while another queue's post walks
+       the list that holds the queue's slots.
+   * - A release of Q is on the release stream when Q is disabled, and the
+       decision stage issues it.
+     - A release of a disabled queue that reaches the decision stage
+       completes as cancelled (``RELEASES_CANCELLED_AT_DECISION``, walk
+       run).
+     - ``disable_sweep_posts`` with releases in flight at the disable.
 
 Decisions
 ---------
@@ -907,6 +1178,30 @@ specification, or in the microarchitecture where it is internal.
    and every fence tests for this.
 #. While a counter command or post waits in the decision stage's input
    register, the decision stage still takes list releases and answers.
+#. A list release parked in a kept slot is counted in no outstanding count
+   and in no table entry, because it takes its place only when it leaves.
+   It leaves once its entry is not fenced, which happens when the entry's
+   count reaches zero.
+#. A queue's ready bit is set again in a step after its wait ends, because
+   it is a registered level, and releases already on the release stream
+   may reach the decision stage while it is clear. Each one that must
+   still wait is handed back again.
+#. A post that must walk its counter's list goes to the walker when its
+   counter already has posts there, even if it could be appended, prepended
+   or released at once, and the walker places each post again when its
+   walk starts. Otherwise a later post of the same threshold can be
+   released first.
+#. With one counter, the adds, appends, prepends and releases at once of
+   the walked counter go on during its walk, and only its due heads wait.
+#. A disable sets the queue's ready bit, so that releases of its released
+   list drain to the decision stage, which cancels them. Its ring commands
+   complete as cancelled, counter adds included, which are not applied.
+#. The disabled report waits for the sweep, for the releases of the queue
+   on the release stream, for its open posts, for both outstanding counts
+   and for a release of the queue in a kept parking slot.
+#. The sweep reads the trigger slots in any order, which covers the order
+   of their index in the unit, and it waits at a slot in the list of a
+   counter that is being walked.
 #. Stage 1 reads its operand from the cache or, for the same word, from the
    writeback register. An operation to the word that stage 1 holds waits one
    cycle, so dependent operations issue every two cycles.
@@ -1015,7 +1310,8 @@ What the models leave out
        slot sweep of a disable, in the post and count model
      - One counter that stays at its highest threshold, and a release run
        that sends due posts in any order, give every order of answers and
-       releases that one counter can give. The sweep is not built.
+       releases that one counter can give. The released list and sweep
+       model checks walks, list order and the sweep.
    * - The number of parking slots and answer places in the post and count
        model
      - A release always finds a slot, and a ring head parks or blocks by a
@@ -1036,6 +1332,34 @@ What the models leave out
        stopped. The progress run proves liveness with three commands, and
        the fence model checks the failure sweep, which retires operations
        through the same completion path.
+   * - The front end, give-back, epochs, parking of ring commands, several
+       nodes, table overflow, counter sets and node failure in the released
+       list and sweep model
+     - A ring head that must wait blocks its queue, which the fence model
+       and the post and count model check with parking and give-back. With
+       one node every operation is counted in the one table entry, so fences
+       never switch counts.
+   * - Several counters, the threshold port share and the walk time in the
+       released list and sweep model
+     - The model has one counter, so the walker never interleaves walks.
+       The chain run lets a post wait in the walker for any time, which
+       stands for a walker busy on other counters. The longest walk time
+       and the port share are cycle counts, which the counter-unit tests
+       check.
+   * - Round-robin fairness of the release pick and starvation of a queue
+       in the released list and sweep model
+     - The pick is a free choice, so every order is reached, but a bounded
+       run cannot show starvation. The due release check bounds the wait
+       of a due head in walks, not in cycles.
+   * - The liveness proof in the released list and sweep model
+     - It was not run. The stuck check finds every state in which work
+       remains and nothing can move.
+   * - All commands, the disable and walks in one run of the released list
+       and sweep model
+     - Two puts, two triggered puts, a counter add, a fence, a quiet and a
+       disable in one run passed 2.69 million states in five minutes and
+       had not finished, so the features are split over four runs (see
+       Results).
    * - Floating-point, 32-bit and other integer atomics
      - Every atomic is a read-modify-write of one word on the same stages and
        forwarding path. Fetch-add and compare-swap stand for them.

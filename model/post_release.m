@@ -193,27 +193,30 @@ end;
 -- A release at once that has not left the ordering unit
 function IsAtOnce(p: OpId): boolean;
 begin
-  return (op[p].phase = PH_RELEASED | op[p].phase = PH_STREAM | op[p].phase = PH_PARKED)
+  return (op[p].phase = PH_RELEASED | op[p].phase = PH_STREAM
+          | op[p].phase = PH_PARKED)
        & op[p].atOnce;
 end;
 
 function IsOpen(p: OpId): boolean;
 begin
   return op[p].phase = PH_POSTED | op[p].phase = PH_WALKER
-       | (IsAtOnce(p) & (op[p].phase != PH_PARKED | AT_ONCE_OPEN_UNTIL_LEAVES));
+       | (IsAtOnce(p)
+          & (op[p].phase != PH_PARKED | AT_ONCE_OPEN_UNTIL_LEAVES));
 end;
 
 -- Holds its place in its queue's order
 function IsOrdered(p: OpId): boolean;
 begin
-  return op[p].phase = PH_ISSUED | op[p].phase = PH_POSTED | op[p].phase = PH_WALKER
-       | IsAtOnce(p);
+  return op[p].phase = PH_ISSUED | op[p].phase = PH_POSTED
+       | op[p].phase = PH_WALKER | IsAtOnce(p);
 end;
 
 function HoldsSlot(p: OpId): boolean;
 begin
-  return op[p].phase = PH_POSTED | op[p].phase = PH_WALKER | op[p].phase = PH_LISTED
-       | op[p].phase = PH_RELEASED | op[p].phase = PH_STREAM;
+  return op[p].phase = PH_POSTED | op[p].phase = PH_WALKER
+       | op[p].phase = PH_LISTED | op[p].phase = PH_RELEASED
+       | op[p].phase = PH_STREAM;
 end;
 
 function EntryCount(q: Queue): Count;
@@ -578,7 +581,8 @@ begin
     end;
   end;
   for q: Queue do
-    if queue[q].length != 0 | queue[q].quietWaiting | queue[q].releasedLength != 0 then
+    if queue[q].length != 0 | queue[q].quietWaiting
+     | queue[q].releasedLength != 0 then
       return false;
     end;
     if queue[q].disabling & !queue[q].reported then
@@ -985,7 +989,8 @@ var
 begin
   p := walker[0];
   t := op[p].threshold;
-  if listLength = 0 | t < op[list[0]].threshold | t >= op[list[listLength - 1]].threshold then
+  if listLength = 0 | t < op[list[0]].threshold
+   | t >= op[list[listLength - 1]].threshold then
     -- the list changed while it waited, and it needs no walk now
     WalkerPop();
     Link(p, true);
