@@ -407,6 +407,9 @@ step, at any time. The model checks the following.
    * - Deadlock
      - Rumur's stuck check finds every state in which work remains and no
        rule can fire.
+   * - Progress
+     - In every run but the walk run, every state can reach a state with all
+       work done (rumur's liveness).
 
 The model runs in four settings from the same file, because one run with
 every feature did not finish within five minutes. The release run has
@@ -592,8 +595,12 @@ run targets for that model with ``MODEL_THREADS=2``, at a load average
 between 26 and 41. The three runs took 6 minutes 11 seconds in all, with
 generation and compilation. The four released list and sweep rows were
 measured by ``make model`` through their run targets with
-``MODEL_THREADS=1``, on one core each, at a load average between 24 and 38.
-They took 4 minutes 42 seconds in all, with generation and compilation.
+``MODEL_THREADS=1``, on one core each, at a load average near 40, and took
+224 seconds in all.
+With the released list and sweep model added, and its output moved under
+the build folder, a whole ``make model`` with ``MODEL_THREADS=2`` at a load
+average between 30 and 55 passed every run in 21 minutes, with the state
+counts of the table for every other model.
 
 .. list-table::
    :header-rows: 1
@@ -626,23 +633,23 @@ They took 4 minutes 42 seconds in all, with generation and compilation.
    * - Released list and sweep, release run
      - 168,271
      - 430,821
-     - 27
-     - no error
+     - 28
+     - no error, liveness proved
    * - Released list and sweep, disable run
      - 465,169
      - 1,856,535
-     - 70
-     - no error
+     - 96
+     - no error, liveness proved
    * - Released list and sweep, walk run
      - 947,486
      - 3,760,056
-     - 98
+     - 94
      - no error
    * - Released list and sweep, chain run
      - 66,211
      - 161,853
-     - 7
-     - no error
+     - 6
+     - no error, liveness proved
    * - Atomic pipeline, standard run
      - 1,822,231
      - 5,836,616
@@ -667,6 +674,18 @@ seconds (``WAIT_FOR_ANSWERS``), 62,663 states and 11 seconds
 seconds (``SWITCHED_FENCE_HOLDS_RELEASES``), and, in the stall run, 275,853
 states and 79 seconds (``RELEASES_PASS_HELD_INPUT``), at a load average near
 40.
+
+With each of its switches off in turn, the released list and sweep model
+failed on one thread through ``make model-counterexamples``, at a load
+average between 30 and 55, after 98,808 states and 10 seconds
+(``AT_ONCE_OPEN_UNTIL_LEAVES``), 449,257 states and 100 seconds
+(``REPORT_WAITS_FOR_PARKED``), 489,193 states and 76 seconds
+(``WALK_HOLDS_RELEASES``), 115,163 states and 7 seconds
+(``SWEEP_WAITS_FOR_ANSWERS``), 427,517 states and 73 seconds
+(``SWEEP_WAITS_FOR_WALK``), 9,807 states and 1 second
+(``RELEASES_CANCELLED_AT_DECISION``), 42,826 states and 5 seconds
+(``WALKER_KEEPS_POSTING_ORDER``) and 57,038 states and 10 seconds
+(``DUE_CHAIN_BEFORE_WALK``).
 
 The post and count model was also run once with one queue and five
 commands, enough for a quiet or fence behind a fence's drain and a
@@ -1351,9 +1370,11 @@ What the models leave out
      - The pick is a free choice, so every order is reached, but a bounded
        run cannot show starvation. The due release check bounds the wait
        of a due head in walks, not in cycles.
-   * - The liveness proof in the released list and sweep model
-     - It was not run. The stuck check finds every state in which work
-       remains and nothing can move.
+   * - The liveness proof in the walk run of the released list and sweep
+       model
+     - With it the walk run took 262 seconds on one core at a load average
+       near 40, too close to the limit. The stuck check still finds every
+       state in which work remains and nothing can move.
    * - All commands, the disable and walks in one run of the released list
        and sweep model
      - Two puts, two triggered puts, a counter add, a fence, a quiet and a

@@ -104,7 +104,7 @@ POST_DISABLE_SETTINGS := -e 's/^  QUIETS: 1;/  QUIETS: 0;/' \
 
 # The walk run of the released list model: three trigger slots, thresholds
 # up to 2, three posts, two counter adds and a disable, without puts,
-# fences or quiets
+# fences, quiets or the progress proof
 POST_WALK_SETTINGS := -e 's/^  TRIGGER_SLOTS: 2;/  TRIGGER_SLOTS: 3;/' \
   -e 's/^  MAX_THRESHOLD: 1;/  MAX_THRESHOLD: 2;/' \
   -e 's/^  POSTS: 2;/  POSTS: 3;/' \
@@ -112,7 +112,8 @@ POST_WALK_SETTINGS := -e 's/^  TRIGGER_SLOTS: 2;/  TRIGGER_SLOTS: 3;/' \
   -e 's/^  PUTS: 1;/  PUTS: 0;/' \
   -e 's/^  FENCES: 1;/  FENCES: 0;/' \
   -e 's/^  QUIETS: 1;/  QUIETS: 0;/' \
-  -e 's/^  DISABLES: 0;/  DISABLES: 1;/'
+  -e 's/^  DISABLES: 0;/  DISABLES: 1;/' \
+  -e 's/^  CHECK_PROGRESS: true;/  CHECK_PROGRESS: false;/'
 
 # The chain run of the released list model: one queue with four tags, four
 # posts, room for two, two counter adds and thresholds up to 2, so that a

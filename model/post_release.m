@@ -22,6 +22,9 @@ const
   QUIETS: 1;
   DISABLES: 0;
 
+  -- Prove that every state can still reach the end of all work
+  CHECK_PROGRESS: true;
+
   -- False closes the open post of a release at once when it reaches the
   -- decision stage, parked or not.
   AT_ONCE_OPEN_UNTIL_LEAVES: true;
@@ -1430,3 +1433,6 @@ invariant "a count not waited for is empty"
   forall q: Queue do
     !queue[q].quietWaiting -> queue[q].count[1 - queue[q].current] = 0
   end;
+
+liveness "all work can finish"
+  !CHECK_PROGRESS | Quiescent();
