@@ -687,6 +687,15 @@ average between 30 and 55, after 98,808 states and 10 seconds
 (``WALKER_KEEPS_POSTING_ORDER``) and 57,038 states and 10 seconds
 (``DUE_CHAIN_BEFORE_WALK``).
 
+To show that the released list and sweep runs reach the cases they are
+meant for, each of the following was also run once, outside ``make model``,
+with an error placed on it, and each error was reached: a hand-back and a
+parked release leaving its slot, a post refused for post room and a quiet
+that switches counts (release run), a release parked while its queue is
+disabled (disable run), the sweep waiting for a walk and a post placed again
+when its walk starts (walk run), and a post that finds no trigger slot
+(chain run).
+
 The post and count model was also run once with one queue and five
 commands, enough for a quiet or fence behind a fence's drain and a
 release parked for it. It was generated from the model with those two
