@@ -1,4 +1,9 @@
 rtl/units/trm_target_memory/trm_target_memory_pkg.sv
+rtl/units/trm_target_memory/trm_target_memory_put_fill.sv
+rtl/units/trm_target_memory/trm_target_memory_put_lock.sv
+rtl/units/trm_target_memory/trm_target_memory_put_burst.sv
+rtl/units/trm_target_memory/trm_target_memory_put_stream.sv
+rtl/units/trm_target_memory/trm_target_memory_put_resp.sv
 rtl/units/trm_target_memory/trm_target_memory_put.sv
 rtl/units/trm_target_memory/trm_target_memory_get.sv
 rtl/units/trm_target_memory/trm_target_memory_areq.sv
