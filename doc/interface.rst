@@ -331,39 +331,49 @@ table fails the key check.
    * - ``0x00``
      - ``CHECK``
      - RW
-     - 0
+     - none
      - check value in bits 19:0
    * - ``0x04``
      - ``RIGHTS``
      - RW
-     - 0
+     - bit 3 is 0, bits 2:0 none
      - bit 0 remote read, bit 1 remote write, bit 2 remote atomic, bit 3
        valid
    * - ``0x08``
      - ``BASE_LO``
      - RW
-     - 0
+     - none
      - region base bits 31:0
    * - ``0x0C``
      - ``BASE_HI``
      - RW
-     - 0
+     - none
      - region base bits 63:32
    * - ``0x10``
      - ``LENGTH_LO``
      - RW
-     - 0
+     - none
      - region length in bytes, bits 31:0
    * - ``0x14``
      - ``LENGTH_HI``
      - RW
-     - 0
+     - none
      - region length bits 63:32
 
 Clear the valid bit before you change an entry and set it last. A request
 that is checked while an entry changes sees either the old or the new value of
-each register. The table's contents are not reset. Software must write every
-entry it uses, and clear the valid bit of every other entry, after each reset.
+each register.
+
+Reset clears the valid bit of every entry and leaves the other fields as they
+were. You therefore write only the entries that you use, and every field of
+such an entry must be written before its valid bit is set. A request whose key
+selects an entry that has not been made valid since reset fails the key check
+(``KEY``), from the first cycle in which the target takes requests. A read of a
+field that has not been written since power-up returns an undefined value.
+
+A register access to the table waits behind request checks for at most 4
+cycles. A write reads its entry and writes it back in the next cycle, in which
+no request header is taken, so its response comes as soon as that of a read.
 
 Counters
 ~~~~~~~~
@@ -417,12 +427,12 @@ Event queues
    * - ``0x00``
      - ``BASE_LO``
      - RW
-     - 0
+     - none
      - ring base bits 31:6
    * - ``0x04``
      - ``BASE_HI``
      - RW
-     - 0
+     - none
      - ring base bits 63:32
    * - ``0x08``
      - ``SIZE``
@@ -1388,8 +1398,12 @@ low and every register holds its reset value. A reset abandons all work in
 flight. The host's AXI4 slave must be reset with the engine, because the
 engine drops every outstanding transaction. The transport must reset the
 engine-side streams and tell the other engines that this node failed, as
-described under The transport. Registers that have no reset value (region
-table, counters) hold unknown values until software writes them.
+described under The transport. Registers that have no reset value (the
+fields of the memory-region table other than the valid bit, and the counters)
+hold unknown values until software writes them. The valid bit of every
+memory-region entry is cleared by reset, so software need not clear the table,
+and a request to any entry fails the key check until software sets that
+entry's valid bit.
 
 The first AXI4-Lite access after reset may start in the first cycle in which
 ``s_axil_awready_o`` or ``s_axil_arready_o`` is high.

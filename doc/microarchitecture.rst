@@ -1081,6 +1081,24 @@ to the free list when the last beat of its read leaves the reorder buffer.
 Read and write addresses leave from two-entry buffers, so the host's
 ``arready`` and ``awready`` reach no arbiter.
 
+Memory-region table
+-------------------
+
+The target front end keeps the check value, the read, write and atomic rights,
+the base and the length of each entry in one 151-bit word, in a one-port RAM
+of 4,096 words that is placed in eight 2,048 x 39 macros. The valid bits are
+held apart in 4,096 flops with a reset, so the table needs no clearing after
+reset. A header lookup reads the word in the cycle the header is taken and the
+entry's valid bit in the next cycle, when the word arrives.
+
+A register access uses the cycles in which no header is taken, and takes the
+RAM after 4 cycles of waiting. A register write cannot write one field of a
+word, because the macros have no write mask. It reads the word, then merges
+the field into the read data and writes the word back in the next cycle, and
+no header is taken in that cycle. A header lookup and a register access never
+share a cycle, so a lookup sees the word and its valid bit as they were
+before the same register access.
+
 Target payload checks
 ---------------------
 

@@ -233,13 +233,13 @@ class tb_software;
     region_check[entry] = check;
   endtask
 
-  task automatic clear_regions();
+  // Every valid bit of the table is clear after reset, so no entry is written
+  function automatic void regions_after_reset();
     for (int unsigned entry = 0; entry < NumRegions; entry++) begin
-      write_reg(region_reg(entry, MrRegRights), 32'd0);
       model.regions[engine][entry] = '0;
       model.region_known[engine][entry] = 1'b1;
     end
-  endtask
+  endfunction
 
   function automatic trm_rkey_t rkey(int unsigned entry);
     trm_rkey_t key;

@@ -148,7 +148,7 @@ class tb_test;
     tb_software  software = sw[engine];
     trm_rights_t rights;
     software.check_identity();
-    software.clear_regions();
+    software.regions_after_reset();
     rights = '{valid: 1'b1, atomic: 1'b1, write: 1'b1, read: 1'b1};
     software.setup_region(RegionMain, 20'($urandom), rights, TargetArea, TargetLength);
     rights = '{valid: 1'b1, atomic: 1'b0, write: 1'b0, read: 1'b1};

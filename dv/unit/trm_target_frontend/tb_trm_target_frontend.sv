@@ -10,6 +10,7 @@ module tb_trm_target_frontend;
   localparam int unsigned LiveEntries = (NumRegions < 48) ? NumRegions : 48;
   localparam int unsigned MaxSlotsHeld = 16;
   localparam int unsigned FaultReportCycles = 100;
+  localparam int unsigned PreloadCycles = 24;
 
   // Malformed forms that a faulty remote engine could send
   typedef enum int unsigned {
@@ -474,10 +475,12 @@ module tb_trm_target_frontend;
     if (index < NumRegions && rewrite_step != 0 && chance(40)) begin
       index = rewrite_entry;
     end
-    // Aim at a live region, or anywhere for an entry that is not live
-    entry = (index < NumRegions && is_live[index]) ? table_model[index] : random_entry();
+    // Aim at a live region once it is written, or anywhere for any other entry
+    entry = (index < NumRegions && is_live[index] && (&written[index])) ? table_model[index]
+        : random_entry();
     // An index beyond the table may alias a live entry in the low bits
-    if (index >= NumRegions && is_live[index%NumRegions] && chance(50)) begin
+    if (index >= NumRegions && is_live[index%NumRegions] && (&written[index%NumRegions])
+        && chance(50)) begin
       entry = table_model[index%NumRegions];
     end
     hdr.rkey.index = 12'(index);
@@ -1172,7 +1175,7 @@ module tb_trm_target_frontend;
         entry = $urandom_range(NumRegions - 1);
         field = $urandom_range(5);
         if (!written[entry][field]) begin
-          field = 1;
+          entry = live[$urandom_range(live.size()-1)];
         end
         reg_request.write = 1'b0;
       end
@@ -1255,11 +1258,32 @@ module tb_trm_target_frontend;
     end
   endtask
 
-  // Clear every entry and write the live ones, as software must after reset
-  task automatic load_table();
-    for (int unsigned entry = 0; entry < NumRegions; entry++) begin
-      write_register(entry, 1, 32'h0);
+  // Every valid bit resets to zero, while the fields keep what they held
+  function automatic void table_after_reset();
+    foreach (table_model[entry]) begin
+      table_model[entry].rights[3] = 1'b0;
     end
+  endfunction
+
+  // Send requests from the first cycle after reset, before any entry is written
+  task automatic traffic_before_load(int unsigned cycles);
+    int unsigned saved_rx_valid;
+    int unsigned saved_reg;
+    saved_rx_valid = rx_valid_percent;
+    saved_reg = reg_percent;
+    rx_valid_percent = 100;
+    reg_percent = 0;
+    drive_inputs(1'b1);
+    repeat (cycles) begin
+      @(negedge clk_i);
+      drive_inputs(1'b1);
+    end
+    rx_valid_percent = saved_rx_valid;
+    reg_percent = saved_reg;
+  endtask
+
+  // Write the live entries, with no clearing of the others
+  task automatic load_table();
     foreach (live[i]) begin
       entry_t entry;
       entry = random_entry();
@@ -1370,8 +1394,10 @@ module tb_trm_target_frontend;
     cycle = 0;
     repeat (4) @(negedge clk_i);
     rst_ni = 1'b1;
+    table_after_reset();
 
-    // Load the table, with a register access in the first cycle after reset
+    // Load the table behind requests that every entry must refuse
+    traffic_before_load(PreloadCycles);
     load_table();
     $display("%s: table loaded at cycle %0d", name, cycle);
     if (mode == "rate") begin
@@ -1380,6 +1406,8 @@ module tb_trm_target_frontend;
       treq_ready_percent = 100;
       beat_ready_percent = 100;
       reg_percent = 0;
+      first_take = 0;
+      beats_taken = 0;
     end
 
     reset_at = (resets_wanted != 0) ? cycle + $urandom_range(1000, 4000) : 0;
@@ -1388,6 +1416,8 @@ module tb_trm_target_frontend;
       @(negedge clk_i);
       if (resets_done < resets_wanted && cycle >= reset_at) begin
         reset_in_traffic();
+        table_after_reset();
+        traffic_before_load(PreloadCycles);
         load_table();
         reset_at = cycle + $urandom_range(2000, 5000);
         continue;

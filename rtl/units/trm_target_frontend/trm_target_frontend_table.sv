@@ -26,8 +26,6 @@ module trm_target_frontend_table
 );
 
   localparam int unsigned CheckW = 20;
-  localparam int unsigned RightsW = $bits(trm_rights_t);
-  localparam int unsigned WordW = 32;
   localparam int unsigned EntryLsb = $clog2(RegionStride);
   localparam int unsigned WaitW = 3;
 
@@ -43,7 +41,17 @@ module trm_target_frontend_table
     FIELD_LENGTH_HI
   } field_e;
 
-  localparam int unsigned NumFields = 6;
+  // Stored entry, without the valid bit, which is held in flops
+  typedef struct packed {
+    logic              atomic;
+    logic              write;
+    logic              read;
+    logic [CheckW-1:0] check;
+    logic [63:0]       base;
+    logic [63:0]       length;
+  } entry_t;
+
+  localparam int unsigned EntryW = $bits(entry_t);
 
   logic pending_q;
   logic write_q;
@@ -52,17 +60,18 @@ module trm_target_frontend_table
   logic [RegDataW-1:0] wdata_q;
   logic [WaitW-1:0] wait_q;
   logic reading_q;
+  logic merging_q;
   logic rsp_valid_q;
   trm_reg_rsp_t rsp_q;
 
   logic accept, mapped, forced, access;
   field_e req_field;
   logic [RegionW-1:0] req_entry;
-  logic [NumFields-1:0] select;
-  logic [NumFields-1:0] field_hit;
-  logic [CheckW-1:0] check_rdata;
-  logic [RightsW-1:0] rights_rdata;
-  logic [WordW-1:0] base_lo_rdata, base_hi_rdata, length_lo_rdata, length_hi_rdata;
+  logic ram_select, ram_write;
+  logic [RegionW-1:0] ram_addr;
+  entry_t ram_rdata, merged;
+  logic [NumRegions-1:0] valid_q;
+  logic [RegionW-1:0] lookup_index_q;
   logic [RegDataW-1:0] field_rdata;
 
   // Decode the offset within the window
@@ -84,23 +93,27 @@ module trm_target_frontend_table
   end
 
   // Take one register request at a time
-  assign reg_req_ready_o = !pending_q && !reading_q && !rsp_valid_q;
+  assign reg_req_ready_o = !pending_q && !reading_q && !merging_q && !rsp_valid_q;
   assign accept = reg_req_valid_i && reg_req_ready_o;
 
-  // Give the RAMs to a register access that has waited long enough
+  // Give the RAM to a register access that has waited long enough. A write
+  // reads its entry first and writes it back in the next cycle, which no
+  // lookup may take, because the macro has no write mask.
   assign forced = pending_q && (wait_q == WaitLimit);
-  assign lookup_allowed_o = !forced;
+  assign lookup_allowed_o = !forced && !merging_q;
   assign access = pending_q && !lookup_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
       reading_q <= 1'b0;
+      merging_q <= 1'b0;
       rsp_valid_q <= 1'b0;
       wait_q <= '0;
     end else begin
       reading_q   <= access && !write_q;
-      rsp_valid_q <= (accept && !mapped) || (access && write_q) || reading_q;
+      merging_q   <= access && write_q;
+      rsp_valid_q <= (accept && !mapped) || merging_q || reading_q;
       if (accept && mapped) begin
         pending_q <= 1'b1;
         wait_q <= '0;
@@ -121,100 +134,76 @@ module trm_target_frontend_table
     end
   end
 
-  // Select one RAM for a register access and all of them for a lookup
+  // Merge the written field into the entry as it was read
   always_comb begin
-    for (int unsigned field = 0; field < NumFields; field++) begin
-      field_hit[field] = (field_q == field_e'(field));
-      select[field] = lookup_i || (access && field_hit[field]);
+    merged = ram_rdata;
+    unique case (field_q)
+      FIELD_CHECK: merged.check = wdata_q[CheckW-1:0];
+      FIELD_RIGHTS: begin
+        merged.atomic = wdata_q[2];
+        merged.write  = wdata_q[1];
+        merged.read   = wdata_q[0];
+      end
+      FIELD_BASE_LO: merged.base[31:0] = wdata_q;
+      FIELD_BASE_HI: merged.base[63:32] = wdata_q;
+      FIELD_LENGTH_LO: merged.length[31:0] = wdata_q;
+      default: merged.length[63:32] = wdata_q;
+    endcase
+  end
+
+  // Read on a lookup or a register access, write back a merged entry
+  assign ram_select = lookup_i || access || merging_q;
+  assign ram_write  = merging_q;
+  assign ram_addr   = lookup_i ? lookup_index_i : entry_q;
+
+  trm_ram_1p #(
+      .Width(EntryW),
+      .Depth(NumRegions)
+  ) u_entries (
+      .clk_i  (clk_i),
+      .cs_i   (ram_select),
+      .we_i   (ram_write),
+      .addr_i (ram_addr),
+      .wdata_i(merged),
+      .rdata_o(ram_rdata)
+  );
+
+  // Keep the valid bits in flops, so that every entry is invalid after reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (merging_q && (field_q == FIELD_RIGHTS)) begin
+      valid_q[entry_q] <= wdata_q[3];
     end
   end
 
-  trm_ram_1p #(
-      .Width(CheckW),
-      .Depth(NumRegions)
-  ) u_check_ram (
-      .clk_i  (clk_i),
-      .cs_i   (select[FIELD_CHECK]),
-      .we_i   (!lookup_i && write_q),
-      .addr_i (lookup_i ? lookup_index_i : entry_q),
-      .wdata_i(wdata_q[CheckW-1:0]),
-      .rdata_o(check_rdata)
-  );
+  // Read the valid bit beside the entry, a cycle after the lookup
+  always_ff @(posedge clk_i) begin
+    if (lookup_i) begin
+      lookup_index_q <= lookup_index_i;
+    end
+  end
 
-  trm_ram_1p #(
-      .Width(RightsW),
-      .Depth(NumRegions)
-  ) u_rights_ram (
-      .clk_i  (clk_i),
-      .cs_i   (select[FIELD_RIGHTS]),
-      .we_i   (!lookup_i && write_q),
-      .addr_i (lookup_i ? lookup_index_i : entry_q),
-      .wdata_i(wdata_q[RightsW-1:0]),
-      .rdata_o(rights_rdata)
-  );
+  assign region_o.rights.valid = valid_q[lookup_index_q];
+  assign region_o.rights.atomic = ram_rdata.atomic;
+  assign region_o.rights.write = ram_rdata.write;
+  assign region_o.rights.read = ram_rdata.read;
+  assign region_o.check = ram_rdata.check;
+  assign region_o.base = ram_rdata.base;
+  assign region_o.length = ram_rdata.length;
 
-  trm_ram_1p #(
-      .Width(WordW),
-      .Depth(NumRegions)
-  ) u_base_lo_ram (
-      .clk_i  (clk_i),
-      .cs_i   (select[FIELD_BASE_LO]),
-      .we_i   (!lookup_i && write_q),
-      .addr_i (lookup_i ? lookup_index_i : entry_q),
-      .wdata_i(wdata_q),
-      .rdata_o(base_lo_rdata)
-  );
-
-  trm_ram_1p #(
-      .Width(WordW),
-      .Depth(NumRegions)
-  ) u_base_hi_ram (
-      .clk_i  (clk_i),
-      .cs_i   (select[FIELD_BASE_HI]),
-      .we_i   (!lookup_i && write_q),
-      .addr_i (lookup_i ? lookup_index_i : entry_q),
-      .wdata_i(wdata_q),
-      .rdata_o(base_hi_rdata)
-  );
-
-  trm_ram_1p #(
-      .Width(WordW),
-      .Depth(NumRegions)
-  ) u_length_lo_ram (
-      .clk_i  (clk_i),
-      .cs_i   (select[FIELD_LENGTH_LO]),
-      .we_i   (!lookup_i && write_q),
-      .addr_i (lookup_i ? lookup_index_i : entry_q),
-      .wdata_i(wdata_q),
-      .rdata_o(length_lo_rdata)
-  );
-
-  trm_ram_1p #(
-      .Width(WordW),
-      .Depth(NumRegions)
-  ) u_length_hi_ram (
-      .clk_i  (clk_i),
-      .cs_i   (select[FIELD_LENGTH_HI]),
-      .we_i   (!lookup_i && write_q),
-      .addr_i (lookup_i ? lookup_index_i : entry_q),
-      .wdata_i(wdata_q),
-      .rdata_o(length_hi_rdata)
-  );
-
-  assign region_o.rights = trm_rights_t'(rights_rdata);
-  assign region_o.check  = check_rdata;
-  assign region_o.base   = {base_hi_rdata, base_lo_rdata};
-  assign region_o.length = {length_hi_rdata, length_lo_rdata};
-
-  // Answer a read from the RAM that was read
+  // Answer a read from the entry that was read
   always_comb begin
     unique case (field_q)
-      FIELD_CHECK: field_rdata = RegDataW'(check_rdata);
-      FIELD_RIGHTS: field_rdata = RegDataW'(rights_rdata);
-      FIELD_BASE_LO: field_rdata = base_lo_rdata;
-      FIELD_BASE_HI: field_rdata = base_hi_rdata;
-      FIELD_LENGTH_LO: field_rdata = length_lo_rdata;
-      default: field_rdata = length_hi_rdata;
+      FIELD_CHECK: field_rdata = RegDataW'(ram_rdata.check);
+      FIELD_RIGHTS:
+      field_rdata = RegDataW'({
+        valid_q[entry_q], ram_rdata.atomic, ram_rdata.write, ram_rdata.read
+      });
+      FIELD_BASE_LO: field_rdata = ram_rdata.base[31:0];
+      FIELD_BASE_HI: field_rdata = ram_rdata.base[63:32];
+      FIELD_LENGTH_LO: field_rdata = ram_rdata.length[31:0];
+      default: field_rdata = ram_rdata.length[63:32];
     endcase
   end
 
@@ -222,7 +211,7 @@ module trm_target_frontend_table
     if (accept && !mapped) begin
       rsp_q.rdata <= '0;
       rsp_q.error <= 1'b1;
-    end else if (access && write_q) begin
+    end else if (merging_q) begin
       rsp_q.rdata <= '0;
       rsp_q.error <= 1'b0;
     end else if (reading_q) begin
@@ -233,13 +222,16 @@ module trm_target_frontend_table
 
   assign reg_rsp_valid_o = rsp_valid_q;
   assign reg_rsp_o = rsp_q;
-  assign busy_o = pending_q || reading_q || rsp_valid_q;
+  assign busy_o = pending_q || reading_q || merging_q || rsp_valid_q;
 
   // Checks
   `TRM_ASSERT(LookupNotWhenForced_A, lookup_i |-> lookup_allowed_o)
+  `TRM_ASSERT(NoLookupWhileMerging_A, merging_q |-> !lookup_i)
   `TRM_ASSERT(WaitBounded_A, pending_q |-> (wait_q <= WaitLimit))
-  `TRM_ASSERT(OneRequestAtATime_A, accept |-> (!pending_q && !reading_q && !rsp_valid_q))
+  `TRM_ASSERT(OneRequestAtATime_A,
+              accept |-> (!pending_q && !reading_q && !merging_q && !rsp_valid_q))
   `TRM_ASSERT(ForcedAccessGoes_A, forced |-> access)
+  `TRM_ASSERT(OnePhaseAtATime_A, $onehot0({pending_q, reading_q, merging_q}))
   `TRM_ASSERT_KNOWN(RegValidKnown_A, reg_req_valid_i)
   `TRM_ASSERT_KNOWN(LookupKnown_A, lookup_i)
 
