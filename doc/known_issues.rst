@@ -126,6 +126,13 @@ Features not complete
   register again before every refill of a line has returned keeps the
   atomics waiting for that line from ever issuing.
 
+* The event unit takes at most two operations in four cycles. Its ring
+  state and moderation settings share one word in a one-port macro, and an
+  operation enters only when the update stage, which may write, is empty.
+  A burst of error events, such as a failed destination with 1,024
+  operations outstanding, drains at half the rate of the earlier two-port
+  arrays. No rate target applies to events.
+
 Test weaknesses
 ---------------
 
@@ -283,8 +290,9 @@ Targets missed
   and ``make coverage``, which were not rerun whole after they were added.
   On a machine loaded by other work (load average 40 to 60 on 8 cores) each
   full-size test took 167 s to 283 s of wall time, and ``mixed_random_full``
-  took 776 s against its limit of 900 s. Each spends about 40,000 cycles
-  clearing the region tables in its bring-up.
+  took 776 s against its limit of 900 s. These times include about 40,000
+  cycles per engine that the bring-up then spent clearing the region tables,
+  which reset now leaves invalid.
 * ``make ci`` took 2,861 s (47.7 minutes) on 8 cores with no other work, run
   whole by ``.ci/run`` in a fresh clone, above the half hour aimed at: lint
   21 s, test 1,054 s, elaboration 5 s, coverage 1,555 s, formal 185 s and
@@ -299,6 +307,17 @@ Targets missed
   ``trm_ram_1r1w`` can break the proof's build. They run in simulation only
   in the reduced configuration (64 slots), in the two tests of
   ``formal/tests.list``.
+
+* The target memory engine's ten 256 x 256 macros take about 32,800 square
+  microns with their halos, against about 13,000 for the 28 register files
+  that they replace. The RAM wrapper picks the shape of least area, so the
+  slot store and the event words are padded to 256 bits and the data
+  buffers are given 256 rows to make it take 256 x 256 macros. Four 64 x 256
+  macros would hold 128 rows of each data buffer at less area, but the
+  wrapper would split such an array into 64 x 22 macros.
+* In the reduced configuration the memory-region table (64 x 151 bits) is
+  above the wrapper's flop limit, so a build with macros places it in seven
+  64 x 22 macros, where its six narrow arrays were flops.
 
 Checks not rerun
 ----------------
@@ -325,6 +344,14 @@ Checks not rerun
   tests were not run on a netlist.
 * Layout, equivalence and the gate-level tests have not been rerun on the
   units that other changes touch after the commits named in the layout notes.
+
+* The target front end, the target memory engine and the event unit were not
+  synthesized, laid out or checked for equivalence after their arrays moved
+  to one-port macros, and ``make power`` was not rerun, so the macro counts
+  and figures of the power notes are those of the earlier arrays. Synthesis
+  has new paths to time: the region table's read data merged into its write
+  data in one cycle, the data buffers' read selection into their output
+  queues, and the slot store's bank ready into the response arbiter.
 
 Failing tests
 -------------

@@ -1099,6 +1099,112 @@ no header is taken in that cycle. A header lookup and a register access never
 share a cycle, so a lookup sees the word and its valid bit as they were
 before the same register access.
 
+Target and event arrays
+-----------------------
+
+The target memory engine and the event unit keep their arrays in one-port
+256 x 256 macros, and the target front end keeps its table in 2,048 x 39
+macros. Every macro leaks the same power whatever its size, so the arrays
+are arranged for the fewest macros that their accesses allow. Small state
+stays in flops with load enables. The table below gives every array of the
+three units in the full configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Entries x bits
+     - Accesses per cycle at full rate
+     - Before: shape and macros
+     - Now: shape and macros
+   * - memory-region table
+     - 4,096 x 151, valid bits in 4,096 flops
+     - one lookup per header, register writes in free cycles
+     - six arrays of 20, 4, 32, 32, 32 and 32 bits, 2,048 x 39 and 512 x 8,
+       18 macros
+     - one word, 2,048 x 39, 8 macros
+   * - put data buffer
+     - 512 beats in 256 rows x 1,024
+     - one beat written and one read
+     - 128 x 512 two-port, 128 x 64 register files, 8 macros
+     - 256 x 256, 4 macros
+   * - get data buffer
+     - 512 beats in 256 rows x 1,024
+     - one beat written and one read
+     - 128 x 512 two-port, 128 x 64 register files, 8 macros
+     - 256 x 256, 4 macros
+   * - response headers and signals
+     - 256 x 186 and 256 x 129, in two banks of 256 x 256
+     - one request and one response
+     - two 256-entry two-port arrays, 128 x 64 register files, 12 macros
+     - 256 x 256, 2 macros
+   * - event queue words (ring and moderation settings)
+     - 256 x 159, padded to 256
+     - one operation, one landed event
+     - 256 x 127 and 256 x 32 two-port, 128 x 64 register files, 6 macros
+     - 256 x 256, 1 macro
+   * - put write segments, get poison bits, queue flags
+     - 128 x 20, 512 x 1, 256 x 1 each
+     - one write and one read
+     - flops
+     - flops
+
+The three units go from 52 macros to 19. The 256 x 256 macros are larger
+than the register files they replace, so the target memory engine grows in
+area while its macro count falls from 28 to 10.
+
+Put and get data buffers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each data buffer is a ring of beats written at consecutive addresses and read
+in the same order, with at most one write and one read per cycle. A RAM row
+holds two neighbouring beats, so each direction needs the port in every
+second cycle. An even beat waits in a register for its odd partner, and the
+pair is written as one row. When the pair meets a row read, the read takes
+the port and the odd beat waits one cycle in a second register, with its even
+partner still in the first. A row read returns both beats, and the odd half
+is kept for the next read. Reads of a beat that is still in one of these
+registers are served from it, and the kept half is dropped when its row is
+written again. A read that needs the port waits only in the cycle in which a
+held pair is written. Because that cycle follows a row read, the next read is
+usually of the kept half, so the two directions settle into alternate cycles
+and a stream in each direction loses no cycles. The measured fills are
+98.6% (``put_beat_fill``), 98.5% (``e2e_put_fill``) and 99.6%
+(``e2e_get_fill``), against 95%.
+
+The four macros that carry 1,024 bits per access hold 512 beats, so both
+buffers grew to 512 beats at no macro cost. The reduced configuration keeps
+64 put beats and 128 get beats.
+
+Response slot store
+~~~~~~~~~~~~~~~~~~~
+
+The header that a response copies from its request and the signal of a put
+with signal are kept by response slot. The header of slot S sits in bank
+``S mod 2`` at row ``S / 2``, and its signal in the other bank at row
+``128 + S / 2``, so the two writes of one request never meet in a bank. A
+write never waits. It goes to its bank at once when the bank is free, and
+otherwise to the bank's one-entry write buffer, which is written back in the
+next cycle. Reads are served from the write buffer when it holds their row.
+A header read waits one cycle when its bank is writing back its buffer, and
+a signal read also waits when a header read takes its bank. With a request
+and a response in every cycle, a write meets the read's bank in half of the
+cycles, and the next read finds that bank busy in half of those, so about
+one header read in four waits a cycle. The response arbiter works ahead of a
+three-beat output queue, which absorbs the wait. ``e2e_inline_put_rate`` measures 0.512
+operations per cycle and ``atomic_add_rate`` one fetch-add every 2 cycles.
+
+Event queue words
+~~~~~~~~~~~~~~~~~
+
+The ring state and the moderation settings of an event queue are one word,
+read when an event or a register access enters the pipeline and written back
+two cycles later. The update stage forwards its write to the next operation.
+No read shares a cycle with a possible write, so an operation enters only
+when the update stage is empty, and the unit takes at most two operations in
+four cycles. A landed event reads its queue's moderation settings in a free
+cycle before a completion may enter. No rate target applies to events.
+
 Target payload checks
 ---------------------
 

@@ -66,6 +66,16 @@ module trm_event
     logic [15:0] holdoff;
   } moderation_t;
 
+  // Ring and moderation settings of one queue, read and written together
+  typedef struct packed {
+    moderation_t moderation;
+    ring_t       ring;
+  } queue_word_t;
+
+  // Pad the word to the width of one 256 x 256 macro. At its own width the
+  // RAM wrapper would take three narrower macros of less area.
+  localparam int unsigned WordW = 256;
+
   // What an event does to a ring
   typedef struct packed {
     logic              full;
@@ -163,7 +173,6 @@ module trm_event
   queue_t s0_queue_q;
   fields_t s0_fields_q;
   reg_op_t s0_op_q;
-  logic s0_forward_q;
   logic s0_row_known_q;
   logic s0_enabled_q;
 
@@ -177,12 +186,17 @@ module trm_event
   queue_t s1_queue_q;
   fields_t s1_fields_q;
   reg_op_t s1_op_q;
-  ring_t ring_rdata;
+  queue_word_t word_rdata;
+  // Padding bits above the word are read back unused
+  // verilator lint_off UNUSEDSIGNAL
+  logic [WordW-1:0] word_padded;
+  // verilator lint_on UNUSEDSIGNAL
   ring_t ring_row;
   ring_t ring_next;
   logic ring_write;
-  ring_t fwd_row_q;
-  logic [NumEventQueues-1:0] row_valid_q;
+  logic word_write;
+  queue_word_t fwd_word_q;
+  logic [NumEventQueues-1:0] word_valid_q;
   logic [NumEventQueues-1:0] enable_q;
   logic [NumEventQueues-1:0] irq_enable_q;
   logic s1_enabled_q;
@@ -196,11 +210,9 @@ module trm_event
   logic s1_event;
   logic [SlotW-1:0] slot;
   logic phase;
-  moderation_t moderation_rdata;
   moderation_t s1_moderation;
   moderation_t moderation_wdata;
   logic moderation_write;
-  logic [NumEventQueues-1:0] moderation_valid_q;
   logic moderation_known_q;
   logic irq_clear;
 
@@ -286,8 +298,12 @@ module trm_event
                                             || (cpl_i.status != ST_OK) || cpl_i.event_on_success);
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
-  assign reg_issue = reg_pending_q && active_q;
-  assign cpl_open = !reg_pending_q && (credits_used_q != CreditW'(OutDepth)) && active_q;
+  // The queue words sit in a one-port RAM. An operation in the update stage
+  // may write, so nothing reads in that cycle, and a landed event's read of
+  // its moderation goes before a completion.
+  assign reg_issue = reg_pending_q && active_q && !s1_valid_q;
+  assign cpl_open = !reg_pending_q && (credits_used_q != CreditW'(OutDepth)) && active_q
+                    && !s1_valid_q && !rsp_take;
   assign cpl_ready_o = cpl_open && clk_en_i;
   assign cpl_take = cpl_valid_i && cpl_open;
   assign event_issue = cpl_take && cpl_needs_event;
@@ -304,17 +320,16 @@ module trm_event
     end
   end
 
-  // Look up the queue's flags and the forwarding match with the read
-  // The read sees every ring write before its own cycle. The write of that
-  // cycle is forwarded in the read stage, and the write of the next cycle in
-  // the update stage, so that the update starts from registers.
+  // Look up the queue's flags with the read
+  // The read sees every write before its own cycle, and no write shares its
+  // cycle. The write of the next cycle is forwarded in the update stage, so
+  // that the update starts from registers.
   assign control_write = s1_valid_q && s1_reg_q && s1_op_q.write
                          && (s1_op_q.offset == EqRegControl);
 
   always_ff @(posedge clk_i) begin
     if (ring_read) begin
-      s0_forward_q   <= ring_write && (s1_queue_q == ring_raddr);
-      s0_row_known_q <= row_valid_q[ring_raddr];
+      s0_row_known_q <= word_valid_q[ring_raddr];
       if (control_write && (s1_queue_q == ring_raddr)) begin
         s0_enabled_q <= s1_op_q.wdata[0];
       end else begin
@@ -346,24 +361,17 @@ module trm_event
     end
   end
 
-  // Register the row read, with the write of the read's cycle forwarded,
-  // and what an event would do to it
-  always_comb begin
-    if (s0_forward_q) begin
-      s0_row = fwd_row_q;
-    end else if (s0_row_known_q) begin
-      s0_row = ring_rdata;
-    end else begin
-      s0_row = '0;
-    end
-  end
+  // Register the row read and what an event would do to it
+  // A queue whose word was never written reads as zero, with the moderation
+  // settings of reset.
+  assign s0_row = s0_row_known_q ? word_rdata.ring : '0;
 
   always_ff @(posedge clk_i) begin
     if (s0_valid_q) begin
       s1_reg_q <= s0_reg_q;
       s1_queue_q <= s0_queue_q;
       s1_op_q <= s0_op_q;
-      s1_forward_q <= ring_write && (s1_queue_q == s0_queue_q);
+      s1_forward_q <= word_write && (s1_queue_q == s0_queue_q);
       if (control_write && (s1_queue_q == s0_queue_q)) begin
         s1_enabled_q <= s1_op_q.wdata[0];
       end else begin
@@ -380,29 +388,16 @@ module trm_event
     end
   end
 
-  // Register the moderation settings of a register access
+  // Register the moderation settings, which every write of the word carries
   always_ff @(posedge clk_i) begin
-    if (s0_valid_q && s0_reg_q) begin
-      s1_moderation_q <= moderation_known_q ? moderation_rdata : ModerationReset;
+    if (s0_valid_q) begin
+      s1_moderation_q <= s0_row_known_q ? word_rdata.moderation : ModerationReset;
     end
   end
 
-  trm_ram_1r1w #(
-      .Width($bits(ring_t)),
-      .Depth(NumEventQueues)
-  ) u_ring (
-      .clk_i  (clk_i),
-      .we_i   (ring_write),
-      .waddr_i(s1_queue_q),
-      .wdata_i(ring_next),
-      .re_i   (ring_read),
-      .raddr_i(ring_raddr),
-      .rdata_o(ring_rdata)
-  );
-
-  // Moderation settings, read for register accesses and for landed events
-  assign moderation_read  = reg_issue || rsp_take;
-  assign moderation_raddr = reg_issue ? reg_queue_q : queue_t'(ev_rsp_i.tag);
+  // Moderation settings are read again for every landed event
+  assign moderation_read  = rsp_take;
+  assign moderation_raddr = queue_t'(ev_rsp_i.tag);
 
   // Take the written flag with the read, so that a first write in the same
   // cycle is not mistaken for the data read
@@ -410,33 +405,36 @@ module trm_event
     if (!rst_ni) begin
       moderation_known_q <= 1'b0;
     end else if (moderation_read) begin
-      moderation_known_q <= moderation_valid_q[moderation_raddr];
+      moderation_known_q <= word_valid_q[moderation_raddr];
     end
   end
 
-  trm_ram_1r1w #(
-      .Width($bits(moderation_t)),
+  trm_ram_1p #(
+      .Width(WordW),
       .Depth(NumEventQueues)
-  ) u_moderation (
+  ) u_words (
       .clk_i  (clk_i),
-      .we_i   (moderation_write),
-      .waddr_i(s1_queue_q),
-      .wdata_i(moderation_wdata),
-      .re_i   (moderation_read),
-      .raddr_i(moderation_raddr),
-      .rdata_o(moderation_rdata)
+      .cs_i   (ring_read || moderation_read || word_write),
+      .we_i   (word_write),
+      .addr_i (word_write ? s1_queue_q : (ring_read ? ring_raddr : moderation_raddr)),
+      .wdata_i(WordW'({moderation_wdata, ring_next})),
+      .rdata_o(word_padded)
   );
 
-  // Forward the row written in the last cycle
-  // A queue whose row was never written reads as zero from the read stage.
-  assign ring_row = s1_forward_q ? fwd_row_q : s1_row_q;
-  assign s1_moderation = s1_moderation_q;
+  assign word_rdata = word_padded[$bits(queue_word_t)-1:0];
+
+  // Forward the word written in the last cycle
+  assign ring_row = s1_forward_q ? fwd_word_q.ring : s1_row_q;
+  assign s1_moderation = s1_forward_q ? fwd_word_q.moderation : s1_moderation_q;
 
   // Place the event or drop it on a full ring
   assign s1_event = s1_valid_q && !s1_reg_q;
   // Step a forwarded row here, and a read row from the read stage
   assign step_forwarded = step_ring(
-      fwd_row_q.size, fwd_row_q.producer, fwd_row_q.consumer, fwd_row_q.overflow_count
+      fwd_word_q.ring.size,
+      fwd_word_q.ring.producer,
+      fwd_word_q.ring.consumer,
+      fwd_word_q.ring.overflow_count
   );
   assign ring_step = s1_forward_q ? step_forwarded : s1_step_q;
   assign ring_full = ring_step.full;
@@ -523,18 +521,17 @@ module trm_event
     end
   end
 
+  // Write the whole word when either part changes
+  assign word_write = ring_write || moderation_write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_valid_q <= '0;
-      moderation_valid_q <= '0;
+      word_valid_q <= '0;
       enable_q <= '0;
       irq_enable_q <= '0;
     end else begin
-      if (ring_write) begin
-        row_valid_q[s1_queue_q] <= 1'b1;
-      end
-      if (moderation_write) begin
-        moderation_valid_q[s1_queue_q] <= 1'b1;
+      if (word_write) begin
+        word_valid_q[s1_queue_q] <= 1'b1;
       end
       if (control_write) begin
         enable_q[s1_queue_q] <= s1_op_q.wdata[0];
@@ -544,8 +541,8 @@ module trm_event
   end
 
   always_ff @(posedge clk_i) begin
-    if (ring_write) begin
-      fwd_row_q <= ring_next;
+    if (word_write) begin
+      fwd_word_q <= '{moderation: moderation_wdata, ring: ring_next};
     end
   end
 
@@ -653,7 +650,7 @@ module trm_event
   assign ev_data_o.last = 1'b1;
 
   // Count the moderation of every event that landed
-  assign ev_rsp_ready_o = !reg_issue && active_q && clk_en_i;
+  assign ev_rsp_ready_o = !reg_issue && !s1_valid_q && active_q && clk_en_i;
   assign rsp_take = ev_rsp_valid_i && ev_rsp_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -673,7 +670,7 @@ module trm_event
     end
   end
 
-  assign r1_moderation = moderation_known_q ? moderation_rdata : ModerationReset;
+  assign r1_moderation = moderation_known_q ? word_rdata.moderation : ModerationReset;
 
   trm_event_irq u_irq (
       .clk_i        (clk_i),
@@ -729,6 +726,8 @@ module trm_event
                   && (outstanding_q == '0) && !r1_valid_q && !irq_busy && !err_q.valid;
 
   // Checks
+  `TRM_ASSERT(OneAccessPerCycle_A, $onehot0({ring_read, moderation_read, word_write}))
+  `TRM_ASSERT(WriteOnlyFromUpdate_A, word_write |-> s1_valid_q)
   `TRM_ASSERT(OutNeverFull_A, s2_valid_q |-> out_ready)
   `TRM_ASSERT(CreditsCoverOutput_A, 32'(out_count) <= 32'(credits_used_q))
   `TRM_ASSERT(ResponseExpected_A, rsp_take |-> (outstanding_q != '0) || req_take)

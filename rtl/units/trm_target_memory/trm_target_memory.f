@@ -1,4 +1,6 @@
 rtl/units/trm_target_memory/trm_target_memory_pkg.sv
+rtl/units/trm_target_memory/trm_target_memory_beat_ram.sv
+rtl/units/trm_target_memory/trm_target_memory_slot_ram.sv
 rtl/units/trm_target_memory/trm_target_memory_put_fill.sv
 rtl/units/trm_target_memory/trm_target_memory_put_lock.sv
 rtl/units/trm_target_memory/trm_target_memory_put_burst.sv

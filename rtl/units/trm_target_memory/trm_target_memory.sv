@@ -283,23 +283,55 @@ module trm_target_memory
   assign signal_new.value = signal_fields.value;
   assign signal_new.addr = signal_fields.addr;
 
+  logic                           hdr_read;
+  logic            [RspSlotW-1:0] hdr_read_slot;
+  logic                           hdr_read_ready;
+  trm_tm_rsp_hdr_t                hdr_rdata;
+  logic                           signal_read;
+  logic            [RspSlotW-1:0] signal_read_slot;
+  logic                           signal_read_ready;
+  trm_tm_signal_t                 signal_rdata;
+
+  // Keep each request's header, and a put's signal, by slot
+  trm_target_memory_slot_ram #(
+      .HeaderW($bits(trm_tm_rsp_hdr_t)),
+      .SignalW($bits(trm_tm_signal_t))
+  ) u_slot_ram (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .header_write_i(treq_fire),
+      .signal_write_i(signal_write),
+      .write_slot_i  (treq_i.slot),
+      .header_i      (hdr_new),
+      .signal_i      (signal_new),
+      .header_read_i (hdr_read),
+      .header_slot_i (hdr_read_slot),
+      .header_ready_o(hdr_read_ready),
+      .header_o      (hdr_rdata),
+      .signal_read_i (signal_read),
+      .signal_slot_i (signal_read_slot),
+      .signal_ready_o(signal_read_ready),
+      .signal_o      (signal_rdata)
+  );
+
   trm_target_memory_areq u_areq (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clk_en_i       (clk_en_i),
-      .atomic_valid_i (areq_push),
-      .atomic_ready_o (areq_fifo_ready),
-      .atomic_i       (areq_new),
-      .signal_write_i (signal_write),
-      .signal_slot_i  (treq_i.slot),
-      .signal_i       (signal_new),
-      .written_valid_i(written_valid),
-      .written_ready_o(written_ready),
-      .written_slot_i (done.slot),
-      .areq_valid_o   (areq_valid_o),
-      .areq_ready_i   (areq_ready_i),
-      .areq_o         (areq_o),
-      .busy_o         (areq_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clk_en_i           (clk_en_i),
+      .atomic_valid_i     (areq_push),
+      .atomic_ready_o     (areq_fifo_ready),
+      .atomic_i           (areq_new),
+      .signal_read_o      (signal_read),
+      .signal_read_slot_o (signal_read_slot),
+      .signal_read_ready_i(signal_read_ready),
+      .signal_rdata_i     (signal_rdata),
+      .written_valid_i    (written_valid),
+      .written_ready_o    (written_ready),
+      .written_slot_i     (done.slot),
+      .areq_valid_o       (areq_valid_o),
+      .areq_ready_i       (areq_ready_i),
+      .areq_o             (areq_o),
+      .busy_o             (areq_busy)
   );
 
   // The compare field and the register request are not needed, the latter
@@ -391,38 +423,39 @@ module trm_target_memory
   assign done_ready = signal_due ? written_ready : ack_ready;
 
   trm_target_memory_rsp u_rsp (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clk_en_i       (clk_en_i),
-      .node_id_i      (node_id_i),
-      .hdr_write_i    (treq_fire),
-      .hdr_slot_i     (treq_i.slot),
-      .hdr_i          (hdr_new),
-      .check_valid_i  (check_push),
-      .check_ready_o  (check_ready),
-      .check_i        (check_new),
-      .done_valid_i   (ack_valid),
-      .done_ready_o   (ack_ready),
-      .done_i         (done),
-      .refused_valid_i(refused_valid),
-      .refused_ready_o(refused_ready),
-      .refused_i      (refused),
-      .arsp_valid_i   (arsp_valid_i),
-      .arsp_ready_o   (arsp_ready_o),
-      .arsp_i         (arsp_i),
-      .get_valid_i    (get_done_valid),
-      .get_ready_o    (get_done_ready),
-      .get_i          (get_done),
-      .payload_valid_i(payload_valid),
-      .payload_ready_o(payload_ready),
-      .payload_i      (payload),
-      .rsp_tx_valid_o (rsp_tx_valid_o),
-      .rsp_tx_ready_i (rsp_tx_ready_i),
-      .rsp_tx_o       (rsp_tx_o),
-      .slot_free_o    (slot_free),
-      .slot_free_id_o (slot_free_id),
-      .err_o          (err_o),
-      .busy_o         (rsp_busy)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .node_id_i       (node_id_i),
+      .hdr_read_o      (hdr_read),
+      .hdr_read_slot_o (hdr_read_slot),
+      .hdr_read_ready_i(hdr_read_ready),
+      .hdr_rdata_i     (hdr_rdata),
+      .check_valid_i   (check_push),
+      .check_ready_o   (check_ready),
+      .check_i         (check_new),
+      .done_valid_i    (ack_valid),
+      .done_ready_o    (ack_ready),
+      .done_i          (done),
+      .refused_valid_i (refused_valid),
+      .refused_ready_o (refused_ready),
+      .refused_i       (refused),
+      .arsp_valid_i    (arsp_valid_i),
+      .arsp_ready_o    (arsp_ready_o),
+      .arsp_i          (arsp_i),
+      .get_valid_i     (get_done_valid),
+      .get_ready_o     (get_done_ready),
+      .get_i           (get_done),
+      .payload_valid_i (payload_valid),
+      .payload_ready_o (payload_ready),
+      .payload_i       (payload),
+      .rsp_tx_valid_o  (rsp_tx_valid_o),
+      .rsp_tx_ready_i  (rsp_tx_ready_i),
+      .rsp_tx_o        (rsp_tx_o),
+      .slot_free_o     (slot_free),
+      .slot_free_id_o  (slot_free_id),
+      .err_o           (err_o),
+      .busy_o          (rsp_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -525,8 +558,8 @@ module trm_target_memory
              !slot_free || ((32'(slot_free_id) < Slots) && slot_out_q[slot_free_id]))
   `TRM_PROVE(RequestSlotOut_A,
              !treq_fire || ((32'(treq_i.slot) < Slots) && slot_out_q[treq_i.slot]))
-  `TRM_PROVE(SlotsAccounted_A, 32'($countones(slot_out_q)) + 32'(free_count) + 32'(slot_return_q)
-             + 32'(AllSlots - init_count_q) == Slots)
+  `TRM_PROVE(SlotsAccounted_A, 32'($countones(slot_out_q)
+             ) + 32'(free_count) + 32'(slot_return_q) + 32'(AllSlots - init_count_q) == Slots)
 
   // Slot offer progress, in cycles that the target front end is ready. A
   // free slot waits behind at most every other slot.

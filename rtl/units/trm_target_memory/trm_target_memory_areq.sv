@@ -15,10 +15,11 @@ module trm_target_memory_areq
     output logic      atomic_ready_o,
     input  trm_areq_t atomic_i,
 
-    // Signals, stored by slot as their requests arrive
-    input logic                          signal_write_i,
-    input logic           [RspSlotW-1:0] signal_slot_i,
-    input trm_tm_signal_t                signal_i,
+    // Signals, read by slot
+    output logic                          signal_read_o,
+    output logic           [RspSlotW-1:0] signal_read_slot_o,
+    input  logic                          signal_read_ready_i,
+    input  trm_tm_signal_t                signal_rdata_i,
 
     // Segments whose data is written, ready for their signal
     input  logic                written_valid_i,
@@ -81,21 +82,13 @@ module trm_target_memory_areq
   logic                          signal_fifo_ready;
   logic           [  CountW-1:0] signal_count;
 
-  assign signal_read = written_valid_i && ((32'(signal_count) + 32'(read_pending_q)) < FifoDepth);
+  assign signal_read = written_valid_i && ((32'(signal_count) + 32'(read_pending_q)) < FifoDepth)
+      && signal_read_ready_i;
   assign written_ready_o = signal_read;
 
-  trm_ram_1r1w #(
-      .Width($bits(trm_tm_signal_t)),
-      .Depth(RspSlots)
-  ) u_signal_ram (
-      .clk_i  (clk_i),
-      .we_i   (signal_write_i),
-      .waddr_i(signal_slot_i),
-      .wdata_i(signal_i),
-      .re_i   (signal_read),
-      .raddr_i(written_slot_i),
-      .rdata_o(signal_rdata)
-  );
+  assign signal_read_o = signal_read;
+  assign signal_read_slot_o = written_slot_i;
+  assign signal_rdata = signal_rdata_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -260,21 +260,23 @@ module trm_target_memory_get
   end
 
   logic                   ram_read;
+  logic                   ram_ready;
   logic [ GetBufIdxW-1:0] ram_raddr;
   logic [      DataW-1:0] ram_rdata;
   logic [GetBufBeats-1:0] poison_q;
 
-  trm_ram_1r1w #(
-      .Width(DataW),
-      .Depth(GetBufBeats)
+  trm_target_memory_beat_ram #(
+      .Beats(GetBufBeats)
   ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (out_write),
-      .waddr_i(write_ptr_q),
-      .wdata_i(rotated),
-      .re_i   (ram_read),
-      .raddr_i(ram_raddr),
-      .rdata_o(ram_rdata)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (out_write),
+      .write_addr_i(write_ptr_q),
+      .write_data_i(rotated),
+      .read_i      (ram_read),
+      .read_addr_i (ram_raddr),
+      .read_ready_o(ram_ready),
+      .read_data_o (ram_rdata)
   );
 
   always_ff @(posedge clk_i) begin
@@ -342,13 +344,14 @@ module trm_target_memory_get
       .count_o    (pseg_count)
   );
 
-  assign ram_read  = pseg_valid && ((32'(out_count) + 32'(read_pending_q)) < OutFifoDepth);
+  assign ram_read  = pseg_valid && ((32'(out_count) + 32'(read_pending_q)) < OutFifoDepth)
+                     && ram_ready;
   assign ram_raddr = free_ptr_q[GetBufIdxW-1:0];
   assign send_last = (send_beat_q == pseg.out_beats - 1'b1);
-  assign pseg_pop  = ram_read && send_last;
+  assign pseg_pop = ram_read && send_last;
 
   // Mark the segment's bytes in the initiator's lanes
-  assign low_lane  = (send_beat_q == '0) ? pseg.first_lane : '0;
+  assign low_lane = (send_beat_q == '0) ? pseg.first_lane : '0;
   assign high_lane = send_last ? pseg.last_lane : '1;
 
   always_comb begin

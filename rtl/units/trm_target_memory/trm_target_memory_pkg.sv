@@ -4,16 +4,16 @@ package trm_target_memory_pkg;
 
   import trm_pkg::*;
 
-  // Put data buffer, at least one whole segment
+  // Put and get data buffers, each in rows of two beats. The four 256 x 256
+  // macros that one read and one write a cycle need hold 512 beats.
 `ifdef TRM_SMALL
   localparam int unsigned BufBeats = 64;
+  localparam int unsigned GetBufBeats = 128;
 `else
-  localparam int unsigned BufBeats = 128;
+  localparam int unsigned BufBeats = 512;
+  localparam int unsigned GetBufBeats = 512;
 `endif
   localparam int unsigned BufIdxW = $clog2(BufBeats);
-
-  // Get data buffer, one whole segment in the initiator's lanes and more
-  localparam int unsigned GetBufBeats = 128;
   localparam int unsigned GetBufIdxW = $clog2(GetBufBeats);
 
   // Address split of a segment, which crosses a 4 KB page only as an inline put

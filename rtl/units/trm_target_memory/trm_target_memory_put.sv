@@ -61,6 +61,7 @@ module trm_target_memory_put
   logic             [     BufIdxW:0] free_ptr;
   logic                              buf_read;
   logic             [   BufIdxW-1:0] buf_read_addr;
+  logic                              buf_read_ready;
   logic             [     DataW-1:0] buf_read_data;
 
   logic                              seg_valid;
@@ -119,17 +120,18 @@ module trm_target_memory_put
       .busy_o          (fill_busy)
   );
 
-  trm_ram_1r1w #(
-      .Width(DataW),
-      .Depth(BufBeats)
+  trm_target_memory_beat_ram #(
+      .Beats(BufBeats)
   ) u_buffer (
-      .clk_i  (clk_i),
-      .we_i   (store),
-      .waddr_i(store_addr),
-      .wdata_i(store_data),
-      .re_i   (buf_read),
-      .raddr_i(buf_read_addr),
-      .rdata_o(buf_read_data)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .write_i     (store),
+      .write_addr_i(store_addr),
+      .write_data_i(store_data),
+      .read_i      (buf_read),
+      .read_addr_i (buf_read_addr),
+      .read_ready_o(buf_read_ready),
+      .read_data_o (buf_read_data)
   );
 
   // Lock each burst's block ahead of its write
@@ -197,6 +199,7 @@ module trm_target_memory_put
       .stream_i       (stream),
       .read_o         (buf_read),
       .read_addr_o    (buf_read_addr),
+      .read_ready_i   (buf_read_ready),
       .read_data_i    (buf_read_data),
       .free_ptr_o     (free_ptr),
       .alloc_ptr_i    (alloc_ptr),

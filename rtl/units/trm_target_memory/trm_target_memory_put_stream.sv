@@ -18,6 +18,7 @@ module trm_target_memory_put_stream
     // Buffer reads, and the free pointer that they move
     output logic               read_o,
     output logic [BufIdxW-1:0] read_addr_o,
+    input  logic               read_ready_i,
     input  logic [  DataW-1:0] read_data_i,
     output logic [  BufIdxW:0] free_ptr_o,
     input  logic [  BufIdxW:0] alloc_ptr_i,
@@ -58,10 +59,10 @@ module trm_target_memory_put_stream
   out_beat_t                 out_head;
   logic                      out_pop;
 
-  // Read one buffered beat a cycle while the output has room for it
+  // Read one buffered beat a cycle while the output and the buffer's port have room
   assign out_credit = (32'(out_count) + 32'(read_pending_q)) < OutFifoDepth;
   assign stream_skip = stream_valid_i && stream_i.skip;
-  assign ram_read = stream_valid_i && !stream_i.skip && out_credit;
+  assign ram_read = stream_valid_i && !stream_i.skip && out_credit && read_ready_i;
   assign read_o = ram_read;
   assign read_addr_o = stream_i.ring_addr + BufIdxW'(stream_beat_q);
   assign stream_last_beat = (SegBeatsW'(stream_beat_q) == stream_i.beats_m1);

@@ -12,10 +12,11 @@ module trm_target_memory_rsp
 
     input logic [NodeW-1:0] node_id_i,
 
-    // Request headers, stored by slot
-    input logic                           hdr_write_i,
-    input logic            [RspSlotW-1:0] hdr_slot_i,
-    input trm_tm_rsp_hdr_t                hdr_i,
+    // Request headers, read by slot
+    output logic                           hdr_read_o,
+    output logic            [RspSlotW-1:0] hdr_read_slot_o,
+    input  logic                           hdr_read_ready_i,
+    input  trm_tm_rsp_hdr_t                hdr_rdata_i,
 
     // Responses ready to send
     input  logic         check_valid_i,
@@ -196,8 +197,9 @@ module trm_target_memory_rsp
       .gnt_valid_o(grant_valid)
   );
 
-  assign pick = grant_valid;
-  assign src_pop = grant;
+  // Pick only when the slot's header can be read in this cycle
+  assign pick = grant_valid && hdr_read_ready_i;
+  assign src_pop = grant & {NumSources{hdr_read_ready_i}};
   // Select the granted source by its one-hot grant
   always_comb begin
     picked = '0;
@@ -208,18 +210,9 @@ module trm_target_memory_rsp
     end
   end
 
-  trm_ram_1r1w #(
-      .Width($bits(trm_tm_rsp_hdr_t)),
-      .Depth(RspSlots)
-  ) u_hdr_ram (
-      .clk_i  (clk_i),
-      .we_i   (hdr_write_i),
-      .waddr_i(hdr_slot_i),
-      .wdata_i(hdr_i),
-      .re_i   (pick),
-      .raddr_i(picked.slot),
-      .rdata_o(hdr_rdata)
-  );
+  assign hdr_read_o = pick;
+  assign hdr_read_slot_o = picked.slot;
+  assign hdr_rdata = hdr_rdata_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -74,10 +74,10 @@ and the engine-to-engine tests join engines that are all this design, with
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.502 per cycle | `inline_put_rate` |
-| The same engine to engine, one initiator and eight target engines | 0.48 per cycle | 0.508 per cycle | `e2e_inline_put_rate` |
+| The same engine to engine, one initiator and eight target engines | 0.48 per cycle | 0.512 per cycle | `e2e_inline_put_rate` |
 | Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.6% | `put_beat_fill` |
 | Target host write channel busy, 4 KB puts from 16 queues on three engines into a fourth | 95% | 98.5% | `e2e_put_fill` |
-| Initiator host write channel busy, 4 KB gets from 16 queues to three engines | 95% | 100% | `e2e_get_fill` |
+| Initiator host write channel busy, 4 KB gets from 16 queues to three engines | 95% | 99.6% | `e2e_get_fill` |
 | Fetch-add to one word, four initiators, hitting the atomic cache | one per 2 cycles | one per 2.00 cycles | `atomic_add_rate` |
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
