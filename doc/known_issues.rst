@@ -315,9 +315,13 @@ Targets missed
   buffers are given 256 rows to make it take 256 x 256 macros. Four 64 x 256
   macros would hold 128 rows of each data buffer at less area, but the
   wrapper would split such an array into 64 x 22 macros.
-* In the reduced configuration the memory-region table (64 x 151 bits) is
-  above the wrapper's flop limit, so a build with macros places it in seven
-  64 x 22 macros, where its six narrow arrays were flops.
+* In the reduced configuration the RAM wrapper picks narrow macros for the
+  new arrays in a build with macros: seven 64 x 22 macros for the
+  memory-region table (64 x 151 bits), whose six narrow arrays were flops,
+  and 23, 37 and 12 small macros for the put buffer, the get buffer and the
+  slot banks, against 24 register files before. The target memory engine is
+  laid out at full size, where the counts of the microarchitecture notes
+  hold.
 
 Checks not rerun
 ----------------

@@ -46,7 +46,9 @@ module trm_target_memory_put_fill
   trm_tm_put_t                              cur;
   logic                                     cur_pop;
 
-  logic [SegBeatsW-1:0] beat_count_q, beat_count_d;
+  logic first_q, first_d;
+  logic [BeatIdxW-1:0] beat_pos_q, beat_pos_d;
+  logic [BeatIdxW-1:0] beat_pos;
   logic poison_q, poison_d;
   logic malformed_q, malformed_d;
   logic [BeatIdxW-1:0] cur_last_index;
@@ -87,7 +89,12 @@ module trm_target_memory_put_fill
   assign buf_used = alloc_ptr_q - free_ptr_i;
   assign buf_room = (buf_used != BufFull);
   assign cur_last_index = cur.last_beat - cur.first_beat;
-  assign cur_last_beat = (beat_count_q == {1'b0, cur_last_index});
+
+  // Track the beat's place in the page rather than a count from the first
+  // beat, so that the last beat is found without a subtraction
+  assign beat_pos = first_q ? cur.first_beat : beat_pos_q;
+  assign cur_last_beat = (beat_pos == cur.last_beat);
+
   assign seg_room = seg_ready_i && lock_seg_ready_i;
   assign take_ok = cur_valid && buf_room && (!cur_last_beat || seg_room);
   assign beat_ready_o = clk_en_i && take_ok && !cur.inline_data;
@@ -106,18 +113,20 @@ module trm_target_memory_put_fill
   assign alloc_ptr_o = alloc_ptr_q;
 
   always_comb begin
-    beat_count_d = beat_count_q;
+    first_d = first_q;
+    beat_pos_d = beat_pos_q;
     poison_d = poison_q;
     malformed_d = malformed_q;
     alloc_ptr_d = alloc_ptr_q;
     if (store) begin
       alloc_ptr_d = alloc_ptr_q + 1'b1;
       if (seg_end) begin
-        beat_count_d = '0;
+        first_d = 1'b1;
         poison_d = 1'b0;
         malformed_d = 1'b0;
       end else begin
-        beat_count_d = beat_count_q + 1'b1;
+        first_d = 1'b0;
+        beat_pos_d = beat_pos + 1'b1;
         poison_d = seg_poisoned;
         malformed_d = seg_malformed;
       end
@@ -126,12 +135,14 @@ module trm_target_memory_put_fill
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      beat_count_q <= '0;
+      first_q <= 1'b1;
+      beat_pos_q <= '0;
       poison_q <= 1'b0;
       malformed_q <= 1'b0;
       alloc_ptr_q <= '0;
     end else begin
-      beat_count_q <= beat_count_d;
+      first_q <= first_d;
+      beat_pos_q <= beat_pos_d;
       poison_q <= poison_d;
       malformed_q <= malformed_d;
       alloc_ptr_q <= alloc_ptr_d;

@@ -41,8 +41,7 @@ module trm_target_memory_put_resp
 
   logic           [               RspSlotW-1:0] seg_slot_q      [WriteSegs];
   logic                                         seg_signal_q    [WriteSegs];
-  logic           [             SegBurstsW-1:0] seg_total_q     [WriteSegs];
-  logic           [             SegBurstsW-1:0] seg_done_q      [WriteSegs];
+  logic           [             SegBurstsW-1:0] seg_left_q      [WriteSegs];
   logic                                         seg_error_q     [WriteSegs];
   logic           [              WriteSegs-1:0] seg_busy_q;
   logic           [              WriteSegs-1:0] seg_busy_d;
@@ -53,7 +52,6 @@ module trm_target_memory_put_resp
   logic                                         rsp_fire;
   logic                                         rsp_error;
   logic                                         rsp_complete;
-  logic           [             SegBurstsW-1:0] rsp_done;
   logic                                         done_fifo_ready;
   trm_tm_done_t                                 done_new;
   logic           [$clog2(DoneFifoDepth+1)-1:0] done_count;
@@ -142,8 +140,8 @@ module trm_target_memory_put_resp
 
   assign rsp_tag = trm_tm_wr_tag_t'(rsp_q.tag);
   assign rsp_error = rsp_q.resp[1];
-  assign rsp_done = seg_done_q[rsp_tag.seg] + 1'b1;
-  assign rsp_complete = (rsp_done == seg_total_q[rsp_tag.seg]);
+  // Count down the bursts left, so that the last is found from one entry
+  assign rsp_complete = (seg_left_q[rsp_tag.seg] == SegBurstsW'(1));
   assign seg_free = rsp_fire && rsp_complete;
   assign seg_free_idx = rsp_tag.seg;
 
@@ -181,19 +179,18 @@ module trm_target_memory_put_resp
       if (alloc_here) begin
         seg_slot_q[s]   <= seg_slot_i;
         seg_signal_q[s] <= seg_signal_i;
-        seg_total_q[s]  <= seg_bursts_i;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        seg_done_q[s]  <= '0;
+        seg_left_q[s]  <= '0;
         seg_error_q[s] <= 1'b0;
       end else if (alloc_here) begin
-        seg_done_q[s]  <= '0;
+        seg_left_q[s]  <= seg_bursts_i;
         seg_error_q[s] <= 1'b0;
       end else if (rsp_here) begin
-        seg_done_q[s]  <= rsp_done;
+        seg_left_q[s]  <= seg_left_q[s] - 1'b1;
         seg_error_q[s] <= seg_error_q[s] || rsp_error;
       end
     end
@@ -228,8 +225,7 @@ module trm_target_memory_put_resp
   `TRM_ASSERT_STABLE_VALID(DoneHeld_A, done_valid_o, done_ready_i, done_o)
   `TRM_ASSERT(ResponseTakenWhenFree_A, rsp_take |-> (!rsp_valid_q || rsp_fire))
   `TRM_ASSERT(ResponseForBusySegment_A, rsp_fire |-> seg_busy_q[rsp_tag.seg])
-  `TRM_ASSERT(ResponseWithinBursts_A,
-              rsp_fire |-> (seg_done_q[rsp_tag.seg] < seg_total_q[rsp_tag.seg]))
+  `TRM_ASSERT(ResponseWithinBursts_A, rsp_fire |-> (seg_left_q[rsp_tag.seg] != '0))
   `TRM_ASSERT(AllocWithEntry_A, seg_alloc_i |-> free_seg_valid_o)
   `TRM_ASSERT_KNOWN(WrRspValidKnown_A, wr_rsp_valid_i)
   `TRM_PROVE(FreedSegmentsFit_A, !seg_freed_q || freed_ready)
