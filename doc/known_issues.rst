@@ -272,6 +272,19 @@ Targets missed
   62 on the atomic unit's ticket counts (125.8 ps in the block against
   292.7 ps alone, from the interlock writers' head registers) and 1 in the
   tracker.
+* The target memory engine, synthesized alone (``make synth-trm_target_memory``
+  at 7ea1477), meets 2.5 ns by 24.4 ps, against 256.2 ps before its arrays
+  moved to one-port macros. Its 360 endpoints under 200 ps run from the put
+  queue's read pointer (``u_put.u_fill.u_put_fifo.read_ptr_q``) through the
+  put path's beat ready into the write segment queue
+  (``u_put.u_burst.u_write_seg_fifo.storage_q``). About 1.2 ns of the path
+  is the unbuffered select nets of the two queues, each with some 90 loads.
+  A register between the last beat of a segment and its push into the
+  segment queues would cut the path.
+* The target front end, synthesized alone at 57fed69, meets 2.5 ns by
+  180.7 ps, short of the 200 ps margin, at three bits of the request's last
+  byte in the check pipeline (``u_check.entry_last_q``), which the table
+  change left as it was.
 * The tracker, synthesized alone (``make synth-trm_tracker``), meets 2.5 ns
   by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
   are the progress bypass register, which takes the decision stage's own
@@ -349,13 +362,11 @@ Checks not rerun
 * Layout, equivalence and the gate-level tests have not been rerun on the
   units that other changes touch after the commits named in the layout notes.
 
-* The target front end, the target memory engine and the event unit were not
-  synthesized, laid out or checked for equivalence after their arrays moved
-  to one-port macros, and ``make power`` was not rerun, so the macro counts
-  and figures of the power notes are those of the earlier arrays. Synthesis
-  has new paths to time: the region table's read data merged into its write
-  data in one cycle, the data buffers' read selection into their output
-  queues, and the slot store's bank ready into the response arbiter.
+* The target front end, the target memory engine and the event unit were
+  synthesized alone after their arrays moved to one-port macros, but not
+  laid out or checked for equivalence, and neither the block synthesis nor
+  ``make power`` was rerun. The macro counts and figures of the power notes
+  are therefore those of the earlier arrays.
 
 Failing tests
 -------------

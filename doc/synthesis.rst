@@ -130,9 +130,9 @@ Results
 -------
 
 Every row comes from ``make synth`` at the commit in its last column, except
-those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend``,
-``trm_ordering``, ``trm_atomic`` and ``trm_counter``, which come from ``make synth-<unit>`` of
-that unit alone.
+those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_event``,
+``trm_frontend``, ``trm_ordering``, ``trm_atomic`` and ``trm_counter``, which come from
+``make synth-<unit>`` of that unit alone.
 Area is in square microns and includes the macros. Slack is in picoseconds.
 The column before the estimate counts the endpoints within 200 ps of the
 clock (``margin.txt``).
@@ -195,23 +195,23 @@ clock (``margin.txt``).
      - 15.3
      - ``b2ed6af``
    * - ``trm_target_frontend``
-     - 25,985
-     - 7,182
-     - 38,779
-     - 265.9
+     - 48,403
+     - 11,272
+     - 34,128
+     - 180.7
      - 0
-     - 0
-     - 83.3
-     - ``1c7ec2d``
+     - 3
+     - 77.0
+     - ``57fed69``
    * - ``trm_target_memory``
-     - 59,975
-     - 15,356
-     - 16,493
-     - 256.2
+     - 78,679
+     - 19,670
+     - 38,918
+     - 24.4
      - 0
-     - 0
-     - 46.8
-     - ``1c7ec2d``
+     - 360
+     - 28.8
+     - ``7ea1477``
    * - ``trm_atomic``
      - 135,768
      - 27,340
@@ -231,14 +231,14 @@ clock (``margin.txt``).
      - 239.1
      - ``6788449``
    * - ``trm_event``
-     - 70,512
-     - 12,709
-     - 11,508
-     - 242.0
+     - 67,900
+     - 12,484
+     - 12,390
+     - 390.8
      - 0
      - 0
-     - 118.2
-     - ``b2ed6af``
+     - 119.0
+     - ``7e34d4a``
    * - ``trm_host_port``
      - 108,023
      - 27,201
