@@ -1163,10 +1163,10 @@ second cycle. An even beat waits in a register for its odd partner, and the
 pair is written as one row. When the pair meets a row read, the read takes
 the port and the odd beat waits one cycle in a second register, with its even
 partner still in the first. A row read returns both beats, and the odd half
-is kept for the next read. Reads of a beat that is still in one of these
-registers are served from it, and the kept half is dropped when its row is
-written again. A read that needs the port waits only in the cycle in which a
-held pair is written. Because that cycle follows a row read, the next read is
+is kept for the next read. An even beat that still waits for its partner is
+read from its register, and the kept half is dropped when its row is written
+again. A read that needs the port waits only in the cycle in which a held
+pair is written, which is also the wait of a read of that pair. Because that cycle follows a row read, the next read is
 usually of the kept half, so the two directions settle into alternate cycles
 and a stream in each direction loses no cycles. The measured fills are
 98.6% (``put_beat_fill``), 98.5% (``e2e_put_fill``) and 99.6%
@@ -1185,8 +1185,8 @@ with signal are kept by response slot. The header of slot S sits in bank
 ``128 + S / 2``, so the two writes of one request never meet in a bank. A
 write never waits. It goes to its bank at once when the bank is free, and
 otherwise to the bank's one-entry write buffer, which is written back in the
-next cycle. Reads are served from the write buffer when it holds their row.
-A header read waits one cycle when its bank is writing back its buffer, and
+next cycle. A header read waits one cycle when its bank is writing back its
+buffer, which also covers a read of the buffered row, and
 a signal read also waits when a header read takes its bank. With a request
 and a response in every cycle, a write meets the read's bank in half of the
 cycles, and the next read finds that bank busy in half of those, so about
@@ -1230,7 +1230,7 @@ Target get reads
 The target memory engine issues the reads of a get segment as soon as the
 segment enters its read queue, which holds eight segments, so reads run ahead
 as far as that queue and the get-data share of read tags allow. Their data
-waits in the host port's reorder buffer. The get data buffer holds 128 beats
+waits in the host port's reorder buffer. The get data buffer holds 512 beats
 in the initiator's lanes, and a segment's output beats are reserved there only
 when rotation reaches the segment, before its first beat is taken. The buffer
 therefore covers the time from rotation to sending, and the read latency is
