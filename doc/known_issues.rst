@@ -126,6 +126,13 @@ Features not complete
   register again before every refill of a line has returned keeps the
   atomics waiting for that line from ever issuing.
 
+* The event unit takes at most two operations in four cycles. Its ring
+  state and moderation settings share one word in a one-port macro, and an
+  operation enters only when the update stage, which may write, is empty.
+  A burst of error events, such as a failed destination with 1,024
+  operations outstanding, drains at half the rate of the earlier two-port
+  arrays. No rate target applies to events.
+
 Test weaknesses
 ---------------
 
@@ -291,6 +298,19 @@ Targets missed
   62 on the atomic unit's ticket counts (125.8 ps in the block against
   292.7 ps alone, from the interlock writers' head registers) and 1 in the
   tracker.
+* The target memory engine, synthesized alone (``make synth-trm_target_memory``
+  at 7ea1477), meets 2.5 ns by 24.4 ps, against 256.2 ps before its arrays
+  moved to one-port macros. Its 360 endpoints under 200 ps run from the put
+  queue's read pointer (``u_put.u_fill.u_put_fifo.read_ptr_q``) through the
+  put path's beat ready into the write segment queue
+  (``u_put.u_burst.u_write_seg_fifo.storage_q``). About 1.2 ns of the path
+  is the unbuffered select nets of the two queues, each with some 90 loads.
+  A register between the last beat of a segment and its push into the
+  segment queues would cut the path.
+* The target front end, synthesized alone at 57fed69, meets 2.5 ns by
+  180.7 ps, short of the 200 ps margin, at three bits of the request's last
+  byte in the check pipeline (``u_check.entry_last_q``), which the table
+  change left as it was.
 * The tracker, synthesized alone (``make synth-trm_tracker``), meets 2.5 ns
   by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
   are the progress bypass register, which takes the decision stage's own
@@ -309,8 +329,9 @@ Targets missed
   and ``make coverage``, which were not rerun whole after they were added.
   On a machine loaded by other work (load average 40 to 60 on 8 cores) each
   full-size test took 167 s to 283 s of wall time, and ``mixed_random_full``
-  took 776 s against its limit of 900 s. Each spends about 40,000 cycles
-  clearing the region tables in its bring-up.
+  took 776 s against its limit of 900 s. These times include about 40,000
+  cycles per engine that the bring-up then spent clearing the region tables,
+  which reset now leaves invalid.
 * ``make ci`` took 2,861 s (47.7 minutes) on 8 cores with no other work, run
   whole by ``.ci/run`` in a fresh clone, above the half hour aimed at: lint
   21 s, test 1,054 s, elaboration 5 s, coverage 1,555 s, formal 185 s and
@@ -325,6 +346,21 @@ Targets missed
   ``trm_ram_1r1w`` can break the proof's build. They run in simulation only
   in the reduced configuration (64 slots), in the two tests of
   ``formal/tests.list``.
+
+* The target memory engine's ten 256 x 256 macros take about 32,800 square
+  microns with their halos, against about 13,000 for the 28 register files
+  that they replace. The RAM wrapper picks the shape of least area, so the
+  slot store and the event words are padded to 256 bits and the data
+  buffers are given 256 rows to make it take 256 x 256 macros. Four 64 x 256
+  macros would hold 128 rows of each data buffer at less area, but the
+  wrapper would split such an array into 64 x 22 macros.
+* In the reduced configuration the RAM wrapper picks narrow macros for the
+  new arrays in a build with macros: seven 64 x 22 macros for the
+  memory-region table (64 x 151 bits), whose six narrow arrays were flops,
+  and 23, 37 and 12 small macros for the put buffer, the get buffer and the
+  slot banks, against 24 register files before. The target memory engine is
+  laid out at full size, where the counts of the microarchitecture notes
+  hold.
 
 Checks not rerun
 ----------------
@@ -351,6 +387,12 @@ Checks not rerun
   tests were not run on a netlist.
 * Layout, equivalence and the gate-level tests have not been rerun on the
   units that other changes touch after the commits named in the layout notes.
+
+* The target front end, the target memory engine and the event unit were
+  synthesized alone after their arrays moved to one-port macros, but not
+  laid out or checked for equivalence, and neither the block synthesis nor
+  ``make power`` was rerun. The macro counts and figures of the power notes
+  are therefore those of the earlier arrays.
 
 Failing tests
 -------------

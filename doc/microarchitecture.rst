@@ -1081,6 +1081,130 @@ to the free list when the last beat of its read leaves the reorder buffer.
 Read and write addresses leave from two-entry buffers, so the host's
 ``arready`` and ``awready`` reach no arbiter.
 
+Memory-region table
+-------------------
+
+The target front end keeps the check value, the read, write and atomic rights,
+the base and the length of each entry in one 151-bit word, in a one-port RAM
+of 4,096 words that is placed in eight 2,048 x 39 macros. The valid bits are
+held apart in 4,096 flops with a reset, so the table needs no clearing after
+reset. A header lookup reads the word in the cycle the header is taken and the
+entry's valid bit in the next cycle, when the word arrives.
+
+A register access uses the cycles in which no header is taken, and takes the
+RAM after 4 cycles of waiting. A register write cannot write one field of a
+word, because the macros have no write mask. It reads the word, then merges
+the field into the read data and writes the word back in the next cycle, and
+no header is taken in that cycle. A header lookup and a register access never
+share a cycle, so a lookup sees the word and its valid bit as they were
+before the same register access.
+
+Target and event arrays
+-----------------------
+
+The target memory engine and the event unit keep their arrays in one-port
+256 x 256 macros, and the target front end keeps its table in 2,048 x 39
+macros. Every macro leaks the same power whatever its size, so the arrays
+are arranged for the fewest macros that their accesses allow. Small state
+stays in flops with load enables. The table below gives every array of the
+three units in the full configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Entries x bits
+     - Accesses per cycle at full rate
+     - Before: shape and macros
+     - Now: shape and macros
+   * - memory-region table
+     - 4,096 x 151, valid bits in 4,096 flops
+     - one lookup per header, register writes in free cycles
+     - six arrays of 20, 4, 32, 32, 32 and 32 bits, 2,048 x 39 and 512 x 8,
+       18 macros
+     - one word, 2,048 x 39, 8 macros
+   * - put data buffer
+     - 512 beats in 256 rows x 1,024
+     - one beat written and one read
+     - 128 x 512 two-port, 128 x 64 register files, 8 macros
+     - 256 x 256, 4 macros
+   * - get data buffer
+     - 512 beats in 256 rows x 1,024
+     - one beat written and one read
+     - 128 x 512 two-port, 128 x 64 register files, 8 macros
+     - 256 x 256, 4 macros
+   * - response headers and signals
+     - 256 x 186 and 256 x 129, in two banks of 256 x 256
+     - one request and one response
+     - two 256-entry two-port arrays, 128 x 64 register files, 12 macros
+     - 256 x 256, 2 macros
+   * - event queue words (ring and moderation settings)
+     - 256 x 159, padded to 256
+     - one operation, one landed event
+     - 256 x 127 and 256 x 32 two-port, 128 x 64 register files, 6 macros
+     - 256 x 256, 1 macro
+   * - put write segments, get poison bits, queue flags
+     - 128 x 20, 512 x 1, 256 x 1 each
+     - one write and one read
+     - flops
+     - flops
+
+The three units go from 52 macros to 19. The 256 x 256 macros are larger
+than the register files they replace, so the target memory engine grows in
+area while its macro count falls from 28 to 10.
+
+Put and get data buffers
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each data buffer is a ring of beats written at consecutive addresses and read
+in the same order, with at most one write and one read per cycle. A RAM row
+holds two neighbouring beats, so each direction needs the port in every
+second cycle. An even beat waits in a register for its odd partner, and the
+pair is written as one row. When the pair meets a row read, the read takes
+the port and the odd beat waits one cycle in a second register, with its even
+partner still in the first. A row read returns both beats, and the odd half
+is kept for the next read. An even beat that still waits for its partner is
+read from its register, and the kept half is dropped when its row is written
+again. A read that needs the port waits only in the cycle in which a held
+pair is written, which is also the wait of a read of that pair. Because that cycle follows a row read, the next read is
+usually of the kept half, so the two directions settle into alternate cycles
+and a stream in each direction loses no cycles. The measured fills are
+98.6% (``put_beat_fill``), 98.5% (``e2e_put_fill``) and 99.6%
+(``e2e_get_fill``), against 95%.
+
+The four macros that carry 1,024 bits per access hold 512 beats, so both
+buffers grew to 512 beats at no macro cost. The reduced configuration keeps
+64 put beats and 128 get beats.
+
+Response slot store
+~~~~~~~~~~~~~~~~~~~
+
+The header that a response copies from its request and the signal of a put
+with signal are kept by response slot. The header of slot S sits in bank
+``S mod 2`` at row ``S / 2``, and its signal in the other bank at row
+``128 + S / 2``, so the two writes of one request never meet in a bank. A
+write never waits. It goes to its bank at once when the bank is free, and
+otherwise to the bank's one-entry write buffer, which is written back in the
+next cycle. A header read waits one cycle when its bank is writing back its
+buffer, which also covers a read of the buffered row, and
+a signal read also waits when a header read takes its bank. With a request
+and a response in every cycle, a write meets the read's bank in half of the
+cycles, and the next read finds that bank busy in half of those, so about
+one header read in four waits a cycle. The response arbiter works ahead of a
+three-beat output queue, which absorbs the wait. ``e2e_inline_put_rate`` measures 0.512
+operations per cycle and ``atomic_add_rate`` one fetch-add every 2 cycles.
+
+Event queue words
+~~~~~~~~~~~~~~~~~
+
+The ring state and the moderation settings of an event queue are one word,
+read when an event or a register access enters the pipeline and written back
+two cycles later. The update stage forwards its write to the next operation.
+No read shares a cycle with a possible write, so an operation enters only
+when the update stage is empty, and the unit takes at most two operations in
+four cycles. A landed event reads its queue's moderation settings in a free
+cycle before a completion may enter. No rate target applies to events.
+
 Target payload checks
 ---------------------
 
@@ -1106,7 +1230,7 @@ Target get reads
 The target memory engine issues the reads of a get segment as soon as the
 segment enters its read queue, which holds eight segments, so reads run ahead
 as far as that queue and the get-data share of read tags allow. Their data
-waits in the host port's reorder buffer. The get data buffer holds 128 beats
+waits in the host port's reorder buffer. The get data buffer holds 512 beats
 in the initiator's lanes, and a segment's output beats are reserved there only
 when rotation reaches the segment, before its first beat is taken. The buffer
 therefore covers the time from rotation to sending, and the read latency is
