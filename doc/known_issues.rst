@@ -265,6 +265,26 @@ Test weaknesses
   the first and the second release to the fenced node, because a second
   release that must wait stops the queue's later releases until the fence
   ends. With the free releases last, they may wait for the fence.
+* ``walker_equal_threshold_order`` sees release order only as departure
+  order. It relies on P2 and P3 going to two free nodes from a queue with no
+  fence or quiet, so nothing makes either of them wait once it is released.
+  The specification lets releases of one queue leave in any order, so a
+  design that reorders them without a wait fails the test without breaking a
+  rule. A (queue 0) is not checked against P2 (queue 1), because releases of
+  different queues are picked round-robin. That P2 met a walk is shown only
+  by the walking queue still holding untaken posts once P2's queue was taken.
+* ``post_room_fairness`` assumes 2 cycles per list node for its bound,
+  because W and C are not set. A command counts as taken once ``CONSUMER``
+  has passed it. The 64 trigger slots of the reduced configuration hold the
+  list, 14 walking posts and the 8 appends, so the walking queue runs out of
+  posts early. On the current design only the first 2 of the 16 commands
+  were rung while it still had untaken posts.
+* The round trip of ``fenced_release_stream_recovers`` is the longest time
+  from request to acknowledgement among the puts ahead of the fence in the
+  same run, not a figure of the specification.
+* In ``disable_parked_release`` a parking slot is free, so the release
+  parks. The case in which it goes back to its queue's released list at the
+  disable is not forced.
 
 Targets missed
 --------------
@@ -434,3 +454,11 @@ Failing tests
   the fence drains. The other queues' releases ran at 0.0112 per cycle
   beside the fence against 0.0962 alone (11.7%), and each round's slow put
   completed before they did.
+
+.. expected-fail: fenced_release_stream_recovers
+
+* ``fenced_release_stream_recovers`` fails on the current design. The list
+  release was sent 160 cycles after the last acknowledgement ahead of the
+  fence, against a round trip of 155, and the queue's puts after the fence
+  ran at 0.0728 per cycle against 0.1429 before it (51.0%). The cause was not
+  traced at the ports.
