@@ -459,6 +459,9 @@ Failing tests
 
 * ``fenced_release_stream_recovers`` fails on the current design. The list
   release was sent 160 cycles after the last acknowledgement ahead of the
-  fence, against a round trip of 155, and the queue's puts after the fence
-  ran at 0.0728 per cycle against 0.1429 before it (51.0%). The cause was not
-  traced at the ports.
+  fence, against a round trip of 155. The first put after the fence left 6
+  cycles after that acknowledgement, but the 48 puts after the fence took 659
+  cycles from their first request to their last acknowledgement against 336
+  before it, which is 0.0728 puts per cycle against 0.1429 (51.0%). Three
+  more seeds gave the same figures within 2 cycles. The cause was not traced
+  at the ports.

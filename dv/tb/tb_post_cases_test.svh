@@ -147,6 +147,7 @@ class tb_post_cases_test extends tb_post_path_test;
     // Wait until the add has released T and T waits for A
     wait_consumer(Initiator, Queue, add_op.ring_index + 1, 5000, reached);
     wait_cycles(100);
+    expect_counter(Initiator, TriggerCounter, 1, 0, "T's counter after the add");
     read_parked(Initiator, parked);
     tb_info($sformatf("add taken, A %s, T %s, %0d parking slots in use",
                       acked(ahead) >= 0 ? "acknowledged" : "outstanding",
@@ -384,6 +385,8 @@ class tb_post_cases_test extends tb_post_path_test;
     tb_info($sformatf(
             "last acknowledgement before the fence in cycle %0d, round trip %0d, release sent in cycle %0d",
             last_before, round_trip, sent));
+    tb_info($sformatf("first put after the fence sent in cycle %0d, its last acknowledged in %0d",
+                      first_after, last_after));
     tb_info($sformatf("rate to node%0d: %.4f per cycle before the fence, %.4f after (%.1f%%)",
                       node_of(Target), rate_before, rate_after, percent(rate_after, rate_before)));
     if (sent < 0 || last_before < 0 || round_trip < 0) begin
