@@ -134,7 +134,7 @@ class tb_post_cases_test extends tb_post_path_test;
     software.set_counter(TriggerCounter, 0, 0);
     software.set_counter(Completion, 0, 0);
 
-    // Queue A, T, the fence and the add
+    // Write A, T, the fence and the add
     slow_put(Initiator, Queue, Target, random_range(64, 512), ahead, Completion, AheadWrite,
              AheadWrite + 50);
     post_triggered(Initiator, Queue, Target, 8, TriggerCounter, 1, Completion, released);
@@ -156,7 +156,7 @@ class tb_post_cases_test extends tb_post_path_test;
       tb_error("T was not waiting behind the fence at the disable, so the case was not reached");
     end
 
-    // Disable: T may be cancelled or issued, but must complete
+    // Disable the queue while T waits, allowing T to be issued or cancelled
     tb_info($sformatf("disabling queue %0d", Queue));
     model.disable_queue(Initiator, Queue);
     released.allowed = '{ST_OK, ST_CANCELLED};
@@ -167,7 +167,7 @@ class tb_post_cases_test extends tb_post_path_test;
     model.queue_disabled(Initiator, Queue, final_consumer);
     disabled_at = disabled_event_issued(Initiator, ErrorEventQueue, Queue);
 
-    // Nothing of the queue may follow the disabled event
+    // Check that nothing of the queue follows the disabled event
     wait_cycles(AheadWrite + 1500);
     software.poll_once();
     last_sent = last_request(node_of(Initiator), node_of(Target));
@@ -177,7 +177,9 @@ class tb_post_cases_test extends tb_post_path_test;
             event_issued(released), requests_of(released), node_of(Target), last_sent));
     if (disabled_at < 0) tb_error("the queue disabled event was not found in its ring");
     if (!released.completed) tb_error("T never completed");
-    if (requests_of(released) > 1) tb_error($sformatf("T sent %0d requests", requests_of(released)));
+    if (requests_of(released) > 1) begin
+      tb_error($sformatf("T sent %0d requests", requests_of(released)));
+    end
     if (released.completed && released.status == ST_CANCELLED) expect_untouched(released);
     if (disabled_at >= 0 && last_sent >= disabled_at) begin
       tb_error($sformatf("a request of queue %0d was sent in cycle %0d, after its disabled event",
@@ -241,7 +243,7 @@ class tb_post_cases_test extends tb_post_path_test;
     software.set_counter(WalkCounter, 0, 0);
     software.set_counter(Completion, 0, 0);
 
-    // Store the long list on D and A, B on C
+    // Store the long list on D, and A and B on C
     for (int unsigned k = 0; k < ListPosts; k++) begin
       post_inline(Initiator, ListQueue, 1 + k % 3, WalkCounter, 2 * (k + 1), Completion, 1'b1,
                   op);
@@ -370,7 +372,7 @@ class tb_post_cases_test extends tb_post_path_test;
     wait_acked(behind_puts, 10000, "puts after the fence");
     wait_ops_within(list, "the release and the fence", 10000);
 
-    // Round trip and rates
+    // Measure the round trip and the rates
     foreach (ahead_puts[k]) begin
       longint trip = acked(ahead_puts[k]) - request_cycle(ahead_puts[k]);
       if (request_cycle(ahead_puts[k]) >= 0 && trip > round_trip) round_trip = trip;
@@ -475,7 +477,7 @@ class tb_post_cases_test extends tb_post_path_test;
     tb_info($sformatf("walks started, bound for each command of queue %0d is %0d cycles",
                       FairQueue, TakenBound));
 
-    // Queue 2's appends and adds, one doorbell each
+    // Ring queue 2's appends and adds one at a time
     for (int unsigned k = 0; k < 2 * Appends; k++) begin
       if (k % 2 == 0) begin
         post_inline(Initiator, FairQueue, 1 + k % 3, AppendCounter, AppendBase + k, Completion,
