@@ -463,5 +463,5 @@ Failing tests
   cycles after that acknowledgement, but the 48 puts after the fence took 659
   cycles from their first request to their last acknowledgement against 336
   before it, which is 0.0728 puts per cycle against 0.1429 (51.0%). Three
-  more seeds gave the same figures within 2 cycles. The cause was not traced
-  at the ports.
+  more seeds gave the same result within 2 cycles and 0.3%. The cause was
+  not traced at the ports.
