@@ -9,6 +9,9 @@ module tb_trm_event;
   localparam int unsigned WatchdogCycles = 4000;
   localparam int unsigned DrainCycles = 40000;
   localparam int unsigned UsedQueues = 8;
+  localparam int unsigned RateCycles = 2000;
+  localparam int unsigned RateRingSize = 12;
+  localparam int unsigned RateLatency = 15;
   localparam int unsigned PrescaleCycles = 256;
   localparam int unsigned HoldoffSlack = 4;
   localparam longint unsigned IrqDelay = 2;
@@ -136,6 +139,8 @@ module tb_trm_event;
   longint unsigned now;
   longint unsigned last_progress;
   bit generating;
+  bit rate_mode;
+  int unsigned rate_queue;
   bit resetting;
   bit software_running;
   int paused_queue;
@@ -413,6 +418,14 @@ module tb_trm_event;
       cpl.event_queue = 8'(used_queue[$urandom_range(UsedQueues-1)]);
     end
     if (int'(cpl.event_queue) == paused_queue) cpl.event_queue = 8'(used_queue[0]);
+
+    // Send only events, to the enabled queues in turn
+    if (rate_mode) begin
+      cpl.event_type = EV_COMPLETION;
+      cpl.event_on_success = 1'b1;
+      cpl.event_queue = 8'(used_queue[1+rate_queue]);
+      rate_queue = (rate_queue + 1) % (UsedQueues - 1);
+    end
     cpl.dest = 16'($urandom());
     cpl.length = $urandom();
     cpl.local_addr = {$urandom(), $urandom()};
@@ -814,6 +827,51 @@ module tb_trm_event;
     max_latency = (1 << $urandom_range(2, 8)) - 1;
   endtask
 
+  // Measure how fast events to different queues are taken while their
+  // write responses return
+  task automatic measure_event_rate();
+    int unsigned taken;
+    int unsigned waited;
+    int unsigned written_before;
+    int unsigned refused_before;
+    for (int unsigned i = 1; i < UsedQueues; i++) begin
+      access (1'b1, reg_addr(used_queue[i], OffSize), 32'(RateRingSize));
+      access (1'b1, reg_addr(used_queue[i], OffConsumer), 32'(rings[used_queue[i]].producer));
+    end
+    settle_registers();
+    cpl_rate = 100;
+    req_ready_rate = 100;
+    data_ready_rate = 100;
+    max_latency = RateLatency;
+    rate_queue = 0;
+    rate_mode = 1'b1;
+    generating = 1'b1;
+
+    // Start the window at the first event taken
+    waited = 0;
+    do begin
+      @(negedge clk_i);
+      waited++;
+    end while (!(cpl_valid_i && cpl_ready_o) && waited < QuietCycles);
+    taken = 0;
+    written_before = events_written;
+    refused_before = events_dropped + events_overflowed;
+    for (int unsigned cycle = 0; cycle < RateCycles; cycle++) begin
+      if (cpl_valid_i && cpl_ready_o) taken++;
+      @(negedge clk_i);
+    end
+    $display("%s: %0d events to different queues taken in %0d cycles (%0d.%03d per cycle)",
+             testname, taken, RateCycles, taken / RateCycles, (taken * 1000 / RateCycles) % 1000);
+    $display("%s: %0d of them written and %0d dropped or overflowed by the end of the window",
+             testname, events_written - written_before,
+             events_dropped + events_overflowed - refused_before);
+    if (2 * taken < RateCycles) begin
+      fail($sformatf("events taken at %0d in %0d cycles, below one in two", taken, RateCycles));
+    end
+    drain();
+    rate_mode = 1'b0;
+  endtask
+
   function automatic string progress();
     return $sformatf(
         "%0d written, %0d dropped, %0d overflowed, %0d threshold and %0d holdoff interrupts",
@@ -833,6 +891,8 @@ module tb_trm_event;
     now = 0;
     last_progress = 0;
     generating = 1'b0;
+    rate_mode = 1'b0;
+    rate_queue = 0;
     software_running = 1'b0;
     resetting = 1'b0;
     paused_queue = -1;
@@ -917,6 +977,8 @@ module tb_trm_event;
         program_queues();
       end
     end
+
+    measure_event_rate();
 
     $display("%s: done: %s, %0d consumer writes, %0d register accesses", testname, progress(),
              consumer_writes, reg_done);

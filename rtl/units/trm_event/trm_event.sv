@@ -66,16 +66,6 @@ module trm_event
     logic [15:0] holdoff;
   } moderation_t;
 
-  // Ring and moderation settings of one queue, read and written together
-  typedef struct packed {
-    moderation_t moderation;
-    ring_t       ring;
-  } queue_word_t;
-
-  // Pad the word to the width of one 256 x 256 macro. At its own width the
-  // RAM wrapper would take three narrower macros of less area.
-  localparam int unsigned WordW = 256;
-
   // What an event does to a ring
   typedef struct packed {
     logic              full;
@@ -181,21 +171,15 @@ module trm_event
   ring_t s0_row;
   ring_t s1_row_q;
   ring_step_t s1_step_q;
-  moderation_t s1_moderation_q;
   logic s1_reg_q;
   queue_t s1_queue_q;
   fields_t s1_fields_q;
   reg_op_t s1_op_q;
-  queue_word_t word_rdata;
-  // Padding bits above the word are read back unused
-  // verilator lint_off UNUSEDSIGNAL
-  logic [WordW-1:0] word_padded;
-  // verilator lint_on UNUSEDSIGNAL
+  ring_t ring_rdata;
   ring_t ring_row;
   ring_t ring_next;
   logic ring_write;
-  logic word_write;
-  queue_word_t fwd_word_q;
+  ring_t fwd_ring_q;
   logic [NumEventQueues-1:0] word_valid_q;
   logic [NumEventQueues-1:0] enable_q;
   logic [NumEventQueues-1:0] irq_enable_q;
@@ -213,7 +197,7 @@ module trm_event
   moderation_t s1_moderation;
   moderation_t moderation_wdata;
   logic moderation_write;
-  logic moderation_known_q;
+  moderation_t moderation_q[NumEventQueues];
   logic irq_clear;
 
   // Address stage and output
@@ -245,8 +229,6 @@ module trm_event
   queue_t r1_queue_q;
   logic r1_ok_q;
   moderation_t r1_moderation;
-  logic moderation_read;
-  queue_t moderation_raddr;
   logic irq_busy;
   trm_err_t err_q;
 
@@ -298,12 +280,11 @@ module trm_event
                                             || (cpl_i.status != ST_OK) || cpl_i.event_on_success);
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
-  // The queue words sit in a one-port RAM. An operation in the update stage
-  // may write, so nothing reads in that cycle, and a landed event's read of
-  // its moderation goes before a completion.
+  // The ring words sit in a one-port RAM. An operation in the update stage
+  // may write, so nothing reads in that cycle.
   assign reg_issue = reg_pending_q && active_q && !s1_valid_q;
   assign cpl_open = !reg_pending_q && (credits_used_q != CreditW'(OutDepth)) && active_q
-                    && !s1_valid_q && !rsp_take;
+                    && !s1_valid_q;
   assign cpl_ready_o = cpl_open && clk_en_i;
   assign cpl_take = cpl_valid_i && cpl_open;
   assign event_issue = cpl_take && cpl_needs_event;
@@ -362,16 +343,15 @@ module trm_event
   end
 
   // Register the row read and what an event would do to it
-  // A queue whose word was never written reads as zero, with the moderation
-  // settings of reset.
-  assign s0_row = s0_row_known_q ? word_rdata.ring : '0;
+  // A queue whose word was never written reads as zero.
+  assign s0_row = s0_row_known_q ? ring_rdata : '0;
 
   always_ff @(posedge clk_i) begin
     if (s0_valid_q) begin
       s1_reg_q <= s0_reg_q;
       s1_queue_q <= s0_queue_q;
       s1_op_q <= s0_op_q;
-      s1_forward_q <= word_write && (s1_queue_q == s0_queue_q);
+      s1_forward_q <= ring_write && (s1_queue_q == s0_queue_q);
       if (control_write && (s1_queue_q == s0_queue_q)) begin
         s1_enabled_q <= s1_op_q.wdata[0];
       end else begin
@@ -388,53 +368,41 @@ module trm_event
     end
   end
 
-  // Register the moderation settings, which every write of the word carries
-  always_ff @(posedge clk_i) begin
-    if (s0_valid_q) begin
-      s1_moderation_q <= s0_row_known_q ? word_rdata.moderation : ModerationReset;
-    end
-  end
-
-  // Moderation settings are read again for every landed event
-  assign moderation_read  = rsp_take;
-  assign moderation_raddr = queue_t'(ev_rsp_i.tag);
-
-  // Take the written flag with the read, so that a first write in the same
-  // cycle is not mistaken for the data read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      moderation_known_q <= 1'b0;
-    end else if (moderation_read) begin
-      moderation_known_q <= word_valid_q[moderation_raddr];
-    end
-  end
-
   trm_ram_1p #(
-      .Width(WordW),
+      .Width($bits(ring_t)),
       .Depth(NumEventQueues)
-  ) u_words (
+  ) u_rings (
       .clk_i  (clk_i),
-      .cs_i   (ring_read || moderation_read || word_write),
-      .we_i   (word_write),
-      .addr_i (word_write ? s1_queue_q : (ring_read ? ring_raddr : moderation_raddr)),
-      .wdata_i(WordW'({moderation_wdata, ring_next})),
-      .rdata_o(word_padded)
+      .cs_i   (ring_read || ring_write),
+      .we_i   (ring_write),
+      .addr_i (ring_write ? s1_queue_q : ring_raddr),
+      .wdata_i(ring_next),
+      .rdata_o(ring_rdata)
   );
 
-  assign word_rdata = word_padded[$bits(queue_word_t)-1:0];
+  // Forward the ring written in the last cycle
+  assign ring_row = s1_forward_q ? fwd_ring_q : s1_row_q;
 
-  // Forward the word written in the last cycle
-  assign ring_row = s1_forward_q ? fwd_word_q.ring : s1_row_q;
-  assign s1_moderation = s1_forward_q ? fwd_word_q.moderation : s1_moderation_q;
+  // Keep the moderation settings in flops
+  // A landed event reads them under another queue than the ring pipeline,
+  // so in the RAM they would take a third access per event.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NumEventQueues; q++) begin
+        moderation_q[q] <= ModerationReset;
+      end
+    end else if (moderation_write) begin
+      moderation_q[s1_queue_q] <= moderation_wdata;
+    end
+  end
+
+  assign s1_moderation = moderation_q[s1_queue_q];
 
   // Place the event or drop it on a full ring
   assign s1_event = s1_valid_q && !s1_reg_q;
   // Step a forwarded row here, and a read row from the read stage
   assign step_forwarded = step_ring(
-      fwd_word_q.ring.size,
-      fwd_word_q.ring.producer,
-      fwd_word_q.ring.consumer,
-      fwd_word_q.ring.overflow_count
+      fwd_ring_q.size, fwd_ring_q.producer, fwd_ring_q.consumer, fwd_ring_q.overflow_count
   );
   assign ring_step = s1_forward_q ? step_forwarded : s1_step_q;
   assign ring_full = ring_step.full;
@@ -521,16 +489,13 @@ module trm_event
     end
   end
 
-  // Write the whole word when either part changes
-  assign word_write = ring_write || moderation_write;
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q <= '0;
       enable_q <= '0;
       irq_enable_q <= '0;
     end else begin
-      if (word_write) begin
+      if (ring_write) begin
         word_valid_q[s1_queue_q] <= 1'b1;
       end
       if (control_write) begin
@@ -541,8 +506,8 @@ module trm_event
   end
 
   always_ff @(posedge clk_i) begin
-    if (word_write) begin
-      fwd_word_q <= '{moderation: moderation_wdata, ring: ring_next};
+    if (ring_write) begin
+      fwd_ring_q <= ring_next;
     end
   end
 
@@ -650,7 +615,7 @@ module trm_event
   assign ev_data_o.last = 1'b1;
 
   // Count the moderation of every event that landed
-  assign ev_rsp_ready_o = !reg_issue && !s1_valid_q && active_q && clk_en_i;
+  assign ev_rsp_ready_o = active_q && clk_en_i;
   assign rsp_take = ev_rsp_valid_i && ev_rsp_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -670,7 +635,7 @@ module trm_event
     end
   end
 
-  assign r1_moderation = moderation_known_q ? word_rdata.moderation : ModerationReset;
+  assign r1_moderation = moderation_q[r1_queue_q];
 
   trm_event_irq u_irq (
       .clk_i        (clk_i),
@@ -726,8 +691,8 @@ module trm_event
                   && (outstanding_q == '0) && !r1_valid_q && !irq_busy && !err_q.valid;
 
   // Checks
-  `TRM_ASSERT(OneAccessPerCycle_A, $onehot0({ring_read, moderation_read, word_write}))
-  `TRM_ASSERT(WriteOnlyFromUpdate_A, word_write |-> s1_valid_q)
+  `TRM_ASSERT(OneAccessPerCycle_A, !(ring_read && ring_write))
+  `TRM_ASSERT(WriteOnlyFromUpdate_A, ring_write |-> s1_valid_q)
   `TRM_ASSERT(OutNeverFull_A, s2_valid_q |-> out_ready)
   `TRM_ASSERT(CreditsCoverOutput_A, 32'(out_count) <= 32'(credits_used_q))
   `TRM_ASSERT(ResponseExpected_A, rsp_take |-> (outstanding_q != '0) || req_take)
