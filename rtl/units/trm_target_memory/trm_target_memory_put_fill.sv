@@ -63,8 +63,16 @@ module trm_target_memory_put_fill
   logic                seg_malformed;
 
   logic [BufIdxW:0] alloc_ptr_q, alloc_ptr_d;
-  logic [BufIdxW:0] buf_used;
-  logic             buf_room;
+  logic             [BufIdxW:0] buf_used;
+  logic                         buf_room;
+
+  logic                         pend_valid_q;
+  logic                         pend_lock_q;
+  trm_tm_seg_t                  pend_seg_q;
+  trm_tm_lock_seg_t             pend_lock_seg_q;
+  logic                         pend_push;
+  trm_tm_seg_t                  seg_new;
+  trm_tm_lock_seg_t             lock_seg_new;
 
   assign put_ready_o = put_fifo_ready;
   assign put_push = put_valid_i && put_fifo_ready;
@@ -95,7 +103,8 @@ module trm_target_memory_put_fill
   assign beat_pos = first_q ? cur.first_beat : beat_pos_q;
   assign cur_last_beat = (beat_pos == cur.last_beat);
 
-  assign seg_room = seg_ready_i && lock_seg_ready_i;
+  assign pend_push = pend_valid_q && seg_ready_i && lock_seg_ready_i;
+  assign seg_room = !pend_valid_q || pend_push;
   assign take_ok = cur_valid && buf_room && (!cur_last_beat || seg_room);
   assign beat_ready_o = clk_en_i && take_ok && !cur.inline_data;
   assign beat_take = beat_valid_i && beat_ready_o;
@@ -149,31 +158,54 @@ module trm_target_memory_put_fill
     end
   end
 
-  // Queue the buffered segment for locking and writing
+  // Describe the buffered segment for locking and writing
   always_comb begin
-    seg_o.slot = cur.slot;
-    seg_o.page = cur.page;
-    seg_o.first_beat = cur.first_beat;
-    seg_o.last_beat = cur.last_beat;
-    seg_o.first_lane = cur.first_lane;
-    seg_o.last_lane = cur.last_lane;
-    seg_o.poisoned = seg_poisoned;
-    seg_o.malformed = seg_malformed;
-    seg_o.signal = cur.signal;
-    lock_seg_o.page = cur.page;
-    lock_seg_o.first_block = cur.first_beat[BeatIdxW-1-:BlockIdxW];
-    lock_seg_o.last_block = cur.last_beat[BeatIdxW-1-:BlockIdxW];
+    seg_new.slot = cur.slot;
+    seg_new.page = cur.page;
+    seg_new.first_beat = cur.first_beat;
+    seg_new.last_beat = cur.last_beat;
+    seg_new.first_lane = cur.first_lane;
+    seg_new.last_lane = cur.last_lane;
+    seg_new.poisoned = seg_poisoned;
+    seg_new.malformed = seg_malformed;
+    seg_new.signal = cur.signal;
+    lock_seg_new.page = cur.page;
+    lock_seg_new.first_block = cur.first_beat[BeatIdxW-1-:BlockIdxW];
+    lock_seg_new.last_block = cur.last_beat[BeatIdxW-1-:BlockIdxW];
+  end
+
+  // Hold the segment a cycle before it enters both queues
+  // The register cuts the path from the put queue's head through the last
+  // beat test into the wide selects of the segment queues.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_valid_q <= 1'b0;
+    end else if (seg_end) begin
+      pend_valid_q <= 1'b1;
+    end else if (pend_push) begin
+      pend_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seg_end) begin
+      pend_seg_q <= seg_new;
+      pend_lock_seg_q <= lock_seg_new;
+      pend_lock_q <= !seg_poisoned && !seg_malformed;
+    end
   end
 
   // Lock only segments that will be written
-  assign seg_valid_o = seg_end;
-  assign lock_seg_valid_o = seg_end && !seg_poisoned && !seg_malformed;
+  assign seg_valid_o = pend_push;
+  assign seg_o = pend_seg_q;
+  assign lock_seg_valid_o = pend_push && pend_lock_q;
+  assign lock_seg_o = pend_lock_seg_q;
 
   // Strobes come from the segment's address and length, not from the beat's keep
   logic unused_inputs;
   assign unused_inputs = ^{beat_i.keep, put_count};
 
-  assign busy_o = cur_valid || (buf_used != '0);
+  assign busy_o = cur_valid || pend_valid_q || (buf_used != '0);
 
   // Checks
   `TRM_ASSERT(BufferInRange_A, buf_used <= BufFull)
@@ -181,6 +213,7 @@ module trm_target_memory_put_fill
   `TRM_ASSERT(InlineAtMostTwoBeats_A, (cur_valid && cur.inline_data) |-> (cur_last_index <= 1))
   `TRM_ASSERT(SegmentInPage_A, cur_valid |-> (cur.inline_data || (cur.last_beat >= cur.first_beat)))
   `TRM_ASSERT(SegmentTaken_A, seg_end |-> seg_room)
+  `TRM_ASSERT(PendingHeld_A, (pend_valid_q && !pend_push) |=> (pend_valid_q && $stable(pend_seg_q)))
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
 
 endmodule
