@@ -49,6 +49,8 @@ module trm_target_memory_put_burst
   localparam int unsigned SegFifoDepth = 8;
   localparam int unsigned StreamFifoDepth = 4;
   localparam int unsigned DoneFifoDepth = 2;
+  localparam int unsigned ReqFifoDepth = 2;
+  localparam int unsigned ReqCountW = $clog2(ReqFifoDepth + 1);
   localparam int unsigned StreamCountW = $clog2(StreamFifoDepth + 1);
   localparam logic [BeatInBlockW-1:0] LastBeatInBlock = '1;
 
@@ -94,11 +96,18 @@ module trm_target_memory_put_burst
   logic [   SegBeatsW-1:0] seg_beats;
   logic [  SegBurstsW-1:0] seg_bursts;
 
-  logic wr_req_valid_q, wr_req_valid_d;
-  trm_wr_req_t                       wr_req_q;
-  trm_tm_stream_t                    stream_pend_q;
+  // A burst request and the stream work of its data
+  typedef struct packed {
+    trm_wr_req_t    req;
+    trm_tm_stream_t stream;
+  } burst_t;
+
+  burst_t                            burst_new;
+  burst_t                            burst_head;
+  logic                              burst_pending;
+  logic                              req_fifo_ready;
+  logic           [   ReqCountW-1:0] req_count;
   logic                              wr_req_fire;
-  logic                              req_free;
   logic                              stream_room;
   logic                              burst_load;
   logic                              skip_load;
@@ -122,13 +131,14 @@ module trm_target_memory_put_burst
                       - wseg.first_beat[BeatIdxW-1-:BlockIdxW]} + 1'b1;
 
   // Load a burst once its lock is granted, with a stream slot reserved for its data
+  // The load looks only at registered room, never at this cycle's request
+  // handshake, which arrives late from the host port.
   assign wr_req_fire = wr_req_valid_o && wr_req_ready_i;
-  assign req_free = !wr_req_valid_q || wr_req_fire;
-  assign stream_room = (32'(stream_count) + 32'(wr_req_valid_q)) < StreamFifoDepth;
+  assign stream_room = (32'(stream_count) + 32'(req_count)) < StreamFifoDepth;
   assign wseg_refused = wseg.poisoned || wseg.malformed;
-  assign burst_load = wseg_valid && !wseg_refused && gnt_valid_i && req_free && stream_room
+  assign burst_load = wseg_valid && !wseg_refused && gnt_valid_i && req_fifo_ready && stream_room
                       && !write_step_q && (write_started_q || free_seg_valid_i);
-  assign skip_load = wseg_valid && wseg_refused && !wr_req_valid_q && stream_room
+  assign skip_load = wseg_valid && wseg_refused && !burst_pending && stream_room
                      && refused_fifo_ready;
   assign gnt_pop_o = burst_load;
   assign wseg_pop = skip_load || (burst_load && burst_last);
@@ -157,17 +167,12 @@ module trm_target_memory_put_burst
     write_step_d = 1'b0;
     write_seg_d = write_seg_q;
     ring_ptr_d = ring_ptr_q;
-    wr_req_valid_d = wr_req_valid_q;
-    if (wr_req_fire) begin
-      wr_req_valid_d = 1'b0;
-    end
 
     // Step to the next page in a cycle of its own, as the locks do
     if (write_step_q) begin
       write_page_d = next_page(write_page_q);
     end
     if (burst_load) begin
-      wr_req_valid_d = 1'b1;
       write_started_d = !burst_last;
       write_beat_d = burst_end + 1'b1;
       write_page_d = burst_page;
@@ -189,7 +194,6 @@ module trm_target_memory_put_burst
       write_step_q <= 1'b0;
       write_seg_q <= '0;
       ring_ptr_q <= '0;
-      wr_req_valid_q <= 1'b0;
     end else begin
       write_started_q <= write_started_d;
       write_beat_q <= write_beat_d;
@@ -197,7 +201,6 @@ module trm_target_memory_put_burst
       write_step_q <= write_step_d;
       write_seg_q <= write_seg_d;
       ring_ptr_q <= ring_ptr_d;
-      wr_req_valid_q <= wr_req_valid_d;
     end
   end
 
@@ -207,21 +210,35 @@ module trm_target_memory_put_burst
   assign burst_tag.seg = seg_alloc ? free_seg_i : write_seg_q;
   assign burst_tag.lock = gnt_id_i;
 
-  always_ff @(posedge clk_i) begin
-    if (burst_load) begin
-      wr_req_q.addr  <= {burst_page, burst_beat, LaneW'(0)};
-      wr_req_q.beats <= BurstBeatsW'(burst_beats_m1) + 1'b1;
-      wr_req_q.tag   <= burst_tag;
-      stream_pend_q  <= stream_new;
-    end
+  always_comb begin
+    burst_new.req.addr = {burst_page, burst_beat, LaneW'(0)};
+    burst_new.req.beats = BurstBeatsW'(burst_beats_m1) + 1'b1;
+    burst_new.req.tag = burst_tag;
+    burst_new.stream = stream_new;
   end
 
-  assign wr_req_valid_o = clk_en_i && wr_req_valid_q;
-  assign wr_req_o = wr_req_q;
+  trm_fifo #(
+      .Width($bits(burst_t)),
+      .Depth(ReqFifoDepth)
+  ) u_req_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (burst_load),
+      .in_ready_o (req_fifo_ready),
+      .in_data_i  (burst_new),
+      .out_valid_o(burst_pending),
+      .out_ready_i(wr_req_fire),
+      .out_data_o (burst_head),
+      .count_o    (req_count)
+  );
+
+  assign wr_req_valid_o = clk_en_i && burst_pending;
+  assign wr_req_o = burst_head.req;
 
   // Stream work leaves in request order, and a skip only with no request waiting
   assign stream_push = wr_req_fire || skip_load;
-  assign stream_in = skip_load ? stream_new : stream_pend_q;
+  assign stream_in = skip_load ? stream_new : burst_head.stream;
 
   trm_fifo #(
       .Width($bits(trm_tm_stream_t)),
@@ -264,12 +281,13 @@ module trm_target_memory_put_burst
   logic unused_counts;
   assign unused_counts = ^{write_seg_count, refused_count};
 
-  assign busy_o = wseg_valid || wr_req_valid_q || stream_valid_o || refused_valid_o;
+  assign busy_o = wseg_valid || burst_pending || stream_valid_o || refused_valid_o;
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(WrReqHeld_A, wr_req_valid_o, wr_req_ready_i, wr_req_o)
   `TRM_ASSERT_STABLE_VALID(RefusedHeld_A, refused_valid_o, refused_ready_i, refused_o)
   `TRM_ASSERT(StreamNeverOverflows_A, stream_push |-> stream_fifo_ready)
+  `TRM_ASSERT(SkipOnlyAlone_A, skip_load |-> !(burst_load || wr_req_fire))
   `TRM_ASSERT(WriteStepMidSegment_A, write_step_q |-> (write_started_q && wseg_valid))
 
 endmodule
