@@ -127,11 +127,10 @@ Features not complete
   atomics waiting for that line from ever issuing.
 
 * The event unit takes at most two operations in four cycles. Its ring
-  state and moderation settings share one word in a one-port macro, and an
-  operation enters only when the update stage, which may write, is empty.
-  A burst of error events, such as a failed destination with 1,024
-  operations outstanding, drains at half the rate of the earlier two-port
-  arrays. No rate target applies to events.
+  words sit in a one-port macro, and an operation enters only when the
+  update stage, which may write, is empty. A burst of error events, such as
+  a failed destination with 1,024 operations outstanding, drains at half
+  the rate of the earlier two-port arrays. No rate target applies to events.
 
 Test weaknesses
 ---------------
@@ -298,15 +297,6 @@ Targets missed
   62 on the atomic unit's ticket counts (125.8 ps in the block against
   292.7 ps alone, from the interlock writers' head registers) and 1 in the
   tracker.
-* The target memory engine, synthesized alone (``make synth-trm_target_memory``
-  at 7ea1477), meets 2.5 ns by 24.4 ps, against 256.2 ps before its arrays
-  moved to one-port macros. Its 360 endpoints under 200 ps run from the put
-  queue's read pointer (``u_put.u_fill.u_put_fifo.read_ptr_q``) through the
-  put path's beat ready into the write segment queue
-  (``u_put.u_burst.u_write_seg_fifo.storage_q``). About 1.2 ns of the path
-  is the unbuffered select nets of the two queues, each with some 90 loads.
-  A register between the last beat of a segment and its push into the
-  segment queues would cut the path.
 * The target front end, synthesized alone at 57fed69, meets 2.5 ns by
   180.7 ps, short of the 200 ps margin, at three bits of the request's last
   byte in the check pipeline (``u_check.entry_last_q``), which the table
@@ -350,7 +340,7 @@ Targets missed
 * The target memory engine's ten 256 x 256 macros take about 32,800 square
   microns with their halos, against about 13,000 for the 28 register files
   that they replace. The RAM wrapper picks the shape of least area, so the
-  slot store and the event words are padded to 256 bits and the data
+  slot store is padded to 256 bits and the data
   buffers are given 256 rows to make it take 256 x 256 macros. Four 64 x 256
   macros would hold 128 rows of each data buffer at less area, but the
   wrapper would split such an array into 64 x 22 macros.

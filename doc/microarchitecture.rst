@@ -1138,11 +1138,16 @@ three units in the full configuration.
      - one request and one response
      - two 256-entry two-port arrays, 128 x 64 register files, 12 macros
      - 256 x 256, 2 macros
-   * - event queue words (ring and moderation settings)
-     - 256 x 159, padded to 256
+   * - event ring words
+     - 256 x 127
+     - one operation
+     - 256 x 127 two-port, 128 x 64 register files, 4 macros
+     - 256 x 128, 1 macro
+   * - event moderation settings
+     - 256 x 32
      - one operation, one landed event
-     - 256 x 127 and 256 x 32 two-port, 128 x 64 register files, 6 macros
-     - 256 x 256, 1 macro
+     - 256 x 32 two-port, 128 x 64 register files, 2 macros
+     - flops with load enables (8,192 bits)
    * - put write segments, get poison bits, queue flags
      - 128 x 20, 512 x 1, 256 x 1 each
      - one write and one read
@@ -1194,16 +1199,39 @@ one header read in four waits a cycle. The response arbiter works ahead of a
 three-beat output queue, which absorbs the wait. ``e2e_inline_put_rate`` measures 0.512
 operations per cycle and ``atomic_add_rate`` one fetch-add every 2 cycles.
 
-Event queue words
+Event queue state
 ~~~~~~~~~~~~~~~~~
 
-The ring state and the moderation settings of an event queue are one word,
-read when an event or a register access enters the pipeline and written back
-two cycles later. The update stage forwards its write to the next operation.
-No read shares a cycle with a possible write, so an operation enters only
-when the update stage is empty, and the unit takes at most two operations in
-four cycles. A landed event reads its queue's moderation settings in a free
-cycle before a completion may enter. No rate target applies to events.
+The ring state of an event queue is one word, read when an event or a
+register access enters the pipeline and written back two cycles later. The
+update stage forwards its write to the next operation. No read shares a
+cycle with a possible write, so an operation enters only when the update
+stage is empty, and the unit takes at most two operations in four cycles.
+
+The moderation settings (threshold and holdoff, 32 bits per queue) are kept
+in flops with load enables. A landed event needs them under its own queue,
+which is seldom the queue in the pipeline, and in the macro that read would
+be a third access per event. Write responses are therefore taken in every
+cycle and never hold back a completion. The event unit testbench sends
+events to seven queues in turn, with every write answered within 16 cycles,
+and measures 0.500 events taken per cycle over 2,000 cycles, against 0.334
+when the settings shared the ring word.
+
+Put segment hand-off
+--------------------
+
+When the last beat of a put segment is stored, the segment waits one cycle
+in a register before it enters the lock queue and the write segment queue.
+The register ends the path from the put queue's head through the last beat
+test, which would otherwise drive the select nets of both queues in the same
+cycle. The last beat of the next segment is taken while the register pushes,
+so back-to-back segments lose no cycle.
+
+Burst requests wait in a two-entry queue with the stream work of their data.
+A burst is loaded when that queue has room at the start of the cycle, so
+the load never waits on the host port's handshake of the same cycle, which
+arrives late. With the write address channel ready, the queue holds one
+burst and loads one in every cycle.
 
 Target payload checks
 ---------------------

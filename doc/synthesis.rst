@@ -204,14 +204,14 @@ clock (``margin.txt``).
      - 77.0
      - ``57fed69``
    * - ``trm_target_memory``
-     - 78,679
-     - 19,670
-     - 38,918
-     - 24.4
+     - 79,567
+     - 19,873
+     - 39,036
+     - 354.2
      - 0
-     - 360
-     - 28.8
-     - ``7ea1477``
+     - 0
+     - 129.7
+     - ``0558f1f``
    * - ``trm_atomic``
      - 135,768
      - 27,340
@@ -268,8 +268,8 @@ Paths changed for margin
 
 Static slack has no wires, no clock skew and no clock gate delay, so a path
 of a unit that meets the clock alone by less than 200 ps is taken as a
-layout risk. These changes were made in the event, counter, initiator and
-atomic units. Each slack before is that of ``make synth-<unit>``, or of
+layout risk. These changes were made in the event, counter, initiator,
+atomic and target memory units. Each slack before is that of ``make synth-<unit>``, or of
 ``make synth-trm_rma`` where the block is named, on the version just before
 the change, and the slacks after are in the results above. Because
 synthesis draws its cells anew when the text changes, a path that was not
@@ -300,6 +300,21 @@ last two counter paths came up.
        before and steps only a forwarded row. An event takes one cycle more
        from completion to write, and the output queue has five entries in
        place of four, so that its credits still cover the pipeline.
+   * - ``trm_target_memory``
+     - ``u_put.u_fill.u_put_fifo.read_ptr_q`` to
+       ``u_put.u_burst.u_write_seg_fifo.storage_q``
+     - 24.4
+     - A buffered segment waits one cycle in a register (``pend_seg_q``)
+       before it enters the lock and write segment queues, so the last beat
+       test no longer drives their selects in the same cycle.
+   * - ``trm_target_memory``
+     - ``clk_en_i`` through the write request handshake to
+       ``u_put.u_resp.u_free_seg_fifo`` ready and count
+     - 33.9
+     - Burst requests wait in a two-entry queue (``u_req_fifo``) with their
+       stream work, and a burst loads on that queue's registered ready, so
+       the handshake of the cycle no longer reaches the burst load or the
+       free segment queue.
    * - ``trm_counter``
      - ``s0_valid_q`` to ``u_release.u_recycle`` ready and count
      - 67.3
