@@ -1215,7 +1215,9 @@ be a third access per event. Write responses are therefore taken in every
 cycle and never hold back a completion. The event unit testbench sends
 events to seven queues in turn, with every write answered within 16 cycles,
 and measures 0.500 events taken per cycle over 2,000 cycles, against 0.334
-when the settings shared the ring word.
+when the settings shared the ring word. The 8,192 flops and their selects
+grow the unit from 12,390 to 16,900 square microns in synthesis, with the
+ring words in one 256 x 128 macro in place of a 256 x 256 one.
 
 Put segment hand-off
 --------------------

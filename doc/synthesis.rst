@@ -231,14 +231,14 @@ clock (``margin.txt``).
      - 239.1
      - ``6788449``
    * - ``trm_event``
-     - 67,900
-     - 12,484
-     - 12,390
-     - 390.8
+     - 104,443
+     - 20,611
+     - 16,900
+     - 286.8
      - 0
      - 0
-     - 119.0
-     - ``7e34d4a``
+     - 59.6
+     - ``0558f1f``
    * - ``trm_host_port``
      - 108,023
      - 27,201
@@ -260,7 +260,7 @@ clock (``margin.txt``).
 
 The block and every unit meet 2.5 ns in the static timing. The initiator,
 atomic, event and control units have no endpoint within 200 ps of the clock,
-alone or in the block. The rows at ``6872d1b`` belong to units that other
+alone or in the block, and the target memory engine has none alone. The rows at ``6872d1b`` belong to units that other
 changes touch after it, and they were not entered again here.
 
 Paths changed for margin
