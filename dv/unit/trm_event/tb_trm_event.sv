@@ -831,6 +831,7 @@ module tb_trm_event;
   // write responses return
   task automatic measure_event_rate();
     int unsigned taken;
+    int unsigned answered;
     int unsigned waited;
     int unsigned written_before;
     int unsigned refused_before;
@@ -854,17 +855,20 @@ module tb_trm_event;
       waited++;
     end while (!(cpl_valid_i && cpl_ready_o) && waited < QuietCycles);
     taken = 0;
+    answered = 0;
     written_before = events_written;
     refused_before = events_dropped + events_overflowed;
     for (int unsigned cycle = 0; cycle < RateCycles; cycle++) begin
       if (cpl_valid_i && cpl_ready_o) taken++;
+      if (ev_rsp_valid_i && ev_rsp_ready_o) answered++;
       @(negedge clk_i);
     end
     $display("%s: %0d events to different queues taken in %0d cycles (%0d.%03d per cycle)",
              testname, taken, RateCycles, taken / RateCycles, (taken * 1000 / RateCycles) % 1000);
-    $display("%s: %0d of them written and %0d dropped or overflowed by the end of the window",
+    $display("%s: %0d of them written, %0d dropped or overflowed, %0d write responses taken",
              testname, events_written - written_before,
-             events_dropped + events_overflowed - refused_before);
+             events_dropped + events_overflowed - refused_before, answered);
+    if (2 * answered < taken) fail("too few write responses returned in the rate window");
     if (2 * taken < RateCycles) begin
       fail($sformatf("events taken at %0d in %0d cycles, below one in two", taken, RateCycles));
     end
