@@ -204,14 +204,14 @@ clock (``margin.txt``).
      - 77.0
      - ``57fed69``
    * - ``trm_target_memory``
-     - 78,679
-     - 19,670
-     - 38,918
-     - 24.4
+     - 79,567
+     - 19,873
+     - 39,036
+     - 354.2
      - 0
-     - 360
-     - 28.8
-     - ``7ea1477``
+     - 0
+     - 129.7
+     - ``0558f1f``
    * - ``trm_atomic``
      - 135,768
      - 27,340
@@ -231,14 +231,14 @@ clock (``margin.txt``).
      - 239.1
      - ``6788449``
    * - ``trm_event``
-     - 67,900
-     - 12,484
-     - 12,390
-     - 390.8
+     - 104,443
+     - 20,611
+     - 16,900
+     - 286.8
      - 0
      - 0
-     - 119.0
-     - ``7e34d4a``
+     - 59.6
+     - ``0558f1f``
    * - ``trm_host_port``
      - 108,023
      - 27,201
@@ -260,7 +260,7 @@ clock (``margin.txt``).
 
 The block and every unit meet 2.5 ns in the static timing. The initiator,
 atomic, event and control units have no endpoint within 200 ps of the clock,
-alone or in the block. The rows at ``6872d1b`` belong to units that other
+alone or in the block, and the target memory engine has none alone. The rows at ``6872d1b`` belong to units that other
 changes touch after it, and they were not entered again here.
 
 Paths changed for margin
@@ -268,8 +268,8 @@ Paths changed for margin
 
 Static slack has no wires, no clock skew and no clock gate delay, so a path
 of a unit that meets the clock alone by less than 200 ps is taken as a
-layout risk. These changes were made in the event, counter, initiator and
-atomic units. Each slack before is that of ``make synth-<unit>``, or of
+layout risk. These changes were made in the event, counter, initiator,
+atomic and target memory units. Each slack before is that of ``make synth-<unit>``, or of
 ``make synth-trm_rma`` where the block is named, on the version just before
 the change, and the slacks after are in the results above. Because
 synthesis draws its cells anew when the text changes, a path that was not
@@ -300,6 +300,21 @@ last two counter paths came up.
        before and steps only a forwarded row. An event takes one cycle more
        from completion to write, and the output queue has five entries in
        place of four, so that its credits still cover the pipeline.
+   * - ``trm_target_memory``
+     - ``u_put.u_fill.u_put_fifo.read_ptr_q`` to
+       ``u_put.u_burst.u_write_seg_fifo.storage_q``
+     - 24.4
+     - A buffered segment waits one cycle in a register (``pend_seg_q``)
+       before it enters the lock and write segment queues, so the last beat
+       test no longer drives their selects in the same cycle.
+   * - ``trm_target_memory``
+     - ``clk_en_i`` through the write request handshake to
+       ``u_put.u_resp.u_free_seg_fifo`` ready and count
+     - 33.9
+     - Burst requests wait in a two-entry queue (``u_req_fifo``) with their
+       stream work, and a burst loads on that queue's registered ready, so
+       the handshake of the cycle no longer reaches the burst load or the
+       free segment queue.
    * - ``trm_counter``
      - ``s0_valid_q`` to ``u_release.u_recycle`` ready and count
      - 67.3
