@@ -179,6 +179,13 @@ def estimate_times(tests, known, key):
 
 
 def run_logged(command, log, wall_seconds, env=None):
+    status, timed_out, _ = run_measured(command, log, wall_seconds, env)
+    return status, timed_out
+
+
+def run_measured(command, log, wall_seconds, env=None):
+    """Run a command into a log and return its status, whether it overran, and
+    the CPU seconds of it and the children it waited for."""
     with open(log, "a") as handle:
         handle.write("$ " + shlex.join(command) + "\n")
         handle.flush()
@@ -191,11 +198,20 @@ def run_logged(command, log, wall_seconds, env=None):
             start_new_session=True,
             env=env,
         )
-        try:
-            return process.wait(timeout=wall_seconds), False
-        except subprocess.TimeoutExpired:
-            stop_group(process)
-            return process.returncode, True
+
+        # Reap the child here rather than in Popen, which keeps no resource usage
+        deadline = time.monotonic() + wall_seconds
+        pause = 0.01
+        while True:
+            pid, wait_status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(wait_status)
+                return process.returncode, False, usage.ru_utime + usage.ru_stime
+            if time.monotonic() >= deadline:
+                stop_group(process)
+                return process.returncode, True, 0.0
+            time.sleep(pause)
+            pause = min(0.5, pause * 2)
 
 
 def stop_group(process):
@@ -240,6 +256,8 @@ class Poppy:
         self.ready = {}
         self.builds = {}
         self.seconds = {}
+        self.cpu = {}
+        self.build_cpu = {}
 
     @staticmethod
     def build_key(test):
@@ -284,7 +302,7 @@ class Poppy:
         started = time.monotonic()
         reason = "not built"
         try:
-            status, timed_out = run_logged(command, log, self.build_seconds)
+            status, timed_out, self.build_cpu[key] = run_measured(command, log, self.build_seconds)
             words = status_file.read_text().split() if status_file.is_file() else []
             if words[:1] == ["refused"]:
                 reason = "no build"
@@ -324,7 +342,7 @@ class Poppy:
                 command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
         command += [f"+testname={test.name}"] + test.plusargs
         started = time.monotonic()
-        status, timed_out = run_logged(command, log, test.wall_seconds)
+        status, timed_out, self.cpu[test.name] = run_measured(command, log, test.wall_seconds)
         self.seconds[test.name] = time.monotonic() - started
         if timed_out:
             return log, status, f"no finish within {test.wall_seconds} s"
@@ -347,6 +365,8 @@ class Verilator:
         self.build_seconds = build_seconds
         self.builds = {}
         self.seconds = {}
+        self.cpu = {}
+        self.build_cpu = {}
 
     @staticmethod
     def build_key(test):
@@ -381,7 +401,7 @@ class Verilator:
         env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
         build_seconds = max(self.build_seconds, wall_seconds)
         started = time.monotonic()
-        status, timed_out = run_logged(command, log, build_seconds, env=env)
+        status, timed_out, self.build_cpu[key] = run_measured(command, log, build_seconds, env=env)
         if timed_out:
             reason = f"no build within {build_seconds} s"
         elif status != 0:
@@ -413,7 +433,7 @@ class Verilator:
             command += [f"+verilator+coverage+file+{data}"]
         command += [f"+testname={test.name}"] + test.plusargs
         started = time.monotonic()
-        status, timed_out = run_logged(command, log, test.wall_seconds)
+        status, timed_out, self.cpu[test.name] = run_measured(command, log, test.wall_seconds)
         self.seconds[test.name] = time.monotonic() - started
         return log, status, f"no finish within {test.wall_seconds} s" if timed_out else ""
 
@@ -504,7 +524,8 @@ def main():
                 if reason:
                     print_now(f"FAIL build {Verilator.build_label(built)} ({reason}, see {shown_log})")
                 else:
-                    print_now(f"BUILT {Verilator.build_label(built)} in {seconds:.0f} s")
+                    print_now(f"BUILT {Verilator.build_label(built)} in {seconds:.0f} s, "
+                              f"{simulator.build_cpu.get(built, 0.0):.0f} s CPU")
         tasks = [(simulator.run, test) for test in tests]
     else:
         # Hand each shared build to the pool just ahead of the first test that needs it
@@ -535,7 +556,7 @@ def main():
                     elif reason:
                         print_now(f"note: build {label}: {reason} (see {shown_log})")
                     else:
-                        print_now(f"BUILT {label} in {seconds:.0f} s")
+                        print_now(f"BUILT {label} in {seconds:.0f} s, {simulator.build_cpu.get(built, 0.0):.0f} s CPU")
                     continue
                 test = task[1]
                 try:
@@ -546,7 +567,9 @@ def main():
                     passed, reason = False, f"could not run: {error}"
                 outcomes.append(Outcome(test, passed, reason, log))
                 shown_log = os.path.relpath(log, Path.cwd())
-                took = f" ({simulator.seconds[test.name]:.0f} s)" if test.name in simulator.seconds else ""
+                took = ""
+                if test.name in simulator.seconds:
+                    took = f" ({simulator.seconds[test.name]:.0f} s, {simulator.cpu.get(test.name, 0.0):.0f} s CPU)"
                 if test.name in expected_failures:
                     print_now(f"XPASS {test.name} (listed as an expected failure)" if passed else f"XFAIL {test.name}")
                 elif passed:
@@ -558,10 +581,11 @@ def main():
                 pending.cancel()
             raise
 
-    # Keep the run times for the order of the next run
+    # Keep the CPU time of each run for the order of the next run, because it
+    # depends less than the wall-clock time on other work of the machine
     measured = read_times(out_dir / TIMES_NAME)
-    measured.update(simulator.seconds)
-    write_times(out_dir / TIMES_NAME, measured, "Wall-clock seconds of each test in its last run")
+    measured.update({name: cpu for name, cpu in simulator.cpu.items() if name in simulator.seconds})
+    write_times(out_dir / TIMES_NAME, measured, "CPU seconds of each test in its last run")
 
     # Show the end of each failing log
     failures = [o for o in outcomes if not o.passed and o.test.name not in expected_failures]
@@ -579,6 +603,8 @@ def main():
     print_now()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print_now(f"Finished in {time.monotonic() - started:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} s CPU")
+    print_now(f"Of that, {sum(simulator.build_cpu.values()):.0f} s CPU in the builds and "
+              f"{sum(simulator.cpu.values()):.0f} s CPU in the test runs")
     print_now(f"{len(passed)} passed, {len(failures)} failed")
     closing = f"{len(expected)} expected failures"
     if unexpected_passes:
