@@ -239,6 +239,23 @@ Test weaknesses
   and ``fence_overflow_other_releases``) run in the reduced configuration with
   five engines, because the four-engine testbench has no 17 destinations to
   overflow a full-size table.
+* The host port hands each client its reads in request order, so a read
+  that host memory returns late holds every later read of that client. The
+  testbench's host memory picks at random among the reads that are due, with
+  no bound on how long one of them waits, so in a burst of reads one can come
+  back 150 cycles or more after its due cycle, and the initiator sends no
+  request packet until it does. In ``giveback_full_ring`` (seed 126) a source
+  read due at cycle 2,457 came back at 2,633, and no request left the engine
+  in between. The second and third streaming queues also sent their first put
+  240 and 320 cycles after the first queue, because their command reads waited
+  behind a late command read of the first queue. A streaming rate timed from
+  the first request to the last acknowledgement of 150 puts therefore varied
+  from 0.097 to 0.110 puts per cycle over eight seeds in the simulator, and
+  the window alone reached 0.114 under Verilator, which failed the 90% check
+  in ``make coverage``. The rate tests now
+  time the middle two thirds of the acknowledgements of each round, and
+  ``giveback_full_ring`` and ``giveback_many_full_rings`` take four rounds, over
+  which eight seeds gave 95.6% to 102.0% in the simulator.
 
 Targets missed
 --------------
@@ -337,24 +354,3 @@ Failing tests
   use, so a later burst of posts that needs those slots fails with
   ``NO_TRIGGER_SLOT``.
 
-.. expected-fail: giveback_full_ring
-
-* ``giveback_full_ring`` fails in ``make coverage``, where the simulator's
-  random sequence differs: three queues streaming beside one queue with a
-  full ring that waits behind a fence reach 87.2% of their rate alone, below
-  the 90% that the test asks. ``make coverage`` was not run again on the
-  current design. The same test now measures 100.8% in ``make test`` and
-  92.3% in ``make test-verilator`` (0.1026 puts per cycle beside the waiting
-  queue, 0.1111 alone), and both report an unexpected pass. The drop is in
-  the reference window, not beside the waiting queue. Under ``make
-  test-verilator``, before counter commands moved to the ordering unit, the
-  rate beside the waiting queue was 0.0988 puts per cycle against 0.0980 in
-  ``make test``, but the rate alone was 0.1109 against 0.0999, which gave
-  89.1%. Each window is 150 puts
-  of about 1,400 cycles. In every window but that fast one, the second and
-  third queues complete their first put 100 to 350 cycles after the first
-  queue, so the window's length is set by when they get going, and this
-  depends on the random host and fabric latencies of the first puts. The
-  waiting queue holds one kept head and one parking slot, and nothing of it
-  was found in the streaming queues' way. What the later queues wait on at
-  the start of a window was not traced further.

@@ -581,66 +581,84 @@ class tb_replay_test extends tb_corner_test;
     wait_done("parked puts around a failure and a disable");
   endtask
 
-  // Post puts from a set of queues to the fast nodes, ring them, and return puts per cycle from
-  // the first request to the last acknowledgement
+  // Post puts from a set of queues to the fast nodes, ring them, and wait for them, for a number
+  // of rounds. Return puts per cycle over the middle two thirds of each round's acknowledgements.
   task automatic stream_puts(int unsigned engine, int unsigned first_queue, int unsigned queues,
-                             int unsigned per_queue, int counter, output real rate);
-    tb_op stream[$];
-    tb_op op;
-    longint first = -1;
-    longint last = -1;
-    int unsigned waited = 0;
-    for (int unsigned k = 0; k < per_queue; k++) begin
-      for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
-        put(engine, queue, 1 + (queue + k) % 2, 256, op, counter);
-        stream.push_back(op);
+                             int unsigned per_queue, int counter, output real rate,
+                             input int unsigned rounds = 1);
+    longint unsigned timed_puts = 0;
+    longint unsigned timed_cycles = 0;
+    rate = 0.0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      tb_op stream[$];
+      tb_op op;
+      longint acknowledged[$];
+      int unsigned waited = 0;
+      int unsigned skipped;
+      longint from_cycle;
+      longint to_cycle;
+
+      // Post and ring the round
+      for (int unsigned k = 0; k < per_queue; k++) begin
+        for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
+          put(engine, queue, 1 + (queue + k) % 2, 256, op, counter);
+          stream.push_back(op);
+        end
       end
-    end
-    for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
-      sw[engine].ring(queue);
-    end
-    while (open_count(
-        stream
-    ) != 0 && waited < 20000) begin
-      wait_cycles(50);
-      waited += 50;
-    end
-    if (open_count(stream) != 0) begin
-      tb_error($sformatf(
-               "%0d of %0d streaming puts did not complete within %0d cycles",
-               open_count(
-                   stream
-               ),
-               stream.size(),
-               waited
-               ));
-      rate = 0.0;
-      return;
-    end
-    foreach (stream[k]) begin
-      longint sent = monitor.first_request(
-          node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr, stream[k].cmd.length
-      );
-      longint acknowledged = monitor.last_response(
-          node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr, stream[k].cmd.length
-      );
-      if (sent >= 0 && (first < 0 || sent < first)) first = sent;
-      if (acknowledged > last) last = acknowledged;
-    end
-    if (first < 0 || last <= first) begin
-      tb_error("the streaming puts left no requests or acknowledgements to time");
-      rate = 0.0;
-    end else begin
-      rate = real'(stream.size()) / real'(last - first);
+      for (int unsigned queue = first_queue; queue < first_queue + queues; queue++) begin
+        sw[engine].ring(queue);
+      end
+      while (open_count(
+          stream
+      ) != 0 && waited < 20000) begin
+        wait_cycles(50);
+        waited += 50;
+      end
+      if (open_count(stream) != 0) begin
+        tb_error($sformatf(
+                 "%0d of %0d streaming puts did not complete within %0d cycles",
+                 open_count(
+                     stream
+                 ),
+                 stream.size(),
+                 waited
+                 ));
+        return;
+      end
+
+      // Time the acknowledgements
+      foreach (stream[k]) begin
+        acknowledged.push_back(monitor.last_response(
+                               node_of(engine), stream[k].cmd.dest, stream[k].cmd.remote_addr,
+                               stream[k].cmd.length));
+      end
+      acknowledged.sort();
+
+      // Leave out the first and last sixth. The queues get going one after another, as their
+      // command and source reads return in order, and finish one after another, so the ends of a
+      // round follow the host latency of a few reads more than the rate of the engine.
+      skipped = stream.size() / 6;
+      from_cycle = acknowledged[skipped];
+      to_cycle = acknowledged[stream.size()-1-skipped];
+      if (acknowledged[0] < 0 || to_cycle <= from_cycle) begin
+        tb_error("the streaming puts left no acknowledgements to time");
+        return;
+      end
+      timed_puts += stream.size() - 2 * skipped - 1;
+      timed_cycles += to_cycle - from_cycle;
       tb_info($sformatf(
-              "%0d puts from %0d queues between cycles %0d and %0d: %.4f puts per cycle",
+              "round %0d: %0d puts from %0d queues, acknowledgements %0d to %0d between cycles %0d and %0d: %.4f puts per cycle",
+              round,
               stream.size(),
               queues,
-              first,
-              last,
-              rate
+              skipped + 1,
+              stream.size() - skipped,
+              from_cycle,
+              to_cycle,
+              real'(stream.size() - 2 * skipped - 1) / real'(to_cycle - from_cycle)
               ));
     end
+    rate = real'(timed_puts) / real'(timed_cycles);
   endtask
 
   // Many queues wait behind a slow destination while others stream puts, whose rate must stay

@@ -849,6 +849,7 @@ class tb_verify_test extends tb_directed_test;
     localparam int unsigned FullRingLog2 = 5;
     localparam int unsigned StreamQueues = 3;
     localparam int unsigned PerQueue = 50;
+    localparam int unsigned Rounds = 4;
     localparam int unsigned WaitCounter = 1;
     localparam int unsigned StreamCounter = 2;
     localparam real Margin = 0.9;
@@ -872,7 +873,7 @@ class tb_verify_test extends tb_directed_test;
     end
 
     tb_info("phase 1: streaming queues alone");
-    stream_puts(Initiator, 0, StreamQueues, PerQueue, StreamCounter, alone);
+    stream_puts(Initiator, 0, StreamQueues, PerQueue, StreamCounter, alone, Rounds);
 
     // Fill every waiting queue's ring: a slow put, a fence and puts to the fenced node
     tb_info($sformatf(
@@ -930,7 +931,7 @@ class tb_verify_test extends tb_directed_test;
           ));
     end
 
-    stream_puts(Initiator, 0, StreamQueues, PerQueue, StreamCounter, beside);
+    stream_puts(Initiator, 0, StreamQueues, PerQueue, StreamCounter, beside, Rounds);
     foreach (ahead[k]) begin
       if (ahead[k].completed) begin
         tb_error("a put to the slow node completed during the second stream");

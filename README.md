@@ -82,7 +82,7 @@ and the engine-to-engine tests join engines that are all this design, with
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
 | The same with a 256-byte or 4 KB post-fence put, read ahead while it waits | 6 cycles | 6 cycles, margin 0 | `fence_latency_put`, `fence_latency_put_4k` |
-| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone | within 10% | 102.6% of their rate alone | `replay_fenced_rate` |
+| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone, over the middle two thirds of the acknowledgements | within 10% | 98.9% of their rate alone | `replay_fenced_rate` |
 | Streaming rate of 16 queues beside 64 queues in the error state and 64 fenced behind a slow node, 400-cycle host reads | within 10% | 105.6% of their rate alone | `error_and_fenced_queues_rate` |
 | Idle power against full load | at most 5% | 43.8%, missed after two attempts (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
