@@ -280,14 +280,31 @@ class Poppy:
         if self.shared:
             # Start from an empty cache, so no run can take a model of other sources
             shutil.rmtree(self.cache, ignore_errors=True)
+            shutil.rmtree(self.out_dir / "run-cache", ignore_errors=True)
             self.cache.mkdir(parents=True)
             (self.out_dir / "builds").mkdir(parents=True, exist_ok=True)
 
-    def command(self, test, status_file, time_limit):
+    def build_cache(self, key):
+        return self.cache / hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+
+    def run_cache(self, test):
+        """Give a run its own cache folder with links to its configuration's build."""
+        folder = self.out_dir / "run-cache" / test.name
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
+        for entry in self.build_cache(self.build_key(test)).iterdir():
+            try:
+                os.link(entry, folder / entry.name)
+            except OSError:
+                shutil.copy2(entry, folder / entry.name)
+        return folder
+
+    def command(self, test, status_file, time_limit, cache):
         # The cache entry depends on every option but the seed, the status
-        # file and the plusargs, so the build and the runs give the same ones
+        # file, the cache folder and the plusargs, so the build and the runs
+        # give the same ones
         command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
-        command += ["--threads", str(self.threads), "--cache", str(self.cache)]
+        command += ["--threads", str(self.threads), "--cache", str(cache)]
         command += ["-timeout", str(time_limit), "--status", str(status_file)]
         return command + test.defines + test.params
 
@@ -298,7 +315,8 @@ class Poppy:
         status_file = log.with_suffix(".status")
         log.unlink(missing_ok=True)
         status_file.unlink(missing_ok=True)
-        command = self.command(test, status_file, 0) + [f"+testname={test.name}"]
+        self.build_cache(key).mkdir(parents=True, exist_ok=True)
+        command = self.command(test, status_file, 0, self.build_cache(key)) + [f"+testname={test.name}"]
         started = time.monotonic()
         reason = "not built"
         try:
@@ -332,8 +350,14 @@ class Poppy:
             if reason == "no build":
                 log.write_text(f"build log: {os.path.relpath(build_log, ROOT)}\n" + build_log.read_text(errors="replace"))
                 return log, 1, reason
-            command = self.command(test, status_file, POPPY_TIME_LIMIT) + ["--seed", str(test.seed)]
+            # Give each run a folder of its own, because every run writes the
+            # code that it compiles while it runs into its cache folder, and two
+            # runs that shared one folder were seen to take two to three times
+            # the CPU time of runs with a folder each
+            cache = self.run_cache(test)
+            command = self.command(test, status_file, POPPY_TIME_LIMIT, cache) + ["--seed", str(test.seed)]
         else:
+            cache = None
             command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
             command += ["--seed", str(test.seed), "--threads", str(self.threads)]
             command += ["--status", str(status_file)]
@@ -344,6 +368,8 @@ class Poppy:
         started = time.monotonic()
         status, timed_out, self.cpu[test.name] = run_measured(command, log, test.wall_seconds)
         self.seconds[test.name] = time.monotonic() - started
+        if cache is not None:
+            shutil.rmtree(cache, ignore_errors=True)
         if timed_out:
             return log, status, f"no finish within {test.wall_seconds} s"
 
