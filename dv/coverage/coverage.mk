@@ -7,6 +7,8 @@ COVERAGE_GOAL := 90
 COVERAGE_BUILD_SECONDS := 3600
 COVERAGE_WALL_SCALE := 3
 COVERAGE_OPT := -O0
+COVERAGE_OPT_FAST := -O1
+COVERAGE_FAST_ABOVE := 600
 COVERAGE_COMMANDS := verilator verilator_coverage perl
 
 .PHONY: coverage coverage-report
@@ -17,7 +19,8 @@ coverage:
 	@status=0; \
 	python3 dv/coverage/run_coverage.py --list $(COVERAGE_LIST) --known-issues $(KNOWN_ISSUES) \
 	  --out $(BUILD)/coverage --jobs $(JOBS) --build-seconds $(COVERAGE_BUILD_SECONDS) --wall-scale $(COVERAGE_WALL_SCALE) \
-	  --opt=$(COVERAGE_OPT) --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS) || status=1; \
+	  --opt=$(COVERAGE_OPT) --opt-fast=$(COVERAGE_OPT_FAST) --fast-above $(COVERAGE_FAST_ABOVE) \
+	  --build-flags "$(VERILATOR_BUILD_FLAGS)" $(TESTS) || status=1; \
 	$(MAKE) --no-print-directory coverage-report || status=1; \
 	exit $$status
 

@@ -80,7 +80,7 @@ def children_cpu():
 
 
 def build_stamp(build):
-    return shlex.join(build["command"]) + f"\nC++ {build['opt']}\n"
+    return shlex.join(build["command"]) + f"\nC++ {build['opt']}, initial code {build['opt_slow']}\n"
 
 
 def write_plan(tests, out_dir, args):
@@ -99,6 +99,12 @@ def write_plan(tests, out_dir, args):
         static = SECONDS_PER_SOURCE_KB * source_kb(key[1])
         build_seconds[key] = args.known_times.get(f"builds/{name}", max(same_top, default=static))
     path = {key: build_seconds[key] + max(estimates[test.name] for test in builds[key]) for key in builds}
+
+    # Optimize the evaluation code of a model only where its runs take long
+    # enough to repay the longer compile. Judge by the simulator's times, which
+    # do not depend on this choice.
+    simulator_estimates = estimate_times(tests, args.simulator_times, build_key)
+    run_seconds = {key: sum(simulator_estimates[test.name] for test in builds[key]) for key in builds}
     order = sorted(builds, key=lambda k: (-path[k], k))
     plan = {"builds": {}, "tests": {}}
     for key in order:
@@ -106,7 +112,8 @@ def write_plan(tests, out_dir, args):
         name = build_name(key)
         plan["builds"][name] = {
             "label": build_label(key),
-            "opt": args.opt,
+            "opt": args.opt_fast if run_seconds[key] >= args.fast_above else args.opt,
+            "opt_slow": args.opt,
             "top": top,
             "path_seconds": path[key],
             "command": [VERILATOR] + BUILD_OPTIONS + ["--top-module", top, "-f", file_list]
@@ -147,7 +154,7 @@ def write_plan(tests, out_dir, args):
     runtime_command = [VERILATOR] + BUILD_OPTIONS + ["--top-module", "coverage_runtime", "-Mdir", runtime,
                                                      "-o", "sim", f"{out}/builds/coverage_runtime.sv"]
     runtime_stamp = out_dir / "builds" / "runtime.command"
-    stamp = build_stamp({"command": runtime_command, "opt": args.opt})
+    stamp = build_stamp({"command": runtime_command, "opt": args.opt_fast, "opt_slow": args.opt})
     if not runtime_stamp.is_file() or runtime_stamp.read_text() != stamp:
         shutil.rmtree(out_dir / "builds" / "runtime", ignore_errors=True)
         runtime_stamp.write_text(stamp)
@@ -156,7 +163,7 @@ def write_plan(tests, out_dir, args):
         f"\t@rm -rf {runtime}",
         f"\t@if {shlex.join(runtime_command)} >{runtime}.log 2>&1 && \\",
         f"\t  $(MAKE) --no-print-directory -C {runtime} -f Vcoverage_runtime.mk "
-        f"OPT_FAST={args.opt} OPT_SLOW={args.opt} OPT_GLOBAL={args.opt} sim >>{runtime}.log 2>&1; then \\",
+        f"OPT_FAST={args.opt_fast} OPT_SLOW={args.opt} OPT_GLOBAL={args.opt_fast} sim >>{runtime}.log 2>&1; then \\",
         "\t  echo \"BUILT Verilator library\"; \\",
         "\telse \\",
         f"\t  echo \"FAIL build of the Verilator library (see {runtime}.log)\"; \\",
@@ -226,7 +233,7 @@ def compile_model(out_dir, name, seconds, make):
     folder = out_dir / "builds" / name
     log = folder.with_suffix(".log")
     command = shlex.split(make) + ["--no-print-directory", "-C", str(folder), "-f", f"V{build['top']}.mk"]
-    command += [f"OPT_FAST={build['opt']}", f"OPT_SLOW={build['opt']}", f"OPT_GLOBAL={build['opt']}", "sim"]
+    command += [f"OPT_FAST={build['opt']}", f"OPT_SLOW={build['opt_slow']}", f"OPT_GLOBAL={build['opt']}", "sim"]
     started = time.monotonic()
     status, timed_out = run_logged(command, log, seconds)
     if status != 0 or timed_out:
@@ -290,6 +297,12 @@ def main():
     parser.add_argument("--build-seconds", type=int, default=1800, help="limit of each C++ compile")
     parser.add_argument("--wall-scale", type=int, default=3, help="factor on the wall-clock limit of each test")
     parser.add_argument("--opt", default="-O0", help="C++ optimization of the models")
+    parser.add_argument("--opt-fast", default="-O1",
+                        help="C++ optimization of the evaluation code of models with long runs, but not of their "
+                             "initial and rarely run code, which Verilator writes to *__Slow.cpp")
+    parser.add_argument("--fast-above", type=float, default=600,
+                        help="seconds of all the runs of a model in the simulator, by --test-times, from which it "
+                             "takes --opt-fast")
     parser.add_argument("--times", type=Path, default=Path("dv/coverage/run_times.txt"),
                         help="CPU seconds of each build and run of an earlier run, to start the longest first")
     parser.add_argument("--test-times", type=Path, default=Path("dv/test_times.txt"),
@@ -342,11 +355,14 @@ def main():
     args.known_times = {}
     for path in (args.test_times, args.times, out_dir / TIMES_NAME):
         args.known_times.update(read_times(path if path.is_absolute() else ROOT / path))
+    args.simulator_times = read_times(args.test_times if args.test_times.is_absolute() else ROOT / args.test_times)
 
     # Run every build and test under one job server of JOBS slots
     plan = write_plan(tests, out_dir, args)
+    fast = [build["label"] for build in plan["builds"].values() if build["opt"] != build["opt_slow"]]
     print_now(f"Building {len(plan['builds'])} testbench configurations and running {len(tests)} tests, "
-              f"{args.jobs} jobs at a time, C++ at {args.opt}")
+              f"{args.jobs} jobs at a time, C++ at {args.opt}, and the evaluation code of "
+              f"{', '.join(fast) or 'none'} at {args.opt_fast}")
     started = time.monotonic()
     started_at = time.time()
     env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
