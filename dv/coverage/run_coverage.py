@@ -100,11 +100,13 @@ def write_plan(tests, out_dir, args):
         build_seconds[key] = args.known_times.get(f"builds/{name}", max(same_top, default=static))
     path = {key: build_seconds[key] + max(estimates[test.name] for test in builds[key]) for key in builds}
 
-    # Optimize the evaluation code of a model only where its runs take long
-    # enough to repay the longer compile. Judge by the simulator's times, which
-    # do not depend on this choice.
-    simulator_estimates = estimate_times(tests, args.simulator_times, build_key)
-    run_seconds = {key: sum(simulator_estimates[test.name] for test in builds[key]) for key in builds}
+    # Optimize the evaluation code of a model only where the runs of the whole
+    # list take long enough to repay the longer compile. Judge by the
+    # simulator's times, which do not depend on this choice.
+    simulator_estimates = estimate_times(args.listed_tests, args.simulator_times, build_key)
+    run_seconds = {}
+    for test in args.listed_tests:
+        run_seconds[build_key(test)] = run_seconds.get(build_key(test), 0.0) + simulator_estimates[test.name]
     order = sorted(builds, key=lambda k: (-path[k], k))
     plan = {"builds": {}, "tests": {}}
     for key in order:
@@ -333,6 +335,7 @@ def main():
     except ListError as error:
         print_now(str(error))
         return 1
+    args.listed_tests = tests
     listed = {test.name for test in tests}
     unknown = [name for name in args.names if name not in listed]
     if unknown:
