@@ -296,20 +296,29 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
-* The full-size corner tests and ``mixed_random_full`` add to ``make test``
-  and ``make coverage``, which were not rerun whole after they were added.
-  On a machine loaded by other work (load average 40 to 60 on 8 cores) each
-  full-size test took 167 s to 283 s of wall time, and ``mixed_random_full``
-  took 776 s against its limit of 900 s. Each spends about 40,000 cycles
-  clearing the region tables in its bring-up.
 * ``make ci`` took 2,861 s (47.7 minutes) on 8 cores with no other work, run
   whole by ``.ci/run`` in a fresh clone, above the half hour aimed at: lint
   21 s, test 1,054 s, elaboration 5 s, coverage 1,555 s, formal 185 s and
-  mutants 41 s. The shared compiles, the slowest-first order and the
-  k-induction proof saved time, but the new top-level tests, several of them
-  in the full configuration, added more. The test step is held by
-  ``replay_fenced_rate`` (643 s) and ``mixed_random_full`` (571 s), and the
-  coverage step by its 9,005 s of CPU time.
+  mutants 41 s. It has not been run whole since each simulator run from a
+  shared compile got a cache folder of its own and the coverage run left out
+  the full-size top-level test. The pieces that these changes touch were
+  measured on a machine loaded by other work (see the test plan), where the
+  13 full-size tests took 897 s of CPU time in all. Whether the whole run now
+  takes less than half an hour on 8 cores, and well under two hours on 2, is
+  not known. The coverage step is the largest part left, and its 9,005 s of
+  CPU time were not broken down by build and run.
+* The simulator's time for one test depends on other work of the machine far
+  more than its CPU time suggests. ``replay_fenced_rate`` took 34 s of wall
+  time with little other work, 100 s to 303 s with load averages of 24 to 47
+  on 8 cores, and 643 s in the last whole ``make ci``. Compiled code is written
+  into the cache folder while a test runs, and the runs' wall-clock limits
+  allow for this only by a factor of two.
+* Compiling the reduced top-level coverage model with ``-O1`` did not finish
+  one file of its initial values (``trm_rma__17__Slow.cpp``, 4.5 MB) within
+  20 minutes, so that model's initial and rarely run code stays at ``-O0``
+  while its evaluation code is compiled at ``-O1``. The other coverage models
+  stay at ``-O0``, and the rule that picks the model by its tests' time in
+  the simulator was not tried on a whole coverage run.
 * The invariants of the counter's proof read the pointers and words of the
   release unit's FIFOs by hierarchical names, including the flop array of
   the RAM wrapper, so a change inside ``trm_fifo``, ``trm_fifo_ram`` or
