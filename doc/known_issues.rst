@@ -300,13 +300,16 @@ Targets missed
   whole by ``.ci/run`` in a fresh clone, above the half hour aimed at: lint
   21 s, test 1,054 s, elaboration 5 s, coverage 1,555 s, formal 185 s and
   mutants 41 s. It has not been run whole since each simulator run from a
-  shared compile got a cache folder of its own and the coverage run left out
-  the full-size top-level test. The pieces that these changes touch were
-  measured on a machine loaded by other work (see the test plan), where the
-  13 full-size tests took 897 s of CPU time in all. Whether the whole run now
-  takes less than half an hour on 8 cores, and well under two hours on 2, is
-  not known. The coverage step is the largest part left, and its 9,005 s of
-  CPU time were not broken down by build and run.
+  shared compile got a cache folder of its own, the coverage run left out the
+  full-size top-level test, and the reduced top-level coverage model got its
+  evaluation code compiled at ``-O1``. The pieces that these changes touch
+  were measured on a machine loaded by other work (see the test plan). Every
+  top-level test and measurement together took 2,503 s of CPU time there, and
+  the reduced top-level coverage runs took a fourth to a fifth of their time
+  at ``-O0``. Whether the whole run now takes less than half an hour on 8
+  cores, and well under two hours on 2, is not known. The coverage step is the
+  largest part left, and its 9,005 s of CPU time were not broken down by build
+  and run.
 * The simulator's time for one test depends on other work of the machine far
   more than its CPU time suggests. ``replay_fenced_rate`` took 34 s of wall
   time with little other work, 100 s to 303 s with load averages of 24 to 47
