@@ -304,9 +304,9 @@ Targets missed
   full-size top-level test, and the reduced top-level coverage model got its
   evaluation code compiled at ``-O1``. The pieces that these changes touch
   were measured on a machine loaded by other work (see the test plan). Every
-  top-level test and measurement together took 2,503 s of CPU time there, and
-  the reduced top-level coverage runs took a fourth to a fifth of their time
-  at ``-O0``. Whether the whole run now takes less than half an hour on 8
+  test of ``make test`` together took 2,749 s of CPU time there, against
+  6,533 s in the whole run, and the reduced top-level coverage runs took a
+  fourth to a fifth of their time at ``-O0``. Whether the whole run now takes less than half an hour on 8
   cores, and well under two hours on 2, is not known. The coverage step is the
   largest part left, and its 9,005 s of CPU time were not broken down by build
   and run.
