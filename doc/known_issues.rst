@@ -245,6 +245,23 @@ Test weaknesses
   and ``fence_overflow_other_releases``) run in the reduced configuration with
   five engines, because the four-engine testbench has no 17 destinations to
   overflow a full-size table.
+* The host port hands each client its reads in request order, so a read
+  that host memory returns late holds every later read of that client. The
+  testbench's host memory picks at random among the reads that are due, with
+  no bound on how long one of them waits, so in a burst of reads one can come
+  back 150 cycles or more after its due cycle, and the initiator sends no
+  request packet until it does. In ``giveback_full_ring`` (seed 126) a source
+  read due at cycle 2,457 came back at 2,633, and no request left the engine
+  in between. The second and third streaming queues also sent their first put
+  240 and 320 cycles after the first queue, because their command reads waited
+  behind a late command read of the first queue. A streaming rate timed from
+  the first request to the last acknowledgement of 150 puts therefore varied
+  from 0.097 to 0.110 puts per cycle over eight seeds in the simulator, and
+  the window alone reached 0.114 under Verilator, which failed the 90% check
+  in ``make coverage``. The rate tests now
+  time the middle two thirds of the acknowledgements of each round, and
+  ``giveback_full_ring`` and ``giveback_many_full_rings`` take four rounds, over
+  which eight seeds gave 95.6% to 102.0% in the simulator.
 
 * The walk bound (W and C) and the ``CONTROL`` write bound (K) are not set
   in the interface specification. ``walk_bound_full``, ``disable_own_walk``
@@ -335,21 +352,32 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
-* The full-size corner tests and ``mixed_random_full`` add to ``make test``
-  and ``make coverage``, which were not rerun whole after they were added.
-  On a machine loaded by other work (load average 40 to 60 on 8 cores) each
-  full-size test took 167 s to 283 s of wall time, and ``mixed_random_full``
-  took 776 s against its limit of 900 s. These times include about 40,000
-  cycles per engine that the bring-up then spent clearing the region tables,
-  which reset now leaves invalid.
 * ``make ci`` took 2,861 s (47.7 minutes) on 8 cores with no other work, run
   whole by ``.ci/run`` in a fresh clone, above the half hour aimed at: lint
   21 s, test 1,054 s, elaboration 5 s, coverage 1,555 s, formal 185 s and
-  mutants 41 s. The shared compiles, the slowest-first order and the
-  k-induction proof saved time, but the new top-level tests, several of them
-  in the full configuration, added more. The test step is held by
-  ``replay_fenced_rate`` (643 s) and ``mixed_random_full`` (571 s), and the
-  coverage step by its 9,005 s of CPU time.
+  mutants 41 s. It has not been run whole since each simulator run from a
+  shared compile got a cache folder of its own, the coverage run left out the
+  full-size top-level test, and the reduced top-level coverage model got its
+  evaluation code compiled at ``-O1``. The pieces that these changes touch
+  were measured on a machine loaded by other work (see the test plan). Every
+  test of ``make test`` together took 2,749 s of CPU time there, against
+  6,533 s in the whole run, and the reduced top-level coverage runs took a
+  fourth to a fifth of their time at ``-O0``. Whether the whole run now takes less than half an hour on 8
+  cores, and well under two hours on 2, is not known. The coverage step is the
+  largest part left, and its 9,005 s of CPU time were not broken down by build
+  and run.
+* The simulator's time for one test depends on other work of the machine far
+  more than its CPU time suggests. ``replay_fenced_rate`` took 34 s of wall
+  time with little other work, 100 s to 303 s with load averages of 24 to 47
+  on 8 cores, and 643 s in the last whole ``make ci``. Compiled code is written
+  into the cache folder while a test runs, and the runs' wall-clock limits
+  allow for this only by a factor of two.
+* Compiling the reduced top-level coverage model with ``-O1`` did not finish
+  one file of its initial values (``trm_rma__17__Slow.cpp``, 4.5 MB) within
+  20 minutes, so that model's initial and rarely run code stays at ``-O0``
+  while its evaluation code is compiled at ``-O1``. The other coverage models
+  stay at ``-O0``, and the rule that picks the model by its tests' time in
+  the simulator was not tried on a whole coverage run.
 * The invariants of the counter's proof read the pointers and words of the
   release unit's FIFOs by hierarchical names, including the flop array of
   the RAM wrapper, so a change inside ``trm_fifo``, ``trm_fifo_ram`` or
@@ -414,28 +442,6 @@ Failing tests
   completed, the queue reads disabled without them, and their slots stay in
   use, so a later burst of posts that needs those slots fails with
   ``NO_TRIGGER_SLOT``.
-
-.. expected-fail: giveback_full_ring
-
-* ``giveback_full_ring`` fails in ``make coverage``, where the simulator's
-  random sequence differs: three queues streaming beside one queue with a
-  full ring that waits behind a fence reach 87.2% of their rate alone, below
-  the 90% that the test asks. ``make coverage`` was not run again on the
-  current design. The same test now measures 100.8% in ``make test`` and
-  92.3% in ``make test-verilator`` (0.1026 puts per cycle beside the waiting
-  queue, 0.1111 alone), and both report an unexpected pass. The drop is in
-  the reference window, not beside the waiting queue. Under ``make
-  test-verilator``, before counter commands moved to the ordering unit, the
-  rate beside the waiting queue was 0.0988 puts per cycle against 0.0980 in
-  ``make test``, but the rate alone was 0.1109 against 0.0999, which gave
-  89.1%. Each window is 150 puts
-  of about 1,400 cycles. In every window but that fast one, the second and
-  third queues complete their first put 100 to 350 cycles after the first
-  queue, so the window's length is set by when they get going, and this
-  depends on the random host and fabric latencies of the first puts. The
-  waiting queue holds one kept head and one parking slot, and nothing of it
-  was found in the streaming queues' way. What the later queues wait on at
-  the start of a window was not traced further.
 
 .. expected-fail: passed_posts_fenced_rate
 

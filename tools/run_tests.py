@@ -179,6 +179,13 @@ def estimate_times(tests, known, key):
 
 
 def run_logged(command, log, wall_seconds, env=None):
+    status, timed_out, _ = run_measured(command, log, wall_seconds, env)
+    return status, timed_out
+
+
+def run_measured(command, log, wall_seconds, env=None):
+    """Run a command into a log and return its status, whether it overran, and
+    the CPU seconds of it and the children it waited for."""
     with open(log, "a") as handle:
         handle.write("$ " + shlex.join(command) + "\n")
         handle.flush()
@@ -191,11 +198,20 @@ def run_logged(command, log, wall_seconds, env=None):
             start_new_session=True,
             env=env,
         )
-        try:
-            return process.wait(timeout=wall_seconds), False
-        except subprocess.TimeoutExpired:
-            stop_group(process)
-            return process.returncode, True
+
+        # Reap the child here rather than in Popen, which keeps no resource usage
+        deadline = time.monotonic() + wall_seconds
+        pause = 0.01
+        while True:
+            pid, wait_status, usage = os.wait4(process.pid, os.WNOHANG)
+            if pid:
+                process.returncode = os.waitstatus_to_exitcode(wait_status)
+                return process.returncode, False, usage.ru_utime + usage.ru_stime
+            if time.monotonic() >= deadline:
+                stop_group(process)
+                return process.returncode, True, 0.0
+            time.sleep(pause)
+            pause = min(0.5, pause * 2)
 
 
 def stop_group(process):
@@ -240,6 +256,8 @@ class Poppy:
         self.ready = {}
         self.builds = {}
         self.seconds = {}
+        self.cpu = {}
+        self.build_cpu = {}
 
     @staticmethod
     def build_key(test):
@@ -262,14 +280,31 @@ class Poppy:
         if self.shared:
             # Start from an empty cache, so no run can take a model of other sources
             shutil.rmtree(self.cache, ignore_errors=True)
+            shutil.rmtree(self.out_dir / "run-cache", ignore_errors=True)
             self.cache.mkdir(parents=True)
             (self.out_dir / "builds").mkdir(parents=True, exist_ok=True)
 
-    def command(self, test, status_file, time_limit):
+    def build_cache(self, key):
+        return self.cache / hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+
+    def run_cache(self, test):
+        """Give a run its own cache folder with links to its configuration's build."""
+        folder = self.out_dir / "run-cache" / test.name
+        shutil.rmtree(folder, ignore_errors=True)
+        folder.mkdir(parents=True)
+        for entry in self.build_cache(self.build_key(test)).iterdir():
+            try:
+                os.link(entry, folder / entry.name)
+            except OSError:
+                shutil.copy2(entry, folder / entry.name)
+        return folder
+
+    def command(self, test, status_file, time_limit, cache):
         # The cache entry depends on every option but the seed, the status
-        # file and the plusargs, so the build and the runs give the same ones
+        # file, the cache folder and the plusargs, so the build and the runs
+        # give the same ones
         command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
-        command += ["--threads", str(self.threads), "--cache", str(self.cache)]
+        command += ["--threads", str(self.threads), "--cache", str(cache)]
         command += ["-timeout", str(time_limit), "--status", str(status_file)]
         return command + test.defines + test.params
 
@@ -280,11 +315,12 @@ class Poppy:
         status_file = log.with_suffix(".status")
         log.unlink(missing_ok=True)
         status_file.unlink(missing_ok=True)
-        command = self.command(test, status_file, 0) + [f"+testname={test.name}"]
+        self.build_cache(key).mkdir(parents=True, exist_ok=True)
+        command = self.command(test, status_file, 0, self.build_cache(key)) + [f"+testname={test.name}"]
         started = time.monotonic()
         reason = "not built"
         try:
-            status, timed_out = run_logged(command, log, self.build_seconds)
+            status, timed_out, self.build_cpu[key] = run_measured(command, log, self.build_seconds)
             words = status_file.read_text().split() if status_file.is_file() else []
             if words[:1] == ["refused"]:
                 reason = "no build"
@@ -314,8 +350,14 @@ class Poppy:
             if reason == "no build":
                 log.write_text(f"build log: {os.path.relpath(build_log, ROOT)}\n" + build_log.read_text(errors="replace"))
                 return log, 1, reason
-            command = self.command(test, status_file, POPPY_TIME_LIMIT) + ["--seed", str(test.seed)]
+            # Give each run a folder of its own, because every run writes the
+            # code that it compiles while it runs into its cache folder, and two
+            # runs that shared one folder were seen to take two to three times
+            # the CPU time of runs with a folder each
+            cache = self.run_cache(test)
+            command = self.command(test, status_file, POPPY_TIME_LIMIT, cache) + ["--seed", str(test.seed)]
         else:
+            cache = None
             command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
             command += ["--seed", str(test.seed), "--threads", str(self.threads)]
             command += ["--status", str(status_file)]
@@ -324,8 +366,10 @@ class Poppy:
                 command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
         command += [f"+testname={test.name}"] + test.plusargs
         started = time.monotonic()
-        status, timed_out = run_logged(command, log, test.wall_seconds)
+        status, timed_out, self.cpu[test.name] = run_measured(command, log, test.wall_seconds)
         self.seconds[test.name] = time.monotonic() - started
+        if cache is not None:
+            shutil.rmtree(cache, ignore_errors=True)
         if timed_out:
             return log, status, f"no finish within {test.wall_seconds} s"
 
@@ -347,6 +391,8 @@ class Verilator:
         self.build_seconds = build_seconds
         self.builds = {}
         self.seconds = {}
+        self.cpu = {}
+        self.build_cpu = {}
 
     @staticmethod
     def build_key(test):
@@ -381,7 +427,7 @@ class Verilator:
         env = {k: v for k, v in os.environ.items() if k not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL")}
         build_seconds = max(self.build_seconds, wall_seconds)
         started = time.monotonic()
-        status, timed_out = run_logged(command, log, build_seconds, env=env)
+        status, timed_out, self.build_cpu[key] = run_measured(command, log, build_seconds, env=env)
         if timed_out:
             reason = f"no build within {build_seconds} s"
         elif status != 0:
@@ -413,7 +459,7 @@ class Verilator:
             command += [f"+verilator+coverage+file+{data}"]
         command += [f"+testname={test.name}"] + test.plusargs
         started = time.monotonic()
-        status, timed_out = run_logged(command, log, test.wall_seconds)
+        status, timed_out, self.cpu[test.name] = run_measured(command, log, test.wall_seconds)
         self.seconds[test.name] = time.monotonic() - started
         return log, status, f"no finish within {test.wall_seconds} s" if timed_out else ""
 
@@ -504,7 +550,8 @@ def main():
                 if reason:
                     print_now(f"FAIL build {Verilator.build_label(built)} ({reason}, see {shown_log})")
                 else:
-                    print_now(f"BUILT {Verilator.build_label(built)} in {seconds:.0f} s")
+                    print_now(f"BUILT {Verilator.build_label(built)} in {seconds:.0f} s, "
+                              f"{simulator.build_cpu.get(built, 0.0):.0f} s CPU")
         tasks = [(simulator.run, test) for test in tests]
     else:
         # Hand each shared build to the pool just ahead of the first test that needs it
@@ -535,7 +582,7 @@ def main():
                     elif reason:
                         print_now(f"note: build {label}: {reason} (see {shown_log})")
                     else:
-                        print_now(f"BUILT {label} in {seconds:.0f} s")
+                        print_now(f"BUILT {label} in {seconds:.0f} s, {simulator.build_cpu.get(built, 0.0):.0f} s CPU")
                     continue
                 test = task[1]
                 try:
@@ -546,7 +593,9 @@ def main():
                     passed, reason = False, f"could not run: {error}"
                 outcomes.append(Outcome(test, passed, reason, log))
                 shown_log = os.path.relpath(log, Path.cwd())
-                took = f" ({simulator.seconds[test.name]:.0f} s)" if test.name in simulator.seconds else ""
+                took = ""
+                if test.name in simulator.seconds:
+                    took = f" ({simulator.seconds[test.name]:.0f} s, {simulator.cpu.get(test.name, 0.0):.0f} s CPU)"
                 if test.name in expected_failures:
                     print_now(f"XPASS {test.name} (listed as an expected failure)" if passed else f"XFAIL {test.name}")
                 elif passed:
@@ -558,10 +607,11 @@ def main():
                 pending.cancel()
             raise
 
-    # Keep the run times for the order of the next run
+    # Keep the CPU time of each run for the order of the next run, because it
+    # depends less than the wall-clock time on other work of the machine
     measured = read_times(out_dir / TIMES_NAME)
-    measured.update(simulator.seconds)
-    write_times(out_dir / TIMES_NAME, measured, "Wall-clock seconds of each test in its last run")
+    measured.update({name: cpu for name, cpu in simulator.cpu.items() if name in simulator.seconds})
+    write_times(out_dir / TIMES_NAME, measured, "CPU seconds of each test in its last run")
 
     # Show the end of each failing log
     failures = [o for o in outcomes if not o.passed and o.test.name not in expected_failures]
@@ -579,6 +629,8 @@ def main():
     print_now()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
     print_now(f"Finished in {time.monotonic() - started:.0f} s, {usage.ru_utime + usage.ru_stime:.0f} s CPU")
+    print_now(f"Of that, {sum(simulator.build_cpu.values()):.0f} s CPU in the builds and "
+              f"{sum(simulator.cpu.values()):.0f} s CPU in the test runs")
     print_now(f"{len(passed)} passed, {len(failures)} failed")
     closing = f"{len(expected)} expected failures"
     if unexpected_passes:
