@@ -454,12 +454,21 @@ package trm_pkg;
     logic              rewind;  // later commands of the queue in flight are stale
   } trm_ord_report_t;
 
+  // release fields of a decoded operation, zero for ring commands
+  typedef struct packed {
+    logic [TrigSlotW-1:0] slot;          // trigger slot that holds the release
+    logic                 at_once;       // post released at once, keeps its post's place
+    logic                 count_select;  // count select of its post, used when at_once
+    logic                 cancelled;     // moved by a disable sweep
+  } trm_rel_info_t;
+
   // decoded operation, front end to ordering unit and on to the initiator
   typedef struct packed {
     trm_cmd_t              cmd;
     logic [QueueW-1:0]     queue;
     logic [RingIndexW-1:0] ring_index;
     logic                  released;  // triggered operation released by a counter
+    trm_rel_info_t         rel_info;
     trm_status_e           status;    // not ST_OK: complete at once as failed
     trm_event_type_e       event_type;  // queue-level events carry no operation
     logic [EpochW-1:0]     epoch;       // replay epoch of the queue when it was read
@@ -508,9 +517,8 @@ package trm_pkg;
     logic [63:0]           remote_addr;
   } trm_cpl_t;
 
-  // posts that the ordering unit has taken and whose answers it has not yet
-  // decided, over all queues
-  localparam int unsigned OpenPosts = 7;
+  // posts taken by the ordering unit and not yet answered, over all queues
+  localparam int unsigned PostRoom = 8;
 
   // ordering unit to counter unit: counter commands and triggered posts
   typedef enum logic [1:0] {
@@ -524,6 +532,7 @@ package trm_pkg;
     trm_cmd_t              cmd;
     logic [QueueW-1:0]     queue;
     logic [RingIndexW-1:0] ring_index;
+    logic                  count_select;  // post: count of its queue current at its decision
   } trm_ctr_cmd_t;
 
   // counter unit to front end: a released triggered command
@@ -531,14 +540,24 @@ package trm_pkg;
     trm_cmd_t              cmd;
     logic [QueueW-1:0]     queue;
     logic [RingIndexW-1:0] ring_index;
+    logic [TrigSlotW-1:0]  slot;
+    logic                  at_once;
+    logic                  count_select;
+    logic                  cancelled;
   } trm_release_t;
 
-  // counter unit to ordering unit: a slot's command handed back, for a post
-  // released at once or a slot cancelled by a queue disable
+  // counter unit to ordering unit: the answer to a post
   typedef struct packed {
-    logic         cancelled;
-    trm_release_t command;
-  } trm_slot_answer_t;
+    logic [QueueW-1:0] queue;
+    logic              at_once;  // appended to the queue's released list, else linked
+  } trm_post_answer_t;
+
+  // ordering unit to counter unit: a release's trigger slot comes back
+  typedef struct packed {
+    logic [TrigSlotW-1:0] slot;
+    logic [QueueW-1:0]    queue;
+    logic                 handback;  // back to the head of its queue's released list
+  } trm_slot_return_t;
 
   // ---------------------------------------------------------------------------
   // Target path

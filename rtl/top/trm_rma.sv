@@ -171,13 +171,19 @@ module trm_rma
   logic ctr_cmd_valid;
   logic ctr_cmd_ready;
   trm_ctr_cmd_t ctr_cmd;
-  logic stored_valid;
-  logic [QueueW-1:0] stored_queue;
-  logic slot_answer_valid;
-  trm_slot_answer_t slot_answer;
+  logic post_answer_valid;
+  trm_post_answer_t post_answer;
   logic release_valid;
   logic release_ready;
   trm_release_t release_op;
+  logic [NumQueues-1:0] rel_open;
+  logic slot_return_valid;
+  trm_slot_return_t slot_return;
+  logic sweep_valid;
+  logic sweep_ready;
+  logic [QueueW-1:0] sweep_queue;
+  logic sweep_done_valid;
+  logic [QueueW-1:0] sweep_done_queue;
 
   // tags, issue, work
   logic tag_valid;
@@ -327,8 +333,8 @@ module trm_rma
 
   assign unit_wake[UNIT_FRONTEND]        = rd_data_valid[RdFetch] | release_valid
                                            | ord_report_valid | (|resume_valid);
-  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_cpl_valid | stored_valid
-                                           | slot_answer_valid;
+  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_cpl_valid
+                                           | post_answer_valid | sweep_done_valid;
   assign unit_wake[UNIT_TRACKER]         = op_valid | issue_valid | rsp_rx_valid | fail_valid_i
                                            | wr_rsp_valid[WrLocal] | trk_lock_gnt_valid;
   assign unit_wake[UNIT_INITIATOR]       = work_valid | rd_data_valid[RdPutData] | park_busy
@@ -341,7 +347,8 @@ module trm_rma
                                            | wr_rsp_valid[WrAtomic] | tm_lock_req_valid
                                            | tm_lock_rel_valid | trk_lock_req_valid
                                            | trk_lock_rel_valid;
-  assign unit_wake[UNIT_COUNTER]         = ctr_cpl_valid | ctr_cmd_valid;
+  assign unit_wake[UNIT_COUNTER]         = ctr_cpl_valid | ctr_cmd_valid | slot_return_valid
+                                           | sweep_valid;
   assign unit_wake[UNIT_EVENT]           = evt_cpl_valid | wr_rsp_valid[WrEvent];
   assign unit_wake[UNIT_HOST_PORT]       = (|rd_req_valid) | (|wr_req_valid) | m_axi_rvalid_i
                                            | m_axi_bvalid_i;
@@ -464,11 +471,17 @@ module trm_rma
     .ctr_cmd_valid_o  (ctr_cmd_valid),
     .ctr_cmd_ready_i  (ctr_cmd_ready),
     .ctr_cmd_o        (ctr_cmd),
-    .stored_valid_i   (stored_valid),
-    .stored_queue_i   (stored_queue),
-    .answer_valid_i   (slot_answer_valid),
-    .answer_i         (slot_answer),
-    .park_busy_o      (park_busy)
+    .post_answer_valid_i (post_answer_valid),
+    .post_answer_i       (post_answer),
+    .rel_open_o          (rel_open),
+    .slot_return_valid_o (slot_return_valid),
+    .slot_return_o       (slot_return),
+    .sweep_valid_o       (sweep_valid),
+    .sweep_ready_i       (sweep_ready),
+    .sweep_queue_o       (sweep_queue),
+    .sweep_done_valid_i  (sweep_done_valid),
+    .sweep_done_queue_i  (sweep_done_queue),
+    .park_busy_o         (park_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -726,13 +739,19 @@ module trm_rma
     .ctr_cmd_valid_i  (ctr_cmd_valid),
     .ctr_cmd_ready_o  (ctr_cmd_ready),
     .ctr_cmd_i        (ctr_cmd),
-    .stored_valid_o   (stored_valid),
-    .stored_queue_o   (stored_queue),
-    .answer_valid_o   (slot_answer_valid),
-    .answer_o         (slot_answer),
-    .release_valid_o  (release_valid),
-    .release_ready_i  (release_ready),
-    .release_o        (release_op)
+    .post_answer_valid_o (post_answer_valid),
+    .post_answer_o       (post_answer),
+    .release_valid_o     (release_valid),
+    .release_ready_i     (release_ready),
+    .release_o           (release_op),
+    .rel_open_i          (rel_open),
+    .slot_return_valid_i (slot_return_valid),
+    .slot_return_i       (slot_return),
+    .sweep_valid_i       (sweep_valid),
+    .sweep_ready_o       (sweep_ready),
+    .sweep_queue_i       (sweep_queue),
+    .sweep_done_valid_o  (sweep_done_valid),
+    .sweep_done_queue_o  (sweep_done_queue)
   );
 
   // ---------------------------------------------------------------------------
@@ -834,7 +853,8 @@ module trm_rma
   `TRM_ASSERT(a_no_initiator_window, !reg_req_valid[UNIT_INITIATOR])
 
   // a gated unit offers and accepts nothing
-  `TRM_ASSERT(a_answers_awake, (stored_valid | slot_answer_valid) |-> clk_en[UNIT_ORDERING])
+  `TRM_ASSERT(a_answers_awake, (post_answer_valid | sweep_done_valid) |-> clk_en[UNIT_ORDERING])
+  `TRM_ASSERT(a_returns_awake, slot_return_valid |-> clk_en[UNIT_COUNTER])
   `TRM_ASSERT(a_idle_before_gate, $fell(clk_en[UNIT_TRACKER]) |-> $past(unit_idle[UNIT_TRACKER]))
   `TRM_ASSERT(a_fail_stable, fail_valid_i && !fail_ready_o |=> fail_valid_i && $stable(fail_node_i))
 
