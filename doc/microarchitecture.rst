@@ -51,10 +51,10 @@ Unit streams
    * - ``rel``
      - front end, ordering unit
      - ``trm_op_t``
-     - Triggered commands released from a counter's list (``released``
-       set). The ordering unit takes one only when a parking slot is free, so
-       a waiting release never holds up ring commands. Nothing else holds a
-       release at this input.
+     - Released triggered commands (``released`` set), each with its trigger
+       slot and the ``rel_info`` fields of its release. The ordering unit
+       takes one whenever the decision stage moves, because a release that
+       must wait and cannot park is handed back, never held here.
    * - ``report``
      - ordering unit, front end
      - ``trm_ord_report_t``
@@ -67,9 +67,9 @@ Unit streams
      - ordering unit, front end
      - four queue numbers, each with a valid
      - Queues that may go on: a ring command left its parking slot by release
-       or completion, a blocked queue's count reached zero, or the last
-       unanswered post of a queue that waits for answers was answered. No
-       ready.
+       or completion, a blocked queue's count reached zero, or a queue that
+       waits for its open posts, for post room or for its disable sweep may
+       try again (way 3). No ready.
    * - ``prefetch``
      - ordering unit, initiator
      - ``trm_issue_t``
@@ -125,20 +125,40 @@ Unit streams
      - ordering unit, counter unit
      - ``trm_ctr_cmd_t``
      - Counter adds, counter sets and posts, in the order the decision stage
-       took them. Every post carries a trigger slot credit. The counter unit
-       takes a post only when its counter has no walk or release run in
-       progress and a slot is free, which it always is or soon will be.
-   * - ``answer``
+       took them. Every post carries a trigger slot credit, a post-room
+       credit and the ``count_select`` current at its decision. The counter
+       unit takes up to ``PostRoom`` (8) posts without holding an add or set
+       behind them.
+   * - ``post_answer``
      - counter unit, ordering unit
-     - queue number, ``trm_slot_answer_t``
-     - Two lanes without a ready. The stored lane names the queue of a post
-       just linked into its counter's list. The slot lane hands a slot's
-       command back: a post released at once, or a slot cancelled by a
-       queue disable. Each lane carries at most one answer a cycle.
+     - ``trm_post_answer_t``
+     - Exactly one per post, at most one a cycle, no ready. ``at_once`` clear:
+       the post is linked into its counter's list. ``at_once`` set: it was
+       appended to its queue's released list.
    * - ``release``
      - counter unit, front end
      - ``trm_release_t``
-     - A triggered command released from a counter's list.
+     - The head of the released list of a queue whose ``rel_open`` bit is set.
+   * - ``rel_open``
+     - ordering unit, counter unit
+     - one registered bit per queue
+     - The queue can take a release now. Releases already in flight may still
+       arrive after the bit falls.
+   * - ``slot_return``
+     - ordering unit, counter unit
+     - ``trm_slot_return_t``
+     - Exactly one per release that reached the decision stage, at most one a
+       cycle, no ready. ``handback`` set puts the slot back at the head of its
+       queue's released list, and clear frees it.
+   * - ``sweep``
+     - ordering unit, counter unit
+     - queue number
+     - Valid and ready. Starts the disable sweep of a queue.
+   * - ``sweep_done``
+     - counter unit, ordering unit
+     - queue number
+     - No ready. The sweep of that queue has ended and every release of the
+       queue that the counter unit sent has come back on ``slot_return``.
    * - ``slot``
      - target memory engine, target front end
      - response slot number
@@ -405,11 +425,15 @@ A ring command that must wait is handled as follows.
      - records a wait for one of the queue's two counts
      - not taken, rewind
      - that count reaches zero, and the front end sends the event again
-   * - Fence, quiet, queue error or disabled event with an unanswered post
-       of its queue
+   * - Fence, quiet, queue error or disabled event with an open post of its
+       queue, or a disabled event before its sweep is done
      - does not take the command, records an answer wait
      - not taken, rewind
-     - the queue's last post is answered (``resume`` way 3)
+     - the wait ends (``resume`` way 3)
+   * - Post with no post-room credit or no room on ``ctr_cmd``
+     - does not take the command, records a room wait
+     - not taken, rewind
+     - credit and room are back (``resume`` way 3)
 
 A parked operation, ring command or release, is counted in its entry and in
 its queue when it parks, as an issued one is. It waits on its own count, the
@@ -445,13 +469,7 @@ ring order.
 
 Parking slots are split. The lowest 12 of the 16 (three of four in the reduced
 configuration) are for ring commands, and the other four (one) are kept for
-released operations. A released operation enters the decision stage only with
-a slot reserved, a kept one if any is free and otherwise the highest free
-ring slot while two are free (a ring command may take the lowest in the same
-cycle), so it is never dropped and waits at its input only while nearly all
-slots are in use. A
-release that must wait for a fence parks in its slot without stopping its
-queue, and one that need not wait gives its slot back at once.
+released operations, which never use a ring slot (see Releases).
 
 A queue that waits, parked or blocked, gives back its command slots and
 fetches nothing until it goes on, as described below. Other queues go on at
@@ -758,21 +776,13 @@ raise their count only for an operation that joins it.
 
 A fence that switches must also order later releases of its queue against
 destinations that the table never tracked. A released put, inline put, put
-with signal or atomic of a queue whose ``fence_switched`` is set, decided
-while the queue's old count is not zero, therefore parks in its reserved slot
-and waits for the old count to reach zero. It is counted on parking as an
-issued operation would be: it joins the current count, and it takes its
-destination's entry, a free entry, or none when the table is full, which
-marks the table overflowed. It leaves through the release register one cycle
-after its registered count reads zero and clears no fenced bit. It stops
-counting at zero, because its select becomes the current one again at the
-queue's next switch. Released gets are not held, nor is a release at
-once, which its post placed ahead of the fence, and releases of other queues
-are decided as before. A ring put or atomic that met the same condition
-would wait the same way, but the queue's ring is stopped while its fence
-waits. Because the parking slot, not the input, holds such a release, the
-release input holds a release only while no slot can be reserved for it, and
-the release's queue number reaches only the address of the table arrays.
+with signal or atomic from a counter's list, decided while its queue's
+``fence_switched`` is set and the old count is not zero, therefore waits for
+the old count to reach zero. It parks uncounted in a kept slot, or is handed
+back (see Releases), and is decided again once the old count is zero.
+Released gets are not held, nor is a release at once, which its post placed
+ahead of the fence. The queue's ring is stopped while its fence waits, so no
+ring command meets this case.
 
 Every parking slot, ring or release, stores the ``count_select`` that its
 operation joined when it parked, and the release register sends that one to
@@ -830,14 +840,9 @@ Triggered posts
 Counter adds, counter sets and posts take effect in the decision stage of the
 ordering unit, like every other ring command, and leave it for the counter
 unit on ``ctr_cmd`` in the order they were decided. The front end sends them
-on ``op`` and frees their slots on the taken report. This keeps every
-command of a queue in ring order up to the counter unit, and a command of a
-rewound queue is dropped as stale before it takes effect, so a replay never
-applies a counter change or a post twice. It also gives a post a place to
-fail, and a fence or quiet a place to wait for earlier posts, that is an
-ordinary wait of the decision stage.
-
-The decision stage handles the counter kinds as follows.
+on ``op`` and frees their slots on the taken report. A command of a rewound
+queue is dropped as stale before it takes effect, so a replay never applies a
+counter change or a post twice.
 
 .. list-table::
    :header-rows: 1
@@ -846,138 +851,154 @@ The decision stage handles the counter kinds as follows.
      - Decision
    * - counter add or set
      - leaves on ``ctr_cmd``, taken
-   * - post, a trigger slot credit left
-     - takes a credit, counts as unanswered in its queue, leaves on
-       ``ctr_cmd``, taken
-   * - post, no credit left
+   * - post with a trigger slot credit, a post-room credit and room on
+       ``ctr_cmd``
+     - takes both credits, counts as open and unanswered in its queue, leaves
+       on ``ctr_cmd`` with the current ``count_select``, taken
+   * - post with no trigger slot credit
      - completes at once with ``NO_TRIGGER_SLOT``, taken
-   * - fence, quiet, queue error or disabled event, a post of its queue
-       unanswered
-     - blocks its queue (answer wait)
-   * - post released at once, from the answer buffer
-     - decided as a released operation, answers its post
-   * - slot cancelled by a queue disable, from the answer buffer
-     - completes at once with ``CANCELLED``
+   * - post with a trigger slot credit but no post-room credit or no room
+       on ``ctr_cmd``
+     - not taken, rewind, room wait
+   * - post of a disabling queue
+     - completes at once with ``CANCELLED``, taken
+   * - fence, quiet, queue error or disabled event with an open post of its
+       queue
+     - not taken, rewind, answer wait
 
-A counter command or post enters the decision stage only while the
-three-entry buffer in front of the counter unit has room for it and for one
-still in the decision stage. It therefore never waits in the decision stage,
-and list releases and releases at once, which enter ahead of ring commands,
-always pass one that waits at the stage's input. A counter unit that stops
-taking commands, during a walk for example, holds the ring commands behind
-the waiting one, but no release and no answer.
+A counter add or set enters the decision stage only while the three-entry
+buffer in front of the counter unit has room for it and for a counter command
+still in the decision stage. A post enters without that check, so the
+decision stage's input never stalls on a post.
 
 Trigger slot credits
 ~~~~~~~~~~~~~~~~~~~~
 
 The ordering unit counts free trigger slots, 1,024 at reset (64 in the
 reduced configuration), and a post takes one in its decision. A credit comes
-back when the decision stage takes the release of a stored post from
-``rel``, and when a slot answer arrives, released at once or cancelled. The
-counter unit frees a slot earlier than that, when its release leaves for the
-front end or its answer is read, so a post that carries a credit always finds
-a slot there, at worst a few cycles late while the slot is recycled. The
-counter unit still checks for a free slot at its input, which asserts that it
-never waits more than those cycles.
+back with each ``slot_return`` whose ``handback`` is clear. A handed-back
+release keeps its slot. A post that finds no credit completes at once with
+``NO_TRIGGER_SLOT`` through the completion merge, with the failure count of its
+counter field and a completion event, and its queue goes on. No queue waits
+for a trigger slot, because the counter add that would free one may lie
+behind that wait in another queue's ring.
 
-A post that finds no credit completes at once with ``NO_TRIGGER_SLOT`` through
-the completion merge, with the failure count of its counter field and a
-completion event, and its queue goes on. No queue waits for a slot, because
-the counter add that would free one may lie behind that wait in another
-queue's ring. The counter unit therefore never holds a post for a slot, and a
-counter add or set never waits behind one.
+Post room
+~~~~~~~~~
 
-Answers
-~~~~~~~
+A post is sent only with a post-room credit, and ``PostRoom`` (8) credits are
+shared by all queues. A credit is taken when the post leaves on ``ctr_cmd``
+and comes back with its answer, so no shared room is held past an answer.
+A post that finds no credit, or the buffer in front of the counter unit full,
+is reported not taken with a rewind and its queue's room wait bit is set. The
+queue gives back its commands as for any wait. Every queue with the bit set is
+marked ready once a credit and room are both available in a registered copy,
+and is resumed on way 3. Queues that lose the race for the credit wait again.
+The decision stage takes the next operation, of any queue, in the same cycle.
 
-The counter unit answers every post it takes. A post linked into its
-counter's list, at once or after a walk, is answered on the stored lane with
-its queue. A post whose threshold has already passed is released at once: its
-command is read from its slot ahead of list releases and sent on the slot
-lane in the next cycle, so it never waits behind a list release that the front
-end has not taken. Neither lane has a ready. The ordering unit is never idle
-while a post is unanswered, so its clock runs whenever an answer can arrive.
+Open posts
+~~~~~~~~~~
 
-For each queue the ordering unit counts the posts that are not yet answered.
-A post counts from its decision until its stored answer arrives, or until its
-release at once has itself been decided. A fence, quiet, queue error event or
-queue disabled event of a queue whose count is not zero does not take effect:
-the decision stage reports it not taken with a rewind, as for a block, and
-sets the queue's answer wait bit. The front end gives back the queue's
-commands as for any wait. The ready mark is a level: a queue is marked ready
-in any cycle in which its answer wait bit, or the answer wait decided in that
-cycle, is set and its count after that cycle's answers is zero. An answer
-that arrives in the cycle of the fence's own decision therefore marks the
-queue ready at once, although the decision saw the count before it. A pick
-that goes round groups of 16 queues resumes one marked queue per cycle on
-``resume`` way 3, two registers after the event so that the resume always
-follows the report. The counts are 4 bits wide, because at most
-seven posts are unanswered in the whole unit.
+Each queue has two post counts in flops.
 
-A release at once waits in a seven-entry answer buffer and enters the
-decision stage ahead of list releases and ring commands whenever a parking
-slot can be reserved for it. It is decided as a released operation: it issues,
-or waits in its slot behind a fence of its queue on its destination, and it is
-counted in its queue and entry. It takes the place of its post, for these
-reasons:
+.. list-table::
+   :header-rows: 1
 
-* every fence of the queue before the post was applied before the post was
-  decided, so the release sees its fenced bits;
-* every later fence, quiet or queue event of the queue waits for the answer
-  count, which the release lowers only in its own decision, so it is counted
-  before any of them acts;
-* no whole-queue wait can have switched the queue's outstanding count since
-  the post, for the same reason, so the count it joins is the one that was
-  current when the post was taken.
+   * - Count
+     - Raised
+     - Lowered
+     - Bits
+     - Gates
+   * - open
+     - post sent
+     - answer with ``at_once`` clear, or the release at once leaves the
+       ordering unit (issues, completes, or leaves its parking slot)
+     - 11
+     - fences, quiets and queue events of the queue
+   * - unanswered
+     - post sent
+     - any answer of the queue
+     - 4
+     - the disable sweep of the queue
 
-The decision stage does not check the count select of the release against
-the post's, because the argument above makes them equal by construction.
+A fence, quiet, queue error event or disabled event of a queue whose open
+count is not zero is reported not taken with a rewind, and the queue's answer
+wait bit is set. The queue is marked ready in the first cycle in which its
+open count after that cycle's changes is zero, so an answer in the cycle of
+the decision marks it at once. A pick that goes round groups of 16 queues
+resumes one ready queue per cycle on way 3, two registers after the event, so
+the resume always follows the report. Open counts reach at most the trigger
+slots plus ``PostRoom``, because every open post holds a slot or a post-room
+credit.
 
-The answer buffer has no ready either, so the unit keeps at most seven posts
-open, from their decision to the decision of their answer. A post waits in the
-decision stage's input register while seven are open. Answers go ahead of it,
-so the wait ends after the counter unit's latency, or the walk of a post that
-needs one, and a reserved parking slot for each release at once. Seven entries
-keep the buffer (3,759 bits) under the 4,096 bits that synthesis allows for
-an array held in flops.
+Releases
+~~~~~~~~
 
-A post stored in a list is answered when it is stored. Its later release comes
-on ``rel`` through the front end and is ordered where the decision stage takes
-it, like a new operation of its queue. It waits behind a fence of its queue on
-its destination and joins the current count.
+A release arrives on ``rel`` with its trigger slot, ``at_once``,
+``count_select`` and ``cancelled``. The decision stage decides it at once and
+returns its slot on ``slot_return`` in the next cycle.
 
-Cancelled slots
-~~~~~~~~~~~~~~~
+.. list-table::
+   :header-rows: 1
 
-The slot lane carries a cancelled flag so that a disable sweep of the trigger
-slots can complete a queue's stored posts. The sweep is not built. It would
-unlink each slot of the disabled queue from its counter's list and read its
-command onto the slot lane with the flag set, one per cycle, taking the
-cycles that at-once answers leave free. The ordering unit would return the
-slot's credit, pass the command through the answer buffer and decide it as a
-released operation with status ``CANCELLED``, which completes at once with
-its failure count and event. Such a slot answers no post, because its post was
-answered when stored. To keep the answer buffer from overflowing, each
-cancelled slot would count as an open post from the cycle the counter unit
-reads it, against a registered room signal of the ordering unit. The queue's
-disabled event, which already waits for the queue's unanswered posts, would
-also wait for a per-queue sweep bit that the counter unit clears with the
-last cancelled slot of the queue.
+   * - Case
+     - Decision
+     - ``handback``
+   * - ``cancelled`` set, its queue disabling, or a status other than
+       ``ST_OK``
+     - completes at once, as ``CANCELLED`` with its failure count and an
+       error event in the first two cases
+     - 0
+   * - need not wait
+     - issues, or completes at once
+     - 0
+   * - must wait, its queue holds no parked release and a kept slot is free
+     - parks in the lowest free kept slot
+     - 0
+   * - must wait, otherwise
+     - handed back, the queue's ``rel_open`` bit is cleared
+     - 1
 
-Counter unit input
-~~~~~~~~~~~~~~~~~~
+A release from a counter's list takes its place in its queue in the cycle it
+leaves the ordering unit. It joins the count that is current then, so a
+fence or quiet decided before that cycle does not wait for it. One that must
+wait behind a fenced entry parks uncounted and without a tag. Its slot counts
+down the entry's count, and counts up each operation that the decision stage
+counts into that entry meanwhile, so the release waits for the destination's
+count to reach zero. It then enters the decision stage again, ahead of
+``rel`` and ``op``, is counted and issues, or parks again in the same slot if
+a new fence covers its destination. A release behind a fence that switched
+counts waits for the old count in the same way. A parked release of a
+disabling queue is decided again at once and completes as cancelled.
 
-The report credits and the post-done stream to the front end are gone. The
-counter unit takes a post when its counter has no walk or release run in
-progress and a slot is free, as before, and adds and sets at once. A post that
-waits for its counter holds the counter commands behind it on ``ctr_cmd``, and
-once the buffer in front of the counter unit is full, the next counter command
-or post waits at the decision stage's input. The counter unit's walks, release
-runs and slot recycling never depend on the ordering unit taking a release,
-because its release queue holds every slot, so such a wait always ends. A
-slot is freed as soon as its command is read, into the output buffer toward
-the front end or onto the answer, because nothing reads the slot again, and
-the one read a cycle frees at most one slot a cycle.
+A release at once keeps its post's place. It joins the ``count_select`` of
+its post, which equals the current select because no whole-queue wait can
+switch while its post is open. It waits only behind a fence on its entry, is
+counted and takes its tag when it parks, as a ring command does, and leaves
+through the release register. Its post stays open until then.
+
+A queue holds at most one kept slot with a release, so no queue's releases
+can take every kept slot, and ring slots are never used by a release. A
+handed-back release arms a release wait for its queue, kept in flops as a
+blocked queue's wait: the entry or old count it waits for, counted down by
+retirements. ``rel_open`` is set again when that count reaches zero, and it
+is always set while the queue is disabling. A newer handback of the queue
+replaces the wait. The count is not raised by operations counted after the
+handback, so the bit can rise before the wait has really ended, and the
+release is then handed back again.
+
+Disable sweep
+~~~~~~~~~~~~~
+
+The decision stage marks a queue disabling when a cancelled command or a
+disabled event of the queue reaches it. Posts of the queue then complete as
+cancelled, its ``rel_open`` bit is set, and every release of it that reaches
+the decision stage completes as cancelled. Once the queue's unanswered count
+is zero, the unit sends ``sweep`` for it. Queues waiting to be swept are
+picked round robin in groups of 16, one sweep request at a time. The
+disabled event is reported not taken, as an answer wait, until
+``sweep_done`` of the queue has arrived, its open count is zero and it holds
+no parked release. The marks are cleared when the event is taken.
 
 Read-ahead of parked puts
 -------------------------
