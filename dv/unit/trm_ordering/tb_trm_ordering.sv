@@ -42,6 +42,8 @@ module tb_trm_ordering;
     int unsigned answered_cycle;
     int unsigned held_at_report;
     bit          fenced_over;
+    bit          once;
+    bit          once_open;
   } op_t;
 
   // An answer of the counter model, due at a cycle
@@ -49,6 +51,7 @@ module tb_trm_ordering;
     op_t         item;
     bit          at_once;
     int unsigned due;
+    trm_op_t     rel_op;
   } answer_t;
 
   // An issued operation waiting for the tracker model
@@ -103,10 +106,16 @@ module tb_trm_ordering;
   logic ctr_cmd_valid;
   logic ctr_cmd_ready;
   trm_ctr_cmd_t ctr_cmd;
-  logic stored_valid;
-  logic [QueueW-1:0] stored_queue;
   logic answer_valid;
-  trm_slot_answer_t answer;
+  trm_post_answer_t answer;
+  logic [NumQueues-1:0] rel_open;
+  logic slot_return_valid;
+  trm_slot_return_t slot_return;
+  logic sweep_valid;
+  logic sweep_ready;
+  logic [QueueW-1:0] sweep_queue;
+  logic sweep_done_valid;
+  logic [QueueW-1:0] sweep_done_queue;
   logic park_busy;
 
   trm_clk_gate u_gate (
@@ -158,10 +167,16 @@ module tb_trm_ordering;
       .ctr_cmd_valid_o(ctr_cmd_valid),
       .ctr_cmd_ready_i(ctr_cmd_ready),
       .ctr_cmd_o      (ctr_cmd),
-      .stored_valid_i (stored_valid),
-      .stored_queue_i (stored_queue),
-      .answer_valid_i (answer_valid),
-      .answer_i       (answer),
+      .post_answer_valid_i(answer_valid),
+      .post_answer_i  (answer),
+      .rel_open_o     (rel_open),
+      .slot_return_valid_o(slot_return_valid),
+      .slot_return_o  (slot_return),
+      .sweep_valid_o  (sweep_valid),
+      .sweep_ready_i  (sweep_ready),
+      .sweep_queue_o  (sweep_queue),
+      .sweep_done_valid_i(sweep_done_valid),
+      .sweep_done_queue_i(sweep_done_queue),
       .park_busy_o    (park_busy)
   );
 
@@ -189,6 +204,9 @@ module tb_trm_ordering;
   int unsigned expect_failed;
   int unsigned expect_answer_waits;
   int unsigned expect_quiet_at_once;
+  int unsigned expect_handbacks;
+  int unsigned expect_room_waits;
+  int unsigned expect_sweeps;
   bit blockers_fence;
   bit gating;
   bit throughput;
@@ -224,6 +242,9 @@ module tb_trm_ordering;
     if (!$value$plusargs("expect_quiet_at_once=%d", expect_quiet_at_once)) begin
       expect_quiet_at_once = 0;
     end
+    if (!$value$plusargs("expect_handbacks=%d", expect_handbacks)) expect_handbacks = 0;
+    if (!$value$plusargs("expect_room_waits=%d", expect_room_waits)) expect_room_waits = 0;
+    if (!$value$plusargs("expect_sweeps=%d", expect_sweeps)) expect_sweeps = 0;
     gating = $test$plusargs("gating");
     throughput = $test$plusargs("throughput");
     latency = $test$plusargs("latency");
@@ -249,8 +270,24 @@ module tb_trm_ordering;
   int unsigned ring_sent[NumQueues];
   int unsigned fe_epoch[NumQueues];
   bit fe_paused[NumQueues];
-  trm_op_t rel_cmds[$];
-  flight_t rel_entering[$];
+  // The counter model: a released list per queue, releases sent and not yet
+  // returned by slot, free trigger slots, and the sweep of each queue
+  trm_op_t rel_list[NumQueues][$];
+  trm_op_t rel_flight[int unsigned];
+  trm_op_t list_pending[int unsigned];
+  int unsigned pending_disables[int unsigned];
+  int unsigned disables_seen[NumQueues];
+  int unsigned free_slots[$];
+  int unsigned rel_pick;
+  int unsigned unanswered_posts;
+  int unsigned unanswered_of[NumQueues];
+  bit tb_disabling[NumQueues];
+  bit sweep_open[NumQueues];
+  bit tb_swept[NumQueues];
+  int unsigned handbacks;
+  int unsigned room_waits;
+  int unsigned sweeps;
+  int unsigned releases_cancelled;
   int unsigned generated;
   int unsigned taken_count;
   int unsigned rewinds;
@@ -258,8 +295,7 @@ module tb_trm_ordering;
   int unsigned stale_sent;
   int unsigned notices;
   int unsigned disabled_waits;
-  answer_t stored_due[$];
-  answer_t slot_due[$];
+  answer_t answer_due[$];
   answer_t list_due[$];
   int unsigned slots_held;
   int unsigned last_ctr_seq[NumQueues];
@@ -455,7 +491,7 @@ module tb_trm_ordering;
       value.cmd.flags.triggered = !latency;
     end else if (kind < 95) begin
       value.cmd.opcode = OP_PUT;
-      value.status = chance(50) ? ST_MALFORMED : ST_CANCELLED;
+      value.status = ST_MALFORMED;
     end else if (kind < 97) begin
       value.event_type = chance(50) ? EV_QUEUE_ERROR : EV_QUEUE_DISABLED;
       value.status = (value.event_type == EV_QUEUE_ERROR) ? ST_FETCH : ST_OK;
@@ -491,8 +527,8 @@ module tb_trm_ordering;
     end else begin
       idle_run <= idle ? idle_run + 1 : 0;
       gated_cycles <= gated_cycles + int'(!clk_en);
-      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid || stored_valid
-          || answer_valid) begin
+      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid || answer_valid
+          || sweep_done_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && chance(30)) begin
         clk_en <= 1'b0;
@@ -635,6 +671,18 @@ module tb_trm_ordering;
     int unsigned key;
     key = key_of(value.queue, value.ring_index);
     outputs++;
+    // a parked list release of a queue disabled since it was taken is
+    // cancelled when it is decided again
+    if (!ops.exists(key) && list_pending.exists(key) && (value.status == ST_CANCELLED)
+        && (disables_seen[value.queue] != pending_disables[key])) begin
+      trm_op_t cancelled;
+      cancelled = list_pending[key];
+      cancelled.status = ST_CANCELLED;
+      list_pending.delete(key);
+      releases_cancelled++;
+      enter_model(cancelled);
+      if (ops[key].want_ctr || ops[key].want_evt) ops[key].completed = 1;
+    end
     if (!ops.exists(key)) begin
       report($sformatf(
              "%s completion for queue %0d ring %0d that the model does not expect",
@@ -696,6 +744,7 @@ module tb_trm_ordering;
       if (ops[key].completed && (ops[key].seen_ctr == ops[key].want_ctr)
           && (ops[key].seen_evt == ops[key].want_evt)
           && !(ops[key].is_post && !ops[key].answered && !ops[key].failed)
+          && !ops[key].once_open
           && !(ops[key].is_counter && !ops[key].sent)) begin
         keys.push_back(key);
       end
@@ -825,17 +874,26 @@ module tb_trm_ordering;
     // a release takes the place of its post
     if (value.released && ops.exists(key) && ops[key].is_post) ops.delete(key);
     if (ops.exists(key)) report("ring index used twice");
-    // a fence or quiet acts only once every earlier post of its queue is
-    // answered, and a stored answer takes two cycles to reach the decision
-    if (is_kind(value, OP_FENCE) || is_kind(value, OP_QUIET)) begin
+    // a fence, quiet or queue event acts only once no earlier post of its
+    // queue is open: linked, or its release at once taken by the decision
+    // stage. A linked answer takes two cycles to reach the decision.
+    if (is_kind(value, OP_FENCE) || is_kind(value, OP_QUIET)
+        || (value.event_type != EV_COMPLETION)) begin
       foreach (ops[other]) begin
         if ((ops[other].op.queue == value.queue) && ops[other].is_post && !ops[other].failed) begin
           if (!ops[other].sent) begin
             ops[other].fenced_over = 1;
           end else if (!ops[other].answered || (ops[other].answered_cycle + 3 > cycle)) begin
-            report($sformatf("queue %0d ring %0d took effect before post ring %0d was answered",
+            report($sformatf("queue %0d ring %0d took effect before post ring %0d was linked",
                              value.queue, value.ring_index, ops[other].op.ring_index));
-          end else if (ops[other].takes_tag && is_kind(value, OP_QUIET)) begin
+          end
+        end
+        if ((ops[other].op.queue == value.queue) && ops[other].once
+            && (ops[other].seq < item.seq)) begin
+          if (ops[other].once_open) begin
+            report($sformatf("queue %0d ring %0d took effect before the release at once of ring %0d",
+                             value.queue, value.ring_index, ops[other].op.ring_index));
+          end else if (is_kind(value, OP_QUIET)) begin
             quiet_after_at_once++;
           end
         end
@@ -843,6 +901,39 @@ module tb_trm_ordering;
     end
     ops[key] = item;
     accept_cycle[key] = cycle;
+  endtask
+
+  // A release that the decision stage took: a list release enters the model
+  // when it issues, because it takes its place when it leaves, and a release
+  // of a disabling queue or moved by a sweep completes as cancelled
+  task automatic take_release(trm_op_t value);
+    int unsigned key;
+    bit cancel;
+    key = key_of(value.queue, value.ring_index);
+    cancel = tb_disabling[value.queue] || value.rel_info.cancelled;
+    if (cancel) releases_cancelled++;
+    if (value.rel_info.at_once) begin
+      if (!ops.exists(key) || !ops[key].once) begin
+        report($sformatf("release at once of queue %0d ring %0d that the model does not expect",
+                         value.queue, value.ring_index));
+        return;
+      end
+      ops[key].once_open = 0;
+      if (cancel) begin
+        ops[key].op.status = ST_CANCELLED;
+        ops[key].takes_tag = 0;
+        ops[key].cpl = own_cpl(ops[key].op);
+        ops[key].want_ctr = wants_ctr(ops[key].cpl);
+        ops[key].want_evt = wants_evt(ops[key].cpl);
+        ops[key].completed = !ops[key].want_ctr && !ops[key].want_evt;
+      end
+    end else if (cancel) begin
+      value.status = ST_CANCELLED;
+      enter_model(value);
+    end else begin
+      list_pending[key] = value;
+      pending_disables[key] = disables_seen[value.queue];
+    end
   endtask
 
   // Whether a command of the queue may be sent now
@@ -870,8 +961,21 @@ module tb_trm_ordering;
 
   task automatic reset_model();
     ops.delete();
-    rel_cmds.delete();
-    rel_entering.delete();
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      rel_list[q].delete();
+      unanswered_of[q] = 0;
+      tb_disabling[q] = 0;
+      sweep_open[q] = 0;
+      tb_swept[q] = 0;
+      disables_seen[q] = 0;
+    end
+    rel_flight.delete();
+    list_pending.delete();
+    pending_disables.delete();
+    free_slots.delete();
+    for (int unsigned t = 0; t < NumTriggered; t++) free_slots.push_back(t);
+    rel_pick = 0;
+    unanswered_posts = 0;
     for (int unsigned q = 0; q < NumQueues; q++) begin
       ring_cmds[q].delete();
       ring_sent[q] = 0;
@@ -880,8 +984,7 @@ module tb_trm_ordering;
     end
     accept_cycle.delete();
     flight.delete();
-    stored_due.delete();
-    slot_due.delete();
+    answer_due.delete();
     list_due.delete();
     slots_held = 0;
     posts_taken = 0;
@@ -922,10 +1025,11 @@ module tb_trm_ordering;
     ctr_cpl_ready <= 1'b0;
     evt_cpl_ready <= 1'b0;
     ctr_cmd_ready <= 1'b0;
-    stored_valid <= 1'b0;
-    stored_queue <= '0;
     answer_valid <= 1'b0;
     answer <= '0;
+    sweep_ready <= 1'b0;
+    sweep_done_valid <= 1'b0;
+    sweep_done_queue <= '0;
     op <= '0;
     tag <= '0;
     trk_cpl <= '0;
@@ -976,16 +1080,15 @@ module tb_trm_ordering;
           enter_model(op);
         end
       end
-      // a released operation is decided in the cycle after it is taken, so
-      // the model enters it when a report of that decision would arrive
+      // a release is taken whenever the decision stage moves, and its slot
+      // must come back exactly once
       if (rel_valid && rel_ready) begin
         progress = 1;
-        if (slots_held == 0) report("a list release with no trigger slot held");
-        else slots_held--;
-        rel_entering.push_back('{issue: '{op: rel, tag: '0, dest_slot: '0, tracked: 1'b0,
-                                           count_select: 1'b0},
-                                 due: cycle + 2});
-        void'(rel_cmds.pop_front());
+        if (rel_flight.exists(rel.rel_info.slot)) begin
+          report($sformatf("trigger slot %0d released twice", rel.rel_info.slot));
+        end
+        rel_flight[rel.rel_info.slot] = rel;
+        if ($test$plusargs("trace")) $display("%0d rel q%0d r%0d slot %0d once %0d", cycle, rel.queue, rel.ring_index, rel.rel_info.slot, rel.rel_info.at_once);
       end
 
       // reports from the decision stage, then queues that may go on
@@ -996,6 +1099,23 @@ module tb_trm_ordering;
         progress = 1;
         for_event = (ring_cmds[queue].size() != 0)
                     && (ring_cmds[queue][0].event_type != EV_COMPLETION);
+        if (ring_cmds[queue].size() != 0) begin
+          trm_op_t head_op;
+          head_op = ring_cmds[queue][0];
+          if ((head_op.event_type == EV_QUEUE_DISABLED)
+              || ((head_op.event_type == EV_COMPLETION) && (head_op.status == ST_CANCELLED))) begin
+            if (!tb_disabling[queue]) disables_seen[queue]++;
+            tb_disabling[queue] = 1;
+          end
+          if (!report_value.taken && is_post_op(head_op)) room_waits++;
+          if (report_value.taken && (head_op.event_type == EV_QUEUE_DISABLED)) begin
+            if (!tb_swept[queue]) begin
+              report($sformatf("disabled event of queue %0d taken before its sweep ended", queue));
+            end
+            tb_disabling[queue] = 0;
+            tb_swept[queue] = 0;
+          end
+        end
         if (report_value.taken) begin
           if ((ring_sent[queue] == 0) || (ring_cmds[queue].size() == 0)) begin
             report($sformatf("queue %0d reported a command taken that was not sent", queue));
@@ -1046,10 +1166,6 @@ module tb_trm_ordering;
           rewinds++;
         end
       end
-      while ((rel_entering.size() > 0) && (rel_entering[0].due <= cycle)) begin
-        enter_model(rel_entering[0].issue.op);
-        void'(rel_entering.pop_front());
-      end
       for (int way = 0; way < ResumeWays; way++) begin
         if (resume_valid[way]) begin
           progress = 1;
@@ -1058,6 +1174,59 @@ module tb_trm_ordering;
           end
           fe_paused[resume_queue[way]] = 0;
           resumes++;
+        end
+      end
+
+      // every release comes back once on the slot return lane
+      if (slot_return_valid) begin
+        progress = 1;
+        if ($test$plusargs("trace")) $display("%0d ret q%0d slot %0d hb %0d", cycle, slot_return.queue, slot_return.slot, slot_return.handback);
+        if (!rel_flight.exists(slot_return.slot)) begin
+          report($sformatf("trigger slot %0d returned but not in flight", slot_return.slot));
+        end else begin
+          trm_op_t value;
+          value = rel_flight[slot_return.slot];
+          rel_flight.delete(slot_return.slot);
+          if (slot_return.queue != value.queue) report("slot returned with another queue");
+          if (slot_return.handback) begin
+            handbacks++;
+            if (tb_disabling[value.queue] || value.rel_info.cancelled) begin
+              report($sformatf("release of disabling queue %0d handed back", value.queue));
+            end
+            rel_list[value.queue].push_front(value);
+          end else begin
+            free_slots.push_back(slot_return.slot);
+            if (slots_held == 0) report("a trigger slot freed with none held");
+            else slots_held--;
+            take_release(value);
+          end
+        end
+      end
+
+      // sweep requests only for a disabling queue whose posts are answered
+      if (sweep_valid && sweep_ready) begin
+        progress = 1;
+        if (!tb_disabling[sweep_queue] || (unanswered_of[sweep_queue] != 0)
+            || sweep_open[sweep_queue] || tb_swept[sweep_queue]) begin
+          report($sformatf("sweep of queue %0d not expected", sweep_queue));
+        end else begin
+          answer_t keep[$];
+          keep.delete();
+          sweeps++;
+          if ($test$plusargs("trace")) $display("%0d sweep q%0d", cycle, sweep_queue);
+          sweep_open[sweep_queue] = 1;
+          // move the queue's listed slots to its released list as cancelled
+          foreach (list_due[i]) begin
+            if (list_due[i].rel_op.queue == sweep_queue) begin
+              trm_op_t value;
+              value = list_due[i].rel_op;
+              value.rel_info.cancelled = 1'b1;
+              rel_list[sweep_queue].push_back(value);
+            end else begin
+              keep.push_back(list_due[i]);
+            end
+          end
+          list_due = keep;
         end
       end
 
@@ -1114,23 +1283,28 @@ module tb_trm_ordering;
                                ctr_cmd.queue, ctr_cmd.ring_index));
             end
             if (slots_held >= NumTriggered) report("a post was sent with every trigger slot held");
+            if (unanswered_posts >= PostRoom) report("a post was sent with no post room left");
             slots_held++;
+            unanswered_posts++;
+            unanswered_of[ctr_cmd.queue]++;
             due.item = ops[key];
             due.at_once = chance(at_once_percent);
             due.due = cycle + $urandom_range(1, answer_max);
-            if (due.at_once) slot_due.push_back(due);
-            else stored_due.push_back(due);
+            due.rel_op = ops[key].op;
+            due.rel_op.released = 1'b1;
+            due.rel_op.epoch = '0;
+            due.rel_op.rel_info.slot = TrigSlotW'(free_slots.pop_front());
+            due.rel_op.rel_info.at_once = due.at_once;
+            due.rel_op.rel_info.count_select = ctr_cmd.count_select;
+            answer_due.push_back(due);
           end
         end
       end
 
-      // list releases of stored posts come later through the release input
-      while ((list_due.size() > 0) && (list_due[0].due <= cycle) && (rel_cmds.size() < 8)) begin
-        trm_op_t value;
-        value = list_due[0].item.op;
-        value.released = 1'b1;
-        value.epoch = '0;
-        rel_cmds.push_back(value);
+      // a linked post is released later to the tail of its queue's list
+      while ((list_due.size() > 0) && (list_due[0].due <= cycle)) begin
+        rel_list[list_due[0].rel_op.queue].push_back(list_due[0].rel_op);
+        if ($test$plusargs("trace")) $display("%0d listrel q%0d r%0d slot %0d size %0d", cycle, list_due[0].rel_op.queue, list_due[0].rel_op.ring_index, list_due[0].rel_op.rel_info.slot, list_due.size());
         void'(list_due.pop_front());
       end
 
@@ -1141,6 +1315,16 @@ module tb_trm_ordering;
         issued++;
         if (issue.op.queue >= blockers) issued_stream++;
         key = key_of(issue.op.queue, issue.op.ring_index);
+        if (issue.op.released && !issue.op.rel_info.at_once) begin
+          if (!list_pending.exists(key)) begin
+            report($sformatf("list release of queue %0d ring %0d issued but not taken",
+                             issue.op.queue, issue.op.ring_index));
+          end else begin
+            enter_model(list_pending[key]);
+            list_pending.delete(key);
+            pending_disables.delete(key);
+          end
+        end
         if (!ops.exists(key) || !ops[key].takes_tag || ops[key].issued) begin
           report($sformatf(
                  "issue of queue %0d ring %0d that the model does not expect",
@@ -1293,11 +1477,24 @@ module tb_trm_ordering;
           queue = $urandom_range(num_queues - 1);
         end
         next_op = random_op(queue);
-        if (next_op.released ? (rel_cmds.size() < 8) : (ring_cmds[queue].size() < 8)) begin
+        if (ring_cmds[queue].size() < 8) begin
+          // a disable cancels the commands ahead of its event, here one
+          if ((next_op.event_type == EV_QUEUE_DISABLED) && chance(50)) begin
+            trm_op_t cancelled;
+            cancelled = random_op(queue);
+            cancelled.event_type = EV_COMPLETION;
+            cancelled.status = ST_CANCELLED;
+            cancelled.cmd.opcode = OP_PUT;
+            cancelled.cmd.flags.triggered = 1'b0;
+            cancelled.cmd.counter.enable = 1'b1;
+            queue_ring[queue]++;
+            generated++;
+            ring_cmds[queue].push_back(cancelled);
+            next_op.ring_index = RingIndexW'(queue_ring[queue]);
+          end
           queue_ring[queue]++;
           generated++;
-          if (next_op.released) rel_cmds.push_back(next_op);
-          else ring_cmds[queue].push_back(next_op);
+          ring_cmds[queue].push_back(next_op);
         end
       end
 
@@ -1326,67 +1523,104 @@ module tb_trm_ordering;
 
       if (!(rel_valid && !rel_ready)) begin
         rel_valid <= 1'b0;
-        if ((rel_cmds.size() > 0) && (directed || chance(50))) begin
-          rel <= rel_cmds[0];
-          rel_valid <= 1'b1;
+        if (directed || chance(50)) begin
+          for (int unsigned i = 0; i < NumQueues; i++) begin
+            int unsigned queue;
+            queue = (rel_pick + i) % NumQueues;
+            if ((rel_list[queue].size() != 0) && rel_open[queue]) begin
+              trm_op_t next_rel;
+              next_rel = rel_list[queue].pop_front();
+              rel <= next_rel;
+              rel_valid <= 1'b1;
+              rel_pick = queue + 1;
+              break;
+            end
+          end
         end
       end
       prefetch_ready <= chance(60);
 
-      // the counter model takes commands and answers each post once, stored
-      // or released at once, on lanes without a ready
+      // the counter model takes commands and answers each post once, linked
+      // or released at once, one answer a cycle on a lane without a ready
       ctr_cmd_ready <= throughput || directed || chance(70);
-      stored_valid <= 1'b0;
       answer_valid <= 1'b0;
       begin
         int pick;
         pick = -1;
-        foreach (stored_due[i]) begin
-          if ((pick < 0) && (stored_due[i].due <= cycle)) pick = i;
+        foreach (answer_due[i]) begin
+          if ((pick < 0) && (answer_due[i].due <= cycle)) pick = i;
         end
         if (pick >= 0) begin
           answer_t due;
           int unsigned key;
-          due = stored_due[pick];
-          stored_due.delete(pick);
+          due = answer_due[pick];
+          answer_due.delete(pick);
           key = key_of(due.item.op.queue, due.item.op.ring_index);
-          stored_valid <= 1'b1;
-          stored_queue <= due.item.op.queue;
-          answers_stored++;
-          if (ops.exists(key) && ops[key].is_post) begin
+          answer_valid <= 1'b1;
+          if ($test$plusargs("trace")) $display("%0d answer q%0d r%0d once %0d", cycle, due.item.op.queue, due.item.op.ring_index, due.at_once);
+          answer.queue <= due.item.op.queue;
+          answer.at_once <= due.at_once;
+          unanswered_posts--;
+          unanswered_of[due.item.op.queue]--;
+          if (!ops.exists(key) || !ops[key].is_post) begin
+            report("a post left the model before its answer");
+          end else if (due.at_once) begin
+            op_t item;
+            // the release takes the post's place in its queue and keeps it
+            // open until the decision stage takes it
+            item = ops[key];
+            item.op = due.rel_op;
+            item.is_post = 0;
+            item.takes_tag = 1;
+            item.ordered = 0;
+            item.completed = 0;
+            item.answered = 1;
+            item.answered_cycle = cycle;
+            item.once = 1;
+            item.once_open = 1;
+            ops[key] = item;
+            accept_cycle[key] = cycle;
+            answers_at_once++;
+            rel_list[due.item.op.queue].push_back(due.rel_op);
+          end else begin
             ops[key].answered = 1;
             ops[key].answered_cycle = cycle;
-          end else begin
-            report("a stored post left the model before its answer");
+            answers_stored++;
+            due.due = cycle + $urandom_range(20, hold_max);
+            begin
+              int place;
+              place = list_due.size();
+              for (int i = 0; i < list_due.size(); i++) begin
+                if (list_due[i].due > due.due) begin
+                  place = i;
+                  break;
+                end
+              end
+              list_due.insert(place, due);
+            end
           end
-          due.due = cycle + $urandom_range(20, hold_max);
-          list_due.push_back(due);
-          list_due.sort() with (item.due);
         end
       end
-      if ((slot_due.size() > 0) && (slot_due[0].due <= cycle)) begin
-        answer_t due;
-        op_t item;
-        int unsigned key;
-        due = slot_due.pop_front();
-        item = due.item;
-        item.op.released = 1'b1;
-        item.op.epoch = '0;
-        item.takes_tag = 1;
-        item.ordered = 0;
-        item.completed = 0;
-        item.answered = 1;
-        item.answered_cycle = cycle;
-        answer_valid <= 1'b1;
-        answer <= '{cancelled: 1'b0,
-                    command: '{cmd: due.item.op.cmd, queue: due.item.op.queue,
-                               ring_index: due.item.op.ring_index}};
-        answers_at_once++;
-        slots_held--;
-        // the release takes the post's place in its queue
-        key = key_of(item.op.queue, item.op.ring_index);
-        ops[key] = item;
-        accept_cycle[key] = cycle;
+
+      // the sweep of a queue ends once its released list is empty and every
+      // release of it has come back
+      sweep_ready <= directed || chance(70);
+      sweep_done_valid <= 1'b0;
+      if (chance(directed ? 100 : 30)) begin
+        for (int unsigned q = 0; q < NumQueues; q++) begin
+          bit busy;
+          busy = (rel_list[q].size() != 0) || (rel_valid && (rel.queue == QueueW'(q)));
+          foreach (rel_flight[slot]) begin
+            if (rel_flight[slot].queue == QueueW'(q)) busy = 1;
+          end
+          if (sweep_open[q] && !busy) begin
+            sweep_done_valid <= 1'b1;
+            sweep_done_queue <= QueueW'(q);
+            sweep_open[q] = 0;
+            tb_swept[q] = 1;
+            break;
+          end
+        end
       end
 
       // the tracker model sleeps now and then, as a gated tracker does, and
@@ -1698,6 +1932,10 @@ module tb_trm_ordering;
     answers_stored = 0;
     answer_waits = 0;
     quiet_after_at_once = 0;
+    handbacks = 0;
+    room_waits = 0;
+    sweeps = 0;
+    releases_cancelled = 0;
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1778,12 +2016,12 @@ module tb_trm_ordering;
       while (open && (waited < 50000)) begin
         @(posedge clk);
         waited++;
-        open = op_valid || rel_valid || (rel_cmds.size() != 0) || (rel_entering.size() != 0)
-               || (flight.size() != 0) || (stored_due.size() != 0) || (slot_due.size() != 0)
-               || (list_due.size() != 0) || ctr_cmd_valid
+        open = op_valid || rel_valid || (rel_flight.size() != 0) || (list_pending.size() != 0)
+               || (flight.size() != 0) || (answer_due.size() != 0)
+               || (list_due.size() != 0) || ctr_cmd_valid || sweep_valid || sweep_done_valid
                || trk_cpl_valid || park_busy || !idle;
         for (int unsigned q = 0; q < NumQueues; q++) begin
-          if (ring_cmds[q].size() != 0) open = 1;
+          if ((ring_cmds[q].size() != 0) || (rel_list[q].size() != 0) || sweep_open[q]) open = 1;
         end
         foreach (ops[key]) begin
           if ((ops[key].takes_tag && !ops[key].completed) || (ops[key].seen_ctr != ops[key].want_ctr)
@@ -1816,6 +2054,17 @@ module tb_trm_ordering;
     $display("%s: %0d counter commands taken, %0d sent, %0d quiets after a release at once",
              name, counters_taken, counters_sent, quiet_after_at_once);
     $display("%s: %0d fences or quiets held for answers", name, answer_waits);
+    $display("%s: %0d releases handed back, %0d cancelled, %0d posts held for room, %0d sweeps",
+             name, handbacks, releases_cancelled, room_waits, sweeps);
+    if (handbacks < expect_handbacks) begin
+      report($sformatf("only %0d releases were handed back", handbacks));
+    end
+    if (room_waits < expect_room_waits) begin
+      report($sformatf("only %0d posts waited for post room", room_waits));
+    end
+    if (sweeps < expect_sweeps) begin
+      report($sformatf("only %0d disable sweeps", sweeps));
+    end
     if (posts_taken != posts_sent + posts_failed) begin
       report($sformatf("%0d posts taken, but %0d sent and %0d failed", posts_taken, posts_sent,
                        posts_failed));

@@ -114,6 +114,10 @@ module trm_frontend_route
     rel_in.queue = release_i.queue;
     rel_in.ring_index = release_i.ring_index;
     rel_in.released = 1'b1;
+    rel_in.rel_info.slot = release_i.slot;
+    rel_in.rel_info.at_once = release_i.at_once;
+    rel_in.rel_info.count_select = release_i.count_select;
+    rel_in.rel_info.cancelled = release_i.cancelled;
     rel_in.status = ST_OK;
     rel_in.event_type = EV_COMPLETION;
   end

@@ -59,35 +59,32 @@ module trm_ordering
     output trm_issue_t prefetch_o,
 
     // counter commands and posts to the counter unit, and its answers
-    output logic                          ctr_cmd_valid_o,
-    input  logic                          ctr_cmd_ready_i,
-    output trm_ctr_cmd_t                  ctr_cmd_o,
-    input  logic                          stored_valid_i,
-    input  logic             [QueueW-1:0] stored_queue_i,
-    input  logic                          answer_valid_i,
-    input  trm_slot_answer_t              answer_i,
+    output logic             ctr_cmd_valid_o,
+    input  logic             ctr_cmd_ready_i,
+    output trm_ctr_cmd_t     ctr_cmd_o,
+    input  logic             post_answer_valid_i,
+    input  trm_post_answer_t post_answer_i,
+
+    // releases that each queue can take, and trigger slots coming back
+    output logic             [NumQueues-1:0] rel_open_o,
+    output logic                             slot_return_valid_o,
+    output trm_slot_return_t                 slot_return_o,
+
+    // disable sweeps of the trigger slots
+    output logic              sweep_valid_o,
+    input  logic              sweep_ready_i,
+    output logic [QueueW-1:0] sweep_queue_o,
+    input  logic              sweep_done_valid_i,
+    input  logic [QueueW-1:0] sweep_done_queue_i,
 
     output logic park_busy_o
 );
 
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
   // Counter commands toward the counter unit, one more than a stream needs,
-  // so that one enters the decision stage only with room kept for it
+  // so that an add or set enters the decision stage only with room kept for it
   localparam int unsigned CtrDepth = 3;
   localparam int unsigned CtrCountW = $clog2(CtrDepth + 1);
-
-  typedef enum logic [3:0] {
-    DecideDrop,
-    DecideBlock,
-    DecideAnswerWait,
-    DecideIssue,
-    DecideParkEntry,
-    DecideParkQueue,
-    DecideParkFence,
-    DecideParkDrain,
-    DecideCounter,
-    DecideComplete
-  } decide_e;
 
   // ---------------------------------------------------------------------------
   // Inputs
@@ -142,10 +139,15 @@ module trm_ordering
   // Parking slots
   // ---------------------------------------------------------------------------
 
-  logic reserve_avail;
-  logic [SlotW-1:0] reserve_slot;
   logic ring_avail;
   logic [SlotW-1:0] ring_slot;
+  logic kept_avail;
+  logic [SlotW-1:0] kept_slot;
+  logic kept_queue;
+  logic [NumQueues-1:0] kept_queues;
+  logic retry_valid;
+  logic [SlotW-1:0] retry_slot;
+  trm_op_t retry_op;
   logic release_valid;
   logic release_go;
   trm_issue_t release_issue;
@@ -160,15 +162,18 @@ module trm_ordering
   logic [QueueW-1:0] release_resume_queue;
   logic prefetch_valid;
   logic park_quiet;
+  logic [NumQueues-1:0] disabling;
 
   logic b_valid_q;
   logic b_go;
+  logic b_retry_q;
   logic [SlotW-1:0] b_slot_q;
   trm_op_t b_op_q;
   decide_e decide;
   logic park;
   logic [SlotW-1:0] park_slot;
   park_kind_e park_kind;
+  park_kind_e wait_kind;
   logic [DestSlotW-1:0] sel_index;
   logic [DestEntries-1:0] sel;
   logic join_select;
@@ -176,8 +181,8 @@ module trm_ordering
   count_t park_count;
   logic counts_op;
   logic advance;
+  logic take_retry;
   logic take_release;
-  logic take_answer;
   logic take_new;
   logic cpl_accept;
   logic fence_applied;
@@ -188,14 +193,21 @@ module trm_ordering
   trm_ordering_park u_park (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
-      .reserve_avail_o  (reserve_avail),
-      .reserve_slot_o   (reserve_slot),
-      .reserve_i        (take_release || take_answer),
       .ring_avail_o     (ring_avail),
       .ring_slot_o      (ring_slot),
+      .kept_avail_o     (kept_avail),
+      .kept_slot_o      (kept_slot),
+      .queue_i          (b_op_q.queue),
+      .kept_queue_o     (kept_queue),
+      .kept_queues_o    (kept_queues),
+      .retry_valid_o    (retry_valid),
+      .retry_slot_o     (retry_slot),
+      .retry_op_o       (retry_op),
+      .retry_take_i     (take_retry),
+      .disabling_i      (disabling),
       .decide_i         (b_go),
-      .released_i       (b_op_q.released),
-      .reserved_slot_i  (b_slot_q),
+      .retry_i          (b_retry_q),
+      .retry_held_i     (b_slot_q),
       .park_i           (park),
       .park_kind_i      (park_kind),
       .park_slot_i      (park_slot),
@@ -210,6 +222,8 @@ module trm_ordering
       .count_i          (counts_op),
       .count_queue_i    (b_op_q.queue),
       .count_select_i   (join_select),
+      .count_tracked_i  (|sel),
+      .count_entry_i    (sel_index),
       .fence_i          (fence_applied),
       .fence_queue_i    (b_op_q.queue),
       .retire_i         (cpl_accept),
@@ -239,92 +253,111 @@ module trm_ordering
   assign prefetch_valid_o = prefetch_valid && clk_en_i;
 
   // ---------------------------------------------------------------------------
-  // Post answers
+  // Posts and sweeps
   // ---------------------------------------------------------------------------
 
-  logic answer_head_valid;
-  trm_op_t answer_head_op;
-  logic a_post;
-  logic post_enter;
   logic post_send;
-  logic post_drop;
-  logic answer_decided;
+  logic once_leave;
+  logic park_leave;
   logic answer_block;
-  logic post_credit;
+  logic room_block;
+  logic trigger_credit;
   logic [$clog2(NumTriggered + 1)-1:0] trigger_free;
   logic post_room;
-  logic unanswered;
+  logic open_posts;
+  logic [NumQueues-1:0] unanswered;
+  logic [NumQueues-1:0] swept;
+  logic [NumQueues-1:0] event_hold;
   logic answer_resume;
   logic [QueueW-1:0] answer_resume_queue;
-  logic answers_idle;
-  logic b_answer_q;
+  logic posts_idle;
+  logic sweep_idle;
+  logic ctr_in_ready;
+  logic slot_return_q;
+  trm_slot_return_t slot_return_data_q;
+  logic is_disabled_event;
+  logic disable_seen;
+  logic event_taken;
 
-  trm_ordering_answers u_answers (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clk_en_i        (clk_en_i),
-      .stored_valid_i  (stored_valid_i),
-      .stored_queue_i  (stored_queue_i),
-      .answer_valid_i  (answer_valid_i),
-      .answer_i        (answer_i),
-      .head_valid_o    (answer_head_valid),
-      .head_op_o       (answer_head_op),
-      .head_take_i     (take_answer),
-      .post_enter_i    (post_enter),
-      .queue_i         (b_op_q.queue),
-      .post_send_i     (post_send),
-      .post_drop_i     (post_drop),
-      .answer_decided_i(answer_decided),
-      .answer_block_i  (answer_block),
-      .list_release_i  (take_release),
-      .credit_o        (post_credit),
-      .credits_o       (trigger_free),
-      .room_o          (post_room),
-      .unanswered_o    (unanswered),
-      .resume_valid_o  (answer_resume),
-      .resume_queue_o  (answer_resume_queue),
-      .idle_o          (answers_idle)
+  // A parked release at once closes its post when it leaves the slot
+  assign park_leave = release_go && release_issue.op.released && release_issue.op.rel_info.at_once;
+  assign event_hold = ~swept | kept_queues;
+
+  trm_ordering_posts u_posts (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clk_en_i          (clk_en_i),
+      .answer_valid_i    (post_answer_valid_i),
+      .answer_i          (post_answer_i),
+      .slot_free_i       (slot_return_q && !slot_return_data_q.handback),
+      .decide_queue_i    (b_op_q.queue),
+      .post_send_i       (post_send),
+      .once_leave_i      (once_leave),
+      .answer_block_i    (answer_block),
+      .room_block_i      (room_block),
+      .event_block_i     (answer_block && is_disabled_event),
+      .park_leave_i      (park_leave),
+      .park_leave_queue_i(release_issue.op.queue),
+      .event_hold_i      (event_hold),
+      .ctr_room_i        (ctr_in_ready),
+      .trigger_credit_o  (trigger_credit),
+      .trigger_credits_o (trigger_free),
+      .post_room_o       (post_room),
+      .open_o            (open_posts),
+      .unanswered_o      (unanswered),
+      .resume_valid_o    (answer_resume),
+      .resume_queue_o    (answer_resume_queue),
+      .idle_o            (posts_idle)
+  );
+
+  trm_ordering_sweep u_sweep (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clk_en_i     (clk_en_i),
+      .mark_i       (b_go && disable_seen),
+      .taken_i      (event_taken),
+      .queue_i      (b_op_q.queue),
+      .unanswered_i (unanswered),
+      .sweep_valid_o(sweep_valid_o),
+      .sweep_ready_i(sweep_ready_i),
+      .sweep_queue_o(sweep_queue_o),
+      .done_valid_i (sweep_done_valid_i),
+      .done_queue_i (sweep_done_queue_i),
+      .disabling_o  (disabling),
+      .swept_o      (swept),
+      .idle_o       (sweep_idle)
   );
 
   // ---------------------------------------------------------------------------
   // Table read
   // ---------------------------------------------------------------------------
 
-  // A released operation goes first when a parking slot is free, so that it
-  // always has a slot to wait in and never stops ring commands. One behind a
-  // fence of its queue waits in that slot, not here. A release at once goes
-  // ahead of list releases, and a post enters only while the answer buffer
-  // has room for its answer.
-  logic answer_go;
-  logic release_go_in;
+  // A list release whose wait ended goes first, then a release, then a ring
+  // command. A release never waits here: one that must wait and cannot park
+  // is handed back. An add or set enters only with room on ctr_cmd for it and
+  // for a counter command still in the decision stage, so it never waits
+  // there, and a post enters without room, because it waits in its queue.
+  logic release_in;
   logic new_go;
-  logic a_counter;
+  logic a_add_set;
   logic b_holds_counter;
   logic ctr_space;
   logic [CtrCountW-1:0] ctr_count;
 
-  assign a_post = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION) && !a_op.released
-                  && a_op.cmd.flags.triggered;
-  assign a_counter = a_post || ((a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION)
-                                && ((a_op.cmd.opcode == OP_CTR_ADD)
-                                    || (a_op.cmd.opcode == OP_CTR_SET)));
-  assign answer_go = answer_head_valid && reserve_avail;
-  assign release_go_in = rel_valid_i && clk_en_i && reserve_avail;
-
-  // A counter command or post enters only with room on ctr_cmd for it and for
-  // one still in the decision stage, so it never waits there and releases
-  // and answers always pass it
+  assign a_add_set = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION) && !a_op.released
+                     && !a_op.cmd.flags.triggered
+                     && ((a_op.cmd.opcode == OP_CTR_ADD) || (a_op.cmd.opcode == OP_CTR_SET));
+  assign release_in = rel_valid_i && clk_en_i;
   assign b_holds_counter = b_valid_q && (b_op_q.status == ST_OK)
                            && (b_op_q.event_type == EV_COMPLETION) && !b_op_q.released
                            && (b_op_q.cmd.flags.triggered || (b_op_q.cmd.opcode == OP_CTR_ADD)
                                || (b_op_q.cmd.opcode == OP_CTR_SET));
   assign ctr_space = (32'(ctr_count) + 32'(b_holds_counter)) < CtrDepth;
-  assign new_go = a_valid && (!a_post || post_room) && (!a_counter || ctr_space);
-  assign advance = (!b_valid_q || b_go) && (answer_go || release_go_in || new_go);
-  assign take_answer = advance && answer_go;
-  assign take_release = advance && !answer_go && release_go_in;
-  assign take_new = advance && !answer_go && !release_go_in;
-  assign post_enter = take_new && a_post;
+  assign new_go = a_valid && (!a_add_set || ctr_space);
+  assign advance = (!b_valid_q || b_go) && (retry_valid || release_in || new_go);
+  assign take_retry = advance && retry_valid;
+  assign take_release = advance && !retry_valid && release_in;
+  assign take_new = advance && !retry_valid && !release_in;
   assign a_ready = take_new;
   assign rel_ready_o = take_release;
 
@@ -354,8 +387,8 @@ module trm_ordering
   // Read again while the decision stage waits, so retirements are never missed
   assign table_re = advance || (b_valid_q && !b_go);
   always_comb begin
-    if (take_answer) begin
-      table_raddr = answer_head_op.queue;
+    if (take_retry) begin
+      table_raddr = retry_op.queue;
     end else if (take_release) begin
       table_raddr = rel_i.queue;
     end else if (take_new) begin
@@ -405,201 +438,114 @@ module trm_ordering
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
+      b_retry_q <= 1'b0;
     end else if (advance || b_go) begin
       b_valid_q <= advance;
+      b_retry_q <= take_retry;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (advance) begin
-      if (take_answer) begin
-        b_op_q <= answer_head_op;
+      if (take_retry) begin
+        b_op_q <= retry_op;
       end else if (take_release) begin
         b_op_q <= rel_i;
       end else begin
         b_op_q <= a_op;
       end
-      b_slot_q <= reserve_slot;
+      b_slot_q <= retry_slot;
     end
   end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      b_answer_q <= 1'b0;
-    end else if (advance) begin
-      b_answer_q <= take_answer;
-    end
-  end
-
-  logic c1_same_queue;
-  count_t [QueueCounts-1:0] total_of;
-  count_t total_cur;
-  count_t total_old;
-  count_t [DestEntries-1:0] count;
-  logic [DestEntries-1:0] busy;
-  logic [DestEntries-1:0] match;
-  logic [DestEntries-1:0] free_entry;
-  logic [DestEntries-1:0] free_pick;
-  logic [DestEntries-1:0] fenced_row;
-  logic hit;
-  logic hit_fenced;
-  logic any_free;
-
-  logic overflow;
-
-  // Take off the retirement not yet in the copy, and leave this cycle's to the
-  // parking slot, off this path
-  assign c1_same_queue = c1_valid_q && (c1_queue_q == b_op_q.queue);
-  for (genvar k = 0; k < QueueCounts; k++) begin : g_total
-    assign total_of[k] = table_now.issued.total[k] - retired_now.total[k]
-                         - count_t'(c1_same_queue && (c1_select_q == 1'(k)));
-  end
-  assign total_cur = total_of[cur_select];
-  assign total_old = total_of[!cur_select];
-
-  for (genvar e = 0; e < DestEntries; e++) begin : g_entry
-    logic c1_here;
-    assign c1_here = c1_same_queue && c1_tracked_q && (c1_entry_q == DestSlotW'(e));
-    assign count[e] = table_now.issued.entry[e] - retired_now.entry[e] - count_t'(c1_here);
-    assign busy[e] = (count[e] != '0);
-    assign match[e] = busy[e] && (table_now.node[e] == b_op_q.cmd.dest);
-    assign free_entry[e] = !busy[e];
-  end
-
-  assign hit = |match;
-  assign hit_fenced = |(match & fenced_row);
-  assign any_free = |free_entry;
-  assign free_pick = free_entry & (~free_entry + 1'b1);
-
-  // Operation kinds
-  logic is_op;
-  logic is_ring;
-  logic needs_tag;
-  logic is_counted;
-  logic is_quiet;
-  logic is_disable;
-  logic is_post;
-  logic is_counter;
-  logic to_counter;
-  logic post_fail;
-  logic answer_wait;
-  logic stale;
-  logic must_wait;
-  park_kind_e wait_kind;
-
-  assign is_op = (b_op_q.status == ST_OK) && (b_op_q.event_type == EV_COMPLETION);
-  assign is_ring = !b_op_q.released && (b_op_q.event_type == EV_COMPLETION);
-  assign is_post = is_op && is_ring && b_op_q.cmd.flags.triggered;
-  assign is_counter = is_op && ((b_op_q.cmd.opcode == OP_CTR_ADD)
-                                || (b_op_q.cmd.opcode == OP_CTR_SET));
-  assign to_counter = is_counter || (is_post && post_credit);
-  assign post_fail = is_post && !post_credit;
-  assign needs_tag = is_op && !is_post && ((b_op_q.cmd.opcode == OP_PUT)
-                               || (b_op_q.cmd.opcode == OP_PUT_INLINE)
-                               || (b_op_q.cmd.opcode == OP_PUT_SIGNAL)
-                               || (b_op_q.cmd.opcode == OP_GET)
-                               || (b_op_q.cmd.opcode == OP_ATOMIC));
-  assign is_counted = needs_tag && (b_op_q.cmd.opcode != OP_GET);
-  assign is_fence = is_op && (b_op_q.cmd.opcode == OP_FENCE);
-  // A quiet cancelled by a queue disable still waits, so that its completion
-  // is reported after those of the earlier operations of its queue
-  assign is_quiet = (b_op_q.event_type == EV_COMPLETION) && (b_op_q.cmd.opcode == OP_QUIET)
-                    && ((b_op_q.status == ST_OK) || (b_op_q.status == ST_CANCELLED));
-  // A queue error or disabled event waits for the queue's whole count
-  assign is_disable = (b_op_q.event_type == EV_QUEUE_DISABLED)
-                      || (b_op_q.event_type == EV_QUEUE_ERROR);
 
   // Replay epochs, one per queue
   logic [NumQueues-1:0][EpochW-1:0] epoch_q;
 
-  assign stale = is_ring && (b_op_q.epoch != epoch_q[b_op_q.queue]);
-
-  // A fence, quiet or queue event acts only once every earlier post of its
-  // queue is answered
-  assign answer_wait = (is_fence || is_quiet || is_disable) && unanswered;
-
-  // Whole-queue waits. One whose blocked wait already drained completes. One
-  // behind an earlier wait that has not drained blocks without switching, and
-  // otherwise it switches the queue's count and waits for the old one. An
-  // operation behind a fence that switched waits for the old count as well,
-  // but not a release at once, which its post placed ahead of that fence.
+  logic [DestEntries-1:0] busy;
+  logic [DestEntries-1:0] free_pick;
+  logic [DestEntries-1:0] fenced_row;
+  logic hit;
+  logic any_free;
+  logic overflow;
+  logic c1_same_queue;
+  logic must_wait;
+  logic stale;
+  logic is_ring;
+  logic is_post;
+  logic is_disable;
+  logic needs_tag;
+  logic is_counted;
+  logic to_counter;
+  logic cancel;
+  logic post_fail;
+  logic answer_wait;
   logic head_done_here;
-  logic whole_kind;
   logic whole_after;
   logic whole_switch;
-  logic drain_wait;
 
-  // Only the command that blocked may use its drained wait: a queue event
-  // never uses a quiet's or fence's, which a disable may have given back
-  assign head_done_here = head_done && (head_event ? is_disable : (is_quiet || is_fence));
-  assign whole_kind = !head_done_here && !answer_wait
-                      && (is_quiet || is_disable || (is_fence && overflow));
-  assign whole_after = whole_kind && (total_old != '0);
-  assign whole_switch = whole_kind && (total_old == '0) && (total_cur != '0);
-  assign drain_wait = is_counted && !b_answer_q && fence_switched && (total_old != '0);
-  assign join_select = cur_select;
-  assign wait_select = whole_switch ? cur_select : !cur_select;
-
-  // What the operation must wait for, if anything
-  always_comb begin
-    must_wait = 1'b0;
-    wait_kind = ParkEntry;
-    sel = '0;
-    if (is_counted && hit) begin
-      must_wait = hit_fenced;
-      sel = match;
-    end else if (is_counted && any_free) begin
-      sel = free_pick;
-    end
-    if (drain_wait) begin
-      must_wait = 1'b1;
-      wait_kind = ParkDrain;
-    end else if (whole_after || whole_switch) begin
-      must_wait = 1'b1;
-      wait_kind = is_fence ? ParkFence : ParkQueue;
-    end
-  end
-
-  // A released operation always has its kept slot. A ring command that must
-  // wait takes a free ring slot, or else blocks its queue without taking
-  // effect. A queue's disabled event never parks. It blocks its queue until
-  // the whole count is zero, and the front end sends it again.
-  always_comb begin
-    if (stale) begin
-      decide = DecideDrop;
-    end else if (answer_wait) begin
-      decide = DecideAnswerWait;
-    end else if (to_counter) begin
-      decide = DecideCounter;
-    end else if (must_wait && ((is_ring && !ring_avail) || is_disable || whole_after)) begin
-      decide = DecideBlock;
-    end else if (must_wait && (wait_kind == ParkEntry)) begin
-      decide = DecideParkEntry;
-    end else if (must_wait && (wait_kind == ParkDrain)) begin
-      decide = DecideParkDrain;
-    end else if (must_wait && (wait_kind == ParkFence)) begin
-      decide = DecideParkFence;
-    end else if (must_wait) begin
-      decide = DecideParkQueue;
-    end else if (needs_tag) begin
-      decide = DecideIssue;
-    end else begin
-      decide = DecideComplete;
-    end
-  end
-
-  always_comb begin
-    sel_index = '0;
-    for (int unsigned e = 0; e < DestEntries; e++) begin
-      if (sel[e]) begin
-        sel_index = sel_index | DestSlotW'(e);
-      end
-    end
-  end
+  trm_ordering_decide u_decide (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .valid_i             (b_valid_q),
+      .op_i                (b_op_q),
+      .retry_i             (b_retry_q),
+      .table_i             (table_now),
+      .retired_i           (retired_now),
+      .c1_valid_i          (c1_valid_q),
+      .c1_queue_i          (c1_queue_q),
+      .c1_tracked_i        (c1_tracked_q),
+      .c1_entry_i          (c1_entry_q),
+      .c1_select_i         (c1_select_q),
+      .select_i            (cur_select),
+      .fence_switched_i    (fence_switched),
+      .head_done_i         (head_done),
+      .head_event_i        (head_event),
+      .fenced_i            (fenced_row),
+      .overflow_i          (overflow),
+      .epoch_i             (epoch_q[b_op_q.queue]),
+      .open_i              (open_posts),
+      .disabling_i         (disabling[b_op_q.queue]),
+      .swept_i             (swept[b_op_q.queue]),
+      .kept_queue_i        (kept_queue),
+      .trigger_credit_i    (trigger_credit),
+      .post_room_i         (post_room),
+      .ring_avail_i        (ring_avail),
+      .kept_avail_i        (kept_avail),
+      .decide_o            (decide),
+      .wait_kind_o         (wait_kind),
+      .must_wait_o         (must_wait),
+      .stale_o             (stale),
+      .sel_o               (sel),
+      .sel_index_o         (sel_index),
+      .hit_o               (hit),
+      .busy_o              (busy),
+      .free_pick_o         (free_pick),
+      .any_free_o          (any_free),
+      .join_select_o       (join_select),
+      .wait_select_o       (wait_select),
+      .park_count_o        (park_count),
+      .table_o             (table_wdata),
+      .c1_same_queue_o     (c1_same_queue),
+      .is_ring_o           (is_ring),
+      .is_post_o           (is_post),
+      .is_fence_o          (is_fence),
+      .is_disable_o        (is_disable),
+      .is_disabled_event_o (is_disabled_event),
+      .needs_tag_o         (needs_tag),
+      .is_counted_o        (is_counted),
+      .to_counter_o        (to_counter),
+      .cancel_o            (cancel),
+      .post_fail_o         (post_fail),
+      .answer_wait_o       (answer_wait),
+      .head_done_here_o    (head_done_here),
+      .whole_after_o       (whole_after),
+      .whole_switch_o      (whole_switch),
+      .disable_seen_o      (disable_seen)
+  );
 
   // Move on once every outlet the kind can use is free, with no term of this
   // cycle's retirement so that the tracker's completion stays off this path.
-  // A stale operation and a block need no outlet.
+  // A stale operation, a wait and a handback need no outlet.
   logic b_issue_ready;
   logic merge_ready;
   logic b_cpl_ready;
@@ -607,12 +553,16 @@ module trm_ordering
   logic b_complete;
   logic b_block;
   logic b_wait;
+  logic b_handback;
   logic park_want;
   logic reported;
-  logic ctr_in_ready;
   logic b_counter;
+  logic no_outlet;
 
-  assign b_go = b_valid_q && (stale || (decide == DecideBlock) || answer_wait
+  assign no_outlet = stale || (decide == DecideBlock) || (decide == DecideAnswerWait)
+                     || (decide == DecideRoomWait) || (decide == DecideHandback)
+                     || (decide == DecideParkRelease) || (decide == DecideParkDrain);
+  assign b_go = b_valid_q && (no_outlet
                               || ((!needs_tag || (tag_avail && b_issue_ready))
                                   && (needs_tag || to_counter || b_cpl_ready)
                                   && (!to_counter || ctr_in_ready)
@@ -621,57 +571,49 @@ module trm_ordering
   assign b_issue = b_go && (decide == DecideIssue);
   assign b_block = b_go && (decide == DecideBlock);
   // A fence applies when it switches, also when it blocks, and not again when
-  // it comes back with its wait drained. A fence that waits for the answers to
-  // earlier posts does not apply.
+  // it comes back with its wait drained. A fence that waits for its open
+  // posts does not apply.
   assign fence_applied = b_go && !stale && is_fence && !head_done_here && !whole_after
                          && !answer_wait;
   assign b_complete = b_go && (decide == DecideComplete);
   assign b_counter = b_go && (decide == DecideCounter);
+  assign b_handback = b_go && (decide == DecideHandback);
   assign answer_block = b_go && (decide == DecideAnswerWait);
+  assign room_block = b_go && (decide == DecideRoomWait);
   assign post_send = b_counter && is_post;
-  assign post_drop = b_go && is_post && (stale || post_fail);
-  assign answer_decided = b_go && b_answer_q && (b_op_q.status == ST_OK);
-  assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry)
-                              || (decide == DecideParkDrain));
+  assign once_leave = b_go && b_op_q.released && b_op_q.rel_info.at_once
+                      && ((decide == DecideIssue) || (decide == DecideComplete));
+  assign counts_op = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
   assign tag_take = counts_op;
   assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
-                     || (decide == DecideParkQueue) || (decide == DecideParkDrain);
+                     || (decide == DecideParkQueue) || (decide == DecideParkDrain)
+                     || (decide == DecideParkRelease);
   assign count_switch = b_go && !stale && whole_switch && !answer_wait;
   assign park = b_go && park_want;
-  assign park_slot = b_op_q.released ? b_slot_q : ring_slot;
-  assign b_wait = b_go && is_ring && (park || b_block || answer_block);
+  assign b_wait = b_go && is_ring && (park || b_block || answer_block || room_block);
   assign reported = (is_ring && !stale) || is_disable;
   assign head_clear = b_go && reported && !answer_wait;
+  assign event_taken = b_go && is_disabled_event && !answer_wait && (decide == DecideComplete);
+
+  // Releases park in a kept slot, a retried one in its own
+  always_comb begin
+    if (b_retry_q) begin
+      park_slot = b_slot_q;
+    end else if (b_op_q.released) begin
+      park_slot = kept_slot;
+    end else begin
+      park_slot = ring_slot;
+    end
+  end
 
   always_comb begin
     case (decide)
       DecideParkEntry: park_kind = ParkEntry;
       DecideParkFence: park_kind = ParkFence;
       DecideParkDrain: park_kind = ParkDrain;
+      DecideParkRelease: park_kind = ParkRelease;
       default: park_kind = ParkQueue;
     endcase
-  end
-
-  always_comb begin
-    if (wait_kind == ParkEntry) begin
-      park_count = count[sel_index];
-    end else if (whole_switch) begin
-      park_count = total_cur;
-    end else begin
-      park_count = total_old;
-    end
-  end
-
-  // Count the operation in its queue's current count and its entry
-  always_comb begin
-    table_wdata = table_now;
-    table_wdata.issued.total[join_select] = table_now.issued.total[join_select] + 1'b1;
-    for (int unsigned e = 0; e < DestEntries; e++) begin
-      if (sel[e]) begin
-        table_wdata.issued.entry[e] = table_now.issued.entry[e] + 1'b1;
-        table_wdata.node[e] = b_op_q.cmd.dest;
-      end
-    end
   end
 
   assign table_we = counts_op;
@@ -684,6 +626,26 @@ module trm_ordering
       epoch_q[b_op_q.queue] <= epoch_q[b_op_q.queue] + 1'b1;
     end
   end
+
+  // Return the slot of every release that reached the decision stage, once
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_return_q <= 1'b0;
+    end else begin
+      slot_return_q <= b_go && b_op_q.released && !b_retry_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_go && b_op_q.released && !b_retry_q) begin
+      slot_return_data_q.slot <= b_op_q.rel_info.slot;
+      slot_return_data_q.queue <= b_op_q.queue;
+      slot_return_data_q.handback <= (decide == DecideHandback);
+    end
+  end
+
+  assign slot_return_valid_o = slot_return_q;
+  assign slot_return_o = slot_return_data_q;
 
   // Tell the front end what became of each ring command
   logic report_valid_q;
@@ -700,13 +662,67 @@ module trm_ordering
   always_ff @(posedge clk_i) begin
     if (b_go && reported) begin
       report_q.queue  <= b_op_q.queue;
-      report_q.taken  <= !b_block && !answer_block;
+      report_q.taken  <= !b_block && !answer_block && !room_block;
       report_q.rewind <= b_wait || b_block || answer_block;
     end
   end
 
   assign report_valid_o = report_valid_q && clk_en_i;
   assign report_o = report_q;
+
+  // ---------------------------------------------------------------------------
+  // Release waits
+  // ---------------------------------------------------------------------------
+
+  // A handed-back release keeps its queue's bit clear until the count that it
+  // waits for reaches zero. A queue that is disabling takes every release.
+  logic [NumQueues-1:0] release_waits;
+  logic [NumQueues-1:0] rel_open_q;
+
+  // verilator lint_off PINCONNECTEMPTY
+  trm_ordering_blocked u_release_wait (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .clk_en_i              (clk_en_i),
+      .retire_valid_i        (c1_valid_q),
+      .retire_queue_i        (c1_queue_q),
+      .retire_tracked_i      (c1_tracked_q),
+      .retire_entry_i        (c1_entry_q),
+      .retire_select_i       (c1_select_q),
+      .queue_i               (b_op_q.queue),
+      .count_i               (1'b0),
+      .count_select_i        (1'b0),
+      .block_i               (b_handback),
+      .block_total_i         (wait_kind == ParkDrain),
+      .block_entry_i         (sel_index),
+      .block_select_i        (wait_select),
+      .block_switched_i      (1'b0),
+      .block_event_i         (1'b0),
+      .block_count_i         (park_count),
+      .slot_resume_i         (1'b0),
+      .slot_resume_queue_i   ('0),
+      .release_resume_i      (1'b0),
+      .release_resume_queue_i('0),
+      .blocked_o             (release_waits),
+      .queue_waits_total_o   (),
+      .head_done_o           (),
+      .head_done_queue_o     (),
+      .head_done_event_o     (),
+      .resume_valid_o        (),
+      .resume_queue_o        (),
+      .idle_o                ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_open_q <= '0;
+    end else begin
+      rel_open_q <= ~release_waits | disabling;
+    end
+  end
+
+  assign rel_open_o = rel_open_q;
 
   // ---------------------------------------------------------------------------
   // Blocked queues
@@ -826,6 +842,7 @@ module trm_ordering
     ctr_in.cmd = b_op_q.cmd;
     ctr_in.queue = b_op_q.queue;
     ctr_in.ring_index = b_op_q.ring_index;
+    ctr_in.count_select = cur_select;
     if (is_post) begin
       ctr_in.kind = CTR_CMD_POST;
     end else if (b_op_q.cmd.opcode == OP_CTR_SET) begin
@@ -867,11 +884,14 @@ module trm_ordering
   logic merge_idle;
   trm_op_t own_op;
 
-  // A post with no trigger slot left completes at once with its own status
+  // A post with no trigger slot left completes at once with its own status,
+  // and a release or post of a disabling queue as cancelled
   always_comb begin
     own_op = b_op_q;
     if (post_fail) begin
       own_op.status = ST_NO_TRIGGER_SLOT;
+    end else if (cancel) begin
+      own_op.status = ST_CANCELLED;
     end
   end
 
@@ -951,7 +971,7 @@ module trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{reg_req_i.window, reg_req_i.wdata, reg_req_i.wstrb, tag_count,
-                         done_op.released};
+                         done_op.released, done_op.rel_info, hit, must_wait, is_counted};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -960,7 +980,8 @@ module trm_ordering
 
   assign idle_o = !a_valid && !b_valid_q && !c1_valid_q && !park_busy_o && issue_idle
                   && fenced_idle && !report_valid_q && blocked_idle
-                  && merge_idle && !rsp_valid_q && answers_idle && !ctr_out_valid;
+                  && merge_idle && !rsp_valid_q && posts_idle && sweep_idle && !ctr_out_valid
+                  && !slot_return_q;
   assign err_o = '0;
 
   // ---------------------------------------------------------------------------
@@ -968,10 +989,6 @@ module trm_ordering
   // ---------------------------------------------------------------------------
 
   `TRM_ASSERT(TagOnHand_A, tag_take |-> tag_avail)
-  `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
-  `TRM_ASSERT(TotalCoversEntries_A,
-              b_valid_q |-> (32'(total_cur) + 32'(total_old) >= 32'(count[sel_index])))
-  `TRM_ASSERT(ReleaseNeverDropped_A, (b_valid_q && b_op_q.released) |-> !stale && !b_block)
   `TRM_ASSERT(BlockOnlyRing_A, b_block |-> (is_ring && (!ring_avail || whole_after)) || is_disable)
   `TRM_ASSERT(EventNeverParks_A, park |-> !is_disable)
   `TRM_ASSERT(BlockedQueueQuiet_A,
@@ -983,12 +1000,20 @@ module trm_ordering
       AnswerResumeAfterReport_A,
       (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_q.queue != resume_queue_o[AnswerResumeWay]) || !report_q.rewind)
   `TRM_ASSERT(PostNeverParks_A, (b_go && is_post) |-> !park && !counts_op)
-  `TRM_ASSERT(AnswerWaitOnlyRing_A, answer_block |-> (is_ring || is_disable))
   `TRM_ASSERT(AnswerWaitChangesNothing_A, answer_block |-> !fence_applied && !counts_op && !park)
   `TRM_ASSERT(CounterCommandRoom_A, ctr_push |-> ctr_in_ready)
   `TRM_ASSERT(CounterNeverWaits_A, (b_valid_q && to_counter) |-> ctr_in_ready)
-  `TRM_ASSERT(ReleaseOnlyFromSlot_A, rel_ready_o |-> reserve_avail)
+  `TRM_ASSERT(RoomWaitOnlyPost_A, room_block |-> is_post && is_ring)
+  `TRM_ASSERT(HandbackOnlyRelease_A, b_handback |-> b_op_q.released && !b_retry_q)
+  `TRM_ASSERT(ReleaseNeverWaitsAtInput_A, (rel_valid_i && clk_en_i && (!b_valid_q || b_go) && !retry_valid) |-> rel_ready_o)
+  `TRM_ASSERT(OnlyDisablingCancels_A, (b_go && cancel && !b_op_q.rel_info.cancelled) |-> disabling[b_op_q.queue])
+  `TRM_ASSERT(OpenWhileDisabling_A, ((disabling & $past(disabling)) & ~rel_open_o) == '0)
   `TRM_COVER(Block_C, b_block)
+  `TRM_COVER(Handback_C, b_handback)
+  `TRM_COVER(ReleaseParks_C, park && b_op_q.released && !b_retry_q)
+  `TRM_COVER(OnceParks_C, park && b_op_q.released && b_op_q.rel_info.at_once)
+  `TRM_COVER(CancelRelease_C, b_go && b_op_q.released && cancel)
+  `TRM_COVER(SweepSent_C, sweep_valid_o && sweep_ready_i)
   `TRM_COVER(StaleDropped_C, b_go && stale)
   `TRM_ASSERT(OneResponse_A, reg_rsp_valid_o |=> !reg_rsp_valid_o)
   `TRM_COVER(CountBesideRetire_C,
@@ -1073,7 +1098,7 @@ module trm_ordering
               !cpl_accept || (outstanding[trk_cpl_i.queue][trk_cpl_i.count_select] != '0))
   `TRM_ASSERT(
       CountMatchesIssued_A,
-      !b_valid_q || ((total_of[0] == outstanding[b_op_q.queue][0]) && (total_of[1] == outstanding[b_op_q.queue][1])))
+      !b_valid_q || ((u_decide.total_of[0] == outstanding[b_op_q.queue][0]) && (u_decide.total_of[1] == outstanding[b_op_q.queue][1])))
 `endif
 
   `TRM_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)

@@ -11,19 +11,28 @@ module trm_ordering_park
     input logic clk_i,
     input logic rst_ni,
 
-    // a kept slot for the next released operation
-    output logic             reserve_avail_o,
-    output logic [SlotW-1:0] reserve_slot_o,
-    input  logic             reserve_i,
-
-    // a free slot for a waiting ring command
+    // a free slot for a waiting ring command, and a kept one for a release
     output logic             ring_avail_o,
     output logic [SlotW-1:0] ring_slot_o,
+    output logic             kept_avail_o,
+    output logic [SlotW-1:0] kept_slot_o,
+
+    // queues that hold a kept slot, and the decision stage's one
+    input  logic [   QueueW-1:0] queue_i,
+    output logic                 kept_queue_o,
+    output logic [NumQueues-1:0] kept_queues_o,
+
+    // list releases whose wait ended, to be decided again
+    output logic                 retry_valid_o,
+    output logic [    SlotW-1:0] retry_slot_o,
+    output trm_op_t              retry_op_o,
+    input  logic                 retry_take_i,
+    input  logic [NumQueues-1:0] disabling_i,
 
     // decision stage results
     input logic                       decide_i,
-    input logic                       released_i,
-    input logic       [    SlotW-1:0] reserved_slot_i,
+    input logic                       retry_i,
+    input logic       [    SlotW-1:0] retry_held_i,
     input logic                       park_i,
     input park_kind_e                 park_kind_i,
     input logic       [    SlotW-1:0] park_slot_i,
@@ -38,6 +47,8 @@ module trm_ordering_park
     input logic                       count_i,
     input logic       [   QueueW-1:0] count_queue_i,
     input logic                       count_select_i,
+    input logic                       count_tracked_i,
+    input logic       [DestSlotW-1:0] count_entry_i,
 
     // a fence of a queue covers every operation already counted
     input logic              fence_i,
@@ -81,11 +92,13 @@ module trm_ordering_park
 
   typedef enum logic [2:0] {
     SlotFree,
-    SlotReserved,
+    SlotHeld,
     SlotWaitEntry,
     SlotWaitQueue,
     SlotQueueDone,
-    SlotWaitDrain
+    SlotWaitDrain,
+    SlotWaitRelease,
+    SlotRetry
   } slot_state_e;
 
   // Ring commands use the low slots and released operations the kept ones
@@ -106,7 +119,10 @@ module trm_ordering_park
   logic [NumParking-1:0] free_slot;
   logic [NumParking-1:0] ring_free;
   logic [NumParking-1:0] kept_free;
-  logic ring_spare;
+  logic [NumParking-1:0] kept_used;
+  logic [NumParking-1:0] kept_here;
+  logic [NumParking-1:0] retry_cand;
+  logic [NumParking-1:0] retry_end;
   logic [NumParking-1:0] occupied;
   logic [NumParking-1:0] hit;
   logic [NumParking-1:0] entry_hit;
@@ -131,18 +147,6 @@ module trm_ordering_park
     return bits & (~bits + 1'b1);
   endfunction
 
-  function automatic logic [NumParking-1:0] highest(input logic [NumParking-1:0] bits);
-    logic [NumParking-1:0] top;
-    top = '0;
-    for (int unsigned s = 0; s < NumParking; s++) begin
-      if (bits[s]) begin
-        top = '0;
-        top[s] = 1'b1;
-      end
-    end
-    return top;
-  endfunction
-
   function automatic logic [SlotW-1:0] index_of(input logic [NumParking-1:0] onehot);
     logic [SlotW-1:0] index;
     index = '0;
@@ -157,19 +161,44 @@ module trm_ordering_park
   // Classify the slots
   for (genvar s = 0; s < NumParking; s++) begin : g_class
     assign free_slot[s] = (state_q[s] == SlotFree);
-    assign occupied[s]  = (state_q[s] != SlotFree) && (state_q[s] != SlotReserved);
+    assign occupied[s]  = (state_q[s] != SlotFree) && (state_q[s] != SlotHeld);
   end
 
-  // A released operation takes a kept slot, or the highest free ring slot when
-  // every kept one is in use. It takes a ring slot only while two are free,
-  // because a ring command may take the lowest one in the same cycle.
+  // Ring commands take the lowest free ring slot and releases the lowest free
+  // kept slot
   assign ring_free = free_slot & RingMask;
-  assign ring_spare = (ring_free & (ring_free - 1'b1)) != '0;
   assign kept_free = free_slot & ~RingMask;
-  assign reserve_avail_o = (|kept_free) || ring_spare;
-  assign reserve_slot_o = (|kept_free) ? index_of(lowest(kept_free)) : index_of(highest(ring_free));
   assign ring_avail_o = |ring_free;
-  assign ring_slot_o = index_of(lowest(free_slot & RingMask));
+  assign ring_slot_o = index_of(lowest(ring_free));
+  assign kept_avail_o = |kept_free;
+  assign kept_slot_o = index_of(lowest(kept_free));
+
+  // Find the queues that hold a kept slot
+  assign kept_used = ~free_slot & ~RingMask;
+  for (genvar s = 0; s < NumParking; s++) begin : g_kept_here
+    assign kept_here[s] = kept_used[s] && (op_q[s].queue == queue_i);
+  end
+  assign kept_queue_o = |kept_here;
+
+  always_comb begin
+    kept_queues_o = '0;
+    for (int unsigned s = RingSlots; s < NumParking; s++) begin
+      if (kept_used[s]) begin
+        kept_queues_o[op_q[s].queue] = 1'b1;
+      end
+    end
+  end
+
+  // Offer the lowest list release whose wait ended
+  for (genvar s = 0; s < NumParking; s++) begin : g_retry
+    assign retry_cand[s] = (state_q[s] == SlotRetry);
+    // A list release of a disabling queue is decided at once, to be cancelled
+    assign retry_end[s] = ((state_q[s] == SlotWaitRelease) || (state_q[s] == SlotWaitDrain))
+                          && ((count_q[s] == '0) || disabling_i[op_q[s].queue]);
+  end
+  assign retry_valid_o = |retry_cand;
+  assign retry_slot_o = index_of(lowest(retry_cand));
+  assign retry_op_o = op_q[retry_slot_o];
 
   // Retirements and new counts that move the waiting counts. A slot that
   // waits for a drain counts only the queue's count that it waits on.
@@ -181,22 +210,23 @@ module trm_ordering_park
     assign queue_match = (op_q[s].queue == retire_queue_i);
     assign entry_match = retire_tracked_i && (entry_q[s] == retire_entry_i);
     assign select_match = (wait_select_q[s] == retire_select_i);
+    logic waits_entry;
     assign waits_count = (state_q[s] == SlotWaitQueue) || (state_q[s] == SlotWaitDrain);
+    assign waits_entry = (state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitRelease);
     assign hit[s] = retire_i && queue_match
-                    && (((state_q[s] == SlotWaitEntry) && entry_match)
-                        || (waits_count && select_match));
-    // A drained release stops counting, because its select becomes current
-    // again at the queue's next switch
-    assign add[s] = count_i && (op_q[s].queue == count_queue_i) && waits_count
-                    && (wait_select_q[s] == count_select_i)
-                    && !((state_q[s] == SlotWaitDrain) && (count_q[s] == '0));
+                    && ((waits_entry && entry_match) || (waits_count && select_match));
+    // A list release waits for its entry's count to reach zero, so it also
+    // counts the operations counted into the entry after it
+    assign add[s] = count_i && (op_q[s].queue == count_queue_i)
+                    && ((waits_count && (wait_select_q[s] == count_select_i))
+                        || ((state_q[s] == SlotWaitRelease) && count_tracked_i
+                            && (entry_q[s] == count_entry_i)));
     // Keep the select off the path from the completion to the release
     // register: an entry wait uses its own retirement term, and a drained
     // operation leaves on its registered count alone
     assign entry_hit[s] = retire_i && queue_match && entry_match;
-    assign release_cand[s] = ((state_q[s] == SlotWaitEntry)
-                              && ((count_q[s] == '0) || ((count_q[s] == count_t'(1)) && entry_hit[s])))
-                             || ((state_q[s] == SlotWaitDrain) && (count_q[s] == '0));
+    assign release_cand[s] = (state_q[s] == SlotWaitEntry)
+                             && ((count_q[s] == '0) || ((count_q[s] == count_t'(1)) && entry_hit[s]));
     assign done_cand[s] = (state_q[s] == SlotQueueDone);
   end
 
@@ -277,9 +307,9 @@ module trm_ordering_park
 
   // A retirement in the arming cycle is counted here, off the decision path
   assign arm_hit = retire_i && (retire_queue_i == park_op_i.queue)
-                   && ((park_kind_i != ParkEntry)
-                       ? (retire_select_i == wait_select_i)
-                       : (retire_tracked_i && (retire_entry_i == park_entry_i)));
+                   && (((park_kind_i == ParkEntry) || (park_kind_i == ParkRelease))
+                       ? (retire_tracked_i && (retire_entry_i == park_entry_i))
+                       : (retire_select_i == wait_select_i));
   assign arm_count = park_count_i - count_t'(arm_hit);
 
   // Next state of every slot
@@ -297,8 +327,11 @@ module trm_ordering_park
 
       // count retirements and new operations of the queue
       if ((state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitQueue)
-          || (state_q[s] == SlotWaitDrain)) begin
+          || (state_q[s] == SlotWaitDrain) || (state_q[s] == SlotWaitRelease)) begin
         count_d[s] = count_q[s] - count_t'(hit[s]) + count_t'(add[s]);
+      end
+      if (retry_end[s]) begin
+        state_d[s] = SlotRetry;
       end
       // The count reaches zero, decided from the old count so that the
       // retirement input only meets a few gates
@@ -314,13 +347,13 @@ module trm_ordering_park
       end
     end
 
-    if (reserve_i) begin
-      state_d[reserve_slot_o] = SlotReserved;
+    if (retry_take_i) begin
+      state_d[retry_slot_o] = SlotHeld;
     end
 
-    // a released operation gives back the slot it reserved and does not use
-    if (decide_i && released_i && !park_i) begin
-      state_d[reserved_slot_i] = SlotFree;
+    // a retried release that does not park again leaves its slot
+    if (decide_i && retry_i && !park_i) begin
+      state_d[retry_held_i] = SlotFree;
     end
 
     // park in the chosen slot
@@ -332,6 +365,8 @@ module trm_ordering_park
         state_d[park_slot_i] = SlotWaitEntry;
       end else if (park_kind_i == ParkDrain) begin
         state_d[park_slot_i] = SlotWaitDrain;
+      end else if (park_kind_i == ParkRelease) begin
+        state_d[park_slot_i] = SlotWaitRelease;
       end else begin
         state_d[park_slot_i] = (arm_count == '0) ? SlotQueueDone : SlotWaitQueue;
       end
@@ -387,23 +422,27 @@ module trm_ordering_park
       `TRM_ASSERT(KeptSlotOnlyReleases_A, occupied[s] |-> op_q[s].released)
     end
   end
-  `TRM_ASSERT(ReserveOnlyFree_A, reserve_i |-> reserve_avail_o)
   `TRM_ASSERT(
-      ParkFreeSlot_A,
-      (park_i && !released_i) |-> (state_q[park_slot_i] == SlotFree) && RingMask[park_slot_i])
-  `TRM_ASSERT(ReleaseOwnSlot_A,
-              (decide_i && released_i) |-> (state_q[reserved_slot_i] == SlotReserved))
+      RingParksFreeSlot_A,
+      (park_i && !park_op_i.released) |-> (state_q[park_slot_i] == SlotFree) && RingMask[park_slot_i])
   `TRM_ASSERT(
-      ReleaseParksInOwnSlot_A,
-      (park_i && released_i) |-> (park_slot_i == reserved_slot_i) && ((park_kind_i == ParkEntry) || (park_kind_i == ParkDrain)))
+      ReleaseParksKeptSlot_A,
+      (park_i && park_op_i.released && !retry_i) |-> (state_q[park_slot_i] == SlotFree) && !RingMask[park_slot_i])
+  `TRM_ASSERT(RetryParksOwnSlot_A,
+              (park_i && retry_i) |-> (park_slot_i == retry_held_i) && (state_q[park_slot_i] == SlotHeld))
+  `TRM_ASSERT(RetryHeld_A, (decide_i && retry_i) |-> (state_q[retry_held_i] == SlotHeld))
+  `TRM_ASSERT(
+      ReleaseKinds_A,
+      (park_i && park_op_i.released) |-> (park_kind_i == ParkEntry) || (park_kind_i == ParkDrain) || (park_kind_i == ParkRelease))
   `TRM_ASSERT(ParkCountNonzero_A, park_i |-> (park_count_i != '0))
+  `TRM_ASSERT(OneKeptSlotPerQueue_A, (park_i && park_op_i.released && !retry_i) |-> !kept_queue_o)
   `TRM_ASSERT(NoticeHeldUntilTaken_A,
               (prefetch_valid_o && !prefetch_ready_i) |=> prefetch_valid_o || $past
               (|(release_grant & notice_q)))
   `TRM_COVER(ArmOnRetire_C, park_i && (park_kind_i == ParkEntry) && arm_hit)
   `TRM_COVER(DrainArmOnRetire_C, park_i && (park_kind_i == ParkDrain) && arm_hit)
-  `TRM_COVER(DrainReleased_C,
-             release_ready_i && release_valid_o && (state_q[release_slot] == SlotWaitDrain))
+  `TRM_COVER(RetryTaken_C, retry_take_i)
+  `TRM_COVER(RetryParksAgain_C, park_i && retry_i)
   `TRM_COVER(KeptSlotsFull_C, (free_slot & ~RingMask) == '0)
   `TRM_COVER(RingSlotsFull_C, (free_slot & RingMask) == '0)
 

@@ -5,12 +5,30 @@ package trm_ordering_pkg;
   import trm_pkg::*;
 
   // how a parked operation waits
-  typedef enum logic [1:0] {
-    ParkEntry,  // for its destination entry to drain
-    ParkQueue,  // quiet, for the old count of its queue to drain
-    ParkFence,  // fence on an overflowed table, for the old count to drain
-    ParkDrain   // operation behind such a fence, for the old count to drain
+  typedef enum logic [2:0] {
+    ParkEntry,    // counted, for its destination entry to drain
+    ParkQueue,    // quiet, for the old count of its queue to drain
+    ParkFence,    // fence on an overflowed table, for the old count to drain
+    ParkDrain,    // list release behind such a fence, uncounted, for the old count
+    ParkRelease   // list release, uncounted, for its destination's count to reach zero
   } park_kind_e;
+
+  // what the decision stage does with an operation
+  typedef enum logic [3:0] {
+    DecideDrop,
+    DecideBlock,
+    DecideAnswerWait,
+    DecideRoomWait,
+    DecideIssue,
+    DecideParkEntry,
+    DecideParkQueue,
+    DecideParkFence,
+    DecideParkDrain,
+    DecideParkRelease,
+    DecideHandback,
+    DecideCounter,
+    DecideComplete
+  } decide_e;
 
   // parking slots kept for released operations
   localparam int unsigned KeptSlots = NumParking / 4;

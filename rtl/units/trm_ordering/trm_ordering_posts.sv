@@ -1,0 +1,228 @@
+// Ordering unit posts, credits and answer waits
+
+`include "trm_assert.svh"
+
+module trm_ordering_posts
+  import trm_pkg::*;
+  import trm_ordering_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clk_en_i,
+
+    // answers from the counter unit, with no ready
+    input logic             answer_valid_i,
+    input trm_post_answer_t answer_i,
+
+    // trigger slots freed on the slot return lane
+    input logic slot_free_i,
+
+    // decision stage: its queue, a post sent, a release at once that leaves,
+    // and waits of its queue
+    input logic [QueueW-1:0] decide_queue_i,
+    input logic              post_send_i,
+    input logic              once_leave_i,
+    input logic              answer_block_i,
+    input logic              room_block_i,
+    input logic              event_block_i,
+
+    // a parked release at once that leaves the release register
+    input logic              park_leave_i,
+    input logic [QueueW-1:0] park_leave_queue_i,
+
+    // queues whose disabled event must wait for more than its open posts
+    input logic [NumQueues-1:0] event_hold_i,
+
+    // room on the counter command stream
+    input logic ctr_room_i,
+
+    output logic                                 trigger_credit_o,
+    output logic [$clog2(NumTriggered + 1)-1:0]  trigger_credits_o,
+    output logic                                 post_room_o,
+    output logic                                 open_o,
+    output logic [NumQueues-1:0]                 unanswered_o,
+
+    output logic              resume_valid_o,
+    output logic [QueueW-1:0] resume_queue_o,
+    output logic              idle_o
+);
+
+  localparam int unsigned CreditW = $clog2(NumTriggered + 1);
+  localparam logic [CreditW-1:0] AllCredits = CreditW'(NumTriggered);
+  localparam int unsigned RoomW = $clog2(PostRoom + 1);
+  localparam logic [RoomW-1:0] AllRoom = RoomW'(PostRoom);
+  // every open post holds a trigger slot or a post-room credit
+  localparam int unsigned OpenW = $clog2(NumTriggered + PostRoom + 1);
+
+  typedef logic [OpenW-1:0] open_t;
+  typedef logic [RoomW-1:0] room_t;
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+
+  logic [CreditW-1:0] credit_q;
+  room_t room_q;
+  logic room_ready_q;
+
+  // Take a trigger slot per post sent, and get it back when the slot is freed
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= AllCredits;
+    end else if (post_send_i || slot_free_i) begin
+      credit_q <= credit_q - CreditW'(post_send_i) + CreditW'(slot_free_i);
+    end
+  end
+
+  assign trigger_credit_o = (credit_q != '0);
+  assign trigger_credits_o = credit_q;
+
+  // Take post room per post sent, and get it back with its answer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      room_q <= AllRoom;
+      room_ready_q <= 1'b0;
+    end else begin
+      room_q <= room_q - room_t'(post_send_i) + room_t'(answer_valid_i);
+      room_ready_q <= (room_q != '0) && ctr_room_i;
+    end
+  end
+
+  assign post_room_o = (room_q != '0) && ctr_room_i;
+
+  // ---------------------------------------------------------------------------
+  // Open and unanswered posts per queue
+  // ---------------------------------------------------------------------------
+
+  open_t [NumQueues-1:0] open_q;
+  room_t [NumQueues-1:0] unanswered_q;
+  logic [NumQueues-1:0] open_any_q;
+  logic [NumQueues-1:0] wait_q;
+  logic [NumQueues-1:0] wait_room_q;
+  logic [NumQueues-1:0] wait_event_q;
+  logic [NumQueues-1:0] ready_q;
+  logic [NumQueues-1:0] pick;
+  logic [QueueW-1:0] pick_queue;
+  logic pick_valid;
+  logic block_any;
+
+  assign open_o = open_any_q[decide_queue_i];
+  assign block_any = answer_block_i || room_block_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        open_q[q] <= '0;
+        unanswered_q[q] <= '0;
+      end
+      open_any_q <= '0;
+      unanswered_o <= '0;
+      wait_q <= '0;
+      wait_room_q <= '0;
+      wait_event_q <= '0;
+      ready_q <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        logic here;
+        logic answered;
+        logic linked;
+        logic left;
+        logic waits;
+        logic room_kind;
+        logic event_kind;
+        logic ends;
+        open_t open;
+        room_t unanswered;
+        here = (decide_queue_i == QueueW'(q));
+        answered = answer_valid_i && (answer_i.queue == QueueW'(q));
+        linked = answered && !answer_i.at_once;
+        left = (park_leave_i && (park_leave_queue_i == QueueW'(q)));
+        open = open_q[q] + open_t'(post_send_i && here) - open_t'(linked)
+               - open_t'(once_leave_i && here) - open_t'(left);
+        unanswered = unanswered_q[q] + room_t'(post_send_i && here) - room_t'(answered);
+        open_q[q] <= open;
+        unanswered_q[q] <= unanswered;
+        open_any_q[q] <= (open != '0);
+        unanswered_o[q] <= (unanswered != '0);
+
+        // Record the kind of a new wait
+        waits = wait_q[q] || (block_any && here);
+        room_kind = (block_any && here) ? room_block_i : wait_room_q[q];
+        event_kind = (block_any && here) ? event_block_i : wait_event_q[q];
+        if (block_any && here) begin
+          wait_room_q[q] <= room_block_i;
+          wait_event_q[q] <= event_block_i;
+        end
+
+        // Mark a waiting queue ready once what it waits for is there
+        ends = room_kind ? room_ready_q : ((open == '0) && !(event_kind && event_hold_i[q]));
+        if (waits && ends) begin
+          wait_q[q] <= 1'b0;
+          ready_q[q] <= 1'b1;
+        end else begin
+          wait_q[q] <= waits;
+          if (pick_valid && pick[q]) begin
+            ready_q[q] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // Resume one ready queue a cycle, a cycle after it is marked, so that the
+  // resume follows the report of its block
+  trm_ordering_pick u_pick (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(ready_q),
+      .advance_i(pick_valid),
+      .valid_o  (pick_valid),
+      .pick_o   (pick),
+      .queue_o  (pick_queue)
+  );
+
+  logic resume_q;
+  logic [QueueW-1:0] resume_queue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resume_q <= 1'b0;
+      resume_queue_q <= '0;
+    end else begin
+      resume_q <= pick_valid;
+      if (pick_valid) begin
+        resume_queue_q <= pick_queue;
+      end
+    end
+  end
+
+  assign resume_valid_o = resume_q && clk_en_i;
+  assign resume_queue_o = resume_queue_q;
+
+  // The counter unit may answer whenever a post is unanswered
+  assign idle_o = (room_q == AllRoom) && (ready_q == '0) && !resume_q;
+
+  // ---------------------------------------------------------------------------
+  // Checks
+  // ---------------------------------------------------------------------------
+
+  `TRM_ASSERT(AnswersOnlyAwake_A, answer_valid_i |-> clk_en_i)
+  `TRM_ASSERT(SendWithCredit_A, post_send_i |-> trigger_credit_o && post_room_o)
+  `TRM_ASSERT(CreditsWithinSlots_A, 32'(credit_q) <= NumTriggered)
+  `TRM_ASSERT(RoomWithinBound_A, 32'(room_q) <= PostRoom)
+  `TRM_ASSERT(AnswerWasSent_A, answer_valid_i |-> (unanswered_q[answer_i.queue] != '0))
+  `TRM_ASSERT(LinkWasOpen_A, (answer_valid_i && !answer_i.at_once) |-> (open_q[answer_i.queue] != '0))
+  `TRM_ASSERT(OnceLeaveWasOpen_A, once_leave_i |-> (open_q[decide_queue_i] != '0))
+  `TRM_ASSERT(ParkLeaveWasOpen_A, park_leave_i |-> (open_q[park_leave_queue_i] != '0))
+  `TRM_ASSERT(OpenCoversUnanswered_A,
+              answer_valid_i |-> (32'(open_q[answer_i.queue]) >= 32'(unanswered_q[answer_i.queue])))
+  `TRM_ASSERT(BlockOnlyOpen_A, answer_block_i && !event_block_i |-> open_o)
+  `TRM_ASSERT(WaitingQueueSendsNothing_A, post_send_i |-> !wait_q[decide_queue_i] && !ready_q[decide_queue_i])
+  `TRM_COVER(ReadyOnLinked_C, answer_valid_i && !answer_i.at_once && wait_q[answer_i.queue])
+  `TRM_COVER(ReadyOnOnceLeave_C, once_leave_i && wait_q[decide_queue_i])
+  `TRM_COVER(ReadyOnParkLeave_C, park_leave_i && wait_q[park_leave_queue_i])
+  `TRM_COVER(NoCredit_C, !trigger_credit_o)
+  `TRM_COVER(NoRoom_C, room_q == '0)
+  `TRM_COVER(RoomWait_C, room_block_i)
+
+endmodule
