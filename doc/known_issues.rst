@@ -83,10 +83,6 @@ Features not complete
   release output, so a fence after the later post can order a put behind it
   but not behind the earlier one. Posting order of equal thresholds holds
   only where releases leave the counter unit.
-* A register write to a queue's ``CONTROL`` waits while a give-back or a
-  rewind report is pending in the front end, so that a disable never meets
-  another give-back. Rewinds in nearly every cycle could hold such a write
-  for as long as they last.
 * While fewer than four command slots are free, the front end gives kept
   heads back, so under sustained load a waiting queue keeps no head for long
   and reads its blocked command again after its wait, about one host read

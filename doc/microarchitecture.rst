@@ -578,10 +578,15 @@ again to be cancelled. A give-back started this way or by a disable can
 follow the queue's resume by one cycle, so a fetch grant of the queue in that
 cycle is dropped, and the queue asks again.
 
-A register write that disables a queue waits while a give-back or a rewind
-is pending, so the give-back it may start cannot meet another one, and a
-give-back that is pending cannot keep the head of a queue that the write
-disables. A blocked queue gives back its kept head at the disable, because
+A register write to a queue's ``CONTROL`` waits while a give-back or a rewind
+is pending, so the give-back that a disable may start cannot meet another
+one, and a give-back that is pending cannot keep the head of a queue that the
+write disables. While such a write waits, the front end picks no new command
+and takes back no kept head. At most ten commands are then between the pick
+and the ordering unit's decision, each causes at most one rewind, and each
+rewind keeps the write waiting for two cycles, so the write is taken within
+24 cycles of its first try, not counting the cycles in which the fetch
+pipeline holds the queue. An assertion in the front end checks this bound. A blocked queue gives back its kept head at the disable, because
 the head could only be cancelled after the resume, which can be a long time
 away. A disabled queue therefore holds no command while it is blocked, and
 its given-back commands are never read again and get no completion.

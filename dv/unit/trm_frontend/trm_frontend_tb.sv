@@ -174,6 +174,7 @@ module trm_frontend_tb;
   int unsigned release_pct = 0;
   int unsigned rel_ready_pct = 80;
   int unsigned block_pct = 10;
+  int unsigned resume_max = 80;
   int unsigned park_pct = 10;
   int unsigned event_block_pct = 40;
 
@@ -719,7 +720,7 @@ module trm_frontend_tb;
   task automatic ord_stop(int queue);
     ord_waiting[queue] = 1'b1;
     ord_stopped_at[queue] = cycle;
-    ord_resume_at[queue] = hold_resumes ? 64'h7fff_ffff_ffff_ffff : cycle + $urandom_range(4, 80);
+    ord_resume_at[queue] = hold_resumes ? 64'h7fff_ffff_ffff_ffff : cycle + $urandom_range(4, resume_max);
   endtask
 
   // Resume held queues four cycles apart, so their heads do not queue up
@@ -902,7 +903,10 @@ module trm_frontend_tb;
         expected = releases_sent.pop_front();
         if (rel.cmd !== expected.cmd || rel.queue !== expected.queue ||
             rel.ring_index !== expected.ring_index || rel.status != ST_OK ||
-            rel.event_type != EV_COMPLETION || !rel.released) begin
+            rel.event_type != EV_COMPLETION || !rel.released ||
+            rel.rel_info.slot !== expected.slot || rel.rel_info.at_once !== expected.at_once ||
+            rel.rel_info.count_select !== expected.count_select ||
+            rel.rel_info.cancelled !== expected.cancelled) begin
           fail("released operation differs from the release");
         end
         released_seen++;
@@ -1047,6 +1051,10 @@ module trm_frontend_tb;
         release_op.cmd <= random_wide();
         release_op.queue <= QueueW'($urandom());
         release_op.ring_index <= RingIndexW'($urandom());
+        release_op.slot <= TrigSlotW'($urandom());
+        release_op.at_once <= 1'($urandom());
+        release_op.count_select <= 1'($urandom());
+        release_op.cancelled <= 1'($urandom());
       end else begin
         release_valid <= 1'b0;
       end
@@ -1395,6 +1403,54 @@ module trm_frontend_tb;
     if (givebacks_seen - givebacks_before < 3) fail("the blocked queue did not give back three times");
     if (stale_beats == stale_before) fail("no read was in flight at a give-back");
     if (reads_checked == 0) fail("the consumer index was never read while the head waited");
+    block_pct = 10;
+    park_pct = 10;
+    release_pct = 5;
+  endtask
+
+  // Queue control writes under a stream of rewinds: each is taken within a
+  // bound, because new commands stop while one waits
+  localparam int unsigned ControlWriteLimit = 64;
+
+  task automatic test_control_bound();
+    int unsigned worst;
+    int unsigned blocks_before;
+    int unsigned queues;
+    $display("[%0d] queue control writes beside a stream of rewinds", cycle);
+    release_pct = 0;
+    block_pct = 90;
+    park_pct = 10;
+    resume_max = 8;
+    wait_quiet("before the control writes");
+    disable_all();
+    queues = (Queues > 64) ? 64 : Queues;
+    for (int q = 0; q < queues; q++) enable_queue(q, 6);
+    blocks_before = blocks_made;
+    worst = 0;
+    puts_only = 1'b1;
+    for (int round = 0; round < 40; round++) begin
+      longint start;
+      int queue;
+      logic [31:0] rdata;
+      bit error;
+      for (int q = 0; q < queues; q++) post_commands(q, 8);
+      queue = $urandom_range(queues - 1);
+      repeat ($urandom_range(0, 20)) @(posedge clk);
+      start = cycle;
+      reg_access(1'b1, WIN_QUEUE, queue_reg(queue, 'h0c), {16'h0, q_eq[queue], 8'h01}, rdata,
+                 error);
+      if (error) fail("control write gave an error");
+      if (cycle - start > worst) worst = int'(cycle - start);
+    end
+    puts_only = 1'b0;
+    resume_max = 80;
+    wait_quiet("control writes");
+    $display("[%0d] longest control write %0d cycles beside %0d blocks", cycle, worst,
+             blocks_made - blocks_before);
+    if (worst > ControlWriteLimit) begin
+      fail($sformatf("a control write took %0d cycles, limit %0d", worst, ControlWriteLimit));
+    end
+    if (blocks_made - blocks_before < 100) fail("too few rewinds beside the control writes");
     block_pct = 10;
     park_pct = 10;
     release_pct = 5;
@@ -1932,6 +1988,7 @@ module trm_frontend_tb;
     test_post_route();
     test_block_replay();
     test_giveback();
+    test_control_bound();
     fork
       test_clock_gate();
       begin

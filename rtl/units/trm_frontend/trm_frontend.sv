@@ -49,6 +49,9 @@ module trm_frontend
   localparam logic [CmdCountW-1:0] MaxHeld = CmdCountW'(CmdPerQueue);
   localparam int unsigned DoorbellShift = 12;
   localparam int unsigned QueueRegShift = 6;
+  // commands between the issue pick and the ordering unit's decision, two
+  // cycles of give-back for each, and the hold register
+  localparam int unsigned ControlWaitBound = 24;
 
   typedef enum logic [2:0] {
     RegIdle,
@@ -171,6 +174,8 @@ module trm_frontend
   logic [RingIndexW-1:0] cfg_producer;
   logic [3:0] cfg_size;
   logic cfg_busy;
+  logic control_waits;
+  logic hold_issue_q;
   logic base_read;
   logic base_read_grant;
   logic [AddrW-1:0] base_value;
@@ -339,6 +344,7 @@ module trm_frontend
       .pop_valid_o        (pop_valid),
       .pop_queue_o        (pop_queue),
       .keep_head_i        (keep_head),
+      .hold_issue_i       (hold_issue_q),
       .drop_valid_i       (drop_valid),
       .drop_queue_i       (drop_queue),
       .giveback_busy_o    (giveback_busy),
@@ -437,7 +443,7 @@ module trm_frontend
   );
 
   assign reclaim_fire = enable && reclaim_valid && (credits_q < ReclaimCredits) &&
-      !giveback_busy && !disable_drop && !drop_pending_q && !kept_release;
+      !giveback_busy && !disable_drop && !drop_pending_q && !kept_release && !hold_issue_q;
 
   assign drop_valid = disable_drop || reclaim_fire;
   assign drop_queue = disable_drop ? reg_queue : reclaim_queue;
@@ -593,6 +599,7 @@ module trm_frontend
     cfg_base_hi_we = 1'b0;
     cfg_size_we = 1'b0;
     cfg_control_we = 1'b0;
+    control_waits = 1'b0;
     cfg_enable = 1'b0;
     cfg_disable = 1'b0;
 
@@ -633,6 +640,7 @@ module trm_frontend
               // until no give-back is pending that a disable could meet
               if (reg_q.write && (cfg_busy || giveback_busy)) begin
                 rsp_load = 1'b0;
+                control_waits = 1'b1;
                 reg_state_d = RegExecute;
               end else if (reg_q.write) begin
                 cfg_control_we = 1'b1;
@@ -696,7 +704,20 @@ module trm_frontend
   end
 
   assign reg_rsp_valid_o = enable && (reg_state_q == RegRespond);
+
   assign reg_rsp_o = rsp_q;
+
+  // Stop issuing new commands while a queue control write waits. The rewinds
+  // of the commands already on their way to the ordering unit then end, so
+  // the write is taken within ControlWaitBound cycles of its first try, not
+  // counting the cycles in which the fetch pipeline holds the queue.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_issue_q <= 1'b0;
+    end else if (enable) begin
+      hold_issue_q <= control_waits;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Idle
@@ -718,6 +739,25 @@ module trm_frontend
   `TRM_ASSERT(KeptWithinAllowance_A, kept_count_q <= KeptCountW'(KeptSlots))
   `TRM_ASSERT(KeptCounted_A, 32'(kept_count_q) == $countones(kept_q))
   `TRM_ASSERT(KeptOnlyActive_A, giveback_valid && giveback_keep |-> queue_active[giveback_queue])
+  `TRM_COVER(ControlWriteHeld_C, control_waits && hold_issue_q && giveback_busy)
+
+`ifndef SYNTHESIS
+  // Count the cycles that a control write waits for give-backs and rewinds
+  int unsigned control_wait_cycles;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      control_wait_cycles <= 0;
+    end else if (!control_waits) begin
+      control_wait_cycles <= 0;
+    end else if (enable && !cfg_busy) begin
+      control_wait_cycles <= control_wait_cycles + 1;
+    end
+  end
+
+  `TRM_ASSERT(ControlWriteBounded_A, control_wait_cycles < ControlWaitBound)
+`endif
+
   `TRM_COVER(
       KeptAllowanceFull_C,
       giveback_valid && !giveback_keep && (giveback_count != '0) && queue_active[giveback_queue])

@@ -25,6 +25,7 @@ module trm_frontend_issue
 
     // slots of a waiting queue given back, and where its fetch starts again
     input  logic                  keep_head_i,
+    input  logic                  hold_issue_i,
     input  logic                  drop_valid_i,
     input  logic [    QueueW-1:0] drop_queue_i,
     output logic                  giveback_busy_o,
@@ -241,7 +242,7 @@ module trm_frontend_issue
   assign in_flight = 2'(b_valid_q) + 2'(c_valid_q);
   assign space = (32'(op_count) + 32'(in_flight) < OutFifoDepth);
 
-  assign take_queue = clk_en_i && grant_valid && space;
+  assign take_queue = clk_en_i && grant_valid && space && !hold_issue_i;
   assign take_cmd = take_queue && ((grant_onehot & cmd_ready) != '0);
 
   assign event_take = take_queue && !take_cmd;
