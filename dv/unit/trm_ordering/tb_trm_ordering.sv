@@ -200,6 +200,7 @@ module tb_trm_ordering;
   int unsigned counter_percent;
   int unsigned at_once_percent;
   int unsigned hold_max;
+  int unsigned hold_min;
   int unsigned answer_max;
   int unsigned expect_failed;
   int unsigned expect_answer_waits;
@@ -236,6 +237,7 @@ module tb_trm_ordering;
     if (!$value$plusargs("counter=%d", counter_percent)) counter_percent = 3;
     if (!$value$plusargs("at_once=%d", at_once_percent)) at_once_percent = 40;
     if (!$value$plusargs("hold=%d", hold_max)) hold_max = 300;
+    hold_min = (hold_max < 20) ? hold_max : 20;
     if (!$value$plusargs("answer_delay=%d", answer_max)) answer_max = 30;
     if (!$value$plusargs("expect_failed=%d", expect_failed)) expect_failed = 0;
     if (!$value$plusargs("expect_answer_waits=%d", expect_answer_waits)) expect_answer_waits = 0;
@@ -288,6 +290,7 @@ module tb_trm_ordering;
   int unsigned room_waits;
   int unsigned sweeps;
   int unsigned releases_cancelled;
+  int unsigned issued_beside_room;
   int unsigned generated;
   int unsigned taken_count;
   int unsigned rewinds;
@@ -1314,6 +1317,7 @@ module tb_trm_ordering;
         progress = 1;
         issued++;
         if (issue.op.queue >= blockers) issued_stream++;
+        if ((issue.op.queue != 0) && (unanswered_posts >= PostRoom)) issued_beside_room++;
         key = key_of(issue.op.queue, issue.op.ring_index);
         if (issue.op.released && !issue.op.rel_info.at_once) begin
           if (!list_pending.exists(key)) begin
@@ -1586,7 +1590,7 @@ module tb_trm_ordering;
             ops[key].answered = 1;
             ops[key].answered_cycle = cycle;
             answers_stored++;
-            due.due = cycle + $urandom_range(20, hold_max);
+            due.due = cycle + $urandom_range(hold_min, hold_max);
             begin
               int place;
               place = list_due.size();
@@ -1768,6 +1772,24 @@ module tb_trm_ordering;
     end
   endtask
 
+  // Wait until every release of the queue has been taken and has left
+  task automatic wait_releases_done(int unsigned queue);
+    int unsigned waited;
+    bit busy;
+    waited = 0;
+    busy = 1;
+    while (busy && (waited < 20000)) begin
+      @(negedge clk);
+      waited++;
+      busy = (rel_list[queue].size() != 0) || (rel_valid && (rel.queue == QueueW'(queue)));
+      foreach (list_due[i]) if (list_due[i].rel_op.queue == QueueW'(queue)) busy = 1;
+      foreach (answer_due[i]) if (answer_due[i].item.op.queue == QueueW'(queue)) busy = 1;
+      foreach (rel_flight[slot]) if (rel_flight[slot].queue == QueueW'(queue)) busy = 1;
+      foreach (list_pending[key]) if (list_pending[key].queue == QueueW'(queue)) busy = 1;
+    end
+    if (waited >= 20000) report($sformatf("releases of queue %0d did not finish", queue));
+  endtask
+
   task automatic run_scenario();
     $display("%s: scenario %s, %0d rounds, %0d posts a round or one every %0d cycles", name,
              scenario, rounds, round_posts, rel_gap);
@@ -1830,6 +1852,66 @@ module tb_trm_ordering;
           wait_ring_done(0);
         end
       end
+      // releases of queue 0 to a fenced node and to a free one, released
+      // together, beside a stream of another queue's releases
+      "release_handback": begin
+        watch_queue = 1;
+        hold_min = 40;
+        hold_max = 40;
+        fork
+          post_stream(1, 1, 3);
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          for (int unsigned i = 0; i < 8; i++) begin
+            push_op(directed_op(0, OP_PUT, 0, 1'b1));
+            push_op(directed_op(0, OP_PUT, 2, 1'b1));
+          end
+          wait_ring_done(0);
+          wait_releases_done(0);
+        end
+      end
+      // more posts than the post room, with slow answers, beside puts of
+      // other queues
+      "post_room": begin
+        watch_queue = 1;
+        fork
+          begin
+            while (stream_on) begin
+              @(negedge clk);
+              for (int unsigned q = 1; q < 4; q++) begin
+                if (ring_cmds[q].size() < 8) push_op(directed_op(q, OP_PUT, q, 1'b0));
+              end
+            end
+          end
+        join_none
+        for (int unsigned r = 0; r < rounds; r++) begin
+          push_posts(0, 3 * PostRoom, 0, 4);
+          wait_ring_done(0);
+        end
+      end
+      // a queue with listed posts and releases at once is disabled
+      "disable_sweep": begin
+        watch_queue = 1;
+        hold_min = 4000;
+        hold_max = 4000;
+        for (int unsigned r = 0; r < rounds; r++) begin
+          trm_op_t value;
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          push_posts(0, round_posts, 0, 2);
+          repeat (answer_max + 20) @(negedge clk);
+          value = directed_op(0, OP_PUT, 1, 1'b0);
+          value.status = ST_CANCELLED;
+          value.cmd.counter.enable = 1'b1;
+          push_op(value);
+          value = directed_op(0, OP_NOP, 0, 1'b0);
+          value.event_type = EV_QUEUE_DISABLED;
+          push_op(value);
+          wait_ring_done(0);
+        end
+      end
       default: begin
         $fatal(1, "FAIL %s unknown scenario %s", name, scenario);
       end
@@ -1848,10 +1930,13 @@ module tb_trm_ordering;
              name, switch_old_retire, switch_new_retire);
     $display("%s: queue %0d took %0d releases in %0d cycles, %0d beside a parked wait, longest wait %0d",
              name, watch_queue, watch_taken, scenario_cycles, watch_beside, watch_worst);
-    if (waits_timed < rounds / 2) begin
+    if ((waits_timed < rounds / 2) && (scenario inside {"quiet_stream", "quiet_pairs",
+                                                        "fence_stream", "switch_retire",
+                                                        "park_switch"})) begin
       report($sformatf("only %0d of %0d rounds parked a wait", waits_timed, rounds));
     end
-    if ((watch_beside == 0) && (scenario != "park_switch")) begin
+    if ((watch_beside == 0) && (scenario inside {"quiet_stream", "quiet_pairs", "fence_stream",
+                                                 "switch_retire"})) begin
       report("no release arrived beside a parked wait");
     end
     case (scenario)
@@ -1871,6 +1956,24 @@ module tb_trm_ordering;
       "park_switch": begin
         $display("%s: %0d count switches with an operation parked", name, parked_at_switch);
         if (parked_at_switch < rounds / 2) report("too few switches found an operation parked");
+      end
+      "release_handback": begin
+        if (handbacks < rounds) report("too few releases were handed back");
+        if (watch_worst > 1) begin
+          report($sformatf("a release of queue %0d waited %0d cycles beside handbacks",
+                           watch_queue, watch_worst));
+        end
+        if (watch_taken < rounds) report("too few releases of the other queue");
+      end
+      "post_room": begin
+        $display("%s: %0d operations of other queues issued with the post room used up", name,
+                 issued_beside_room);
+        if (room_waits < rounds) report("too few posts waited for post room");
+        if (issued_beside_room < rounds) report("other queues stopped while posts waited for room");
+      end
+      "disable_sweep": begin
+        if (sweeps < rounds) report("too few disable sweeps");
+        if (releases_cancelled < rounds * round_posts / 2) report("too few releases cancelled");
       end
       default: ;
     endcase
@@ -1936,6 +2039,7 @@ module tb_trm_ordering;
     room_waits = 0;
     sweeps = 0;
     releases_cancelled = 0;
+    issued_beside_room = 0;
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
