@@ -111,56 +111,67 @@ module fv_trm_ordering
   logic idle;
   trm_err_t err;
   logic park_busy;
+  logic [NumQueues-1:0] rel_open;
+  logic slot_return_valid;
+  trm_slot_return_t slot_return;
+  logic sweep_valid;
+  logic [QueueW-1:0] sweep_queue;
   logic ctr_cmd_valid;
   trm_ctr_cmd_t ctr_cmd;
 
   trm_ordering u_dut (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clk_en_i        (1'b1),
-      .idle_o          (idle),
-      .err_o           (err),
-      .reg_req_valid_i (1'b0),
-      .reg_req_ready_o (reg_req_ready),
-      .reg_req_i       ('0),
-      .reg_rsp_valid_o (reg_rsp_valid),
-      .reg_rsp_o       (reg_rsp),
-      .op_valid_i      (op_valid),
-      .op_ready_o      (op_ready),
-      .op_i            (op),
-      .rel_valid_i     (rel_valid),
-      .rel_ready_o     (rel_ready),
-      .rel_i           (rel),
-      .report_valid_o  (report_valid),
-      .report_o        (report),
-      .resume_valid_o  (resume_valid),
-      .resume_queue_o  (resume_queue),
-      .tag_valid_i     (tag_valid_i),
-      .tag_ready_o     (tag_ready),
-      .tag_i           (tag_i),
-      .issue_valid_o   (issue_valid),
-      .issue_ready_i   (issue_ready_i),
-      .issue_o         (issue),
-      .trk_cpl_valid_i (cpl_valid),
-      .trk_cpl_ready_o (cpl_ready),
-      .trk_cpl_i       (cpl),
-      .ctr_cpl_valid_o (ctr_cpl_valid),
-      .ctr_cpl_ready_i (ctr_cpl_ready_i),
-      .ctr_cpl_o       (ctr_cpl),
-      .evt_cpl_valid_o (evt_cpl_valid),
-      .evt_cpl_ready_i (evt_cpl_ready_i),
-      .evt_cpl_o       (evt_cpl),
-      .prefetch_valid_o(prefetch_valid),
-      .prefetch_ready_i(prefetch_ready_i),
-      .prefetch_o      (prefetch),
-      .ctr_cmd_valid_o (ctr_cmd_valid),
-      .ctr_cmd_ready_i (1'b1),
-      .ctr_cmd_o       (ctr_cmd),
-      .stored_valid_i  (1'b0),
-      .stored_queue_i  ('0),
-      .answer_valid_i  (1'b0),
-      .answer_i        ('0),
-      .park_busy_o     (park_busy)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clk_en_i           (1'b1),
+      .idle_o             (idle),
+      .err_o              (err),
+      .reg_req_valid_i    (1'b0),
+      .reg_req_ready_o    (reg_req_ready),
+      .reg_req_i          ('0),
+      .reg_rsp_valid_o    (reg_rsp_valid),
+      .reg_rsp_o          (reg_rsp),
+      .op_valid_i         (op_valid),
+      .op_ready_o         (op_ready),
+      .op_i               (op),
+      .rel_valid_i        (rel_valid),
+      .rel_ready_o        (rel_ready),
+      .rel_i              (rel),
+      .report_valid_o     (report_valid),
+      .report_o           (report),
+      .resume_valid_o     (resume_valid),
+      .resume_queue_o     (resume_queue),
+      .tag_valid_i        (tag_valid_i),
+      .tag_ready_o        (tag_ready),
+      .tag_i              (tag_i),
+      .issue_valid_o      (issue_valid),
+      .issue_ready_i      (issue_ready_i),
+      .issue_o            (issue),
+      .trk_cpl_valid_i    (cpl_valid),
+      .trk_cpl_ready_o    (cpl_ready),
+      .trk_cpl_i          (cpl),
+      .ctr_cpl_valid_o    (ctr_cpl_valid),
+      .ctr_cpl_ready_i    (ctr_cpl_ready_i),
+      .ctr_cpl_o          (ctr_cpl),
+      .evt_cpl_valid_o    (evt_cpl_valid),
+      .evt_cpl_ready_i    (evt_cpl_ready_i),
+      .evt_cpl_o          (evt_cpl),
+      .prefetch_valid_o   (prefetch_valid),
+      .prefetch_ready_i   (prefetch_ready_i),
+      .prefetch_o         (prefetch),
+      .ctr_cmd_valid_o    (ctr_cmd_valid),
+      .ctr_cmd_ready_i    (1'b1),
+      .ctr_cmd_o          (ctr_cmd),
+      .post_answer_valid_i(1'b0),
+      .post_answer_i      ('0),
+      .rel_open_o         (rel_open),
+      .slot_return_valid_o(slot_return_valid),
+      .slot_return_o      (slot_return),
+      .sweep_valid_o      (sweep_valid),
+      .sweep_ready_i      (1'b1),
+      .sweep_queue_o      (sweep_queue),
+      .sweep_done_valid_i (1'b0),
+      .sweep_done_queue_i ('0),
+      .park_busy_o        (park_busy)
   );
 
   // ---------------------------------------------------------------------------
@@ -209,6 +220,7 @@ module fv_trm_ordering
     result.queue = QueueW'(queue);
     result.ring_index = RingIndexW'(id);
     result.released = released;
+    result.rel_info.slot = TrigSlotW'(id);
     result.status = (kind == KindFailed) ? ST_KEY : ST_OK;
     result.event_type = EV_COMPLETION;
     result.epoch = epoch;
@@ -367,19 +379,23 @@ module fv_trm_ordering
   logic fence_taken;
   logic [SeqW-1:0] seq_count_q;
   logic [1:0][FenceW-1:0] fence_count_q;
-  logic rel_pending_q;
-  logic [IdW-1:0] rel_pending_id_q;
+  logic rel_placed;
+  logic [IdW-1:0] rel_placed_id;
   logic [SeqW-1:0] rel_seq;
   logic [FenceW-1:0] rel_fences;
 
   assign reported_taken = report_valid && !report_lost && report.taken;
   assign fence_taken = reported_taken && (kind_q[report_id] == KindFence);
 
-  // A release taken in cycle t enters the decision stage in t+1, after the
-  // ring command reported in t+1 and before every later one
+  // A release takes its place in the cycle the decision stage counts it,
+  // after the ring command reported in that cycle and before every later
+  // one. It may have been handed back or parked before, which the ports do
+  // not show, so the harness reads that decision from the unit.
+  assign rel_placed = u_dut.counts_op && u_dut.b_op.released;
+  assign rel_placed_id = u_dut.b_op.ring_index[IdW-1:0];
   assign rel_seq = seq_count_q + SeqW'(reported_taken);
-  assign rel_fences = fence_count_q[queue_q[rel_pending_id_q]]
-                      + FenceW'(fence_taken && (queue_q[report_id] == queue_q[rel_pending_id_q]));
+  assign rel_fences = fence_count_q[queue_q[rel_placed_id]]
+                      + FenceW'(fence_taken && (queue_q[report_id] == queue_q[rel_placed_id]));
 
   // ---------------------------------------------------------------------------
   // Tracker: completes issued operations in any order
@@ -446,7 +462,6 @@ module fv_trm_ordering
       rel_next_q <= '0;
       seq_count_q <= '0;
       fence_count_q <= '0;
-      rel_pending_q <= 1'b0;
     end else begin
       // Free the stale commands and settle the reported one
       for (int q = 0; q < 2; q++) begin
@@ -475,11 +490,15 @@ module fv_trm_ordering
         end
       end
 
-      // Take the release of the previous cycle in its place
-      if (rel_pending_q) begin
-        state_q[rel_pending_id_q] <= IdTaken;
+      // Take a release in its place, and forget one handed back, which the
+      // release model offers again as a new one
+      if (rel_placed) begin
+        state_q[rel_placed_id] <= IdTaken;
       end
-      seq_count_q <= seq_count_q + SeqW'(reported_taken) + SeqW'(rel_pending_q);
+      if (slot_return_valid && slot_return.handback) begin
+        state_q[slot_return.slot[IdW-1:0]] <= IdFree;
+      end
+      seq_count_q <= seq_count_q + SeqW'(reported_taken) + SeqW'(rel_placed);
       if (fence_taken) begin
         fence_count_q[queue_q[report_id]] <= fence_count_q[queue_q[report_id]] + 1'b1;
       end
@@ -493,7 +512,6 @@ module fv_trm_ordering
         state_q[ring_id] <= IdSent;
         ring_next_q <= ring_next_q + 1'b1;
       end
-      rel_pending_q <= rel_take;
       if (rel_take) begin
         state_q[rel_id] <= IdSent;
         rel_next_q <= rel_next_q + 1'b1;
@@ -531,16 +549,15 @@ module fv_trm_ordering
       seq_q[report_id] <= seq_count_q;
       fences_q[report_id] <= fence_count_q[queue_q[report_id]];
     end
-    if (rel_pending_q) begin
-      seq_q[rel_pending_id_q] <= rel_seq;
-      fences_q[rel_pending_id_q] <= rel_fences;
+    if (rel_placed) begin
+      seq_q[rel_placed_id] <= rel_seq;
+      fences_q[rel_placed_id] <= rel_fences;
     end
     if (rel_take) begin
       kind_q[rel_id] <= rel_kind_now;
       queue_q[rel_id] <= rel.queue[0];
       node_q[rel_id] <= rel.cmd.dest[2:0];
       epoch_of_q[rel_id] <= '0;
-      rel_pending_id_q <= rel_id;
     end
     if (issue_take) begin
       slot_q[issue_id] <= issue.dest_slot;
@@ -724,7 +741,8 @@ module fv_trm_ordering
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
   assign unused_bits = ^{tag_ready, evt_cpl_valid, evt_cpl, prefetch_valid, prefetch, reg_req_ready,
-                         reg_rsp_valid, reg_rsp, idle, err, park_busy};
+                         reg_rsp_valid, reg_rsp, idle, err, park_busy, rel_open, sweep_valid,
+                         sweep_queue, slot_return.queue};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule

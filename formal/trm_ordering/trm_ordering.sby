@@ -38,11 +38,11 @@ overflow: vcd off
 smtbmc bitwuzla
 
 [script]
-fence: read_slang --top fv_trm_ordering -G Nodes=3 -G Failures=0 -G PutsAndFences=1 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_answers.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
-retire: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_answers.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
-progress: read_slang --top fv_trm_ordering -G Fair=1 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_answers.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
-quiet_order: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_answers.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
-overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -G IdW=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_answers.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering.sv fv_trm_ordering.sv
+fence: read_slang --top fv_trm_ordering -G Nodes=3 -G Failures=0 -G PutsAndFences=1 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
+retire: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
+progress: read_slang --top fv_trm_ordering -G Fair=1 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
+quiet_order: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
+overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -G IdW=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
 prep -top fv_trm_ordering
 fence: chformal -remove c:*IssueMatches_A c:*CompletionOnce_A c:*CompletionMatches_A c:*QuietAfterEarlier_A c:*QuietAfterFailed_A
 retire: chformal -remove c:*FenceHolds_A c:*QuietAfterFailed_A
@@ -60,9 +60,13 @@ rtl/units/trm_ordering/trm_ordering_park.sv
 rtl/units/trm_ordering/trm_ordering_merge.sv
 rtl/units/trm_ordering/trm_ordering_blocked.sv
 rtl/common/trm_rr_arb.sv
-rtl/units/trm_ordering/trm_ordering_answers.sv
+rtl/units/trm_ordering/trm_ordering_pick.sv
+rtl/units/trm_ordering/trm_ordering_posts.sv
+rtl/units/trm_ordering/trm_ordering_sweep.sv
+rtl/units/trm_ordering/trm_ordering_decide.sv
 rtl/units/trm_ordering/trm_ordering_issue.sv
 rtl/units/trm_ordering/trm_ordering_counts.sv
 rtl/units/trm_ordering/trm_ordering_fenced.sv
+rtl/units/trm_ordering/trm_ordering_regs.sv
 rtl/units/trm_ordering/trm_ordering.sv
 formal/trm_ordering/fv_trm_ordering.sv

@@ -1445,7 +1445,7 @@ module tb_trm_ordering;
       end
       if (u_dut.count_switch && (u_dut.park_used != 0)) parked_at_switch++;
       if (u_dut.count_switch && u_dut.cpl_accept) begin
-        if (u_dut.trk_cpl_i.queue != u_dut.b_op_q.queue) begin
+        if (u_dut.trk_cpl_i.queue != u_dut.b_op.queue) begin
           // another queue's retirement proves nothing here
         end else if (u_dut.trk_cpl_i.count_select == u_dut.cur_select) begin
           switch_old_retire++;

@@ -9,4 +9,6 @@ rtl/units/trm_ordering/trm_ordering_decide.sv
 rtl/units/trm_ordering/trm_ordering_issue.sv
 rtl/units/trm_ordering/trm_ordering_counts.sv
 rtl/units/trm_ordering/trm_ordering_fenced.sv
+rtl/units/trm_ordering/trm_ordering_regs.sv
+rtl/units/trm_ordering/trm_ordering_shadow.sv
 rtl/units/trm_ordering/trm_ordering.sv

@@ -8,73 +8,240 @@ module trm_ordering_decide
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic clk_en_i,
 
-    // operation in the decision stage
-    input logic    valid_i,
-    input trm_op_t op_i,
-    input logic    retry_i,
+    // ring commands, releases and list releases whose wait ended
+    input  logic                op_valid_i,
+    output logic                op_ready_o,
+    input  trm_op_t             op_i,
+    input  logic                rel_valid_i,
+    output logic                rel_ready_o,
+    input  trm_op_t             rel_i,
+    input  logic                retry_valid_i,
+    output logic                retry_take_o,
+    input  trm_op_t             retry_op_i,
+    input  logic    [SlotW-1:0] retry_slot_i,
 
-    // table of its queue, and the retirement not yet in the retired copy
-    input table_t                 table_i,
-    input numbers_t               retired_i,
-    input logic                   c1_valid_i,
-    input logic   [   QueueW-1:0] c1_queue_i,
-    input logic                   c1_tracked_i,
-    input logic   [DestSlotW-1:0] c1_entry_i,
-    input logic                   c1_select_i,
+    // table of the queue read for the next operation, and the retirement not
+    // yet in the retired copy
+    output logic                     table_re_o,
+    output logic     [   QueueW-1:0] table_raddr_o,
+    input  table_t                   table_i,
+    input  numbers_t                 retired_i,
+    input  logic                     c1_valid_i,
+    input  logic     [   QueueW-1:0] c1_queue_i,
+    input  logic                     c1_tracked_i,
+    input  logic     [DestSlotW-1:0] c1_entry_i,
+    input  logic                     c1_select_i,
 
-    // state of its queue
+    // state of the operation's queue
     input logic                   select_i,
     input logic                   fence_switched_i,
     input logic                   head_done_i,
     input logic                   head_event_i,
     input logic [DestEntries-1:0] fenced_i,
     input logic                   overflow_i,
-    input logic [     EpochW-1:0] epoch_i,
     input logic                   open_i,
-    input logic                   disabling_i,
-    input logic                   swept_i,
     input logic                   kept_queue_i,
+    input logic [  NumQueues-1:0] disabling_i,
+    input logic [  NumQueues-1:0] swept_i,
 
-    // shared room
-    input logic trigger_credit_i,
-    input logic post_room_i,
-    input logic ring_avail_i,
-    input logic kept_avail_i,
+    // shared room and outlets
+    input logic                     trigger_credit_i,
+    input logic                     post_room_i,
+    input logic                     ring_avail_i,
+    input logic     [    SlotW-1:0] ring_slot_i,
+    input logic                     kept_avail_i,
+    input logic     [    SlotW-1:0] kept_slot_i,
+    input logic                     tag_avail_i,
+    input trm_tag_t                 tag_i,
+    input logic                     issue_ready_i,
+    input logic                     cpl_ready_i,
+    input logic                     ctr_ready_i,
+    input logic     [CtrCountW-1:0] ctr_count_i,
 
-    output decide_e decide_o,
-    output park_kind_e wait_kind_o,
-    output logic must_wait_o,
-    output logic stale_o,
-    output logic [DestEntries-1:0] sel_o,
-    output logic [DestSlotW-1:0] sel_index_o,
-    output logic hit_o,
-    output logic [DestEntries-1:0] busy_o,
-    output logic [DestEntries-1:0] free_pick_o,
-    output logic any_free_o,
-    output logic join_select_o,
-    output logic wait_select_o,
-    output count_t park_count_o,
-    output table_t table_o,
-    output logic c1_same_queue_o,
+    // the operation and what became of it
+    output logic                     valid_o,
+    output trm_op_t                  op_o,
+    output trm_op_t                  own_op_o,
+    output logic                     retry_o,
+    output logic         [SlotW-1:0] slot_o,
+    output logic                     go_o,
+    output logic                     issue_o,
+    output logic                     complete_o,
+    output logic                     counter_o,
+    output logic                     block_o,
+    output logic                     handback_o,
+    output logic                     answer_block_o,
+    output logic                     room_block_o,
+    output logic                     event_block_o,
+    output logic                     post_send_o,
+    output logic                     once_leave_o,
+    output logic                     counts_op_o,
+    output logic                     count_new_o,
+    output logic                     park_o,
+    output park_kind_e               park_kind_o,
+    output logic         [SlotW-1:0] park_slot_o,
+    output logic                     count_switch_o,
+    output logic                     fence_applied_o,
+    output logic                     head_clear_o,
+    output logic                     disable_mark_o,
+    output logic                     event_taken_o,
+    output logic                     is_fence_o,
+    output logic                     is_disable_o,
+    output trm_ctr_cmd_t             ctr_o,
+    output trm_issue_t               issue_data_o,
+    output logic                     ring_live_o,
 
-    // kinds
-    output logic is_ring_o,
-    output logic is_post_o,
-    output logic is_fence_o,
-    output logic is_disable_o,
-    output logic is_disabled_event_o,
-    output logic needs_tag_o,
-    output logic is_counted_o,
-    output logic to_counter_o,
-    output logic cancel_o,
-    output logic post_fail_o,
-    output logic answer_wait_o,
-    output logic head_done_here_o,
-    output logic whole_after_o,
-    output logic whole_switch_o,
-    output logic disable_seen_o
+    // what it waits for and which entry it takes
+    output park_kind_e                   wait_kind_o,
+    output logic                         whole_switch_o,
+    output logic       [DestEntries-1:0] sel_o,
+    output logic       [  DestSlotW-1:0] sel_index_o,
+    output logic       [DestEntries-1:0] busy_o,
+    output logic       [DestEntries-1:0] free_pick_o,
+    output logic                         any_free_o,
+    output logic                         join_select_o,
+    output logic                         wait_select_o,
+    output count_t                       park_count_o,
+    output table_t                       table_o,
+
+    // what the front end and the counter unit are told
+    output logic             report_valid_o,
+    output trm_ord_report_t  report_o,
+    output logic             slot_return_valid_o,
+    output trm_slot_return_t slot_return_o,
+    output logic             idle_o
 );
+
+  logic b_valid_q;
+  logic b_retry_q;
+  logic [SlotW-1:0] b_slot_q;
+  trm_op_t b_op_q;
+  logic b_go;
+  decide_e decide;
+  logic must_wait;
+  logic stale;
+  logic hit;
+  logic c1_same_queue;
+  logic is_ring;
+  logic is_post;
+  logic is_fence;
+  logic is_disable;
+  logic is_disabled_event;
+  logic needs_tag;
+  logic is_counted;
+  logic to_counter;
+  logic cancel;
+  logic post_fail;
+  logic answer_wait;
+  logic head_done_here;
+  logic whole_after;
+  logic whole_switch;
+  logic disable_seen;
+  park_kind_e wait_kind;
+  logic [DestEntries-1:0] sel;
+  logic [DestSlotW-1:0] sel_index;
+  logic [DestEntries-1:0] busy;
+  logic [DestEntries-1:0] free_pick;
+  logic any_free;
+  logic join_select;
+  logic wait_select;
+  count_t park_count;
+
+  // ---------------------------------------------------------------------------
+  // Input
+  // ---------------------------------------------------------------------------
+
+  // A list release whose wait ended goes first, then a release, then a ring
+  // command. A release never waits here: one that must wait and cannot park
+  // is handed back. An add or set enters only with room on ctr_cmd for it and
+  // for a counter command still in this stage, so it never waits here, and a
+  // post enters without room, because it waits in its queue.
+  logic release_in;
+  logic new_go;
+  logic a_add_set;
+  logic b_holds_counter;
+  logic ctr_space;
+  logic advance;
+  logic take_retry;
+  logic take_release;
+  logic take_new;
+  logic a_valid;
+  trm_op_t a_op;
+  logic a_in_ready;
+
+  trm_skid #(
+      .Width($bits(trm_op_t))
+  ) u_op_in (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (op_valid_i && clk_en_i),
+      .in_ready_o (a_in_ready),
+      .in_data_i  (op_i),
+      .out_valid_o(a_valid),
+      .out_ready_i(take_new),
+      .out_data_o (a_op)
+  );
+
+  assign op_ready_o = a_in_ready && clk_en_i;
+
+  assign a_add_set = (a_op.status == ST_OK) && (a_op.event_type == EV_COMPLETION)
+                     && !a_op.released && !a_op.cmd.flags.triggered
+                     && ((a_op.cmd.opcode == OP_CTR_ADD) || (a_op.cmd.opcode == OP_CTR_SET));
+  assign release_in = rel_valid_i && clk_en_i;
+  assign b_holds_counter = b_valid_q && (b_op_q.status == ST_OK)
+                           && (b_op_q.event_type == EV_COMPLETION) && !b_op_q.released
+                           && (b_op_q.cmd.flags.triggered || (b_op_q.cmd.opcode == OP_CTR_ADD)
+                               || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign ctr_space = (32'(ctr_count_i) + 32'(b_holds_counter)) < CtrDepth;
+  assign new_go = a_valid && (!a_add_set || ctr_space);
+  assign advance = (!b_valid_q || b_go) && (retry_valid_i || release_in || new_go);
+  assign take_retry = advance && retry_valid_i;
+  assign take_release = advance && !retry_valid_i && release_in;
+  assign take_new = advance && !retry_valid_i && !release_in;
+  assign rel_ready_o = take_release;
+  assign retry_take_o = take_retry;
+
+  // Read again while the stage waits, so retirements are never missed
+  assign table_re_o = advance || (b_valid_q && !b_go);
+  always_comb begin
+    if (take_retry) begin
+      table_raddr_o = retry_op_i.queue;
+    end else if (take_release) begin
+      table_raddr_o = rel_i.queue;
+    end else if (take_new) begin
+      table_raddr_o = a_op.queue;
+    end else begin
+      table_raddr_o = b_op_q.queue;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      b_valid_q <= 1'b0;
+      b_retry_q <= 1'b0;
+    end else if (advance || b_go) begin
+      b_valid_q <= advance;
+      b_retry_q <= take_retry;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (advance) begin
+      if (take_retry) begin
+        b_op_q <= retry_op_i;
+      end else if (take_release) begin
+        b_op_q <= rel_i;
+      end else begin
+        b_op_q <= a_op;
+      end
+      b_slot_q <= retry_slot_i;
+    end
+  end
+
+  // Replay epochs, one per queue
+  logic [NumQueues-1:0][EpochW-1:0] epoch_q;
 
   // ---------------------------------------------------------------------------
   // Counts
@@ -90,27 +257,27 @@ module trm_ordering_decide
 
   // Take off the retirement not yet in the copy, and leave this cycle's to the
   // parking slot, off this path
-  assign c1_same_queue_o = c1_valid_i && (c1_queue_i == op_i.queue);
+  assign c1_same_queue = c1_valid_i && (c1_queue_i == b_op_q.queue);
   for (genvar k = 0; k < QueueCounts; k++) begin : g_total
     assign total_of[k] = table_i.issued.total[k] - retired_i.total[k]
-                         - count_t'(c1_same_queue_o && (c1_select_i == 1'(k)));
+                         - count_t'(c1_same_queue && (c1_select_i == 1'(k)));
   end
   assign total_cur = total_of[select_i];
   assign total_old = total_of[!select_i];
 
   for (genvar e = 0; e < DestEntries; e++) begin : g_entry
     logic c1_here;
-    assign c1_here = c1_same_queue_o && c1_tracked_i && (c1_entry_i == DestSlotW'(e));
+    assign c1_here = c1_same_queue && c1_tracked_i && (c1_entry_i == DestSlotW'(e));
     assign count[e] = table_i.issued.entry[e] - retired_i.entry[e] - count_t'(c1_here);
-    assign busy_o[e] = (count[e] != '0);
-    assign match[e] = busy_o[e] && (table_i.node[e] == op_i.cmd.dest);
-    assign free_entry[e] = !busy_o[e];
+    assign busy[e] = (count[e] != '0);
+    assign match[e] = busy[e] && (table_i.node[e] == b_op_q.cmd.dest);
+    assign free_entry[e] = !busy[e];
   end
 
-  assign hit_o = |match;
+  assign hit = |match;
   assign hit_fenced = |(match & fenced_i);
-  assign any_free_o = |free_entry;
-  assign free_pick_o = free_entry & (~free_entry + 1'b1);
+  assign any_free = |free_entry;
+  assign free_pick = free_entry & (~free_entry + 1'b1);
 
   // ---------------------------------------------------------------------------
   // Kinds
@@ -125,49 +292,49 @@ module trm_ordering_decide
   logic room_wait;
   logic drain_wait;
 
-  assign released = op_i.released;
-  assign at_once = released && op_i.rel_info.at_once;
-  assign event_op = (op_i.event_type == EV_COMPLETION);
+  assign released = b_op_q.released;
+  assign at_once = released && b_op_q.rel_info.at_once;
+  assign event_op = (b_op_q.event_type == EV_COMPLETION);
 
   // Releases of a disabling queue, releases moved by its sweep and its posts
   // complete as cancelled
-  assign cancel_o = ((op_i.status == ST_OK) && event_op && disabling_i
-                     && (released || op_i.cmd.flags.triggered))
-                    || (released && op_i.rel_info.cancelled);
+  assign cancel = ((b_op_q.status == ST_OK) && event_op && disabling_i[b_op_q.queue]
+                     && (released || b_op_q.cmd.flags.triggered))
+                    || (released && b_op_q.rel_info.cancelled);
 
-  assign is_op = (op_i.status == ST_OK) && event_op && !cancel_o;
-  assign is_ring_o = !released && event_op;
-  assign is_post_o = is_op && is_ring_o && op_i.cmd.flags.triggered;
-  assign is_counter = is_op && ((op_i.cmd.opcode == OP_CTR_ADD) || (op_i.cmd.opcode == OP_CTR_SET));
-  assign to_counter_o = is_counter || (is_post_o && trigger_credit_i && post_room_i);
-  assign post_fail_o = is_post_o && !trigger_credit_i;
-  assign room_wait = is_post_o && trigger_credit_i && !post_room_i;
-  assign needs_tag_o = is_op && !is_post_o && ((op_i.cmd.opcode == OP_PUT)
-                                   || (op_i.cmd.opcode == OP_PUT_INLINE)
-                                   || (op_i.cmd.opcode == OP_PUT_SIGNAL)
-                                   || (op_i.cmd.opcode == OP_GET)
-                                   || (op_i.cmd.opcode == OP_ATOMIC));
-  assign is_counted_o = needs_tag_o && (op_i.cmd.opcode != OP_GET);
-  assign is_fence_o = is_op && is_ring_o && (op_i.cmd.opcode == OP_FENCE);
+  assign is_op = (b_op_q.status == ST_OK) && event_op && !cancel;
+  assign is_ring = !released && event_op;
+  assign is_post = is_op && is_ring && b_op_q.cmd.flags.triggered;
+  assign is_counter = is_op && ((b_op_q.cmd.opcode == OP_CTR_ADD) || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign to_counter = is_counter || (is_post && trigger_credit_i && post_room_i);
+  assign post_fail = is_post && !trigger_credit_i;
+  assign room_wait = is_post && trigger_credit_i && !post_room_i;
+  assign needs_tag = is_op && !is_post && ((b_op_q.cmd.opcode == OP_PUT)
+                                   || (b_op_q.cmd.opcode == OP_PUT_INLINE)
+                                   || (b_op_q.cmd.opcode == OP_PUT_SIGNAL)
+                                   || (b_op_q.cmd.opcode == OP_GET)
+                                   || (b_op_q.cmd.opcode == OP_ATOMIC));
+  assign is_counted = needs_tag && (b_op_q.cmd.opcode != OP_GET);
+  assign is_fence = is_op && is_ring && (b_op_q.cmd.opcode == OP_FENCE);
   // A quiet cancelled by a queue disable still waits, so that its completion
   // is reported after those of the earlier operations of its queue
-  assign is_quiet = is_ring_o && (op_i.cmd.opcode == OP_QUIET)
-                    && ((op_i.status == ST_OK) || (op_i.status == ST_CANCELLED));
-  assign is_disable_o = (op_i.event_type == EV_QUEUE_DISABLED)
-                        || (op_i.event_type == EV_QUEUE_ERROR);
-  assign is_disabled_event_o = (op_i.event_type == EV_QUEUE_DISABLED);
+  assign is_quiet = is_ring && (b_op_q.cmd.opcode == OP_QUIET)
+                    && ((b_op_q.status == ST_OK) || (b_op_q.status == ST_CANCELLED));
+  assign is_disable = (b_op_q.event_type == EV_QUEUE_DISABLED)
+                        || (b_op_q.event_type == EV_QUEUE_ERROR);
+  assign is_disabled_event = (b_op_q.event_type == EV_QUEUE_DISABLED);
 
-  assign stale_o = is_ring_o && (op_i.epoch != epoch_i);
+  assign stale = is_ring && (b_op_q.epoch != epoch_q[b_op_q.queue]);
 
   // A cancelled command or the disabled event marks its queue disabling
-  assign disable_seen_o = !stale_o && (is_disabled_event_o
-                                       || (is_ring_o && (op_i.status == ST_CANCELLED)));
+  assign disable_seen = !stale && (is_disabled_event
+                                       || (is_ring && (b_op_q.status == ST_CANCELLED)));
 
   // A fence, quiet or queue event acts only once no post of its queue is
   // open, and the disabled event only once the queue is swept and holds no
   // parked release
-  assign answer_wait_o = ((is_fence_o || is_quiet || is_disable_o) && open_i)
-                         || (is_disabled_event_o && (!swept_i || kept_queue_i));
+  assign answer_wait = ((is_fence || is_quiet || is_disable) && open_i)
+                         || (is_disabled_event && (!swept_i[b_op_q.queue] || kept_queue_i));
 
   // ---------------------------------------------------------------------------
   // Waits
@@ -182,51 +349,51 @@ module trm_ordering_decide
 
   // Only the command that blocked may use its drained wait: a queue event
   // never uses a quiet's or fence's, which a disable may have given back
-  assign head_done_here_o = head_done_i && (head_event_i ? is_disable_o : (is_quiet || is_fence_o));
-  assign whole_kind = !head_done_here_o && !answer_wait_o
-                      && (is_quiet || is_disable_o || (is_fence_o && overflow_i));
-  assign whole_after_o = whole_kind && (total_old != '0);
-  assign whole_switch_o = whole_kind && (total_old == '0) && (total_cur != '0);
-  assign drain_wait = is_counted_o && !at_once && fence_switched_i && (total_old != '0);
-  assign join_select_o = at_once ? op_i.rel_info.count_select : select_i;
-  assign wait_select_o = whole_switch_o ? select_i : !select_i;
+  assign head_done_here = head_done_i && (head_event_i ? is_disable : (is_quiet || is_fence));
+  assign whole_kind = !head_done_here && !answer_wait
+                      && (is_quiet || is_disable || (is_fence && overflow_i));
+  assign whole_after = whole_kind && (total_old != '0);
+  assign whole_switch = whole_kind && (total_old == '0) && (total_cur != '0);
+  assign drain_wait = is_counted && !at_once && fence_switched_i && (total_old != '0);
+  assign join_select = at_once ? b_op_q.rel_info.count_select : select_i;
+  assign wait_select = whole_switch ? select_i : !select_i;
 
   // What the operation must wait for, if anything
   always_comb begin
-    must_wait_o = 1'b0;
-    wait_kind_o = released && !at_once ? ParkRelease : ParkEntry;
-    sel_o = '0;
-    if (is_counted_o && hit_o) begin
-      must_wait_o = hit_fenced;
-      sel_o = match;
-    end else if (is_counted_o && any_free_o) begin
-      sel_o = free_pick_o;
+    must_wait = 1'b0;
+    wait_kind = released && !at_once ? ParkRelease : ParkEntry;
+    sel = '0;
+    if (is_counted && hit) begin
+      must_wait = hit_fenced;
+      sel = match;
+    end else if (is_counted && any_free) begin
+      sel = free_pick;
     end
     if (drain_wait) begin
-      must_wait_o = 1'b1;
-      wait_kind_o = ParkDrain;
-    end else if (whole_after_o || whole_switch_o) begin
-      must_wait_o = 1'b1;
-      wait_kind_o = is_fence_o ? ParkFence : ParkQueue;
+      must_wait = 1'b1;
+      wait_kind = ParkDrain;
+    end else if (whole_after || whole_switch) begin
+      must_wait = 1'b1;
+      wait_kind = is_fence ? ParkFence : ParkQueue;
     end
   end
 
   always_comb begin
-    sel_index_o = '0;
+    sel_index = '0;
     for (int unsigned e = 0; e < DestEntries; e++) begin
-      if (sel_o[e]) begin
-        sel_index_o = sel_index_o | DestSlotW'(e);
+      if (sel[e]) begin
+        sel_index = sel_index | DestSlotW'(e);
       end
     end
   end
 
   always_comb begin
-    if ((wait_kind_o == ParkEntry) || (wait_kind_o == ParkRelease)) begin
-      park_count_o = count[sel_index_o];
-    end else if (whole_switch_o) begin
-      park_count_o = total_cur;
+    if ((wait_kind == ParkEntry) || (wait_kind == ParkRelease)) begin
+      park_count = count[sel_index];
+    end else if (whole_switch) begin
+      park_count = total_cur;
     end else begin
-      park_count_o = total_old;
+      park_count = total_old;
     end
   end
 
@@ -242,57 +409,241 @@ module trm_ordering_decide
   // stops its ring, and blocks if it does.
   logic release_parks;
 
-  assign release_parks = retry_i || (!kept_queue_i && kept_avail_i);
+  assign release_parks = b_retry_q || (!kept_queue_i && kept_avail_i);
 
   always_comb begin
-    if (stale_o) begin
-      decide_o = DecideDrop;
-    end else if (answer_wait_o) begin
-      decide_o = DecideAnswerWait;
+    if (stale) begin
+      decide = DecideDrop;
+    end else if (answer_wait) begin
+      decide = DecideAnswerWait;
     end else if (room_wait) begin
-      decide_o = DecideRoomWait;
-    end else if (to_counter_o) begin
-      decide_o = DecideCounter;
-    end else if (must_wait_o && released && !release_parks) begin
-      decide_o = DecideHandback;
-    end else if (must_wait_o && released && (wait_kind_o == ParkRelease)) begin
-      decide_o = DecideParkRelease;
-    end else if (must_wait_o && released && (wait_kind_o == ParkDrain)) begin
-      decide_o = DecideParkDrain;
-    end else if (must_wait_o && released) begin
-      decide_o = DecideParkEntry;
-    end else if (must_wait_o && (!ring_avail_i || is_disable_o || whole_after_o
-                                 || (wait_kind_o == ParkDrain))) begin
-      decide_o = DecideBlock;
-    end else if (must_wait_o && (wait_kind_o == ParkEntry)) begin
-      decide_o = DecideParkEntry;
-    end else if (must_wait_o && (wait_kind_o == ParkFence)) begin
-      decide_o = DecideParkFence;
-    end else if (must_wait_o) begin
-      decide_o = DecideParkQueue;
-    end else if (needs_tag_o) begin
-      decide_o = DecideIssue;
+      decide = DecideRoomWait;
+    end else if (to_counter) begin
+      decide = DecideCounter;
+    end else if (must_wait && released && !release_parks) begin
+      decide = DecideHandback;
+    end else if (must_wait && released && (wait_kind == ParkRelease)) begin
+      decide = DecideParkRelease;
+    end else if (must_wait && released && (wait_kind == ParkDrain)) begin
+      decide = DecideParkDrain;
+    end else if (must_wait && released) begin
+      decide = DecideParkEntry;
+    end else if (must_wait && (!ring_avail_i || is_disable || whole_after
+                                 || (wait_kind == ParkDrain))) begin
+      decide = DecideBlock;
+    end else if (must_wait && (wait_kind == ParkEntry)) begin
+      decide = DecideParkEntry;
+    end else if (must_wait && (wait_kind == ParkFence)) begin
+      decide = DecideParkFence;
+    end else if (must_wait) begin
+      decide = DecideParkQueue;
+    end else if (needs_tag) begin
+      decide = DecideIssue;
     end else begin
-      decide_o = DecideComplete;
+      decide = DecideComplete;
     end
   end
 
   // Count the operation in its count and its entry
   always_comb begin
     table_o = table_i;
-    table_o.issued.total[join_select_o] = table_i.issued.total[join_select_o] + 1'b1;
+    table_o.issued.total[join_select] = table_i.issued.total[join_select] + 1'b1;
     for (int unsigned e = 0; e < DestEntries; e++) begin
-      if (sel_o[e]) begin
+      if (sel[e]) begin
         table_o.issued.entry[e] = table_i.issued.entry[e] + 1'b1;
-        table_o.node[e] = op_i.cmd.dest;
+        table_o.node[e] = b_op_q.cmd.dest;
       end
     end
   end
 
-  // The ring index and trigger slot only pass through
+  always_comb begin
+    case (decide)
+      DecideParkEntry: park_kind_o = ParkEntry;
+      DecideParkFence: park_kind_o = ParkFence;
+      DecideParkDrain: park_kind_o = ParkDrain;
+      DecideParkRelease: park_kind_o = ParkRelease;
+      default: park_kind_o = ParkQueue;
+    endcase
+  end
+
+  // Releases park in a kept slot, a retried one in its own
+  always_comb begin
+    if (b_retry_q) begin
+      park_slot_o = b_slot_q;
+    end else if (b_op_q.released) begin
+      park_slot_o = kept_slot_i;
+    end else begin
+      park_slot_o = ring_slot_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Outlets
+  // ---------------------------------------------------------------------------
+
+  // Move on once every outlet the kind can use is free, with no term of this
+  // cycle's retirement so that the tracker's completion stays off this path.
+  // A stale operation, a wait, a handback and an uncounted park need none.
+  logic park_want;
+  logic no_outlet;
+  logic b_wait;
+  logic reported;
+
+  assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
+                     || (decide == DecideParkQueue) || (decide == DecideParkDrain)
+                     || (decide == DecideParkRelease);
+  assign no_outlet = stale || (decide == DecideBlock) || (decide == DecideAnswerWait)
+                     || (decide == DecideRoomWait) || (decide == DecideHandback)
+                     || (decide == DecideParkRelease) || (decide == DecideParkDrain);
+  assign b_go = b_valid_q && (no_outlet
+                              || ((!needs_tag || (tag_avail_i && issue_ready_i))
+                                  && (needs_tag || to_counter || cpl_ready_i)
+                                  && (!to_counter || ctr_ready_i)
+                                  && (!park_want || b_op_q.released || ring_avail_i)));
+
+  assign go_o = b_go;
+  assign issue_o = b_go && (decide == DecideIssue);
+  assign block_o = b_go && (decide == DecideBlock);
+  assign complete_o = b_go && (decide == DecideComplete);
+  assign counter_o = b_go && (decide == DecideCounter);
+  assign handback_o = b_go && (decide == DecideHandback);
+  assign answer_block_o = b_go && (decide == DecideAnswerWait);
+  assign room_block_o = b_go && (decide == DecideRoomWait);
+  assign event_block_o = answer_block_o && is_disabled_event;
+  assign post_send_o = counter_o && is_post;
+  assign once_leave_o = b_go && b_op_q.released && b_op_q.rel_info.at_once
+                        && ((decide == DecideIssue) || (decide == DecideComplete));
+  assign counts_op_o = b_go && ((decide == DecideIssue) || (decide == DecideParkEntry));
+  assign count_new_o = counts_op_o && is_counted && !hit;
+  assign park_o = b_go && park_want;
+  // A fence applies when it switches, also when it blocks, and not again when
+  // it comes back with its wait drained. A fence that waits for its open
+  // posts does not apply.
+  assign fence_applied_o = b_go && !stale && is_fence && !head_done_here && !whole_after
+                           && !answer_wait;
+  assign count_switch_o = b_go && !stale && whole_switch && !answer_wait;
+  assign b_wait = b_go && is_ring && (park_o || block_o || answer_block_o || room_block_o);
+  assign reported = (is_ring && !stale) || is_disable;
+  assign head_clear_o = b_go && reported && !answer_wait;
+  assign disable_mark_o = b_go && disable_seen;
+  assign event_taken_o = b_go && is_disabled_event && !answer_wait && (decide == DecideComplete);
+
+  // A post with no trigger slot left completes at once with its own status,
+  // and a release or post of a disabling queue as cancelled
+  always_comb begin
+    own_op_o = b_op_q;
+    if (post_fail) begin
+      own_op_o.status = ST_NO_TRIGGER_SLOT;
+    end else if (cancel) begin
+      own_op_o.status = ST_CANCELLED;
+    end
+  end
+
+  assign valid_o = b_valid_q;
+  assign op_o = b_op_q;
+  assign retry_o = b_retry_q;
+  assign slot_o = b_slot_q;
+  assign is_fence_o = is_fence;
+  assign is_disable_o = is_disable;
+
+  // Build the counter command, with the count select current at a post
+  always_comb begin
+    ctr_o.cmd = b_op_q.cmd;
+    ctr_o.queue = b_op_q.queue;
+    ctr_o.ring_index = b_op_q.ring_index;
+    ctr_o.count_select = join_select;
+    if (is_post) begin
+      ctr_o.kind = CTR_CMD_POST;
+    end else if (b_op_q.cmd.opcode == OP_CTR_SET) begin
+      ctr_o.kind = CTR_CMD_SET;
+    end else begin
+      ctr_o.kind = CTR_CMD_ADD;
+    end
+  end
+  assign ring_live_o = is_ring && !stale;
+  assign wait_kind_o = wait_kind;
+  assign whole_switch_o = whole_switch;
+  assign sel_o = sel;
+  assign sel_index_o = sel_index;
+  assign busy_o = busy;
+  assign free_pick_o = free_pick;
+  assign any_free_o = any_free;
+  assign join_select_o = join_select;
+  assign wait_select_o = wait_select;
+  assign park_count_o = park_count;
+
+  // A waiting ring command makes the later commands of its queue stale
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (b_wait) begin
+      epoch_q[b_op_q.queue] <= epoch_q[b_op_q.queue] + 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reports and slot returns
+  // ---------------------------------------------------------------------------
+
+  // Tell the front end what became of each ring command
+  logic report_valid_q;
+  trm_ord_report_t report_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_valid_q <= 1'b0;
+    end else begin
+      report_valid_q <= b_go && reported;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_go && reported) begin
+      report_q.queue  <= b_op_q.queue;
+      report_q.taken  <= !block_o && !answer_block_o && !room_block_o;
+      report_q.rewind <= b_wait || block_o || answer_block_o;
+    end
+  end
+
+  assign report_valid_o = report_valid_q && clk_en_i;
+  assign report_o = report_q;
+
+  // Return the slot of every release that reached this stage, once
+  logic slot_return_q;
+  trm_slot_return_t slot_return_data_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_return_q <= 1'b0;
+    end else begin
+      slot_return_q <= b_go && b_op_q.released && !b_retry_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_go && b_op_q.released && !b_retry_q) begin
+      slot_return_data_q.slot <= b_op_q.rel_info.slot;
+      slot_return_data_q.queue <= b_op_q.queue;
+      slot_return_data_q.handback <= (decide == DecideHandback);
+    end
+  end
+
+  assign slot_return_valid_o = slot_return_q;
+  assign slot_return_o = slot_return_data_q;
+
+  assign idle_o = !a_valid && !b_valid_q && !report_valid_q && !slot_return_q;
+
+  // Issue with the tag on hand, the entry taken and the count joined
+  assign issue_data_o.op = b_op_q;
+  assign issue_data_o.tag = tag_i;
+  assign issue_data_o.dest_slot = sel_index;
+  assign issue_data_o.tracked = |sel;
+  assign issue_data_o.count_select = join_select;
+
+  // The wait flag is folded into the decision
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
-  assign unused_bits = ^{op_i.ring_index, op_i.rel_info.slot};
+  assign unused_bits = ^{must_wait};
   // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
@@ -301,11 +652,32 @@ module trm_ordering_decide
 
   `TRM_ASSERT(OneEntryPerDest_A, $onehot0(match))
   `TRM_ASSERT(TotalCoversEntries_A,
-              valid_i |-> (32'(total_cur) + 32'(total_old) >= 32'(count[sel_index_o])))
-  `TRM_ASSERT(ReleaseNeverDropped_A, (valid_i && released) |-> !stale_o && (decide_o != DecideBlock))
-  `TRM_ASSERT(RingNeverDrains_A, (valid_i && is_ring_o && !stale_o) |-> !drain_wait)
-  `TRM_ASSERT(RetryOnlyListRelease_A, (valid_i && retry_i) |-> released && !at_once)
-  `TRM_ASSERT(OnceKeepsSelect_A, (valid_i && at_once && is_op) |-> (join_select_o == select_i))
-  `TRM_ASSERT(AnswerWaitOnlyRing_A, (valid_i && answer_wait_o) |-> (is_ring_o || is_disable_o))
+              b_valid_q |-> (32'(total_cur) + 32'(total_old) >= 32'(count[sel_index])))
+  `TRM_ASSERT(ReleaseNeverDropped_A,
+              (b_valid_q && b_op_q.released) |-> !stale && (decide != DecideBlock))
+  `TRM_ASSERT(RingNeverDrains_A, (b_valid_q && is_ring && !stale) |-> !drain_wait)
+  `TRM_ASSERT(RetryOnlyListRelease_A, (b_valid_q && b_retry_q) |-> b_op_q.released && !at_once)
+  `TRM_ASSERT(OnceKeepsSelect_A, (b_valid_q && at_once && is_op) |-> (join_select == select_i))
+  `TRM_ASSERT(AnswerWaitOnlyRing_A, (b_valid_q && answer_wait) |-> (is_ring || is_disable))
+  `TRM_ASSERT(AnswerWaitChangesNothing_A,
+              answer_block_o |-> !fence_applied_o && !counts_op_o && !park_o)
+  `TRM_ASSERT(BlockOnlyRing_A,
+              block_o |-> (is_ring && (!ring_avail_i || whole_after)) || is_disable)
+  `TRM_ASSERT(EventNeverParks_A, park_o |-> !is_disable)
+  `TRM_ASSERT(PostNeverParks_A, (b_go && is_post) |-> !park_o && !counts_op_o)
+  `TRM_ASSERT(CounterNeverWaits_A, (b_valid_q && to_counter) |-> ctr_ready_i)
+  `TRM_ASSERT(RoomWaitOnlyPost_A, room_block_o |-> is_post && is_ring)
+  `TRM_ASSERT(HandbackOnlyRelease_A, handback_o |-> b_op_q.released && !b_retry_q)
+  `TRM_ASSERT(ReleaseNeverWaitsAtInput_A,
+              (rel_valid_i && clk_en_i && (!b_valid_q || b_go) && !retry_valid_i) |-> rel_ready_o)
+  `TRM_ASSERT(OnlyDisablingCancels_A,
+              (b_go && cancel && !b_op_q.rel_info.cancelled) |-> disabling_i[b_op_q.queue])
+  `TRM_ASSERT(OneReturnPerRelease_A, slot_return_q |=> !slot_return_q || $past(b_go, 1))
+  `TRM_COVER(Block_C, block_o)
+  `TRM_COVER(StaleDropped_C, b_go && stale)
+  `TRM_COVER(Handback_C, handback_o)
+  `TRM_COVER(ReleaseParks_C, park_o && b_op_q.released && !b_retry_q)
+  `TRM_COVER(OnceParks_C, park_o && b_op_q.released && b_op_q.rel_info.at_once)
+  `TRM_COVER(CancelRelease_C, b_go && b_op_q.released && cancel)
 
 endmodule

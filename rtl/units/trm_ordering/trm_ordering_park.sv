@@ -5,9 +5,7 @@
 module trm_ordering_park
   import trm_pkg::*;
   import trm_ordering_pkg::*;
-#(
-    localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1
-) (
+(
     input logic clk_i,
     input logic rst_ni,
 
@@ -23,11 +21,11 @@ module trm_ordering_park
     output logic [NumQueues-1:0] kept_queues_o,
 
     // list releases whose wait ended, to be decided again
-    output logic                 retry_valid_o,
-    output logic [    SlotW-1:0] retry_slot_o,
-    output trm_op_t              retry_op_o,
-    input  logic                 retry_take_i,
-    input  logic [NumQueues-1:0] disabling_i,
+    output logic                    retry_valid_o,
+    output logic    [    SlotW-1:0] retry_slot_o,
+    output trm_op_t                 retry_op_o,
+    input  logic                    retry_take_i,
+    input  logic    [NumQueues-1:0] disabling_i,
 
     // decision stage results
     input logic                       decide_i,
@@ -207,8 +205,8 @@ module trm_ordering_park
     logic entry_match;
     logic select_match;
     logic waits_count;
-    assign queue_match = (op_q[s].queue == retire_queue_i);
-    assign entry_match = retire_tracked_i && (entry_q[s] == retire_entry_i);
+    assign queue_match  = (op_q[s].queue == retire_queue_i);
+    assign entry_match  = retire_tracked_i && (entry_q[s] == retire_entry_i);
     assign select_match = (wait_select_q[s] == retire_select_i);
     logic waits_entry;
     assign waits_count = (state_q[s] == SlotWaitQueue) || (state_q[s] == SlotWaitDrain);
@@ -428,8 +426,9 @@ module trm_ordering_park
   `TRM_ASSERT(
       ReleaseParksKeptSlot_A,
       (park_i && park_op_i.released && !retry_i) |-> (state_q[park_slot_i] == SlotFree) && !RingMask[park_slot_i])
-  `TRM_ASSERT(RetryParksOwnSlot_A,
-              (park_i && retry_i) |-> (park_slot_i == retry_held_i) && (state_q[park_slot_i] == SlotHeld))
+  `TRM_ASSERT(
+      RetryParksOwnSlot_A,
+      (park_i && retry_i) |-> (park_slot_i == retry_held_i) && (state_q[park_slot_i] == SlotHeld))
   `TRM_ASSERT(RetryHeld_A, (decide_i && retry_i) |-> (state_q[retry_held_i] == SlotHeld))
   `TRM_ASSERT(
       ReleaseKinds_A,

@@ -12,7 +12,7 @@ module trm_ordering_pick
     input  logic                 advance_i,
     output logic                 valid_o,
     output logic [NumQueues-1:0] pick_o,
-    output logic [QueueW-1:0]    queue_o
+    output logic [   QueueW-1:0] queue_o
 );
 
   // One round-robin pick over every queue is too deep for the clock, so the

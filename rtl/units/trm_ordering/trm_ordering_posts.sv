@@ -30,17 +30,41 @@ module trm_ordering_posts
     input logic              park_leave_i,
     input logic [QueueW-1:0] park_leave_queue_i,
 
-    // queues whose disabled event must wait for more than its open posts
-    input logic [NumQueues-1:0] event_hold_i,
+    // queues that hold a parked release
+    input logic [NumQueues-1:0] kept_queues_i,
+
+    // a release handed back, with what it waits for, and retirements in
+    // completion stage 1
+    input  logic                   handback_i,
+    input  logic                   wait_drain_i,
+    input  logic   [DestSlotW-1:0] wait_entry_i,
+    input  logic                   wait_select_i,
+    input  count_t                 wait_count_i,
+    input  logic                   retire_valid_i,
+    input  logic   [   QueueW-1:0] retire_queue_i,
+    input  logic                   retire_tracked_i,
+    input  logic   [DestSlotW-1:0] retire_entry_i,
+    input  logic                   retire_select_i,
+    output logic   [NumQueues-1:0] rel_open_o,
+
+    // a queue seen disabling, its disabled event taken, and its sweep
+    input  logic                 disable_mark_i,
+    input  logic                 event_taken_i,
+    output logic                 sweep_valid_o,
+    input  logic                 sweep_ready_i,
+    output logic [   QueueW-1:0] sweep_queue_o,
+    input  logic                 sweep_done_valid_i,
+    input  logic [   QueueW-1:0] sweep_done_queue_i,
+    output logic [NumQueues-1:0] disabling_o,
+    output logic [NumQueues-1:0] swept_o,
 
     // room on the counter command stream
     input logic ctr_room_i,
 
-    output logic                                 trigger_credit_o,
-    output logic [$clog2(NumTriggered + 1)-1:0]  trigger_credits_o,
-    output logic                                 post_room_o,
-    output logic                                 open_o,
-    output logic [NumQueues-1:0]                 unanswered_o,
+    output logic                                trigger_credit_o,
+    output logic [$clog2(NumTriggered + 1)-1:0] trigger_credits_o,
+    output logic                                post_room_o,
+    output logic                                open_o,
 
     output logic              resume_valid_o,
     output logic [QueueW-1:0] resume_queue_o,
@@ -74,7 +98,7 @@ module trm_ordering_posts
     end
   end
 
-  assign trigger_credit_o = (credit_q != '0);
+  assign trigger_credit_o  = (credit_q != '0);
   assign trigger_credits_o = credit_q;
 
   // Take post room per post sent, and get it back with its answer
@@ -105,6 +129,9 @@ module trm_ordering_posts
   logic [QueueW-1:0] pick_queue;
   logic pick_valid;
   logic block_any;
+  logic [NumQueues-1:0] unanswered_any_q;
+  logic [NumQueues-1:0] event_hold;
+  logic sweep_idle;
 
   assign open_o = open_any_q[decide_queue_i];
   assign block_any = answer_block_i || room_block_i;
@@ -116,21 +143,21 @@ module trm_ordering_posts
         unanswered_q[q] <= '0;
       end
       open_any_q <= '0;
-      unanswered_o <= '0;
+      unanswered_any_q <= '0;
       wait_q <= '0;
       wait_room_q <= '0;
       wait_event_q <= '0;
       ready_q <= '0;
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        logic here;
-        logic answered;
-        logic linked;
-        logic left;
-        logic waits;
-        logic room_kind;
-        logic event_kind;
-        logic ends;
+        logic  here;
+        logic  answered;
+        logic  linked;
+        logic  left;
+        logic  waits;
+        logic  room_kind;
+        logic  event_kind;
+        logic  ends;
         open_t open;
         room_t unanswered;
         here = (decide_queue_i == QueueW'(q));
@@ -143,21 +170,21 @@ module trm_ordering_posts
         open_q[q] <= open;
         unanswered_q[q] <= unanswered;
         open_any_q[q] <= (open != '0);
-        unanswered_o[q] <= (unanswered != '0);
+        unanswered_any_q[q] <= (unanswered != '0);
 
         // Record the kind of a new wait
         waits = wait_q[q] || (block_any && here);
         room_kind = (block_any && here) ? room_block_i : wait_room_q[q];
         event_kind = (block_any && here) ? event_block_i : wait_event_q[q];
         if (block_any && here) begin
-          wait_room_q[q] <= room_block_i;
+          wait_room_q[q]  <= room_block_i;
           wait_event_q[q] <= event_block_i;
         end
 
         // Mark a waiting queue ready once what it waits for is there
-        ends = room_kind ? room_ready_q : ((open == '0) && !(event_kind && event_hold_i[q]));
+        ends = room_kind ? room_ready_q : ((open == '0) && !(event_kind && event_hold[q]));
         if (waits && ends) begin
-          wait_q[q] <= 1'b0;
+          wait_q[q]  <= 1'b0;
           ready_q[q] <= 1'b1;
         end else begin
           wait_q[q] <= waits;
@@ -199,25 +226,107 @@ module trm_ordering_posts
   assign resume_valid_o = resume_q && clk_en_i;
   assign resume_queue_o = resume_queue_q;
 
+  // ---------------------------------------------------------------------------
+  // Sweeps
+  // ---------------------------------------------------------------------------
+
+  // The disabled event waits for the sweep and for the queue's parked release
+  assign event_hold = ~swept_o | kept_queues_i;
+
+  trm_ordering_sweep u_sweep (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clk_en_i     (clk_en_i),
+      .mark_i       (disable_mark_i),
+      .taken_i      (event_taken_i),
+      .queue_i      (decide_queue_i),
+      .unanswered_i (unanswered_any_q),
+      .sweep_valid_o(sweep_valid_o),
+      .sweep_ready_i(sweep_ready_i),
+      .sweep_queue_o(sweep_queue_o),
+      .done_valid_i (sweep_done_valid_i),
+      .done_queue_i (sweep_done_queue_i),
+      .disabling_o  (disabling_o),
+      .swept_o      (swept_o),
+      .idle_o       (sweep_idle)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Release waits
+  // ---------------------------------------------------------------------------
+
+  // A handed-back release keeps its queue's bit clear until the count that it
+  // waits for reaches zero. A queue that is disabling takes every release.
+  logic [NumQueues-1:0] release_waits;
+  logic [NumQueues-1:0] rel_open_q;
+
+  // verilator lint_off PINCONNECTEMPTY
+  trm_ordering_blocked u_release_wait (
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .clk_en_i              (clk_en_i),
+      .retire_valid_i        (retire_valid_i),
+      .retire_queue_i        (retire_queue_i),
+      .retire_tracked_i      (retire_tracked_i),
+      .retire_entry_i        (retire_entry_i),
+      .retire_select_i       (retire_select_i),
+      .queue_i               (decide_queue_i),
+      .count_i               (1'b0),
+      .count_select_i        (1'b0),
+      .block_i               (handback_i),
+      .block_total_i         (wait_drain_i),
+      .block_entry_i         (wait_entry_i),
+      .block_select_i        (wait_select_i),
+      .block_switched_i      (1'b0),
+      .block_event_i         (1'b0),
+      .block_count_i         (wait_count_i),
+      .slot_resume_i         (1'b0),
+      .slot_resume_queue_i   ('0),
+      .release_resume_i      (1'b0),
+      .release_resume_queue_i('0),
+      .blocked_o             (release_waits),
+      .queue_waits_total_o   (),
+      .head_done_o           (),
+      .head_done_queue_o     (),
+      .head_done_event_o     (),
+      .resume_valid_o        (),
+      .resume_queue_o        (),
+      .idle_o                ()
+  );
+  // verilator lint_on PINCONNECTEMPTY
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rel_open_q <= '0;
+    end else begin
+      rel_open_q <= ~release_waits | disabling_o;
+    end
+  end
+
+  assign rel_open_o = rel_open_q;
+
   // The counter unit may answer whenever a post is unanswered
-  assign idle_o = (room_q == AllRoom) && (ready_q == '0) && !resume_q;
+  assign idle_o = (room_q == AllRoom) && (ready_q == '0) && !resume_q && sweep_idle;
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
   `TRM_ASSERT(AnswersOnlyAwake_A, answer_valid_i |-> clk_en_i)
+  `TRM_ASSERT(OpenWhileDisabling_A, ((disabling_o & $past(disabling_o)) & ~rel_open_o) == '0)
   `TRM_ASSERT(SendWithCredit_A, post_send_i |-> trigger_credit_o && post_room_o)
   `TRM_ASSERT(CreditsWithinSlots_A, 32'(credit_q) <= NumTriggered)
   `TRM_ASSERT(RoomWithinBound_A, 32'(room_q) <= PostRoom)
   `TRM_ASSERT(AnswerWasSent_A, answer_valid_i |-> (unanswered_q[answer_i.queue] != '0))
-  `TRM_ASSERT(LinkWasOpen_A, (answer_valid_i && !answer_i.at_once) |-> (open_q[answer_i.queue] != '0))
+  `TRM_ASSERT(LinkWasOpen_A,
+              (answer_valid_i && !answer_i.at_once) |-> (open_q[answer_i.queue] != '0))
   `TRM_ASSERT(OnceLeaveWasOpen_A, once_leave_i |-> (open_q[decide_queue_i] != '0))
   `TRM_ASSERT(ParkLeaveWasOpen_A, park_leave_i |-> (open_q[park_leave_queue_i] != '0))
   `TRM_ASSERT(OpenCoversUnanswered_A,
               answer_valid_i |-> (32'(open_q[answer_i.queue]) >= 32'(unanswered_q[answer_i.queue])))
   `TRM_ASSERT(BlockOnlyOpen_A, answer_block_i && !event_block_i |-> open_o)
-  `TRM_ASSERT(WaitingQueueSendsNothing_A, post_send_i |-> !wait_q[decide_queue_i] && !ready_q[decide_queue_i])
+  `TRM_ASSERT(WaitingQueueSendsNothing_A,
+              post_send_i |-> !wait_q[decide_queue_i] && !ready_q[decide_queue_i])
   `TRM_COVER(ReadyOnLinked_C, answer_valid_i && !answer_i.at_once && wait_q[answer_i.queue])
   `TRM_COVER(ReadyOnOnceLeave_C, once_leave_i && wait_q[decide_queue_i])
   `TRM_COVER(ReadyOnParkLeave_C, park_leave_i && wait_q[park_leave_queue_i])

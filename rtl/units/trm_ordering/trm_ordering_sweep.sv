@@ -40,7 +40,7 @@ module trm_ordering_sweep
   logic [QueueW-1:0] queue_q;
 
   // Sweep a disabling queue once none of its posts is unanswered
-  assign request = disabling_q & ~sent_q & ~unanswered_i;
+  assign request   = disabling_q & ~sent_q & ~unanswered_i;
   assign pick_take = pick_valid && (!valid_q || (sweep_ready_i && clk_en_i));
 
   trm_ordering_pick u_pick (
