@@ -22,36 +22,6 @@ Features not complete
   without end, so counter adds and sets of other queues do wait behind its
   posts, against the plan. A post whose counter is busy would have to wait
   apart from the stream, or be refused so that only its queue waits.
-* The ordering unit keeps at most seven posts open, from their entry into the
-  decision stage to their answer. An eighth post waits at the decision stage's
-  input, and the ring commands of every queue behind it wait with it, until
-  an answer is stored or a release at once is decided. Answers go ahead of
-  it, so the wait lasts the counter unit's latency, or a walk, or until a
-  parking slot can be reserved for a release at once. Releases of a queue
-  whose fence waits for an overflowed table to drain can hold every release
-  slot, and then seven releases at once of another queue stay in the answer
-  buffer and the eighth post of any queue stops every queue until that drain
-  ends. A full answer buffer would have to be a wait of the posting queue
-  alone, and releases that wait for a drain would have to leave one slot
-  free.
-* A queue disable does not sweep the trigger slots. A post of the queue
-  stored in a counter's list stays there and keeps its slot, and once
-  released it completes after the disabled event and counts in the queue
-  when it is enabled again, possibly under a new owner. Each such teardown
-  keeps a slot until the counter reaches the threshold. The answer stream
-  carries a cancelled flag for the sweep, which is not built. A sweep alone
-  would also miss a release that has left the counter unit but waits at the
-  front end's release output when the queue is disabled, so the disabled
-  event must also wait for the queue's releases in flight, or the decision
-  stage must complete releases of a draining queue with ``CANCELLED``.
-* A released put or atomic that waits behind a fence of its own queue on an
-  overflowed table holds its parking slot until the operations before the
-  fence have completed. A stream of such releases can take every kept slot
-  and every queue-head slot that a release may use, and releases of every
-  queue then wait at the front end's release output until that fence's
-  queue drains. Releases at once of other queues wait in the answer buffer
-  meanwhile, and once the open posts reach their limit, a post of any queue
-  stops the decision stage's input, and every queue's ring commands with it.
 * A quiet or a fence on an overflowed table that finds no free queue-head
   parking slot blocks its queue, and completes only once its queue is read
   again after the drain, about one host read later. The bound of 4 cycles
@@ -78,6 +48,30 @@ Features not complete
 * A queue event may use a drained-wait flag only when an event set it. No
   unit or top-level test reaches the case in which a disable gives back a
   blocked quiet that is never read again before the disabled event.
+* A handed-back release keeps its queue's ``rel_open`` bit clear until the
+  entry or old count that it waited for has counted down from its value at
+  the handback. Operations counted into that entry after the handback are
+  not added, so the bit can rise early and the release can be handed back
+  again, once for each retirement of the entry at most.
+* A list release that must wait parks uncounted and without a tag, so the
+  initiator gets no read-ahead notice for it, and once its wait ends it is
+  decided again before it issues, two cycles later than a parked ring
+  command. The 6-cycle fence latency is not met for such a release.
+* Every disable sweeps all trigger slots, also for a queue that holds none,
+  so a disabled event waits at least one sweep of 1,024 slots (64 in the
+  reduced configuration).
+* A room wait ends for every waiting queue once a post-room credit and room
+  on ``ctr_cmd`` are back, and the queues that lose the race wait again,
+  each with a give-back and a read of its commands.
+* A queue is marked disabling only when a cancelled command or its disabled
+  event reaches the decision stage. A release of the queue decided before
+  that is decided as for an active queue.
+* The open and unanswered post counts of every queue are held in flops
+  (15 bits a queue, 3,840 bits at full size) with an adder per queue. The
+  ordering unit was not synthesized again after this change, so its area and
+  its margin at 2.5 ns are not known. The decision stage now also compares
+  the queue with the four kept parking slots and reads the queue's
+  disabling and swept bits.
 * A post released at once can take effect before an earlier post of the same
   counter and threshold whose list release still waits at the front end's
   release output, so a fence after the later post can order a put behind it
@@ -97,10 +91,6 @@ Features not complete
   commands past the failed one before its refetch count runs out, because
   the fetch is not bounded by the failed index. Those reads are dropped when
   they land.
-* A release from a counter's list waits at the front end's release output,
-  and a release at once in the ordering unit's answer buffer, when no kept
-  parking slot is free and fewer than two queue-head slots are. A fence or
-  quiet behind the post of a release at once waits with it.
 * The ordering unit's properties that nothing passes a fence to a fenced
   destination and that every counted operation retires exactly once are
   proved at its ports to 9 cycles only, and its progress bounds to 14, with
@@ -109,7 +99,11 @@ Features not complete
   (``trm_ordering_overflow``, 11 cycles). The fence proof sends only puts,
   inline puts and fences.
   The proofs leave out the queue disabled event, counter commands, posts and
-  their answers, and puts with signal, and hold the clock enable high.
+  their answers, the disable sweep and puts with signal, and hold the clock
+  enable high. Their releases come from a counter's list only. A release
+  that parks uncounted or is handed back is not seen at the ports, so the
+  harness places a release in its queue's order in the cycle the decision
+  stage counts it, read from the unit, and forgets one that is handed back.
 * While an atomic cache line is marked for invalidation, the atomics that
   wait for it hold entries of the atomic unit's wait storage (16, or 8 in
   the reduced configuration). A stream of atomics to the marked line fills
@@ -141,6 +135,14 @@ Test weaknesses
   queues and an allowance of 16, so every waiting queue may keep its head.
   The allowance count and its bound are otherwise checked by assertions in
   the front end.
+* The ordering unit's testbench enters a list release into its model when
+  it issues, not when the decision stage counts it, so a quiet decided
+  between the two is not checked against it. It accepts a ``CANCELLED``
+  completion of a list release that it saw taken whenever its queue was
+  marked disabling since, because whether the unit had parked or issued it
+  is not visible at the ports. It treats a release at once as no longer open
+  once its slot comes back, also when it parked, and leaves the rest of that
+  rule to the fence order check.
 * The ordering unit's testbench accepts a post that fails with
   ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
   were held by posts it had sent, because the slots freed between the
