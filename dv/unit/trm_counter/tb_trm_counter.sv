@@ -49,13 +49,19 @@ module tb_trm_counter;
   logic ctr_cmd_valid_i;
   logic ctr_cmd_ready_o;
   trm_ctr_cmd_t ctr_cmd_i;
-  logic stored_valid_o;
-  logic [QueueW-1:0] stored_queue_o;
-  logic answer_valid_o;
-  trm_slot_answer_t answer_o;
+  logic post_answer_valid_o;
+  trm_post_answer_t post_answer_o;
   logic release_valid_o;
   logic release_ready_i;
   trm_release_t release_o;
+  logic [NumQueues-1:0] rel_open_i;
+  logic slot_return_valid_i;
+  trm_slot_return_t slot_return_i;
+  logic sweep_valid_i;
+  logic sweep_ready_o;
+  logic [QueueW-1:0] sweep_queue_i;
+  logic sweep_done_valid_o;
+  logic [QueueW-1:0] sweep_done_queue_o;
 
   trm_clk_gate u_gate (
       .clk_i    (clk_i),
@@ -81,13 +87,19 @@ module tb_trm_counter;
       .ctr_cmd_valid_i  (ctr_cmd_valid_i),
       .ctr_cmd_ready_o  (ctr_cmd_ready_o),
       .ctr_cmd_i        (ctr_cmd_i),
-      .stored_valid_o   (stored_valid_o),
-      .stored_queue_o   (stored_queue_o),
-      .answer_valid_o   (answer_valid_o),
-      .answer_o         (answer_o),
-      .release_valid_o  (release_valid_o),
-      .release_ready_i  (release_ready_i),
-      .release_o        (release_o)
+      .post_answer_valid_o(post_answer_valid_o),
+      .post_answer_o      (post_answer_o),
+      .release_valid_o    (release_valid_o),
+      .release_ready_i    (release_ready_i),
+      .release_o          (release_o),
+      .rel_open_i         (rel_open_i),
+      .slot_return_valid_i(slot_return_valid_i),
+      .slot_return_i      (slot_return_i),
+      .sweep_valid_i      (sweep_valid_i),
+      .sweep_ready_o      (sweep_ready_o),
+      .sweep_queue_i      (sweep_queue_i),
+      .sweep_done_valid_o (sweep_done_valid_o),
+      .sweep_done_queue_o (sweep_done_queue_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -101,6 +113,15 @@ module tb_trm_counter;
     bit                at_once;
     bit                released;
   } open_post_t;
+
+  // A release that the ordering unit gives back
+  typedef struct {
+    int unsigned       id;
+    logic [TrigSlotW-1:0] slot;
+    logic [QueueW-1:0] queue;
+    bit                handback;
+    longint unsigned   due;
+  } slot_return_t;
 
   counter_model model;
 
@@ -124,6 +145,22 @@ module tb_trm_counter;
   trm_ctr_cmd_t cmd_script[$];
   trm_cpl_t cpl_script[$];
   int unsigned next_id;
+
+  // The ordering unit's side: slots held, releases to give back, queues open
+  int unsigned slots_held;
+  slot_return_t returns[$];
+  int unsigned handed[int unsigned];
+  bit [TrigSlotW-1:0] sent_slots[int unsigned];
+  longint unsigned closed_until[NumQueues];
+  int unsigned handback_rate;
+  int unsigned close_rate;
+  int unsigned answers_at_once;
+  int unsigned releases_at_once;
+  int unsigned handbacks;
+  bit sweeping;
+  logic [QueueW-1:0] swept_queue;
+  bit sweep_finished;
+  longint unsigned release_wait_limit;
 
   int unsigned cpl_rate;
   int unsigned cmd_rate;
@@ -307,74 +344,69 @@ module tb_trm_counter;
     model.command(cmd, kind);
     if (cmd.kind == CTR_CMD_POST) begin
       posts++;
+      slots_held++;
       posts_open.push_back('{id: cmd.cmd.local_addr[31:0], queue: cmd.queue,
                            at_once: (kind == POST_AT_ONCE), released: 1'b0});
       accepted_at[cmd.cmd.local_addr[31:0]] = now;
-      if (posts_open.size() > OpenPosts) fail("more posts open than the ordering unit allows");
+      if (posts_open.size() > PostRoom) fail("more posts open than the post room allows");
+      if (slots_held > NumTriggered) fail("more slots held than there are");
+      if (sweeping && cmd.queue == swept_queue) fail("a post of a queue being swept");
     end else begin
       commands++;
       if (index < NumCounters) note_update(index);
     end
   endtask
 
-  // Match a stored answer to the oldest listed post of its queue
-  task automatic take_stored(logic [QueueW-1:0] queue);
+  // Match an answer to the oldest open post of its queue. The answer names
+  // only the queue, so the kind of each answer is counted and checked against
+  // the releases at once at the end.
+  task automatic take_post_answer(trm_post_answer_t answer);
     int found;
     found = -1;
     foreach (posts_open[i]) begin
-      if (found < 0 && posts_open[i].queue == queue && !posts_open[i].at_once) found = i;
+      if (found < 0 && posts_open[i].queue == answer.queue) found = i;
     end
     if (found < 0) begin
-      fail($sformatf("stored answer for queue %0d with no listed post open", queue));
+      fail($sformatf("answer for queue %0d with no post open", answer.queue));
     end else begin
       done_at[posts_open[found].id] = now;
       posts_open.delete(found);
     end
+    if (answer.at_once) answers_at_once++;
   endtask
 
-  // A list release is owed by the model
+  // Check a release against the model, or as one given back before, and
+  // plan its return
   task automatic take_release(trm_release_t command);
     string problem;
-    problem = model.take_release(command, 1'b0);
-    if (problem != "") fail(problem);
-    foreach (posts_open[i]) begin
-      if (posts_open[i].id == command.cmd.local_addr[31:0]) begin
-        fail("a post released at once came on the list release output");
-      end
-    end
-    released_at[command.cmd.local_addr[31:0]] = now;
-    if (first_release_at == 0) first_release_at = now;
-  endtask
-
-  // A post released at once is answered with its command
-  task automatic take_answer(trm_slot_answer_t answer);
-    string problem;
-    int found;
-    if (answer.cancelled) fail("a slot answer is marked cancelled");
-    problem = model.take_release(answer.command, 1'b1);
-    if (problem != "") fail(problem);
-    found = -1;
-    foreach (posts_open[i]) begin
-      if (posts_open[i].id == answer.command.cmd.local_addr[31:0]) found = i;
-    end
-    if (found < 0) begin
-      fail("a slot answer for no open post");
+    int unsigned id;
+    bit back;
+    id = command.cmd.local_addr[31:0];
+    if (handed.exists(id)) begin
+      if (handed[id] != command.slot) fail($sformatf("post %0d came back in another slot", id));
+      handed.delete(id);
     end else begin
-      if (!posts_open[found].at_once) fail("a listed post was answered with its command");
-      posts_open.delete(found);
+      problem = model.take_release(command);
+      if (problem != "") fail(problem);
+      released_at[id] = now;
+      if (first_release_at == 0) first_release_at = now;
+      if (command.at_once) releases_at_once++;
     end
-    released_at[answer.command.cmd.local_addr[31:0]] = now;
-    done_at[answer.command.cmd.local_addr[31:0]] = now;
-    if (first_release_at == 0) first_release_at = now;
+    foreach (sent_slots[other]) begin
+      if (sent_slots[other] == command.slot) fail($sformatf("slot %0d sent twice", command.slot));
+    end
+    sent_slots[id] = command.slot;
+    if (sweeping && command.queue == swept_queue && sweep_finished) begin
+      fail("a release of the swept queue after its sweep ended");
+    end
+    back = chance(handback_rate) && !(sweeping && command.queue == swept_queue);
+    returns.push_back('{id: id, slot: command.slot, queue: command.queue, handback: back,
+                        due: now + longint'($urandom_range(1, 12))});
   endtask
 
-  // As the ordering unit does, send a post only with a free slot and room for
-  // its answer. Posts and listed or owed slots may be counted twice here,
-  // which only holds a post back a little longer.
+  // As the ordering unit does, send a post only with a free slot and room
   function automatic bit post_allowed();
-    int unsigned in_use;
-    in_use = model.listed_total() + model.owed_total_count() + posts_open.size();
-    return (posts_open.size() < OpenPosts) && (in_use < NumTriggered);
+    return (posts_open.size() < PostRoom) && (slots_held < NumTriggered);
   endfunction
 
   always @(posedge clk_i) begin
@@ -424,13 +456,27 @@ module tb_trm_counter;
         last_progress = now;
         take_release(release_o);
       end
-      if (answer_valid_o) begin
+      if (post_answer_valid_o) begin
         last_progress = now;
-        take_answer(answer_o);
+        take_post_answer(post_answer_o);
       end
-      if (stored_valid_o) begin
+      if (slot_return_valid_i) begin
+        if (slot_return_i.handback) begin
+          handed[returns[0].id] = slot_return_i.slot;
+          handbacks++;
+        end else begin
+          slots_held--;
+        end
+        sent_slots.delete(returns[0].id);
+        void'(returns.pop_front());
+      end
+      if (sweep_valid_i && sweep_ready_o) sweep_valid_i <= 1'b0;
+      if (sweep_done_valid_o) begin
+        if (!sweeping || sweep_done_queue_o != swept_queue) begin
+          fail($sformatf("sweep done for queue %0d with no sweep", sweep_done_queue_o));
+        end
+        sweep_finished = 1'b1;
         last_progress = now;
-        take_stored(stored_queue_o);
       end
       if (err_o !== '0) fail("unexpected error report");
 
@@ -474,6 +520,20 @@ module tb_trm_counter;
         end
       end
       release_ready_i   <= chance(release_rate);
+
+      // Give slots back in order, one a cycle. A queue whose release is
+      // given back stays closed for a while.
+      slot_return_valid_i <= 1'b0;
+      if (returns.size() != 0 && returns[0].due <= now) begin
+        slot_return_valid_i <= 1'b1;
+        slot_return_i <= '{slot: returns[0].slot, queue: returns[0].queue,
+                           handback: returns[0].handback};
+        if (returns[0].handback) closed_until[returns[0].queue] = now + 20;
+      end
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (closed_until[q] < now && chance(close_rate)) closed_until[q] = now + $urandom_range(1, 30);
+        rel_open_i[q] <= (closed_until[q] < now) || (sweeping && q == swept_queue);
+      end
     end
   end
 
@@ -528,14 +588,25 @@ module tb_trm_counter;
       bit busy;
       bit waiting;
       busy = (posts_open.size() != 0) || (reg_inflight.size() != 0) || (busy_until >= now)
-             || (model.owed_total_count() != 0);
-      if (busy && idle_o) fail("idle with work outstanding");
+             || (model.owed_total_count() != 0) || (returns.size() != 0) || (handed.size() != 0);
+      if (busy && idle_o) begin
+        fail($sformatf("idle with work outstanding: %0d posts open, %0d owed, %0d returns, %0d given back",
+                       posts_open.size(), model.owed_total_count(), returns.size(), handed.size()));
+      end
       if (release_valid_o && idle_o) fail("idle with a release offered");
       waiting = (posts_open.size() != 0) || (reg_inflight.size() != 0)
-                || (!holding_releases && model.owed_total_count() != 0);
+                || (!holding_releases && (model.owed_total_count() != 0 || handed.size() != 0));
       if (!waiting || holding_releases) last_progress = now;
       if (now - last_progress > longint'(WatchdogCycles)) begin
         $display("FAIL %s no progress for %0d cycles", testname, WatchdogCycles);
+        for (int unsigned index = 0; index < NumCounters; index++) begin
+          foreach (model.owed[index][i]) begin
+            $display("%s: owed post %0d on counter %0d, threshold %0d, queue %0d, count %0d",
+                     testname, model.owed[index][i], index,
+                     model.posts[model.owed[index][i]].threshold,
+                     model.posts[model.owed[index][i]].command.queue, model.success[index]);
+          end
+        end
         $fatal(1);
       end
     end
@@ -597,19 +668,26 @@ module tb_trm_counter;
     settle_scripts();
     settle_registers();
     waited = 0;
-    while ((posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o)
-           && waited < QuietCycles) begin
+    while ((posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o
+            || returns.size() != 0 || handed.size() != 0) && waited < QuietCycles) begin
       @(negedge clk_i);
       waited++;
     end
-    if (posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o) begin
+    if (posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o || returns.size() != 0
+        || handed.size() != 0) begin
       fail($sformatf(
-           "%s: %0d posts open, %0d releases owed, idle %b",
+           "%s: %0d posts open, %0d releases owed, %0d returns, %0d given back, idle %b",
            when,
            posts_open.size(),
            model.owed_total_count(),
+           returns.size(),
+           handed.size(),
            idle_o
            ));
+    end
+    if (slots_held != model.listed_total()) begin
+      fail($sformatf("%s: %0d slots held with %0d posts listed", when, slots_held,
+                     model.listed_total()));
     end
   endtask
 
@@ -652,8 +730,8 @@ module tb_trm_counter;
   endtask
 
   task automatic check_quiet(string when);
-    if (cpl_ready_o || ctr_cmd_ready_o || reg_req_ready_o || reg_rsp_valid_o || stored_valid_o
-        || answer_valid_o || release_valid_o) begin
+    if (cpl_ready_o || ctr_cmd_ready_o || reg_req_ready_o || reg_rsp_valid_o || post_answer_valid_o
+        || release_valid_o || sweep_ready_o || sweep_done_valid_o) begin
       fail($sformatf("a ready or valid is high %s", when));
     end
   endtask
@@ -670,6 +748,13 @@ module tb_trm_counter;
     posts_open.delete();
     cmd_script.delete();
     cpl_script.delete();
+    returns.delete();
+    handed.delete();
+    sent_slots.delete();
+    slots_held = 0;
+    slot_return_valid_i <= 1'b0;
+    sweep_valid_i <= 1'b0;
+    sweeping = 1'b0;
     model.reset();
     repeat (length) begin
       @(negedge clk_i);
@@ -967,9 +1052,8 @@ module tb_trm_counter;
     settle("after posts during a run");
   endtask
 
-  // A post released at once is answered with its command at once, while the
-  // front end holds off a list release that is due ahead of it, and a listed
-  // post of another queue is answered meanwhile
+  // A post released at once is answered at once, and its release passes a
+  // list release of a queue that cannot take one
   task automatic case_answer();
     int unsigned index;
     int unsigned other;
@@ -981,12 +1065,10 @@ module tb_trm_counter;
     other = used_counter[11];
     set_to(index, 64'd100);
     set_to(other, 64'd0);
-    settle("before holding the release");
+    settle("before closing a queue");
 
-    // Hold the release input low from here on, with a list release due
-    holding_releases = 1'b1;
-    release_rate = 0;
-    repeat (2) @(negedge clk_i);
+    // Close queue 4 with a list release due on it
+    closed_until[4] = now + 100000;
     listed_first = post_on_queue(other, 64'd1, QueueW'(4));
     settle_posts();
     add_to(other, 64'd1);
@@ -998,21 +1080,21 @@ module tb_trm_counter;
     settle_scripts();
     repeat (ReleaseLatency) @(negedge clk_i);
     if (!done_at.exists(at_once_id)) begin
-      fail("a post released at once was not answered while a list release was held");
-    end else if (done_at[at_once_id] - accepted_at[at_once_id] > ReleaseLatency) begin
-      fail($sformatf("a post released at once was answered after %0d cycles",
-                     done_at[at_once_id] - accepted_at[at_once_id]));
+      fail("a post released at once was not answered beside a closed queue");
+    end else if (!released_at.exists(at_once_id)
+                 || released_at[at_once_id] - accepted_at[at_once_id] > ReleaseLatency) begin
+      fail("a release at once waited behind a closed queue");
     end else begin
-      $display("%s: answered at once in %0d cycles beside a held list release", testname,
-               done_at[at_once_id] - accepted_at[at_once_id]);
+      $display("%s: answered in %0d cycles and released in %0d beside a closed queue", testname,
+               done_at[at_once_id] - accepted_at[at_once_id],
+               released_at[at_once_id] - accepted_at[at_once_id]);
     end
-    if (!done_at.exists(listed_id)) fail("a listed post was not answered while a release was held");
-    if (released_at.exists(listed_first)) fail("a release was taken while the input was held low");
+    if (!done_at.exists(listed_id)) fail("a listed post was not answered beside a closed queue");
+    if (released_at.exists(listed_first)) fail("a release was sent to a closed queue");
 
-    // Take the list release
-    holding_releases = 1'b0;
-    release_rate = 100;
-    settle("after the held release");
+    // Open the queue again
+    closed_until[4] = now;
+    settle("after opening the queue");
     if (!released_at.exists(listed_first)) fail("the held list release was not taken");
     add_to(other, 64'd1000);
     settle("after releasing the listed post");
@@ -1252,6 +1334,21 @@ module tb_trm_counter;
     reg_req_valid_i = 1'b0;
     reg_req_i = '0;
     release_ready_i = 1'b0;
+    rel_open_i = '1;
+    slot_return_valid_i = 1'b0;
+    slot_return_i = '0;
+    sweep_valid_i = 1'b0;
+    sweep_queue_i = '0;
+    slots_held = 0;
+    handback_rate = 0;
+    close_rate = 0;
+    answers_at_once = 0;
+    releases_at_once = 0;
+    handbacks = 0;
+    sweeping = 1'b0;
+    sweep_finished = 1'b0;
+    swept_queue = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) closed_until[q] = 0;
     completions = 0;
     commands = 0;
     posts = 0;

@@ -23,6 +23,7 @@ package tb_trm_counter_pkg;
     count_t       threshold;
     trm_release_t command;
     bit           at_once;
+    bit           sweep;    // listed when its queue's sweep began
   } post_t;
 
   typedef enum int unsigned {
@@ -50,6 +51,9 @@ package tb_trm_counter_pkg;
     int unsigned listed_count;
     int unsigned run_releases;
     int unsigned longest_run;
+    int unsigned cancelled;
+    int unsigned overtaken[int unsigned];
+    int unsigned excused;
 
     // Register halves
     bit held_valid;
@@ -67,6 +71,8 @@ package tb_trm_counter_pkg;
       reset();
       for (int unsigned k = 0; k < POST_KINDS; k++) post_kinds[k] = 0;
       released = 0;
+      cancelled = 0;
+      excused = 0;
       run_releases = 0;
       longest_run = 0;
     endfunction
@@ -78,6 +84,7 @@ package tb_trm_counter_pkg;
         owed[i].delete();
       end
       posts.delete();
+      overtaken.delete();
       owed_count = 0;
       listed_count = 0;
       held_valid = 1'b0;
@@ -134,8 +141,13 @@ package tb_trm_counter_pkg;
       entry.id = cmd.cmd.local_addr[31:0];
       entry.index = int'(cmd.cmd.payload[PayTriggerCounterLsb+:11]) % NumCounters;
       entry.threshold = cmd.cmd.payload[PayThresholdLsb+:64];
-      entry.command = '{cmd: cmd.cmd, queue: cmd.queue, ring_index: cmd.ring_index};
+      entry.command = '0;
+      entry.command.cmd = cmd.cmd;
+      entry.command.queue = cmd.queue;
+      entry.command.ring_index = cmd.ring_index;
+      entry.command.count_select = cmd.count_select;
       entry.at_once = 1'b0;
+      entry.sweep = 1'b0;
       posts[entry.id] = entry;
 
       // Release at once only if nothing listed is at or below the count
@@ -179,25 +191,69 @@ package tb_trm_counter_pkg;
       endcase
     endfunction
 
-    // Check a release against the owed queue of its counter. Releases from
-    // the list leave in list order. A post released at once is answered on a
-    // path of its own, so it may pass list releases still owed.
-    function string take_release(trm_release_t command, bit answer);
+    // Mark the listed posts of a queue whose sweep begins
+    function void sweep(logic [QueueW-1:0] queue);
+      for (int unsigned index = 0; index < NumCounters; index++) begin
+        foreach (lists[index][i]) begin
+          if (posts[lists[index][i]].command.queue == queue) posts[lists[index][i]].sweep = 1'b1;
+        end
+      end
+    endfunction
+
+    // Posts of a queue still listed or owed
+    function int unsigned held_of(logic [QueueW-1:0] queue);
+      int unsigned held = 0;
+      foreach (posts[id]) if (posts[id].command.queue == queue) held++;
+      return held;
+    endfunction
+
+    // Check a release against the posts of its counter. A list release must
+    // be owed and leave behind every owed post of its counter and queue that
+    // lies ahead of it in list order. A post that the unit held back while its
+    // counter was busy may instead be placed later and released at once,
+    // after list releases ahead of which the model put it, so such an
+    // overtake is only noted here and excused by that release at once. A
+    // swept post may come cancelled instead.
+    function string take_release(trm_release_t command);
       int unsigned id;
       int unsigned index;
       int position;
+      bit in_list;
       id = command.cmd.local_addr[31:0];
       if (!posts.exists(id)) return $sformatf("release of unknown post %0d", id);
       index = posts[id].index;
-      if (posts[id].at_once != answer) begin
-        return $sformatf("post %0d released on the %s path", id, answer ? "answer" : "list");
+      if (command.cmd !== posts[id].command.cmd || command.queue !== posts[id].command.queue
+          || command.ring_index !== posts[id].command.ring_index
+          || command.count_select !== posts[id].command.count_select) begin
+        return $sformatf("post %0d released altered", id);
       end
       position = -1;
-      foreach (owed[index][i]) begin
-        if ((position < 0) && (answer ? (owed[index][i] == id) : !posts[owed[index][i]].at_once))
-        begin
-          position = i;
+      foreach (owed[index][i]) if (owed[index][i] == id) position = i;
+      in_list = 1'b0;
+      foreach (lists[index][i]) if (lists[index][i] == id) in_list = 1'b1;
+      if (command.cancelled) begin
+        if (!posts[id].sweep) return $sformatf("post %0d cancelled with no sweep", id);
+        if (overtaken.exists(id)) begin
+          overtaken.delete(id);
+          excused++;
         end
+        if (position >= 0) begin
+          owed[index].delete(position);
+          owed_count--;
+        end else if (in_list) begin
+          foreach (lists[index][i]) begin
+            if (lists[index][i] == id) begin
+              lists[index].delete(i);
+              break;
+            end
+          end
+          listed_count--;
+        end else begin
+          return $sformatf("cancelled post %0d is neither listed nor owed", id);
+        end
+        posts.delete(id);
+        cancelled++;
+        return "";
       end
       if (position < 0) begin
         return $sformatf(
@@ -208,11 +264,24 @@ package tb_trm_counter_pkg;
             success[index]
         );
       end
-      if (owed[index][position] != id) begin
-        return $sformatf("post %0d released on counter %0d, expected post %0d first", id, index,
-                         owed[index][position]);
+      if (command.at_once) begin
+        if (overtaken.exists(id)) begin
+          overtaken.delete(id);
+          excused++;
+        end
+      end else begin
+        if (overtaken.exists(id)) begin
+          return $sformatf("post %0d released from the list after post %0d of a higher place", id,
+                           overtaken[id]);
+        end
+        // Posts released at once in the model leave in any order
+        for (int i = 0; i < position; i++) begin
+          if (!posts[id].at_once && !posts[owed[index][i]].at_once
+              && posts[owed[index][i]].command.queue == command.queue) begin
+            overtaken[owed[index][i]] = id;
+          end
+        end
       end
-      if (command !== posts[id].command) return $sformatf("post %0d released altered", id);
       owed[index].delete(position);
       owed_count--;
       posts.delete(id);

@@ -34,15 +34,25 @@ module trm_counter
     input  trm_ctr_cmd_t ctr_cmd_i,
 
     // Answers to posts, with no ready
-    output logic              stored_valid_o,
-    output logic [QueueW-1:0] stored_queue_o,
-    output logic              answer_valid_o,
-    output trm_slot_answer_t  answer_o,
+    output logic             post_answer_valid_o,
+    output trm_post_answer_t post_answer_o,
 
-    // Released triggered commands
-    output logic         release_valid_o,
-    input  logic         release_ready_i,
-    output trm_release_t release_o
+    // Released triggered commands, and the queues that can take one
+    output logic                 release_valid_o,
+    input  logic                 release_ready_i,
+    output trm_release_t         release_o,
+    input  logic [NumQueues-1:0] rel_open_i,
+
+    // Trigger slots coming back, with no ready
+    input logic             slot_return_valid_i,
+    input trm_slot_return_t slot_return_i,
+
+    // Disable sweep of a queue's trigger slots
+    input  logic              sweep_valid_i,
+    output logic              sweep_ready_o,
+    input  logic [QueueW-1:0] sweep_queue_i,
+    output logic              sweep_done_valid_o,
+    output logic [QueueW-1:0] sweep_done_queue_o
 );
 
   localparam int unsigned HalfW = 32;
@@ -96,18 +106,18 @@ module trm_counter
   logic cmd_update;
   logic cmd_post;
   counter_t post_index;
-  logic post_blocked;
-  logic post_seen_q;
-  logic post_clear_q;
-  counter_t post_index_q;
-  logic s0_list;
-  logic post_ok;
   logic alloc_valid;
   slot_t alloc_slot;
   logic engine_valid;
   logic engine_ready;
   access_t engine_access;
-  logic hold_posts;
+  logic [2:0] engine_request;
+  logic [2:0] engine_grant;
+  logic [1:0] engine_index;
+  logic engine_any;
+  access_t run_access;
+  access_t walker_access;
+  access_t sweep_access;
   logic [1:0] source_request;
   logic [1:0] source_grant;
   logic source_index;
@@ -122,6 +132,7 @@ module trm_counter
   access_t s0_q;
   update_t s0_update;
   trm_release_t post_command_q;
+  logic store;
 
   // Read stage
   logic s1_valid_q;
@@ -148,35 +159,74 @@ module trm_counter
   address_t prev_address_q;
   count_t prev_value_q;
 
-  // List state, runs and walks
+  // List state
   logic list_active;
+  counter_t decide_index;
+  logic [NumCounters-1:0] busy;
+  logic walker_hold;
+  logic retry_reached;
+  logic sweep_hold;
   logic run_push;
   counter_t run_index;
-  logic walk_push;
-  walk_t walk_job;
-  logic link_write;
-  slot_t link_addr;
-  link_t link_data;
-  logic list_release;
-  slot_t list_release_slot;
-  logic list_post_done;
-  logic [QueueW-1:0] list_post_done_queue;
+  logic post_done;
+  logic post_retry;
+  place_e post_place;
+  walk_t post_walk;
+  link_write_t list_next;
+  link_write_t list_prev;
+  logic listed;
+  slot_t listed_slot;
+  append_t list_append;
+  logic check_done;
+  logic lock_done;
+  logic lock_ok;
+  logic sweep_step_done;
+  list_t last_list;
   logic start;
-  run_t start_run;
+  counter_t start_index;
+  logic update;
+  counter_t update_index;
+  count_t update_count;
   logic raise;
   counter_t raise_index;
   count_t raise_count;
-  logic engine_release_valid;
-  slot_t engine_release_slot;
-  logic engine_post_done_valid;
-  logic [QueueW-1:0] engine_post_done_queue;
-  logic engine_active;
 
-  // Answers and releases
-  logic now_valid;
-  trm_release_t now_command;
+  // Runs, walks and the sweep
+  logic run_valid;
+  logic run_ready;
+  logic run_active;
+  append_t run_append;
+  logic walker_valid;
+  logic walker_ready;
+  logic walker_active;
+  link_write_t walk_next;
+  link_write_t walk_prev;
+  slot_t walk_link_prev;
+  slot_t walk_link_next;
+  logic sweep_valid;
+  logic sweep_ready;
+  logic sweep_active;
+  logic sweep_hold_valid;
+  logic sweep_idle;
+  counter_t sweep_hold_index;
+  logic sweep_unlink;
+  slot_t sweep_unlink_prev;
+  slot_t sweep_unlink_next;
+  count_t sweep_tail_threshold;
+  logic [QueueW-1:0] sweep_queue;
+  logic sweep_queue_clear;
+
+  // Slots
+  logic [2:0] word_request;
+  slot_t [2:0] word_address;
+  logic [2:0] word_grant;
+  slot_word_t word_rdata;
+  slot_t [NumTriggered-1:0] next_links;
+  slot_t [NumTriggered-1:0] prev_links;
+  slot_state_e [NumTriggered-1:0] slot_state;
+  logic [NumTriggered-1:0][QueueW-1:0] slot_queue;
   logic release_valid;
-  logic release_active;
+  logic slots_active;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -255,35 +305,11 @@ module trm_counter
                       && (32'(ctr_cmd_i.cmd.counter.index) < NumCounters);
   assign post_index = counter_t'(ctr_cmd_i.cmd.payload[PayTriggerCounterLsb+:CounterIndexW]);
 
-  // A post needs a free slot, and waits while its counter
-  // is busy or has an access in flight. The counter is checked a cycle ahead,
-  // while the post waits at the input, to keep its flag lookup off the input
-  // path. The access issued in that cycle is compared from the first stage.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      post_seen_q  <= 1'b0;
-      post_clear_q <= 1'b0;
-    end else begin
-      post_seen_q  <= ctr_cmd_valid_i && cmd_post && !ctr_cmd_ready_o && active_q;
-      post_clear_q <= !post_blocked;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (ctr_cmd_valid_i && cmd_post) begin
-      post_index_q <= post_index;
-    end
-  end
-
-  assign s0_list = s0_valid_q && ((s0_q.kind != ACCESS_COUNT) || s0_q.releases);
-  assign post_ok = post_seen_q && post_clear_q && !(s0_list && (s0_q.index == post_index_q))
-                   && alloc_valid && !hold_posts;
-
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
   assign source_request[0] = cpl_valid_i && cpl_counted && !reg_pending_q && !engine_valid
                              && active_q;
-  assign source_request[1] = ctr_cmd_valid_i && (cmd_update || (cmd_post && post_ok))
+  assign source_request[1] = ctr_cmd_valid_i && (cmd_update || (cmd_post && alloc_valid))
                              && !reg_pending_q && !engine_valid && active_q;
 
   trm_rr_arb #(
@@ -332,8 +358,36 @@ module trm_counter
     end
   end
 
-  // Register accesses come first, then those of runs and walks, so that
-  // neither waits behind a stream of updates
+  // Take runs, walks and the sweep in turn
+  assign engine_request = {sweep_valid, walker_valid, run_valid};
+
+  trm_rr_arb #(
+      .N(3)
+  ) u_engine_arb (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (engine_request),
+      .advance_i  (engine_valid && engine_ready),
+      .gnt_o      (engine_grant),
+      .gnt_idx_o  (engine_index),
+      .gnt_valid_o(engine_any)
+  );
+
+  assign engine_valid = engine_any;
+  assign run_ready = engine_grant[0] && engine_ready;
+  assign walker_ready = engine_grant[1] && engine_ready;
+  assign sweep_ready = engine_grant[2] && engine_ready;
+
+  always_comb begin
+    unique case (engine_index)
+      2'd0: engine_access = run_access;
+      2'd1: engine_access = walker_access;
+      default: engine_access = sweep_access;
+    endcase
+  end
+
+  // Register accesses come first, then those of runs, walks and the sweep,
+  // so that none of them waits behind a stream of updates
   assign engine_ready = !reg_pending_q && active_q;
   assign issue = (reg_pending_q && active_q) || (engine_valid && engine_ready) || source_any;
   assign issue_post = source_any && source_index && cmd_post;
@@ -372,7 +426,11 @@ module trm_counter
       post_command_q <= '{
           cmd: ctr_cmd_i.cmd,
           queue: ctr_cmd_i.queue,
-          ring_index: ctr_cmd_i.ring_index
+          ring_index: ctr_cmd_i.ring_index,
+          slot: alloc_slot,
+          at_once: 1'b0,
+          count_select: ctr_cmd_i.count_select,
+          cancelled: 1'b0
       };
     end
   end
@@ -565,113 +623,214 @@ module trm_counter
 
   // Keep list state beside the counts, a stage longer
   trm_counter_list u_list (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .s0_valid_i       (s0_valid_q),
-      .s0_i             (s0_q),
-      .s2_count_i       (s2_old_q),
-      .s3_count_i       (last_value_q),
-      .post_index_i     (post_index),
-      .post_blocked_o   (post_blocked),
-      .run_push_o       (run_push),
-      .run_index_o      (run_index),
-      .walk_push_o      (walk_push),
-      .walk_o           (walk_job),
-      .link_write_o     (link_write),
-      .link_addr_o      (link_addr),
-      .link_data_o      (link_data),
-      .release_o        (list_release),
-      .release_slot_o   (list_release_slot),
-      .post_done_o      (list_post_done),
-      .post_done_queue_o(list_post_done_queue),
-      .start_o          (start),
-      .start_run_o      (start_run),
-      .raise_o          (raise),
-      .raise_index_o    (raise_index),
-      .raise_count_o    (raise_count),
-      .active_o         (list_active)
+      .clk_i                 (clk_i),
+      .rst_ni                (rst_ni),
+      .s0_valid_i            (s0_valid_q),
+      .s0_i                  (s0_q),
+      .s2_count_i            (s2_old_q),
+      .s3_count_i            (last_value_q),
+      .decide_index_o        (decide_index),
+      .walker_hold_i         (walker_hold),
+      .sweep_hold_i          (sweep_hold),
+      .retry_reached_i       (retry_reached),
+      .walk_prev_i           (walk_link_prev),
+      .walk_next_i           (walk_link_next),
+      .sweep_unlink_i        (sweep_unlink),
+      .sweep_prev_i          (sweep_unlink_prev),
+      .sweep_next_i          (sweep_unlink_next),
+      .sweep_tail_threshold_i(sweep_tail_threshold),
+      .busy_o                (busy),
+      .run_push_o            (run_push),
+      .run_index_o           (run_index),
+      .post_done_o           (post_done),
+      .post_retry_o          (post_retry),
+      .post_place_o          (post_place),
+      .walk_o                (post_walk),
+      .next_write_o          (list_next),
+      .prev_write_o          (list_prev),
+      .listed_o              (listed),
+      .listed_slot_o         (listed_slot),
+      .append_o              (list_append),
+      .answer_valid_o        (post_answer_valid_o),
+      .answer_o              (post_answer_o),
+      .check_done_o          (check_done),
+      .lock_done_o           (lock_done),
+      .lock_ok_o             (lock_ok),
+      .sweep_done_o          (sweep_step_done),
+      .list_o                (last_list),
+      .start_o               (start),
+      .start_index_o         (start_index),
+      .update_o              (update),
+      .update_index_o        (update_index),
+      .update_count_o        (update_count),
+      .raise_o               (raise),
+      .raise_index_o         (raise_index),
+      .raise_count_o         (raise_count),
+      .active_o              (list_active)
   );
 
-  // Release due lists and walk posts into place
+  assign sweep_hold = sweep_hold_valid && (sweep_hold_index == decide_index);
+
+  // Release due lists
   trm_counter_engine u_engine (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .run_push_i          (run_push),
-      .run_index_i         (run_index),
-      .walk_push_i         (walk_push),
-      .walk_i              (walk_job),
-      .link_write_i        (link_write),
-      .link_addr_i         (link_addr),
-      .link_data_i         (link_data),
-      .start_i             (start),
-      .start_run_i         (start_run),
-      .raise_i             (raise),
-      .raise_index_i       (raise_index),
-      .raise_count_i       (raise_count),
-      .pipeline_release_i  (list_release),
-      .pipeline_post_done_i(list_post_done),
-      .access_valid_o      (engine_valid),
-      .access_ready_i      (engine_ready),
-      .access_o            (engine_access),
-      .release_valid_o     (engine_release_valid),
-      .release_slot_o      (engine_release_slot),
-      .post_done_valid_o   (engine_post_done_valid),
-      .post_done_queue_o   (engine_post_done_queue),
-      .hold_posts_o        (hold_posts),
-      .active_o            (engine_active)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .run_push_i    (run_push),
+      .run_index_i   (run_index),
+      .start_i       (start),
+      .start_index_i (start_index),
+      .start_list_i  (last_list),
+      .raise_i       (raise),
+      .raise_index_i (raise_index),
+      .raise_count_i (raise_count),
+      .next_i        (next_links),
+      .queue_i       (slot_queue),
+      .word_request_o(word_request[1]),
+      .word_address_o(word_address[1]),
+      .word_grant_i  (word_grant[1]),
+      .word_rdata_i  (word_rdata),
+      .append_o      (run_append),
+      .access_valid_o(run_valid),
+      .access_ready_i(run_ready),
+      .access_o      (run_access),
+      .active_o      (run_active)
   );
 
-  // Hold posted commands and hand out released ones
-  trm_counter_release u_release (
+  // Walk posts into place and take deferred posts again
+  trm_counter_walker u_walker (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .post_done_i       (post_done),
+      .post_retry_i      (post_retry),
+      .post_place_i      (post_place),
+      .post_i            (post_walk),
+      .check_done_i      (check_done),
+      .update_i          (update),
+      .update_index_i    (update_index),
+      .update_count_i    (update_count),
+      .decide_index_i    (decide_index),
+      .hold_o            (walker_hold),
+      .retry_reached_o   (retry_reached),
+      .busy_i            (busy),
+      .sweep_hold_valid_i(sweep_hold_valid),
+      .sweep_hold_index_i(sweep_hold_index),
+      .next_i            (next_links),
+      .next_write_o      (walk_next),
+      .prev_write_o      (walk_prev),
+      .link_prev_o       (walk_link_prev),
+      .link_next_o       (walk_link_next),
+      .word_request_o    (word_request[0]),
+      .word_address_o    (word_address[0]),
+      .word_grant_i      (word_grant[0]),
+      .word_rdata_i      (word_rdata),
+      .access_valid_o    (walker_valid),
+      .access_ready_i    (walker_ready),
+      .access_o          (walker_access),
+      .active_o          (walker_active)
+  );
+
+  // Sweep the slots of a disabled queue
+  trm_counter_sweep u_sweep (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .alloc_valid_o   (alloc_valid),
-      .alloc_slot_o    (alloc_slot),
-      .alloc_take_i    (issue_post),
-      .store_i         (s0_valid_q && (s0_q.kind == ACCESS_POST)),
-      .store_slot_i    (s0_q.slot),
-      .store_data_i    (post_command_q),
-      .pipeline_valid_i(list_release),
-      .pipeline_slot_i (list_release_slot),
-      .engine_valid_i  (engine_release_valid && !list_release),
-      .engine_slot_i   (engine_release_slot),
-      .release_valid_o (release_valid),
-      .release_ready_i (release_ready_i && clk_en_i),
-      .release_o       (release_o),
-      .answer_valid_o  (now_valid),
-      .answer_o        (now_command),
-      .active_o        (release_active)
+      .sweep_valid_i   (sweep_valid_i && active_q && clk_en_i),
+      .sweep_ready_o   (sweep_idle),
+      .sweep_queue_i   (sweep_queue_i),
+      .done_valid_o    (sweep_done_valid_o),
+      .done_queue_o    (sweep_done_queue_o),
+      .state_i         (slot_state),
+      .queue_i         (slot_queue),
+      .next_i          (next_links),
+      .prev_i          (prev_links),
+      .queue_o         (sweep_queue),
+      .queue_clear_i   (sweep_queue_clear),
+      .word_request_o  (word_request[2]),
+      .word_address_o  (word_address[2]),
+      .word_grant_i    (word_grant[2]),
+      .word_rdata_i    (word_rdata),
+      .busy_i          (busy),
+      .hold_valid_o    (sweep_hold_valid),
+      .hold_index_o    (sweep_hold_index),
+      .access_valid_o  (sweep_valid),
+      .access_ready_i  (sweep_ready),
+      .access_o        (sweep_access),
+      .lock_done_i     (lock_done),
+      .lock_ok_i       (lock_ok),
+      .list_i          (last_list),
+      .sweep_done_i    (sweep_step_done),
+      .unlink_o        (sweep_unlink),
+      .unlink_prev_o   (sweep_unlink_prev),
+      .unlink_next_o   (sweep_unlink_next),
+      .tail_threshold_o(sweep_tail_threshold),
+      .active_o        (sweep_active)
+  );
+
+  assign sweep_ready_o = sweep_idle && active_q && clk_en_i;
+
+  // Hold posted commands, their links and the released lists
+  assign store = s0_valid_q && (s0_q.kind == ACCESS_POST) && !s0_q.retry;
+
+  trm_counter_slots u_slots (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .alloc_valid_o      (alloc_valid),
+      .alloc_slot_o       (alloc_slot),
+      .alloc_take_i       (issue_post),
+      .store_i            (store),
+      .store_slot_i       (s0_q.slot),
+      .store_data_i       (post_command_q),
+      .store_word_i       ('{index: s0_q.index, threshold: s0_q.value}),
+      .word_request_i     (word_request),
+      .word_address_i     (word_address),
+      .word_grant_o       (word_grant),
+      .word_rdata_o       (word_rdata),
+      .next_o             (next_links),
+      .prev_o             (prev_links),
+      .list_next_i        (list_next),
+      .list_prev_i        (list_prev),
+      .walk_next_i        (walk_next),
+      .walk_prev_i        (walk_prev),
+      .listed_i           (listed),
+      .listed_slot_i      (listed_slot),
+      .append_list_i      (list_append),
+      .append_run_i       (run_append),
+      .state_o            (slot_state),
+      .queue_o            (slot_queue),
+      .sweep_queue_i      (sweep_queue),
+      .sweep_queue_clear_o(sweep_queue_clear),
+      .rel_open_i         (rel_open_i),
+      .release_valid_o    (release_valid),
+      .release_ready_i    (release_ready_i && clk_en_i),
+      .release_o          (release_o),
+      .return_valid_i     (slot_return_valid_i),
+      .return_i           (slot_return_i),
+      .active_o           (slots_active)
   );
 
   assign release_valid_o = release_valid && clk_en_i;
 
-  // Answer stored posts, from the pipeline first. The engine holds its
-  // answer while the pipeline has one.
-  assign stored_valid_o = (list_post_done || engine_post_done_valid) && clk_en_i;
-  assign stored_queue_o = list_post_done ? list_post_done_queue : engine_post_done_queue;
-
-  // Answer posts released at once with their commands
-  assign answer_valid_o = now_valid && clk_en_i;
-  assign answer_o = '{cancelled: 1'b0, command: now_command};
-
   assign err_o = '0;
 
   assign idle_o = !reg_pending_q && !rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q
-                  && !last_valid_q && !list_active
-                  && !engine_active && !release_active;
+                  && !last_valid_q && !list_active && !run_active && !walker_active && !sweep_active
+                  && !slots_active;
 
   // Checks
   `TRM_ASSERT(CounterFieldFits_A, CounterIndexW >= CounterW)
   `TRM_ASSERT(RegResponseOneCycle_A, rsp_valid_q |=> !rsp_valid_q)
-  `TRM_ASSERT(AnswersOnlyAwake_A, (list_post_done || engine_post_done_valid || now_valid) |-> clk_en_i)
+  `TRM_ASSERT(AnswersOnlyAwake_A, post_answer_valid_o |-> clk_en_i)
   `TRM_ASSERT(PostIssueHasSlot_A, issue_post |-> alloc_valid)
-  `TRM_ASSERT(PostCheckedAhead_A, issue_post |-> post_seen_q && (post_index_q == post_index))
+  `TRM_ASSERT(ReturnsOnlyAwake_A, slot_return_valid_i |-> clk_en_i)
+  `TRM_ASSERT(PostNeverWaits_A, ctr_cmd_valid_i && cmd_post && active_q && clk_en_i |-> alloc_valid)
   `TRM_ASSERT_STABLE_VALID(ReleaseHeld_A, release_valid_o, release_ready_i, release_o)
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_i, cpl_ready_o, cpl_i)
   `TRM_ASSERT_STABLE_VALID(CmdHeld_A, ctr_cmd_valid_i, ctr_cmd_ready_o, ctr_cmd_i)
+  `TRM_ASSERT_STABLE_VALID(SweepHeld_A, sweep_valid_i, sweep_ready_o, sweep_queue_i)
   `TRM_ASSERT_KNOWN(CplValidKnown_A, cpl_valid_i)
   `TRM_ASSERT_KNOWN(CmdValidKnown_A, ctr_cmd_valid_i)
   `TRM_ASSERT_KNOWN(RegValidKnown_A, reg_req_valid_i)
   `TRM_ASSERT_KNOWN(ReleaseReadyKnown_A, release_ready_i)
+  `TRM_ASSERT_KNOWN(ReturnValidKnown_A, slot_return_valid_i)
+  `TRM_ASSERT_KNOWN(SweepValidKnown_A, sweep_valid_i)
 
 endmodule

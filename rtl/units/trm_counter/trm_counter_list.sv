@@ -19,27 +19,53 @@ module trm_counter_list
     input  count_t  s2_count_i,
     input  count_t  s3_count_i,
 
-    // Admission of a post to a counter
-    input  counter_t post_index_i,
-    output logic     post_blocked_o,
+    // Counter of the decision stage, and whether the walker or the sweep
+    // holds posts of that counter
+    output counter_t decide_index_o,
+    input  logic     walker_hold_i,
+    input  logic     sweep_hold_i,
+
+    // Whether the post taken again was reached by an update while it waited
+    input logic retry_reached_i,
+
+    // Links of a walked post and of a swept slot, held until their access ends
+    input slot_t  walk_prev_i,
+    input slot_t  walk_next_i,
+    input logic   sweep_unlink_i,
+    input slot_t  sweep_prev_i,
+    input slot_t  sweep_next_i,
+    input count_t sweep_tail_threshold_i,
+
+    // Busy flags of every counter
+    output logic [NumCounters-1:0] busy_o,
 
     // Actions of the access in the last stage
-    output logic                  run_push_o,
-    output counter_t              run_index_o,
-    output logic                  walk_push_o,
-    output walk_t                 walk_o,
-    output logic                  link_write_o,
-    output slot_t                 link_addr_o,
-    output link_t                 link_data_o,
-    output logic                  release_o,
-    output slot_t                 release_slot_o,
-    output logic                  post_done_o,
-    output logic     [QueueW-1:0] post_done_queue_o,
-    output logic                  start_o,
-    output run_t                  start_run_o,
-    output logic                  raise_o,
-    output counter_t              raise_index_o,
-    output count_t                raise_count_o,
+    output logic                       run_push_o,
+    output counter_t                   run_index_o,
+    output logic                       post_done_o,
+    output logic                       post_retry_o,
+    output place_e                     post_place_o,
+    output walk_t                      walk_o,
+    output link_write_t                next_write_o,
+    output link_write_t                prev_write_o,
+    output logic                       listed_o,
+    output slot_t                      listed_slot_o,
+    output append_t                    append_o,
+    output logic                       answer_valid_o,
+    output trm_post_answer_t           answer_o,
+    output logic                       check_done_o,
+    output logic                       lock_done_o,
+    output logic                       lock_ok_o,
+    output logic                       sweep_done_o,
+    output list_t                      list_o,
+    output logic                       start_o,
+    output counter_t                   start_index_o,
+    output logic                       update_o,
+    output counter_t                   update_index_o,
+    output count_t                     update_count_o,
+    output logic                       raise_o,
+    output counter_t                   raise_index_o,
+    output count_t                     raise_count_o,
 
     output logic active_o
 );
@@ -53,6 +79,7 @@ module trm_counter_list
     slot_t             slot;
     logic              listed;
     logic [QueueW-1:0] queue;
+    logic              retry;
   } stage_t;
 
   // Post decision inputs, compared a stage ahead
@@ -85,48 +112,72 @@ module trm_counter_list
   logic s3_from_s4_q;
   list_t s3_list_q;
   post_compare_t s3_compare_q;
+  post_compare_t s4_compare;
+  post_compare_t compare;
+  count_t s3_post_count_q;
   list_t s3_list;
   logic s3_listed;
   logic s3_busy;
   logic s3_listed_q;
   logic s3_busy_q;
   count_t s3_head_q;
+  logic s3_head_given_q;
   logic count_reaches_head;
   logic count_above_due;
   logic head_due;
+  logic hold;
+  logic due_now;
+  logic s4_due_now_q;
+  count_t s4_count_q;
+  logic is_head;
+  logic is_tail;
 
   list_t list_d;
   logic listed_d;
   logic busy_d;
   logic write_d;
   logic run_d;
-  logic walk_d;
-  logic release_d;
-  logic post_done_d;
   logic start_d;
   logic raise_d;
-  logic link_d;
-  slot_t link_addr_d;
-  link_t link_data_d;
+  logic post_d;
+  place_e place_d;
+  logic check_d;
+  logic lock_d;
+  logic lock_ok_d;
+  logic sweep_d;
+  logic answer_d;
+  logic answer_at_once_d;
+  logic listed_slot_d;
+  link_write_t next_d;
+  link_write_t prev_d;
+  append_t append_d;
 
   logic s4_valid_q;
-  counter_t s4_index_q;
-  count_t s4_value_q;
-  slot_t s4_slot_q;
-  logic [QueueW-1:0] s4_queue_q;
+  // The last stage keeps the whole access
+  // verilator lint_off UNUSEDSIGNAL
+  stage_t s4_q;
+  // verilator lint_on UNUSEDSIGNAL
   list_t s4_list_q;
   logic s4_listed_q;
   logic s4_busy_q;
   logic s4_write_q;
   logic s4_run_q;
-  logic s4_walk_q;
-  logic s4_release_q;
-  logic s4_post_done_q;
   logic s4_start_q;
   logic s4_raise_q;
-  logic s4_link_q;
-  slot_t s4_link_addr_q;
-  link_t s4_link_data_q;
+  logic s4_post_q;
+  place_e s4_place_q;
+  logic s4_check_q;
+  logic s4_lock_q;
+  logic s4_lock_ok_q;
+  logic s4_sweep_q;
+  logic s4_answer_q;
+  logic s4_answer_at_once_q;
+  logic s4_listed_slot_q;
+  link_write_t s4_next_q;
+  link_write_t s4_prev_q;
+  append_t s4_append_q;
+  slot_t s4_head_q;
+  slot_t s4_tail_q;
 
   list_t s5_list_q;
 
@@ -145,31 +196,20 @@ module trm_counter_list
     s0_stage.slot = s0_i.slot;
     s0_stage.listed = s0_i.listed;
     s0_stage.queue = s0_i.queue;
-  end
-
-  // Hold posts while the counter is busy or has an access in flight, so that
-  // a post always reads settled list state and never needs forwarding
-  always_comb begin
-    post_blocked_o = busy_q[post_index_i];
-    if (s0_list && (s0_i.index == post_index_i)) post_blocked_o = 1'b1;
-    if (s1_valid_q && (s1_q.index == post_index_i)) post_blocked_o = 1'b1;
-    if (s2_valid_q && (s2_q.index == post_index_i)) post_blocked_o = 1'b1;
-    if (s3_valid_q && (s3_q.index == post_index_i)) post_blocked_o = 1'b1;
-    if (s4_valid_q && (s4_index_q == post_index_i)) post_blocked_o = 1'b1;
+    s0_stage.retry = s0_i.retry;
   end
 
   // ---------------------------------------------------------------------------
   // Read and forwarding stages
   // ---------------------------------------------------------------------------
 
-  // Read the list state with the first stage
   trm_ram_1r1w #(
       .Width($bits(list_t)),
       .Depth(NumCounters)
   ) u_lists (
       .clk_i  (clk_i),
       .we_i   (s4_valid_q && s4_write_q),
-      .waddr_i(s4_index_q),
+      .waddr_i(s4_q.index),
       .wdata_i(s4_list_q),
       .re_i   (s0_list),
       .raddr_i(s0_i.index),
@@ -195,7 +235,7 @@ module trm_counter_list
       s3_valid_q   <= s2_valid_q;
       s4_valid_q   <= s3_valid_q;
       s1_from_s4_q <= s0_list && s3_valid_q && (s0_i.index == s3_q.index);
-      s1_from_s5_q <= s0_list && s4_valid_q && (s0_i.index == s4_index_q);
+      s1_from_s5_q <= s0_list && s4_valid_q && (s0_i.index == s4_q.index);
       s2_from_s4_q <= s1_valid_q && s3_valid_q && (s1_q.index == s3_q.index);
       s3_from_s4_q <= s2_valid_q && s3_valid_q && (s2_q.index == s3_q.index);
     end
@@ -226,23 +266,24 @@ module trm_counter_list
 
   assign s2_list = s2_from_s4_q ? s4_list_q : s2_list_q;
 
-  // Compare a post's threshold with the count and the list ends. A post never
-  // follows an access to its counter closely, so the registered state is final.
+  // Compare a post's threshold with the count and the list ends. The access
+  // now in the decision stage may still change the ends, so the decision
+  // stage compares again with the state it leaves.
   always_comb begin
     s2_compare.reached = !count_less(s2_count_i, s2_q.value);
-    s2_compare.before_head = count_less(s2_q.value, s2_list_q.head_threshold);
-    s2_compare.after_tail = !count_less(s2_q.value, s2_list_q.tail_threshold);
-    s2_compare.head_reached = !count_less(s2_count_i, s2_list_q.head_threshold);
+    s2_compare.before_head = count_less(s2_q.value, s2_list.head_threshold);
+    s2_compare.after_tail = !count_less(s2_q.value, s2_list.tail_threshold);
+    s2_compare.head_reached = !count_less(s2_count_i, s2_list.head_threshold);
   end
 
-  // Only posts and resumes change a head threshold, and neither is ever just
-  // ahead of a resume or check of its counter, so the candidate head of a
-  // resume or check is final here
+  // A resume or a sweep brings the new head threshold with it
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
       s3_q <= s2_q;
       s3_list_q <= s2_list;
-      s3_head_q <= (s2_q.kind == ACCESS_RESUME) ? s2_q.value : s2_list.head_threshold;
+      s3_head_given_q <= (s2_q.kind == ACCESS_RESUME) || (s2_q.kind == ACCESS_SWEEP);
+      s3_head_q <= ((s2_q.kind == ACCESS_RESUME) || (s2_q.kind == ACCESS_SWEEP)) ? s2_q.value
+                                                                                 : s2_list.head_threshold;
     end
   end
 
@@ -252,7 +293,7 @@ module trm_counter_list
   // in the decision stage.
   always_ff @(posedge clk_i) begin
     if (s2_valid_q) begin
-      if (s4_valid_q && (s4_index_q == s2_q.index)) begin
+      if (s4_valid_q && (s4_q.index == s2_q.index)) begin
         s3_listed_q <= s4_listed_q;
         s3_busy_q   <= s4_busy_q;
       end else begin
@@ -265,6 +306,7 @@ module trm_counter_list
   always_ff @(posedge clk_i) begin
     if (s2_valid_q && (s2_q.kind == ACCESS_POST)) begin
       s3_compare_q <= s2_compare;
+      s3_post_count_q <= s2_count_i;
     end
   end
 
@@ -275,6 +317,7 @@ module trm_counter_list
   assign s3_list   = s3_from_s4_q ? s4_list_q : s3_list_q;
   assign s3_listed = s3_from_s4_q ? s4_listed_q : s3_listed_q;
   assign s3_busy   = s3_from_s4_q ? s4_busy_q : s3_busy_q;
+  assign decide_index_o = s3_q.index;
 
   // Compare the new count and the candidate head with the list state, both as
   // registered and as the last stage leaves it, and pick the result after
@@ -287,11 +330,72 @@ module trm_counter_list
     above_due[0] = count_less(s3_list_q.due_count, s3_count_i);
     above_due[1] = count_less(s4_list_q.due_count, s3_count_i);
     head_within[0] = !count_less(s3_list_q.due_count, s3_head_q);
-    head_within[1] = !count_less(s4_list_q.due_count, s3_head_q);
+    head_within[1] = !count_less(s4_list_q.due_count,
+                                 s3_head_given_q ? s3_head_q : s4_list_q.head_threshold);
     count_reaches_head = reaches_head[s3_from_s4_q];
     count_above_due = above_due[s3_from_s4_q];
     head_due = head_within[s3_from_s4_q];
   end
+
+  always_comb begin
+    s4_compare.reached = s3_compare_q.reached;
+    s4_compare.before_head = count_less(s3_q.value, s4_list_q.head_threshold);
+    s4_compare.after_tail = !count_less(s3_q.value, s4_list_q.tail_threshold);
+    s4_compare.head_reached = !count_less(s3_post_count_q, s4_list_q.head_threshold);
+    compare = s3_from_s4_q ? s4_compare : s3_compare_q;
+
+    // A post taken again goes by the updates that it has seen, because a
+    // register write since its decision must release nothing
+    if (s3_q.retry) compare.reached = retry_reached_i;
+  end
+
+  // Keep posts of a counter in posting order behind those that the walker
+  // holds, including one that the last stage hands to it now
+  assign hold = !s3_q.retry && (walker_hold_i || (s4_valid_q && s4_post_q
+                                                  && (s4_place_q == PLACE_DEFER)
+                                                  && (s4_q.index == s3_q.index)));
+
+  // Note whether a post that waits would be released now. A busy counter's
+  // due flag means that every node at or below the count is already on its
+  // way out.
+  assign due_now = compare.reached && (!s3_listed || !compare.head_reached || s3_list.due);
+
+  // Place a post. A counter that is walked still takes appends and prepends
+  // that release nothing at once, until an update reaches it. Every other post of a busy counter waits in
+  // the walker and is taken again once the counter is idle. A post that was
+  // due while it waited is released at once when it is taken again, because
+  // the updates that passed it did not see it.
+  always_comb begin
+    place_d = PLACE_DEFER;
+    if (hold || sweep_hold_i || (s3_busy && !s3_list.walking)) begin
+      place_d = PLACE_DEFER;
+    end else if (s3_q.retry && retry_reached_i) begin
+      place_d = PLACE_AT_ONCE;
+    end else if (s3_busy) begin
+      // Once an update has raised the due count, a new node could be taken
+      // by a count that it never saw, so it waits for the walk
+      if (s3_list.due) begin
+        place_d = PLACE_DEFER;
+      end else if (compare.after_tail && (!compare.reached || compare.head_reached)) begin
+        place_d = PLACE_APPEND;
+      end else if (compare.before_head && (!compare.reached || compare.head_reached)) begin
+        place_d = PLACE_PREPEND;
+      end
+    end else if (compare.reached && (!s3_listed || !compare.head_reached)) begin
+      place_d = PLACE_AT_ONCE;
+    end else if (!s3_listed) begin
+      place_d = PLACE_FIRST;
+    end else if (compare.after_tail) begin
+      place_d = PLACE_APPEND;
+    end else if (compare.before_head) begin
+      place_d = PLACE_PREPEND;
+    end else begin
+      place_d = PLACE_WALK;
+    end
+  end
+
+  assign is_head = (s3_list.head == s3_q.slot);
+  assign is_tail = (s3_list.tail == s3_q.slot);
 
   always_comb begin
     list_d = s3_list;
@@ -299,73 +403,131 @@ module trm_counter_list
     busy_d = s3_busy;
     write_d = 1'b0;
     run_d = 1'b0;
-    walk_d = 1'b0;
-    release_d = 1'b0;
-    post_done_d = 1'b0;
     start_d = 1'b0;
     raise_d = 1'b0;
-    link_d = 1'b0;
-    link_addr_d = s3_q.slot;
-    link_data_d = '{next: s3_list.head, threshold: s3_list.head_threshold};
+    post_d = 1'b0;
+    check_d = 1'b0;
+    lock_d = 1'b0;
+    lock_ok_d = 1'b0;
+    sweep_d = 1'b0;
+    answer_d = 1'b0;
+    answer_at_once_d = 1'b0;
+    listed_slot_d = 1'b0;
+    next_d = '0;
+    prev_d = '0;
+    append_d = '0;
+    append_d.slot = s3_q.slot;
+    append_d.queue = s3_q.queue;
 
     unique case (s3_q.kind)
       ACCESS_POST: begin
-        // The counter is idle, and its due flag may be left from before a reset
-        list_d.due = 1'b0;
-        if (s3_compare_q.reached && (!s3_listed || !s3_compare_q.head_reached)) begin
-          // Release at once: nothing listed is due. The post is reported only
-          // when the front end takes the release, so that a fence behind it
-          // cannot pass it on the way.
-          release_d = 1'b1;
-        end else if (!s3_listed) begin
-          // Start the list
-          write_d = 1'b1;
-          listed_d = 1'b1;
-          post_done_d = 1'b1;
-          list_d.head = s3_q.slot;
-          list_d.tail = s3_q.slot;
-          list_d.head_threshold = s3_q.value;
-          list_d.tail_threshold = s3_q.value;
-        end else if (s3_compare_q.after_tail) begin
-          // Append behind the tail
-          write_d = 1'b1;
-          post_done_d = 1'b1;
-          link_d = 1'b1;
-          link_addr_d = s3_list.tail;
-          link_data_d = '{next: s3_q.slot, threshold: s3_q.value};
-          list_d.tail = s3_q.slot;
-          list_d.tail_threshold = s3_q.value;
-        end else if (s3_compare_q.before_head) begin
-          // Prepend ahead of the head
-          write_d = 1'b1;
-          post_done_d = 1'b1;
-          link_d = 1'b1;
-          list_d.head = s3_q.slot;
-          list_d.head_threshold = s3_q.value;
-        end else begin
-          // Walk from the head, with the counter busy until the link is in
-          write_d = 1'b1;
-          walk_d  = 1'b1;
-          busy_d  = 1'b1;
-        end
+        post_d = 1'b1;
+        unique case (place_d)
+          PLACE_AT_ONCE: begin
+            answer_d = 1'b1;
+            answer_at_once_d = 1'b1;
+            append_d.enable = 1'b1;
+            append_d.at_once = 1'b1;
+          end
+          PLACE_FIRST: begin
+            write_d = 1'b1;
+            listed_d = 1'b1;
+            answer_d = 1'b1;
+            listed_slot_d = 1'b1;
+            list_d.head = s3_q.slot;
+            list_d.tail = s3_q.slot;
+            list_d.head_threshold = s3_q.value;
+            list_d.tail_threshold = s3_q.value;
+            list_d.due = 1'b0;
+            list_d.walking = 1'b0;
+          end
+          PLACE_APPEND: begin
+            write_d = 1'b1;
+            answer_d = 1'b1;
+            listed_slot_d = 1'b1;
+            next_d = '{enable: 1'b1, address: s3_list.tail, data: s3_q.slot};
+            prev_d = '{enable: 1'b1, address: s3_q.slot, data: s3_list.tail};
+            list_d.tail = s3_q.slot;
+            list_d.tail_threshold = s3_q.value;
+          end
+          PLACE_PREPEND: begin
+            write_d = 1'b1;
+            answer_d = 1'b1;
+            listed_slot_d = 1'b1;
+            next_d = '{enable: 1'b1, address: s3_q.slot, data: s3_list.head};
+            prev_d = '{enable: 1'b1, address: s3_list.head, data: s3_q.slot};
+            list_d.head = s3_q.slot;
+            list_d.head_threshold = s3_q.value;
+          end
+          PLACE_WALK: begin
+            // Walk from the head, with the counter's releases held until the
+            // link is written
+            write_d = 1'b1;
+            busy_d = 1'b1;
+            list_d.walking = 1'b1;
+            list_d.due = 1'b0;
+          end
+          default: begin
+          end
+        endcase
       end
 
       ACCESS_START: begin
         start_d = 1'b1;
       end
 
-      ACCESS_RESUME, ACCESS_CHECK: begin
+      ACCESS_RESUME, ACCESS_CHECK, ACCESS_SWEEP: begin
         write_d = 1'b1;
         if (s3_q.kind == ACCESS_RESUME) begin
           listed_d = s3_q.listed;
           list_d.head = s3_q.slot;
           list_d.head_threshold = s3_q.value;
         end
+        if (s3_q.kind == ACCESS_CHECK) begin
+          // Link the walked post between the two nodes that the walk found
+          check_d = 1'b1;
+          answer_d = 1'b1;
+          listed_slot_d = 1'b1;
+          list_d.walking = 1'b0;
+          next_d = '{enable: 1'b1, address: walk_prev_i, data: s3_q.slot};
+          prev_d = '{enable: 1'b1, address: walk_next_i, data: s3_q.slot};
+        end
+        if (s3_q.kind == ACCESS_SWEEP) begin
+          // Unlink a swept slot and move it to its queue's released list
+          sweep_d = 1'b1;
+          if (sweep_unlink_i) begin
+            append_d.enable = 1'b1;
+            append_d.cancelled = 1'b1;
+            if (is_head && is_tail) begin
+              listed_d = 1'b0;
+            end else if (is_head) begin
+              list_d.head = sweep_next_i;
+              list_d.head_threshold = s3_q.value;
+            end else if (is_tail) begin
+              list_d.tail = sweep_prev_i;
+              list_d.tail_threshold = sweep_tail_threshold_i;
+            end else begin
+              next_d = '{enable: 1'b1, address: sweep_prev_i, data: sweep_next_i};
+              prev_d = '{enable: 1'b1, address: sweep_next_i, data: sweep_prev_i};
+            end
+          end
+        end
         if (listed_d && s3_list.due && head_due) begin
           run_d = 1'b1;
         end else begin
           busy_d = 1'b0;
           list_d.due = 1'b0;
+        end
+      end
+
+      ACCESS_LOCK: begin
+        lock_d = 1'b1;
+        if (!s3_busy) begin
+          write_d = 1'b1;
+          lock_ok_d = 1'b1;
+          busy_d = 1'b1;
+          list_d.due = 1'b0;
+          list_d.walking = 1'b0;
         end
       end
 
@@ -396,28 +558,30 @@ module trm_counter_list
 
   always_ff @(posedge clk_i) begin
     if (s3_valid_q) begin
-      s4_index_q <= s3_q.index;
-      s4_value_q <= s3_q.value;
-      s4_slot_q <= s3_q.slot;
-      s4_queue_q <= s3_q.queue;
+      s4_q <= s3_q;
       s4_list_q <= list_d;
       s4_listed_q <= listed_d;
       s4_busy_q <= busy_d;
       s4_write_q <= write_d;
       s4_run_q <= run_d;
-      s4_walk_q <= walk_d;
-      s4_release_q <= release_d;
-      s4_post_done_q <= post_done_d;
       s4_start_q <= start_d;
       s4_raise_q <= raise_d;
-      s4_link_q <= link_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s3_valid_q && link_d) begin
-      s4_link_addr_q <= link_addr_d;
-      s4_link_data_q <= link_data_d;
+      s4_post_q <= post_d;
+      s4_place_q <= place_d;
+      s4_check_q <= check_d;
+      s4_lock_q <= lock_d;
+      s4_lock_ok_q <= lock_ok_d;
+      s4_sweep_q <= sweep_d;
+      s4_answer_q <= answer_d;
+      s4_answer_at_once_q <= answer_at_once_d;
+      s4_listed_slot_q <= listed_slot_d;
+      s4_next_q <= next_d;
+      s4_prev_q <= prev_d;
+      s4_append_q <= append_d;
+      s4_head_q <= s3_list.head;
+      s4_due_now_q <= due_now;
+      s4_count_q <= s3_count_i;
+      s4_tail_q <= s3_list.tail;
     end
   end
 
@@ -426,8 +590,8 @@ module trm_counter_list
       listed_q <= '0;
       busy_q   <= '0;
     end else if (s4_valid_q) begin
-      listed_q[s4_index_q] <= s4_listed_q;
-      busy_q[s4_index_q]   <= s4_busy_q;
+      listed_q[s4_q.index] <= s4_listed_q;
+      busy_q[s4_q.index]   <= s4_busy_q;
     end
   end
 
@@ -438,33 +602,42 @@ module trm_counter_list
   end
 
   assign run_push_o = s4_valid_q && s4_run_q;
-  assign run_index_o = s4_index_q;
-  assign walk_push_o = s4_valid_q && s4_walk_q;
+  assign run_index_o = s4_q.index;
+  assign post_done_o = s4_valid_q && s4_post_q;
+  assign post_retry_o = s4_q.retry;
+  assign post_place_o = s4_place_q;
   assign walk_o = '{
-          slot: s4_slot_q,
-          index: s4_index_q,
-          threshold: s4_value_q,
-          head: s4_list_q.head,
-          queue: s4_queue_q
+          slot: s4_q.slot,
+          index: s4_q.index,
+          threshold: s4_q.value,
+          head: s4_head_q,
+          tail: s4_tail_q,
+          queue: s4_q.queue,
+          walk: (s4_place_q == PLACE_WALK),
+          reached: s4_due_now_q
       };
-  assign link_write_o = s4_valid_q && s4_link_q;
-  assign link_addr_o = s4_link_addr_q;
-  assign link_data_o = s4_link_data_q;
-  assign release_o = s4_valid_q && s4_release_q;
-  assign release_slot_o = s4_slot_q;
-  assign post_done_o = s4_valid_q && s4_post_done_q;
-  assign post_done_queue_o = s4_queue_q;
+  assign next_write_o = s4_valid_q ? s4_next_q : '0;
+  assign prev_write_o = s4_valid_q ? s4_prev_q : '0;
+  assign listed_o = s4_valid_q && s4_listed_slot_q;
+  assign listed_slot_o = s4_q.slot;
+  assign append_o = s4_valid_q ? s4_append_q : '0;
+  assign answer_valid_o = s4_valid_q && s4_answer_q;
+  assign answer_o = '{queue: s4_q.queue, at_once: s4_answer_at_once_q};
+  assign check_done_o = s4_valid_q && s4_check_q;
+  assign lock_done_o = s4_valid_q && s4_lock_q;
+  assign lock_ok_o = s4_lock_ok_q;
+  assign sweep_done_o = s4_valid_q && s4_sweep_q;
+  assign list_o = s4_list_q;
   assign start_o = s4_valid_q && s4_start_q;
-  assign start_run_o = '{
-          index: s4_index_q,
-          head: s4_list_q.head,
-          tail: s4_list_q.tail,
-          due_count: s4_list_q.due_count
-      };
+  assign start_index_o = s4_q.index;
+  assign update_o = s4_valid_q && (s4_q.kind == ACCESS_COUNT) && s4_q.releases;
+  assign update_index_o = s4_q.index;
+  assign update_count_o = s4_count_q;
   assign raise_o = s4_valid_q && s4_raise_q;
-  assign raise_index_o = s4_index_q;
+  assign raise_index_o = s4_q.index;
   assign raise_count_o = s4_list_q.due_count;
 
+  assign busy_o = busy_q;
   assign active_o = s1_valid_q || s2_valid_q || s3_valid_q || s4_valid_q;
 
   // Checks
@@ -472,21 +645,24 @@ module trm_counter_list
   logic s3_post;
   logic s3_engine;
   assign s3_post   = s3_valid_q && (s3_q.kind == ACCESS_POST);
-  assign s3_engine = s3_valid_q && (s3_q.kind inside {ACCESS_START, ACCESS_RESUME, ACCESS_CHECK});
+  assign s3_engine = s3_valid_q && (s3_q.kind inside {ACCESS_START, ACCESS_RESUME, ACCESS_CHECK,
+                                                      ACCESS_SWEEP});
 `endif
 
-  `TRM_ASSERT(PostReadsSettledState_A, s2_valid_q && (s2_q.kind == ACCESS_POST) |-> !s2_from_s4_q)
-  `TRM_ASSERT(PostDecidesOnSettledState_A, s3_post |-> !s3_from_s4_q)
-  `TRM_ASSERT(PostOnIdleCounter_A, s3_post |-> !s3_busy)
   `TRM_ASSERT(EngineOnBusyCounter_A, s3_engine |-> s3_busy)
+  `TRM_ASSERT(CheckOnWalkedCounter_A,
+              s3_valid_q && (s3_q.kind == ACCESS_CHECK) |-> s3_listed && s3_list.walking)
+  `TRM_ASSERT(WalkBetweenEnds_A,
+              s3_post && (place_d == PLACE_WALK) |-> !compare.before_head && !compare.after_tail)
+  `TRM_ASSERT(WalkedCounterStaysListed_A, s3_valid_q && s3_list.walking && s3_busy |-> s3_listed)
   `TRM_ASSERT(StartOnDueList_A,
               s3_valid_q && (s3_q.kind == ACCESS_START) |-> s3_listed && s3_list.due && head_due)
-  `TRM_ASSERT(ReleaseAnsweredLater_A, release_o |-> !post_done_o)
   `TRM_ASSERT(DueOnlyWhileBusy_A, s4_valid_q && s4_write_q && s4_list_q.due |-> s4_busy_q)
-  `TRM_ASSERT(OneLastStageAction_A, s4_valid_q |-> $onehot0({s4_run_q, s4_walk_q, s4_release_q,
-                                                             s4_start_q, s4_raise_q}))
-  `TRM_ASSERT_KNOWN(ActionsKnown_A, {run_push_o, walk_push_o, link_write_o, release_o, post_done_o,
-                                     start_o, raise_o})
+  `TRM_ASSERT(OneLastStageAction_A, s4_valid_q |-> $onehot0({s4_run_q, s4_start_q, s4_raise_q,
+                                                             s4_lock_q}))
+  `TRM_ASSERT(RetryIsPost_A, s3_valid_q && s3_q.retry |-> s3_post)
+  `TRM_ASSERT_KNOWN(ActionsKnown_A, {run_push_o, post_done_o, listed_o, answer_valid_o, start_o,
+                                     raise_o, check_done_o, lock_done_o, sweep_done_o})
   `TRM_ASSERT_KNOWN(FlagsKnown_A, {s4_valid_q && s4_listed_q, s4_valid_q && s4_busy_q})
   `TRM_ASSERT_KNOWN(ValidKnown_A, s0_valid_i)
 

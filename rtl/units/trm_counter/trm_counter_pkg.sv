@@ -7,7 +7,8 @@ package trm_counter_pkg;
   localparam int unsigned CountW = 64;
 
   // Posts taken and not yet answered, which the ordering unit bounds
-  localparam int unsigned PostCredits = OpenPosts;
+  localparam int unsigned PostCredits = PostRoom;
+  localparam int unsigned EntryW = $clog2(PostCredits);
 
   localparam int unsigned CompareBlockW = 8;
   localparam int unsigned CompareBlocks = CountW / CompareBlockW;
@@ -26,8 +27,29 @@ package trm_counter_pkg;
     ACCESS_POST   = 3'd1,  // store or release a triggered command
     ACCESS_START  = 3'd2,  // hand a due list to the release run
     ACCESS_RESUME = 3'd3,  // take a list back after a release run
-    ACCESS_CHECK  = 3'd4   // look for due operations after a walk
+    ACCESS_CHECK  = 3'd4,  // link a walked post and look for due operations
+    ACCESS_LOCK   = 3'd5,  // hold an idle counter for the sweep
+    ACCESS_SWEEP  = 3'd6   // unlink a swept slot and free the counter
   } access_e;
+
+  // Where the decision stage puts a post
+  typedef enum logic [2:0] {
+    PLACE_AT_ONCE = 3'd0,
+    PLACE_FIRST   = 3'd1,
+    PLACE_APPEND  = 3'd2,
+    PLACE_PREPEND = 3'd3,
+    PLACE_WALK    = 3'd4,
+    PLACE_DEFER   = 3'd5
+  } place_e;
+
+  // Where a trigger slot is
+  typedef enum logic [2:0] {
+    SLOT_FREE     = 3'd0,
+    SLOT_POSTED   = 3'd1,  // in the pipeline or the walker, not answered
+    SLOT_LISTED   = 3'd2,  // in a counter's list
+    SLOT_RELEASED = 3'd3,  // in its queue's released list
+    SLOT_SENT     = 3'd4   // sent on the release stream, not returned
+  } slot_state_e;
 
   // Add in bytes whose incoming carry selects between two precomputed sums,
   // because synthesis builds a 64-bit add as a ripple chain that misses the
@@ -83,6 +105,7 @@ package trm_counter_pkg;
     slot_t             slot;        // slot of a post, or new head after a run
     logic              listed;      // the list still holds operations after a run
     logic [QueueW-1:0] queue;       // queue of a post
+    logic              retry;       // post taken again from the walker
   } access_t;
 
   // List state of one counter, valid while the counter's listed flag is set.
@@ -95,22 +118,42 @@ package trm_counter_pkg;
     count_t tail_threshold;
     logic   due;
     count_t due_count;
+    logic   walking;
   } list_t;
 
-  // Link of one slot: the next node of the list and that node's threshold
+  // Stored word of a trigger slot beside its command
   typedef struct packed {
-    slot_t  next;
-    count_t threshold;
-  } link_t;
+    counter_t index;
+    count_t   threshold;
+  } slot_word_t;
 
-  // Post that must be linked between the head and the tail
+  // Post that the decision stage hands to the walker
   typedef struct packed {
     slot_t             slot;
     counter_t          index;
     count_t            threshold;
     slot_t             head;
+    slot_t             tail;
     logic [QueueW-1:0] queue;
+    logic              walk;     // walk from the head, else take it again later
+    logic              reached;  // due at its decision
   } walk_t;
+
+  // One write of a link array
+  typedef struct packed {
+    logic  enable;
+    slot_t address;
+    slot_t data;
+  } link_write_t;
+
+  // Append of a slot to its queue's released list
+  typedef struct packed {
+    logic              enable;
+    slot_t             slot;
+    logic [QueueW-1:0] queue;
+    logic              cancelled;
+    logic              at_once;
+  } append_t;
 
   // Due list handed to the release run
   typedef struct packed {
