@@ -1005,6 +1005,181 @@ disabled event is reported not taken, as an answer wait, until
 ``sweep_done`` of the queue has arrived, its open count is zero and it holds
 no parked release. The marks are cleared when the event is taken.
 
+Counter lists and walks
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The counter unit takes a counter add or set on ``ctr_cmd`` in every cycle in
+which the counter pipeline's input is free, and a post whenever a free
+trigger slot is ready, which the trigger slot credits of the ordering unit
+guarantee. Neither waits for a walk or for another post. A post takes one
+pass through the list stages, and the decision stage places it from the list
+state that the access ahead of it leaves, so posts and updates of one counter
+may follow each other in consecutive cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter state at the decision
+     - Threshold
+     - Placement
+   * - idle
+     - reached, and no listed node at or below the count
+     - appended to its queue's released list, answered with ``at_once`` set
+   * - idle
+     - list empty, or at or above the tail, or below the head
+     - first node, append or prepend in constant time, answered
+   * - idle
+     - strictly inside the list
+     - handed to the walker, the counter busy and walking
+   * - walking, no update has reached its head since the walk began
+     - at or above the tail, or below the head, and not released at once
+     - append or prepend in constant time, answered
+   * - walking otherwise, in a release run, locked by the sweep, or posts of
+       the counter held in the walker
+     - any
+     - held in the walker and taken again once the counter is idle
+
+The walker holds up to ``PostRoom`` posts, since every post that it holds is
+unanswered. It walks one post at a time from the head that the decision
+stage saw. Next and previous links are two flop arrays of 1,024 x 10 bits, so
+the next node's slot is known at once and each node takes one read of the
+threshold array. Reads are issued ahead of the compares, and a walk stops at
+the first node whose threshold is above the post's, so equal thresholds stay
+in posting order. The walker writes its own slot's links, and a check access
+through the pipeline links the two neighbours to it, answers the post and
+looks at the head again. A walk passes at most the 1,022 nodes between the
+head and the tail of a full list.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Walk
+     - Cycles
+   * - per node, threshold port free
+     - 1
+   * - per node, run and sweep reads in every other cycle
+     - 2
+   * - fixed part, from the post's acceptance to its answer
+     - 16
+   * - longest walk, a list of 1,024 nodes
+     - 2,060
+
+An update of a walked counter changes its count at once. Once the count
+reaches the head, the due count is raised as for a release run and the
+counter takes no more appends or prepends, because a node linked after that
+update could be released by a count that it never saw. The check access then
+starts the release run, and the run takes every due head to its end before
+the counter is idle again. A held post of that counter is taken again only
+then, so posts of other queues can hold a counter's due releases back by at
+most one walk.
+
+A post held in the walker notes whether a success update of its counter has
+reached its threshold since its decision, or whether it was due at its
+decision. Such a post is released at once when it is taken again. Otherwise
+it is placed by thresholds only, because a register write of the count must
+release nothing. Posts of one counter are taken again oldest first and one at
+a time, so a new post of a counter with held posts is held behind them.
+
+Released lists
+~~~~~~~~~~~~~~
+
+A released operation keeps its trigger slot. Each queue has a released list
+in flops, a head, a tail and a filled bit, linked through the same next links
+as the counter lists. Four changes can meet in one cycle, and each is taken
+from the state that the one before it leaves:
+
+#. the head of the picked queue is sent,
+#. a slot handed back on ``slot_return`` goes to the head of its list,
+#. a release at once or a swept slot from the pipeline is appended,
+#. a release of a run is appended.
+
+A pick goes round 16 groups of 16 queues and takes one queue with a filled
+list and its ``rel_open`` bit set, into a register. The next cycle unlinks
+that queue's head and reads its command, and the command leaves through a
+three-entry buffer on ``release``. A queue picked last cycle is left out of
+the pick, because its list may just have emptied. A slot returned with
+``handback`` clear is free again and goes straight to the buffer of free
+slots when nothing waits ahead of it, so a post sent one cycle after the
+return finds it. Each queue counts its releases that are out, for the sweep.
+
+Counter unit sweep
+~~~~~~~~~~~~~~~~~~
+
+The sweep of a queue reads the state and queue of one slot per cycle from
+flops, so it takes no port of the pipeline while it scans. A slot of the
+queue in a counter's list stops the scan. The sweep reads the slot's counter
+from the threshold array, holds new posts of that counter in the walker, and
+locks the counter through the pipeline once it is idle, that is once any walk
+has written its links and any run has ended. It then reads the threshold of
+the node that becomes the new head or tail, if any, and an unlink access
+joins the two neighbours through the previous link, appends the slot to its
+queue's released list with ``cancelled`` set, and frees the counter or starts
+its release run. A scan of 1,024 slots takes 1,024 cycles plus about 17 cycles
+for each slot unlinked (3,981 cycles for 174 slots in the unit testbench). ``sweep_done`` is sent once the scan has ended, the
+queue's released list is empty and every release of it that was sent has come
+back.
+
+Counter unit arrays
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Entries x bits
+     - Storage
+     - Macros
+   * - success counts
+     - 2,048 x 64
+     - two-port, 128 x 64
+     - 16
+   * - failure counts
+     - 2,048 x 64
+     - two-port, 128 x 64
+     - 16
+   * - list state
+     - 2,048 x 214
+     - two-port, 128 x 64
+     - 64
+   * - threshold and counter of each slot
+     - 1,024 x 75
+     - two-port, 128 x 64
+     - 16
+   * - commands
+     - 1,024 x 549
+     - two-port, 128 x 64
+     - 72
+   * - due counters
+     - 1,024 x 11
+     - two-port, 128 x 64
+     - 8
+   * - free slots
+     - 1,024 x 10
+     - two-port, 128 x 64
+     - 8
+   * - next and previous links
+     - 2 x 1,024 x 10
+     - flops
+     - 0
+   * - slot state, queue, at once and cancelled
+     - 1,024 x 13
+     - flops
+     - 0
+   * - released lists
+     - 256 x 21
+     - flops
+     - 0
+   * - releases out per queue
+     - 256 x 11
+     - flops
+     - 0
+
+The threshold array is written once for each post taken and read by walks,
+release runs and the sweep, one read a cycle. The unit holds 200 macros,
+against 208 before the links left the macros and the release queue was
+removed. The counts and the list state are not merged
+into one word yet.
+
 Read-ahead of parked puts
 -------------------------
 

@@ -314,6 +314,23 @@ module tb_trm_counter;
     return make_update(fullest, 1'b1, AllOnes);
   endfunction
 
+  // The queue of a listed post, so that a sweep has work
+  function automatic logic [QueueW-1:0] listed_queue();
+    foreach (used_counter[i]) begin
+      if (model.lists[used_counter[i]].size() != 0) begin
+        return model.posts[model.lists[used_counter[i]][0]].command.queue;
+      end
+    end
+    return QueueW'($urandom());
+  endfunction
+
+  // Any queue but one being swept
+  function automatic logic [QueueW-1:0] post_queue();
+    logic [QueueW-1:0] queue;
+    do queue = QueueW'($urandom()); while (sweeping && queue == swept_queue);
+    return queue;
+  endfunction
+
   function automatic trm_ctr_cmd_t random_cmd();
     int unsigned index;
     int unsigned in_use;
@@ -325,7 +342,7 @@ module tb_trm_counter;
       0, 1, 2: begin
         if (in_use >= NumTriggered * 3 / 4) return relieve_slots();
         if (!post_allowed()) return make_update(index, 1'b0, 64'($urandom_range(3)));
-        return make_post(index, random_threshold(index), QueueW'($urandom()));
+        return make_post(index, random_threshold(index), post_queue());
       end
       3: return make_update(index, 1'b1, chance(50) ? random_value() : model.success[index] - 2);
       default:
@@ -752,6 +769,8 @@ module tb_trm_counter;
     handed.delete();
     sent_slots.delete();
     slots_held = 0;
+    answers_at_once = 0;
+    releases_at_once = 0;
     slot_return_valid_i <= 1'b0;
     sweep_valid_i <= 1'b0;
     sweeping = 1'b0;
@@ -769,6 +788,44 @@ module tb_trm_counter;
     cmd_rate = 10 + 30 * $urandom_range(3);
     release_rate = 10 + 30 * $urandom_range(3);
     same_counter_rate = 20 * $urandom_range(4);
+    handback_rate = 20 * $urandom_range(2);
+    close_rate = 2 * $urandom_range(2);
+  endtask
+
+  // Sweep a queue as the ordering unit does: stop its posts, wait for their
+  // answers, then check that every listed post of it comes back cancelled
+  // or released, and that the done report follows its last return
+  task automatic sweep_queue(logic [QueueW-1:0] queue);
+    int unsigned waited;
+    bit open;
+    swept_queue = queue;
+    sweeping = 1'b1;
+    sweep_finished = 1'b0;
+    waited = 0;
+    do begin
+      @(negedge clk_i);
+      open = 1'b0;
+      foreach (posts_open[i]) if (posts_open[i].queue == queue) open = 1'b1;
+      foreach (cmd_script[i]) if (cmd_script[i].kind == CTR_CMD_POST && cmd_script[i].queue == queue) open = 1'b1;
+      if (ctr_cmd_valid_i && ctr_cmd_i.kind == CTR_CMD_POST && ctr_cmd_i.queue == queue) open = 1'b1;
+      waited++;
+    end while (open && waited < QuietCycles);
+    model.sweep(queue);
+    $display("%s: sweep of queue %0d with %0d of its posts held", testname, queue, model.held_of(queue));
+    sweep_queue_i = queue;
+    sweep_valid_i = 1'b1;
+    waited = 0;
+    while (!sweep_finished && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (!sweep_finished) fail("the sweep did not end");
+    if (model.held_of(queue) != 0) fail($sformatf("%0d posts of the swept queue left", model.held_of(queue)));
+    foreach (returns[i]) if (returns[i].queue == queue) fail("sweep done before every release of its queue came back");
+    $display("%s: sweep of queue %0d done after %0d cycles, %0d cancelled in all", testname, queue,
+             waited, model.cancelled);
+    repeat (20) @(negedge clk_i);
+    sweeping = 1'b0;
   endtask
 
   // Offer one source at every cycle and count what is taken
@@ -834,6 +891,7 @@ module tb_trm_counter;
           new_phase();
           $display("%s: round %0d, cycle %0d: %s", testname, round, cycle, progress());
         end
+        if (cycle == cycles / 4) sweep_queue(listed_queue());
       end
       drain();
       check_counters();
@@ -869,7 +927,9 @@ module tb_trm_counter;
       end
     end
     if (back_to_back == 0) fail("no back-to-back updates of one counter");
+    if (handbacks == 0) fail("no release was given back");
     check_post_kinds();
+    check_all_slots();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1276,6 +1336,155 @@ module tb_trm_counter;
     settle("releasing after the reset");
   endtask
 
+  // Every slot is accounted for: with the lists flushed and every release
+  // back, all slots are free again and take a post each without a wait
+  task automatic check_all_slots();
+    int unsigned waits_before;
+    flush_lists();
+    if (slots_held != 0) fail($sformatf("%0d slots held after the flush", slots_held));
+    if (answers_at_once != releases_at_once) begin
+      fail($sformatf("%0d answers at once but %0d releases at once", answers_at_once,
+                     releases_at_once));
+    end
+    set_to(used_counter[0], 64'd0);
+    settle("before taking every slot");
+    waits_before = post_waits;
+    for (int unsigned i = 0; i < NumTriggered; i++) void'(post_to(used_counter[0], FarAhead));
+    settle_posts();
+    if (model.listed_total() != NumTriggered) fail("not every slot took a post");
+    if (post_waits != waits_before) begin
+      fail($sformatf("posts waited %0d cycles for slots", post_waits - waits_before));
+    end
+    flush_lists();
+    if (slots_held != 0) fail($sformatf("%0d slots held at the end", slots_held));
+    $display("%s: every slot taken and freed again", testname);
+  endtask
+
+  // A walk goes on while the walked counter takes adds, appends and
+  // prepends, and another counter takes posts and releases its head
+  task automatic case_walk_traffic();
+    int unsigned index;
+    int unsigned other;
+    int unsigned nodes;
+    int unsigned walked_id;
+    int unsigned append_id;
+    int unsigned prepend_id;
+    int unsigned other_id;
+    int unsigned first_other;
+    index = used_counter[5];
+    other = used_counter[6];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    set_to(index, 64'd100);
+    set_to(other, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) void'(post_to(index, 64'(100 + 10 * i)));
+    first_other = post_on_queue(other, 64'd2, QueueW'(9));
+    settle("building the list for a walk in traffic");
+
+    // Walk past most of the list, then change both counters behind it
+    walked_id = post_on_queue(index, 64'(100 + 10 * (nodes - 1) + 5), QueueW'(1));
+    add_to(index, 64'd3);
+    append_id = post_on_queue(index, 64'(100 + 10 * nodes + 50), QueueW'(2));
+    prepend_id = post_on_queue(index, 64'd105, QueueW'(3));
+    other_id = post_on_queue(other, 64'd1, QueueW'(4));
+    add_to(other, 64'd2);
+    add_to(index, 64'd1);
+    settle("after a walk in traffic");
+    if (!done_at.exists(append_id) || !done_at.exists(prepend_id) || !done_at.exists(walked_id)) begin
+      fail("a post of the walk in traffic was not answered");
+    end else begin
+      if (done_at[append_id] >= done_at[walked_id]) fail("an append waited for the walk");
+      if (done_at[prepend_id] >= done_at[walked_id]) fail("a prepend waited for the walk");
+      $display("%s: walk answered after %0d cycles, append after %0d, prepend after %0d", testname,
+               done_at[walked_id] - accepted_at[walked_id], done_at[append_id] - accepted_at[append_id],
+               done_at[prepend_id] - accepted_at[prepend_id]);
+    end
+    if (!released_at.exists(first_other) || !released_at.exists(other_id)) begin
+      fail("the other counter did not release during the walk");
+    end else if (released_at[other_id] >= done_at[walked_id]) begin
+      fail("a head release of another counter waited for the walk");
+    end
+
+    // Releases of the walked counter wait for the link, then run to the end
+    add_to(index, 64'(10 * nodes));
+    settle("after releasing the walked list");
+    if (model.lists[index].size() != 1) fail("the walked list did not release up to its tail");
+    flush_lists();
+  endtask
+
+  // A long list, an update that makes many of its nodes due, and another
+  // queue that keeps posting into its middle: the due nodes leave within one
+  // walk and their run
+  task automatic case_long_walk();
+    int unsigned index;
+    int unsigned nodes;
+    int unsigned due;
+    int unsigned ids[$];
+    longint unsigned added_at;
+    longint unsigned last_due;
+    longint unsigned bound;
+    index = used_counter[7];
+    nodes = (NumTriggered >= 1024) ? 640 : NumTriggered - 24;
+    due = (NumTriggered >= 1024) ? 100 : 10;
+    release_rate = 100;
+    set_to(index, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) ids.push_back(post_on_queue(index, 64'(10 * i), QueueW'(6)));
+    settle("building a long list");
+
+    // Walks of queue 7 into the middle, with the update among them
+    for (int unsigned i = 0; i < 8; i++) begin
+      void'(post_on_queue(index, 64'(10 * (nodes / 2 + i) + 5), QueueW'(7)));
+      if (i == 1) add_to(index, 64'(10 * due));
+    end
+    added_at = 0;
+    while (added_at == 0) begin
+      @(negedge clk_i);
+      if (model.success[index] == 64'(10 * due)) added_at = now;
+    end
+    settle("after the walks into a long list");
+    last_due = 0;
+    for (int unsigned i = 0; i < due; i++) begin
+      if (!released_at.exists(ids[i])) fail("a due node was not released");
+      else if (released_at[ids[i]] > last_due) last_due = released_at[ids[i]];
+    end
+    bound = longint'(WalkCyclesPerNode * (nodes + 8) + 64 + RunCyclesPerNode * due);
+    $display("%s: %0d due nodes of a list of %0d released within %0d cycles of the update, bound %0d",
+             testname, due, nodes, last_due - added_at, bound);
+    if (last_due - added_at > bound) fail("due nodes waited longer than one walk and their run");
+    flush_lists();
+  endtask
+
+  // Sweep a queue whose posts sit in a list that another queue's post walks
+  task automatic case_sweep_walk();
+    int unsigned index;
+    int unsigned other;
+    int unsigned nodes;
+    index = used_counter[8];
+    other = used_counter[9];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    set_to(index, 64'd0);
+    set_to(other, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) begin
+      void'(post_on_queue(index, 64'(10 * i), QueueW'((i % 3 == 0) ? 5 : 6)));
+    end
+    for (int unsigned i = 1; i <= 4; i++) void'(post_on_queue(other, 64'(i * 100), QueueW'(5)));
+    settle("building the list to sweep");
+
+    // Walk the list with a post of queue 6, and sweep queue 5 meanwhile
+    void'(post_on_queue(index, 64'(10 * (nodes - 1) + 5), QueueW'(6)));
+    settle_scripts();
+    sweep_queue(QueueW'(5));
+    settle("after the sweep");
+    if (model.cancelled == 0) fail("nothing was cancelled");
+
+    // A later count on both counters releases nothing of the swept queue
+    add_to(index, 64'(10 * nodes + 10));
+    add_to(other, 64'd1000);
+    settle("after releasing the swept lists");
+    flush_lists();
+  endtask
+
   task automatic run_directed();
     release_rate = 100;
     same_counter_rate = 0;
@@ -1300,10 +1509,17 @@ module tb_trm_counter;
     case_backpressure();
     $display("%s: walk cost and traffic during a walk", testname);
     case_walk();
+    $display("%s: walk in traffic", testname);
+    case_walk_traffic();
+    $display("%s: long walk and due releases", testname);
+    case_long_walk();
+    $display("%s: sweep beside a walk", testname);
+    case_sweep_walk();
     $display("%s: reset with lists, a walk and a run", testname);
     case_reset();
     check_counters();
     check_post_kinds();
+    check_all_slots();
   endtask
 
   // ---------------------------------------------------------------------------

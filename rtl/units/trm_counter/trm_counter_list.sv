@@ -533,12 +533,14 @@ module trm_counter_list
 
       default: begin
         if (s3_q.releases && s3_busy) begin
-          // Raise the due count of a busy counter
-          write_d = 1'b1;
-          raise_d = 1'b1;
-          list_d.due = 1'b1;
-          if (!s3_list.due || count_above_due) begin
-            list_d.due_count = s3_count_i;
+          // Raise the due count of a busy counter whose head the count reaches
+          if (count_reaches_head) begin
+            write_d = 1'b1;
+            raise_d = 1'b1;
+            list_d.due = 1'b1;
+            if (!s3_list.due || count_above_due) begin
+              list_d.due_count = s3_count_i;
+            end
           end
         end else if (s3_q.releases && s3_listed && count_reaches_head) begin
           // The head is due: queue the counter for a release run
