@@ -8,20 +8,26 @@ fails, with the reason. A test named in an ``expected-fail`` line still runs in
 Features not complete
 ---------------------
 
-* A triggered post that walks its counter's list takes two cycles per node
-  passed, where the plan allows one RAM access per node. The counter unit
-  registers its RAM outputs to meet the clock, so each step of the walk is a
-  read and a compare in separate cycles.
-* A post to a counter whose walk or release run is in progress waits at the
-  counter unit's input and holds every counter command and post behind it.
-  Once the buffer in front of the counter unit is full, the next counter
-  command or post waits at the ordering unit's decision stage input, and the
-  ring commands of every queue wait behind it for as long as the walk lasts
-  (two cycles per node passed). Releases and answers pass it. One queue that
-  keeps posting thresholds in the middle of a long list can repeat this
-  without end, so counter adds and sets of other queues do wait behind its
-  posts, against the plan. A post whose counter is busy would have to wait
-  apart from the stream, or be refused so that only its queue waits.
+* The counter unit's walker walks one post at a time, so walks of different
+  counters do not interleave. A post that must walk can wait for the walks
+  of the other posts that the walker holds, up to seven, each of up to 2,060
+  cycles. Appends, prepends, updates and releases of every counter go on
+  meanwhile.
+* A post whose counter is in a release run, locked by the sweep, or walked
+  after an update reached its head waits in the walker and is placed once
+  the counter is idle. If a success update reached its threshold meanwhile,
+  it is released at once then, after list releases of higher thresholds that
+  became due while it waited, so release order by threshold does not hold
+  for such a post. Posts taken again use the pipeline ahead of completions
+  and counter commands, at most one access each time their counter becomes
+  idle. How often this happens under load was not measured.
+* A release run of the counter unit takes three cycles per node (read, data,
+  compare), and the sweep about 17 cycles per slot that it unlinks.
+* The counter unit holds 200 macros at full size, against 208 before. The
+  counts and list state are not merged into one word, and the arrays are not
+  in the largest one-port shapes that the plan asks for. Its slot state is
+  held in flops beside the two link arrays (1,024 x 13 bits, with 256 x 32
+  bits of released lists and counts per queue).
 * A quiet or a fence on an overflowed table that finds no free queue-head
   parking slot blocks its queue, and completes only once its queue is read
   again after the drain, about one host read later. The bound of 4 cycles
@@ -119,6 +125,16 @@ Features not complete
 Test weaknesses
 ---------------
 
+* The counter unit's answers name only the queue, so its testbench matches
+  each answer to the oldest open post of that queue and checks the
+  ``at_once`` flag only by totals at the end. Its order check excuses a list
+  release that passes an owed post of the same counter and queue only when
+  that post then comes at once, and it accepts ``at_once`` on a release that
+  the model listed, or the reverse, as long as the release is owed.
+* The counter unit testbench plays the ordering unit itself. It gives slots
+  back in the order of their releases, one a cycle, and closes a queue for 20
+  cycles after a handback, not until a real wait ends.
+
 * The ordering unit testbench orders a quiet or queue event that blocked at
   its first block when it checks the quiet's completion, which is right for
   one that switched counts there. For one that blocked for post answers or
@@ -190,11 +206,13 @@ Test weaknesses
 * The formal proofs cover the FIFOs, the tracker's free list, the counter's
   trigger slots, the target memory engine's response slots, the grants of one
   interlock writer, the write ticket counts and the ordering unit at its ports
-  (``make formal``). The 8-tag, 8-slot and interlock writer proofs are bounded
-  (16, 14 and 14 cycles), because the unbounded engine did not converge on
-  them within ten minutes. The counter's 4-slot proof is unbounded by
-  k-induction on invariants of its own, but the same induction on 8 slots did
-  not finish within ten minutes. Every ordering unit proof is bounded,
+  (``make formal``). The 8-tag and interlock writer proofs are bounded (16
+  and 14 cycles), because the unbounded engine did not converge on them
+  within ten minutes. The counter's proof of its trigger slots and released
+  lists is bounded to 10 cycles with 4 slots, because one more cycle took
+  seven minutes. It covers the slot store alone, with the decision stage,
+  walker, release run and sweep left free within the store's own input
+  checks, which the simulator runs as assertions. Every ordering unit proof is bounded,
   because each cycle past its depth roughly doubles its time.
 * The target memory proof takes the response engine's slot release as given,
   constrained only by the check that a freed slot is out, so a response that
@@ -291,19 +309,17 @@ Targets missed
   in the full configuration, added more. The test step is held by
   ``replay_fenced_rate`` (643 s) and ``mixed_random_full`` (571 s), and the
   coverage step by its 9,005 s of CPU time.
-* The invariants of the counter's proof read the pointers and words of the
-  release unit's FIFOs by hierarchical names, including the flop array of
-  the RAM wrapper, so a change inside ``trm_fifo``, ``trm_fifo_ram`` or
-  ``trm_ram_1r1w`` can break the proof's build. They run in simulation only
-  in the reduced configuration (64 slots), in the two tests of
-  ``formal/tests.list``.
 
 Checks not rerun
 ----------------
 
-* The counter unit, synthesized alone (``make synth-trm_counter`` at d131218),
-  meets 2.5 ns by 522.9 ps. The unit synthesis figures of the other units
-  were not taken again on the merged design.
+* The counter unit was not synthesized after the walker, the released lists
+  and the sweep were added, so its area and its margin at 2.5 ns are not
+  known. The longest new paths are expected in the released lists, where four
+  changes of one cycle pass through 256-way selects and the 1,024-way select
+  of the next link, and from the walker's held posts to the decision stage.
+  The unit synthesis figures of the other units were not taken again on the
+  merged design.
 
 * The block was last synthesized whole (``make synth-trm_rma``) at the
   commit named in the synthesis notes, before the last timing changes of
@@ -326,14 +342,6 @@ Checks not rerun
 
 Failing tests
 -------------
-
-.. expected-fail: disable_sweep_posts
-
-* ``disable_sweep_posts`` fails because a disable does not sweep the trigger
-  slots. The posts that a disabled queue left in counters' lists are never
-  completed, the queue reads disabled without them, and their slots stay in
-  use, so a later burst of posts that needs those slots fails with
-  ``NO_TRIGGER_SLOT``.
 
 .. expected-fail: giveback_full_ring
 
