@@ -816,6 +816,33 @@ module trm_counter
                   && !slots_active;
 
   // Checks
+`ifndef SYNTHESIS
+  // Count the slots in counters' lists from the events that move them
+  int unsigned listed_q;
+  int unsigned listed_slots;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      listed_q <= 0;
+    end else begin
+      listed_q <= listed_q + 32'(listed) - 32'(run_append.enable)
+                  - 32'(list_append.enable && list_append.cancelled);
+    end
+  end
+
+  always_comb begin
+    listed_slots = 0;
+    for (int unsigned slot = 0; slot < NumTriggered; slot++) begin
+      if (slot_state[slot] == SLOT_LISTED) listed_slots++;
+    end
+  end
+`endif
+
+  `TRM_ASSERT(ListedAddUp_A, listed_slots == listed_q)
+  `TRM_ASSERT(SweptSlotWasListed_A, list_append.enable && list_append.cancelled
+                                    |-> (slot_state[list_append.slot] == SLOT_LISTED))
+  `TRM_ASSERT(AtOnceSlotWasPosted_A, list_append.enable && !list_append.cancelled
+                                     |-> (slot_state[list_append.slot] == SLOT_POSTED))
   `TRM_ASSERT(CounterFieldFits_A, CounterIndexW >= CounterW)
   `TRM_ASSERT(RegResponseOneCycle_A, rsp_valid_q |=> !rsp_valid_q)
   `TRM_ASSERT(AnswersOnlyAwake_A, post_answer_valid_o |-> clk_en_i)
