@@ -973,14 +973,15 @@ counts into that entry meanwhile, so the release waits for the destination's
 count to reach zero. It then enters the decision stage again, ahead of
 ``rel`` and ``op``, is counted and issues, or parks again in the same slot if
 a new fence covers its destination. A release behind a fence that switched
-counts waits for the old count in the same way. A parked release of a
+counts waits for the old count in the same way. A parked list release of a
 disabling queue is decided again at once and completes as cancelled.
 
 A release at once keeps its post's place. It joins the ``count_select`` of
 its post, which equals the current select because no whole-queue wait can
 switch while its post is open. It waits only behind a fence on its entry, is
 counted and takes its tag when it parks, as a ring command does, and leaves
-through the release register. Its post stays open until then.
+through the release register, also when its queue is disabled meanwhile.
+Its post stays open until then.
 
 A queue holds at most one kept slot with a release, so no queue's releases
 can take every kept slot, and ring slots are never used by a release. A

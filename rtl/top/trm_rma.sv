@@ -855,6 +855,27 @@ module trm_rma
   // a gated unit offers and accepts nothing
   `TRM_ASSERT(a_answers_awake, (post_answer_valid | sweep_done_valid) |-> clk_en[UNIT_ORDERING])
   `TRM_ASSERT(a_returns_awake, slot_return_valid |-> clk_en[UNIT_COUNTER])
+
+`ifndef SYNTHESIS
+  // Every release sent to the front end comes back once on the slot return lane
+  logic [NumTriggered-1:0] slot_out_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_out_q <= '0;
+    end else begin
+      if (release_valid && release_ready) begin
+        slot_out_q[release_op.slot] <= 1'b1;
+      end
+      if (slot_return_valid) begin
+        slot_out_q[slot_return.slot] <= 1'b0;
+      end
+    end
+  end
+
+  `TRM_ASSERT(a_release_sent_once, (release_valid && release_ready) |-> !slot_out_q[release_op.slot])
+  `TRM_ASSERT(a_slot_returned_once, slot_return_valid |-> slot_out_q[slot_return.slot])
+`endif
   `TRM_ASSERT(a_idle_before_gate, $fell(clk_en[UNIT_TRACKER]) |-> $past(unit_idle[UNIT_TRACKER]))
   `TRM_ASSERT(a_fail_stable, fail_valid_i && !fail_ready_o |=> fail_valid_i && $stable(fail_node_i))
 

@@ -672,7 +672,9 @@ module trm_ordering_decide
               (rel_valid_i && clk_en_i && (!b_valid_q || b_go) && !retry_valid_i) |-> rel_ready_o)
   `TRM_ASSERT(OnlyDisablingCancels_A,
               (b_go && cancel && !b_op_q.rel_info.cancelled) |-> disabling_i[b_op_q.queue])
-  `TRM_ASSERT(OneReturnPerRelease_A, slot_return_q |=> !slot_return_q || $past(b_go, 1))
+  `TRM_ASSERT(ReleaseHeldUntilDecided_A,
+              (b_valid_q && b_op_q.released && !b_go) |=> b_valid_q && $stable(b_op_q))
+  `TRM_ASSERT(ReleaseEntersStage_A, take_release |=> b_valid_q && b_op_q.released && !b_retry_q)
   `TRM_COVER(Block_C, block_o)
   `TRM_COVER(StaleDropped_C, b_go && stale)
   `TRM_COVER(Handback_C, handback_o)

@@ -435,6 +435,12 @@ module trm_ordering_park
       (park_i && park_op_i.released) |-> (park_kind_i == ParkEntry) || (park_kind_i == ParkDrain) || (park_kind_i == ParkRelease))
   `TRM_ASSERT(ParkCountNonzero_A, park_i |-> (park_count_i != '0))
   `TRM_ASSERT(OneKeptSlotPerQueue_A, (park_i && park_op_i.released && !retry_i) |-> !kept_queue_o)
+  for (genvar s = RingSlots; s < NumParking; s++) begin : g_kept_pairs
+    for (genvar t = s + 1; t < NumParking; t++) begin : g_other
+      `TRM_ASSERT(KeptSlotsOtherQueues_A,
+                  (kept_used[s] && kept_used[t]) |-> (op_q[s].queue != op_q[t].queue))
+    end
+  end
   `TRM_ASSERT(NoticeHeldUntilTaken_A,
               (prefetch_valid_o && !prefetch_ready_i) |=> prefetch_valid_o || $past
               (|(release_grant & notice_q)))
