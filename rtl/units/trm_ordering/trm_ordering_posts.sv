@@ -134,6 +134,33 @@ module trm_ordering_posts
   logic sweep_idle;
 
   assign open_o = open_any_q[decide_queue_i];
+
+  // Close the post of a release at once a cycle after it leaves, to keep the
+  // tracker's completion, which releases a parked one, off the per-queue
+  // counts. A fence or quiet sees the post open one cycle longer.
+  logic once_left_q;
+  logic [QueueW-1:0] once_left_queue_q;
+  logic park_left_q;
+  logic [QueueW-1:0] park_left_queue_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      once_left_q <= 1'b0;
+      park_left_q <= 1'b0;
+    end else begin
+      once_left_q <= once_leave_i;
+      park_left_q <= park_leave_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (once_leave_i) begin
+      once_left_queue_q <= decide_queue_i;
+    end
+    if (park_leave_i) begin
+      park_left_queue_q <= park_leave_queue_i;
+    end
+  end
   assign block_any = answer_block_i || room_block_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -163,9 +190,9 @@ module trm_ordering_posts
         here = (decide_queue_i == QueueW'(q));
         answered = answer_valid_i && (answer_i.queue == QueueW'(q));
         linked = answered && !answer_i.at_once;
-        left = (park_leave_i && (park_leave_queue_i == QueueW'(q)));
+        left = park_left_q && (park_left_queue_q == QueueW'(q));
         open = open_q[q] + open_t'(post_send_i && here) - open_t'(linked)
-               - open_t'(once_leave_i && here) - open_t'(left);
+               - open_t'(once_left_q && (once_left_queue_q == QueueW'(q))) - open_t'(left);
         unanswered = unanswered_q[q] + room_t'(post_send_i && here) - room_t'(answered);
         open_q[q] <= open;
         unanswered_q[q] <= unanswered;
@@ -306,7 +333,8 @@ module trm_ordering_posts
   assign rel_open_o = rel_open_q;
 
   // The counter unit may answer whenever a post is unanswered
-  assign idle_o = (room_q == AllRoom) && (ready_q == '0) && !resume_q && sweep_idle;
+  assign idle_o = (room_q == AllRoom) && (ready_q == '0) && !resume_q && sweep_idle
+                  && !once_left_q && !park_left_q;
 
   // ---------------------------------------------------------------------------
   // Checks
@@ -320,16 +348,16 @@ module trm_ordering_posts
   `TRM_ASSERT(AnswerWasSent_A, answer_valid_i |-> (unanswered_q[answer_i.queue] != '0))
   `TRM_ASSERT(LinkWasOpen_A,
               (answer_valid_i && !answer_i.at_once) |-> (open_q[answer_i.queue] != '0))
-  `TRM_ASSERT(OnceLeaveWasOpen_A, once_leave_i |-> (open_q[decide_queue_i] != '0))
-  `TRM_ASSERT(ParkLeaveWasOpen_A, park_leave_i |-> (open_q[park_leave_queue_i] != '0))
+  `TRM_ASSERT(OnceLeaveWasOpen_A, once_left_q |-> (open_q[once_left_queue_q] != '0))
+  `TRM_ASSERT(ParkLeaveWasOpen_A, park_left_q |-> (open_q[park_left_queue_q] != '0))
   `TRM_ASSERT(OpenCoversUnanswered_A,
               answer_valid_i |-> (32'(open_q[answer_i.queue]) >= 32'(unanswered_q[answer_i.queue])))
   `TRM_ASSERT(BlockOnlyOpen_A, answer_block_i && !event_block_i |-> open_o)
   `TRM_ASSERT(WaitingQueueSendsNothing_A,
               post_send_i |-> !wait_q[decide_queue_i] && !ready_q[decide_queue_i])
   `TRM_COVER(ReadyOnLinked_C, answer_valid_i && !answer_i.at_once && wait_q[answer_i.queue])
-  `TRM_COVER(ReadyOnOnceLeave_C, once_leave_i && wait_q[decide_queue_i])
-  `TRM_COVER(ReadyOnParkLeave_C, park_leave_i && wait_q[park_leave_queue_i])
+  `TRM_COVER(ReadyOnOnceLeave_C, once_left_q && wait_q[once_left_queue_q])
+  `TRM_COVER(ReadyOnParkLeave_C, park_left_q && wait_q[park_left_queue_q])
   `TRM_COVER(NoCredit_C, !trigger_credit_o)
   `TRM_COVER(NoRoom_C, room_q == '0)
   `TRM_COVER(RoomWait_C, room_block_i)
