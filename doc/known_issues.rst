@@ -110,6 +110,12 @@ Features not complete
   that parks uncounted or is handed back is not seen at the ports, so the
   harness places a release in its queue's order in the cycle the decision
   stage counts it, read from the unit, and forgets one that is handed back.
+  The progress proof lets a ring command wait three cycles at the unit's
+  input, two more than before, because a parked list release whose wait
+  ended is decided again ahead of it, a release from the counter unit goes
+  next, and the retried release's issue can meet one from the parking slots,
+  which holds the decision stage for a cycle. Giving the ring a turn after
+  each release would make a release wait two cycles instead.
 * While an atomic cache line is marked for invalidation, the atomics that
   wait for it hold entries of the atomic unit's wait storage (16, or 8 in
   the reduced configuration). A stream of atomics to the marked line fills

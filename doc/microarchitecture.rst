@@ -916,8 +916,9 @@ Each queue has two post counts in flops.
      - Gates
    * - open
      - post sent
-     - answer with ``at_once`` clear, or the release at once leaves the
-       ordering unit (issues, completes, or leaves its parking slot)
+     - answer with ``at_once`` clear, or a cycle after the release at once
+       leaves the ordering unit (issues, completes, or leaves its parking
+       slot), to keep the tracker's completion off the counts
      - 11
      - fences, quiets and queue events of the queue
    * - unanswered
@@ -1094,13 +1095,15 @@ from the state that the one before it leaves:
 #. a release at once or a swept slot from the pipeline is appended,
 #. a release of a run is appended.
 
-A pick goes round 16 groups of 16 queues and takes one queue with a filled
-list and its ``rel_open`` bit set, into a register. The next cycle unlinks
+The unit registers ``rel_open`` and ``slot_return`` as they arrive, because
+both fan out to every queue or slot, so each takes effect one cycle later. A
+pick goes round 16 groups of 16 queues and takes one queue with a filled list
+and its registered ``rel_open`` bit set, into a register. The next cycle unlinks
 that queue's head and reads its command, and the command leaves through a
 three-entry buffer on ``release``. A queue picked last cycle is left out of
 the pick, because its list may just have emptied. A slot returned with
 ``handback`` clear is free again and goes straight to the buffer of free
-slots when nothing waits ahead of it, so a post sent one cycle after the
+slots when nothing waits ahead of it, so a post sent two cycles after the
 return finds it. Each queue counts its releases that are out, for the sweep.
 
 Counter unit sweep

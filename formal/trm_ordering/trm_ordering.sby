@@ -12,7 +12,10 @@
 # and at depth 10 each took about four minutes.
 # The progress task holds the tracker and the completion outputs ready and
 # checks the bounds of OfferTaken_A, IssueAfterEarlier_A and
-# QuietAfterDrain_A. The quiet_order task checks that a quiet completion
+# QuietAfterDrain_A. A ring command may wait three cycles at the input,
+# because a parked list release whose wait ended is decided again ahead of
+# it, a release from the counter unit goes next, and the retried release's
+# issue can meet one from the parking slots, which holds the stage a cycle. The quiet_order task checks that a quiet completion
 # never overtakes an earlier failed command of its queue. The overflow task checks
 # the fence order on one queue with five nodes, eight identifiers and the
 # tracker always ready, so that the destination table overflows within reach,
@@ -40,7 +43,7 @@ smtbmc bitwuzla
 [script]
 fence: read_slang --top fv_trm_ordering -G Nodes=3 -G Failures=0 -G PutsAndFences=1 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
 retire: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
-progress: read_slang --top fv_trm_ordering -G Fair=1 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
+progress: read_slang --top fv_trm_ordering -G Fair=1 -G OfferBound=3 -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
 quiet_order: read_slang --top fv_trm_ordering -G Nodes=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
 overflow: read_slang --top fv_trm_ordering -G Nodes=5 -G Failures=0 -G PutsAndFences=1 -G OneQueue=1 -G AlwaysReady=1 -G IdW=3 -D SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1r1w.sv trm_fifo.sv trm_skid.sv trm_ordering_pkg.sv trm_ordering_park.sv trm_ordering_merge.sv trm_ordering_blocked.sv trm_rr_arb.sv trm_ordering_pick.sv trm_ordering_posts.sv trm_ordering_sweep.sv trm_ordering_decide.sv trm_ordering_issue.sv trm_ordering_counts.sv trm_ordering_fenced.sv trm_ordering_regs.sv trm_ordering.sv fv_trm_ordering.sv
 prep -top fv_trm_ordering
