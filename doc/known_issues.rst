@@ -72,12 +72,12 @@ Features not complete
 * A queue is marked disabling only when a cancelled command or its disabled
   event reaches the decision stage. A release of the queue decided before
   that is decided as for an active queue.
-* The open and unanswered post counts of every queue are held in flops
-  (15 bits a queue, 3,840 bits at full size) with an adder per queue. The
-  ordering unit was not synthesized again after this change, so its area and
-  its margin at 2.5 ns are not known. The decision stage now also compares
-  the queue with the four kept parking slots and reads the queue's
-  disabling and swept bits.
+* The open and unanswered post counts (15 bits a queue) and the wait of a
+  handed-back release (18 bits a queue) are held in flops with an adder per
+  queue, 8,448 bits at full size. The ordering unit, synthesized alone
+  (``make synth-trm_ordering``), grew from 30,840 to 37,282 square microns
+  and from 33,448 to 40,022 registers. A wait per queue in an array would
+  save most of the second part.
 * A post released at once can take effect before an earlier post of the same
   counter and threshold whose list release still waits at the front end's
   release output, so a fence after the later post can order a put behind it
@@ -269,19 +269,18 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The front end, synthesized alone (``make synth-trm_frontend`` at 3bcb2c6),
-  meets 2.5 ns by 58.0 ps, short of the 200 ps kept as margin for layout.
-  Its 172 endpoints under 200 ps end in the fetch index register of stage 1
-  (``u_fetch.f1_index_q``), from the queue of stage 2 (``u_fetch.f2_queue_q``).
-* The ordering unit, synthesized alone (``make synth-trm_ordering`` at
-  d131218), meets 2.5 ns by 158.9 ps, short of the 200 ps kept as margin
-  for layout. Its 53 endpoints under 200 ps run from the completion stage's
-  queue register (``u_counts.c1_queue_q``) through both outstanding counts
-  and the whole-queue wait rules into the parking slots' counts
-  (``u_park.count_q``). The arming count of a parked wait could be taken a
-  cycle later to shorten them. The path from the tracker's completion input
-  to the release register, which cannot be registered without a cycle of the
-  fence latency, is not among them.
+* The front end, synthesized alone (``make synth-trm_frontend``), meets
+  2.5 ns by 43.4 ps, short of the 200 ps kept as margin for layout, and
+  14.6 ps less than before the hold of new issue behind a waiting control
+  write. Its 42 endpoints under 200 ps end in the issue stage's registers
+  (``u_issue.b_epoch_q`` among them), from the give-back queue register
+  (``u_issue.giveback_queue_q``) through the issue pick.
+* The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
+  2.5 ns by 151.0 ps, short of the 200 ps kept as margin for layout. Its 13
+  endpoints under 200 ps are the parking slots' counts (``u_park.count_q``),
+  from the completion stage's queue register as before, and the ready marks
+  and open counts of the post waits (``u_posts.ready_q``, ``u_posts.open_q``),
+  from the kept parking slots' queues through the disabled event's hold.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against
