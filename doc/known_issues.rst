@@ -265,6 +265,13 @@ Test weaknesses
 Targets missed
 --------------
 
+* The counter unit, synthesized alone (``make synth-trm_counter``) with the
+  walker, released lists and sweep, meets 2.5 ns by 88.1 ps, short of the
+  200 ps kept as margin for layout. Its 797 endpoints under 200 ps are next
+  links written by the released lists, from the picked queue's register
+  through the pop and the three other list changes of the same cycle. The
+  unit grew from 64,573 to 100,556 square microns and from 9,898 to 52,799
+  registers, nearly all of them the link, slot and released list flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
@@ -318,13 +325,6 @@ Targets missed
 Checks not rerun
 ----------------
 
-* The counter unit was not synthesized after the walker, the released lists
-  and the sweep were added, so its area and its margin at 2.5 ns are not
-  known. The longest new paths are expected in the released lists, where four
-  changes of one cycle pass through 256-way selects and the 1,024-way select
-  of the next link, and from the walker's held posts to the decision stage.
-  The unit synthesis figures of the other units were not taken again on the
-  merged design.
 
 * The block was last synthesized whole (``make synth-trm_rma``) at the
   commit named in the synthesis notes, before the last timing changes of

@@ -148,6 +148,7 @@ module tb_trm_counter;
 
   // The ordering unit's side: slots held, releases to give back, queues open
   int unsigned slots_held;
+  int unsigned freeing;
   slot_return_t returns[$];
   int unsigned handed[int unsigned];
   bit [TrigSlotW-1:0] sent_slots[int unsigned];
@@ -477,12 +478,16 @@ module tb_trm_counter;
         last_progress = now;
         take_post_answer(post_answer_o);
       end
+      // The ordering unit counts a freed slot in the cycle after its return,
+      // so a post sent on it reaches the counter unit two cycles after
+      slots_held -= freeing;
+      freeing = 0;
       if (slot_return_valid_i) begin
         if (slot_return_i.handback) begin
           handed[returns[0].id] = slot_return_i.slot;
           handbacks++;
         end else begin
-          slots_held--;
+          freeing++;
         end
         sent_slots.delete(returns[0].id);
         void'(returns.pop_front());
@@ -769,6 +774,7 @@ module tb_trm_counter;
     handed.delete();
     sent_slots.delete();
     slots_held = 0;
+    freeing = 0;
     answers_at_once = 0;
     releases_at_once = 0;
     slot_return_valid_i <= 1'b0;
@@ -1488,6 +1494,8 @@ module tb_trm_counter;
   task automatic run_directed();
     release_rate = 100;
     same_counter_rate = 0;
+    handback_rate = 0;
+    close_rate = 0;
     set_counters();
     for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
     settle("at the start");
@@ -1556,6 +1564,7 @@ module tb_trm_counter;
     sweep_valid_i = 1'b0;
     sweep_queue_i = '0;
     slots_held = 0;
+    freeing = 0;
     handback_rate = 0;
     close_rate = 0;
     answers_at_once = 0;

@@ -80,6 +80,7 @@ module trm_counter_engine
   logic node_due;
   logic release_node;
   slot_t release_slot;
+  append_t append_q;
 
   // ---------------------------------------------------------------------------
   // Queue of due counters
@@ -205,13 +206,22 @@ module trm_counter_engine
   assign word_request_o = (state_q == RUN_READ);
   assign word_address_o = node_q;
 
-  assign append_o = '{
-          enable: release_node,
-          slot: release_slot,
-          queue: queue_i[release_slot],
-          cancelled: 1'b0,
-          at_once: 1'b0
-      };
+  // Append a released node a cycle later from a register, to keep the queue
+  // lookup off the path into the released lists. The counter stays busy
+  // until the resume access, which comes later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      append_q <= '0;
+    end else begin
+      append_q.enable <= release_node;
+      if (release_node) begin
+        append_q.slot  <= release_slot;
+        append_q.queue <= queue_i[release_slot];
+      end
+    end
+  end
+
+  assign append_o = append_q;
 
   // ---------------------------------------------------------------------------
   // Accesses for the pipeline
@@ -235,7 +245,7 @@ module trm_counter_engine
     end
   end
 
-  assign active_o = (state_q != RUN_IDLE) || run_queue_valid || run_ram_valid;
+  assign active_o = (state_q != RUN_IDLE) || run_queue_valid || run_ram_valid || append_q.enable;
 
   // Checks
   `TRM_ASSERT(RunQueueRoom_A, run_push_i |-> run_queue_ready)

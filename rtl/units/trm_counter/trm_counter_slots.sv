@@ -159,6 +159,28 @@ module trm_counter_slots
   logic [OutCountW-1:0] out_count;
   logic [OutCountW:0] occupancy;
 
+  // Register the slot returns and the open queues, because both arrive late
+  // from the ordering unit and fan out to every slot and queue
+  logic return_valid_q;
+  trm_slot_return_t return_q;
+  logic [NumQueues-1:0] rel_open_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      return_valid_q <= 1'b0;
+      rel_open_q <= '0;
+    end else begin
+      return_valid_q <= return_valid_i;
+      rel_open_q <= rel_open_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (return_valid_i) begin
+      return_q <= return_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // Free slots
   // ---------------------------------------------------------------------------
@@ -178,7 +200,7 @@ module trm_counter_slots
   // this buffer. A freed slot goes straight in when nothing waits ahead of
   // it, so that the ordering unit's next post finds it a cycle after the free.
   assign spare_fill = (fresh_left || recycle_valid || free_slot) && spare_ready;
-  assign spare_slot = fresh_left ? slot_t'(fresh_q) : (recycle_valid ? recycle_slot : return_i.slot);
+  assign spare_slot = fresh_left ? slot_t'(fresh_q) : (recycle_valid ? recycle_slot : return_q.slot);
   assign recycle_push = free_slot && !(spare_fill && !fresh_left && !recycle_valid);
 
   trm_fifo #(
@@ -198,7 +220,7 @@ module trm_counter_slots
   );
 
   // Free a slot that the decision stage has taken
-  assign free_slot = return_valid_i && !return_i.handback;
+  assign free_slot = return_valid_q && !return_q.handback;
 
   trm_fifo_ram #(
       .Width(TrigSlotW),
@@ -209,7 +231,7 @@ module trm_counter_slots
       .flush_i    (1'b0),
       .in_valid_i (recycle_push),
       .in_ready_o (recycle_ready),
-      .in_data_i  (return_i.slot),
+      .in_data_i  (return_q.slot),
       .out_valid_o(recycle_valid),
       .out_ready_i(spare_fill && !fresh_left),
       .out_data_o (recycle_slot),
@@ -284,12 +306,13 @@ module trm_counter_slots
   // Take the pop, the handback, the list append and the run append of one
   // cycle in that order, each from the state that the ones before it leave,
   // because all four can name the same queue
-  assign pop = pick_valid_q && (occupancy < (OutCountW + 1)'(OutDepth));
+  assign pop = pick_valid_q && released_q[pick_queue_q].filled
+               && (occupancy < (OutCountW + 1)'(OutDepth));
   assign pop_queue = pick_queue_q;
   assign pop_slot = released_q[pop_queue].head;
-  assign front = return_valid_i && return_i.handback;
-  assign front_slot = return_i.slot;
-  assign front_queue = return_i.queue;
+  assign front = return_valid_q && return_q.handback;
+  assign front_slot = return_q.slot;
+  assign front_queue = return_q.queue;
 
   always_comb begin
     pop_after = released_q[pop_queue];
@@ -354,11 +377,11 @@ module trm_counter_slots
       sent_q <= '0;
     end else begin
       for (int unsigned q = 0; q < NumQueues; q++) begin
-        if ((pop && (pop_queue == queue_t'(q))) && !(return_valid_i && (return_i.queue == queue_t'(q))))
+        if ((pop && (pop_queue == queue_t'(q))) && !(return_valid_q && (return_q.queue == queue_t'(q))))
         begin
           sent_q[q] <= sent_q[q] + 1'b1;
-        end else if (!(pop && (pop_queue == queue_t'(q))) && return_valid_i
-                     && (return_i.queue == queue_t'(q))) begin
+        end else if (!(pop && (pop_queue == queue_t'(q))) && return_valid_q
+                     && (return_q.queue == queue_t'(q))) begin
           sent_q[q] <= sent_q[q] - 1'b1;
         end
       end
@@ -399,7 +422,7 @@ module trm_counter_slots
       if (append_run_i.enable) state_q[append_run_i.slot] <= SLOT_RELEASED;
       if (pop) state_q[pop_slot] <= SLOT_SENT;
       if (front) state_q[front_slot] <= SLOT_RELEASED;
-      if (free_slot) state_q[return_i.slot] <= SLOT_FREE;
+      if (free_slot) state_q[return_q.slot] <= SLOT_FREE;
     end
   end
 
@@ -436,12 +459,16 @@ module trm_counter_slots
   // Pick a queue and send its head
   // ---------------------------------------------------------------------------
 
-  // Leave out the queue picked last cycle, whose pop may empty its list
-  always_comb begin
-    for (int unsigned q = 0; q < NumQueues; q++) begin
-      eligible[q] = released_q[q].filled && rel_open_i[q];
+  // Pick from a registered copy of the filled and open queues, a cycle old.
+  // A pick that finds its list empty by then is dropped.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eligible <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        eligible[q] <= released_q[q].filled && rel_open_q[q];
+      end
     end
-    if (pick_valid_q) eligible[pick_queue_q] = 1'b0;
   end
 
   always_comb begin
@@ -450,7 +477,7 @@ module trm_counter_slots
     end
   end
 
-  assign pick_take = group_valid && (!pick_valid_q || pop);
+  assign pick_take = group_valid && (!pick_valid_q || pop || !released_q[pick_queue_q].filled);
 
   trm_rr_arb #(
       .N(Groups)
@@ -485,7 +512,7 @@ module trm_counter_slots
     end else if (pick_take) begin
       pick_valid_q <= 1'b1;
       pick_queue_q <= queue_t'((32'(group_index) * GroupSize) + 32'(member_index));
-    end else if (pop) begin
+    end else if (pop || !released_q[pick_queue_q].filled) begin
       pick_valid_q <= 1'b0;
     end
   end
@@ -623,8 +650,8 @@ module trm_counter_slots
   `TRM_PROVE(StoreBeforePlace_A, !store_i || !((listed_i && (listed_slot_i == store_slot_i))
                                                || (append_list_i.enable
                                                    && (append_list_i.slot == store_slot_i))))
-  `TRM_PROVE(ReturnSent_A, !return_valid_i || ((state_q[return_i.slot] == SLOT_SENT)
-                                              && (queue_q[return_i.slot] == return_i.queue)))
+  `TRM_PROVE(ReturnSent_A, !return_valid_q || ((state_q[return_q.slot] == SLOT_SENT)
+                                              && (queue_q[return_q.slot] == return_q.queue)))
   `TRM_PROVE(PopReleased_A, !pop || (released_q[pop_queue].filled
                                      && (state_q[pop_slot] == SLOT_RELEASED)
                                      && (queue_q[pop_slot] == pop_queue)))
@@ -646,7 +673,7 @@ module trm_counter_slots
   `TRM_ASSERT(GroupHasMember_A, group_valid |-> member_valid)
   `TRM_ASSERT_STABLE_VALID(ReleaseHeld_A, release_valid_o, release_ready_i, release_o)
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
-  `TRM_ASSERT_KNOWN(ReturnValidKnown_A, return_valid_i)
+  `TRM_ASSERT_KNOWN(ReturnValidKnown_A, return_valid_q)
   `TRM_ASSERT_KNOWN(PopKnown_A, pop)
 
 endmodule
