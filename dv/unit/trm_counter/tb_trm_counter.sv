@@ -161,6 +161,7 @@ module tb_trm_counter;
   bit sweeping;
   logic [QueueW-1:0] swept_queue;
   bit sweep_finished;
+  longint unsigned sweep_started_at;
   longint unsigned release_wait_limit;
 
   int unsigned cpl_rate;
@@ -820,6 +821,7 @@ module tb_trm_counter;
     $display("%s: sweep of queue %0d with %0d of its posts held", testname, queue, model.held_of(queue));
     sweep_queue_i = queue;
     sweep_valid_i = 1'b1;
+    sweep_started_at = now;
     waited = 0;
     while (!sweep_finished && waited < QuietCycles) begin
       @(negedge clk_i);
@@ -1465,6 +1467,8 @@ module tb_trm_counter;
     int unsigned index;
     int unsigned other;
     int unsigned nodes;
+    int unsigned walked_id;
+    int unsigned cancelled_before;
     index = used_counter[8];
     other = used_counter[9];
     nodes = NumTriggered / 2;
@@ -1478,11 +1482,18 @@ module tb_trm_counter;
     settle("building the list to sweep");
 
     // Walk the list with a post of queue 6, and sweep queue 5 meanwhile
-    void'(post_on_queue(index, 64'(10 * (nodes - 1) + 5), QueueW'(6)));
+    walked_id = post_on_queue(index, 64'(10 * (nodes - 1) + 5), QueueW'(6));
     settle_scripts();
+    cancelled_before = model.cancelled;
     sweep_queue(QueueW'(5));
     settle("after the sweep");
-    if (model.cancelled == 0) fail("nothing was cancelled");
+    if (model.cancelled - cancelled_before != nodes / 3 + 4) begin
+      fail($sformatf("%0d posts cancelled, expected %0d", model.cancelled - cancelled_before,
+                     nodes / 3 + 4));
+    end
+    if (!done_at.exists(walked_id) || done_at[walked_id] <= sweep_started_at) begin
+      fail("the walk ended before the sweep began");
+    end
 
     // A later count on both counters releases nothing of the swept queue
     add_to(index, 64'(10 * nodes + 10));
