@@ -640,11 +640,6 @@ module trm_ordering_decide
   assign issue_data_o.tracked = |sel;
   assign issue_data_o.count_select = join_select;
 
-  // The wait flag is folded into the decision
-  // verilator lint_off UNUSEDSIGNAL
-  logic unused_bits;
-  assign unused_bits = ^{must_wait};
-  // verilator lint_on UNUSEDSIGNAL
 
   // ---------------------------------------------------------------------------
   // Checks
