@@ -161,6 +161,7 @@ module tb_trm_counter;
   bit sweeping;
   logic [QueueW-1:0] swept_queue;
   bit sweep_finished;
+  bit sweep_requested;
   longint unsigned sweep_started_at;
   longint unsigned release_wait_limit;
 
@@ -369,7 +370,7 @@ module tb_trm_counter;
       accepted_at[cmd.cmd.local_addr[31:0]] = now;
       if (posts_open.size() > PostRoom) fail("more posts open than the post room allows");
       if (slots_held > NumTriggered) fail("more slots held than there are");
-      if (sweeping && cmd.queue == swept_queue) fail("a post of a queue being swept");
+      if (sweep_requested && cmd.queue == swept_queue) fail("a post of a queue being swept");
     end else begin
       commands++;
       if (index < NumCounters) note_update(index);
@@ -781,6 +782,7 @@ module tb_trm_counter;
     slot_return_valid_i <= 1'b0;
     sweep_valid_i <= 1'b0;
     sweeping = 1'b0;
+    sweep_requested = 1'b0;
     model.reset();
     repeat (length) begin
       @(negedge clk_i);
@@ -821,6 +823,7 @@ module tb_trm_counter;
     $display("%s: sweep of queue %0d with %0d of its posts held", testname, queue, model.held_of(queue));
     sweep_queue_i = queue;
     sweep_valid_i = 1'b1;
+    sweep_requested = 1'b1;
     sweep_started_at = now;
     waited = 0;
     while (!sweep_finished && waited < QuietCycles) begin
@@ -834,6 +837,7 @@ module tb_trm_counter;
              waited, model.cancelled);
     repeat (20) @(negedge clk_i);
     sweeping = 1'b0;
+    sweep_requested = 1'b0;
   endtask
 
   // Offer one source at every cycle and count what is taken
@@ -1582,6 +1586,7 @@ module tb_trm_counter;
     releases_at_once = 0;
     handbacks = 0;
     sweeping = 1'b0;
+    sweep_requested = 1'b0;
     sweep_finished = 1'b0;
     swept_queue = '0;
     for (int unsigned q = 0; q < NumQueues; q++) closed_until[q] = 0;

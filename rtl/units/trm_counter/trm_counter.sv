@@ -165,6 +165,8 @@ module trm_counter
   logic [NumCounters-1:0] busy;
   logic walker_hold;
   logic retry_reached;
+  logic retry_due;
+  count_t retry_count;
   logic sweep_hold;
   logic run_push;
   counter_t run_index;
@@ -633,6 +635,8 @@ module trm_counter
       .walker_hold_i         (walker_hold),
       .sweep_hold_i          (sweep_hold),
       .retry_reached_i       (retry_reached),
+      .retry_due_i           (retry_due),
+      .retry_count_i         (retry_count),
       .walk_prev_i           (walk_link_prev),
       .walk_next_i           (walk_link_next),
       .sweep_unlink_i        (sweep_unlink),
@@ -711,6 +715,8 @@ module trm_counter
       .decide_index_i    (decide_index),
       .hold_o            (walker_hold),
       .retry_reached_o   (retry_reached),
+      .retry_due_o       (retry_due),
+      .retry_count_o     (retry_count),
       .busy_i            (busy),
       .sweep_hold_valid_i(sweep_hold_valid),
       .sweep_hold_index_i(sweep_hold_index),

@@ -25,8 +25,11 @@ module trm_counter_list
     input  logic     walker_hold_i,
     input  logic     sweep_hold_i,
 
-    // Whether the post taken again was reached by an update while it waited
-    input logic retry_reached_i,
+    // A post taken again: whether an update reached it while it waited, and
+    // whether the count at its decision reached it, with that count
+    input logic   retry_reached_i,
+    input logic   retry_due_i,
+    input count_t retry_count_i,
 
     // Links of a walked post and of a swept slot, held until their access ends
     input slot_t  walk_prev_i,
@@ -126,8 +129,9 @@ module trm_counter_list
   logic count_above_due;
   logic head_due;
   logic hold;
-  logic due_now;
-  logic s4_due_now_q;
+  logic s4_reached_q;
+  count_t s4_post_count_q;
+  logic retry_below_head;
   count_t s4_count_q;
   logic is_head;
   logic is_tail;
@@ -344,9 +348,16 @@ module trm_counter_list
     s4_compare.head_reached = !count_less(s3_post_count_q, s4_list_q.head_threshold);
     compare = s3_from_s4_q ? s4_compare : s3_compare_q;
 
-    // A post taken again goes by the updates that it has seen, because a
-    // register write since its decision must release nothing
-    if (s3_q.retry) compare.reached = retry_reached_i;
+    // A post taken again is released at once if an update reached it while
+    // it waited, or if it was due at its decision against the list it would
+    // have met then, which is the list now less the nodes that left since.
+    // Otherwise it is placed by thresholds, because a register write since its
+    // decision must release nothing.
+    retry_below_head = s3_from_s4_q ? count_less(retry_count_i, s4_list_q.head_threshold)
+                                    : count_less(retry_count_i, s3_list_q.head_threshold);
+    if (s3_q.retry) begin
+      compare.reached = retry_reached_i || (retry_due_i && (!s3_listed || retry_below_head));
+    end
   end
 
   // Keep posts of a counter in posting order behind those that the walker
@@ -354,11 +365,6 @@ module trm_counter_list
   assign hold = !s3_q.retry && (walker_hold_i || (s4_valid_q && s4_post_q
                                                   && (s4_place_q == PLACE_DEFER)
                                                   && (s4_q.index == s3_q.index)));
-
-  // Note whether a post that waits would be released now. A busy counter's
-  // due flag means that every node at or below the count is already on its
-  // way out.
-  assign due_now = compare.reached && (!s3_listed || !compare.head_reached || s3_list.due);
 
   // Place a post. A counter that is walked still takes appends and prepends
   // that release nothing at once, until an update reaches it. Every other post of a busy counter waits in
@@ -369,7 +375,7 @@ module trm_counter_list
     place_d = PLACE_DEFER;
     if (hold || sweep_hold_i || (s3_busy && !s3_list.walking)) begin
       place_d = PLACE_DEFER;
-    end else if (s3_q.retry && retry_reached_i) begin
+    end else if (s3_q.retry && compare.reached) begin
       place_d = PLACE_AT_ONCE;
     end else if (s3_busy) begin
       // Once an update has raised the due count, a new node could be taken
@@ -581,7 +587,8 @@ module trm_counter_list
       s4_prev_q <= prev_d;
       s4_append_q <= append_d;
       s4_head_q <= s3_list.head;
-      s4_due_now_q <= due_now;
+      s4_reached_q <= compare.reached;
+      s4_post_count_q <= s3_post_count_q;
       s4_count_q <= s3_count_i;
       s4_tail_q <= s3_list.tail;
     end
@@ -616,7 +623,8 @@ module trm_counter_list
           tail: s4_tail_q,
           queue: s4_q.queue,
           walk: (s4_place_q == PLACE_WALK),
-          reached: s4_due_now_q
+          reached: s4_reached_q,
+          count: s4_post_count_q
       };
   assign next_write_o = s4_valid_q ? s4_next_q : '0;
   assign prev_write_o = s4_valid_q ? s4_prev_q : '0;

@@ -136,7 +136,8 @@ package trm_counter_pkg;
     slot_t             tail;
     logic [QueueW-1:0] queue;
     logic              walk;     // walk from the head, else take it again later
-    logic              reached;  // due at its decision
+    logic              reached;  // its threshold reached at its decision
+    count_t            count;    // the count at its decision
   } walk_t;
 
   // One write of a link array

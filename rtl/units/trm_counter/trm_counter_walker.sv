@@ -27,6 +27,8 @@ module trm_counter_walker
     input  counter_t decide_index_i,
     output logic     hold_o,
     output logic     retry_reached_o,
+    output logic     retry_due_o,
+    output count_t   retry_count_o,
 
     // Counter flags and the counter that the sweep holds
     input logic [NumCounters-1:0] busy_i,
@@ -81,6 +83,8 @@ module trm_counter_walker
 
   logic [Entries-1:0] valid_q;
   logic [Entries-1:0] reached_q;
+  logic [Entries-1:0] due_q;
+  count_t [Entries-1:0] count_q;
   logic [Entries-1:0] update_reaches;
   logic [Entries-1:0] busy_entry_q;  // taken again or walked now
   entry_t [Entries-1:0] entry_q;
@@ -177,17 +181,24 @@ module trm_counter_walker
       reached_q <= '0;
     end else begin
       reached_q <= reached_q | update_reaches;
-      if (allocate) reached_q[free_entry] <= post_i.reached;
-      if (post_done_i && post_retry_i) begin
-        reached_q[retry_entry_q] <= reached_q[retry_entry_q] || update_reaches[retry_entry_q]
-                                    || post_i.reached;
-      end
+      if (allocate) reached_q[free_entry] <= 1'b0;
+    end
+  end
+
+  // Keep the count at a post's first decision, against which it is placed
+  // when taken again
+  always_ff @(posedge clk_i) begin
+    if (allocate) begin
+      due_q[free_entry] <= post_i.reached;
+      count_q[free_entry] <= post_i.count;
     end
   end
 
   // Give the decision of a post taken again the updates ahead of it,
   // including one in the last stage now
   assign retry_reached_o = reached_q[retry_entry_q] || update_reaches[retry_entry_q];
+  assign retry_due_o = due_q[retry_entry_q];
+  assign retry_count_o = count_q[retry_entry_q];
 
   // Hold posts of a counter with deferred posts, one taken again included
   always_comb begin
