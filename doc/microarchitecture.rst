@@ -1075,12 +1075,15 @@ the counter is idle again. A held post of that counter is taken again only
 then, so posts of other queues can hold a counter's due releases back by at
 most one walk.
 
-A post held in the walker notes whether a success update of its counter has
-reached its threshold since its decision, or whether it was due at its
-decision. Such a post is released at once when it is taken again. Otherwise
-it is placed by thresholds only, because a register write of the count must
-release nothing. Posts of one counter are taken again oldest first and one at
-a time, so a new post of a counter with held posts is held behind them.
+A post held in the walker keeps the count at its decision and notes whether a
+success update of its counter has reached its threshold since. It is
+released at once when it is taken again if such an update came, or if the
+count at its decision reached its threshold and lies below the head that it
+finds then, which is the head it would have met at its decision less the
+nodes released since. Otherwise it is placed by thresholds only, because a
+register write of the count must release nothing. Posts of one counter are
+taken again oldest first and one at a time, so a new post of a counter with
+held posts is held behind them.
 
 Released lists
 ~~~~~~~~~~~~~~
