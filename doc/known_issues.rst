@@ -265,13 +265,15 @@ Test weaknesses
 Targets missed
 --------------
 
-* The counter unit, synthesized alone (``make synth-trm_counter``) with the
-  walker, released lists and sweep, meets 2.5 ns by 88.1 ps, short of the
-  200 ps kept as margin for layout. Its 797 endpoints under 200 ps are next
-  links written by the released lists, from the picked queue's register
-  through the pop and the three other list changes of the same cycle. The
-  unit grew from 64,573 to 100,556 square microns and from 9,898 to 52,799
-  registers, nearly all of them the link, slot and released list flops.
+* The counter unit, synthesized alone (``make synth-trm_counter`` at
+  1c644ea), meets 2.5 ns by 190.5 ps, short of the 200 ps kept as margin for
+  layout. Its 14 endpoints under 200 ps are next links written by the
+  released lists, from the picked queue's register through the pop and the
+  three other list changes of the same cycle, and the walker's held posts.
+  An earlier run of nearly the same logic met 2.5 ns by 88.1 ps only, so the
+  figure varies by about 100 ps between runs. The unit grew from 64,573 to
+  101,149 square microns and from 9,898 to 53,383 registers, nearly all of
+  them the link, slot and released list flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet

@@ -1396,6 +1396,7 @@ module tb_trm_counter;
     // Walk past most of the list, then change both counters behind it
     walked_id = post_on_queue(index, 64'(100 + 10 * (nodes - 1) + 5), QueueW'(1));
     add_to(index, 64'd3);
+    set_to(index, 64'd102);
     append_id = post_on_queue(index, 64'(100 + 10 * nodes + 50), QueueW'(2));
     prepend_id = post_on_queue(index, 64'd105, QueueW'(3));
     other_id = post_on_queue(other, 64'd1, QueueW'(4));
