@@ -270,8 +270,9 @@ Targets missed
   layout. Its 14 endpoints under 200 ps are next links written by the
   released lists, from the picked queue's register through the pop and the
   three other list changes of the same cycle, and the walker's held posts.
-  An earlier run of nearly the same logic met 2.5 ns by 88.1 ps only, so the
-  figure varies by about 100 ps between runs. The unit grew from 64,573 to
+  A run two commits earlier, before the walker kept the count of each held
+  post, met 2.5 ns by 88.1 ps on the same released list paths, so the
+  margin of these paths depends on the netlist and is not settled. The unit grew from 64,573 to
   101,149 square microns and from 9,898 to 53,383 registers, nearly all of
   them the link, slot and released list flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
