@@ -21,8 +21,8 @@ Features not complete
   for such a post. Posts taken again use the pipeline ahead of completions
   and counter commands, at most one access each time their counter becomes
   idle. How often this happens under load was not measured.
-* A release run of the counter unit takes three cycles per node (read, data,
-  compare), and the sweep about 17 cycles per slot that it unlinks.
+* The counter unit's sweep takes about 17 cycles for each slot that it
+  unlinks, one slot at a time.
 * The counter unit holds 200 macros at full size, against 208 before. The
   counts and list state are not merged into one word, and the arrays are not
   in the largest one-port shapes that the plan asks for. Its slot state is
@@ -265,16 +265,15 @@ Test weaknesses
 Targets missed
 --------------
 
-* The counter unit, synthesized alone (``make synth-trm_counter`` at
-  1c644ea), meets 2.5 ns by 190.5 ps, short of the 200 ps kept as margin for
-  layout. Its 14 endpoints under 200 ps are next links written by the
-  released lists, from the picked queue's register through the pop and the
-  three other list changes of the same cycle, and the walker's held posts.
-  A run two commits earlier, before the walker kept the count of each held
-  post, met 2.5 ns by 88.1 ps on the same released list paths, so the
-  margin of these paths depends on the netlist and is not settled. The unit grew from 64,573 to
-  101,149 square microns and from 9,898 to 53,383 registers, nearly all of
-  them the link, slot and released list flops.
+* The counter unit, synthesized alone (``make synth-trm_counter``) with the
+  walker, released lists and sweep, meets 2.5 ns by 114.6 ps, short of the
+  200 ps kept as margin for layout. Its 401 endpoints under 200 ps are next
+  links and list registers written by the released lists, from the picked
+  queue's register through the pop and the three other list changes of the
+  same cycle. Runs of earlier versions of the same logic met 2.5 ns by 88.1
+  ps to 190.5 ps on these paths, so their margin is not settled. The unit
+  grew from 64,573 to 102,439 square microns and from 9,898 to 53,704
+  registers, nearly all of them the link, slot and released list flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet

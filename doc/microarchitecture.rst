@@ -1071,7 +1071,9 @@ reaches the head, the due count is raised as for a release run and the
 counter takes no more appends or prepends, because a node linked after that
 update could be released by a count that it never saw. The check access then
 starts the release run, and the run takes every due head to its end before
-the counter is idle again. A held post of that counter is taken again only
+the counter is idle again. A run reads the thresholds ahead of its compares
+in the same way as a walk, so it releases one node per read, and it appends
+each released slot to its queue's released list a cycle later. A held post of that counter is taken again only
 then, so posts of other queues can hold a counter's due releases back by at
 most one walk.
 

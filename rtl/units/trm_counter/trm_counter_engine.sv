@@ -50,12 +50,10 @@ module trm_counter_engine
 
   localparam int unsigned RunCountW = $clog2(NumTriggered + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     RUN_IDLE,
     RUN_HANDOFF,
-    RUN_READ,
-    RUN_DATA,
-    RUN_DECIDE,
+    RUN_STEP,
     RUN_RESUME
   } run_state_e;
 
@@ -70,14 +68,21 @@ module trm_counter_engine
   logic [1:0] run_next_count;
 
   run_state_e state_q;
-  run_state_e state_d;
   counter_t index_q;
   slot_t tail_q;
   count_t due_count_q;
-  slot_t node_q;
-  count_t threshold_q;
-  logic resume_listed_q;
+  slot_t issue_node_q;
+  logic issue_done_q;
+  logic read_valid_q;
+  slot_t read_node_q;
+  logic compare_valid_q;
+  slot_t compare_node_q;
+  count_t compare_threshold_q;
   logic node_due;
+  logic stop;
+  slot_t resume_node_q;
+  count_t resume_threshold_q;
+  logic resume_listed_q;
   logic release_node;
   slot_t release_slot;
   append_t append_q;
@@ -126,43 +131,39 @@ module trm_counter_engine
   // ---------------------------------------------------------------------------
 
   // A run releases the due head, then reads the threshold of each next node
-  // and releases it while the due count reaches it. Each node takes a read,
-  // the data and a compare.
-  assign node_due = !count_less(due_count_q, threshold_q);
-  assign release_node = ((state_q == RUN_HANDOFF) && start_i) || ((state_q == RUN_DECIDE) && node_due);
-  assign release_slot = (state_q == RUN_HANDOFF) ? start_list_i.head : node_q;
-
-  always_comb begin
-    state_d = state_q;
-    unique case (state_q)
-      RUN_IDLE: begin
-        if (access_valid_o && access_ready_i) state_d = RUN_HANDOFF;
-      end
-      RUN_HANDOFF: begin
-        if (start_i) begin
-          state_d = (start_list_i.head == start_list_i.tail) ? RUN_RESUME : RUN_READ;
-        end
-      end
-      RUN_READ: begin
-        if (word_grant_i) state_d = RUN_DATA;
-      end
-      RUN_DATA: begin
-        state_d = RUN_DECIDE;
-      end
-      RUN_DECIDE: begin
-        state_d = (node_due && (node_q != tail_q)) ? RUN_READ : RUN_RESUME;
-      end
-      default: begin
-        if (access_ready_i) state_d = RUN_IDLE;
-      end
-    endcase
-  end
+  // ahead of its compare and releases it while the due count reaches it, so
+  // that a node takes one read. It reads no further than the tail, and stops
+  // at the first node that is not due or at the tail.
+  assign node_due = !count_less(due_count_q, compare_threshold_q);
+  assign stop = compare_valid_q && (!node_due || (compare_node_q == tail_q));
+  assign release_node = ((state_q == RUN_HANDOFF) && start_i)
+                        || ((state_q == RUN_STEP) && compare_valid_q && node_due);
+  assign release_slot = (state_q == RUN_HANDOFF) ? start_list_i.head : compare_node_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= RUN_IDLE;
+      read_valid_q <= 1'b0;
+      compare_valid_q <= 1'b0;
     end else begin
-      state_q <= state_d;
+      read_valid_q <= (state_q == RUN_STEP) && word_grant_i && !stop;
+      compare_valid_q <= (state_q == RUN_STEP) && read_valid_q && !stop;
+      unique case (state_q)
+        RUN_IDLE: begin
+          if (access_valid_o && access_ready_i) state_q <= RUN_HANDOFF;
+        end
+        RUN_HANDOFF: begin
+          if (start_i) begin
+            state_q <= (start_list_i.head == start_list_i.tail) ? RUN_RESUME : RUN_STEP;
+          end
+        end
+        RUN_STEP: begin
+          if (stop) state_q <= RUN_RESUME;
+        end
+        default: begin
+          if (access_ready_i) state_q <= RUN_IDLE;
+        end
+      endcase
     end
   end
 
@@ -183,14 +184,22 @@ module trm_counter_engine
   end
 
   always_ff @(posedge clk_i) begin
-    if (release_node) begin
-      node_q <= next_i[release_slot];
+    if ((state_q == RUN_HANDOFF) && start_i) begin
+      issue_node_q <= next_i[start_list_i.head];
+      issue_done_q <= 1'b0;
+    end else if ((state_q == RUN_STEP) && word_grant_i) begin
+      issue_node_q <= next_i[issue_node_q];
+      issue_done_q <= (issue_node_q == tail_q);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (state_q == RUN_DATA) begin
-      threshold_q <= word_rdata_i.threshold;
+    if ((state_q == RUN_STEP) && word_grant_i) begin
+      read_node_q <= issue_node_q;
+    end
+    if (read_valid_q) begin
+      compare_node_q <= read_node_q;
+      compare_threshold_q <= word_rdata_i.threshold;
     end
   end
 
@@ -198,13 +207,15 @@ module trm_counter_engine
   always_ff @(posedge clk_i) begin
     if ((state_q == RUN_HANDOFF) && start_i) begin
       resume_listed_q <= 1'b0;
-    end else if (state_q == RUN_DECIDE) begin
+    end else if ((state_q == RUN_STEP) && stop) begin
       resume_listed_q <= !node_due;
+      resume_node_q <= compare_node_q;
+      resume_threshold_q <= compare_threshold_q;
     end
   end
 
-  assign word_request_o = (state_q == RUN_READ);
-  assign word_address_o = node_q;
+  assign word_request_o = (state_q == RUN_STEP) && !issue_done_q;
+  assign word_address_o = issue_node_q;
 
   // Append a released node a cycle later from a register, to keep the queue
   // lookup off the path into the released lists. The counter stays busy
@@ -239,8 +250,8 @@ module trm_counter_engine
     end else begin
       access_o.kind   = ACCESS_RESUME;
       access_o.index  = index_q;
-      access_o.slot   = node_q;
-      access_o.value  = threshold_q;
+      access_o.slot   = resume_node_q;
+      access_o.value  = resume_threshold_q;
       access_o.listed = resume_listed_q;
     end
   end

@@ -137,13 +137,12 @@ module trm_counter_slots
   logic [Groups-1:0] group_any;
   logic [GroupW-1:0] group_index;
   logic group_valid;
-  logic [GroupSize-1:0] member_request;
-  logic [MemberW-1:0] member_index;
-  // The grant indexes are used, and a granted group always has a member
-  // verilator lint_off UNUSEDSIGNAL
   logic [Groups-1:0] group_grant;
-  logic [GroupSize-1:0] member_grant;
-  logic member_valid;
+  logic [Groups-1:0][MemberW-1:0] member_index;
+  logic [Groups-1:0] member_valid;
+  // The grant indexes are used
+  // verilator lint_off UNUSEDSIGNAL
+  logic [Groups-1:0][GroupSize-1:0] member_grant;
   // verilator lint_on UNUSEDSIGNAL
   logic pick_valid_q;
   queue_t pick_queue_q;
@@ -491,19 +490,21 @@ module trm_counter_slots
       .gnt_valid_o(group_valid)
   );
 
-  assign member_request = eligible[32'(group_index)*GroupSize+:GroupSize];
-
-  trm_rr_arb #(
-      .N(GroupSize)
-  ) u_member_arb (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .req_i      (member_request),
-      .advance_i  (pick_take),
-      .gnt_o      (member_grant),
-      .gnt_idx_o  (member_index),
-      .gnt_valid_o(member_valid)
-  );
+  // Pick a member in every group at once, so that no select lies between
+  // the group pick and the member pick
+  for (genvar g = 0; g < Groups; g++) begin : g_member
+    trm_rr_arb #(
+        .N(GroupSize)
+    ) u_member_arb (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (eligible[g*GroupSize+:GroupSize]),
+        .advance_i  (pick_take && group_grant[g]),
+        .gnt_o      (member_grant[g]),
+        .gnt_idx_o  (member_index[g]),
+        .gnt_valid_o(member_valid[g])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -511,7 +512,7 @@ module trm_counter_slots
       pick_queue_q <= '0;
     end else if (pick_take) begin
       pick_valid_q <= 1'b1;
-      pick_queue_q <= queue_t'((32'(group_index) * GroupSize) + 32'(member_index));
+      pick_queue_q <= queue_t'((32'(group_index) * GroupSize) + 32'(member_index[group_index]));
     end else if (pop || !released_q[pick_queue_q].filled) begin
       pick_valid_q <= 1'b0;
     end
@@ -670,7 +671,7 @@ module trm_counter_slots
              count_free == (Slots - 32'(fresh_q)) + 32'(recycle_count) + 32'(spare_count))
   `TRM_PROVE(ReleasedAddUp_A, count_released == length_total)
   `TRM_PROVE(SentAddUp_A, count_sent == sent_total)
-  `TRM_ASSERT(GroupHasMember_A, group_valid |-> member_valid)
+  `TRM_ASSERT(GroupHasMember_A, group_valid |-> member_valid[group_index])
   `TRM_ASSERT_STABLE_VALID(ReleaseHeld_A, release_valid_o, release_ready_i, release_o)
   `TRM_ASSERT_KNOWN(ReleaseValidKnown_A, release_valid_o)
   `TRM_ASSERT_KNOWN(ReturnValidKnown_A, return_valid_q)
