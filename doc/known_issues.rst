@@ -140,6 +140,10 @@ Test weaknesses
 * The counter unit testbench plays the ordering unit itself. It gives slots
   back in the order of their releases, one a cycle, and closes a queue for 20
   cycles after a handback, not until a real wait ends.
+* The counter unit's tests of a sweep beside release runs and of equal
+  thresholds behind the walker read the sweep's lock results from inside the
+  unit to show that the cases were reached. They check posting order only
+  between releases of one queue at the release port.
 
 * The ordering unit testbench orders a quiet or queue event that blocked at
   its first block when it checks the quiet's completion, which is right for

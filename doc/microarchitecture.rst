@@ -1047,7 +1047,11 @@ stage saw. Next and previous links are two flop arrays of 1,024 x 10 bits, so
 the next node's slot is known at once and each node takes one read of the
 threshold array. Reads are issued ahead of the compares, and a walk stops at
 the first node whose threshold is above the post's, so equal thresholds stay
-in posting order. The walker writes its own slot's links, and a check access
+in posting order. A counter is busy from the decision that hands its post to
+the walker, also while that post waits behind another counter's walk, so a
+later post of the same counter is never released at once ahead of it. Such a
+post is appended or prepended only when its threshold lies outside the list,
+and is otherwise held in the walker behind the walked post. The walker writes its own slot's links, and a check access
 through the pipeline links the two neighbours to it, answers the post and
 looks at the head again. A walk passes at most the 1,022 nodes between the
 head and the tail of a full list.
@@ -1119,7 +1123,12 @@ flops, so it takes no port of the pipeline while it scans. A slot of the
 queue in a counter's list stops the scan. The sweep reads the slot's counter
 from the threshold array, holds new posts of that counter in the walker, and
 locks the counter through the pipeline once it is idle, that is once any walk
-has written its links and any run has ended. It then reads the threshold of
+has written its links and any run has ended. A lock that meets a counter made
+busy by an update ahead of it in the pipeline is refused and tried again.
+Note that a run can release the slot between the scan and the lock, so the
+lock reads the slot's state and queue from the flops again. A slot that has
+left its counter's list is not unlinked, and the sweep frees the counter and
+goes on with the next slot. Otherwise it reads the threshold of
 the node that becomes the new head or tail, if any, and an unlink access
 joins the two neighbours through the previous link, appends the slot to its
 queue's released list with ``cancelled`` set, and frees the counter or starts

@@ -182,6 +182,8 @@ module tb_trm_counter;
   longint unsigned accepted_at[int unsigned];
   longint unsigned released_at[int unsigned];
   longint unsigned done_at[int unsigned];
+  int unsigned sweep_skips;
+  int unsigned lock_refusals;
 
   task automatic fail(string message);
     errors++;
@@ -602,6 +604,14 @@ module tb_trm_counter;
                             check: 1'b1, expect_rdata: '0, expect_error: 1'b0});
         end
       endcase
+    end
+  end
+
+  // Note sweep locks that find the slot gone or the counter busy
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_sweep.lock_done_i) begin
+      if (!u_dut.u_sweep.lock_ok_i) lock_refusals++;
+      else if (!u_dut.u_sweep.still_listed) sweep_skips++;
     end
   end
 
@@ -1507,6 +1517,96 @@ module tb_trm_counter;
     flush_lists();
   endtask
 
+  // Sweep a queue while release runs on the same counter take its slots, both
+  // from an add ahead of the sweep and from adds that meet its locks
+  task automatic case_sweep_run();
+    int unsigned index;
+    int unsigned nodes;
+    int unsigned swept_before;
+    int unsigned skips_before;
+    int unsigned refusals_before;
+    index = used_counter[10];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    set_to(index, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) begin
+      void'(post_on_queue(index, 64'(10 * i), QueueW'((i % 2 == 0) ? 5 : 6)));
+    end
+    settle("building the list for a sweep beside runs");
+    swept_before = model.cancelled + model.released;
+    skips_before = sweep_skips;
+    refusals_before = lock_refusals;
+
+    // Start a long run, then sweep while adds keep crossing thresholds
+    add_to(index, 64'(10 * nodes / 4));
+    fork
+      sweep_queue(QueueW'(5));
+      begin
+        wait (sweep_requested);
+        while (sweep_requested) begin
+          repeat ($urandom_range(3, 24)) @(negedge clk_i);
+          if (sweep_requested) add_to(index, 64'(10 * $urandom_range(1, 2)));
+        end
+      end
+    join
+    settle("after the sweep beside runs");
+    $display("%s: %0d swept slots left their list before the lock, %0d locks met a busy counter",
+             testname, sweep_skips - skips_before, lock_refusals - refusals_before);
+    if (sweep_skips == skips_before) fail("no swept slot was released by a run before its lock");
+    if (lock_refusals == refusals_before) fail("no lock met an update ahead of it");
+    if (model.cancelled + model.released - swept_before < nodes / 2) begin
+      fail("posts of the swept queue did not all end");
+    end
+    flush_lists();
+  endtask
+
+  // Posts that wait for the walker keep posting order against later posts
+  // with the same threshold, with or without an update between them
+  task automatic case_walker_order();
+    int unsigned index;
+    int unsigned other;
+    int unsigned nodes;
+    int unsigned walk_id;
+    int unsigned first_id;
+    int unsigned second_id;
+    index = used_counter[2];
+    other = used_counter[3];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    for (int round = 0; round < 2; round++) begin
+      set_to(index, 64'd0);
+      set_to(other, 64'd0);
+      for (int unsigned i = 1; i <= nodes; i++) begin
+        void'(post_on_queue(other, 64'(10 * i), QueueW'(8)));
+      end
+      void'(post_on_queue(index, 64'd1, QueueW'(0)));
+      void'(post_on_queue(index, 64'd2, QueueW'(0)));
+      settle("building the lists for walker order");
+
+      // Keep the walker busy on the other counter
+      walk_id = post_on_queue(other, 64'(10 * (nodes - 1) + 5), QueueW'(2));
+      first_id = post_on_queue(index, 64'd1, QueueW'(1));
+      if (round == 0) add_to(index, 64'd1);
+      second_id = post_on_queue(index, 64'd1, QueueW'(1));
+      settle_posts();
+      if (round == 1) add_to(index, 64'd1);
+      settle("after equal thresholds behind the walker");
+      if (!done_at.exists(first_id) || !done_at.exists(walk_id)
+          || done_at[first_id] <= done_at[walk_id]) begin
+        fail("the first post did not wait for the walker");
+      end
+      if (!released_at.exists(first_id) || !released_at.exists(second_id)) begin
+        fail("an equal threshold behind the walker was not released");
+      end else if (released_at[second_id] <= released_at[first_id]) begin
+        fail("a later equal threshold overtook a post waiting for the walker");
+      end else begin
+        $display("%s: round %0d, equal thresholds released %0d cycles apart in posting order",
+                 testname, round, released_at[second_id] - released_at[first_id]);
+      end
+      flush_lists();
+    end
+  endtask
+
   task automatic run_directed();
     release_rate = 100;
     same_counter_rate = 0;
@@ -1539,6 +1639,10 @@ module tb_trm_counter;
     case_long_walk();
     $display("%s: sweep beside a walk", testname);
     case_sweep_walk();
+    $display("%s: sweep beside release runs", testname);
+    case_sweep_run();
+    $display("%s: posting order behind the walker", testname);
+    case_walker_order();
     $display("%s: reset with lists, a walk and a run", testname);
     case_reset();
     check_counters();
@@ -1598,6 +1702,8 @@ module tb_trm_counter;
     back_to_back = 0;
     last_update = 0;
     post_waits = 0;
+    sweep_skips = 0;
+    lock_refusals = 0;
     first_release_at = 0;
     next_id = 1;
     // Pick distinct counters, the last one among them

@@ -225,6 +225,9 @@ module trm_counter_sweep
   `TRM_ASSERT(UnlinkOnlyWaiting_A, sweep_done_i |-> (state_q == SWEEP_UNLINK_WAIT))
   `TRM_ASSERT(SweptSlotStays_A, (state_q inside {SWEEP_READ, SWEEP_READ_DATA, SWEEP_UNLINK})
                                 && unlink_q |-> still_listed)
+  `TRM_ASSERT(UnlinkFromOwnList_A, (state_q == SWEEP_UNLINK) && unlink_q
+                                   |-> (head_q || (next_i[prev_q] == slot_q))
+                                       && (tail_q || (prev_i[next_q] == slot_q)))
   `TRM_ASSERT_KNOWN(SweepValidKnown_A, sweep_valid_i)
   `TRM_ASSERT_KNOWN(DoneKnown_A, done_valid_o)
 
