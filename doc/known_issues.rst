@@ -59,16 +59,23 @@ Features not complete
   the handback. Operations counted into that entry after the handback are
   not added, so the bit can rise early and the release can be handed back
   again, once for each retirement of the entry at most.
-* A list release that must wait parks uncounted and without a tag, so the
-  initiator gets no read-ahead notice for it, and once its wait ends it is
-  decided again before it issues, two cycles later than a parked ring
-  command. The 6-cycle fence latency is not met for such a release.
+* A list release behind a fence that switched counts parks uncounted and
+  without a tag, so the initiator gets no read-ahead notice for it, and once
+  the old count drains it is decided again before it issues, two cycles later
+  than a parked ring command. The 6-cycle fence latency is not met for such
+  a release.
 * Every disable sweeps all trigger slots, also for a queue that holds none,
   so a disabled event waits at least one sweep of 1,024 slots (64 in the
   reduced configuration).
-* A room wait ends for every waiting queue once a post-room credit and room
-  on ``ctr_cmd`` are back, and the queues that lose the race wait again,
-  each with a give-back and a read of its commands.
+* A post-room credit kept for a waiting queue is unused from its grant until
+  the queue's head comes back to the decision stage, about one command read
+  later, and while any queue was seen waiting in the last cycle no other
+  queue's post takes a free credit. A queue may hold only 4 unanswered
+  posts, so one queue that posts alone uses half of ``PostRoom``. How much
+  posting rate either costs was not measured.
+* The buffer in front of the counter unit holds 11 counter commands instead
+  of 3, so that every post with post room has a place, about 8 more entries
+  of ``trm_ctr_cmd_t`` in flops.
 * A queue is marked disabling only when a cancelled command or its disabled
   event reaches the decision stage. A release of the queue decided before
   that is decided as for an active queue.
@@ -111,7 +118,7 @@ Features not complete
   harness places a release in its queue's order in the cycle the decision
   stage counts it, read from the unit, and forgets one that is handed back.
   The progress proof lets a ring command wait three cycles at the unit's
-  input, two more than before, because a parked list release whose wait
+  input, two more than before, because a list release whose drain wait
   ended is decided again ahead of it, a release from the counter unit goes
   next, and the retried release's issue can meet one from the parking slots,
   which holds the decision stage for a cycle. Giving the ring a turn after
@@ -162,13 +169,12 @@ Test weaknesses
   The allowance count and its bound are otherwise checked by assertions in
   the front end.
 * The ordering unit's testbench enters a list release into its model when
-  it issues, not when the decision stage counts it, so a quiet decided
-  between the two is not checked against it. It accepts a ``CANCELLED``
-  completion of a list release that it saw taken whenever its queue was
-  marked disabling since, because whether the unit had parked or issued it
-  is not visible at the ports. It treats a release at once as no longer open
-  once its slot comes back, also when it parked, and leaves the rest of that
-  rule to the fence order check.
+  its slot comes back without a handback, a cycle after the decision stage
+  takes it. It accepts a ``CANCELLED`` completion of such a release whenever
+  its queue was marked disabling since, because whether the unit parked it
+  uncounted for a drain is not visible at the ports. It treats a release at
+  once as no longer open once its slot comes back, also when it parked, and
+  leaves the rest of that rule to the fence order check.
 * The ordering unit's testbench accepts a post that fails with
   ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
   were held by posts it had sent, because the slots freed between the

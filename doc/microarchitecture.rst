@@ -430,10 +430,11 @@ A ring command that must wait is handled as follows.
      - does not take the command, records an answer wait
      - not taken, rewind
      - the wait ends (``resume`` way 3)
-   * - Post with no post-room credit or no room on ``ctr_cmd``
+   * - Post with no post-room credit, or with 4 unanswered posts of its
+       queue
      - does not take the command, records a room wait
      - not taken, rewind
-     - credit and room are back (``resume`` way 3)
+     - a credit is kept for the queue (``resume`` way 3)
 
 A parked operation, ring command or release, is counted in its entry and in
 its queue when it parks, as an issued one is. It waits on its own count, the
@@ -856,14 +857,13 @@ counter change or a post twice.
      - Decision
    * - counter add or set
      - leaves on ``ctr_cmd``, taken
-   * - post with a trigger slot credit, a post-room credit and room on
-       ``ctr_cmd``
+   * - post with a trigger slot credit and a post-room credit
      - takes both credits, counts as open and unanswered in its queue, leaves
        on ``ctr_cmd`` with the current ``count_select``, taken
    * - post with no trigger slot credit
      - completes at once with ``NO_TRIGGER_SLOT``, taken
-   * - post with a trigger slot credit but no post-room credit or no room
-       on ``ctr_cmd``
+   * - post with a trigger slot credit but no post-room credit, or with 4
+       unanswered posts of its queue
      - not taken, rewind, room wait
    * - post of a disabling queue
      - completes at once with ``CANCELLED``, taken
@@ -871,9 +871,9 @@ counter change or a post twice.
        queue
      - not taken, rewind, answer wait
 
-A counter add or set enters the decision stage only while the three-entry
-buffer in front of the counter unit has room for it and for a counter command
-still in the decision stage. A post enters without that check, so the
+A counter add or set enters the decision stage only while the buffer in front
+of the counter unit has room for it and for an add or set still in the
+decision stage (see Post room). A post enters without that check, so the
 decision stage's input never stalls on a post.
 
 Trigger slot credits
@@ -893,13 +893,28 @@ Post room
 
 A post is sent only with a post-room credit, and ``PostRoom`` (8) credits are
 shared by all queues. A credit is taken when the post leaves on ``ctr_cmd``
-and comes back with its answer, so no shared room is held past an answer.
-A post that finds no credit, or the buffer in front of the counter unit full,
-is reported not taken with a rewind and its queue's room wait bit is set. The
-queue gives back its commands as for any wait. Every queue with the bit set is
-marked ready once a credit and room are both available in a registered copy,
-and is resumed on way 3. Queues that lose the race for the credit wait again.
-The decision stage takes the next operation, of any queue, in the same cycle.
+and comes back with its answer, so no shared room is held past an answer. A
+queue may hold at most 4 unanswered posts, so the walks of one queue cannot
+hold every credit. A post that finds no free credit, or whose queue already
+holds 4, is reported not taken with a rewind, and its queue's room wait bit
+is set. The queue gives back its commands as for any wait, and the decision
+stage takes the next operation, of any queue, in the same cycle.
+
+A free credit is given to one room-waiting queue with fewer than 4
+unanswered posts, picked round robin with a pointer in each group of 16
+queues, and that queue is marked ready and resumed on way 3. The credit is
+kept for it until its head is decided again. A post then takes the kept
+credit, and any other head, a stale command excepted, gives it back. Posts of
+queues that hold no kept credit take only credits that are not kept, and
+none while any queue is registered as waiting for room, so a waiting queue
+cannot be overtaken by a queue that keeps posting. Both levels of the pick
+are round robin, so no waiting queue is passed over without bound.
+
+The buffer in front of the counter unit holds 11 entries, 3 for counter adds
+and sets and 8 for posts. An add or set enters the decision stage only while
+the adds and sets in the buffer and in the decision stage leave room for it,
+and a post never needs a place check, because at most ``PostRoom`` posts are
+unanswered. Room on ``ctr_cmd`` is therefore never a reason to refuse a post.
 
 Open posts
 ~~~~~~~~~~
@@ -965,17 +980,20 @@ returns its slot on ``slot_return`` in the next cycle.
      - handed back, the queue's ``rel_open`` bit is cleared
      - 1
 
-A release from a counter's list takes its place in its queue in the cycle it
-leaves the ordering unit. It joins the count that is current then, so a
-fence or quiet decided before that cycle does not wait for it. One that must
-wait behind a fenced entry parks uncounted and without a tag. Its slot counts
-down the entry's count, and counts up each operation that the decision stage
-counts into that entry meanwhile, so the release waits for the destination's
-count to reach zero. It then enters the decision stage again, ahead of
-``rel`` and ``op``, is counted and issues, or parks again in the same slot if
-a new fence covers its destination. A release behind a fence that switched
-counts waits for the old count in the same way. A parked list release of a
-disabling queue is decided again at once and completes as cancelled.
+A release from a counter's list takes its place in its queue in the cycle
+the decision stage takes it without handing it back. It joins the count that
+is current then, so a fence or quiet decided before that cycle does not wait
+for it. One that must wait behind a fenced entry parks in a kept slot as a
+ring command does: it is counted into the entry and the current count, takes
+its tag and waits on its own count, so it issues once the operations counted
+before it have completed. A later fence of its queue sets the entry's fenced
+bit over it, so later puts to that node wait for it. A release behind a
+fence that switched counts parks uncounted and waits for the old count. It
+then enters the decision stage again, ahead of ``rel`` and ``op``, and issues
+or parks again in the same slot. A parked list release of a disabling queue
+leaves through the release register as an issued operation when it waits on
+its entry, and is decided again at once and completes as cancelled when it
+waits for the old count.
 
 A release at once keeps its post's place. It joins the ``count_select`` of
 its post, which equals the current select because no whole-queue wait can

@@ -8,6 +8,8 @@ module tb_trm_ordering;
 
   localparam int unsigned WatchdogCycles = 4000;
   localparam int unsigned WaitBound = 4;
+  // unanswered posts that one queue may hold
+  localparam int unsigned QueuePostCap = 4;
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned MaxDests = 32;
   localparam int unsigned TestTags = (NumTags < 256) ? NumTags : 256;
@@ -357,6 +359,19 @@ module tb_trm_ordering;
   int unsigned parked_at_switch;
   int unsigned switch_new_retire;
   bit stream_on;
+  // a list release behind a fence on a streamed node, and posts waiting for
+  // room beside queues that hold it
+  int unsigned pre_fence_epoch;
+  int unsigned last_pre_fence_cpl;
+  int unsigned stream_release_cycle;
+  int unsigned stream_issued;
+  int unsigned answer_delay_of[NumQueues];
+  bit room_waiting[NumQueues];
+  int unsigned room_ahead;
+  int unsigned room_free;
+  bit room_marked;
+  int unsigned room_worst;
+  int unsigned room_sends;
 
   // A release stream draws on posts of a spare queue that the counter model
   // keeps listed, because every list release returns a trigger slot that a
@@ -674,17 +689,20 @@ module tb_trm_ordering;
     int unsigned key;
     key = key_of(value.queue, value.ring_index);
     outputs++;
-    // a parked list release of a queue disabled since it was taken is
-    // cancelled when it is decided again
-    if (!ops.exists(key) && list_pending.exists(key) && (value.status == ST_CANCELLED)
+    // a list release parked for a drain, of a queue disabled since it was
+    // taken, is cancelled when it is decided again
+    if (ops.exists(key) && list_pending.exists(key) && !ops[key].issued
+        && (value.status == ST_CANCELLED)
         && (disables_seen[value.queue] != pending_disables[key])) begin
-      trm_op_t cancelled;
-      cancelled = list_pending[key];
-      cancelled.status = ST_CANCELLED;
+      ops[key].op.status = ST_CANCELLED;
+      ops[key].takes_tag = 0;
+      ops[key].cpl = own_cpl(ops[key].op);
+      ops[key].want_ctr = wants_ctr(ops[key].cpl);
+      ops[key].want_evt = wants_evt(ops[key].cpl);
+      ops[key].completed = 1;
       list_pending.delete(key);
+      pending_disables.delete(key);
       releases_cancelled++;
-      enter_model(cancelled);
-      if (ops[key].want_ctr || ops[key].want_evt) ops[key].completed = 1;
     end
     if (!ops.exists(key)) begin
       report($sformatf(
@@ -906,9 +924,9 @@ module tb_trm_ordering;
     accept_cycle[key] = cycle;
   endtask
 
-  // A release that the decision stage took: a list release enters the model
-  // when it issues, because it takes its place when it leaves, and a release
-  // of a disabling queue or moved by a sweep completes as cancelled
+  // A release that the decision stage took: a list release takes its place
+  // now, whether it issues or parks, and a release of a disabling queue or
+  // moved by a sweep completes as cancelled
   task automatic take_release(trm_op_t value);
     int unsigned key;
     bit cancel;
@@ -934,6 +952,7 @@ module tb_trm_ordering;
       value.status = ST_CANCELLED;
       enter_model(value);
     end else begin
+      enter_model(value);
       list_pending[key] = value;
       pending_disables[key] = disables_seen[value.queue];
     end
@@ -1110,7 +1129,15 @@ module tb_trm_ordering;
             if (!tb_disabling[queue]) disables_seen[queue]++;
             tb_disabling[queue] = 1;
           end
-          if (!report_value.taken && is_post_op(head_op)) room_waits++;
+          if (!report_value.taken && is_post_op(head_op)) begin
+            room_waits++;
+            room_waiting[queue] = 1;
+            if ((scenario == "post_fair") && (queue == 2) && !room_marked) begin
+              room_marked = 1;
+              room_ahead = 0;
+              room_free = PostRoom - unanswered_posts;
+            end
+          end
           if (report_value.taken && (head_op.event_type == EV_QUEUE_DISABLED)) begin
             if (!tb_swept[queue]) begin
               report($sformatf("disabled event of queue %0d taken before its sweep ended", queue));
@@ -1129,6 +1156,9 @@ module tb_trm_ordering;
             ring_sent[queue]--;
             taken_count++;
             enter_model(value);
+            if ((scenario == "release_stream") && is_kind(value, OP_FENCE)) begin
+              pre_fence_epoch = queue_epoch[queue];
+            end
             if (report_value.rewind
                 && (is_kind(value, OP_QUIET) || is_kind(value, OP_FENCE))) begin
               ops[key_of(value.queue, value.ring_index)].parked = 1;
@@ -1177,6 +1207,21 @@ module tb_trm_ordering;
           end
           fe_paused[resume_queue[way]] = 0;
           resumes++;
+          // a queue resumed from a room wait was given a credit. Queue 2
+          // must get one of the credits free when it starts to wait or one of
+          // the next two that answers return.
+          if (room_waiting[resume_queue[way]]) begin
+            room_waiting[resume_queue[way]] = 0;
+            if (room_marked && (resume_queue[way] == 2)) begin
+              room_marked = 0;
+              room_sends++;
+              if (room_ahead + 1 > room_free + room_worst) begin
+                room_worst = room_ahead + 1 - room_free;
+              end
+            end else if (room_marked) begin
+              room_ahead++;
+            end
+          end
         end
       end
 
@@ -1287,12 +1332,17 @@ module tb_trm_ordering;
             end
             if (slots_held >= NumTriggered) report("a post was sent with every trigger slot held");
             if (unanswered_posts >= PostRoom) report("a post was sent with no post room left");
+            if (unanswered_of[ctr_cmd.queue] >= QueuePostCap) begin
+              report($sformatf("queue %0d sent a post with %0d unanswered", ctr_cmd.queue,
+                               unanswered_of[ctr_cmd.queue]));
+            end
             slots_held++;
             unanswered_posts++;
             unanswered_of[ctr_cmd.queue]++;
             due.item = ops[key];
             due.at_once = chance(at_once_percent);
-            due.due = cycle + $urandom_range(1, answer_max);
+            due.due = cycle + ((answer_delay_of[ctr_cmd.queue] != 0)
+                               ? answer_delay_of[ctr_cmd.queue] : $urandom_range(1, answer_max));
             due.rel_op = ops[key].op;
             due.rel_op.released = 1'b1;
             due.rel_op.epoch = '0;
@@ -1317,14 +1367,21 @@ module tb_trm_ordering;
         progress = 1;
         issued++;
         if (issue.op.queue >= blockers) issued_stream++;
-        if ((issue.op.queue != 0) && (unanswered_posts >= PostRoom)) issued_beside_room++;
+        if ((issue.op.queue == 0) && !issue.op.released) stream_issued++;
+        if ((scenario == "release_stream") && issue.op.released && !issue.op.rel_info.at_once
+            && (stream_release_cycle == 0)) begin
+          stream_release_cycle = cycle;
+        end
+        if ((issue.op.queue != 0)
+            && ((unanswered_posts >= PostRoom) || (unanswered_of[0] >= QueuePostCap))) begin
+          issued_beside_room++;
+        end
         key = key_of(issue.op.queue, issue.op.ring_index);
         if (issue.op.released && !issue.op.rel_info.at_once) begin
           if (!list_pending.exists(key)) begin
             report($sformatf("list release of queue %0d ring %0d issued but not taken",
                              issue.op.queue, issue.op.ring_index));
           end else begin
-            enter_model(list_pending[key]);
             list_pending.delete(key);
             pending_disables.delete(key);
           end
@@ -1383,6 +1440,10 @@ module tb_trm_ordering;
         key = key_of(trk_cpl.queue, trk_cpl.ring_index);
         ops[key].completed = 1;
         ops[key].cpl_cycle = cycle;
+        if ((pre_fence_epoch != 0) && (trk_cpl.queue == 0) && (ops[key].epoch < pre_fence_epoch)
+            && is_fenced_kind(ops[key].op)) begin
+          last_pre_fence_cpl = cycle;
+        end
         ops[key].cpl_offers = offers;
         ops[key].cpl = trk_cpl;
         ops[key].want_ctr = wants_ctr(trk_cpl);
@@ -1912,6 +1973,69 @@ module tb_trm_ordering;
           wait_ring_done(0);
         end
       end
+      // queue 0 streams puts to one node and fences once, and a list release
+      // to that node arrives while the entry is fenced
+      "release_stream": begin
+        int unsigned window;
+        int unsigned start_issued;
+        real rate_before;
+        real rate_after;
+        watch_queue = 0;
+        hold_min = 60;
+        hold_max = 60;
+        window = 1000;
+        fork
+          begin
+            while (stream_on) begin
+              @(negedge clk);
+              if (stream_on && (ring_cmds[0].size() < 8)) push_op(directed_op(0, OP_PUT, 0, 1'b0));
+            end
+          end
+        join_none
+        repeat (2 * max_delay) @(negedge clk);
+        start_issued = stream_issued;
+        repeat (window) @(negedge clk);
+        rate_before = real'(stream_issued - start_issued) / real'(window);
+        push_op(directed_op(0, OP_PUT, 0, 1'b1));
+        push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+        while ((stream_release_cycle == 0) && (cycle < scenario_start + 40000)) @(negedge clk);
+        repeat (4 * max_delay) @(negedge clk);
+        start_issued = stream_issued;
+        repeat (window) @(negedge clk);
+        rate_after = real'(stream_issued - start_issued) / real'(window);
+        $display("%s: queue 0 issues %0.3f a cycle before the fence and %0.3f after its release",
+                 name, rate_before, rate_after);
+        $display("%s: last pre-fence acknowledgement at %0d, list release issued at %0d", name,
+                 last_pre_fence_cpl, stream_release_cycle);
+        if (stream_release_cycle == 0) begin
+          report("the list release behind the fence never issued");
+        end else if ((last_pre_fence_cpl == 0)
+                     || (stream_release_cycle > last_pre_fence_cpl + max_delay + 16)) begin
+          report("the list release did not issue within one round trip of the last pre-fence acknowledgement");
+        end
+        if (rate_after < 0.9 * rate_before) begin
+          report($sformatf("queue 0 rate %0.3f after the release is below 0.9 of %0.3f", rate_after,
+                           rate_before));
+        end
+      end
+      // queues 1 and 3 post for long walks and hold every post-room credit,
+      // and queue 2 posts appends beside them
+      "post_fair": begin
+        watch_queue = 2;
+        answer_delay_of[1] = answer_max;
+        answer_delay_of[3] = answer_max;
+        answer_delay_of[2] = 4;
+        fork
+          post_stream(1, 1, 2);
+          post_stream(3, 3, 2);
+        join_none
+        repeat (50) @(negedge clk);
+        for (int unsigned r = 0; r < rounds; r++) begin
+          push_op(directed_op(2, OP_PUT, 2, 1'b1));
+          wait_ring_done(2);
+          repeat ($urandom_range(1, 40)) @(negedge clk);
+        end
+      end
       default: begin
         $fatal(1, "FAIL %s unknown scenario %s", name, scenario);
       end
@@ -1971,6 +2095,14 @@ module tb_trm_ordering;
         if (room_waits < rounds) report("too few posts waited for post room");
         if (issued_beside_room < rounds) report("other queues stopped while posts waited for room");
       end
+      "post_fair": begin
+        $display("%s: queue 2 waited for room %0d times, for at most %0d answers", name,
+                 room_sends, room_worst);
+        if (room_sends < rounds / 2) report("queue 2 seldom waited for post room");
+        if (room_worst > 2) begin
+          report($sformatf("queue 2 got post room only after %0d answers", room_worst));
+        end
+      end
       "disable_sweep": begin
         if (sweeps < rounds) report("too few disable sweeps");
         if (releases_cancelled < rounds * round_posts / 2) report("too few releases cancelled");
@@ -2013,6 +2145,17 @@ module tb_trm_ordering;
     parked_at_switch = 0;
     switch_new_retire = 0;
     stream_on = 0;
+    pre_fence_epoch = 0;
+    last_pre_fence_cpl = 0;
+    stream_release_cycle = 0;
+    stream_issued = 0;
+    room_ahead = 0;
+    room_free = 0;
+    room_marked = 0;
+    for (int unsigned q = 0; q < NumQueues; q++) room_waiting[q] = 0;
+    room_worst = 0;
+    room_sends = 0;
+    for (int unsigned q = 0; q < NumQueues; q++) answer_delay_of[q] = 0;
     for (int unsigned q = 0; q < NumQueues; q++) open_waits[q] = 0;
     finished = 0;
     draining = 0;

@@ -147,6 +147,7 @@ module trm_ordering
   logic b_cpl_ready;
   logic ctr_in_ready;
   logic [CtrCountW-1:0] ctr_count;
+  logic [CtrCountW-1:0] ctr_adds;
 
   logic b_valid;
   trm_op_t b_op;
@@ -172,6 +173,7 @@ module trm_ordering
   logic count_switch;
   logic fence_applied;
   logic head_clear;
+  logic head_decided;
   logic disable_mark;
   logic event_taken;
   logic is_fence;
@@ -238,7 +240,7 @@ module trm_ordering
       .issue_ready_i      (b_issue_ready),
       .cpl_ready_i        (b_cpl_ready),
       .ctr_ready_i        (ctr_in_ready),
-      .ctr_count_i        (ctr_count),
+      .ctr_adds_i         (ctr_adds),
       .valid_o            (b_valid),
       .op_o               (b_op),
       .own_op_o           (own_op),
@@ -263,6 +265,7 @@ module trm_ordering
       .count_switch_o     (count_switch),
       .fence_applied_o    (fence_applied),
       .head_clear_o       (head_clear),
+      .head_decided_o     (head_decided),
       .disable_mark_o     (disable_mark),
       .event_taken_o      (event_taken),
       .is_fence_o         (is_fence),
@@ -349,8 +352,6 @@ module trm_ordering
       .count_i          (counts_op),
       .count_queue_i    (b_op.queue),
       .count_select_i   (join_select),
-      .count_tracked_i  (|sel),
-      .count_entry_i    (sel_index),
       .fence_i          (fence_applied),
       .fence_queue_i    (b_op.queue),
       .retire_i         (cpl_accept),
@@ -405,6 +406,7 @@ module trm_ordering
       .answer_block_i    (answer_block),
       .room_block_i      (room_block),
       .event_block_i     (event_block),
+      .head_decided_i    (head_decided),
       .park_leave_i      (park_leave),
       .park_leave_queue_i(release_issue.op.queue),
       .kept_queues_i     (kept_queues),
@@ -428,7 +430,6 @@ module trm_ordering
       .sweep_done_queue_i(sweep_done_queue_i),
       .disabling_o       (disabling),
       .swept_o           (swept),
-      .ctr_room_i        (ctr_in_ready),
       .trigger_credit_o  (trigger_credit),
       .trigger_credits_o (trigger_free),
       .post_room_o       (post_room),
@@ -601,6 +602,25 @@ module trm_ordering
 
   assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
 
+  // Count the posts in the buffer, to leave the adds and sets their own room
+  logic [CtrCountW-1:0] ctr_posts_q;
+  logic ctr_post_in;
+  logic ctr_post_out;
+
+  assign ctr_post_in = b_counter && (ctr_in.kind == CTR_CMD_POST);
+  assign ctr_post_out = ctr_out_valid && ctr_cmd_ready_i && clk_en_i
+                        && (ctr_cmd_o.kind == CTR_CMD_POST);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctr_posts_q <= '0;
+    end else if (ctr_post_in || ctr_post_out) begin
+      ctr_posts_q <= ctr_posts_q + CtrCountW'(ctr_post_in) - CtrCountW'(ctr_post_out);
+    end
+  end
+
+  assign ctr_adds = ctr_count - ctr_posts_q;
+
   // ---------------------------------------------------------------------------
   // Retirement
   // ---------------------------------------------------------------------------
@@ -688,6 +708,8 @@ module trm_ordering
       AnswerResumeAfterReport_A,
       (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_o.queue != resume_queue_o[AnswerResumeWay]) || !report_o.rewind)
   `TRM_ASSERT(CounterCommandRoom_A, b_counter |-> ctr_in_ready)
+  `TRM_ASSERT(PostsWithinRoom_A, 32'(ctr_posts_q) <= PostRoom)
+  `TRM_ASSERT(CounterReadyForPost_A, (b_valid && post_send) |-> ctr_in_ready)
   `TRM_COVER(SweepSent_C, sweep_valid_o && sweep_ready_i)
   `TRM_COVER(
       CountBesideRetire_C,

@@ -58,7 +58,7 @@ module trm_ordering_decide
     input logic                     issue_ready_i,
     input logic                     cpl_ready_i,
     input logic                     ctr_ready_i,
-    input logic     [CtrCountW-1:0] ctr_count_i,
+    input logic     [CtrCountW-1:0] ctr_adds_i,
 
     // the operation and what became of it
     output logic                     valid_o,
@@ -85,6 +85,7 @@ module trm_ordering_decide
     output logic                     count_switch_o,
     output logic                     fence_applied_o,
     output logic                     head_clear_o,
+    output logic                     head_decided_o,
     output logic                     disable_mark_o,
     output logic                     event_taken_o,
     output logic                     is_fence_o,
@@ -156,12 +157,12 @@ module trm_ordering_decide
   // A list release whose wait ended goes first, then a release, then a ring
   // command. A release never waits here: one that must wait and cannot park
   // is handed back. An add or set enters only with room on ctr_cmd for it and
-  // for a counter command still in this stage, so it never waits here, and a
-  // post enters without room, because it waits in its queue.
+  // for an add or set still in this stage, so it never waits here. A post
+  // enters without that check, because every post with post room has a place.
   logic release_in;
   logic new_go;
   logic a_add_set;
-  logic b_holds_counter;
+  logic b_holds_add;
   logic ctr_space;
   logic advance;
   logic take_retry;
@@ -190,11 +191,11 @@ module trm_ordering_decide
                      && !a_op.released && !a_op.cmd.flags.triggered
                      && ((a_op.cmd.opcode == OP_CTR_ADD) || (a_op.cmd.opcode == OP_CTR_SET));
   assign release_in = rel_valid_i && clk_en_i;
-  assign b_holds_counter = b_valid_q && (b_op_q.status == ST_OK)
-                           && (b_op_q.event_type == EV_COMPLETION) && !b_op_q.released
-                           && (b_op_q.cmd.flags.triggered || (b_op_q.cmd.opcode == OP_CTR_ADD)
-                               || (b_op_q.cmd.opcode == OP_CTR_SET));
-  assign ctr_space = (32'(ctr_count_i) + 32'(b_holds_counter)) < CtrDepth;
+  assign b_holds_add = b_valid_q && (b_op_q.status == ST_OK)
+                       && (b_op_q.event_type == EV_COMPLETION) && !b_op_q.released
+                       && !b_op_q.cmd.flags.triggered
+                       && ((b_op_q.cmd.opcode == OP_CTR_ADD) || (b_op_q.cmd.opcode == OP_CTR_SET));
+  assign ctr_space = (32'(ctr_adds_i) + 32'(b_holds_add)) < AddDepth;
   assign new_go = a_valid && (!a_add_set || ctr_space);
   assign advance = (!b_valid_q || b_go) && (retry_valid_i || release_in || new_go);
   assign take_retry = advance && retry_valid_i;
@@ -361,7 +362,7 @@ module trm_ordering_decide
   // What the operation must wait for, if anything
   always_comb begin
     must_wait = 1'b0;
-    wait_kind = released && !at_once ? ParkRelease : ParkEntry;
+    wait_kind = ParkEntry;
     sel = '0;
     if (is_counted && hit) begin
       must_wait = hit_fenced;
@@ -388,7 +389,7 @@ module trm_ordering_decide
   end
 
   always_comb begin
-    if ((wait_kind == ParkEntry) || (wait_kind == ParkRelease)) begin
+    if (wait_kind == ParkEntry) begin
       park_count = count[sel_index];
     end else if (whole_switch) begin
       park_count = total_cur;
@@ -402,7 +403,8 @@ module trm_ordering_decide
   // ---------------------------------------------------------------------------
 
   // A release that must wait parks in a kept slot when its queue holds none,
-  // and is handed back otherwise. A retried release parks again in its own
+  // counted and with its tag when it waits on its entry, and is handed back
+  // otherwise. A retried release parks again in its own
   // slot. A ring command that must wait takes a free ring slot, or else blocks
   // its queue without taking effect. A queue event never parks. A ring
   // command behind a fence that switched cannot occur, because the fence
@@ -422,8 +424,6 @@ module trm_ordering_decide
       decide = DecideCounter;
     end else if (must_wait && released && !release_parks) begin
       decide = DecideHandback;
-    end else if (must_wait && released && (wait_kind == ParkRelease)) begin
-      decide = DecideParkRelease;
     end else if (must_wait && released && (wait_kind == ParkDrain)) begin
       decide = DecideParkDrain;
     end else if (must_wait && released) begin
@@ -461,7 +461,6 @@ module trm_ordering_decide
       DecideParkEntry: park_kind_o = ParkEntry;
       DecideParkFence: park_kind_o = ParkFence;
       DecideParkDrain: park_kind_o = ParkDrain;
-      DecideParkRelease: park_kind_o = ParkRelease;
       default: park_kind_o = ParkQueue;
     endcase
   end
@@ -490,11 +489,10 @@ module trm_ordering_decide
   logic reported;
 
   assign park_want = (decide == DecideParkEntry) || (decide == DecideParkFence)
-                     || (decide == DecideParkQueue) || (decide == DecideParkDrain)
-                     || (decide == DecideParkRelease);
+                     || (decide == DecideParkQueue) || (decide == DecideParkDrain);
   assign no_outlet = stale || (decide == DecideBlock) || (decide == DecideAnswerWait)
                      || (decide == DecideRoomWait) || (decide == DecideHandback)
-                     || (decide == DecideParkRelease) || (decide == DecideParkDrain);
+                     || (decide == DecideParkDrain);
   assign b_go = b_valid_q && (no_outlet
                               || ((!needs_tag || (tag_avail_i && issue_ready_i))
                                   && (needs_tag || to_counter || cpl_ready_i)
@@ -525,6 +523,7 @@ module trm_ordering_decide
   assign b_wait = b_go && is_ring && (park_o || block_o || answer_block_o || room_block_o);
   assign reported = (is_ring && !stale) || is_disable;
   assign head_clear_o = b_go && reported && !answer_wait;
+  assign head_decided_o = b_go && reported;
   assign disable_mark_o = b_go && disable_seen;
   assign event_taken_o = b_go && is_disabled_event && !answer_wait && (decide == DecideComplete);
 

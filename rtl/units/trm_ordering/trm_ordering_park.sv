@@ -45,8 +45,6 @@ module trm_ordering_park
     input logic                       count_i,
     input logic       [   QueueW-1:0] count_queue_i,
     input logic                       count_select_i,
-    input logic                       count_tracked_i,
-    input logic       [DestSlotW-1:0] count_entry_i,
 
     // a fence of a queue covers every operation already counted
     input logic              fence_i,
@@ -95,7 +93,6 @@ module trm_ordering_park
     SlotWaitQueue,
     SlotQueueDone,
     SlotWaitDrain,
-    SlotWaitRelease,
     SlotRetry
   } slot_state_e;
 
@@ -187,12 +184,12 @@ module trm_ordering_park
     end
   end
 
-  // Offer the lowest list release whose wait ended
+  // Offer the lowest list release whose drain ended. One of a disabling
+  // queue is decided at once, to be cancelled, because it holds no tag.
   for (genvar s = 0; s < NumParking; s++) begin : g_retry
     assign retry_cand[s] = (state_q[s] == SlotRetry);
-    // A list release of a disabling queue is decided at once, to be cancelled
-    assign retry_end[s] = ((state_q[s] == SlotWaitRelease) || (state_q[s] == SlotWaitDrain))
-                          && ((count_q[s] == '0) || disabling_i[op_q[s].queue]);
+    assign retry_end[s]  = (state_q[s] == SlotWaitDrain)
+                           && ((count_q[s] == '0) || disabling_i[op_q[s].queue]);
   end
   assign retry_valid_o = |retry_cand;
   assign retry_slot_o = index_of(lowest(retry_cand));
@@ -210,15 +207,11 @@ module trm_ordering_park
     assign select_match = (wait_select_q[s] == retire_select_i);
     logic waits_entry;
     assign waits_count = (state_q[s] == SlotWaitQueue) || (state_q[s] == SlotWaitDrain);
-    assign waits_entry = (state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitRelease);
+    assign waits_entry = (state_q[s] == SlotWaitEntry);
     assign hit[s] = retire_i && queue_match
                     && ((waits_entry && entry_match) || (waits_count && select_match));
-    // A list release waits for its entry's count to reach zero, so it also
-    // counts the operations counted into the entry after it
-    assign add[s] = count_i && (op_q[s].queue == count_queue_i)
-                    && ((waits_count && (wait_select_q[s] == count_select_i))
-                        || ((state_q[s] == SlotWaitRelease) && count_tracked_i
-                            && (entry_q[s] == count_entry_i)));
+    assign add[s] = count_i && (op_q[s].queue == count_queue_i) && waits_count
+                    && (wait_select_q[s] == count_select_i);
     // Keep the select off the path from the completion to the release
     // register: an entry wait uses its own retirement term, and a drained
     // operation leaves on its registered count alone
@@ -305,7 +298,7 @@ module trm_ordering_park
 
   // A retirement in the arming cycle is counted here, off the decision path
   assign arm_hit = retire_i && (retire_queue_i == park_op_i.queue)
-                   && (((park_kind_i == ParkEntry) || (park_kind_i == ParkRelease))
+                   && ((park_kind_i == ParkEntry)
                        ? (retire_tracked_i && (retire_entry_i == park_entry_i))
                        : (retire_select_i == wait_select_i));
   assign arm_count = park_count_i - count_t'(arm_hit);
@@ -325,7 +318,7 @@ module trm_ordering_park
 
       // count retirements and new operations of the queue
       if ((state_q[s] == SlotWaitEntry) || (state_q[s] == SlotWaitQueue)
-          || (state_q[s] == SlotWaitDrain) || (state_q[s] == SlotWaitRelease)) begin
+          || (state_q[s] == SlotWaitDrain)) begin
         count_d[s] = count_q[s] - count_t'(hit[s]) + count_t'(add[s]);
       end
       if (retry_end[s]) begin
@@ -363,8 +356,6 @@ module trm_ordering_park
         state_d[park_slot_i] = SlotWaitEntry;
       end else if (park_kind_i == ParkDrain) begin
         state_d[park_slot_i] = SlotWaitDrain;
-      end else if (park_kind_i == ParkRelease) begin
-        state_d[park_slot_i] = SlotWaitRelease;
       end else begin
         state_d[park_slot_i] = (arm_count == '0) ? SlotQueueDone : SlotWaitQueue;
       end
@@ -432,7 +423,7 @@ module trm_ordering_park
   `TRM_ASSERT(RetryHeld_A, (decide_i && retry_i) |-> (state_q[retry_held_i] == SlotHeld))
   `TRM_ASSERT(
       ReleaseKinds_A,
-      (park_i && park_op_i.released) |-> (park_kind_i == ParkEntry) || (park_kind_i == ParkDrain) || (park_kind_i == ParkRelease))
+      (park_i && park_op_i.released) |-> (park_kind_i == ParkEntry) || (park_kind_i == ParkDrain))
   `TRM_ASSERT(ParkCountNonzero_A, park_i |-> (park_count_i != '0))
   `TRM_ASSERT(OneKeptSlotPerQueue_A, (park_i && park_op_i.released && !retry_i) |-> !kept_queue_o)
   for (genvar s = RingSlots; s < NumParking; s++) begin : g_kept_pairs

@@ -16,7 +16,7 @@ module trm_ordering_pick
 );
 
   // One round-robin pick over every queue is too deep for the clock, so the
-  // pick goes round groups of 16 queues and takes the lowest of its group
+  // pick goes round groups of 16 queues and round the members of each group
   localparam int unsigned GroupSize = (NumQueues < 16) ? NumQueues : 16;
   localparam int unsigned Groups = NumQueues / GroupSize;
   localparam int unsigned GroupW = (Groups > 1) ? $clog2(Groups) : 1;
@@ -28,7 +28,8 @@ module trm_ordering_pick
   logic [Groups-1:0] group_pick;
   // verilator lint_on UNUSEDSIGNAL
   logic [GroupW-1:0] group_index;
-  logic [GroupSize-1:0] member_request;
+  logic [Groups-1:0][GroupSize-1:0] group_member_pick;
+  logic [Groups-1:0][MemberW-1:0] group_member_index;
   logic [GroupSize-1:0] member_pick;
   logic [MemberW-1:0] member_index;
 
@@ -49,18 +50,26 @@ module trm_ordering_pick
       .gnt_valid_o(valid_o)
   );
 
-  // Take the lowest member of the granted group
-  assign member_request = request_i[32'(group_index)*GroupSize+:GroupSize];
-  assign member_pick = member_request & (~member_request + 1'b1);
-
-  always_comb begin
-    member_index = '0;
-    for (int unsigned m = 0; m < GroupSize; m++) begin
-      if (member_pick[m]) begin
-        member_index = member_index | MemberW'(m);
-      end
-    end
+  // Pick a member in every group, and take the granted group's
+  for (genvar g = 0; g < Groups; g++) begin : g_member
+    // The group's request is enough
+    // verilator lint_off PINCONNECTEMPTY
+    trm_rr_arb #(
+        .N(GroupSize)
+    ) u_member (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .req_i      (request_i[g*GroupSize+:GroupSize]),
+        .advance_i  (advance_i && (group_index == GroupW'(g))),
+        .gnt_o      (group_member_pick[g]),
+        .gnt_idx_o  (group_member_index[g]),
+        .gnt_valid_o()
+    );
+    // verilator lint_on PINCONNECTEMPTY
   end
+
+  assign member_pick  = group_member_pick[group_index];
+  assign member_index = group_member_index[group_index];
 
   always_comb begin
     pick_o = '0;

@@ -6,11 +6,10 @@ package trm_ordering_pkg;
 
   // how a parked operation waits
   typedef enum logic [2:0] {
-    ParkEntry,   // counted, for its destination entry to drain
-    ParkQueue,   // quiet, for the old count of its queue to drain
-    ParkFence,   // fence on an overflowed table, for the old count to drain
-    ParkDrain,   // list release behind such a fence, uncounted, for the old count
-    ParkRelease  // list release, uncounted, for its destination's count to reach zero
+    ParkEntry,  // counted, for its destination entry to drain
+    ParkQueue,  // quiet, for the old count of its queue to drain
+    ParkFence,  // fence on an overflowed table, for the old count to drain
+    ParkDrain   // list release behind such a fence, uncounted, for the old count
   } park_kind_e;
 
   // what the decision stage does with an operation
@@ -24,7 +23,6 @@ package trm_ordering_pkg;
     DecideParkQueue,
     DecideParkFence,
     DecideParkDrain,
-    DecideParkRelease,
     DecideHandback,
     DecideCounter,
     DecideComplete
@@ -34,9 +32,14 @@ package trm_ordering_pkg;
   localparam int unsigned KeptSlots = NumParking / 4;
   localparam int unsigned SlotW = (NumParking > 1) ? $clog2(NumParking) : 1;
 
-  // Counter commands toward the counter unit, one more than a stream needs,
-  // so that an add or set enters the decision stage only with room kept for it
-  localparam int unsigned CtrDepth = 3;
+  // Counter commands toward the counter unit. Adds and sets have one place
+  // more than a stream needs, so that one enters the decision stage only with
+  // room kept for it, and every post that holds post room has a place.
+  localparam int unsigned AddDepth = 3;
+  localparam int unsigned CtrDepth = AddDepth + PostRoom;
+
+  // unanswered posts that one queue may hold
+  localparam int unsigned PostCap = PostRoom / 2;
   localparam int unsigned CtrCountW = $clog2(CtrDepth + 1);
 
   // count of incomplete operations, modulo 2^11

@@ -25,6 +25,7 @@ module trm_ordering_posts
     input logic              answer_block_i,
     input logic              room_block_i,
     input logic              event_block_i,
+    input logic              head_decided_i,
 
     // a parked release at once that leaves the release register
     input logic              park_leave_i,
@@ -58,9 +59,6 @@ module trm_ordering_posts
     output logic [NumQueues-1:0] disabling_o,
     output logic [NumQueues-1:0] swept_o,
 
-    // room on the counter command stream
-    input logic ctr_room_i,
-
     output logic                                trigger_credit_o,
     output logic [$clog2(NumTriggered + 1)-1:0] trigger_credits_o,
     output logic                                post_room_o,
@@ -86,8 +84,11 @@ module trm_ordering_posts
   // ---------------------------------------------------------------------------
 
   logic [CreditW-1:0] credit_q;
-  room_t room_q;
-  logic room_ready_q;
+  room_t free_q;
+  room_t kept_q;
+  room_t [NumQueues-1:0] unanswered_q;
+  logic [NumQueues-1:0] wait_q;
+  logic [NumQueues-1:0] wait_room_q;
 
   // Take a trigger slot per post sent, and get it back when the slot is freed
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -101,28 +102,81 @@ module trm_ordering_posts
   assign trigger_credit_o  = (credit_q != '0);
   assign trigger_credits_o = credit_q;
 
-  // Take post room per post sent, and get it back with its answer
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      room_q <= AllRoom;
-      room_ready_q <= 1'b0;
-    end else begin
-      room_q <= room_q - room_t'(post_send_i) + room_t'(answer_valid_i);
-      room_ready_q <= (room_q != '0) && ctr_room_i;
+  // Post room is free or kept for one waiting queue. A kept credit goes to
+  // the queue's next post, and back to the free ones when any other head of
+  // the queue is decided.
+  logic [NumQueues-1:0] held_q, held_d;
+  logic [NumQueues-1:0] capped_q;
+  logic waiting_any_q;
+  logic held_here;
+  logic held_send;
+  logic free_send;
+  logic give_back;
+  logic grant;
+  logic grant_valid;
+  logic [NumQueues-1:0] grant_pick;
+  logic [NumQueues-1:0] grant_request;
+  // the index is carried in the one-hot pick
+  // verilator lint_off UNUSEDSIGNAL
+  logic [QueueW-1:0] grant_queue;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign held_here = held_q[decide_queue_i];
+  assign held_send = post_send_i && held_here;
+  assign free_send = post_send_i && !held_here;
+  assign give_back = head_decided_i && held_here && !post_send_i;
+
+  always_comb begin
+    held_d = held_q;
+    if (held_send || give_back) begin
+      held_d[decide_queue_i] = 1'b0;
+    end
+    if (grant) begin
+      held_d = held_d | grant_pick;
     end
   end
 
-  assign post_room_o = (room_q != '0) && ctr_room_i;
+  // Free credits go to waiting queues first: a queue that does not wait
+  // takes one only while no queue was seen waiting in the last cycle, and a
+  // grant needs a waiting queue seen then too, so the two never meet on the
+  // last credit
+  assign post_room_o = held_here || ((free_q != '0) && !waiting_any_q && !capped_q[decide_queue_i]);
+  assign grant = grant_valid && waiting_any_q && (free_q != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= AllRoom;
+      kept_q <= '0;
+      held_q <= '0;
+      waiting_any_q <= 1'b0;
+    end else begin
+      free_q <= free_q - room_t'(free_send) - room_t'(grant) + room_t'(answer_valid_i)
+                + room_t'(give_back);
+      kept_q <= kept_q + room_t'(grant) - room_t'(held_send) - room_t'(give_back);
+      held_q <= held_d;
+      waiting_any_q <= |grant_request;
+    end
+  end
+
+  // Give each free credit to one waiting queue below the cap, round robin
+  assign grant_request = wait_q & wait_room_q & ~capped_q & ~held_q;
+
+  trm_ordering_pick u_grant (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .request_i(grant_request),
+      .advance_i(grant),
+      .valid_o  (grant_valid),
+      .pick_o   (grant_pick),
+      .queue_o  (grant_queue)
+  );
 
   // ---------------------------------------------------------------------------
   // Open and unanswered posts per queue
   // ---------------------------------------------------------------------------
 
   open_t [NumQueues-1:0] open_q;
-  room_t [NumQueues-1:0] unanswered_q;
   logic [NumQueues-1:0] open_any_q;
-  logic [NumQueues-1:0] wait_q;
-  logic [NumQueues-1:0] wait_room_q;
   logic [NumQueues-1:0] wait_event_q;
   logic [NumQueues-1:0] ready_q;
   logic [NumQueues-1:0] pick;
@@ -171,6 +225,7 @@ module trm_ordering_posts
       end
       open_any_q <= '0;
       unanswered_any_q <= '0;
+      capped_q <= '0;
       wait_q <= '0;
       wait_room_q <= '0;
       wait_event_q <= '0;
@@ -198,6 +253,7 @@ module trm_ordering_posts
         unanswered_q[q] <= unanswered;
         open_any_q[q] <= (open != '0);
         unanswered_any_q[q] <= (unanswered != '0);
+        capped_q[q] <= (32'(unanswered) >= PostCap);
 
         // Record the kind of a new wait
         waits = wait_q[q] || (block_any && here);
@@ -209,7 +265,8 @@ module trm_ordering_posts
         end
 
         // Mark a waiting queue ready once what it waits for is there
-        ends = room_kind ? room_ready_q : ((open == '0) && !(event_kind && event_hold[q]));
+        ends = room_kind ? (grant && grant_pick[q])
+                         : ((open == '0) && !(event_kind && event_hold[q]));
         if (waits && ends) begin
           wait_q[q]  <= 1'b0;
           ready_q[q] <= 1'b1;
@@ -333,7 +390,7 @@ module trm_ordering_posts
   assign rel_open_o = rel_open_q;
 
   // The counter unit may answer whenever a post is unanswered
-  assign idle_o = (room_q == AllRoom) && (ready_q == '0) && !resume_q && sweep_idle
+  assign idle_o = (free_q == AllRoom) && (ready_q == '0) && !resume_q && sweep_idle
                   && !once_left_q && !park_left_q;
 
   // ---------------------------------------------------------------------------
@@ -344,7 +401,11 @@ module trm_ordering_posts
   `TRM_ASSERT(OpenWhileDisabling_A, ((disabling_o & $past(disabling_o)) & ~rel_open_o) == '0)
   `TRM_ASSERT(SendWithCredit_A, post_send_i |-> trigger_credit_o && post_room_o)
   `TRM_ASSERT(CreditsWithinSlots_A, 32'(credit_q) <= NumTriggered)
-  `TRM_ASSERT(RoomWithinBound_A, 32'(room_q) <= PostRoom)
+  `TRM_ASSERT(RoomWithinBound_A, 32'(free_q) + 32'(kept_q) <= PostRoom)
+  `TRM_ASSERT(KeptMatchesHeld_A, 32'(kept_q) == $countones(held_q))
+  `TRM_ASSERT(UnansweredWithinCap_A, post_send_i |-> (32'(unanswered_q[decide_queue_i]) < PostCap))
+  `TRM_ASSERT(HeldQueueNeverWaitsForRoom_A, room_block_i |-> !held_here)
+  `TRM_ASSERT(GrantOnlyWaiting_A, grant |-> ((grant_pick & wait_q & wait_room_q) != '0))
   `TRM_ASSERT(AnswerWasSent_A, answer_valid_i |-> (unanswered_q[answer_i.queue] != '0))
   `TRM_ASSERT(LinkWasOpen_A,
               (answer_valid_i && !answer_i.at_once) |-> (open_q[answer_i.queue] != '0))
@@ -359,7 +420,9 @@ module trm_ordering_posts
   `TRM_COVER(ReadyOnOnceLeave_C, once_left_q && wait_q[once_left_queue_q])
   `TRM_COVER(ReadyOnParkLeave_C, park_left_q && wait_q[park_left_queue_q])
   `TRM_COVER(NoCredit_C, !trigger_credit_o)
-  `TRM_COVER(NoRoom_C, room_q == '0)
+  `TRM_COVER(NoRoom_C, free_q == '0)
+  `TRM_COVER(GiveBack_C, give_back)
+  `TRM_COVER(HeldSend_C, held_send)
   `TRM_COVER(RoomWait_C, room_block_i)
 
 endmodule
