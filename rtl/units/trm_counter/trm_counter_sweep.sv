@@ -226,8 +226,11 @@ module trm_counter_sweep
   `TRM_ASSERT(SweptSlotStays_A, (state_q inside {SWEEP_READ, SWEEP_READ_DATA, SWEEP_UNLINK})
                                 && unlink_q |-> still_listed)
   `TRM_ASSERT(UnlinkFromOwnList_A, (state_q == SWEEP_UNLINK) && unlink_q
-                                   |-> (head_q || (next_i[prev_q] == slot_q))
-                                       && (tail_q || (prev_i[next_q] == slot_q)))
+                                   |-> (state_i[slot_q] == SLOT_LISTED)
+                                       && (head_q || ((next_i[prev_q] == slot_q)
+                                                      && (state_i[prev_q] == SLOT_LISTED)))
+                                       && (tail_q || ((prev_i[next_q] == slot_q)
+                                                      && (state_i[next_q] == SLOT_LISTED))))
   `TRM_ASSERT_KNOWN(SweepValidKnown_A, sweep_valid_i)
   `TRM_ASSERT_KNOWN(DoneKnown_A, done_valid_o)
 
