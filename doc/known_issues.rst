@@ -151,6 +151,11 @@ Test weaknesses
   thresholds behind the walker read the sweep's lock results from inside the
   unit to show that the cases were reached. They check posting order only
   between releases of one queue at the release port.
+* ``trigger_thresholds`` checks that three posts of equal threshold leave the
+  engine in posting order, which the specification does not require for posts
+  of one queue. The counter unit releases them in posting order, but the check
+  fails on 3 of the seeds 2 to 9, so whether its listed seed passes depends on
+  timing outside the counter unit.
 
 * The ordering unit testbench orders a quiet or queue event that blocked at
   its first block when it checks the quiet's completion, which is right for
