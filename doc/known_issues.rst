@@ -23,11 +23,13 @@ Features not complete
   idle. How often this happens under load was not measured.
 * The counter unit's sweep takes about 17 cycles for each slot that it
   unlinks, one slot at a time.
-* The counter unit holds 200 macros at full size, against 208 before. The
-  counts and list state are not merged into one word, and the arrays are not
-  in the largest one-port shapes that the plan asks for. Its slot state is
-  held in flops beside the two link arrays (1,024 x 13 bits, with 256 x 32
-  bits of released lists and counts per queue).
+* The counter unit holds 184 macros at full size. The counts and list state
+  are not merged into one word, and the arrays are not in the largest
+  one-port shapes that the plan asks for. Its slot state is held in flops
+  beside the two link arrays (1,024 x 13 bits, with 256 x 32 bits of released
+  lists and counts per queue), and so are the queues of due counters and free
+  slots (1,024 x 11 and 1,024 x 10 bits). Synthesis and power figures of the
+  unit were not taken again after those two queues left the macros.
 * A quiet or a fence on an overflowed table that finds no free queue-head
   parking slot blocks its queue, and completes only once its queue is read
   again after the drain, about one host read later. The bound of 4 cycles

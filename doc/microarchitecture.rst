@@ -1187,12 +1187,12 @@ Counter unit arrays
      - 72
    * - due counters
      - 1,024 x 11
-     - two-port, 128 x 64
-     - 8
+     - flops
+     - 0
    * - free slots
      - 1,024 x 10
-     - two-port, 128 x 64
-     - 8
+     - flops
+     - 0
    * - next and previous links
      - 2 x 1,024 x 10
      - flops
@@ -1211,10 +1211,12 @@ Counter unit arrays
      - 0
 
 The threshold array is written once for each post taken and read by walks,
-release runs and the sweep, one read a cycle. The unit holds 200 macros,
-against 208 before the links left the macros and the release queue was
-removed. The counts and the list state are not merged
-into one word yet.
+release runs and the sweep, one read a cycle. The queues of due counters and
+of free slots are held in flops with a load enable per entry, because each
+would use only 11 or 10 bits of a 64-bit macro word. They are written in the
+unit as packed register arrays, not through the RAM wrapper, whose flop limit
+of 4,096 bits would place them in macros. The unit holds 184 macros. The
+counts and the list state are not merged into one word yet.
 
 Read-ahead of parked puts
 -------------------------

@@ -91,14 +91,14 @@ module trm_counter_engine
   // Queue of due counters
   // ---------------------------------------------------------------------------
 
-  // Every queued counter holds a listed operation, so the queue never fills
-  trm_fifo_ram #(
+  // Every queued counter holds a listed operation, so the queue never fills.
+  // Keep it in flops, because 11 of the 64 bits of a macro word would be used.
+  trm_counter_flop_queue #(
       .Width(CounterW),
       .Depth(NumTriggered)
   ) u_run_queue (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (run_push_i),
       .in_ready_o (run_queue_ready),
       .in_data_i  (run_index_i),

@@ -221,13 +221,14 @@ module trm_counter_slots
   // Free a slot that the decision stage has taken
   assign free_slot = return_valid_q && !return_q.handback;
 
-  trm_fifo_ram #(
+  // Keep freed slots in flops, because 10 of the 64 bits of a macro word
+  // would be used
+  trm_counter_flop_queue #(
       .Width(TrigSlotW),
       .Depth(Slots)
   ) u_recycle (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
       .in_valid_i (recycle_push),
       .in_ready_o (recycle_ready),
       .in_data_i  (return_q.slot),
