@@ -28,8 +28,11 @@ Features not complete
   one-port shapes that the plan asks for. Its slot state is held in flops
   beside the two link arrays (1,024 x 13 bits, with 256 x 32 bits of released
   lists and counts per queue), and so are the queues of due counters and free
-  slots (1,024 x 11 and 1,024 x 10 bits). Synthesis and power figures of the
-  unit were not taken again after those two queues left the macros.
+  slots (1,024 x 11 and 1,024 x 10 bits). With those two queues in flops the
+  unit synthesized alone has 75,142 registers, a cell area of 59,030 µm²
+  besides 50,635 µm² of macros, and meets 2.5 ns by 129.9 ps. Its power was
+  not estimated again. The flops that replace the 16 macros also leak, so the
+  saving is smaller than the macros' own leakage.
 * A quiet or a fence on an overflowed table that finds no free queue-head
   parking slot blocks its queue, and completes only once its queue is read
   again after the drain, about one host read later. The bound of 4 cycles
