@@ -78,9 +78,17 @@ Features not complete
   queue's post takes a free credit. A queue may hold only 4 unanswered
   posts, so one queue that posts alone uses half of ``PostRoom``. How much
   posting rate either costs was not measured.
-* The buffer in front of the counter unit holds 11 counter commands instead
-  of 3, so that every post with post room has a place, about 8 more entries
-  of ``trm_ctr_cmd_t`` in flops.
+* The buffer in front of the counter unit holds 6 counter commands instead
+  of 3, so that a post with a kept credit always has a place, which adds
+  three entries of ``trm_ctr_cmd_t`` (539 bits each) in flops. Only three
+  posts can be in the buffer or kept at once, so a stall of the counter
+  unit's command input stops grants as well as posts.
+* The order in which equal-threshold releases leave on the request channel
+  depends on timing downstream of the ordering unit. With two post places
+  instead of three, ``trigger_thresholds`` saw the second of three releases
+  at threshold 107 leave three cycles before the first, although the ordering
+  unit had issued them in posting order one cycle apart. The cause in the
+  tracker or initiator was not found.
 * A queue is marked disabling only when a cancelled command or its disabled
   event reaches the decision stage. A release of the queue decided before
   that is decided as for an active queue.
@@ -305,11 +313,13 @@ Targets missed
   (``u_issue.b_epoch_q`` among them), from the give-back queue register
   (``u_issue.giveback_queue_q``) through the issue pick.
 * The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
-  2.5 ns by 151.0 ps, short of the 200 ps kept as margin for layout. Its 13
-  endpoints under 200 ps are the parking slots' counts (``u_park.count_q``),
-  from the completion stage's queue register as before, and the ready marks
-  and open counts of the post waits (``u_posts.ready_q``, ``u_posts.open_q``),
-  from the kept parking slots' queues through the disabled event's hold.
+  2.5 ns by 115.3 ps, against 151.0 ps for the same script before post-room
+  credits were kept per queue, and short of the 200 ps kept as margin for
+  layout. Its 97 endpoints under 200 ps are the open post counts
+  (``u_posts.open_q``), from the completion stage's queue register through
+  the decision and the post it sends, and the release register
+  (``u_issue.release_q``), from the tracker's completion. The unit grew to
+  39,348 square microns and 42,896 registers.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against

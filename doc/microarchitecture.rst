@@ -430,8 +430,8 @@ A ring command that must wait is handled as follows.
      - does not take the command, records an answer wait
      - not taken, rewind
      - the wait ends (``resume`` way 3)
-   * - Post with no post-room credit, or with 4 unanswered posts of its
-       queue
+   * - Post with no post-room credit or post place, or with 4 unanswered
+       posts of its queue
      - does not take the command, records a room wait
      - not taken, rewind
      - a credit is kept for the queue (``resume`` way 3)
@@ -862,8 +862,8 @@ counter change or a post twice.
        on ``ctr_cmd`` with the current ``count_select``, taken
    * - post with no trigger slot credit
      - completes at once with ``NO_TRIGGER_SLOT``, taken
-   * - post with a trigger slot credit but no post-room credit, or with 4
-       unanswered posts of its queue
+   * - post with a trigger slot credit but no post-room credit or post
+       place, or with 4 unanswered posts of its queue
      - not taken, rewind, room wait
    * - post of a disabling queue
      - completes at once with ``CANCELLED``, taken
@@ -895,10 +895,11 @@ A post is sent only with a post-room credit, and ``PostRoom`` (8) credits are
 shared by all queues. A credit is taken when the post leaves on ``ctr_cmd``
 and comes back with its answer, so no shared room is held past an answer. A
 queue may hold at most 4 unanswered posts, so the walks of one queue cannot
-hold every credit. A post that finds no free credit, or whose queue already
-holds 4, is reported not taken with a rewind, and its queue's room wait bit
-is set. The queue gives back its commands as for any wait, and the decision
-stage takes the next operation, of any queue, in the same cycle.
+hold every credit. A post that finds no free credit or no free post place
+(see below), or whose queue already holds 4, is reported not taken with a
+rewind, and its queue's room wait bit is set. The queue gives back its
+commands as for any wait, and the decision stage takes the next operation, of
+any queue, in the same cycle.
 
 A free credit is given to one room-waiting queue with fewer than 4
 unanswered posts, picked round robin with a pointer in each group of 16
@@ -910,11 +911,14 @@ none while any queue is registered as waiting for room, so a waiting queue
 cannot be overtaken by a queue that keeps posting. Both levels of the pick
 are round robin, so no waiting queue is passed over without bound.
 
-The buffer in front of the counter unit holds 11 entries, 3 for counter adds
-and sets and 8 for posts. An add or set enters the decision stage only while
-the adds and sets in the buffer and in the decision stage leave room for it,
-and a post never needs a place check, because at most ``PostRoom`` posts are
-unanswered. Room on ``ctr_cmd`` is therefore never a reason to refuse a post.
+The buffer in front of the counter unit holds 6 entries, 3 for counter adds
+and sets and 3 for posts. An add or set enters the decision stage only while
+the adds and sets in the buffer and in the decision stage leave room for it.
+A kept credit also keeps one of the three post places, so a credit is
+granted, and a post without a kept credit is sent, only while the posts in
+the buffer and the kept credits together are fewer than 3. A post that holds a kept
+credit therefore always finds a place, and room on ``ctr_cmd`` is never the
+reason a resumed post is refused.
 
 Open posts
 ~~~~~~~~~~

@@ -148,6 +148,7 @@ module trm_ordering
   logic ctr_in_ready;
   logic [CtrCountW-1:0] ctr_count;
   logic [CtrCountW-1:0] ctr_adds;
+  logic [CtrCountW-1:0] ctr_posts_q;
 
   logic b_valid;
   trm_op_t b_op;
@@ -407,6 +408,7 @@ module trm_ordering
       .room_block_i      (room_block),
       .event_block_i     (event_block),
       .head_decided_i    (head_decided),
+      .ctr_posts_i       (ctr_posts_q),
       .park_leave_i      (park_leave),
       .park_leave_queue_i(release_issue.op.queue),
       .kept_queues_i     (kept_queues),
@@ -603,7 +605,6 @@ module trm_ordering
   assign ctr_cmd_valid_o = ctr_out_valid && clk_en_i;
 
   // Count the posts in the buffer, to leave the adds and sets their own room
-  logic [CtrCountW-1:0] ctr_posts_q;
   logic ctr_post_in;
   logic ctr_post_out;
 
@@ -708,7 +709,7 @@ module trm_ordering
       AnswerResumeAfterReport_A,
       (resume_valid_o[AnswerResumeWay] && report_valid_o) |-> (report_o.queue != resume_queue_o[AnswerResumeWay]) || !report_o.rewind)
   `TRM_ASSERT(CounterCommandRoom_A, b_counter |-> ctr_in_ready)
-  `TRM_ASSERT(PostsWithinRoom_A, 32'(ctr_posts_q) <= PostRoom)
+  `TRM_ASSERT(PostsWithinPlaces_A, 32'(ctr_posts_q) <= PostPlaces)
   `TRM_ASSERT(CounterReadyForPost_A, (b_valid && post_send) |-> ctr_in_ready)
   `TRM_COVER(SweepSent_C, sweep_valid_o && sweep_ready_i)
   `TRM_COVER(

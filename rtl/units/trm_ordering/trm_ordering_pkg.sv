@@ -34,9 +34,11 @@ package trm_ordering_pkg;
 
   // Counter commands toward the counter unit. Adds and sets have one place
   // more than a stream needs, so that one enters the decision stage only with
-  // room kept for it, and every post that holds post room has a place.
+  // room kept for it. Posts have their own places, and a kept post-room
+  // credit holds one of them.
   localparam int unsigned AddDepth = 3;
-  localparam int unsigned CtrDepth = AddDepth + PostRoom;
+  localparam int unsigned PostPlaces = 3;
+  localparam int unsigned CtrDepth = AddDepth + PostPlaces;
 
   // unanswered posts that one queue may hold
   localparam int unsigned PostCap = PostRoom / 2;

@@ -27,6 +27,9 @@ module trm_ordering_posts
     input logic              event_block_i,
     input logic              head_decided_i,
 
+    // posts in the buffer in front of the counter unit
+    input logic [CtrCountW-1:0] ctr_posts_i,
+
     // a parked release at once that leaves the release register
     input logic              park_leave_i,
     input logic [QueueW-1:0] park_leave_queue_i,
@@ -109,6 +112,7 @@ module trm_ordering_posts
   logic [NumQueues-1:0] capped_q;
   logic waiting_any_q;
   logic held_here;
+  logic post_place;
   logic held_send;
   logic free_send;
   logic give_back;
@@ -136,12 +140,16 @@ module trm_ordering_posts
     end
   end
 
+  // A kept credit also keeps a post place in the buffer in front of the
+  // counter unit, so that its post is never refused for room there.
   // Free credits go to waiting queues first: a queue that does not wait
   // takes one only while no queue was seen waiting in the last cycle, and a
   // grant needs a waiting queue seen then too, so the two never meet on the
   // last credit
-  assign post_room_o = held_here || ((free_q != '0) && !waiting_any_q && !capped_q[decide_queue_i]);
-  assign grant = grant_valid && waiting_any_q && (free_q != '0);
+  assign post_place = (32'(ctr_posts_i) + 32'(kept_q)) < PostPlaces;
+  assign post_room_o = held_here
+                       || ((free_q != '0) && post_place && !waiting_any_q && !capped_q[decide_queue_i]);
+  assign grant = grant_valid && waiting_any_q && (free_q != '0) && post_place;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,17 +249,21 @@ module trm_ordering_posts
         logic  event_kind;
         logic  ends;
         open_t open;
+        open_t open_left;
         room_t unanswered;
         here = (decide_queue_i == QueueW'(q));
         answered = answer_valid_i && (answer_i.queue == QueueW'(q));
         linked = answered && !answer_i.at_once;
         left = park_left_q && (park_left_queue_q == QueueW'(q));
-        open = open_q[q] + open_t'(post_send_i && here) - open_t'(linked)
-               - open_t'(once_left_q && (once_left_queue_q == QueueW'(q))) - open_t'(left);
+        open_left = open_q[q] - open_t'(linked)
+                    - open_t'(once_left_q && (once_left_queue_q == QueueW'(q))) - open_t'(left);
+        // Add this cycle's post last, through a mux, to keep the decision off
+        // the count's carry chain
+        open = (post_send_i && here) ? (open_left + 1'b1) : open_left;
         unanswered = unanswered_q[q] + room_t'(post_send_i && here) - room_t'(answered);
         open_q[q] <= open;
         unanswered_q[q] <= unanswered;
-        open_any_q[q] <= (open != '0);
+        open_any_q[q] <= (open_left != '0) || (post_send_i && here);
         unanswered_any_q[q] <= (unanswered != '0);
         capped_q[q] <= (32'(unanswered) >= PostCap);
 
@@ -265,8 +277,10 @@ module trm_ordering_posts
         end
 
         // Mark a waiting queue ready once what it waits for is there
+        // A waiting queue sends no post, so its wait ends on the count
+        // without this cycle's post, which keeps the decision off this path
         ends = room_kind ? (grant && grant_pick[q])
-                         : ((open == '0) && !(event_kind && event_hold[q]));
+                         : ((open_left == '0) && !(event_kind && event_hold[q]));
         if (waits && ends) begin
           wait_q[q]  <= 1'b0;
           ready_q[q] <= 1'b1;
@@ -403,6 +417,7 @@ module trm_ordering_posts
   `TRM_ASSERT(CreditsWithinSlots_A, 32'(credit_q) <= NumTriggered)
   `TRM_ASSERT(RoomWithinBound_A, 32'(free_q) + 32'(kept_q) <= PostRoom)
   `TRM_ASSERT(KeptMatchesHeld_A, 32'(kept_q) == $countones(held_q))
+  `TRM_ASSERT(KeptPlacesFree_A, 32'(ctr_posts_i) + 32'(kept_q) <= PostPlaces)
   `TRM_ASSERT(UnansweredWithinCap_A, post_send_i |-> (32'(unanswered_q[decide_queue_i]) < PostCap))
   `TRM_ASSERT(HeldQueueNeverWaitsForRoom_A, room_block_i |-> !held_here)
   `TRM_ASSERT(GrantOnlyWaiting_A, grant |-> ((grant_pick & wait_q & wait_room_q) != '0))
