@@ -8,50 +8,31 @@ fails, with the reason. A test named in an ``expected-fail`` line still runs in
 Features not complete
 ---------------------
 
-* A triggered post that walks its counter's list takes two cycles per node
-  passed, where the plan allows one RAM access per node. The counter unit
-  registers its RAM outputs to meet the clock, so each step of the walk is a
-  read and a compare in separate cycles.
-* A post to a counter whose walk or release run is in progress waits at the
-  counter unit's input and holds every counter command and post behind it.
-  Once the buffer in front of the counter unit is full, the next counter
-  command or post waits at the ordering unit's decision stage input, and the
-  ring commands of every queue wait behind it for as long as the walk lasts
-  (two cycles per node passed). Releases and answers pass it. One queue that
-  keeps posting thresholds in the middle of a long list can repeat this
-  without end, so counter adds and sets of other queues do wait behind its
-  posts, against the plan. A post whose counter is busy would have to wait
-  apart from the stream, or be refused so that only its queue waits.
-* The ordering unit keeps at most seven posts open, from their entry into the
-  decision stage to their answer. An eighth post waits at the decision stage's
-  input, and the ring commands of every queue behind it wait with it, until
-  an answer is stored or a release at once is decided. Answers go ahead of
-  it, so the wait lasts the counter unit's latency, or a walk, or until a
-  parking slot can be reserved for a release at once. Releases of a queue
-  whose fence waits for an overflowed table to drain can hold every release
-  slot, and then seven releases at once of another queue stay in the answer
-  buffer and the eighth post of any queue stops every queue until that drain
-  ends. A full answer buffer would have to be a wait of the posting queue
-  alone, and releases that wait for a drain would have to leave one slot
-  free.
-* A queue disable does not sweep the trigger slots. A post of the queue
-  stored in a counter's list stays there and keeps its slot, and once
-  released it completes after the disabled event and counts in the queue
-  when it is enabled again, possibly under a new owner. Each such teardown
-  keeps a slot until the counter reaches the threshold. The answer stream
-  carries a cancelled flag for the sweep, which is not built. A sweep alone
-  would also miss a release that has left the counter unit but waits at the
-  front end's release output when the queue is disabled, so the disabled
-  event must also wait for the queue's releases in flight, or the decision
-  stage must complete releases of a draining queue with ``CANCELLED``.
-* A released put or atomic that waits behind a fence of its own queue on an
-  overflowed table holds its parking slot until the operations before the
-  fence have completed. A stream of such releases can take every kept slot
-  and every queue-head slot that a release may use, and releases of every
-  queue then wait at the front end's release output until that fence's
-  queue drains. Releases at once of other queues wait in the answer buffer
-  meanwhile, and once the open posts reach their limit, a post of any queue
-  stops the decision stage's input, and every queue's ring commands with it.
+* The counter unit's walker walks one post at a time, so walks of different
+  counters do not interleave. A post that must walk can wait for the walks
+  of the other posts that the walker holds, up to seven, each of up to 2,060
+  cycles. Appends, prepends, updates and releases of every counter go on
+  meanwhile.
+* A post whose counter is in a release run, locked by the sweep, or walked
+  after an update reached its head waits in the walker and is placed once
+  the counter is idle. If a success update reached its threshold meanwhile,
+  it is released at once then, after list releases of higher thresholds that
+  became due while it waited, so release order by threshold does not hold
+  for such a post. Posts taken again use the pipeline ahead of completions
+  and counter commands, at most one access each time their counter becomes
+  idle. How often this happens under load was not measured.
+* The counter unit's sweep takes about 17 cycles for each slot that it
+  unlinks, one slot at a time.
+* The counter unit holds 184 macros at full size. The counts and list state
+  are not merged into one word, and the arrays are not in the largest
+  one-port shapes that the plan asks for. Its slot state is held in flops
+  beside the two link arrays (1,024 x 13 bits, with 256 x 32 bits of released
+  lists and counts per queue), and so are the queues of due counters and free
+  slots (1,024 x 11 and 1,024 x 10 bits). With those two queues in flops the
+  unit synthesized alone has 75,142 registers, a cell area of 59,030 µm²
+  besides 50,635 µm² of macros, and meets 2.5 ns by 129.9 ps. Its power was
+  not estimated again. The flops that replace the 16 macros also leak, so the
+  saving is smaller than the macros' own leakage.
 * A quiet or a fence on an overflowed table that finds no free queue-head
   parking slot blocks its queue, and completes only once its queue is read
   again after the drain, about one host read later. The bound of 4 cycles
@@ -78,15 +59,50 @@ Features not complete
 * A queue event may use a drained-wait flag only when an event set it. No
   unit or top-level test reaches the case in which a disable gives back a
   blocked quiet that is never read again before the disabled event.
+* A handed-back release keeps its queue's ``rel_open`` bit clear until the
+  entry or old count that it waited for has counted down from its value at
+  the handback. Operations counted into that entry after the handback are
+  not added, so the bit can rise early and the release can be handed back
+  again, once for each retirement of the entry at most.
+* A list release behind a fence that switched counts parks uncounted and
+  without a tag, so the initiator gets no read-ahead notice for it, and once
+  the old count drains it is decided again before it issues, two cycles later
+  than a parked ring command. The 6-cycle fence latency is not met for such
+  a release.
+* Every disable sweeps all trigger slots, also for a queue that holds none,
+  so a disabled event waits at least one sweep of 1,024 slots (64 in the
+  reduced configuration).
+* A post-room credit kept for a waiting queue is unused from its grant until
+  the queue's head comes back to the decision stage, about one command read
+  later, and while any queue was seen waiting in the last cycle no other
+  queue's post takes a free credit. A queue may hold only 4 unanswered
+  posts, so one queue that posts alone uses half of ``PostRoom``. How much
+  posting rate either costs was not measured.
+* The buffer in front of the counter unit holds 6 counter commands instead
+  of 3, so that a post with a kept credit always has a place, which adds
+  three entries of ``trm_ctr_cmd_t`` (539 bits each) in flops. Only three
+  posts can be in the buffer or kept at once, so a stall of the counter
+  unit's command input stops grants as well as posts.
+* The order in which equal-threshold releases leave on the request channel
+  depends on timing downstream of the ordering unit. With two post places
+  instead of three, ``trigger_thresholds`` saw the second of three releases
+  at threshold 107 leave three cycles before the first, although the ordering
+  unit had issued them in posting order one cycle apart. The cause in the
+  tracker or initiator was not found.
+* A queue is marked disabling only when a cancelled command or its disabled
+  event reaches the decision stage. A release of the queue decided before
+  that is decided as for an active queue.
+* The open and unanswered post counts (15 bits a queue) and the wait of a
+  handed-back release (18 bits a queue) are held in flops with an adder per
+  queue, 8,448 bits at full size. The ordering unit, synthesized alone
+  (``make synth-trm_ordering``), grew from 30,840 to 37,282 square microns
+  and from 33,448 to 40,022 registers. A wait per queue in an array would
+  save most of the second part.
 * A post released at once can take effect before an earlier post of the same
   counter and threshold whose list release still waits at the front end's
   release output, so a fence after the later post can order a put behind it
   but not behind the earlier one. Posting order of equal thresholds holds
   only where releases leave the counter unit.
-* A register write to a queue's ``CONTROL`` waits while a give-back or a
-  rewind report is pending in the front end, so that a disable never meets
-  another give-back. Rewinds in nearly every cycle could hold such a write
-  for as long as they last.
 * While fewer than four command slots are free, the front end gives kept
   heads back, so under sustained load a waiting queue keeps no head for long
   and reads its blocked command again after its wait, about one host read
@@ -101,10 +117,6 @@ Features not complete
   commands past the failed one before its refetch count runs out, because
   the fetch is not bounded by the failed index. Those reads are dropped when
   they land.
-* A release from a counter's list waits at the front end's release output,
-  and a release at once in the ordering unit's answer buffer, when no kept
-  parking slot is free and fewer than two queue-head slots are. A fence or
-  quiet behind the post of a release at once waits with it.
 * The ordering unit's properties that nothing passes a fence to a fenced
   destination and that every counted operation retires exactly once are
   proved at its ports to 9 cycles only, and its progress bounds to 14, with
@@ -113,7 +125,17 @@ Features not complete
   (``trm_ordering_overflow``, 11 cycles). The fence proof sends only puts,
   inline puts and fences.
   The proofs leave out the queue disabled event, counter commands, posts and
-  their answers, and puts with signal, and hold the clock enable high.
+  their answers, the disable sweep and puts with signal, and hold the clock
+  enable high. Their releases come from a counter's list only. A release
+  that parks uncounted or is handed back is not seen at the ports, so the
+  harness places a release in its queue's order in the cycle the decision
+  stage counts it, read from the unit, and forgets one that is handed back.
+  The progress proof lets a ring command wait three cycles at the unit's
+  input, two more than before, because a list release whose drain wait
+  ended is decided again ahead of it, a release from the counter unit goes
+  next, and the retried release's issue can meet one from the parking slots,
+  which holds the decision stage for a cycle. Giving the ring a turn after
+  each release would make a release wait two cycles instead.
 * While an atomic cache line is marked for invalidation, the atomics that
   wait for it hold entries of the atomic unit's wait storage (16, or 8 in
   the reduced configuration). A stream of atomics to the marked line fills
@@ -135,6 +157,25 @@ Features not complete
 Test weaknesses
 ---------------
 
+* The counter unit's answers name only the queue, so its testbench matches
+  each answer to the oldest open post of that queue and checks the
+  ``at_once`` flag only by totals at the end. Its order check excuses a list
+  release that passes an owed post of the same counter and queue only when
+  that post then comes at once, and it accepts ``at_once`` on a release that
+  the model listed, or the reverse, as long as the release is owed.
+* The counter unit testbench plays the ordering unit itself. It gives slots
+  back in the order of their releases, one a cycle, and closes a queue for 20
+  cycles after a handback, not until a real wait ends.
+* The counter unit's tests of a sweep beside release runs and of equal
+  thresholds behind the walker read the sweep's lock results from inside the
+  unit to show that the cases were reached. They check posting order only
+  between releases of one queue at the release port.
+* ``trigger_thresholds`` checks that three posts of equal threshold leave the
+  engine in posting order, which the specification does not require for posts
+  of one queue. The counter unit releases them in posting order, but the check
+  fails on 3 of the seeds 2 to 9, so whether its listed seed passes depends on
+  timing outside the counter unit.
+
 * The ordering unit testbench orders a quiet or queue event that blocked at
   its first block when it checks the quiet's completion, which is right for
   one that switched counts there. For one that blocked for post answers or
@@ -151,6 +192,13 @@ Test weaknesses
   queues and an allowance of 16, so every waiting queue may keep its head.
   The allowance count and its bound are otherwise checked by assertions in
   the front end.
+* The ordering unit's testbench enters a list release into its model when
+  its slot comes back without a handback, a cycle after the decision stage
+  takes it. It accepts a ``CANCELLED`` completion of such a release whenever
+  its queue was marked disabling since, because whether the unit parked it
+  uncounted for a drain is not visible at the ports. It treats a release at
+  once as no longer open once its slot comes back, also when it parked, and
+  leaves the rest of that rule to the fence order check.
 * The ordering unit's testbench accepts a post that fails with
   ``NO_TRIGGER_SLOT`` when, at its report, at most five fewer slots than all
   were held by posts it had sent, because the slots freed between the
@@ -198,11 +246,13 @@ Test weaknesses
 * The formal proofs cover the FIFOs, the tracker's free list, the counter's
   trigger slots, the target memory engine's response slots, the grants of one
   interlock writer, the write ticket counts and the ordering unit at its ports
-  (``make formal``). The 8-tag, 8-slot and interlock writer proofs are bounded
-  (16, 14 and 14 cycles), because the unbounded engine did not converge on
-  them within ten minutes. The counter's 4-slot proof is unbounded by
-  k-induction on invariants of its own, but the same induction on 8 slots did
-  not finish within ten minutes. Every ordering unit proof is bounded,
+  (``make formal``). The 8-tag and interlock writer proofs are bounded (16
+  and 14 cycles), because the unbounded engine did not converge on them
+  within ten minutes. The counter's proof of its trigger slots and released
+  lists is bounded to 10 cycles with 4 slots, because one more cycle took
+  seven minutes. It covers the slot store alone, with the decision stage,
+  walker, release run and sweep left free within the store's own input
+  checks, which the simulator runs as assertions. Every ordering unit proof is bounded,
   because each cycle past its depth roughly doubles its time.
 * The target memory proof takes the response engine's slot release as given,
   constrained only by the check that a freed slot is out, so a response that
@@ -312,23 +362,33 @@ Test weaknesses
 Targets missed
 --------------
 
+* The counter unit, synthesized alone (``make synth-trm_counter``) with the
+  walker, released lists and sweep, meets 2.5 ns by 114.6 ps, short of the
+  200 ps kept as margin for layout. Its 401 endpoints under 200 ps are next
+  links and list registers written by the released lists, from the picked
+  queue's register through the pop and the three other list changes of the
+  same cycle. Runs of earlier versions of the same logic met 2.5 ns by 88.1
+  ps to 190.5 ps on these paths, so their margin is not settled. The unit
+  grew from 64,573 to 102,439 square microns and from 9,898 to 53,704
+  registers, nearly all of them the link, slot and released list flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The front end, synthesized alone (``make synth-trm_frontend`` at 3bcb2c6),
-  meets 2.5 ns by 58.0 ps, short of the 200 ps kept as margin for layout.
-  Its 172 endpoints under 200 ps end in the fetch index register of stage 1
-  (``u_fetch.f1_index_q``), from the queue of stage 2 (``u_fetch.f2_queue_q``).
-* The ordering unit, synthesized alone (``make synth-trm_ordering`` at
-  d131218), meets 2.5 ns by 158.9 ps, short of the 200 ps kept as margin
-  for layout. Its 53 endpoints under 200 ps run from the completion stage's
-  queue register (``u_counts.c1_queue_q``) through both outstanding counts
-  and the whole-queue wait rules into the parking slots' counts
-  (``u_park.count_q``). The arming count of a parked wait could be taken a
-  cycle later to shorten them. The path from the tracker's completion input
-  to the release register, which cannot be registered without a cycle of the
-  fence latency, is not among them.
+* The front end, synthesized alone (``make synth-trm_frontend``), meets
+  2.5 ns by 43.4 ps, short of the 200 ps kept as margin for layout, and
+  14.6 ps less than before the hold of new issue behind a waiting control
+  write. Its 42 endpoints under 200 ps end in the issue stage's registers
+  (``u_issue.b_epoch_q`` among them), from the give-back queue register
+  (``u_issue.giveback_queue_q``) through the issue pick.
+* The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
+  2.5 ns by 115.3 ps, against 151.0 ps for the same script before post-room
+  credits were kept per queue, and short of the 200 ps kept as margin for
+  layout. Its 97 endpoints under 200 ps are the open post counts
+  (``u_posts.open_q``), from the completion stage's queue register through
+  the decision and the post it sends, and the release register
+  (``u_issue.release_q``), from the tracker's completion. The unit grew to
+  39,348 square microns and 42,896 registers.
 * The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against
@@ -378,12 +438,6 @@ Targets missed
   while its evaluation code is compiled at ``-O1``. The other coverage models
   stay at ``-O0``, and the rule that picks the model by its tests' time in
   the simulator was not tried on a whole coverage run.
-* The invariants of the counter's proof read the pointers and words of the
-  release unit's FIFOs by hierarchical names, including the flop array of
-  the RAM wrapper, so a change inside ``trm_fifo``, ``trm_fifo_ram`` or
-  ``trm_ram_1r1w`` can break the proof's build. They run in simulation only
-  in the reduced configuration (64 slots), in the two tests of
-  ``formal/tests.list``.
 
 * The target memory engine's ten 256 x 256 macros take about 32,800 square
   microns with their halos, against about 13,000 for the 28 register files
@@ -403,9 +457,6 @@ Targets missed
 Checks not rerun
 ----------------
 
-* The counter unit, synthesized alone (``make synth-trm_counter`` at d131218),
-  meets 2.5 ns by 522.9 ps. The unit synthesis figures of the other units
-  were not taken again on the merged design.
 
 * The block was last synthesized whole (``make synth-trm_rma``) at the
   commit named in the synthesis notes, before the last timing changes of
@@ -434,14 +485,6 @@ Checks not rerun
 
 Failing tests
 -------------
-
-.. expected-fail: disable_sweep_posts
-
-* ``disable_sweep_posts`` fails because a disable does not sweep the trigger
-  slots. The posts that a disabled queue left in counters' lists are never
-  completed, the queue reads disabled without them, and their slots stay in
-  use, so a later burst of posts that needs those slots fails with
-  ``NO_TRIGGER_SLOT``.
 
 .. expected-fail: passed_posts_fenced_rate
 

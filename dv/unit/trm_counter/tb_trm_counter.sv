@@ -49,13 +49,19 @@ module tb_trm_counter;
   logic ctr_cmd_valid_i;
   logic ctr_cmd_ready_o;
   trm_ctr_cmd_t ctr_cmd_i;
-  logic stored_valid_o;
-  logic [QueueW-1:0] stored_queue_o;
-  logic answer_valid_o;
-  trm_slot_answer_t answer_o;
+  logic post_answer_valid_o;
+  trm_post_answer_t post_answer_o;
   logic release_valid_o;
   logic release_ready_i;
   trm_release_t release_o;
+  logic [NumQueues-1:0] rel_open_i;
+  logic slot_return_valid_i;
+  trm_slot_return_t slot_return_i;
+  logic sweep_valid_i;
+  logic sweep_ready_o;
+  logic [QueueW-1:0] sweep_queue_i;
+  logic sweep_done_valid_o;
+  logic [QueueW-1:0] sweep_done_queue_o;
 
   trm_clk_gate u_gate (
       .clk_i    (clk_i),
@@ -81,13 +87,19 @@ module tb_trm_counter;
       .ctr_cmd_valid_i  (ctr_cmd_valid_i),
       .ctr_cmd_ready_o  (ctr_cmd_ready_o),
       .ctr_cmd_i        (ctr_cmd_i),
-      .stored_valid_o   (stored_valid_o),
-      .stored_queue_o   (stored_queue_o),
-      .answer_valid_o   (answer_valid_o),
-      .answer_o         (answer_o),
-      .release_valid_o  (release_valid_o),
-      .release_ready_i  (release_ready_i),
-      .release_o        (release_o)
+      .post_answer_valid_o(post_answer_valid_o),
+      .post_answer_o      (post_answer_o),
+      .release_valid_o    (release_valid_o),
+      .release_ready_i    (release_ready_i),
+      .release_o          (release_o),
+      .rel_open_i         (rel_open_i),
+      .slot_return_valid_i(slot_return_valid_i),
+      .slot_return_i      (slot_return_i),
+      .sweep_valid_i      (sweep_valid_i),
+      .sweep_ready_o      (sweep_ready_o),
+      .sweep_queue_i      (sweep_queue_i),
+      .sweep_done_valid_o (sweep_done_valid_o),
+      .sweep_done_queue_o (sweep_done_queue_o)
   );
 
   // ---------------------------------------------------------------------------
@@ -101,6 +113,15 @@ module tb_trm_counter;
     bit                at_once;
     bit                released;
   } open_post_t;
+
+  // A release that the ordering unit gives back
+  typedef struct {
+    int unsigned       id;
+    logic [TrigSlotW-1:0] slot;
+    logic [QueueW-1:0] queue;
+    bit                handback;
+    longint unsigned   due;
+  } slot_return_t;
 
   counter_model model;
 
@@ -125,6 +146,25 @@ module tb_trm_counter;
   trm_cpl_t cpl_script[$];
   int unsigned next_id;
 
+  // The ordering unit's side: slots held, releases to give back, queues open
+  int unsigned slots_held;
+  int unsigned freeing;
+  slot_return_t returns[$];
+  int unsigned handed[int unsigned];
+  bit [TrigSlotW-1:0] sent_slots[int unsigned];
+  longint unsigned closed_until[NumQueues];
+  int unsigned handback_rate;
+  int unsigned close_rate;
+  int unsigned answers_at_once;
+  int unsigned releases_at_once;
+  int unsigned handbacks;
+  bit sweeping;
+  logic [QueueW-1:0] swept_queue;
+  bit sweep_finished;
+  bit sweep_requested;
+  longint unsigned sweep_started_at;
+  longint unsigned release_wait_limit;
+
   int unsigned cpl_rate;
   int unsigned cmd_rate;
   int unsigned release_rate;
@@ -142,6 +182,8 @@ module tb_trm_counter;
   longint unsigned accepted_at[int unsigned];
   longint unsigned released_at[int unsigned];
   longint unsigned done_at[int unsigned];
+  int unsigned sweep_skips;
+  int unsigned lock_refusals;
 
   task automatic fail(string message);
     errors++;
@@ -277,6 +319,23 @@ module tb_trm_counter;
     return make_update(fullest, 1'b1, AllOnes);
   endfunction
 
+  // The queue of a listed post, so that a sweep has work
+  function automatic logic [QueueW-1:0] listed_queue();
+    foreach (used_counter[i]) begin
+      if (model.lists[used_counter[i]].size() != 0) begin
+        return model.posts[model.lists[used_counter[i]][0]].command.queue;
+      end
+    end
+    return QueueW'($urandom());
+  endfunction
+
+  // Any queue but one being swept
+  function automatic logic [QueueW-1:0] post_queue();
+    logic [QueueW-1:0] queue;
+    do queue = QueueW'($urandom()); while (sweeping && queue == swept_queue);
+    return queue;
+  endfunction
+
   function automatic trm_ctr_cmd_t random_cmd();
     int unsigned index;
     int unsigned in_use;
@@ -288,7 +347,7 @@ module tb_trm_counter;
       0, 1, 2: begin
         if (in_use >= NumTriggered * 3 / 4) return relieve_slots();
         if (!post_allowed()) return make_update(index, 1'b0, 64'($urandom_range(3)));
-        return make_post(index, random_threshold(index), QueueW'($urandom()));
+        return make_post(index, random_threshold(index), post_queue());
       end
       3: return make_update(index, 1'b1, chance(50) ? random_value() : model.success[index] - 2);
       default:
@@ -307,74 +366,69 @@ module tb_trm_counter;
     model.command(cmd, kind);
     if (cmd.kind == CTR_CMD_POST) begin
       posts++;
+      slots_held++;
       posts_open.push_back('{id: cmd.cmd.local_addr[31:0], queue: cmd.queue,
                            at_once: (kind == POST_AT_ONCE), released: 1'b0});
       accepted_at[cmd.cmd.local_addr[31:0]] = now;
-      if (posts_open.size() > OpenPosts) fail("more posts open than the ordering unit allows");
+      if (posts_open.size() > PostRoom) fail("more posts open than the post room allows");
+      if (slots_held > NumTriggered) fail("more slots held than there are");
+      if (sweep_requested && cmd.queue == swept_queue) fail("a post of a queue being swept");
     end else begin
       commands++;
       if (index < NumCounters) note_update(index);
     end
   endtask
 
-  // Match a stored answer to the oldest listed post of its queue
-  task automatic take_stored(logic [QueueW-1:0] queue);
+  // Match an answer to the oldest open post of its queue. The answer names
+  // only the queue, so the kind of each answer is counted and checked against
+  // the releases at once at the end.
+  task automatic take_post_answer(trm_post_answer_t answer);
     int found;
     found = -1;
     foreach (posts_open[i]) begin
-      if (found < 0 && posts_open[i].queue == queue && !posts_open[i].at_once) found = i;
+      if (found < 0 && posts_open[i].queue == answer.queue) found = i;
     end
     if (found < 0) begin
-      fail($sformatf("stored answer for queue %0d with no listed post open", queue));
+      fail($sformatf("answer for queue %0d with no post open", answer.queue));
     end else begin
       done_at[posts_open[found].id] = now;
       posts_open.delete(found);
     end
+    if (answer.at_once) answers_at_once++;
   endtask
 
-  // A list release is owed by the model
+  // Check a release against the model, or as one given back before, and
+  // plan its return
   task automatic take_release(trm_release_t command);
     string problem;
-    problem = model.take_release(command, 1'b0);
-    if (problem != "") fail(problem);
-    foreach (posts_open[i]) begin
-      if (posts_open[i].id == command.cmd.local_addr[31:0]) begin
-        fail("a post released at once came on the list release output");
-      end
-    end
-    released_at[command.cmd.local_addr[31:0]] = now;
-    if (first_release_at == 0) first_release_at = now;
-  endtask
-
-  // A post released at once is answered with its command
-  task automatic take_answer(trm_slot_answer_t answer);
-    string problem;
-    int found;
-    if (answer.cancelled) fail("a slot answer is marked cancelled");
-    problem = model.take_release(answer.command, 1'b1);
-    if (problem != "") fail(problem);
-    found = -1;
-    foreach (posts_open[i]) begin
-      if (posts_open[i].id == answer.command.cmd.local_addr[31:0]) found = i;
-    end
-    if (found < 0) begin
-      fail("a slot answer for no open post");
+    int unsigned id;
+    bit back;
+    id = command.cmd.local_addr[31:0];
+    if (handed.exists(id)) begin
+      if (handed[id] != command.slot) fail($sformatf("post %0d came back in another slot", id));
+      handed.delete(id);
     end else begin
-      if (!posts_open[found].at_once) fail("a listed post was answered with its command");
-      posts_open.delete(found);
+      problem = model.take_release(command);
+      if (problem != "") fail(problem);
+      released_at[id] = now;
+      if (first_release_at == 0) first_release_at = now;
+      if (command.at_once) releases_at_once++;
     end
-    released_at[answer.command.cmd.local_addr[31:0]] = now;
-    done_at[answer.command.cmd.local_addr[31:0]] = now;
-    if (first_release_at == 0) first_release_at = now;
+    foreach (sent_slots[other]) begin
+      if (sent_slots[other] == command.slot) fail($sformatf("slot %0d sent twice", command.slot));
+    end
+    sent_slots[id] = command.slot;
+    if (sweeping && command.queue == swept_queue && sweep_finished) begin
+      fail("a release of the swept queue after its sweep ended");
+    end
+    back = chance(handback_rate) && !(sweeping && command.queue == swept_queue);
+    returns.push_back('{id: id, slot: command.slot, queue: command.queue, handback: back,
+                        due: now + longint'($urandom_range(1, 12))});
   endtask
 
-  // As the ordering unit does, send a post only with a free slot and room for
-  // its answer. Posts and listed or owed slots may be counted twice here,
-  // which only holds a post back a little longer.
+  // As the ordering unit does, send a post only with a free slot and room
   function automatic bit post_allowed();
-    int unsigned in_use;
-    in_use = model.listed_total() + model.owed_total_count() + posts_open.size();
-    return (posts_open.size() < OpenPosts) && (in_use < NumTriggered);
+    return (posts_open.size() < PostRoom) && (slots_held < NumTriggered);
   endfunction
 
   always @(posedge clk_i) begin
@@ -424,13 +478,31 @@ module tb_trm_counter;
         last_progress = now;
         take_release(release_o);
       end
-      if (answer_valid_o) begin
+      if (post_answer_valid_o) begin
         last_progress = now;
-        take_answer(answer_o);
+        take_post_answer(post_answer_o);
       end
-      if (stored_valid_o) begin
+      // The ordering unit counts a freed slot in the cycle after its return,
+      // so a post sent on it reaches the counter unit two cycles after
+      slots_held -= freeing;
+      freeing = 0;
+      if (slot_return_valid_i) begin
+        if (slot_return_i.handback) begin
+          handed[returns[0].id] = slot_return_i.slot;
+          handbacks++;
+        end else begin
+          freeing++;
+        end
+        sent_slots.delete(returns[0].id);
+        void'(returns.pop_front());
+      end
+      if (sweep_valid_i && sweep_ready_o) sweep_valid_i <= 1'b0;
+      if (sweep_done_valid_o) begin
+        if (!sweeping || sweep_done_queue_o != swept_queue) begin
+          fail($sformatf("sweep done for queue %0d with no sweep", sweep_done_queue_o));
+        end
+        sweep_finished = 1'b1;
         last_progress = now;
-        take_stored(stored_queue_o);
       end
       if (err_o !== '0) fail("unexpected error report");
 
@@ -474,6 +546,20 @@ module tb_trm_counter;
         end
       end
       release_ready_i   <= chance(release_rate);
+
+      // Give slots back in order, one a cycle. A queue whose release is
+      // given back stays closed for a while.
+      slot_return_valid_i <= 1'b0;
+      if (returns.size() != 0 && returns[0].due <= now) begin
+        slot_return_valid_i <= 1'b1;
+        slot_return_i <= '{slot: returns[0].slot, queue: returns[0].queue,
+                           handback: returns[0].handback};
+        if (returns[0].handback) closed_until[returns[0].queue] = now + 20;
+      end
+      for (int unsigned q = 0; q < NumQueues; q++) begin
+        if (closed_until[q] < now && chance(close_rate)) closed_until[q] = now + $urandom_range(1, 30);
+        rel_open_i[q] <= (closed_until[q] < now) || (sweeping && q == swept_queue);
+      end
     end
   end
 
@@ -521,6 +607,14 @@ module tb_trm_counter;
     end
   end
 
+  // Note sweep locks that find the slot gone or the counter busy
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_sweep.lock_done_i) begin
+      if (!u_dut.u_sweep.lock_ok_i) lock_refusals++;
+      else if (!u_dut.u_sweep.still_listed) sweep_skips++;
+    end
+  end
+
   // Count cycles between edges, so that every check at an edge sees one value
   always @(negedge clk_i) begin
     now++;
@@ -528,14 +622,25 @@ module tb_trm_counter;
       bit busy;
       bit waiting;
       busy = (posts_open.size() != 0) || (reg_inflight.size() != 0) || (busy_until >= now)
-             || (model.owed_total_count() != 0);
-      if (busy && idle_o) fail("idle with work outstanding");
+             || (model.owed_total_count() != 0) || (returns.size() != 0) || (handed.size() != 0);
+      if (busy && idle_o) begin
+        fail($sformatf("idle with work outstanding: %0d posts open, %0d owed, %0d returns, %0d given back",
+                       posts_open.size(), model.owed_total_count(), returns.size(), handed.size()));
+      end
       if (release_valid_o && idle_o) fail("idle with a release offered");
       waiting = (posts_open.size() != 0) || (reg_inflight.size() != 0)
-                || (!holding_releases && model.owed_total_count() != 0);
+                || (!holding_releases && (model.owed_total_count() != 0 || handed.size() != 0));
       if (!waiting || holding_releases) last_progress = now;
       if (now - last_progress > longint'(WatchdogCycles)) begin
         $display("FAIL %s no progress for %0d cycles", testname, WatchdogCycles);
+        for (int unsigned index = 0; index < NumCounters; index++) begin
+          foreach (model.owed[index][i]) begin
+            $display("%s: owed post %0d on counter %0d, threshold %0d, queue %0d, count %0d",
+                     testname, model.owed[index][i], index,
+                     model.posts[model.owed[index][i]].threshold,
+                     model.posts[model.owed[index][i]].command.queue, model.success[index]);
+          end
+        end
         $fatal(1);
       end
     end
@@ -597,19 +702,26 @@ module tb_trm_counter;
     settle_scripts();
     settle_registers();
     waited = 0;
-    while ((posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o)
-           && waited < QuietCycles) begin
+    while ((posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o
+            || returns.size() != 0 || handed.size() != 0) && waited < QuietCycles) begin
       @(negedge clk_i);
       waited++;
     end
-    if (posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o) begin
+    if (posts_open.size() != 0 || model.owed_total_count() != 0 || !idle_o || returns.size() != 0
+        || handed.size() != 0) begin
       fail($sformatf(
-           "%s: %0d posts open, %0d releases owed, idle %b",
+           "%s: %0d posts open, %0d releases owed, %0d returns, %0d given back, idle %b",
            when,
            posts_open.size(),
            model.owed_total_count(),
+           returns.size(),
+           handed.size(),
            idle_o
            ));
+    end
+    if (slots_held != model.listed_total()) begin
+      fail($sformatf("%s: %0d slots held with %0d posts listed", when, slots_held,
+                     model.listed_total()));
     end
   endtask
 
@@ -652,8 +764,8 @@ module tb_trm_counter;
   endtask
 
   task automatic check_quiet(string when);
-    if (cpl_ready_o || ctr_cmd_ready_o || reg_req_ready_o || reg_rsp_valid_o || stored_valid_o
-        || answer_valid_o || release_valid_o) begin
+    if (cpl_ready_o || ctr_cmd_ready_o || reg_req_ready_o || reg_rsp_valid_o || post_answer_valid_o
+        || release_valid_o || sweep_ready_o || sweep_done_valid_o) begin
       fail($sformatf("a ready or valid is high %s", when));
     end
   endtask
@@ -670,6 +782,17 @@ module tb_trm_counter;
     posts_open.delete();
     cmd_script.delete();
     cpl_script.delete();
+    returns.delete();
+    handed.delete();
+    sent_slots.delete();
+    slots_held = 0;
+    freeing = 0;
+    answers_at_once = 0;
+    releases_at_once = 0;
+    slot_return_valid_i <= 1'b0;
+    sweep_valid_i <= 1'b0;
+    sweeping = 1'b0;
+    sweep_requested = 1'b0;
     model.reset();
     repeat (length) begin
       @(negedge clk_i);
@@ -684,6 +807,47 @@ module tb_trm_counter;
     cmd_rate = 10 + 30 * $urandom_range(3);
     release_rate = 10 + 30 * $urandom_range(3);
     same_counter_rate = 20 * $urandom_range(4);
+    handback_rate = 20 * $urandom_range(2);
+    close_rate = 2 * $urandom_range(2);
+  endtask
+
+  // Sweep a queue as the ordering unit does: stop its posts, wait for their
+  // answers, then check that every listed post of it comes back cancelled
+  // or released, and that the done report follows its last return
+  task automatic sweep_queue(logic [QueueW-1:0] queue);
+    int unsigned waited;
+    bit open;
+    swept_queue = queue;
+    sweeping = 1'b1;
+    sweep_finished = 1'b0;
+    waited = 0;
+    do begin
+      @(negedge clk_i);
+      open = 1'b0;
+      foreach (posts_open[i]) if (posts_open[i].queue == queue) open = 1'b1;
+      foreach (cmd_script[i]) if (cmd_script[i].kind == CTR_CMD_POST && cmd_script[i].queue == queue) open = 1'b1;
+      if (ctr_cmd_valid_i && ctr_cmd_i.kind == CTR_CMD_POST && ctr_cmd_i.queue == queue) open = 1'b1;
+      waited++;
+    end while (open && waited < QuietCycles);
+    model.sweep(queue);
+    $display("%s: sweep of queue %0d with %0d of its posts held", testname, queue, model.held_of(queue));
+    sweep_queue_i = queue;
+    sweep_valid_i = 1'b1;
+    sweep_requested = 1'b1;
+    sweep_started_at = now;
+    waited = 0;
+    while (!sweep_finished && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    if (!sweep_finished) fail("the sweep did not end");
+    if (model.held_of(queue) != 0) fail($sformatf("%0d posts of the swept queue left", model.held_of(queue)));
+    foreach (returns[i]) if (returns[i].queue == queue) fail("sweep done before every release of its queue came back");
+    $display("%s: sweep of queue %0d done after %0d cycles, %0d cancelled in all", testname, queue,
+             waited, model.cancelled);
+    repeat (20) @(negedge clk_i);
+    sweeping = 1'b0;
+    sweep_requested = 1'b0;
   endtask
 
   // Offer one source at every cycle and count what is taken
@@ -749,6 +913,7 @@ module tb_trm_counter;
           new_phase();
           $display("%s: round %0d, cycle %0d: %s", testname, round, cycle, progress());
         end
+        if (cycle == cycles / 4) sweep_queue(listed_queue());
       end
       drain();
       check_counters();
@@ -784,7 +949,9 @@ module tb_trm_counter;
       end
     end
     if (back_to_back == 0) fail("no back-to-back updates of one counter");
+    if (handbacks == 0) fail("no release was given back");
     check_post_kinds();
+    check_all_slots();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -967,9 +1134,8 @@ module tb_trm_counter;
     settle("after posts during a run");
   endtask
 
-  // A post released at once is answered with its command at once, while the
-  // front end holds off a list release that is due ahead of it, and a listed
-  // post of another queue is answered meanwhile
+  // A post released at once is answered at once, and its release passes a
+  // list release of a queue that cannot take one
   task automatic case_answer();
     int unsigned index;
     int unsigned other;
@@ -981,12 +1147,10 @@ module tb_trm_counter;
     other = used_counter[11];
     set_to(index, 64'd100);
     set_to(other, 64'd0);
-    settle("before holding the release");
+    settle("before closing a queue");
 
-    // Hold the release input low from here on, with a list release due
-    holding_releases = 1'b1;
-    release_rate = 0;
-    repeat (2) @(negedge clk_i);
+    // Close queue 4 with a list release due on it
+    closed_until[4] = now + 100000;
     listed_first = post_on_queue(other, 64'd1, QueueW'(4));
     settle_posts();
     add_to(other, 64'd1);
@@ -998,21 +1162,21 @@ module tb_trm_counter;
     settle_scripts();
     repeat (ReleaseLatency) @(negedge clk_i);
     if (!done_at.exists(at_once_id)) begin
-      fail("a post released at once was not answered while a list release was held");
-    end else if (done_at[at_once_id] - accepted_at[at_once_id] > ReleaseLatency) begin
-      fail($sformatf("a post released at once was answered after %0d cycles",
-                     done_at[at_once_id] - accepted_at[at_once_id]));
+      fail("a post released at once was not answered beside a closed queue");
+    end else if (!released_at.exists(at_once_id)
+                 || released_at[at_once_id] - accepted_at[at_once_id] > ReleaseLatency) begin
+      fail("a release at once waited behind a closed queue");
     end else begin
-      $display("%s: answered at once in %0d cycles beside a held list release", testname,
-               done_at[at_once_id] - accepted_at[at_once_id]);
+      $display("%s: answered in %0d cycles and released in %0d beside a closed queue", testname,
+               done_at[at_once_id] - accepted_at[at_once_id],
+               released_at[at_once_id] - accepted_at[at_once_id]);
     end
-    if (!done_at.exists(listed_id)) fail("a listed post was not answered while a release was held");
-    if (released_at.exists(listed_first)) fail("a release was taken while the input was held low");
+    if (!done_at.exists(listed_id)) fail("a listed post was not answered beside a closed queue");
+    if (released_at.exists(listed_first)) fail("a release was sent to a closed queue");
 
-    // Take the list release
-    holding_releases = 1'b0;
-    release_rate = 100;
-    settle("after the held release");
+    // Open the queue again
+    closed_until[4] = now;
+    settle("after opening the queue");
     if (!released_at.exists(listed_first)) fail("the held list release was not taken");
     add_to(other, 64'd1000);
     settle("after releasing the listed post");
@@ -1194,9 +1358,260 @@ module tb_trm_counter;
     settle("releasing after the reset");
   endtask
 
+  // Every slot is accounted for: with the lists flushed and every release
+  // back, all slots are free again and take a post each without a wait
+  task automatic check_all_slots();
+    int unsigned waits_before;
+    flush_lists();
+    if (slots_held != 0) fail($sformatf("%0d slots held after the flush", slots_held));
+    if (answers_at_once != releases_at_once) begin
+      fail($sformatf("%0d answers at once but %0d releases at once", answers_at_once,
+                     releases_at_once));
+    end
+    set_to(used_counter[0], 64'd0);
+    settle("before taking every slot");
+    waits_before = post_waits;
+    for (int unsigned i = 0; i < NumTriggered; i++) void'(post_to(used_counter[0], FarAhead));
+    settle_posts();
+    if (model.listed_total() != NumTriggered) fail("not every slot took a post");
+    if (post_waits != waits_before) begin
+      fail($sformatf("posts waited %0d cycles for slots", post_waits - waits_before));
+    end
+    flush_lists();
+    if (slots_held != 0) fail($sformatf("%0d slots held at the end", slots_held));
+    $display("%s: every slot taken and freed again", testname);
+  endtask
+
+  // A walk goes on while the walked counter takes adds, appends and
+  // prepends, and another counter takes posts and releases its head
+  task automatic case_walk_traffic();
+    int unsigned index;
+    int unsigned other;
+    int unsigned nodes;
+    int unsigned walked_id;
+    int unsigned append_id;
+    int unsigned prepend_id;
+    int unsigned other_id;
+    int unsigned first_other;
+    index = used_counter[5];
+    other = used_counter[6];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    set_to(index, 64'd100);
+    set_to(other, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) void'(post_to(index, 64'(100 + 10 * i)));
+    first_other = post_on_queue(other, 64'd2, QueueW'(9));
+    settle("building the list for a walk in traffic");
+
+    // Walk past most of the list, then change both counters behind it
+    walked_id = post_on_queue(index, 64'(100 + 10 * (nodes - 1) + 5), QueueW'(1));
+    add_to(index, 64'd3);
+    set_to(index, 64'd102);
+    append_id = post_on_queue(index, 64'(100 + 10 * nodes + 50), QueueW'(2));
+    prepend_id = post_on_queue(index, 64'd105, QueueW'(3));
+    other_id = post_on_queue(other, 64'd1, QueueW'(4));
+    add_to(other, 64'd2);
+    add_to(index, 64'd1);
+    settle("after a walk in traffic");
+    if (!done_at.exists(append_id) || !done_at.exists(prepend_id) || !done_at.exists(walked_id)) begin
+      fail("a post of the walk in traffic was not answered");
+    end else begin
+      if (done_at[append_id] >= done_at[walked_id]) fail("an append waited for the walk");
+      if (done_at[prepend_id] >= done_at[walked_id]) fail("a prepend waited for the walk");
+      $display("%s: walk answered after %0d cycles, append after %0d, prepend after %0d", testname,
+               done_at[walked_id] - accepted_at[walked_id], done_at[append_id] - accepted_at[append_id],
+               done_at[prepend_id] - accepted_at[prepend_id]);
+    end
+    if (!released_at.exists(first_other) || !released_at.exists(other_id)) begin
+      fail("the other counter did not release during the walk");
+    end else if (released_at[other_id] >= done_at[walked_id]) begin
+      fail("a head release of another counter waited for the walk");
+    end
+
+    // Releases of the walked counter wait for the link, then run to the end
+    add_to(index, 64'(10 * nodes));
+    settle("after releasing the walked list");
+    if (model.lists[index].size() != 1) fail("the walked list did not release up to its tail");
+    flush_lists();
+  endtask
+
+  // A long list, an update that makes many of its nodes due, and another
+  // queue that keeps posting into its middle: the due nodes leave within one
+  // walk and their run
+  task automatic case_long_walk();
+    int unsigned index;
+    int unsigned nodes;
+    int unsigned due;
+    int unsigned ids[$];
+    longint unsigned added_at;
+    longint unsigned last_due;
+    longint unsigned bound;
+    index = used_counter[7];
+    nodes = (NumTriggered >= 1024) ? 640 : NumTriggered - 24;
+    due = (NumTriggered >= 1024) ? 100 : 10;
+    release_rate = 100;
+    set_to(index, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) ids.push_back(post_on_queue(index, 64'(10 * i), QueueW'(6)));
+    settle("building a long list");
+
+    // Walks of queue 7 into the middle, with the update among them
+    for (int unsigned i = 0; i < 8; i++) begin
+      void'(post_on_queue(index, 64'(10 * (nodes / 2 + i) + 5), QueueW'(7)));
+      if (i == 1) add_to(index, 64'(10 * due));
+    end
+    added_at = 0;
+    while (added_at == 0) begin
+      @(negedge clk_i);
+      if (model.success[index] == 64'(10 * due)) added_at = now;
+    end
+    settle("after the walks into a long list");
+    last_due = 0;
+    for (int unsigned i = 0; i < due; i++) begin
+      if (!released_at.exists(ids[i])) fail("a due node was not released");
+      else if (released_at[ids[i]] > last_due) last_due = released_at[ids[i]];
+    end
+    bound = longint'(WalkCyclesPerNode * (nodes + 8) + 64 + RunCyclesPerNode * due);
+    $display("%s: %0d due nodes of a list of %0d released within %0d cycles of the update, bound %0d",
+             testname, due, nodes, last_due - added_at, bound);
+    if (last_due - added_at > bound) fail("due nodes waited longer than one walk and their run");
+    flush_lists();
+  endtask
+
+  // Sweep a queue whose posts sit in a list that another queue's post walks
+  task automatic case_sweep_walk();
+    int unsigned index;
+    int unsigned other;
+    int unsigned nodes;
+    int unsigned walked_id;
+    int unsigned cancelled_before;
+    index = used_counter[8];
+    other = used_counter[9];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    set_to(index, 64'd0);
+    set_to(other, 64'd0);
+    for (int unsigned i = 1; i <= nodes; i++) begin
+      void'(post_on_queue(index, 64'(10 * i), QueueW'((i % 3 == 0) ? 5 : 6)));
+    end
+    for (int unsigned i = 1; i <= 4; i++) void'(post_on_queue(other, 64'(i * 100), QueueW'(5)));
+    settle("building the list to sweep");
+
+    // Walk the list with a post of queue 6, and sweep queue 5 meanwhile
+    walked_id = post_on_queue(index, 64'(10 * (nodes - 1) + 5), QueueW'(6));
+    settle_scripts();
+    cancelled_before = model.cancelled;
+    sweep_queue(QueueW'(5));
+    settle("after the sweep");
+    if (model.cancelled - cancelled_before != nodes / 3 + 4) begin
+      fail($sformatf("%0d posts cancelled, expected %0d", model.cancelled - cancelled_before,
+                     nodes / 3 + 4));
+    end
+    if (!done_at.exists(walked_id) || done_at[walked_id] <= sweep_started_at) begin
+      fail("the walk ended before the sweep began");
+    end
+
+    // A later count on both counters releases nothing of the swept queue
+    add_to(index, 64'(10 * nodes + 10));
+    add_to(other, 64'd1000);
+    settle("after releasing the swept lists");
+    flush_lists();
+  endtask
+
+  // Sweep a queue while release runs on the same counter take its slots, both
+  // from an add ahead of the sweep and from adds that meet its locks. The
+  // case is run again until both have been seen, up to a few rounds.
+  task automatic case_sweep_run();
+    int unsigned index;
+    int unsigned nodes;
+    int unsigned skips_before;
+    int unsigned refusals_before;
+    index = used_counter[10];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    skips_before = sweep_skips;
+    refusals_before = lock_refusals;
+    for (int unsigned round = 0; round < 6; round++) begin
+      if (round >= 2 && sweep_skips != skips_before && lock_refusals != refusals_before) break;
+      set_to(index, 64'd0);
+      for (int unsigned i = 1; i <= nodes; i++) begin
+        void'(post_on_queue(index, 64'(10 * i), QueueW'((i % 2 == 0) ? 5 : 6)));
+      end
+      settle("building the list for a sweep beside runs");
+
+      // Start a long run, then sweep while adds keep crossing thresholds
+      add_to(index, 64'(10 * nodes / 2));
+      fork
+        sweep_queue(QueueW'(5));
+        begin
+          wait (sweep_requested);
+          while (sweep_requested) begin
+            repeat ($urandom_range(3, 24)) @(negedge clk_i);
+            if (sweep_requested) add_to(index, 64'(10 * $urandom_range(1, 2)));
+          end
+        end
+      join
+      settle("after the sweep beside runs");
+      $display("%s: round %0d, %0d swept slots left their list before the lock, %0d locks met %s",
+               testname, round, sweep_skips - skips_before, lock_refusals - refusals_before,
+               "a busy counter");
+      flush_lists();
+    end
+    if (sweep_skips == skips_before) fail("no swept slot was released by a run before its lock");
+    if (lock_refusals == refusals_before) fail("no lock met an update ahead of it");
+  endtask
+
+  // Posts that wait for the walker keep posting order against later posts
+  // with the same threshold, with or without an update between them
+  task automatic case_walker_order();
+    int unsigned index;
+    int unsigned other;
+    int unsigned nodes;
+    int unsigned walk_id;
+    int unsigned first_id;
+    int unsigned second_id;
+    index = used_counter[2];
+    other = used_counter[3];
+    nodes = NumTriggered / 2;
+    release_rate = 100;
+    for (int round = 0; round < 2; round++) begin
+      set_to(index, 64'd0);
+      set_to(other, 64'd0);
+      for (int unsigned i = 1; i <= nodes; i++) begin
+        void'(post_on_queue(other, 64'(10 * i), QueueW'(8)));
+      end
+      void'(post_on_queue(index, 64'd1, QueueW'(0)));
+      void'(post_on_queue(index, 64'd2, QueueW'(0)));
+      settle("building the lists for walker order");
+
+      // Keep the walker busy on the other counter
+      walk_id = post_on_queue(other, 64'(10 * (nodes - 1) + 5), QueueW'(2));
+      first_id = post_on_queue(index, 64'd1, QueueW'(1));
+      if (round == 0) add_to(index, 64'd1);
+      second_id = post_on_queue(index, 64'd1, QueueW'(1));
+      settle_posts();
+      if (round == 1) add_to(index, 64'd1);
+      settle("after equal thresholds behind the walker");
+      if (!done_at.exists(first_id) || !done_at.exists(walk_id)
+          || done_at[first_id] <= done_at[walk_id]) begin
+        fail("the first post did not wait for the walker");
+      end
+      if (!released_at.exists(first_id) || !released_at.exists(second_id)) begin
+        fail("an equal threshold behind the walker was not released");
+      end else if (released_at[second_id] <= released_at[first_id]) begin
+        fail("a later equal threshold overtook a post waiting for the walker");
+      end else begin
+        $display("%s: round %0d, equal thresholds released %0d cycles apart in posting order",
+                 testname, round, released_at[second_id] - released_at[first_id]);
+      end
+      flush_lists();
+    end
+  endtask
+
   task automatic run_directed();
     release_rate = 100;
     same_counter_rate = 0;
+    handback_rate = 0;
+    close_rate = 0;
     set_counters();
     for (int unsigned i = 0; i < UsedCounters; i++) set_to(used_counter[i], 64'd0);
     settle("at the start");
@@ -1218,10 +1633,21 @@ module tb_trm_counter;
     case_backpressure();
     $display("%s: walk cost and traffic during a walk", testname);
     case_walk();
+    $display("%s: walk in traffic", testname);
+    case_walk_traffic();
+    $display("%s: long walk and due releases", testname);
+    case_long_walk();
+    $display("%s: sweep beside a walk", testname);
+    case_sweep_walk();
+    $display("%s: sweep beside release runs", testname);
+    case_sweep_run();
+    $display("%s: posting order behind the walker", testname);
+    case_walker_order();
     $display("%s: reset with lists, a walk and a run", testname);
     case_reset();
     check_counters();
     check_post_kinds();
+    check_all_slots();
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1252,6 +1678,23 @@ module tb_trm_counter;
     reg_req_valid_i = 1'b0;
     reg_req_i = '0;
     release_ready_i = 1'b0;
+    rel_open_i = '1;
+    slot_return_valid_i = 1'b0;
+    slot_return_i = '0;
+    sweep_valid_i = 1'b0;
+    sweep_queue_i = '0;
+    slots_held = 0;
+    freeing = 0;
+    handback_rate = 0;
+    close_rate = 0;
+    answers_at_once = 0;
+    releases_at_once = 0;
+    handbacks = 0;
+    sweeping = 1'b0;
+    sweep_requested = 1'b0;
+    sweep_finished = 1'b0;
+    swept_queue = '0;
+    for (int unsigned q = 0; q < NumQueues; q++) closed_until[q] = 0;
     completions = 0;
     commands = 0;
     posts = 0;
@@ -1259,6 +1702,8 @@ module tb_trm_counter;
     back_to_back = 0;
     last_update = 0;
     post_waits = 0;
+    sweep_skips = 0;
+    lock_refusals = 0;
     first_release_at = 0;
     next_id = 1;
     // Pick distinct counters, the last one among them
