@@ -1269,17 +1269,19 @@ waits for at most one walk of its counter.
      - Cycles
    * - walk, for every list node passed
      - W
-     - *not set*
+     - 2
    * - walk, beyond the nodes passed
      - C
-     - *not set*
+     - 16
    * - ``CONTROL`` write, from its address and data handshakes to its write
        response
      - K
-     - *not set*
+     - 40
 
-A bound shown as *not set* is not yet part of this specification, and the
-tests that check it fail until it is set.
+A list of 1,024 nodes is therefore walked in at most 2,060 cycles. K holds
+while the host port takes the queue's command fetch reads, and a fetch read of
+the queue that waits for the host port adds its wait to K, because the write
+waits until the fetch pipeline lets go of the queue.
 
 Where a release takes its place
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1292,12 +1294,13 @@ queue's order depends on how it was released:
   until it has been issued. A put after such a fence therefore lands after
   it, and such a quiet completes after it has completed.
 * An operation released from a list takes its place in the cycle in which
-  the ordering unit issues it, as a new operation of its queue. Every fence
-  and quiet of the queue that took effect before then orders it, and one that
-  takes effect later does not wait for it. If it must wait for a fence, it
-  waits until its destination has no operation outstanding, so it also
-  follows every operation that later fences of the queue ordered ahead of
-  themselves.
+  the ordering unit takes it, as a new operation of its queue: when it is
+  issued, or when it waits for a fence in a parking slot. Every fence and
+  quiet of the queue that took effect before then orders it, and one that
+  takes effect later waits for it only if it has taken its place by then. If
+  it must wait for a fence, it waits for the operations that the fence
+  ordered ahead of it, as a parked put of the ring does, and later operations
+  of the queue to its destination are not held by it.
 
 A fence, quiet or queue event of a queue takes effect only once every earlier
 post of the queue is stored in its counter's list, has failed with
@@ -1314,8 +1317,8 @@ Order of released operations
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
 Operations of one queue that counters release can leave the engine in another
-order than they were released, because each takes its place only when it is
-issued. A released operation that must wait for a fence of its own queue
+order than they were released, because each takes its place only when the
+ordering unit takes it. A released operation that must wait for a fence of its own queue
 waits in a parking slot kept for releases if its queue holds none and one is
 free. Otherwise it goes back to the counter unit, and the queue's releases
 are offered again, in any order, once the wait that stopped it has ended.

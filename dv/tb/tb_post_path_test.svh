@@ -3,9 +3,9 @@
 class tb_post_path_test extends tb_wait_test;
   // Bounds of the specification. Zero means the specification does not give the figure yet, and
   // every check that needs it fails.
-  localparam int unsigned WalkCyclesPerNode = 0;
-  localparam int unsigned WalkCyclesFixed = 0;
-  localparam int unsigned ControlWriteCycles = 0;
+  localparam int unsigned WalkCyclesPerNode = 2;
+  localparam int unsigned WalkCyclesFixed = 16;
+  localparam int unsigned ControlWriteCycles = 40;
 
   // Cycles that the testbench's own AXI4-Lite master adds to a write: up to two before the
   // data and two before the response ready, and one for each handshake
