@@ -11,7 +11,10 @@ unit found R36 and R37, a top-level test found R38, and a review of the
 give-back of waiting queues found R39 to R47. A review of the plan's
 release revision found R48 to R53, the model of triggered posts and outstanding
 counts found R54, and a review of the design of every wait that holds only its
-own queue, worked from its documents and models, found R55 to R68. Each row gives the failing case, its severity, the fix or
+own queue, worked from its documents and models, found R55 to R68. The plan's
+review of the post and release path revision found R69 to R73, a review of
+its design, worked from its documents, found R74 to R77, its model found R78
+and R79, and a review of the array table found R80 to R85. Each row gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. A row that says "not
 yet covered" names the test that will cover it, and that test is listed in the
 known issues until it exists.
@@ -541,10 +544,12 @@ known issues until it exists.
        released later completes on the counter and event queue of a new
        owner.
      - hang, data corruption
-     - Not fixed. The disable sweep of the trigger slots is not built. The
-       answer stream carries a cancelled flag for it, and the known issues
-       list the leak.
-     - ``disable_sweep_posts`` (fails, listed in the known issues)
+     - A disable sweeps the trigger slots. Every slot of the queue is
+       unlinked from its counter's list through its previous link, moved to
+       the queue's released list and completed once as cancelled, and the
+       disabled report waits for the sweep.
+     - ``disable_sweep_posts``, ``disable_own_walk``,
+       ``disable_other_walk``
    * - R51
      - Four initiators fetch-add one word with 400-cycle write responses,
        so the line always has about 200 write-throughs open. An
@@ -633,26 +638,27 @@ known issues until it exists.
        post of any queue then stops the decision stage's input for the
        length of the drain.
      - starvation
-     - Not fixed. Listed in the known issues with the fix: a full answer
-       buffer becomes a wait of the posting queue only, and a slot is kept
-       that drain-waiting releases may not take.
-     - none
+     - The answer buffer and the shared limit of open posts are gone.
+       Released operations wait in their trigger slots in a list per queue,
+       and a release that cannot park is handed back to its queue's list.
+     - ``passed_posts_fenced_rate``, ``fence_overflow_many_releases``
    * - R60
      - A post that waits for a walk on its counter holds the counter
        commands of every queue, and then every ring command, for up to
        about a thousand cycles, and one queue can repeat it.
      - starvation
-     - Not fixed. Releases and answers pass such a post, but ring commands
-       wait. Listed in the known issues.
-     - none
+     - Walks run beside the update pipeline, and a post that finds no post
+       room is not taken, so only its queue waits.
+     - ``walk_bound_full`` (full size), ``post_room_fairness``
    * - R61
      - The disable sweep is not built, and a sweep alone would miss a
        release that has left the counter unit and waits at the front end
        when its queue is disabled.
      - hang, data corruption
-     - Not fixed, as R50. The notes and the known issues describe both
-       cases.
-     - ``disable_sweep_posts`` (fails, listed in the known issues)
+     - The sweep as in R50, and a release of a disabling queue that reaches
+       the decision stage completes there as cancelled.
+     - ``disable_sweep_posts``, ``disable_own_walk``, released list model
+       switch ``RELEASES_CANCELLED_AT_DECISION``
    * - R62
      - The last answer of a queue's posts arrives in the cycle of the
        fence's decision. A ready mark built on the falling count would
@@ -707,3 +713,165 @@ known issues until it exists.
      - The ordering unit's ``TRIGGER_FREE`` register gives the free slot
        count.
      - not yet covered: no test reads ``TRIGGER_FREE``
+   * - R69
+     - Queue Q has a put to D outstanding and a fence on D. Q posts P to D
+       past its threshold, P is released at once, parks and stops counting
+       as open. A later fence finds no open post and orders only the first
+       put, so a put after it can land before P, and a quiet in its place
+       completes before P leaves the engine.
+     - ordering violation
+     - A post released at once stays open until its release leaves the
+       ordering unit. A list release takes its place when it leaves, and a
+       parked one waits for its destination's count to drain.
+     - ``post_place_fence``, ``post_place_quiet``, released list model
+       switch ``AT_ONCE_OPEN_UNTIL_LEAVES``
+   * - R70
+     - A queue waiting on a fence to a slow node keeps posting thresholds
+       that have passed. Its releases at once hold shared open-post room, so
+       other queues' posts are refused and wait for that fence.
+     - starvation
+     - Open posts are counted per queue and gate only that queue's fences,
+       quiets and queue events. No shared room is held past a post's
+       answer, and a released post holds only its trigger slot.
+     - ``passed_posts_fenced_rate``, ``ord_post_room_small``
+   * - R71
+     - A post of Q is in the walker when Q is disabled, so a sweep passes its
+       slot and the post is linked later from a torn-down ring. A sweep that
+       unlinks a node a walk has read leaves the walked post hanging.
+     - data corruption, lost operation
+     - The sweep starts once every post of the queue is answered, and a slot
+       of a counter with a walk in progress is unlinked after the walk has
+       written its links.
+     - ``disable_own_walk``, ``disable_other_walk``, ``disable_sweep_posts``,
+       released list model switches ``SWEEP_WAITS_FOR_ANSWERS`` and
+       ``SWEEP_WAITS_FOR_WALK``
+   * - R72
+     - A counter holds 600 posts and another queue posts into the middle of
+       its list about once per walk, so each walk freezes its releases and
+       due operations wait without bound. Traffic on other counters can
+       stop a walk.
+     - starvation
+     - The due chain runs to its end before another walk of the counter,
+       walk steps have a fixed share of the threshold port, and the
+       specification states the walk bound (2 cycles per node plus 16).
+     - ``walk_bound_full`` (full size), counter unit walk tests, released
+       list model switches ``WALK_HOLDS_RELEASES`` and
+       ``DUE_CHAIN_BEFORE_WALK``
+   * - R73
+     - Two releases of one queue are in flight. The first must wait and is
+       handed back, the second is taken or handed back ahead of it, so
+       release order is lost, and the second can take a second kept
+       parking slot.
+     - ordering claim wrong, slot cap broken
+     - Releases of one queue may leave in another order. The decision stage
+       parks at most one release per queue and hands back the rest.
+     - ``release_order_free``, ``ord_release_handback_small`` and
+       ``_full``, top-level assertion of one kept slot per queue
+   * - R74
+     - A list release parks behind a fence on node N of a queue that keeps
+       streaming puts to N. Parked uncounted, it waits for N's count to reach
+       zero, which the stream never lets happen, and it holds the entry's
+       fenced bit, so every later put of the queue to N waits a round trip.
+     - starvation
+     - A list release that must wait for a fence takes its place when it
+       parks: it is counted into its entry and the current count with its
+       tag and waits on its own arming count, as a parked ring command does.
+     - ``fenced_release_stream_recovers``, ``ord_release_stream_small``
+   * - R75
+     - One queue's posts into the middle of long lists hold all eight
+       post-room credits. Each returned credit resumes every waiting queue,
+       and the round-robin pick always reaches that queue first, so another
+       queue's constant-time posts and every command behind them wait
+       without bound.
+     - starvation
+     - A returned credit goes to one room-waiting queue in round-robin order
+       and is kept for it until its head is decided. One queue holds at most
+       four unanswered posts, and the buffer in front of the counter unit
+       keeps a post place for every kept credit.
+     - ``post_room_fairness``, ``ord_post_fair_small``
+   * - R76
+     - The disable sweep reaches a slot whose counter is in a release run.
+       The run releases the slot, then the sweep unlinks it through stale
+       links and appends it again as cancelled, so it completes twice and
+       the sweep never ends.
+     - data corruption, hang
+     - None needed. The sweep reads the slot's state again when its lock of
+       the counter is granted and skips a slot that has left the list, and
+       a lock that meets a busy counter is refused and tried again. An
+       assertion checks that a slot is unlinked only from a counter's list.
+     - counter unit test ``case_sweep_run`` (both races seen), assertion
+       ``UnlinkFromOwnList_A``
+   * - R77
+     - The counter unit's queues of due counters and free slots take eight
+       register-file macros each, for arrays that fit in flops.
+     - performance (power)
+     - Both are held in flops with load enables, which takes the counter
+       unit from 200 to 184 macros.
+     - ``make synth-trm_counter`` (184 macros)
+   * - R78
+     - A list release parked in a kept slot is in no count, no open post and
+       no stream when its queue is disabled, so it issues after the queue's
+       disabled event.
+     - ordering violation
+     - The disabled report also waits for every parked release of the
+       queue.
+     - ``disable_parked_release``, released list model switch
+       ``REPORT_WAITS_FOR_PARKED``
+   * - R79
+     - Posts waiting for the walker are not yet in their counter's list, so
+       a later post with the same threshold is released at once and
+       overtakes them.
+     - ordering violation
+     - None needed in the design. A counter becomes busy when its post is
+       handed to the walker, and a later post of that counter is held
+       behind it unless its threshold lies outside the list.
+     - ``walker_equal_threshold_order``, counter unit test
+       ``case_walker_order``, released list model switch
+       ``WALKER_KEEPS_POSTING_ORDER``
+   * - R80
+     - The command buffer as a pseudo-two-port array fills rows from a list
+       of freed slots, so the two commands of a row rarely arrive together,
+       and each lone half costs a row read and write, 1.44 accesses per
+       cycle against 1 at the inline-put rate.
+     - target missed (array table)
+     - Not built. The front end's command buffer keeps its register files.
+       Before it moves, a fetch must take whole rows of its queue.
+     - none yet (``inline_put_rate`` once the buffer moves)
+   * - R81
+     - The outstanding counts banked by queue bits put one queue's issue and
+       completion read-modify-writes in one bank, 4 accesses per operation.
+     - target missed (array table)
+     - Not built. The ordering unit's counts keep their separate issue and
+       completion copies, and the table must keep them.
+     - none yet
+   * - R82
+     - The counter word on one one-port macro carries 0.5 updates of
+       different counters per cycle, and without the head threshold in the
+       word every update of a listed counter needs a head-check read.
+     - rule broken (array table)
+     - Not built. The counter unit keeps its two-port counts, list state and
+       thresholds. A move must bank the word and keep the head threshold.
+     - none yet
+   * - R83
+     - The merged event word is read again for every landed event write
+       response, so an event costs three accesses and events to different
+       queues are taken at one per three cycles.
+     - performance
+     - The moderation settings are held in flops with load enables, and the
+       ring word stays in one macro.
+     - event unit rate test in ``trm_event_random`` (0.500 per cycle)
+   * - R84
+     - The array table gives 57 macros against 51.8 allowed at 130 mW of
+       logic power.
+     - target missed (idle power)
+     - Not met. The known issues give the macro count and the idle power
+       target as missed.
+     - ``make synth``, ``make power`` (not rerun)
+   * - R85
+     - The tracker's entries banked by tag bit 0 meet in one bank when one
+       free list hands tags out in return order and one node holds most tags
+       of the other bank.
+     - performance
+     - Two free lists by tag bit 0, handed out in turn, falling back to the
+       other when one is empty. A conflict waits at most three cycles.
+     - ``trk_bank_skew_full``, ``trk_random_full``
