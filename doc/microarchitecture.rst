@@ -1127,3 +1127,458 @@ target memory engine offer them while idle, and a gated unit's offer drops
 with its enable. An operation arriving at the ordering unit wakes the tracker,
 and a request arriving at the target front end wakes the target memory engine,
 so the offer returns in the cycle after the consumer needs it.
+
+Arrays
+------
+
+Every macro of the platform leaks the same 128.9 µW, so the number of macros
+N sets idle power. With L the full-load power of the logic, idle power is
+about 0.1289 N + 0.26 mW and full-load power about L + 0.1689 N mW, and the
+idle limit of 5% holds while
+
+   N ≤ (0.05 L − 0.26 mW) / 0.1205 mW.
+
+The arrays are therefore placed in the largest one-port shapes (2048 x 39,
+256 x 256 and 256 x 128) and in flops where an array holds at most 16 Kbit.
+No word is stored twice, fields that no reader uses are removed, and arrays
+read and written under one index are merged into one word. The tables below
+give every array of the full configuration as it is built today and the
+organization it moves to. Today's macros are counted from the wrapper
+instances at full size with ``TRM_ASAP7_MACROS``. The organization assumes
+the counter unit with its next and previous links in two flop arrays of
+10 Kbit, a released list per queue (head, tail and a non-empty bit in flops),
+and no release queue or answer buffer of released operations.
+
+Organizations
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Organization
+     - Wrapper
+     - Accesses per cycle
+   * - flops
+     - ``trm_ram_1p`` or ``trm_ram_1r1w`` with ``FlopBits`` raised
+     - any
+   * - 1R1W register file
+     - ``trm_ram_1r1w``
+     - one read and one write
+   * - one-port
+     - ``trm_ram_1p``
+     - one read or one write
+   * - pseudo-two-port
+     - ``trm_ram_paired``
+     - one macro access moves a row of two neighbouring entries, and reads
+       and writes take alternate cycles when both wait
+   * - banked
+     - ``trm_ram_banked``
+     - one access per bank, a one-entry write buffer per bank, and a stall
+       of the later access on a conflict
+
+The rates below are those of the targets: 0.48 inline puts per cycle, one
+beat per cycle on each data channel, and one fetch-add every two cycles. A
+stall of a pseudo-two-port or banked array holds its user for one cycle and
+never loses or reorders an access.
+
+Array table
+~~~~~~~~~~~
+
+Entries and bits are those of the new organization. Where the word shrinks,
+the old width is given under Today.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Array
+     - Entries x bits
+     - Access, per cycle at the target rates
+     - Today
+     - New organization
+     - Macros
+   * - front end
+     - command buffer
+     - 256 x 512
+     - write per fetched command in runs of up to four neighbouring slots,
+       read per issued command (0.48 and 0.48)
+     - 529 bits, 1R1W, 18 x 128x64
+     - pseudo-two-port, 128 rows of two entries, fields kept by command kind
+     - 4 x 256x256
+   * - front end
+     - ring base
+     - 256 x 58
+     - written by registers, read per fetch read (0.12)
+     - two arrays, 1R1W, 4 x 128x64
+     - one word, flops (14,848 bits)
+     - 0
+   * - ordering
+     - destination nodes
+     - 256 x 256
+     - read per put or atomic (0.48), written when an entry is allocated
+     - with the issued numbers in one 454-bit word, 1R1W, 16 x 128x64
+     - one-port
+     - 1 x 256x256
+   * - ordering
+     - outstanding counts (16 entries and 2 queue counts of 11 bits)
+     - 256 x 198
+     - read and written at issue and at completion (1.92 in all)
+     - issued numbers with the nodes, retired numbers stored twice,
+       1R1W, 2 x 8 x 128x64
+     - one count per entry in place of the two numbers, banked by queue
+       bits 1:0, two read and two write ports
+     - 4 x 64x256
+   * - tracker
+     - entries, progress and held segments
+     - 1,024 x 469
+     - written at record (0.48), read and written per response (0.48 and
+       0.48)
+     - 281, 59 and 161 bits in three arrays, 1R1W, 40 + 8 + 24 x 128x64
+     - one word without the copy of the remaining count, banked by tag
+       bit 0, tags handed out alternately
+     - 8 x 256x256
+   * - tracker
+     - failed-node map
+     - 2,048 x 32
+     - read per recorded operation (0.48), written per failure notice
+     - one-port, 1 x 2048x39
+     - unchanged
+     - 1 x 2048x39
+   * - tracker
+     - free tags
+     - 1,024 x 16
+     - one in and one out per operation
+     - FIFO, 1R1W, 8 x 128x64
+     - flops (16,384 bits)
+     - 0
+   * - tracker
+     - handback queue
+     - 1,024 x 16
+     - one per held segment
+     - FIFO, 1R1W, 8 x 128x64
+     - flops (16,384 bits)
+     - 0
+   * - tracker
+     - get data write buffer
+     - 32 x 512
+     - one beat in and one out per cycle
+     - 64 x 576, 1R1W, 9 x 64x64
+     - flops, byte strobes formed from the burst's first and last byte
+     - 0
+   * - initiator
+     - read-ahead buffer
+     - 128 x 512
+     - write per built beat of a parked put, read per sent beat (one of
+       each only while one slot fills and the other is sent)
+     - 577 bits, 1R1W, 10 x 128x64
+     - banked with one bank, keep formed from the packet length, poison in
+       flops
+     - 2 x 256x256
+   * - initiator
+     - put plans
+     - 32 x 301
+     - one in and one out per put
+     - FIFO, 1R1W, 7 x 32x46
+     - flops (9,632 bits)
+     - 0
+   * - target front end
+     - memory-region table
+     - 4,096 x 152
+     - read per request header, written by registers in free cycles
+     - six arrays, one-port, 10 x 2048x39 and 8 x 512x8
+     - one word, one-port, valid bits in 4,096 flops
+     - 8 x 2048x39
+   * - target memory
+     - put buffer
+     - 128 x 512
+     - one beat in and one out per cycle, both in order
+     - 1R1W, 8 x 128x64
+     - pseudo-two-port, 64 rows of two beats
+     - 4 x 64x256
+   * - target memory
+     - get buffer
+     - 32 x 512
+     - one beat in and one out per cycle
+     - 128 beats, 1R1W, 8 x 128x64
+     - flops, the read latency stays covered by the reorder buffer
+     - 0
+   * - target memory
+     - response headers
+     - 256 x 186
+     - written per request, read per response (0.5 and 0.5 at the atomic
+       rate)
+     - 1R1W, 6 x 128x64
+     - banked by slot bit 0
+     - 2 x 256x256
+   * - target memory
+     - put-with-signal signals
+     - 64 x 129
+     - one in and one out per put-with-signal
+     - 256 entries, 1R1W, 6 x 128x64
+     - flops (8,256 bits), a put-with-signal waits for a free entry
+     - 0
+   * - atomic
+     - line data
+     - 4 banks of 128 x 64
+     - read per operation, written per result (1 and 1 at most)
+     - 8 banks, 1R1W, 8 x 64x64
+     - two words of each line per bank, a fill takes two cycles
+     - 4 x regfile 128x64
+   * - atomic
+     - results
+     - 256 x 64
+     - written per fetching atomic, read per write-through response
+     - 70 bits, 1R1W, 4 x 128x64
+     - flops (16,384 bits), the line is taken from the write-through queue
+     - 0
+   * - counter
+     - counts and list state
+     - 2,048 x 150
+     - read and written per counter update
+     - success, failure and list arrays of 64, 64 and 213 bits, 1R1W,
+       16 + 16 + 64 x 128x64
+     - one word (success, failure, head, tail, listed, busy), one-port,
+       read-modify-write with forwarding
+     - 4 x 2048x39
+   * - counter
+     - trigger slots
+     - 1,024 x 468
+     - post (two writes), release (two reads), walk step and head check
+       (one read each)
+     - commands of 536 bits, 1R1W, 72 x 128x64, and thresholds in the links
+     - one-port, two rows per slot, threshold and counter in the first row
+     - 6 x 2048x39
+   * - counter
+     - next and previous links
+     - 2 x 1,024 x 10
+     - per link change
+     - one 74-bit array with the next node's threshold, 1R1W, 16 x 128x64
+     - flops (10,240 bits each)
+     - 0
+   * - counter
+     - released lists
+     - 256 x 21
+     - per release and pick
+     - none
+     - flops
+     - 0
+   * - counter
+     - free slots
+     - 1,024 x 10
+     - one in and one out per post
+     - FIFO, 1R1W, 8 x 128x64
+     - flops (10,240 bits)
+     - 0
+   * - counter
+     - due counters
+     - 1,024 x 11
+     - one in and one out per due counter
+     - FIFO, 1R1W, 8 x 128x64
+     - flops (11,264 bits)
+     - 0
+   * - counter
+     - release queue
+     - none
+     -
+     - FIFO, 1R1W, 8 x 128x64
+     - removed
+     - 0
+   * - event
+     - ring and moderation state
+     - 256 x 159
+     - read and written per event
+     - two arrays of 127 and 32 bits, 1R1W, 4 + 2 x 128x64
+     - one word, one-port, read-modify-write with forwarding
+     - 1 x 256x256
+   * - host port
+     - reorder buffer
+     - 1,024 x 512
+     - one beat written and one delivered per cycle
+     - 1R1W, 64 x 128x64
+     - banked, four banks by beat (turned by the tag's low bits)
+     - 8 x 256x256
+   * - host port
+     - response codes
+     - 1,024 x 2
+     - as the reorder buffer
+     - flops
+     - unchanged
+     - 0
+   * - host port
+     - write owners
+     - 256 x 18
+     - one write per burst, one read per response
+     - 1R1W, 2 x 128x64
+     - flops (4,608 bits)
+     - 0
+
+Arrays of at most 4,096 bits that are flops today and stay so (the wait
+storage of the atomic unit, the host port's free read tags and ordered write
+stream) and the per-queue registers that arbiters scan are not listed.
+
+Macro count
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Power report
+     - Today
+     - New
+   * - command front end
+     - 22
+     - 22
+     - 4
+   * - ordering unit
+     - 35
+     - 32
+     - 5
+   * - request tracker
+     - 113
+     - 98
+     - 9
+   * - initiator engine
+     - 7
+     - 17
+     - 2
+   * - target front end
+     - 18
+     - 18
+     - 8
+   * - target memory engine
+     - 28
+     - 28
+     - 6
+   * - atomic unit
+     - 4
+     - 12
+     - 4
+   * - counter unit
+     - 208
+     - 208
+     - 10
+   * - event unit
+     - 6
+     - 6
+     - 1
+   * - host memory port
+     - 74
+     - 66
+     - 8
+   * - total
+     - 515
+     - 507
+     - 57
+
+The power report's column belongs to the revision of its results, and
+today's column to the wrapper instances of the current design. The new total
+is 4 + 5 + 9 + 2 + 8 + 6 + 4 + 10 + 1 + 8 = 57.
+
+With L = 130 mW the rule allows (0.05 x 130 − 0.26) / 0.1205 = 51.8, so 51
+macros, and 57 macros meet it only from L = (57 x 0.1205 + 0.26) / 0.05 =
+142.6 mW. The last measured L is 132.3 mW (171.0 mW full load less 229 x
+0.1689 mW, from the arrangement with 229 macros in Power, section Fewer
+macros), which allows 52, but in that run each data channel was busy in only about half of the cycles. The
+budget must be checked again with ``make power`` once the full-load run keeps
+four data channels busy in at least 90% of its cycles. If L stays below
+142.6 mW, the reductions below are taken in this order until the rule holds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reduction
+     - Macros saved
+     - Cost
+   * - read-ahead buffer in one 256x256, two rows per beat
+     - 1
+     - a read-ahead packet leaves at half a beat per cycle
+   * - response headers in one bank
+     - 1
+     - the port is full at one fetch-add every two cycles
+   * - atomic line data in two one-port 64x256 banks of four words
+     - 2
+     - every result rewrites four words, so forwarding must cover the row
+   * - command buffer one-port, one entry per row
+     - 2
+     - 0.96 accesses per cycle at the inline-put rate
+
+Rate budgets
+~~~~~~~~~~~~
+
+Every array that needs a read and a write in one cycle is listed with its
+macro accesses per cycle at the target rates. A pseudo-two-port array reaches
+one read row and one write row every two cycles, so it carries a stream of
+one entry per cycle each way when reads and writes come in pairs. A banked
+array carries one access per bank per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Accesses per cycle
+     - Limit
+     - Where a stall falls
+   * - command buffer
+     - 0.24 row writes and 0.48 reads, 0.72
+     - 1
+     - command landing or issue, whose queues have slack at 0.48
+   * - destination nodes
+     - 0.48 reads and rare allocations
+     - 1
+     - the put after an allocation waits one cycle
+   * - outstanding counts
+     - 1.92 over four banks, 0.48 per bank with 16 queues
+     - 1 per bank
+     - issue or completion, one cycle per conflict
+   * - tracker entries
+     - 1.44 over two banks, 0.72 per bank with alternate tags
+     - 1 per bank
+     - record or response, one cycle per conflict
+   * - read-ahead buffer
+     - at most 1 read and 1 write, only while both slots are busy
+     - 1
+     - the sent packet takes alternate cycles, which no target measures
+   * - put buffer
+     - 0.5 row writes and 0.5 row reads at line rate
+     - 1
+     - request receive or host write, at most one cycle per row
+   * - response headers
+     - 1 over two banks at the atomic rate, 0.5 per bank
+     - 1 per bank
+     - response send, one cycle per conflict
+   * - atomic line data
+     - 1 read and 1 write at most
+     - 1 and 1 (register file)
+     - none, a fill takes two write cycles
+   * - counts and list state
+     - 0.96 at 0.48 updates of different counters, 0.48 when the updates
+       fall on one counter and are forwarded
+     - 1
+     - the completion stream, which the rate tests count on one counter
+   * - trigger slots
+     - walk steps on even cycles, 0.5 at most, posts and releases on odd
+       cycles
+     - 1
+     - posts and releases, which no target measures
+   * - ring and moderation state
+     - 2 per event of a new queue, none for a forwarded queue
+     - 1
+     - the event stream, 0.5 events per cycle at most
+   * - reorder buffer
+     - 1 write and 1 read, 0.5 per bank
+     - 1 per bank
+     - the read data landing, one cycle per conflict
+
+A reorder buffer read has priority over a write to its bank. A write that
+finds its bank read and its buffer full waits, and in the next cycle the
+buffer drains ahead of any read of that bank, so neither side waits more than
+one cycle in two. A read of four beats walks through the four banks, and the
+tag turns the starting bank, so reads of one beat do not fall on one bank.
+
+Per-queue state
+~~~~~~~~~~~~~~~
+
+The per-queue state of the front end and the ordering unit that is read for
+one queue at a time stays in flops, because moving it to SRAM costs at least
+one macro that the budget above does not hold.
