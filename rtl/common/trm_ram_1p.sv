@@ -5,6 +5,10 @@
 module trm_ram_1p #(
     parameter int unsigned Width = 32,
     parameter int unsigned Depth = 256,
+    // Arrays above this size go to macros when they are enabled
+    parameter int unsigned FlopBits = 4096,
+    // Choose the shape of the fewest macros, then of the least area
+    parameter bit FewestMacros = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -18,8 +22,6 @@ module trm_ram_1p #(
   // Read data is undefined after a write, because the macro output is not
   // specified then. It holds while cs_i is low.
 
-  // Arrays above this size go to macros when they are enabled
-  localparam int unsigned MaxFlopBits = 4096;
   localparam int unsigned NumShapes = 15;
 
 `ifdef TRM_ASAP7_MACROS
@@ -27,7 +29,7 @@ module trm_ram_1p #(
 `else
   localparam bit MacrosEnabled = 1'b0;
 `endif
-  localparam bit UseMacros = MacrosEnabled && ((Width * Depth) > MaxFlopBits);
+  localparam bit UseMacros = MacrosEnabled && ((Width * Depth) > FlopBits);
 
   // Macro shapes
   function automatic int unsigned shape_words(int unsigned index);
@@ -91,7 +93,8 @@ module trm_ram_1p #(
     endcase
   endfunction
 
-  // Choose the shape of the least area, then of the fewest tiles
+  // Choose the shape of the least area, then of the fewest tiles, or the
+  // other way round
   function automatic int unsigned pick_shape(int unsigned width, int unsigned depth);
     int unsigned best_area = 0;
     int unsigned best_tiles = 0;
@@ -101,7 +104,9 @@ module trm_ram_1p #(
       int unsigned rows = (depth + shape_words(i) - 1) / shape_words(i);
       int unsigned tiles = columns * rows;
       int unsigned area = tiles * shape_area(i);
-      if (i == 0 || area < best_area || (area == best_area && tiles < best_tiles)) begin
+      bit by_area = (area < best_area) || (area == best_area && tiles < best_tiles);
+      bit by_tiles = (tiles < best_tiles) || (tiles == best_tiles && area < best_area);
+      if (i == 0 || (FewestMacros ? by_tiles : by_area)) begin
         best = i;
         best_area = area;
         best_tiles = tiles;

@@ -7,6 +7,8 @@ module trm_ram_1r1w #(
     parameter int unsigned Depth = 256,
     // Place the array in macros even at the flop limit or below it
     parameter bit Macro = 1'b0,
+    // Arrays above this size go to macros when they are enabled
+    parameter int unsigned FlopBits = 4096,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input  logic                 clk_i,
@@ -21,8 +23,6 @@ module trm_ram_1r1w #(
   // A read of the address written in the same cycle returns the old data.
   // Callers that need the new data must forward it themselves.
 
-  // Arrays above this size go to macros when they are enabled
-  localparam int unsigned MaxFlopBits = 4096;
   localparam int unsigned NumShapes = 3;
 
 `ifdef TRM_ASAP7_MACROS
@@ -30,7 +30,7 @@ module trm_ram_1r1w #(
 `else
   localparam bit MacrosEnabled = 1'b0;
 `endif
-  localparam bit UseMacros = MacrosEnabled && (Macro || ((Width * Depth) > MaxFlopBits));
+  localparam bit UseMacros = MacrosEnabled && (Macro || ((Width * Depth) > FlopBits));
 
   // Macro shapes
   function automatic int unsigned shape_words(int unsigned index);

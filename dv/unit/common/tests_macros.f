@@ -4,3 +4,5 @@
 -f dv/models/models.f
 dv/unit/common/tb_trm_fifo.sv
 dv/unit/common/tb_trm_ram.sv
+dv/unit/common/tb_trm_ram_banked.sv
+dv/unit/common/tb_trm_ram_paired.sv
