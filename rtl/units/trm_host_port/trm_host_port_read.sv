@@ -45,6 +45,7 @@ module trm_host_port_read
   localparam int unsigned LandedW = BeatW + 1;
   localparam int unsigned RdIdW = $clog2(RdIds);
   localparam int unsigned RobAddrW = $clog2(RobBeats);
+  localparam int unsigned RobBanks = BeatsPerId;
   localparam int unsigned OutDepth = 3;
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
   localparam int unsigned OutWidth = $bits(trm_rd_data_t);
@@ -61,6 +62,13 @@ module trm_host_port_read
     logic [1:0]       resp;
     logic [DataW-1:0] data;
   } rob_word_t;
+
+  // A read beat as it arrives
+  typedef struct packed {
+    rd_id_t    id;
+    rob_word_t word;
+    logic      last;
+  } r_beat_t;
 
   typedef struct packed {
     rd_id_t           id;
@@ -137,13 +145,17 @@ module trm_host_port_read
   logic [NumRdClients-1:0] order_push_q;
 
   // Read data landing
-  logic r_valid_q;
-  rd_id_t r_id_q;
-  rob_word_t r_word_q;
-  logic r_last_q;
+  r_beat_t r_in;
+  logic r_in_ready;
+  logic r_valid;
+  r_beat_t r_head;
+  logic land;
   landed_t landed_q[RdIds];
   beat_t r_beat;
   logic [RobAddrW-1:0] r_slot;
+  logic rob_write_ready;
+  logic rob_read_ready;
+  logic [RobBanks-1:0] rob_draining;
 
   // Delivery side
   logic [NumRdClients-1:0] order_ready;
@@ -295,30 +307,32 @@ module trm_host_port_read
     end
   end
 
-  // Register every read beat
-  assign m_axi_rready_o = active_q && clk_en_i;
+  // Land read beats through a skid buffer, so that a bank conflict of the
+  // reorder buffer never reaches rready in the same cycle
+  assign r_in.id = rd_id_t'(m_axi_rid_i);
+  assign r_in.word.data = m_axi_rdata_i;
+  assign r_in.word.resp = m_axi_rresp_i;
+  assign r_in.last = m_axi_rlast_i;
+  assign m_axi_rready_o = active_q && clk_en_i && r_in_ready;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r_valid_q <= 1'b0;
-    end else begin
-      r_valid_q <= m_axi_rvalid_i && m_axi_rready_o;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (m_axi_rvalid_i && m_axi_rready_o) begin
-      r_id_q <= rd_id_t'(m_axi_rid_i);
-      r_word_q.data <= m_axi_rdata_i;
-      r_word_q.resp <= m_axi_rresp_i;
-      r_last_q <= m_axi_rlast_i;
-    end
-  end
+  trm_skid #(
+      .Width($bits(r_beat_t))
+  ) u_r_skid (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .in_valid_i (m_axi_rvalid_i && active_q && clk_en_i),
+      .in_ready_o (r_in_ready),
+      .in_data_i  (r_in),
+      .out_valid_o(r_valid),
+      .out_ready_i(rob_write_ready),
+      .out_data_o (r_head)
+  );
 
   // Place the beat after those of its tag that have landed
-  assign r_beat = beat_t'(landed_q[r_id_q]);
-  assign r_slot = {r_id_q, r_beat};
-  assign error_beat_o = r_valid_q && r_word_q.resp[1];
+  assign land = r_valid && rob_write_ready;
+  assign r_beat = beat_t'(landed_q[r_head.id]);
+  assign r_slot = {r_head.id, r_beat};
+  assign error_beat_o = land && r_head.word.resp[1];
 
   // Count landed beats per tag, cleared when the tag retires
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -328,7 +342,7 @@ module trm_host_port_read
       end
     end else begin
       for (int unsigned i = 0; i < RdIds; i++) begin
-        if (r_valid_q && (r_id_q == rd_id_t'(i))) begin
+        if (land && (r_head.id == rd_id_t'(i))) begin
           landed_q[i] <= landed_q[i] + 1'b1;
         end else if (retire_any && (retire_id == rd_id_t'(i))) begin
           landed_q[i] <= '0;
@@ -337,28 +351,43 @@ module trm_host_port_read
     end
   end
 
-  // Keep the response codes apart, so that the data fills whole macros
-  trm_ram_1r1w #(
+  // Bank the data by beat, turned by the tag so that one-beat reads spread
+  // over the banks. A read of four beats visits every bank once.
+  function automatic beat_t rob_bank(beat_t turn, beat_t beat);
+    return beat + turn;
+  endfunction
+
+  function automatic logic [RobAddrW-1:0] rob_index(rd_id_t id, beat_t beat);
+    return {id, rob_bank(beat_t'(id), beat)};
+  endfunction
+
+  trm_ram_banked #(
       .Width(DataW),
-      .Depth(RobBeats)
+      .Depth(RobBeats),
+      .Banks(RobBanks)
   ) u_rob (
-      .clk_i  (clk_i),
-      .we_i   (r_valid_q),
-      .waddr_i(r_slot),
-      .wdata_i(r_word_q.data),
-      .re_i   (deliver_any),
-      .raddr_i(deliver_slot),
-      .rdata_o(rob_rdata.data)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_valid_i   (deliver_any),
+      .read_ready_o   (rob_read_ready),
+      .read_addr_i    (rob_index(head_id_q[deliver_index], head_beat_q[deliver_index])),
+      .read_data_o    (rob_rdata.data),
+      .write_valid_i  (r_valid),
+      .write_ready_o  (rob_write_ready),
+      .write_addr_i   (rob_index(r_head.id, r_beat)),
+      .write_data_i   (r_head.word.data),
+      .bank_draining_o(rob_draining)
   );
 
+  // Keep the response codes apart, so that the data fills whole macros
   trm_ram_1r1w #(
-      .Width($bits(r_word_q.resp)),
+      .Width($bits(rob_rdata.resp)),
       .Depth(RobBeats)
   ) u_rob_resp (
       .clk_i  (clk_i),
-      .we_i   (r_valid_q),
+      .we_i   (land),
       .waddr_i(r_slot),
-      .wdata_i(r_word_q.resp),
+      .wdata_i(r_head.word.resp),
       .re_i   (deliver_any),
       .raddr_i(deliver_slot),
       .rdata_o(rob_rdata.resp)
@@ -369,7 +398,8 @@ module trm_host_port_read
     for (int unsigned c = 0; c < NumRdClients; c++) begin
       head_last[c] = (head_beat_q[c] == head_last_q[c]);
       deliver_eligible[c] = head_valid_q[c] && (avail_q[c] != '0)
-          && (inflight_q[c] != OutCountW'(OutDepth)) && active_q;
+          && (inflight_q[c] != OutCountW'(OutDepth)) && active_q
+          && !rob_draining[rob_bank(beat_t'(head_id_q[c]), head_beat_q[c])];
     end
   end
 
@@ -421,8 +451,8 @@ module trm_host_port_read
     assign retire = deliver_grant[c] && head_last[c];
     assign load = order_valid[c] && (!head_valid_q[c] || retire);
     assign order_pop[c] = load;
-    assign land_head = r_valid_q && head_valid_q[c] && (r_id_q == head_id_q[c]);
-    assign land_next = r_valid_q && (r_id_q == order_out[c].id);
+    assign land_head = land && head_valid_q[c] && (r_head.id == head_id_q[c]);
+    assign land_next = land && (r_head.id == order_out[c].id);
 
     // A tag moves in or out of the shared rest only when the count crosses
     // the reserve, and a take with a retire of the same client leaves it.
@@ -566,7 +596,7 @@ module trm_host_port_read
   end
 
   assign reads_outstanding_o = total_q;
-  assign idle_o = (ar_count == '0) && (total_q == '0) && !r_valid_q && !d_valid_q && (out_valid == '0);
+  assign idle_o = (ar_count == '0) && (total_q == '0) && !r_valid && !d_valid_q && (out_valid == '0);
 
   // Checks
 `ifndef SYNTHESIS
@@ -604,8 +634,11 @@ module trm_host_port_read
   if (RdIds < 2 ** AxiIdW) begin : g_id_range
     `TRM_ASSERT(ReadIdInRange_A, m_axi_rvalid_i |-> (32'(m_axi_rid_i) < RdIds))
   end
-  `TRM_ASSERT(BeatWithinRead_A, r_valid_q |-> (32'(landed_q[r_id_q]) <= 32'(last_beat_q[r_id_q])))
-  `TRM_ASSERT(LastMatchesLength_A, r_valid_q |-> (r_last_q == (r_beat == last_beat_q[r_id_q])))
+  `TRM_ASSERT(BeatWithinRead_A,
+              r_valid |-> (32'(landed_q[r_head.id]) <= 32'(last_beat_q[r_head.id])))
+  `TRM_ASSERT(LastMatchesLength_A, r_valid |-> (r_head.last == (r_beat == last_beat_q[r_head.id])))
+  `TRM_ASSERT(DeliverReadTaken_A, deliver_any |-> rob_read_ready)
+  `TRM_ASSERT(BanksMatchBeats_A, RobBanks == 2 ** BeatW)
   `TRM_ASSERT(FreshIdQuiet_A, request_any |-> (landed_q[alloc_id] == '0))
   `TRM_ASSERT_KNOWN(ReadValidKnown_A, m_axi_rvalid_i)
 

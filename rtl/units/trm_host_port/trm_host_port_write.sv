@@ -55,6 +55,8 @@ module trm_host_port_write
   // One more entry in each queue for the burst granted in the cycle before
   localparam int unsigned AwDepth = 3;
   localparam int unsigned QueueDepth = BurstQueueDepth + 1;
+  // Owners fit in flops, which cost less than a macro of this size
+  localparam int unsigned OwnerFlopBits = 16 * 1024;
   localparam int unsigned RspDepth = 2;
   localparam int unsigned PoolCountW = WrIdW + 1;
   localparam logic [2:0] SizeBeat = 3'd6;
@@ -305,8 +307,9 @@ module trm_host_port_write
   end
 
   trm_ram_1r1w #(
-      .Width($bits(owner_t)),
-      .Depth(2 ** WrIdW)
+      .Width   ($bits(owner_t)),
+      .Depth   (2 ** WrIdW),
+      .FlopBits(OwnerFlopBits)
   ) u_owner (
       .clk_i  (clk_i),
       .we_i   (owner_we_q),
