@@ -1081,6 +1081,18 @@ to the free list when the last beat of its read leaves the reorder buffer.
 Read and write addresses leave from two-entry buffers, so the host's
 ``arready`` and ``awready`` reach no arbiter.
 
+The reorder buffer is built from four one-port banks behind the banked RAM
+wrapper. Beat b of tag t lies in bank (b + t) mod 4, so the four beats of a
+read visit every bank and reads of one beat spread over them. Read beats
+enter a two-entry skid buffer and are written from there, and ``rready``
+comes from the skid buffer's register. A write to a bank that is not read
+in its cycle goes straight to the bank. A write that meets a delivery read in
+its bank waits in the bank's write buffer, or in the skid buffer for a cycle
+if that buffer is still full. A client is offered the next beat only while that beat's bank is not
+draining a held write, so a delivery read is never refused. A beat counts as
+landed once it is written, so it can be delivered from the next cycle, from
+the write buffer if it is still there.
+
 Target payload checks
 ---------------------
 
@@ -1173,8 +1185,8 @@ Organizations
        and writes take alternate cycles when both wait
    * - banked
      - ``trm_ram_banked``
-     - one access per bank, a one-entry write buffer per bank, and a stall
-       of the later access on a conflict
+     - one access per bank, a one-entry write buffer per bank for a write
+       that meets a read, and a stall of the later access on a conflict
 
 The rates below are those of the targets: 0.48 inline puts per cycle, one
 beat per cycle on each data channel, and one fetch-add every two cycles. A

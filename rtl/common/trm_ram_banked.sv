@@ -89,8 +89,12 @@ module trm_ram_banked #(
   for (genvar b = 0; b < Banks; b++) begin : gen_bank
     logic [Width-1:0] take_data;
     row_t take_row;
+    logic write_direct;
+    logic buffer_load;
     logic macro_cs;
+    logic macro_we;
     row_t macro_row;
+    logic [Width-1:0] macro_wdata;
 
     // Pick one read and one write for this bank
     always_comb begin
@@ -139,6 +143,10 @@ module trm_ram_banked #(
     assign write_take[b] = write_pick_valid[b]
         && (!buffer_valid_q[b] || drain_now[b] || write_same_row[b]);
 
+    // Write straight to a free bank, and to the buffer otherwise
+    assign write_direct = write_take[b] && !macro_read[b] && !buffer_valid_q[b];
+    assign buffer_load = write_take[b] && !write_direct;
+
     // Hold the next read of the bank after a write was turned away
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -146,7 +154,7 @@ module trm_ram_banked #(
         buffer_valid_q[b] <= 1'b0;
       end else begin
         drain_q[b] <= write_pick_valid[b] && !write_take[b] && macro_read[b];
-        if (write_take[b]) begin
+        if (buffer_load) begin
           buffer_valid_q[b] <= 1'b1;
         end else if (drain_now[b]) begin
           buffer_valid_q[b] <= 1'b0;
@@ -155,15 +163,26 @@ module trm_ram_banked #(
     end
 
     always_ff @(posedge clk_i) begin
-      if (write_take[b]) begin
+      if (buffer_load) begin
         buffer_row_q[b]  <= take_row;
         buffer_data_q[b] <= take_data;
       end
     end
 
     // One macro access per cycle
-    assign macro_cs  = macro_read[b] || drain_now[b];
-    assign macro_row = macro_read[b] ? read_row[read_pick[b]] : buffer_row_q[b];
+    assign macro_cs = macro_read[b] || drain_now[b] || write_direct;
+    assign macro_we = drain_now[b] || write_direct;
+    assign macro_wdata = buffer_valid_q[b] ? buffer_data_q[b] : take_data;
+
+    always_comb begin
+      if (macro_read[b]) begin
+        macro_row = read_row[read_pick[b]];
+      end else if (buffer_valid_q[b]) begin
+        macro_row = buffer_row_q[b];
+      end else begin
+        macro_row = take_row;
+      end
+    end
 
     trm_ram_1p #(
         .Width       (Width),
@@ -173,14 +192,14 @@ module trm_ram_banked #(
     ) u_bank (
         .clk_i  (clk_i),
         .cs_i   (macro_cs),
-        .we_i   (drain_now[b]),
+        .we_i   (macro_we),
         .addr_i (macro_row),
-        .wdata_i(buffer_data_q[b]),
+        .wdata_i(macro_wdata),
         .rdata_o(bank_rdata[b])
     );
 
     `TRM_ASSERT(DrainWhenHeld_A, drain_q[b] |-> drain_now[b])
-    `TRM_ASSERT(ReadOrDrain_A, !(macro_read[b] && drain_now[b]))
+    `TRM_ASSERT(ReadOrWrite_A, !(macro_read[b] && macro_we))
     `TRM_COVER(WriteTurnedAway_C, write_pick_valid[b] && !write_take[b])
     `TRM_COVER(ReadHeldForDrain_C, read_pick_valid[b] && drain_q[b])
   end
