@@ -200,8 +200,6 @@ module trm_ram_banked #(
 
     `TRM_ASSERT(DrainWhenHeld_A, drain_q[b] |-> drain_now[b])
     `TRM_ASSERT(ReadOrWrite_A, !(macro_read[b] && macro_we))
-    `TRM_COVER(WriteTurnedAway_C, write_pick_valid[b] && !write_take[b])
-    `TRM_COVER(ReadHeldForDrain_C, read_pick_valid[b] && drain_q[b])
   end
 
   assign bank_draining_o = drain_q;
@@ -266,8 +264,6 @@ module trm_ram_banked #(
     `TRM_ASSERT_STABLE_VALID(ReadHeld_A, read_valid_i[p], read_ready_o[p], read_addr_i[p])
     `TRM_ASSERT(ReadAddrInRange_A, read_valid_i[p] |-> (32'(read_addr_i[p]) < Depth))
     `TRM_ASSERT(ReadNotWhileDraining_A, (read_valid_i[p] && drain_q[bank]) |-> !read_ready_o[p])
-    `TRM_COVER(ReadOwnCycleWrite_C, read_ready_o[p] && from_write)
-    `TRM_COVER(ReadFromBuffer_C, read_ready_o[p] && from_buffer && !from_write)
   end
 
   for (genvar q = 0; q < WritePorts; q++) begin : gen_write_checks

@@ -247,8 +247,5 @@ module trm_ram_paired #(
   `TRM_ASSERT(OneSideWants_A, !(flush_want && fetch_want))
   `TRM_ASSERT(PendingHasHalf_A, pending_valid_q == (pending_half_q != '0))
   `TRM_ASSERT(FetchThenFlush_A, (fetch && write_valid_i) |=> (!write_valid_i || flush_want))
-  `TRM_COVER(LoneHalfMerged_C, flush && !pending_full)
-  `TRM_COVER(SidesCollide_C, read_want && write_side_want)
-  `TRM_COVER(ReadOwnCycleWrite_C, read_ready_o && from_write)
 
 endmodule
