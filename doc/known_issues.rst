@@ -269,6 +269,13 @@ Targets missed
   by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
   are the progress bypass register, which takes the decision stage's own
   progress update back into the same stage in one cycle.
+* The organization of the arrays in the microarchitecture notes (section
+  Arrays) comes to 57 macros, above the 51 that the power rule allows with a
+  full-load logic power of 130 mW. It meets the rule from 142.6 mW, which the
+  full-load run with four data channels busy in 90% of its cycles has not yet
+  measured. The four further reductions listed there reach 51 at a cost in
+  rate margin. Only the host memory port has been moved to that organization
+  (66 macros to 8), so the design holds 449 macros.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform
