@@ -118,6 +118,9 @@ foreach folder [lsort -unique $includes] {
 foreach name $defines {
   lappend read_words -define $name
 }
+# Allow arrays of up to 16 Kbit in registers, as the array table places them
+set_memory_limit 16384
+
 progress "reading [llength $files] source files for $option(top), defines: $defines"
 read_rtl {*}$read_words $files
 if {$option(reset) ne {}} {
