@@ -5,6 +5,8 @@
 module trm_fifo_ram #(
     parameter int unsigned Width = 8,
     parameter int unsigned Depth = 16,
+    // Arrays above this size go to macros when they are enabled
+    parameter int unsigned FlopBits = 4096,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
@@ -154,8 +156,9 @@ module trm_fifo_ram #(
   end
 
   trm_ram_1r1w #(
-      .Width(Width),
-      .Depth(Depth)
+      .Width   (Width),
+      .Depth   (Depth),
+      .FlopBits(FlopBits)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (ram_write),

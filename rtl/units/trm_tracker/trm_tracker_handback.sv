@@ -47,7 +47,12 @@ module trm_tracker_handback
   logic work_valid_q;
   logic work_take;
   trm_trk_handback_t entry_q;
+  trm_trk_held_t held_rdata;
   trm_trk_held_t held;
+  logic held_read_q;
+  logic held_write_ready;
+  logic held_read_ready;
+  logic held_draining;
   logic entry_valid_q;
   logic [PageW:0] last_bytes_q;
   logic [AddrW-1:0] last_remote_q;
@@ -55,8 +60,9 @@ module trm_tracker_handback
 
   // Every tag waits here at most once, so the queue never fills
   trm_fifo_ram #(
-      .Width($bits(trm_tag_t)),
-      .Depth(NumTags)
+      .Width   ($bits(trm_tag_t)),
+      .Depth   (NumTags),
+      .FlopBits(TagQueueFlopBits)
   ) u_ready (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -75,19 +81,42 @@ module trm_tracker_handback
   assign pop_tag_o = ready_head;
   assign pop = pop_valid_o && pop_ready_i;
 
-  // The read data stays on the RAM output until the next pop
-  trm_ram_1r1w #(
+  // Keep the held fields in one-port macros. Pops are at least two cycles
+  // apart, because one entry is read at a time, so a write that meets a pop
+  // waits in the wrapper's write buffer for one cycle and is never refused.
+  trm_ram_banked #(
       .Width($bits(trm_trk_held_t)),
-      .Depth(NumTags)
+      .Depth(NumTags),
+      .Banks(1)
   ) u_held (
-      .clk_i  (clk_i),
-      .we_i   (held_we_i),
-      .waddr_i(held_waddr_i),
-      .wdata_i(held_wdata_i),
-      .re_i   (pop),
-      .raddr_i(ready_head.tag),
-      .rdata_o(held)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_valid_i   (pop),
+      .read_ready_o   (held_read_ready),
+      .read_addr_i    (ready_head.tag),
+      .read_data_o    (held_rdata),
+      .write_valid_i  (held_we_i),
+      .write_ready_o  (held_write_ready),
+      .write_addr_i   (held_waddr_i),
+      .write_data_i   (held_wdata_i),
+      .bank_draining_o(held_draining)
   );
+
+  // Take the read data in the cycle after the pop, because a later write
+  // leaves the macro output undefined
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_read_q <= 1'b0;
+    end else begin
+      held_read_q <= pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (held_read_q) begin
+      held <= held_rdata;
+    end
+  end
 
   assign work_take = work_valid_o && work_ready_i;
 
@@ -177,6 +206,10 @@ module trm_tracker_handback
 
   // Checks
   `TRM_ASSERT(ReadyNeverFull_A, ready_valid_i |-> ready_push_ready)
+  `TRM_ASSERT(HeldWriteTaken_A, held_we_i |-> held_write_ready)
+  `TRM_ASSERT(HeldReadTaken_A, pop |-> held_read_ready)
+  `TRM_ASSERT(HeldNeverDrains_A, !held_draining)
+  `TRM_ASSERT(HeldBeforeWork_A, entry_valid_q |-> !held_read_q)
   `TRM_ASSERT(ReadyBounded_A, 32'(ready_count) <= NumTags)
   `TRM_ASSERT(ResultOfPop_A, result_valid_i |-> (inflight_q && !entry_valid_q && !work_valid_q))
   `TRM_ASSERT(WorkOfPop_A, work_valid_q |-> inflight_q)

@@ -13,6 +13,9 @@ package trm_tracker_pkg;
   localparam int unsigned WriteBufIdxW = $clog2(WriteBufBeats);
   localparam int unsigned BurstSlots = 16;
 
+  // Tag queues of 16 Kbit or less stay in flops, which cost less than macros
+  localparam int unsigned TagQueueFlopBits = 16 * 1024;
+
   // Address split of local writes
   localparam int unsigned LaneW = $clog2(BeatBytes);
   localparam int unsigned BeatAddrW = AddrW - LaneW;

@@ -40,8 +40,9 @@ module trm_tracker_tags
 
   // Returned tags wait here in the order they came back
   trm_fifo_ram #(
-      .Width($bits(trm_tag_t)),
-      .Depth(Tags)
+      .Width   ($bits(trm_tag_t)),
+      .Depth   (Tags),
+      .FlopBits(trm_tracker_pkg::TagQueueFlopBits)
   ) u_returned (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
