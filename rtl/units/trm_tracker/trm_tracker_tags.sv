@@ -24,6 +24,8 @@ module trm_tracker_tags
   localparam int unsigned FreshW = TagW + 1;
   localparam logic [FreshW-1:0] FreshEnd = FreshW'(Tags);
   localparam int unsigned FreeCountW = $clog2(Tags + 1);
+  // The return queue fits in flops, which cost less than a macro of its size
+  localparam int unsigned QueueFlopBits = 16 * 1024;
 
   logic [FreshW-1:0] fresh_q, fresh_d;
   logic tag_valid_q, tag_valid_d;
@@ -42,7 +44,7 @@ module trm_tracker_tags
   trm_fifo_ram #(
       .Width   ($bits(trm_tag_t)),
       .Depth   (Tags),
-      .FlopBits(trm_tracker_pkg::TagQueueFlopBits)
+      .FlopBits(QueueFlopBits)
   ) u_returned (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
