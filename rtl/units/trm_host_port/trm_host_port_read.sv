@@ -329,10 +329,23 @@ module trm_host_port_read
   );
 
   // Place the beat after those of its tag that have landed
-  assign land = r_valid && rob_write_ready;
+  assign land   = r_valid && rob_write_ready;
   assign r_beat = beat_t'(landed_q[r_head.id]);
   assign r_slot = {r_head.id, r_beat};
-  assign error_beat_o = land && r_head.word.resp[1];
+
+  // Report an error beat a cycle later, which keeps the bank decision off the
+  // error count
+  logic error_beat_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_beat_q <= 1'b0;
+    end else begin
+      error_beat_q <= land && r_head.word.resp[1];
+    end
+  end
+
+  assign error_beat_o = error_beat_q;
 
   // Count landed beats per tag, cleared when the tag retires
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -379,13 +392,15 @@ module trm_host_port_read
       .bank_draining_o(rob_draining)
   );
 
-  // Keep the response codes apart, so that the data fills whole macros
+  // Keep the response codes apart, so that the data fills whole macros. They
+  // are written while the beat waits, because its slot stays the same until
+  // it lands, which keeps the bank decision off their write enables.
   trm_ram_1r1w #(
       .Width($bits(rob_rdata.resp)),
       .Depth(RobBeats)
   ) u_rob_resp (
       .clk_i  (clk_i),
-      .we_i   (land),
+      .we_i   (r_valid),
       .waddr_i(r_slot),
       .wdata_i(r_head.word.resp),
       .re_i   (deliver_any),
@@ -596,7 +611,8 @@ module trm_host_port_read
   end
 
   assign reads_outstanding_o = total_q;
-  assign idle_o = (ar_count == '0) && (total_q == '0) && !r_valid && !d_valid_q && (out_valid == '0);
+  assign idle_o = (ar_count == '0) && (total_q == '0) && !r_valid && !d_valid_q && (out_valid == '0)
+      && !error_beat_q;
 
   // Checks
 `ifndef SYNTHESIS
