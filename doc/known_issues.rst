@@ -275,7 +275,8 @@ Targets missed
   full-load run with four data channels busy in 90% of its cycles has not yet
   measured. The four further reductions listed there reach 51 at a cost in
   rate margin. Only the host memory port has been moved to that organization
-  (66 macros to 8), so the design holds 449 macros.
+  (66 macros to 8), and the tracker in part (98 to 62), so the design holds
+  413 macros.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform

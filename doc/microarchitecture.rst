@@ -1588,6 +1588,17 @@ buffer drains ahead of any read of that bank, so neither side waits more than
 one cycle in two. A read of four beats walks through the four banks, and the
 tag turns the starting bank, so reads of one beat do not fall on one bank.
 
+Arrays moved so far
+~~~~~~~~~~~~~~~~~~~
+
+The host memory port has its final organization. Its synthesis alone
+(``make synth-trm_host_port``) holds eight ``fakeram7_256x256`` macros, where
+its wrapper instances gave 66 before, and its write owners and response codes
+are registers. In the tracker, the free tags and the handback queue are in
+flops and the held segment fields are in four one-port 256x256 macros, which
+brings the tracker from 98 macros to 62. The held fields are still to be
+merged into the banked entry word. Every other unit keeps today's arrays.
+
 Per-queue state
 ~~~~~~~~~~~~~~~
 

@@ -131,8 +131,8 @@ Results
 
 Every row comes from ``make synth`` at the commit in its last column, except
 those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend``,
-``trm_ordering``, ``trm_atomic`` and ``trm_counter``, which come from ``make synth-<unit>`` of
-that unit alone.
+``trm_ordering``, ``trm_atomic``, ``trm_counter`` and ``trm_host_port``, which come from
+``make synth-<unit>`` of that unit alone.
 Area is in square microns and includes the macros. Slack is in picoseconds.
 The column before the estimate counts the endpoints within 200 ps of the
 clock (``margin.txt``).
@@ -240,14 +240,14 @@ clock (``margin.txt``).
      - 118.2
      - ``b2ed6af``
    * - ``trm_host_port``
-     - 108,023
-     - 27,201
-     - 33,733
-     - 380.6
+     - 136,649
+     - 34,955
+     - 41,788
+     - 434.0
      - 0
      - 0
-     - 158.1
-     - ``c9d53ae``
+     - 107.2
+     - ``c40cefc``
    * - ``trm_rma``
      - 915,058
      - 193,779
