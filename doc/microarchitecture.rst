@@ -1588,6 +1588,76 @@ buffer drains ahead of any read of that bank, so neither side waits more than
 one cycle in two. A read of four beats walks through the four banks, and the
 tag turns the starting bank, so reads of one beat do not fall on one bank.
 
+Pseudo-two-port and banked wrappers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both wrappers take reads and writes as valid/ready requests, which must stay
+stable until they are taken. A read returns every write taken before it or
+in its own cycle, and its data is valid only in the cycle after the
+handshake. Below 4,096 bits (or ``FlopBits``) the storage is flops, and with
+``TRM_ASAP7_MACROS`` it is one-port macros of the shape with the fewest
+macros, then the least area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of ``trm_ram_banked``
+     - Use
+   * - ``read_valid_i``, ``read_ready_o``, ``read_addr_i``
+     - one read request per read port (``ReadPorts``)
+   * - ``read_data_o``
+     - data of the read taken in the cycle before
+   * - ``write_valid_i``, ``write_ready_o``, ``write_addr_i``, ``write_data_i``
+     - one write request per write port (``WritePorts``)
+   * - ``bank_draining_o``
+     - the bank takes no read in this cycle
+
+``trm_ram_paired`` has one read port and one write port of the same kind
+and no ``bank_draining_o``. Entries 2n and 2n+1 share a macro row. A pending
+row collects the writes of one row and forwards them to reads. A full row is
+written in a cycle in which no read needs the macro, or as soon as a write
+to another row waits. A lone half is merged by a read of its row first, and
+that row's write follows at once. The last row read stays in a register, so
+the second entry of a pair is read without a macro access. When both sides
+need the macro for a waiting request they alternate, so that a stream of one
+entry per cycle each way falls into step with one macro access per cycle.
+
+``trm_ram_banked`` takes the bank from the low address bits, and each bank
+makes one macro access per cycle. A read goes first. A write to a bank that
+is not read goes straight to it, and a write that meets a read waits in the
+bank's one-entry buffer until the next cycle in which the bank is not read.
+A write that finds the buffer holding another row while the bank is read is
+refused. In the next cycle the bank drains its buffer and refuses reads,
+which ``bank_draining_o`` shows, so neither side waits more than one cycle in
+two. A port refused in the last cycle goes ahead of the other ports of its
+kind.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit test
+     - Wrapper and configuration
+   * - ``trm_ram_banked_w32_d256_b4_r1_w1``
+     - four banks, one read and one write port
+   * - ``trm_ram_banked_w13_d64_b1_r1_w1``
+     - one bank, the one-port use
+   * - ``trm_ram_banked_w16_d128_b4_r2_w2``
+     - four banks, two read and two write ports
+   * - ``trm_ram_banked_w100_d512_b4_r1_w1_macros``
+     - four banks of 256x128 macros
+   * - ``trm_ram_paired_w32_d256``, ``trm_ram_paired_w13_d8``
+     - flops
+   * - ``trm_ram_paired_w200_d128_macros``
+     - 64x256 macros
+
+Every test checks each read against a reference memory, under random
+traffic, on one bank, on the address written in the same cycle, and as a
+stream each way. It fails unless it has seen a read of a word written in the
+same and in the cycle before, a read forwarded from a buffer or the pending
+row, a full buffer, a refused read and write, two requests of one kind on
+one bank (with two ports) and a lone half merged, and unless the stream
+moves at least 95% of one entry per cycle each way (45% with one bank).
+
 Arrays moved so far
 ~~~~~~~~~~~~~~~~~~~
 
