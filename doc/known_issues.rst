@@ -265,17 +265,18 @@ Targets missed
   62 on the atomic unit's ticket counts (125.8 ps in the block against
   292.7 ps alone, from the interlock writers' head registers) and 1 in the
   tracker.
-* The tracker, synthesized alone with its arrays in banks and flops, grew
-  from 38,715 to 68,179 square microns and from 15,313 to 49,751 registers,
-  most of them the two tag queues of 16 Kbit each in flops.
+* The tracker, synthesized alone (``make synth-trm_tracker``), meets 2.5 ns
+  by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
+  are the progress bypass register, which takes the decision stage's own
+  progress update back into the same stage in one cycle.
 * The organization of the arrays in the microarchitecture notes (section
   Arrays) comes to 57 macros, above the 51 that the power rule allows with a
   full-load logic power of 130 mW. It meets the rule from 142.6 mW, which the
   full-load run with four data channels busy in 90% of its cycles has not yet
   measured. The four further reductions listed there reach 51 at a cost in
   rate margin. Only the host memory port has been moved to that organization
-  (66 macros to 8), and the tracker in part (98 to 30), so the design holds
-  381 macros.
+  (66 macros to 8), and the tracker in part (98 to 62), so the design holds
+  413 macros.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform

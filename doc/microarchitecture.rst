@@ -1665,13 +1665,9 @@ The host memory port has its final organization. Its synthesis alone
 (``make synth-trm_host_port``) holds eight ``fakeram7_256x256`` macros, where
 its wrapper instances gave 66 before, and its write owners and response codes
 are registers. In the tracker, the free tags and the handback queue are in
-flops, the held segment fields are in four one-port 256x256 macros, and the
-entries are in two banks of four 256x256 macros by the tag's low bit, which
-brings the tracker from 98 macros to 30. A commit waits until its entry write
-is sure to be taken, and entry reads wait while a bank drains a held write.
-The progress fields and the held fields are still to be merged into the
-entry word, and the local write buffer is still a register file. Every other
-unit keeps today's arrays.
+flops and the held segment fields are in four one-port 256x256 macros, which
+brings the tracker from 98 macros to 62. The held fields are still to be
+merged into the banked entry word. Every other unit keeps today's arrays.
 
 Per-queue state
 ~~~~~~~~~~~~~~~

@@ -131,7 +131,7 @@ Results
 
 Every row comes from ``make synth`` at the commit in its last column, except
 those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_frontend``,
-``trm_ordering``, ``trm_atomic``, ``trm_counter``, ``trm_host_port`` and ``trm_tracker``, which come from
+``trm_ordering``, ``trm_atomic``, ``trm_counter`` and ``trm_host_port``, which come from
 ``make synth-<unit>`` of that unit alone.
 Area is in square microns and includes the macros. Slack is in picoseconds.
 The column before the estimate counts the endpoints within 200 ps of the
@@ -177,14 +177,14 @@ clock (``margin.txt``).
      - 18.4
      - ``3f33b6f``
    * - ``trm_tracker``
-     - 187,780
-     - 49,751
-     - 68,179
-     - 220.2
+     - 60,815
+     - 15,313
+     - 38,715
+     - 148.8
      - 0
-     - 0
-     - 29.5
-     - ``819ca97``
+     - 5
+     - 204.0
+     - ``c9d53ae``
    * - ``trm_initiator``
      - 34,912
      - 8,308
