@@ -11,8 +11,6 @@ module trm_ram_banked #(
     parameter int unsigned WritePorts = 1,
     // Arrays above this size go to macros when they are enabled
     parameter int unsigned FlopBits = 4096,
-    // Hold the read data until the port's next read
-    parameter bit HoldData = 1'b0,
     localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1
 ) (
     input logic clk_i,
@@ -27,15 +25,12 @@ module trm_ram_banked #(
     output logic [WritePorts-1:0]                write_ready_o,
     input  logic [WritePorts-1:0][AddrWidth-1:0] write_addr_i,
     input  logic [WritePorts-1:0][    Width-1:0] write_data_i,
-    // With one write port, a write offered now is taken
-    output logic [WritePorts-1:0]                write_assured_o,
 
     output logic [Banks-1:0] bank_draining_o
 );
 
   // A read returns every write accepted before it or in its own cycle. Its
-  // data is valid in the cycle after the handshake only, or until the next
-  // read of the port with HoldData.
+  // data is valid in the cycle after the handshake only.
 
   localparam int unsigned BankBits = (Banks > 1) ? $clog2(Banks) : 0;
   localparam int unsigned BankWidth = (Banks > 1) ? BankBits : 1;
@@ -221,15 +216,6 @@ module trm_ram_banked #(
     end
   end
 
-  // A write is sure to be taken while its bank's buffer is empty or holds its
-  // row, which depends on registers and the write address alone
-  always_comb begin
-    for (int unsigned q = 0; q < WritePorts; q++) begin
-      write_assured_o[q] = (WritePorts == 1) && (!buffer_valid_q[write_bank[q]]
-          || (buffer_row_q[write_bank[q]] == write_row[q]));
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_waiting_q  <= '0;
@@ -273,32 +259,7 @@ module trm_ram_banked #(
       end
     end
 
-    logic [Width-1:0] live_data;
-
-    assign live_data = forward_valid_q[p] ? forward_data_q[p] : bank_rdata[data_bank_q[p]];
-
-    if (HoldData) begin : gen_hold
-      logic fresh_q;
-      logic [Width-1:0] held_q;
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          fresh_q <= 1'b0;
-        end else begin
-          fresh_q <= read_ready_o[p];
-        end
-      end
-
-      always_ff @(posedge clk_i) begin
-        if (fresh_q) begin
-          held_q <= live_data;
-        end
-      end
-
-      assign read_data_o[p] = fresh_q ? live_data : held_q;
-    end else begin : gen_live
-      assign read_data_o[p] = live_data;
-    end
+    assign read_data_o[p] = forward_valid_q[p] ? forward_data_q[p] : bank_rdata[data_bank_q[p]];
 
     `TRM_ASSERT_STABLE_VALID(ReadHeld_A, read_valid_i[p], read_ready_o[p], read_addr_i[p])
     `TRM_ASSERT(ReadAddrInRange_A, read_valid_i[p] |-> (32'(read_addr_i[p]) < Depth))
@@ -309,7 +270,6 @@ module trm_ram_banked #(
     `TRM_ASSERT_STABLE_VALID(WriteHeld_A, write_valid_i[q], write_ready_o[q], {
                              write_addr_i[q], write_data_i[q]})
     `TRM_ASSERT(WriteAddrInRange_A, write_valid_i[q] |-> (32'(write_addr_i[q]) < Depth))
-    `TRM_ASSERT(AssuredWriteTaken_A, (write_valid_i[q] && write_assured_o[q]) |-> write_ready_o[q])
   end
 
 endmodule

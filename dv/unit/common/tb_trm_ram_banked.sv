@@ -6,7 +6,6 @@ module tb_trm_ram_banked #(
     parameter int unsigned Banks = 4,
     parameter int unsigned ReadPorts = 1,
     parameter int unsigned WritePorts = 1,
-    parameter bit HoldData = 1'b0,
     parameter int unsigned Cycles = 20000
 );
 
@@ -36,7 +35,6 @@ module tb_trm_ram_banked #(
   logic [WritePorts-1:0] write_ready;
   logic [WritePorts-1:0][AddrWidth-1:0] write_addr;
   logic [WritePorts-1:0][Width-1:0] write_data;
-  logic [WritePorts-1:0] write_assured;
   logic [Banks-1:0] bank_draining;
   logic [ReadPorts-1:0] read_taken;
   logic [WritePorts-1:0] write_taken;
@@ -46,8 +44,7 @@ module tb_trm_ram_banked #(
       .Depth     (Depth),
       .Banks     (Banks),
       .ReadPorts (ReadPorts),
-      .WritePorts(WritePorts),
-      .HoldData  (HoldData)
+      .WritePorts(WritePorts)
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -59,7 +56,6 @@ module tb_trm_ram_banked #(
       .write_ready_o  (write_ready),
       .write_addr_i   (write_addr),
       .write_data_i   (write_data),
-      .write_assured_o(write_assured),
       .bank_draining_o(bank_draining)
   );
 
@@ -67,10 +63,6 @@ module tb_trm_ram_banked #(
   logic [Width-1:0] model[int unsigned];
   logic [ReadPorts-1:0] expect_known;
   logic [ReadPorts-1:0][Width-1:0] expect_data;
-  logic [ReadPorts-1:0] read_fresh;
-  logic [ReadPorts-1:0] hold_known;
-  logic [ReadPorts-1:0][Width-1:0] hold_data;
-  int unsigned holds_checked;
   int unsigned last_written[int unsigned];
   int unsigned cycle;
   int unsigned errors;
@@ -145,20 +137,9 @@ module tb_trm_ram_banked #(
         if (read_data[p] !== expect_data[p]) begin
           report_error($sformatf("port %0d read %h, expected %h", p, read_data[p], expect_data[p]));
         end
-      end else if (HoldData && hold_known[p] && !read_fresh[p]) begin
-        // Data must stay until the port's next read
-        holds_checked++;
-        if (read_data[p] !== hold_data[p]) begin
-          report_error($sformatf("port %0d held %h, expected %h", p, read_data[p], hold_data[p]));
-        end
-      end
-      if (read_fresh[p]) begin
-        hold_known[p] = expect_known[p];
-        hold_data[p]  = expect_data[p];
       end
     end
     expect_known = '0;
-    read_fresh   = '0;
   endtask
 
   // Offer new requests on ports whose last request was taken
@@ -200,9 +181,6 @@ module tb_trm_ram_banked #(
     for (int unsigned q = 0; q < WritePorts; q++) begin
       if (write_valid[q]) begin
         writes_per_bank[bank_of(32'(write_addr[q]))]++;
-        if (write_assured[q] && !write_ready[q]) begin
-          report_error($sformatf("write port %0d assured but refused", q));
-        end
         if (!write_ready[q]) begin
           writes_refused++;
         end else if (u_dut.buffer_valid_q[bank_of(32'(write_addr[q]))]) begin
@@ -240,7 +218,6 @@ module tb_trm_ram_banked #(
     for (int unsigned p = 0; p < ReadPorts; p++) begin
       if (read_valid[p] && read_ready[p]) begin
         int unsigned address = 32'(read_addr[p]);
-        read_fresh[p]   = 1'b1;
         expect_known[p] = model.exists(address);
         if (expect_known[p]) begin
           expect_data[p] = model[address];
@@ -322,9 +299,6 @@ module tb_trm_ram_banked #(
   initial begin
     name = $sformatf("trm_ram_banked_w%0d_d%0d_b%0d_r%0d_w%0d", Width, Depth, Banks, ReadPorts,
                      WritePorts);
-    if (HoldData) begin
-      name = {name, "_hold"};
-    end
 `ifdef TRM_ASAP7_MACROS
     name = {name, "_macros"};
 `endif
@@ -333,9 +307,6 @@ module tb_trm_ram_banked #(
     cycle = 0;
     mode = ModeRandom;
     expect_known = '0;
-    read_fresh = '0;
-    hold_known = '0;
-    holds_checked = 0;
     read_valid = '0;
     read_taken = '0;
     write_taken = '0;
@@ -368,9 +339,7 @@ module tb_trm_ram_banked #(
              reads_refused, reads_held_for_drain, writes_refused);
     $display("%s: %0d cycles with two reads and %0d with two writes on one bank", name,
              read_pairs_on_bank, write_pairs_on_bank);
-    $display("%s: %0d cycles of held read data checked", name, holds_checked);
     if (reads_checked < Cycles / 10) report_error("too few reads checked");
-    if (HoldData && holds_checked < Cycles / 10) report_error("too few held cycles checked");
     if (same_cycle_reads == 0) report_error("no read of a word written in the same cycle");
     if (previous_cycle_reads == 0) report_error("no read of a word written in the cycle before");
     if (buffered_reads == 0) report_error("no read forwarded from a write buffer");

@@ -154,7 +154,6 @@ module trm_host_port_read
   beat_t r_beat;
   logic [RobAddrW-1:0] r_slot;
   logic rob_write_ready;
-  logic rob_write_assured;
   logic rob_read_ready;
   logic [RobBanks-1:0] rob_draining;
 
@@ -390,7 +389,6 @@ module trm_host_port_read
       .write_ready_o  (rob_write_ready),
       .write_addr_i   (rob_index(r_head.id, r_beat)),
       .write_data_i   (r_head.word.data),
-      .write_assured_o(rob_write_assured),
       .bank_draining_o(rob_draining)
   );
 
@@ -656,7 +654,6 @@ module trm_host_port_read
               r_valid |-> (32'(landed_q[r_head.id]) <= 32'(last_beat_q[r_head.id])))
   `TRM_ASSERT(LastMatchesLength_A, r_valid |-> (r_head.last == (r_beat == last_beat_q[r_head.id])))
   `TRM_ASSERT(DeliverReadTaken_A, deliver_any |-> rob_read_ready)
-  `TRM_ASSERT(AssuredBeatLands_A, (r_valid && rob_write_assured) |-> land)
   `TRM_ASSERT(BanksMatchBeats_A, RobBanks == 2 ** BeatW)
   `TRM_ASSERT(FreshIdQuiet_A, request_any |-> (landed_q[alloc_id] == '0))
   `TRM_ASSERT_KNOWN(ReadValidKnown_A, m_axi_rvalid_i)

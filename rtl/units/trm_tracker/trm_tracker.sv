@@ -153,8 +153,6 @@ module trm_tracker
   // ---------------------------------------------------------------------------
 
   logic commit;
-  logic commit_want;
-  logic entry_write_assured;
   logic [TagW-1:0] commit_tag;
   trm_trk_entry_t issue_entry;
   logic issue_held;
@@ -168,37 +166,35 @@ module trm_tracker
   logic issue_pending;
 
   trm_tracker_issue u_issue (
-      .clk_i                (clk_i),
-      .rst_ni               (rst_ni),
-      .clk_en_i             (clk_en_i),
-      .enabled_i            (enabled),
-      .issue_valid_i        (issue_valid_i),
-      .issue_ready_o        (issue_ready_o),
-      .issue_i              (issue_i),
-      .lookup_valid_o       (lookup_valid),
-      .lookup_failed_i      (lookup_failed),
-      .block_i              (map_block),
-      .busy_o               (issue_busy),
-      .commit_want_o        (commit_want),
-      .entry_write_assured_i(entry_write_assured),
-      .commit_o             (commit),
-      .commit_tag_o         (commit_tag),
-      .entry_o              (issue_entry),
-      .held_o               (issue_held),
-      .held_fields_o        (issue_held_fields),
-      .handback_valid_i     (handback_work_valid),
-      .handback_ready_o     (handback_work_ready),
-      .handback_i           (handback_work),
-      .work_valid_o         (work_valid_o),
-      .work_ready_i         (work_ready_i),
-      .work_o               (work_o),
-      .failed_valid_o       (failed_valid),
-      .failed_ready_i       (failed_ready),
-      .failed_o             (failed),
-      .drop_valid_o         (drop_valid_o),
-      .drop_ready_i         (drop_ready_i),
-      .drop_o               (drop_o),
-      .pending_o            (issue_pending)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .enabled_i       (enabled),
+      .issue_valid_i   (issue_valid_i),
+      .issue_ready_o   (issue_ready_o),
+      .issue_i         (issue_i),
+      .lookup_valid_o  (lookup_valid),
+      .lookup_failed_i (lookup_failed),
+      .block_i         (map_block),
+      .busy_o          (issue_busy),
+      .commit_o        (commit),
+      .commit_tag_o    (commit_tag),
+      .entry_o         (issue_entry),
+      .held_o          (issue_held),
+      .held_fields_o   (issue_held_fields),
+      .handback_valid_i(handback_work_valid),
+      .handback_ready_o(handback_work_ready),
+      .handback_i      (handback_work),
+      .work_valid_o    (work_valid_o),
+      .work_ready_i    (work_ready_i),
+      .work_o          (work_o),
+      .failed_valid_o  (failed_valid),
+      .failed_ready_i  (failed_ready),
+      .failed_o        (failed),
+      .drop_valid_o    (drop_valid_o),
+      .drop_ready_i    (drop_ready_i),
+      .drop_o          (drop_o),
+      .pending_o       (issue_pending)
   );
 
   // ---------------------------------------------------------------------------
@@ -214,36 +210,17 @@ module trm_tracker
   trm_trk_progress_t progress_rdata;
 
   // Entry and progress arrays
-  // The entries sit in two one-port banks by the tag's low bit. Commits wait
-  // until their write is sure to be taken, and entry reads wait while a bank
-  // drains a held write, so neither request is ever refused once offered.
-  localparam int unsigned EntryBanks = 2;
-
-  logic entry_read_ready;
-  logic entry_write_ready;
-  logic [EntryBanks-1:0] entry_draining;
-  logic entries_blocked;
-
-  assign entries_blocked = (entry_draining != '0);
-
-  trm_ram_banked #(
-      .Width   ($bits(trm_trk_entry_t)),
-      .Depth   (NumTags),
-      .Banks   (EntryBanks),
-      .HoldData(1'b1)
+  trm_ram_1r1w #(
+      .Width($bits(trm_trk_entry_t)),
+      .Depth(NumTags)
   ) u_entries (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_valid_i   (entry_re),
-      .read_ready_o   (entry_read_ready),
-      .read_addr_i    (entry_raddr),
-      .read_data_o    (entry_rdata),
-      .write_valid_i  (commit_want),
-      .write_ready_o  (entry_write_ready),
-      .write_addr_i   (commit_tag),
-      .write_data_i   (issue_entry),
-      .write_assured_o(entry_write_assured),
-      .bank_draining_o(entry_draining)
+      .clk_i  (clk_i),
+      .we_i   (commit),
+      .waddr_i(commit_tag),
+      .wdata_i(issue_entry),
+      .re_i   (entry_re),
+      .raddr_i(entry_raddr),
+      .rdata_o(entry_rdata)
   );
 
   trm_ram_1r1w #(
@@ -337,7 +314,7 @@ module trm_tracker
   // slot to the response channel
   assign pick_retire = retire_valid && (!handback_pop_valid || !prefer_handback_q);
   assign internal_valid = retire_valid || handback_pop_valid;
-  assign internal_go = internal_valid && running_q && !sweep_turn && !r1_stall && !entries_blocked
+  assign internal_go = internal_valid && running_q && !sweep_turn && !r1_stall
                        && (in_packet_q || !internal_last_q);
   assign retire_pop = internal_go && pick_retire;
   assign handback_pop = internal_go && !pick_retire;
@@ -364,12 +341,12 @@ module trm_tracker
   // reads an entry in their place
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
-  assign rsp_ready_o = enabled && !r1_stall && !sweep_turn && !entries_blocked && write_room
+  assign rsp_ready_o = enabled && !r1_stall && !sweep_turn && write_room
                        && (in_packet_q || !internal_go);
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
   assign sweep_turn = sweep_active_q && sweep_odd_q;
-  assign sweep_read = sweep_turn && !r1_stall && !entries_blocked;
+  assign sweep_read = sweep_turn && !r1_stall;
 
   // Sweep every entry once for the failed node
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -764,8 +741,6 @@ module trm_tracker
 
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_o, cpl_ready_i, cpl_o)
   `TRM_ASSERT(IssueOnlyFreeTag_A, commit |-> !live_q[commit_tag])
-  `TRM_ASSERT(EntryReadTaken_A, entry_re |-> entry_read_ready)
-  `TRM_ASSERT(EntryWriteTaken_A, commit |-> entry_write_ready)
   `TRM_ASSERT(CompleteOnlyLive_A, (r1_go && r1.complete) |-> live_q[r1_q.tag])
   `TRM_ASSERT(OneHeaderSlot_A, !(internal_go && rsp_header) && !(internal_go && sweep_read))
   `TRM_ASSERT(ActiveBounded_A, 32'(active_q) <= NumTags)

@@ -53,7 +53,6 @@ module trm_tracker_handback
   logic held_write_ready;
   logic held_read_ready;
   logic held_draining;
-  logic held_write_assured;
   logic entry_valid_q;
   logic [PageW:0] last_bytes_q;
   logic [AddrW-1:0] last_remote_q;
@@ -100,7 +99,6 @@ module trm_tracker_handback
       .write_ready_o  (held_write_ready),
       .write_addr_i   (held_waddr_i),
       .write_data_i   (held_wdata_i),
-      .write_assured_o(held_write_assured),
       .bank_draining_o(held_draining)
   );
 
@@ -211,7 +209,6 @@ module trm_tracker_handback
   `TRM_ASSERT(HeldWriteTaken_A, held_we_i |-> held_write_ready)
   `TRM_ASSERT(HeldReadTaken_A, pop |-> held_read_ready)
   `TRM_ASSERT(HeldNeverDrains_A, !held_draining)
-  `TRM_ASSERT(HeldAssuredTaken_A, (held_we_i && held_write_assured) |-> held_write_ready)
   `TRM_ASSERT(HeldBeforeWork_A, entry_valid_q |-> !held_read_q)
   `TRM_ASSERT(ReadyBounded_A, 32'(ready_count) <= NumTags)
   `TRM_ASSERT(ResultOfPop_A, result_valid_i |-> (inflight_q && !entry_valid_q && !work_valid_q))

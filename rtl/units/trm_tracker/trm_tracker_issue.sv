@@ -20,10 +20,7 @@ module trm_tracker_issue
     input  logic       block_i,
     output logic       busy_o,
 
-    // entry of a live operation, offered to the entry array while the
-    // operation waits and taken for certain once it is assured
-    output logic                      commit_want_o,
-    input  logic                      entry_write_assured_i,
+    // entry of a live operation
     output logic                      commit_o,
     output logic           [TagW-1:0] commit_tag_o,
     output trm_trk_entry_t            entry_o,
@@ -88,12 +85,11 @@ module trm_tracker_issue
   // Move on only when both possible outlets have room, and let a handed-back
   // segment go first
   assign s1_go = s1_valid_q && work_in_ready && failed_in_ready && drop_in_ready
-                 && !handback_valid_i && (entry_write_assured_i || !commit_want_o);
+                 && !handback_valid_i;
   assign issue_ready_o = enabled_i && !block_i && (!s1_valid_q || s1_go);
   assign issue_accept = issue_valid_i && issue_ready_o;
   assign lookup_valid_o = issue_accept;
   // An operation handed over with a failed status ends here as well
-  assign commit_want_o = s1_valid_q && (s1_q.op.status == ST_OK);
   assign commit_o = s1_go && !lookup_failed_i && (s1_q.op.status == ST_OK);
   assign s1_fail = s1_go && (lookup_failed_i || (s1_q.op.status != ST_OK));
 
