@@ -277,6 +277,13 @@ Targets missed
   rate margin. Only the host memory port has been moved to that organization
   (66 macros to 8), and the tracker in part (98 to 62), so the design holds
   413 macros.
+* The tracker's entries are still in 40 register-file macros. Two one-port
+  banks by the tag's low bit, with a commit that waits until its entry write
+  is sure to be taken and entry reads that wait while a bank drains, passed
+  every unit, top-level and rate test in the simulator, but under Verilator
+  the responses of ``trk_handback_stall_full_macros`` waited 5 cycles while
+  the work output stalled, against the test's limit of 4, so the change was
+  not kept. The drain wait would have to stop only the bank it drains.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform
