@@ -153,8 +153,11 @@ module trm_tracker
   // ---------------------------------------------------------------------------
 
   logic commit;
+  logic commit_want;
+  logic commit_ready;
   logic [TagW-1:0] commit_tag;
   trm_trk_entry_t issue_entry;
+  logic [LengthW-1:0] issue_remaining;
   logic issue_held;
   trm_trk_held_t issue_held_fields;
   logic handback_work_valid;
@@ -177,9 +180,12 @@ module trm_tracker
       .lookup_failed_i (lookup_failed),
       .block_i         (map_block),
       .busy_o          (issue_busy),
+      .commit_want_o   (commit_want),
+      .commit_ready_i  (commit_ready),
       .commit_o        (commit),
       .commit_tag_o    (commit_tag),
       .entry_o         (issue_entry),
+      .remaining_o     (issue_remaining),
       .held_o          (issue_held),
       .held_fields_o   (issue_held_fields),
       .handback_valid_i(handback_work_valid),
@@ -201,40 +207,109 @@ module trm_tracker
   // Entries
   // ---------------------------------------------------------------------------
 
+  localparam int unsigned Banks = 2;
+  localparam int unsigned UpdatePort = 0;
+  localparam int unsigned CommitPort = 1;
+
   logic entry_re;
   logic [TagW-1:0] entry_raddr;
+  logic entry_read_ready;
+  trm_trk_word_t ram_rdata;
+  trm_trk_word_t r1_word;
+  trm_trk_word_t r1_hold_q;
+  logic r1_fresh_q;
   trm_trk_entry_t entry_rdata;
-  logic progress_we;
-  logic [TagW-1:0] progress_waddr;
-  trm_trk_progress_t progress_wdata;
   trm_trk_progress_t progress_rdata;
+  trm_trk_progress_t progress_wdata;
+  logic progress_we;
+  trm_trk_word_t commit_word;
+  logic commit_bank;
+  logic commit_wait_q;
+  logic commit_held;
 
-  // Entry and progress arrays
-  trm_ram_1r1w #(
-      .Width($bits(trm_trk_entry_t)),
-      .Depth(NumTags)
+  logic update_valid_q;
+  logic [TagW-1:0] update_tag_q;
+  trm_trk_word_t update_word_q;
+
+  logic [1:0] write_valid;
+  logic [1:0] write_ready;
+  logic [1:0][TagW-1:0] write_addr;
+  trm_trk_word_t [1:0] write_data;
+  logic [Banks-1:0] bank_draining;
+  logic [Banks-1:0] bank_full_q;
+  logic [Banks-1:0] bank_write;
+  logic [Banks-1:0] bank_read;
+  logic [Banks-1:0] read_block;
+
+  // A new entry starts with nothing received and the fabric's bytes owed
+  always_comb begin
+    commit_word.entry = issue_entry;
+    commit_word.progress.remaining = issue_remaining;
+    commit_word.progress.pending = '0;
+    commit_word.progress.status = ST_OK;
+    commit_word.progress.handed = 1'b0;
+    commit_word.progress.queued = 1'b0;
+    commit_word.progress.swept = 1'b0;
+    commit_word.held = issue_held ? issue_held_fields : '0;
+  end
+
+  // Entries in two one-port banks by tag bit 0. Every access that is offered
+  // to the banks is taken in its cycle, because the access that would meet a
+  // full write buffer is held here instead: a read waits for a write to its
+  // bank, and a commit waits for an update to its bank.
+  assign write_valid[UpdatePort] = update_valid_q;
+  assign write_addr[UpdatePort]  = update_tag_q;
+  assign write_data[UpdatePort]  = update_word_q;
+  assign write_valid[CommitPort] = commit;
+  assign write_addr[CommitPort]  = commit_tag;
+  assign write_data[CommitPort]  = commit_word;
+
+  trm_ram_banked #(
+      .Width     ($bits(trm_trk_word_t)),
+      .Depth     (NumTags),
+      .Banks     (Banks),
+      .ReadPorts (1),
+      .WritePorts(2)
   ) u_entries (
-      .clk_i  (clk_i),
-      .we_i   (commit),
-      .waddr_i(commit_tag),
-      .wdata_i(issue_entry),
-      .re_i   (entry_re),
-      .raddr_i(entry_raddr),
-      .rdata_o(entry_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_valid_i   (entry_re),
+      .read_ready_o   (entry_read_ready),
+      .read_addr_i    (entry_raddr),
+      .read_data_o    (ram_rdata),
+      .write_valid_i  (write_valid),
+      .write_ready_o  (write_ready),
+      .write_addr_i   (write_addr),
+      .write_data_i   (write_data),
+      .bank_draining_o(bank_draining)
   );
 
-  trm_ram_1r1w #(
-      .Width($bits(trm_trk_progress_t)),
-      .Depth(NumTags)
-  ) u_progress (
-      .clk_i  (clk_i),
-      .we_i   (progress_we),
-      .waddr_i(progress_waddr),
-      .wdata_i(progress_wdata),
-      .re_i   (entry_re),
-      .raddr_i(entry_raddr),
-      .rdata_o(progress_rdata)
-  );
+  // A commit gives way to an update of its bank, and to a full write buffer
+  // for one cycle, after which reads of its bank give way to it
+  assign commit_bank = commit_tag[0];
+  assign commit_ready = !(update_valid_q && (update_tag_q[0] == commit_bank))
+                        && (!bank_full_q[commit_bank] || commit_wait_q);
+  assign commit_held = commit_want && !commit_ready;
+
+  for (genvar b = 0; b < Banks; b++) begin : g_bank
+    assign bank_write[b] = (update_valid_q && (update_tag_q[0] == 1'(b)))
+                           || (commit && (commit_bank == 1'(b)));
+    assign bank_read[b] = entry_re && (entry_raddr[0] == 1'(b));
+    assign read_block[b] = (bank_full_q[b] && bank_write[b])
+                           || (commit_wait_q && commit_want && (commit_bank == 1'(b)));
+  end
+
+  // Follow the banks' write buffers, which fill when a write meets a read and
+  // drain in a cycle without a read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_full_q   <= '0;
+      commit_wait_q <= 1'b0;
+    end else begin
+      bank_full_q   <= (bank_write & (bank_read | bank_full_q)) | (bank_full_q & bank_read);
+      commit_wait_q <= commit_held;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Response pipeline
@@ -262,6 +337,8 @@ module trm_tracker
   logic internal_valid;
   logic internal_go;
   logic internal_last_q;
+  logic header_waited_q;
+  logic header_bank_held;
   logic prefer_handback_q;
   logic pick_retire;
   trm_tag_t internal_tag;
@@ -282,7 +359,6 @@ module trm_tracker
   logic [AddrW-1:0] r1_local_q;
   logic [63:0] r1_value_q;
   logic r1_live_q;
-  logic r1_first_q;
   logic bypass_valid_q;
   trm_trk_progress_t bypass_q;
   trm_trk_decision_t r1;
@@ -315,18 +391,26 @@ module trm_tracker
   assign pick_retire = retire_valid && (!handback_pop_valid || !prefer_handback_q);
   assign internal_valid = retire_valid || handback_pop_valid;
   assign internal_go = internal_valid && running_q && !sweep_turn && !r1_stall
-                       && (in_packet_q || !internal_last_q);
+                       && (in_packet_q || (!internal_last_q && !header_waited_q))
+                       && !read_block[internal_tag.tag[0]];
   assign retire_pop = internal_go && pick_retire;
   assign handback_pop = internal_go && !pick_retire;
   assign internal_tag = pick_retire ? retire.tag : handback_pop_tag;
 
   // A sweep's slots leave the turn as it was, so headers still get every
-  // other slot that the sweep leaves
+  // other slot that the sweep leaves. A header that its bank held takes the
+  // next slot ahead of the sweep and internal events, so that a bank conflict
+  // adds one cycle to its wait and no more.
+  assign header_bank_held = rsp_valid_i && !in_packet_q && enabled && !r1_stall && !sweep_turn
+                            && write_room && !internal_go && read_block[rsp_tag[0]];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       internal_last_q   <= 1'b0;
+      header_waited_q   <= 1'b0;
       prefer_handback_q <= 1'b0;
     end else begin
+      header_waited_q <= header_bank_held;
       if (!sweep_turn) begin
         internal_last_q <= internal_go;
       end
@@ -342,11 +426,11 @@ module trm_tracker
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
   assign rsp_ready_o = enabled && !r1_stall && !sweep_turn && write_room
-                       && (in_packet_q || !internal_go);
+                       && (in_packet_q || (!internal_go && !(rsp_valid_i && read_block[rsp_tag[0]])));
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
-  assign sweep_turn = sweep_active_q && sweep_odd_q;
-  assign sweep_read = sweep_turn && !r1_stall;
+  assign sweep_turn = sweep_active_q && sweep_odd_q && !header_waited_q;
+  assign sweep_read = sweep_turn && !r1_stall && !read_block[sweep_ptr_q[0]];
 
   // Sweep every entry once for the failed node
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,9 +530,8 @@ module trm_tracker
     r0_event.status_bad = (r0_event.status != ST_OK);
   end
 
-  // Live, first-event and swept bits, written by issue and by the pipeline
+  // Live and swept bits, written by issue and by the pipeline
   logic [NumTags-1:0] live_q, live_d;
-  logic [NumTags-1:0] first_q, first_d;
   logic [NumTags-1:0] swept_q, swept_d;
   logic r1_same_tag;
 
@@ -456,15 +539,10 @@ module trm_tracker
 
   always_comb begin
     live_d  = live_q;
-    first_d = first_q;
     swept_d = swept_q;
     if (commit) begin
       live_d[commit_tag]  = 1'b1;
-      first_d[commit_tag] = 1'b1;
       swept_d[commit_tag] = 1'b0;
-    end
-    if (r1_go && r1.match) begin
-      first_d[r1_q.tag] = 1'b0;
     end
     if (r1_go && r1.sweep_hit && !r1.complete) begin
       swept_d[r1_q.tag] = 1'b1;
@@ -478,11 +556,9 @@ module trm_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q  <= '0;
-      first_q <= '0;
       swept_q <= '0;
     end else begin
       live_q  <= live_d;
-      first_q <= first_d;
       swept_q <= swept_d;
     end
   end
@@ -500,7 +576,6 @@ module trm_tracker
     if (r0_load) begin
       r1_q <= r0_event;
       r1_live_q <= live_q[r0_tag] && !(r1_same_tag && r1.complete);
-      r1_first_q <= first_q[r0_tag] && !(r1_same_tag && r1.match);
       bypass_valid_q <= r1_same_tag && r1.match;
       if (r1_same_tag && r1.match) begin
         bypass_q <= progress_wdata;
@@ -522,7 +597,6 @@ module trm_tracker
       .valid_i       (r1_valid_q),
       .event_i       (r1_q),
       .live_i        (r1_live_q),
-      .first_i       (r1_first_q),
       .entry_i       (entry_rdata),
       .progress_i    (bypass_valid_q ? bypass_q : progress_rdata),
       .sweep_active_i(sweep_active_q),
@@ -532,8 +606,44 @@ module trm_tracker
       .cpl_o         (r1_cpl)
   );
 
-  assign progress_we = r1_go && r1.match;
-  assign progress_waddr = r1_q.tag;
+  // Take the read data while the event waits, because a write to its bank
+  // leaves the macro output undefined
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r1_fresh_q <= 1'b0;
+    end else begin
+      r1_fresh_q <= r0_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r1_fresh_q && r1_stall) begin
+      r1_hold_q <= ram_rdata;
+    end
+  end
+
+  assign r1_word = r1_fresh_q ? ram_rdata : r1_hold_q;
+  assign entry_rdata = r1_word.entry;
+  assign progress_rdata = r1_word.progress;
+
+  // Write the whole word back a cycle later, and nothing for an entry that
+  // completes
+  assign progress_we = r1_go && r1.match && !r1.complete;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      update_valid_q <= 1'b0;
+    end else begin
+      update_valid_q <= progress_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (progress_we) begin
+      update_tag_q  <= r1_q.tag;
+      update_word_q <= '{entry: entry_rdata, progress: progress_wdata, held: r1_word.held};
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Local writes
@@ -599,18 +709,15 @@ module trm_tracker
     handback_entry.counter = entry_rdata.counter;
     handback_entry.event_on_success = entry_rdata.event_on_success;
     handback_entry.event_queue = entry_rdata.event_queue;
-    handback_entry.length_low = entry_rdata.length[PageW:0];
-    handback_entry.earlier = entry_rdata.remaining;
+    handback_entry.length = entry_rdata.length;
     handback_entry.remote_addr = entry_rdata.remote_addr;
     handback_entry.local_addr = entry_rdata.local_addr;
+    handback_entry.held = r1_word.held;
   end
 
   trm_tracker_handback u_handback (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .held_we_i     (commit && issue_held),
-      .held_waddr_i  (commit_tag),
-      .held_wdata_i  (issue_held_fields),
       .ready_valid_i (r1_go && r1.push),
       .ready_tag_i   (handback_entry.tag),
       .pop_valid_o   (handback_pop_valid),
@@ -739,11 +846,31 @@ module trm_tracker
   // Checks
   // ---------------------------------------------------------------------------
 
+  // Count the cycles that a commit has waited for its bank
+`ifndef SYNTHESIS
+  logic [1:0] commit_held_cycles_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_held_cycles_q <= '0;
+    end else if (!commit_held) begin
+      commit_held_cycles_q <= '0;
+    end else if (commit_held_cycles_q != 2'd3) begin
+      commit_held_cycles_q <= commit_held_cycles_q + 1'b1;
+    end
+  end
+`endif
+
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_o, cpl_ready_i, cpl_o)
   `TRM_ASSERT(IssueOnlyFreeTag_A, commit |-> !live_q[commit_tag])
   `TRM_ASSERT(CompleteOnlyLive_A, (r1_go && r1.complete) |-> live_q[r1_q.tag])
   `TRM_ASSERT(OneHeaderSlot_A, !(internal_go && rsp_header) && !(internal_go && sweep_read))
   `TRM_ASSERT(ActiveBounded_A, 32'(active_q) <= NumTags)
+  `TRM_ASSERT(EntryReadTaken_A, entry_re |-> entry_read_ready)
+  `TRM_ASSERT(CommitHeldAtMostThree_A, !(commit_held && (commit_held_cycles_q == 2'd3)))
+  `TRM_ASSERT(EntryWritesTaken_A, write_ready == write_valid)
+  `TRM_ASSERT(EntryBanksNeverDrain_A, bank_draining == '0)
+  `TRM_ASSERT(NoReadOfHeldBank_A, !(entry_re && read_block[entry_raddr[0]]))
   `TRM_ASSERT(ActiveCountsLive_A, 32'(active_q) == 32'($countones(live_q)))
   `TRM_ASSERT(SweptOnlyLive_A, (swept_q & ~live_q) == '0)
   `TRM_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_i)

@@ -17,7 +17,6 @@ module trm_tracker_decide
     input trm_trk_event_t    event_i,
     // verilator lint_on UNUSEDSIGNAL
     input logic              live_i,
-    input logic              first_i,
     input trm_trk_entry_t    entry_i,
     input trm_trk_progress_t progress_i,
 
@@ -63,13 +62,13 @@ module trm_tracker_decide
                      && (entry_i.dest[MapIndexW-1:0] == sweep_node_i);
   assign handback = (event_i.kind == KindHandback);
 
-  // State of the entry, from issue until the first update
-  assign rem_eff = first_i ? entry_i.remaining : progress_i.remaining;
-  assign pending_eff = first_i ? '0 : progress_i.pending;
-  assign status_eff = first_i ? ST_OK : progress_i.status;
-  assign handed_eff = !first_i && progress_i.handed;
-  assign queued_eff = !first_i && progress_i.queued;
-  assign swept_eff = !first_i && progress_i.swept;
+  // State of the entry, with the update of the cycle before
+  assign rem_eff = progress_i.remaining;
+  assign pending_eff = progress_i.pending;
+  assign status_eff = progress_i.status;
+  assign handed_eff = progress_i.handed;
+  assign queued_eff = progress_i.queued;
+  assign swept_eff = progress_i.swept;
   assign held_now = entry_i.held && !handed_eff;
   assign status_bad = (status_eff != ST_OK) || event_i.status_bad;
 

@@ -9,11 +9,6 @@ module trm_tracker_handback
     input logic clk_i,
     input logic rst_ni,
 
-    // held segment fields, written at issue
-    input logic                     held_we_i,
-    input logic          [TagW-1:0] held_waddr_i,
-    input trm_trk_held_t            held_wdata_i,
-
     // tags whose earlier segments are all acknowledged
     input logic     ready_valid_i,
     input trm_tag_t ready_tag_i,
@@ -47,13 +42,11 @@ module trm_tracker_handback
   logic work_valid_q;
   logic work_take;
   trm_trk_handback_t entry_q;
-  trm_trk_held_t held_rdata;
-  trm_trk_held_t held;
-  logic held_read_q;
-  logic held_write_ready;
-  logic held_read_ready;
-  logic held_draining;
   logic entry_valid_q;
+  logic earlier_valid_q;
+  logic [PageW-1:0] end_lane;
+  logic [PageW:0] last_bytes;
+  logic [LengthW-1:0] earlier_q;
   logic [PageW:0] last_bytes_q;
   logic [AddrW-1:0] last_remote_q;
   logic [AddrW-1:0] last_local_q;
@@ -81,51 +74,16 @@ module trm_tracker_handback
   assign pop_tag_o = ready_head;
   assign pop = pop_valid_o && pop_ready_i;
 
-  // Keep the held fields in one-port macros. Pops are at least two cycles
-  // apart, because one entry is read at a time, so a write that meets a pop
-  // waits in the wrapper's write buffer for one cycle and is never refused.
-  trm_ram_banked #(
-      .Width($bits(trm_trk_held_t)),
-      .Depth(NumTags),
-      .Banks(1)
-  ) u_held (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_valid_i   (pop),
-      .read_ready_o   (held_read_ready),
-      .read_addr_i    (ready_head.tag),
-      .read_data_o    (held_rdata),
-      .write_valid_i  (held_we_i),
-      .write_ready_o  (held_write_ready),
-      .write_addr_i   (held_waddr_i),
-      .write_data_i   (held_wdata_i),
-      .bank_draining_o(held_draining)
-  );
-
-  // Take the read data in the cycle after the pop, because a later write
-  // leaves the macro output undefined
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      held_read_q <= 1'b0;
-    end else begin
-      held_read_q <= pop;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (held_read_q) begin
-      held <= held_rdata;
-    end
-  end
-
   assign work_take = work_valid_o && work_ready_i;
 
-  // Hold the entry, then its last segment's place, which takes a register of
-  // its own because the 64-bit adds do not fit behind the work merge
+  // Hold the entry, then the bytes before the last segment, then its place,
+  // each in a register of its own because the adds do not fit behind the
+  // entry read or the work merge
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       inflight_q <= 1'b0;
       entry_valid_q <= 1'b0;
+      earlier_valid_q <= 1'b0;
       work_valid_q <= 1'b0;
     end else begin
       if (pop) begin
@@ -133,8 +91,9 @@ module trm_tracker_handback
       end else if ((result_valid_i && !result_send_i) || work_take) begin
         inflight_q <= 1'b0;
       end
-      entry_valid_q <= result_valid_i && result_send_i;
-      if (entry_valid_q) begin
+      entry_valid_q   <= result_valid_i && result_send_i;
+      earlier_valid_q <= entry_valid_q;
+      if (earlier_valid_q) begin
         work_valid_q <= 1'b1;
       end else if (work_take) begin
         work_valid_q <= 1'b0;
@@ -172,12 +131,22 @@ module trm_tracker_handback
     return sum;
   endfunction
 
-  // The last segment is at most a page, so the low bits of the length suffice
+  // Find the last segment from the low bits alone, because it is at most a
+  // page and ends where the operation ends
+  assign end_lane   = entry_q.remote_addr[PageW-1:0] + entry_q.length[PageW-1:0] - 1'b1;
+  assign last_bytes = {1'b0, end_lane} + 1'b1;
+
   always_ff @(posedge clk_i) begin
     if (entry_valid_q) begin
-      last_bytes_q  <= entry_q.length_low - entry_q.earlier[PageW:0];
-      last_remote_q <= add_offset(entry_q.remote_addr, entry_q.earlier);
-      last_local_q  <= add_offset(entry_q.local_addr, entry_q.earlier);
+      earlier_q <= entry_q.length - LengthW'(last_bytes);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (earlier_valid_q) begin
+      last_bytes_q  <= last_bytes;
+      last_remote_q <= add_offset(entry_q.remote_addr, earlier_q);
+      last_local_q  <= add_offset(entry_q.local_addr, earlier_q);
     end
   end
 
@@ -188,17 +157,17 @@ module trm_tracker_handback
     work_o.queue = entry_q.queue;
     work_o.cmd.opcode = OP_PUT_SIGNAL;
     work_o.cmd.flags.reserved[WorkHandbackFlag] = 1'b1;
-    work_o.cmd.flags.signal_add = held.signal_add;
+    work_o.cmd.flags.signal_add = entry_q.held.signal_add;
     work_o.cmd.flags.event_on_success = entry_q.event_on_success;
     work_o.cmd.dest = entry_q.dest;
     work_o.cmd.length = 32'(last_bytes_q);
     work_o.cmd.local_addr = last_local_q;
     work_o.cmd.remote_addr = last_remote_q;
-    work_o.cmd.rkey = held.rkey;
+    work_o.cmd.rkey = entry_q.held.rkey;
     work_o.cmd.counter = entry_q.counter;
     work_o.cmd.event_queue = entry_q.event_queue;
-    work_o.cmd.payload[PaySignalAddrLsb+:64] = held.signal_addr;
-    work_o.cmd.payload[PaySignalValueLsb+:64] = held.signal_value;
+    work_o.cmd.payload[PaySignalAddrLsb+:64] = entry_q.held.signal_addr;
+    work_o.cmd.payload[PaySignalValueLsb+:64] = entry_q.held.signal_value;
   end
 
   assign work_valid_o = work_valid_q;
@@ -206,12 +175,10 @@ module trm_tracker_handback
 
   // Checks
   `TRM_ASSERT(ReadyNeverFull_A, ready_valid_i |-> ready_push_ready)
-  `TRM_ASSERT(HeldWriteTaken_A, held_we_i |-> held_write_ready)
-  `TRM_ASSERT(HeldReadTaken_A, pop |-> held_read_ready)
-  `TRM_ASSERT(HeldNeverDrains_A, !held_draining)
-  `TRM_ASSERT(HeldBeforeWork_A, entry_valid_q |-> !held_read_q)
   `TRM_ASSERT(ReadyBounded_A, 32'(ready_count) <= NumTags)
-  `TRM_ASSERT(ResultOfPop_A, result_valid_i |-> (inflight_q && !entry_valid_q && !work_valid_q))
+  `TRM_ASSERT(
+      ResultOfPop_A,
+      result_valid_i |-> (inflight_q && !entry_valid_q && !earlier_valid_q && !work_valid_q))
   `TRM_ASSERT(WorkOfPop_A, work_valid_q |-> inflight_q)
   `TRM_ASSERT(
       LastSegmentInPage_A,

@@ -21,11 +21,14 @@ module trm_tracker_issue
     output logic       busy_o,
 
     // entry of a live operation
-    output logic                      commit_o,
-    output logic           [TagW-1:0] commit_tag_o,
-    output trm_trk_entry_t            entry_o,
-    output logic                      held_o,
-    output trm_trk_held_t             held_fields_o,
+    output logic                         commit_want_o,
+    input  logic                         commit_ready_i,
+    output logic                         commit_o,
+    output logic           [   TagW-1:0] commit_tag_o,
+    output trm_trk_entry_t               entry_o,
+    output logic           [LengthW-1:0] remaining_o,
+    output logic                         held_o,
+    output trm_trk_held_t                held_fields_o,
 
     // handed-back segments, which go ahead of new work
     input  logic      handback_valid_i,
@@ -82,10 +85,11 @@ module trm_tracker_issue
   logic drop_out_valid;
   logic [$clog2(DropDepth+1)-1:0] drop_count;
 
-  // Move on only when both possible outlets have room, and let a handed-back
+  // Move on only when every possible outlet has room, and let a handed-back
   // segment go first
-  assign s1_go = s1_valid_q && work_in_ready && failed_in_ready && drop_in_ready
-                 && !handback_valid_i;
+  assign commit_want_o = s1_valid_q && work_in_ready && failed_in_ready && drop_in_ready
+                         && !handback_valid_i;
+  assign s1_go = commit_want_o && commit_ready_i;
   assign issue_ready_o = enabled_i && !block_i && (!s1_valid_q || s1_go);
   assign issue_accept = issue_valid_i && issue_ready_o;
   assign lookup_valid_o = issue_accept;
@@ -155,13 +159,17 @@ module trm_tracker_issue
     entry_o.length = s1_q.op.cmd.length;
     entry_o.local_addr = s1_q.op.cmd.local_addr;
     entry_o.remote_addr = s1_q.op.cmd.remote_addr;
+  end
+
+  // Count the bytes that the fabric owes
+  always_comb begin
     if (s1_q.op.cmd.opcode == OP_ATOMIC) begin
-      entry_o.remaining = s1_q.op.cmd.atomic_op.wide ? LengthW'(AtomicBytesWide)
-                                                     : LengthW'(AtomicBytesNarrow);
+      remaining_o = s1_q.op.cmd.atomic_op.wide ? LengthW'(AtomicBytesWide)
+                                               : LengthW'(AtomicBytesNarrow);
     end else if (held_o) begin
-      entry_o.remaining = earlier;
+      remaining_o = earlier;
     end else begin
-      entry_o.remaining = s1_q.op.cmd.length;
+      remaining_o = s1_q.op.cmd.length;
     end
   end
 

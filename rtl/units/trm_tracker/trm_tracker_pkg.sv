@@ -5,12 +5,9 @@ package trm_tracker_pkg;
   import trm_pkg::*;
 
   // Local write buffer, in beats, and bursts buffered ahead of their locks
-`ifdef TRM_SMALL
   localparam int unsigned WriteBufBeats = 32;
-`else
-  localparam int unsigned WriteBufBeats = 64;
-`endif
   localparam int unsigned WriteBufIdxW = $clog2(WriteBufBeats);
+  localparam int unsigned WriteBufFlopBits = 16 * 1024;
   localparam int unsigned BurstSlots = 16;
 
   // Tag queues of 16 Kbit or less stay in flops, which cost less than macros
@@ -48,7 +45,7 @@ package trm_tracker_pkg;
     KindHandback
   } trm_trk_kind_e;
 
-  // Entry fields written at issue
+  // Entry fields written at issue and never changed
   typedef struct packed {
     logic [GenW-1:0]       gen;
     logic [QueueW-1:0]     queue;
@@ -67,7 +64,6 @@ package trm_tracker_pkg;
     logic [LengthW-1:0]    length;
     logic [AddrW-1:0]      local_addr;
     logic [AddrW-1:0]      remote_addr;
-    logic [LengthW-1:0]    remaining;
   } trm_trk_entry_t;
 
   // Entry fields written by the response pipeline
@@ -143,6 +139,8 @@ package trm_tracker_pkg;
     logic [BurstBeatsW-1:0] beats;
     logic [BurstBytesW-1:0] bytes;
     logic                   poison;
+    logic [LaneW-1:0]       first_lane;  // first byte of the burst in its first beat
+    logic [LaneW-1:0]       end_lane;    // last byte of the burst in its last beat
   } trm_trk_burst_t;
 
   // Write client tag: the grant that the burst holds, which names its entry
@@ -167,18 +165,25 @@ package trm_tracker_pkg;
     logic [63:0] signal_addr;
   } trm_trk_held_t;
 
+  // One entry as stored, in two banks by tag bit 0
+  typedef struct packed {
+    trm_trk_entry_t    entry;
+    trm_trk_progress_t progress;
+    trm_trk_held_t     held;
+  } trm_trk_word_t;
+
   // Entry fields that a handback needs
   typedef struct packed {
-    trm_tag_t          tag;
-    logic [QueueW-1:0] queue;
-    logic [NodeW-1:0]  dest;
-    trm_ctr_ref_t      counter;
-    logic              event_on_success;
-    logic [7:0]        event_queue;
-    logic [PageW:0]    length_low;
-    logic [31:0]       earlier;           // bytes of the segments before the held one
-    logic [AddrW-1:0]  remote_addr;
-    logic [AddrW-1:0]  local_addr;
+    trm_tag_t           tag;
+    logic [QueueW-1:0]  queue;
+    logic [NodeW-1:0]   dest;
+    trm_ctr_ref_t       counter;
+    logic               event_on_success;
+    logic [7:0]         event_queue;
+    logic [LengthW-1:0] length;
+    logic [AddrW-1:0]   remote_addr;
+    logic [AddrW-1:0]   local_addr;
+    trm_trk_held_t      held;
   } trm_trk_handback_t;
 
 endpackage

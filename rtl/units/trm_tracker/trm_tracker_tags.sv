@@ -23,8 +23,10 @@ module trm_tracker_tags
 
   localparam int unsigned FreshW = TagW + 1;
   localparam logic [FreshW-1:0] FreshEnd = FreshW'(Tags);
+  localparam int unsigned ListDepth = Tags / 2;
+  localparam int unsigned ListCountW = $clog2(ListDepth + 1);
   localparam int unsigned FreeCountW = $clog2(Tags + 1);
-  // The return queue fits in flops, which cost less than a macro of its size
+  // The return lists fit in flops, which cost less than macros of their size
   localparam int unsigned QueueFlopBits = 16 * 1024;
 
   logic [FreshW-1:0] fresh_q, fresh_d;
@@ -34,35 +36,51 @@ module trm_tracker_tags
   logic take_fresh;
   logic take_returned;
 
-  logic returned_valid;
-  logic returned_ready;
-  logic returned_push_ready;
-  trm_tag_t returned_tag;
+  logic [1:0] list_push_ready;
+  logic [1:0] list_valid;
+  logic [1:0] list_pop;
+  trm_tag_t [1:0] list_head;
+  logic [1:0][ListCountW-1:0] list_count;
   logic [FreeCountW-1:0] returned_count;
+  logic last_bank_q;
+  logic turn;
+  logic pick;
+  trm_tag_t returned_tag;
 
-  // Returned tags wait here in the order they came back
-  trm_fifo_ram #(
-      .Width   ($bits(trm_tag_t)),
-      .Depth   (Tags),
-      .FlopBits(QueueFlopBits)
-  ) u_returned (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (free_valid_i),
-      .in_ready_o (returned_push_ready),
-      .in_data_i  (free_i),
-      .out_valid_o(returned_valid),
-      .out_ready_i(returned_ready),
-      .out_data_o (returned_tag),
-      .count_o    (returned_count)
-  );
+  // Returned tags wait by entry bank, in the order they came back
+  for (genvar b = 0; b < 2; b++) begin : g_list
+    trm_fifo_ram #(
+        .Width   ($bits(trm_tag_t)),
+        .Depth   (ListDepth),
+        .FlopBits(QueueFlopBits)
+    ) u_returned (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (free_valid_i && (free_i.tag[0] == 1'(b))),
+        .in_ready_o (list_push_ready[b]),
+        .in_data_i  (free_i),
+        .out_valid_o(list_valid[b]),
+        .out_ready_i(list_pop[b]),
+        .out_data_o (list_head[b]),
+        .count_o    (list_count[b])
+    );
+  end
+
+  assign returned_count = FreeCountW'(list_count[0]) + FreeCountW'(list_count[1]);
+
+  // Hand out the banks in turn, and the other bank when the turn's list is
+  // empty
+  assign turn = !last_bank_q;
+  assign pick = list_valid[turn] ? turn : !turn;
+  assign returned_tag = list_head[pick];
 
   // Refill the offer when it is empty or taken
   assign tag_load = !tag_valid_q || (tag_valid_o && tag_ready_i);
   assign take_fresh = tag_load && (fresh_q != FreshEnd);
-  assign take_returned = tag_load && (fresh_q == FreshEnd) && returned_valid;
-  assign returned_ready = take_returned;
+  assign take_returned = tag_load && (fresh_q == FreshEnd) && (list_valid != '0);
+  assign list_pop[0] = take_returned && !pick;
+  assign list_pop[1] = take_returned && pick;
 
   always_comb begin
     fresh_d = fresh_q;
@@ -79,9 +97,15 @@ module trm_tracker_tags
     if (!rst_ni) begin
       fresh_q <= '0;
       tag_valid_q <= 1'b0;
+      last_bank_q <= 1'b1;
     end else begin
       fresh_q <= fresh_d;
       tag_valid_q <= tag_valid_d;
+      if (take_fresh) begin
+        last_bank_q <= fresh_q[0];
+      end else if (take_returned) begin
+        last_bank_q <= pick;
+      end
     end
   end
 
@@ -98,7 +122,8 @@ module trm_tracker_tags
   assign tag_o = tag_q;
 
   // Checks
-  `TRM_ASSERT(ReturnNeverOverflows_A, free_valid_i |-> returned_push_ready)
+  `TRM_ASSERT(ReturnNeverOverflows_A, free_valid_i |-> list_push_ready[free_i.tag[0]])
+  `TRM_ASSERT(ListHeadInBank_A, take_returned |-> (returned_tag.tag[0] == pick))
   `TRM_ASSERT(ReturnedBounded_A, 32'(returned_count) <= Tags)
   `TRM_ASSERT(FreshInRange_A, fresh_q <= FreshEnd)
   `TRM_ASSERT_STABLE_VALID(TagHeld_A, tag_valid_o, tag_ready_i, tag_o)

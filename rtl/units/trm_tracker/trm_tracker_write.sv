@@ -74,13 +74,10 @@ module trm_tracker_write
   localparam int unsigned RoomMargin = 2;
 
   typedef struct packed {
-    logic [KeepW-1:0] strb;
-    logic [DataW-1:0] data;
-  } buf_word_t;
-
-  typedef struct packed {
     logic                   skip;
     logic [BurstBeatsW-1:0] beats;
+    logic [LaneW-1:0]       first_lane;
+    logic [LaneW-1:0]       end_lane;
   } stream_t;
 
   typedef struct packed {
@@ -178,7 +175,6 @@ module trm_tracker_write
   logic                             beat_last;
   logic           [      LaneW-1:0] low_lane;
   logic           [      LaneW-1:0] high_lane;
-  logic           [      KeepW-1:0] seg_mask;
   logic           [ BeatBytesW-1:0] beat_bytes;
   logic                             store;
   logic                             burst_end;
@@ -188,31 +184,27 @@ module trm_tracker_write
   logic           [BurstBeatsW-1:0] burst_beats_q;
   logic           [BurstBytesW-1:0] burst_bytes_q;
   logic                             burst_poison_q;
+  logic           [      LaneW-1:0] burst_first_lane_q;
   trm_trk_burst_t                   burst_new;
 
   logic           [   BufUsedW-1:0] alloc_ptr_q;
   logic [BufUsedW-1:0] free_ptr_q, free_ptr_d;
-  logic      [  BufUsedW-1:0] buf_used;
-  buf_word_t                  buf_wdata;
-  logic                       ram_read;
-  buf_word_t                  ram_rdata;
+  logic [     BufUsedW-1:0] buf_used;
+  logic                     ram_read;
+  logic [        DataW-1:0] ram_rdata;
+  logic [WriteBufBeats-1:0] beat_poison_q;
 
-  logic                       slot_push_ready;
-  logic                       lock_push_ready;
-  logic      [SlotCountW-1:0] slot_count;
-  logic      [SlotCountW-1:0] lock_count;
+  logic                     slot_push_ready;
+  logic                     lock_push_ready;
+  logic [   SlotCountW-1:0] slot_count;
+  logic [   SlotCountW-1:0] lock_count;
 
   // Select the segment's bytes of the beat
   assign beat_first = ctx_first_q;
   assign beat_last = (ctx_left_q == SegBeatsW'(1));
   assign low_lane = beat_first ? ctx_first_lane_q : '0;
   assign high_lane = beat_last ? ctx_end_lane_q : LastLane;
-  assign seg_mask = ({KeepW{1'b1}} << low_lane) & ({KeepW{1'b1}} >> (LastLane - high_lane));
   assign beat_bytes = BeatBytesW'(high_lane) - BeatBytesW'(low_lane) + 1'b1;
-
-  // A poisoned beat is written with no strobes
-  assign buf_wdata.data = w1_data_q;
-  assign buf_wdata.strb = w1_poison_q ? '0 : seg_mask;
 
   // Close the burst at the end of the segment or of the 256-byte block
   assign store = w1_valid_q && ctx_keep_q;
@@ -224,6 +216,8 @@ module trm_tracker_write
     burst_new.beats = (burst_open_q ? burst_beats_q : '0) + 1'b1;
     burst_new.bytes = (burst_open_q ? burst_bytes_q : '0) + BurstBytesW'(beat_bytes);
     burst_new.poison = (burst_open_q && burst_poison_q) || w1_poison_q;
+    burst_new.first_lane = burst_open_q ? burst_first_lane_q : low_lane;
+    burst_new.end_lane = high_lane;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -238,25 +232,38 @@ module trm_tracker_write
 
   always_ff @(posedge clk_i) begin
     if (store && !burst_end) begin
-      burst_beat_q   <= burst_new.beat;
-      burst_beats_q  <= burst_new.beats;
-      burst_bytes_q  <= burst_new.bytes;
+      burst_beat_q <= burst_new.beat;
+      burst_beats_q <= burst_new.beats;
+      burst_bytes_q <= burst_new.bytes;
       burst_poison_q <= burst_new.poison;
+      burst_first_lane_q <= burst_new.first_lane;
     end
   end
 
+  // Keep the beats' data in flops, and form their strobes from the burst's
+  // first and last byte when they leave. A poisoned beat leaves with no
+  // strobes.
   trm_ram_1r1w #(
-      .Width($bits(buf_word_t)),
-      .Depth(WriteBufBeats)
+      .Width   (DataW),
+      .Depth   (WriteBufBeats),
+      .FlopBits(WriteBufFlopBits)
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (store),
       .waddr_i(alloc_ptr_q[WriteBufIdxW-1:0]),
-      .wdata_i(buf_wdata),
+      .wdata_i(w1_data_q),
       .re_i   (ram_read),
       .raddr_i(free_ptr_q[WriteBufIdxW-1:0]),
       .rdata_o(ram_rdata)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_poison_q <= '0;
+    end else if (store) begin
+      beat_poison_q[alloc_ptr_q[WriteBufIdxW-1:0]] <= w1_poison_q;
+    end
+  end
 
   // Take a beat only while the buffer and burst queues have room for it and
   // for one still in flight
@@ -428,6 +435,10 @@ module trm_tracker_write
   logic                                  stream_last;
   logic                                  read_pending_q;
   logic                                  read_last_q;
+  logic      [                LaneW-1:0] read_low_lane;
+  logic      [                LaneW-1:0] read_high_lane;
+  logic      [                KeepW-1:0] read_mask;
+  logic      [                KeepW-1:0] read_strb_q;
   logic      [            OutCountW-1:0] out_count;
   logic                                  out_credit;
   logic                                  out_push_ready;
@@ -436,8 +447,10 @@ module trm_tracker_write
   out_beat_t                             out_head;
   logic      [$clog2(StreamDepth+1)-1:0] stream_count;
 
-  assign stream_new.skip  = drop;
+  assign stream_new.skip = drop;
   assign stream_new.beats = slot.beats;
+  assign stream_new.first_lane = slot.first_lane;
+  assign stream_new.end_lane = slot.end_lane;
 
   trm_fifo #(
       .Width($bits(stream_t)),
@@ -484,14 +497,21 @@ module trm_tracker_write
     end
   end
 
+  // Select the burst's bytes of the beat
+  assign read_low_lane = (stream_beat_q == '0) ? stream.first_lane : '0;
+  assign read_high_lane = stream_last ? stream.end_lane : LastLane;
+  assign read_mask = ({KeepW{1'b1}} << read_low_lane)
+                     & ({KeepW{1'b1}} >> (LastLane - read_high_lane));
+
   always_ff @(posedge clk_i) begin
     if (ram_read) begin
       read_last_q <= stream_last;
+      read_strb_q <= beat_poison_q[free_ptr_q[WriteBufIdxW-1:0]] ? '0 : read_mask;
     end
   end
 
-  assign out_in.data = ram_rdata.data;
-  assign out_in.strb = ram_rdata.strb;
+  assign out_in.data = ram_rdata;
+  assign out_in.strb = read_strb_q;
   assign out_in.last = read_last_q;
 
   trm_fifo #(
