@@ -17,6 +17,8 @@ module tb_trm_tracker;
   localparam longint unsigned RegionBytes = 64'h1_0000;
   localparam int unsigned MaxGetBytes = 12000;
   localparam int unsigned StallLimit = 4;
+  // Cycles from a tag's release in the model until the tracker can hand it out
+  localparam int unsigned BankSlack = 16;
   localparam int unsigned SweepCycles = 4 * NumTags + 200;
 
   typedef enum int {
@@ -277,6 +279,7 @@ module tb_trm_tracker;
     if (!$value$plusargs("lock_delay=%d", lock_delay_max)) lock_delay_max = 20;
     if (!$value$plusargs("work_stall=%d", work_stall)) work_stall = 0;
     if (!$value$plusargs("rsp_rate=%d", rsp_rate)) rsp_rate = 80;
+    if (!$value$plusargs("skew=%d", skew_percent)) skew_percent = 0;
     gating = $test$plusargs("gating");
     if ($test$plusargs("pending")) begin
       get_percent   = 30;
@@ -321,6 +324,26 @@ module tb_trm_tracker;
   int unsigned bursts_written;
   int unsigned write_errors;
   int unsigned local_done;
+
+  // Entry banks: free tags by the model, hand-outs and accesses held by a bank
+  int unsigned skew_percent;
+  int unsigned free_since[NumTags];
+  int unsigned last_handout_cycle;
+  int last_handout_bank;
+  int unsigned handouts;
+  int unsigned same_bank_handouts;
+  int unsigned commits_held;
+  int unsigned headers_held;
+  int unsigned header_held_run;
+  int unsigned header_held_longest;
+  int unsigned commit_held_run;
+  int unsigned commit_held_longest;
+
+  // Free a tag in the model and note when the tracker may hand it out
+  function automatic void set_free(int unsigned index, int unsigned delay = 0);
+    tag_state[index] = TagFree;
+    free_since[index] = cycle + delay;
+  endfunction
 
   // Host writes and interlock
   burst_c data_queue[$];
@@ -770,7 +793,7 @@ module tb_trm_tracker;
     index = int'(op.issue.tag.tag);
     settling[index] = 1'b1;
     live.delete(index);
-    tag_state[index] = TagFree;
+    set_free(index);
     tag_gen[index] = (tag_gen[index] + 1) % (1 << GenW);
     expect_local[int'(op.issue.op.ring_index)] = op;
   endfunction
@@ -875,10 +898,11 @@ module tb_trm_tracker;
   // Clear everything the model holds, as a reset does
   task automatic reset_model();
     for (int unsigned t = 0; t < NumTags; t++) begin
-      tag_state[t] = TagFree;
+      set_free(t);
       tag_gen[t]   = 0;
       settling[t]  = 1'b0;
     end
+    last_handout_bank = -1;
     for (int unsigned n = 0; n < FailMapBits; n++) begin
       map[n] = 1'b0;
       failing[n] = 1'b0;
@@ -962,7 +986,8 @@ module tb_trm_tracker;
         expect_handback.delete(tags[i]);
       end
       live.delete(tags[i]);
-      tag_state[tags[i]] = TagFree;
+      // the sweep reaches the entry within two passes over the entries
+      set_free(tags[i], 4 * NumTags);
       tag_gen[tags[i]]   = (tag_gen[tags[i]] + 1) % (1 << GenW);
       swept++;
     end
@@ -1047,7 +1072,7 @@ module tb_trm_tracker;
     if (int'(hdr.length) >= entry.remaining) begin
       expect_cpl[int'(entry.issue.op.ring_index)] = predict_cpl(entry.issue, entry.status);
       live.delete(index);
-      tag_state[index] = TagFree;
+      set_free(index);
       tag_gen[index]   = (tag_gen[index] + 1) % (1 << GenW);
       return;
     end
@@ -1061,7 +1086,7 @@ module tb_trm_tracker;
       end else begin
         expect_cpl[int'(entry.issue.op.ring_index)] = predict_cpl(entry.issue, entry.status);
         live.delete(index);
-        tag_state[index] = TagFree;
+        set_free(index);
         tag_gen[index]   = (tag_gen[index] + 1) % (1 << GenW);
         return;
       end
@@ -1201,6 +1226,56 @@ module tb_trm_tracker;
     try_finish(op);
   endtask
 
+
+  // Count hand-outs by bank and, when asked, check that they turn between the
+  // banks. A tag goes to the bank of the one before only if no tag of the
+  // other bank had been free in the model for BankSlack cycles when that
+  // offer was loaded.
+  function automatic void check_handout(trm_tag_t tag, bit check_turn);
+    int bank;
+    bank = int'(tag.tag[0]);
+    handouts++;
+    if (bank == last_handout_bank) begin
+      same_bank_handouts++;
+    end
+    if (check_turn && (bank == last_handout_bank)) begin
+      for (int unsigned t = 0; t < NumTags; t++) begin
+        if ((int'(t % 2) != bank) && (tag_state[t] == TagFree)
+            && (free_since[t] + BankSlack <= last_handout_cycle)) begin
+          report($sformatf("tag %0d handed out in bank %0d again while tag %0d was free", tag.tag,
+                           bank, t));
+          break;
+        end
+      end
+    end
+    last_handout_bank  = bank;
+    last_handout_cycle = cycle;
+  endfunction
+
+  // Count the cycles that a commit or a response header waits for its bank
+  task automatic count_bank_holds();
+    if (u_dut.commit_held) begin
+      commits_held++;
+      commit_held_run++;
+      if (commit_held_run > commit_held_longest) commit_held_longest = commit_held_run;
+    end else begin
+      commit_held_run = 0;
+    end
+    if (u_dut.header_bank_held) begin
+      headers_held++;
+      header_held_run++;
+      if (header_held_run > header_held_longest) header_held_longest = header_held_run;
+    end else begin
+      header_held_run = 0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      count_bank_holds();
+    end
+  end
+
   // Sample every handshake at the clock edge, then drive the next cycle
   always @(posedge clk) begin
     trm_issue_t next_issue;
@@ -1307,6 +1382,7 @@ module tb_trm_tracker;
                  tag_gen[tag.tag]
                  ));
         end
+        check_handout(tag, skew_percent != 0);
         tag_state[tag.tag] = TagHeld;
         held.push_back(tag);
       end
@@ -1320,7 +1396,8 @@ module tb_trm_tracker;
         if (map[map_index(issue.op.cmd.dest)]) begin
           failed_at_issue++;
           expect_cpl[int'(issue.op.ring_index)] = predict_cpl(issue, ST_DEST_FAILED);
-          tag_state[index] = TagFree;
+          // its completion waits for cycles without a response in the pipeline
+          set_free(index, 16 * BankSlack);
           tag_gen[index] = (tag_gen[index] + 1) % (1 << GenW);
         end else begin
           live_t entry;
@@ -1539,6 +1616,15 @@ module tb_trm_tracker;
               for (int i = 0; i < pool.size(); i++) begin
                 if ((pool[i].hdr.tag == rsp_packet.hdr.tag) && may_start(pool[i])) begin
                   pick = i;
+                end
+              end
+            end
+            // answer odd tags late when asked, as a slow destination would
+            if (pool[pick].hdr.tag.tag[0] && chance(skew_percent)) begin
+              for (int i = 0; i < pool.size(); i++) begin
+                if (!pool[i].hdr.tag.tag[0] && may_start(pool[i])) begin
+                  pick = i;
+                  break;
                 end
               end
             end
@@ -1809,6 +1895,10 @@ module tb_trm_tracker;
                          min_grants));
       end
     end
+    $display("%s: %0d of %0d tags handed out in the bank of the tag before", name,
+             same_bank_handouts, handouts);
+    $display("%s: %0d commits and %0d response headers held by their bank, longest %0d and %0d cycles",
+             name, commits_held, headers_held, commit_held_longest, header_held_longest);
     if ($test$plusargs("expect_drops") && bursts_dropped_ungranted == 0) begin
       report("no burst was dropped before its grant");
     end
