@@ -1247,7 +1247,7 @@ the old width is given under Today.
        0.48)
      - 281, 59 and 161 bits in three arrays, 1R1W, 40 + 8 + 24 x 128x64
      - one word without the copy of the remaining count, banked by tag
-       bit 0, tags handed out alternately
+       bit 0, tags handed out from the two banks in turn
      - 8 x 256x256
    * - tracker
      - failed-node map
@@ -1261,7 +1261,7 @@ the old width is given under Today.
      - 1,024 x 16
      - one in and one out per operation
      - FIFO, 1R1W, 8 x 128x64
-     - flops (16,384 bits)
+     - two lists by tag bit 0, flops (2 x 8,192 bits)
      - 0
    * - tracker
      - handback queue
@@ -1275,7 +1275,8 @@ the old width is given under Today.
      - 32 x 512
      - one beat in and one out per cycle
      - 64 x 576, 1R1W, 9 x 64x64
-     - flops, byte strobes formed from the burst's first and last byte
+     - flops, byte strobes formed from the burst's first and last byte,
+       a poison bit per beat
      - 0
    * - initiator
      - read-ahead buffer
@@ -1544,9 +1545,10 @@ array carries one access per bank per cycle.
      - 1 per bank
      - issue or completion, one cycle per conflict
    * - tracker entries
-     - 1.44 over two banks, 0.72 per bank with alternate tags
+     - 1.44 over two banks at most, 0.72 per bank with alternate tags,
+       less because a response that completes its entry writes nothing
      - 1 per bank
-     - record or response, one cycle per conflict
+     - record (at most three cycles) or response header
    * - read-ahead buffer
      - at most 1 read and 1 write, only while both slots are busy
      - 1
@@ -1594,10 +1596,101 @@ Arrays moved so far
 The host memory port has its final organization. Its synthesis alone
 (``make synth-trm_host_port``) holds eight ``fakeram7_256x256`` macros, where
 its wrapper instances gave 66 before, and its write owners and response codes
-are registers. In the tracker, the free tags and the handback queue are in
-flops and the held segment fields are in four one-port 256x256 macros, which
-brings the tracker from 98 macros to 62. The held fields are still to be
-merged into the banked entry word. Every other unit keeps today's arrays.
+are registers. The request tracker also has its final organization, which
+is described below. Its wrapper instances at full size with
+``TRM_ASAP7_MACROS`` come to nine macros (eight ``fakeram7_256x256`` and the
+failed-node map's ``fakeram7_2048x39``), where they gave 98 before. Every
+other unit keeps today's arrays.
+
+Tracker entry banks
+~~~~~~~~~~~~~~~~~~~
+
+Each tracker entry is one 469-bit word: the fields written at issue (249
+bits), the progress fields that the response pipeline updates (59 bits) and
+the command fields of a held last segment (161 bits). The words are placed
+in two one-port banks of 512 words by tag bit 0 (``trm_ram_banked``, four
+256x256 macros per bank). The word keeps one remaining count, the bytes that
+the fabric still owes, and issue writes it with the rest of the word, so no
+entry needs a first-update flag. A handback finds the bytes before the held
+segment from the length and the low bits of the remote address, in a
+register stage of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Access
+     - Port
+     - When
+   * - record
+     - write
+     - once per operation that takes an entry
+   * - response, sweep step, write retirement or handback
+     - read
+     - in the stage before the decision
+   * - write-back
+     - write
+     - a cycle after the decision, only for an entry that stays live
+
+Every access that the tracker offers to the banks is taken in its cycle, and
+the wrapper never has to hold one. To keep it so, the tracker follows each
+bank's write buffer, which fills when a write meets a read and empties in a
+cycle without a read, and it holds the access that would meet a full buffer:
+
+* A read waits while a write goes to its bank and the bank's buffer is full.
+* A record waits for a write-back to its bank, and for one cycle when its
+  bank's buffer is full. After that cycle, reads of its bank wait for it, so
+  a record waits at most three cycles (``CommitHeldAtMostThree_A``).
+* A response header that its bank held takes the next slot ahead of the
+  sweep and of internal events.
+
+The write-back reaches a read of the same entry in its cycle through the
+wrapper's forwarding, and the progress bypass covers the event right behind
+the decision as before. An event that waits in the decision stage keeps its
+read word in a register, because a write to its bank leaves the macro output
+undefined.
+
+Returned tags wait in two lists by tag bit 0 (flops, 512 x 16 each). The
+next tag comes from the list of the other bank than the tag before, and
+from the same bank only when that list is empty, so records and responses
+turn between the banks while both lists hold tags. A destination that holds
+most tags of one bank empties that list, and hand-outs then stay in the
+other bank.
+
+The get data write buffer holds 32 beats of data in flops (16,384 bits). A
+beat's byte strobes are formed from its burst's first and last byte as it
+leaves the buffer, and a poisoned beat, marked by one bit per beat, leaves
+with none.
+
+The unit tests count the cycles that a record or a response header waits for
+its bank. ``trk_bank_skew_full`` answers odd tags late, as a slow destination
+would, and checks that a tag goes to the bank of the tag before only while no
+tag of the other bank is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Tags handed out
+     - In the bank of the tag before
+     - Records held
+     - Headers held
+     - Longest wait, record and header
+   * - ``trk_random_full``
+     - 3,004
+     - 670
+     - 566
+     - 412
+     - 3 and 2 cycles
+   * - ``trk_bank_skew_full``
+     - 4,004
+     - 2,225
+     - 2,220
+     - 3,514
+     - 3 and 3 cycles
+
+At the top level, ``inline_put_rate`` measures 0.502 operations per cycle
+against 0.48, every round of the ``fence_latency`` tests measures 6 cycles,
+and ``e2e_get_fill`` fills the local writes in every cycle.
 
 Per-queue state
 ~~~~~~~~~~~~~~~

@@ -400,7 +400,7 @@ module trm_tracker
   // A sweep's slots leave the turn as it was, so headers still get every
   // other slot that the sweep leaves. A header that its bank held takes the
   // next slot ahead of the sweep and internal events, so that a bank conflict
-  // adds one cycle to its wait and no more.
+  // does not also cost it its turn.
   assign header_bank_held = rsp_valid_i && !in_packet_q && enabled && !r1_stall && !sweep_turn
                             && write_room && !internal_go && read_block[rsp_tag[0]];
 
