@@ -265,18 +265,21 @@ Targets missed
   62 on the atomic unit's ticket counts (125.8 ps in the block against
   292.7 ps alone, from the interlock writers' head registers) and 1 in the
   tracker.
-* The tracker, synthesized alone (``make synth-trm_tracker``), meets 2.5 ns
-  by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
-  are the progress bypass register, which takes the decision stage's own
-  progress update back into the same stage in one cycle.
+* A response header can wait for its entry bank, up to three cycles in the
+  unit tests, while a write-back goes to a bank whose write buffer is full
+  or a record has waited for its bank. An acknowledgement that meets such a
+  conflict reaches the ordering unit later, so the fence latency of 6 cycles
+  holds only when the last pre-fence acknowledgement meets none. The
+  ``fence_latency`` tests measure 6 cycles, and no test places a conflict on
+  that acknowledgement.
 * The organization of the arrays in the microarchitecture notes (section
   Arrays) comes to 57 macros, above the 51 that the power rule allows with a
   full-load logic power of 130 mW. It meets the rule from 142.6 mW, which the
   full-load run with four data channels busy in 90% of its cycles has not yet
   measured. The four further reductions listed there reach 51 at a cost in
   rate margin. Only the host memory port has been moved to that organization
-  (66 macros to 8), and the tracker in part (98 to 62), so the design holds
-  413 macros.
+  (66 macros to 8) and the tracker (98 to 9), so the design holds 360
+  macros.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform
