@@ -1254,7 +1254,7 @@ module tb_trm_tracker;
 
   // Count the cycles that a commit or a response header waits for its bank
   task automatic count_bank_holds();
-    if (u_dut.commit_held) begin
+    if (u_dut.u_entries.commit_held) begin
       commits_held++;
       commit_held_run++;
       if (commit_held_run > commit_held_longest) commit_held_longest = commit_held_run;

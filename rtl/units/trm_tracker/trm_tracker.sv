@@ -207,39 +207,16 @@ module trm_tracker
   // Entries
   // ---------------------------------------------------------------------------
 
-  localparam int unsigned Banks = 2;
-  localparam int unsigned UpdatePort = 0;
-  localparam int unsigned CommitPort = 1;
-
   logic entry_re;
   logic [TagW-1:0] entry_raddr;
-  logic entry_read_ready;
-  trm_trk_word_t ram_rdata;
   trm_trk_word_t r1_word;
-  trm_trk_word_t r1_hold_q;
-  logic r1_fresh_q;
   trm_trk_entry_t entry_rdata;
   trm_trk_progress_t progress_rdata;
   trm_trk_progress_t progress_wdata;
   logic progress_we;
   trm_trk_word_t commit_word;
-  logic commit_bank;
-  logic commit_wait_q;
-  logic commit_held;
-
-  logic update_valid_q;
-  logic [TagW-1:0] update_tag_q;
-  trm_trk_word_t update_word_q;
-
-  logic [1:0] write_valid;
-  logic [1:0] write_ready;
-  logic [1:0][TagW-1:0] write_addr;
-  trm_trk_word_t [1:0] write_data;
-  logic [Banks-1:0] bank_draining;
-  logic [Banks-1:0] bank_full_q;
-  logic [Banks-1:0] bank_write;
-  logic [Banks-1:0] bank_read;
-  logic [Banks-1:0] read_block;
+  trm_trk_word_t update_word;
+  logic [1:0] read_block;
 
   // A new entry starts with nothing received and the fabric's bytes owed
   always_comb begin
@@ -253,63 +230,25 @@ module trm_tracker
     commit_word.held = issue_held ? issue_held_fields : '0;
   end
 
-  // Entries in two one-port banks by tag bit 0. Every access that is offered
-  // to the banks is taken in its cycle, because the access that would meet a
-  // full write buffer is held here instead: a read waits for a write to its
-  // bank, and a commit waits for an update to its bank.
-  assign write_valid[UpdatePort] = update_valid_q;
-  assign write_addr[UpdatePort]  = update_tag_q;
-  assign write_data[UpdatePort]  = update_word_q;
-  assign write_valid[CommitPort] = commit;
-  assign write_addr[CommitPort]  = commit_tag;
-  assign write_data[CommitPort]  = commit_word;
-
-  trm_ram_banked #(
-      .Width     ($bits(trm_trk_word_t)),
-      .Depth     (NumTags),
-      .Banks     (Banks),
-      .ReadPorts (1),
-      .WritePorts(2)
-  ) u_entries (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_valid_i   (entry_re),
-      .read_ready_o   (entry_read_ready),
-      .read_addr_i    (entry_raddr),
-      .read_data_o    (ram_rdata),
-      .write_valid_i  (write_valid),
-      .write_ready_o  (write_ready),
-      .write_addr_i   (write_addr),
-      .write_data_i   (write_data),
-      .bank_draining_o(bank_draining)
+  // Entries in two one-port banks by tag bit 0
+  trm_tracker_entries u_entries (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .commit_want_i (commit_want),
+      .commit_ready_o(commit_ready),
+      .commit_i      (commit),
+      .commit_tag_i  (commit_tag),
+      .commit_word_i (commit_word),
+      .read_block_o  (read_block),
+      .read_i        (entry_re),
+      .read_tag_i    (entry_raddr),
+      .load_i        (r0_load),
+      .stall_i       (r1_stall),
+      .word_o        (r1_word),
+      .update_i      (progress_we),
+      .update_tag_i  (r1_q.tag),
+      .update_word_i (update_word)
   );
-
-  // A commit gives way to an update of its bank, and to a full write buffer
-  // for one cycle, after which reads of its bank give way to it
-  assign commit_bank = commit_tag[0];
-  assign commit_ready = !(update_valid_q && (update_tag_q[0] == commit_bank))
-                        && (!bank_full_q[commit_bank] || commit_wait_q);
-  assign commit_held = commit_want && !commit_ready;
-
-  for (genvar b = 0; b < Banks; b++) begin : g_bank
-    assign bank_write[b] = (update_valid_q && (update_tag_q[0] == 1'(b)))
-                           || (commit && (commit_bank == 1'(b)));
-    assign bank_read[b] = entry_re && (entry_raddr[0] == 1'(b));
-    assign read_block[b] = (bank_full_q[b] && bank_write[b])
-                           || (commit_wait_q && commit_want && (commit_bank == 1'(b)));
-  end
-
-  // Follow the banks' write buffers, which fill when a write meets a read and
-  // drain in a cycle without a read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      bank_full_q   <= '0;
-      commit_wait_q <= 1'b0;
-    end else begin
-      bank_full_q   <= (bank_write & (bank_read | bank_full_q)) | (bank_full_q & bank_read);
-      commit_wait_q <= commit_held;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // Response pipeline
@@ -426,7 +365,8 @@ module trm_tracker
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
   assign rsp_ready_o = enabled && !r1_stall && !sweep_turn && write_room
-                       && (in_packet_q || (!internal_go && !(rsp_valid_i && read_block[rsp_tag[0]])));
+                       && (in_packet_q
+                           || (!internal_go && !(rsp_valid_i && read_block[rsp_tag[0]])));
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
   assign sweep_turn = sweep_active_q && sweep_odd_q && !header_waited_q;
@@ -606,44 +546,12 @@ module trm_tracker
       .cpl_o         (r1_cpl)
   );
 
-  // Take the read data while the event waits, because a write to its bank
-  // leaves the macro output undefined
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_fresh_q <= 1'b0;
-    end else begin
-      r1_fresh_q <= r0_load;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (r1_fresh_q && r1_stall) begin
-      r1_hold_q <= ram_rdata;
-    end
-  end
-
-  assign r1_word = r1_fresh_q ? ram_rdata : r1_hold_q;
   assign entry_rdata = r1_word.entry;
   assign progress_rdata = r1_word.progress;
 
-  // Write the whole word back a cycle later, and nothing for an entry that
-  // completes
+  // Write the word back, and nothing for an entry that completes
   assign progress_we = r1_go && r1.match && !r1.complete;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      update_valid_q <= 1'b0;
-    end else begin
-      update_valid_q <= progress_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (progress_we) begin
-      update_tag_q  <= r1_q.tag;
-      update_word_q <= '{entry: entry_rdata, progress: progress_wdata, held: r1_word.held};
-    end
-  end
+  assign update_word = '{entry: entry_rdata, progress: progress_wdata, held: r1_word.held};
 
   // ---------------------------------------------------------------------------
   // Local writes
@@ -846,31 +754,11 @@ module trm_tracker
   // Checks
   // ---------------------------------------------------------------------------
 
-  // Count the cycles that a commit has waited for its bank
-`ifndef SYNTHESIS
-  logic [1:0] commit_held_cycles_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      commit_held_cycles_q <= '0;
-    end else if (!commit_held) begin
-      commit_held_cycles_q <= '0;
-    end else if (commit_held_cycles_q != 2'd3) begin
-      commit_held_cycles_q <= commit_held_cycles_q + 1'b1;
-    end
-  end
-`endif
-
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_o, cpl_ready_i, cpl_o)
   `TRM_ASSERT(IssueOnlyFreeTag_A, commit |-> !live_q[commit_tag])
   `TRM_ASSERT(CompleteOnlyLive_A, (r1_go && r1.complete) |-> live_q[r1_q.tag])
   `TRM_ASSERT(OneHeaderSlot_A, !(internal_go && rsp_header) && !(internal_go && sweep_read))
   `TRM_ASSERT(ActiveBounded_A, 32'(active_q) <= NumTags)
-  `TRM_ASSERT(EntryReadTaken_A, entry_re |-> entry_read_ready)
-  `TRM_ASSERT(CommitHeldAtMostThree_A, !(commit_held && (commit_held_cycles_q == 2'd3)))
-  `TRM_ASSERT(EntryWritesTaken_A, write_ready == write_valid)
-  `TRM_ASSERT(EntryBanksNeverDrain_A, bank_draining == '0)
-  `TRM_ASSERT(NoReadOfHeldBank_A, !(entry_re && read_block[entry_raddr[0]]))
   `TRM_ASSERT(ActiveCountsLive_A, 32'(active_q) == 32'($countones(live_q)))
   `TRM_ASSERT(SweptOnlyLive_A, (swept_q & ~live_q) == '0)
   `TRM_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_i)
