@@ -216,6 +216,9 @@ module trm_tracker
   logic progress_we;
   trm_trk_word_t commit_word;
   trm_trk_word_t update_word;
+  logic r0_load;
+  logic r1_stall;
+  trm_trk_event_t r1_q;
   logic [1:0] read_block;
 
   // A new entry starts with nothing received and the fabric's bytes owed
@@ -283,7 +286,6 @@ module trm_tracker
   trm_tag_t internal_tag;
 
   logic [TagW-1:0] r0_tag;
-  logic r0_load;
   trm_trk_event_t r0_event;
   logic sweep_odd_q;
   logic sweep_turn;
@@ -293,8 +295,6 @@ module trm_tracker
 
   logic r1_valid_q;
   logic r1_go;
-  logic r1_stall;
-  trm_trk_event_t r1_q;
   logic [AddrW-1:0] r1_local_q;
   logic [63:0] r1_value_q;
   logic r1_live_q;
