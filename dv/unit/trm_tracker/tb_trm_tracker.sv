@@ -1231,7 +1231,7 @@ module tb_trm_tracker;
   // banks. A tag goes to the bank of the one before only if no tag of the
   // other bank had been free in the model for BankSlack cycles when that
   // offer was loaded.
-  function automatic void check_handout(trm_tag_t tag, bit check_turn);
+  task automatic check_handout(trm_tag_t tag, bit check_turn);
     int bank;
     bank = int'(tag.tag[0]);
     handouts++;
@@ -1250,7 +1250,7 @@ module tb_trm_tracker;
     end
     last_handout_bank  = bank;
     last_handout_cycle = cycle;
-  endfunction
+  endtask
 
   // Count the cycles that a commit or a response header waits for its bank
   task automatic count_bank_holds();
