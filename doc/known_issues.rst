@@ -398,25 +398,25 @@ Targets missed
   180.7 ps, short of the 200 ps margin, at three bits of the request's last
   byte in the check pipeline (``u_check.entry_last_q``), which the table
   change left as it was.
-* The tracker, synthesized alone (``make synth-trm_tracker``), meets 2.5 ns
-  by 148.8 ps, short of the 200 ps margin. Its five endpoints under 200 ps
-  are the progress bypass register, which takes the decision stage's own
-  progress update back into the same stage in one cycle.
+* A response header can wait for its entry bank, up to three cycles in the
+  unit tests, while a write-back goes to a bank whose write buffer is full
+  or a record has waited for its bank. An acknowledgement that meets such a
+  conflict reaches the ordering unit later, so the fence latency of 6 cycles
+  holds only when the last pre-fence acknowledgement meets none. The
+  ``fence_latency`` tests measure 6 cycles, and no test places a conflict on
+  that acknowledgement.
 * The organization of the arrays in the microarchitecture notes (section
   Arrays) comes to 57 macros, above the 51 that the power rule allows with a
   full-load logic power of 130 mW. It meets the rule from 142.6 mW, which the
   full-load run with four data channels busy in 90% of its cycles has not yet
   measured. The four further reductions listed there reach 51 at a cost in
-  rate margin. Only the host memory port has been moved to that organization
-  (66 macros to 8), and the tracker in part (98 to 62), so the design holds
-  413 macros.
-* The tracker's entries are still in 40 register-file macros. Two one-port
-  banks by the tag's low bit, with a commit that waits until its entry write
-  is sure to be taken and entry reads that wait while a bank drains, passed
-  every unit, top-level and rate test in the simulator, but under Verilator
-  the responses of ``trk_handback_stall_full_macros`` waited 5 cycles while
-  the work output stalled, against the test's limit of 4, so the change was
-  not kept. The drain wait would have to stop only the bank it drains.
+  rate margin. The host memory port (66 macros to 8), the tracker (98 to 9),
+  the memory-region table (18 to 8), the target memory engine and event unit
+  (34 to 11) have moved to that organization, and the counter unit has moved
+  its queues of due counters and free slots to flops (208 to 184). The front
+  end, ordering unit, initiator, atomic unit and the counter unit's counts,
+  list state and commands have not, so the design still holds several times
+  the budget, and the block has not been synthesized again to count them.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform

@@ -153,8 +153,11 @@ module trm_tracker
   // ---------------------------------------------------------------------------
 
   logic commit;
+  logic commit_want;
+  logic commit_ready;
   logic [TagW-1:0] commit_tag;
   trm_trk_entry_t issue_entry;
+  logic [LengthW-1:0] issue_remaining;
   logic issue_held;
   trm_trk_held_t issue_held_fields;
   logic handback_work_valid;
@@ -177,9 +180,12 @@ module trm_tracker
       .lookup_failed_i (lookup_failed),
       .block_i         (map_block),
       .busy_o          (issue_busy),
+      .commit_want_o   (commit_want),
+      .commit_ready_i  (commit_ready),
       .commit_o        (commit),
       .commit_tag_o    (commit_tag),
       .entry_o         (issue_entry),
+      .remaining_o     (issue_remaining),
       .held_o          (issue_held),
       .held_fields_o   (issue_held_fields),
       .handback_valid_i(handback_work_valid),
@@ -203,37 +209,48 @@ module trm_tracker
 
   logic entry_re;
   logic [TagW-1:0] entry_raddr;
+  trm_trk_word_t r1_word;
   trm_trk_entry_t entry_rdata;
-  logic progress_we;
-  logic [TagW-1:0] progress_waddr;
-  trm_trk_progress_t progress_wdata;
   trm_trk_progress_t progress_rdata;
+  trm_trk_progress_t progress_wdata;
+  logic progress_we;
+  trm_trk_word_t commit_word;
+  trm_trk_word_t update_word;
+  logic r0_load;
+  logic r1_stall;
+  trm_trk_event_t r1_q;
+  logic [1:0] read_block;
 
-  // Entry and progress arrays
-  trm_ram_1r1w #(
-      .Width($bits(trm_trk_entry_t)),
-      .Depth(NumTags)
-  ) u_entries (
-      .clk_i  (clk_i),
-      .we_i   (commit),
-      .waddr_i(commit_tag),
-      .wdata_i(issue_entry),
-      .re_i   (entry_re),
-      .raddr_i(entry_raddr),
-      .rdata_o(entry_rdata)
-  );
+  // A new entry starts with nothing received and the fabric's bytes owed
+  always_comb begin
+    commit_word.entry = issue_entry;
+    commit_word.progress.remaining = issue_remaining;
+    commit_word.progress.pending = '0;
+    commit_word.progress.status = ST_OK;
+    commit_word.progress.handed = 1'b0;
+    commit_word.progress.queued = 1'b0;
+    commit_word.progress.swept = 1'b0;
+    commit_word.held = issue_held ? issue_held_fields : '0;
+  end
 
-  trm_ram_1r1w #(
-      .Width($bits(trm_trk_progress_t)),
-      .Depth(NumTags)
-  ) u_progress (
-      .clk_i  (clk_i),
-      .we_i   (progress_we),
-      .waddr_i(progress_waddr),
-      .wdata_i(progress_wdata),
-      .re_i   (entry_re),
-      .raddr_i(entry_raddr),
-      .rdata_o(progress_rdata)
+  // Entries in two one-port banks by tag bit 0
+  trm_tracker_entries u_entries (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .commit_want_i (commit_want),
+      .commit_ready_o(commit_ready),
+      .commit_i      (commit),
+      .commit_tag_i  (commit_tag),
+      .commit_word_i (commit_word),
+      .read_block_o  (read_block),
+      .read_i        (entry_re),
+      .read_tag_i    (entry_raddr),
+      .load_i        (r0_load),
+      .stall_i       (r1_stall),
+      .word_o        (r1_word),
+      .update_i      (progress_we),
+      .update_tag_i  (r1_q.tag),
+      .update_word_i (update_word)
   );
 
   // ---------------------------------------------------------------------------
@@ -262,12 +279,13 @@ module trm_tracker
   logic internal_valid;
   logic internal_go;
   logic internal_last_q;
+  logic header_waited_q;
+  logic header_bank_held;
   logic prefer_handback_q;
   logic pick_retire;
   trm_tag_t internal_tag;
 
   logic [TagW-1:0] r0_tag;
-  logic r0_load;
   trm_trk_event_t r0_event;
   logic sweep_odd_q;
   logic sweep_turn;
@@ -277,12 +295,9 @@ module trm_tracker
 
   logic r1_valid_q;
   logic r1_go;
-  logic r1_stall;
-  trm_trk_event_t r1_q;
   logic [AddrW-1:0] r1_local_q;
   logic [63:0] r1_value_q;
   logic r1_live_q;
-  logic r1_first_q;
   logic bypass_valid_q;
   trm_trk_progress_t bypass_q;
   trm_trk_decision_t r1;
@@ -315,18 +330,26 @@ module trm_tracker
   assign pick_retire = retire_valid && (!handback_pop_valid || !prefer_handback_q);
   assign internal_valid = retire_valid || handback_pop_valid;
   assign internal_go = internal_valid && running_q && !sweep_turn && !r1_stall
-                       && (in_packet_q || !internal_last_q);
+                       && (in_packet_q || (!internal_last_q && !header_waited_q))
+                       && !read_block[internal_tag.tag[0]];
   assign retire_pop = internal_go && pick_retire;
   assign handback_pop = internal_go && !pick_retire;
   assign internal_tag = pick_retire ? retire.tag : handback_pop_tag;
 
   // A sweep's slots leave the turn as it was, so headers still get every
-  // other slot that the sweep leaves
+  // other slot that the sweep leaves. A header that its bank held takes the
+  // next slot ahead of the sweep and internal events, so that a bank conflict
+  // does not also cost it its turn.
+  assign header_bank_held = rsp_valid_i && !in_packet_q && enabled && !r1_stall && !sweep_turn
+                            && write_room && !internal_go && read_block[rsp_tag[0]];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       internal_last_q   <= 1'b0;
+      header_waited_q   <= 1'b0;
       prefer_handback_q <= 1'b0;
     end else begin
+      header_waited_q <= header_bank_held;
       if (!sweep_turn) begin
         internal_last_q <= internal_go;
       end
@@ -342,11 +365,12 @@ module trm_tracker
   assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
   assign rsp_ready_o = enabled && !r1_stall && !sweep_turn && write_room
-                       && (in_packet_q || !internal_go);
+                       && (in_packet_q
+                           || (!internal_go && !(rsp_valid_i && read_block[rsp_tag[0]])));
   assign rsp_accept = rsp_valid_i && rsp_ready_o;
   assign rsp_header = rsp_accept && !in_packet_q;
-  assign sweep_turn = sweep_active_q && sweep_odd_q;
-  assign sweep_read = sweep_turn && !r1_stall;
+  assign sweep_turn = sweep_active_q && sweep_odd_q && !header_waited_q;
+  assign sweep_read = sweep_turn && !r1_stall && !read_block[sweep_ptr_q[0]];
 
   // Sweep every entry once for the failed node
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -446,9 +470,8 @@ module trm_tracker
     r0_event.status_bad = (r0_event.status != ST_OK);
   end
 
-  // Live, first-event and swept bits, written by issue and by the pipeline
+  // Live and swept bits, written by issue and by the pipeline
   logic [NumTags-1:0] live_q, live_d;
-  logic [NumTags-1:0] first_q, first_d;
   logic [NumTags-1:0] swept_q, swept_d;
   logic r1_same_tag;
 
@@ -456,15 +479,10 @@ module trm_tracker
 
   always_comb begin
     live_d  = live_q;
-    first_d = first_q;
     swept_d = swept_q;
     if (commit) begin
       live_d[commit_tag]  = 1'b1;
-      first_d[commit_tag] = 1'b1;
       swept_d[commit_tag] = 1'b0;
-    end
-    if (r1_go && r1.match) begin
-      first_d[r1_q.tag] = 1'b0;
     end
     if (r1_go && r1.sweep_hit && !r1.complete) begin
       swept_d[r1_q.tag] = 1'b1;
@@ -478,11 +496,9 @@ module trm_tracker
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q  <= '0;
-      first_q <= '0;
       swept_q <= '0;
     end else begin
       live_q  <= live_d;
-      first_q <= first_d;
       swept_q <= swept_d;
     end
   end
@@ -500,7 +516,6 @@ module trm_tracker
     if (r0_load) begin
       r1_q <= r0_event;
       r1_live_q <= live_q[r0_tag] && !(r1_same_tag && r1.complete);
-      r1_first_q <= first_q[r0_tag] && !(r1_same_tag && r1.match);
       bypass_valid_q <= r1_same_tag && r1.match;
       if (r1_same_tag && r1.match) begin
         bypass_q <= progress_wdata;
@@ -522,7 +537,6 @@ module trm_tracker
       .valid_i       (r1_valid_q),
       .event_i       (r1_q),
       .live_i        (r1_live_q),
-      .first_i       (r1_first_q),
       .entry_i       (entry_rdata),
       .progress_i    (bypass_valid_q ? bypass_q : progress_rdata),
       .sweep_active_i(sweep_active_q),
@@ -532,8 +546,12 @@ module trm_tracker
       .cpl_o         (r1_cpl)
   );
 
-  assign progress_we = r1_go && r1.match;
-  assign progress_waddr = r1_q.tag;
+  assign entry_rdata = r1_word.entry;
+  assign progress_rdata = r1_word.progress;
+
+  // Write the word back, and nothing for an entry that completes
+  assign progress_we = r1_go && r1.match && !r1.complete;
+  assign update_word = '{entry: entry_rdata, progress: progress_wdata, held: r1_word.held};
 
   // ---------------------------------------------------------------------------
   // Local writes
@@ -599,18 +617,15 @@ module trm_tracker
     handback_entry.counter = entry_rdata.counter;
     handback_entry.event_on_success = entry_rdata.event_on_success;
     handback_entry.event_queue = entry_rdata.event_queue;
-    handback_entry.length_low = entry_rdata.length[PageW:0];
-    handback_entry.earlier = entry_rdata.remaining;
+    handback_entry.length = entry_rdata.length;
     handback_entry.remote_addr = entry_rdata.remote_addr;
     handback_entry.local_addr = entry_rdata.local_addr;
+    handback_entry.held = r1_word.held;
   end
 
   trm_tracker_handback u_handback (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .held_we_i     (commit && issue_held),
-      .held_waddr_i  (commit_tag),
-      .held_wdata_i  (issue_held_fields),
       .ready_valid_i (r1_go && r1.push),
       .ready_tag_i   (handback_entry.tag),
       .pop_valid_o   (handback_pop_valid),
