@@ -142,6 +142,18 @@ Draws
      - c7baba0903fd0da5535c5d6d555120e643455f68
    * - M36 (trm_frontend, control)
      - 8011450a800b6fdedc96fedeb92b21175313c288
+   * - M37 (trm_ordering, control)
+     - e23169eda683477c57c05ec8a49c174ecb2bfa70
+   * - M38 (trm_target_memory, control)
+     - e23169eda683477c57c05ec8a49c174ecb2bfa70
+   * - M39 (trm_target_memory, control)
+     - e23169eda683477c57c05ec8a49c174ecb2bfa70
+   * - M40 (trm_target_memory, data)
+     - e23169eda683477c57c05ec8a49c174ecb2bfa70
+   * - M41 (trm_counter, control)
+     - e23169eda683477c57c05ec8a49c174ecb2bfa70
+   * - M42 (trm_counter, data)
+     - e23169eda683477c57c05ec8a49c174ecb2bfa70
 
 Rows
 ----
@@ -151,7 +163,7 @@ repository while the check runs, and none of them is in the design.
 
 The Result column was last written by a run at commit 3a98492.
 
-.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f, M34 from commit 13a32850393b, M35 from commit c7baba0903fd, M36 from commit 8011450a800b
+.. list-table:: Mutants, M01 to M30 from commit 076a7875ea54, M31 from commit e4894c93ec2b, M32 from commit 82259555368f, M33 from commit 82259555368f, M34 from commit 13a32850393b, M35 from commit c7baba0903fd, M36 from commit 8011450a800b, M37 from commit e23169eda683, M38 from commit e23169eda683, M39 from commit e23169eda683, M40 from commit e23169eda683, M41 from commit e23169eda683, M42 from commit e23169eda683
    :header-rows: 1
    :widths: 4 10 22 4 6 10 40 40 14 12
 
@@ -285,16 +297,6 @@ The Result column was last written by a run at commit 3a98492.
      - ``assign reads_left = seg_valid_q || (issued_q != src_beats);``
      - trm_initiator_random
      - killed
-   * - M18
-     - trm_ordering
-     - ``rtl/units/trm_ordering/trm_ordering.sv``
-     - 216
-     - control
-     - negate-if
-     - ``end else if (take_new) begin``
-     - ``end else if (!(take_new)) begin``
-     - ord_random_small
-     - killed
    * - M19
      - trm_ordering
      - ``rtl/units/trm_ordering/trm_ordering_counts.sv``
@@ -345,36 +347,6 @@ The Result column was last written by a run at commit 3a98492.
      - ``assign hi_data = data_fire ? rd_data_i.data : '1;``
      - trm_target_memory_random
      - waived
-   * - M25
-     - trm_target_memory
-     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
-     - 272
-     - control
-     - flip-constant
-     - ``locks_out_q <= '0;``
-     - ``locks_out_q <= '1;``
-     - trm_target_memory_random
-     - killed
-   * - M26
-     - trm_target_memory
-     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
-     - 547
-     - control
-     - negate-if
-     - ``end else if (stream_skip) begin``
-     - ``end else if (!(stream_skip)) begin``
-     - trm_target_memory_random
-     - killed
-   * - M27
-     - trm_target_memory
-     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
-     - 684
-     - data
-     - hold-value
-     - ``seg_signal_q[s] <= wseg.signal;``
-     - ``seg_signal_q[s] <= seg_signal_q[s];``
-     - trm_target_memory_random
-     - killed
    * - M28
      - trm_tracker
      - ``rtl/units/trm_tracker/trm_tracker.sv``
@@ -415,26 +387,6 @@ The Result column was last written by a run at commit 3a98492.
      - ``c1_known_q <= c1_known_q;``
      - ord_random_small
      - killed
-   * - M32
-     - trm_counter
-     - ``rtl/units/trm_counter/trm_counter_release.sv``
-     - 90
-     - control
-     - flip-constant
-     - ``fresh_q <= fresh_q + 1'b1;``
-     - ``fresh_q <= fresh_q + 1'b0;``
-     - trm_counter_random
-     - killed
-   * - M33
-     - trm_counter
-     - ``rtl/units/trm_counter/trm_counter_engine.sv``
-     - 280
-     - data
-     - hold-value
-     - ``run_index_q <= run_queue_index;``
-     - ``run_index_q <= run_index_q;``
-     - trm_counter_random
-     - killed
    * - M34
      - trm_atomic
      - ``rtl/units/trm_atomic/trm_atomic_wait.sv``
@@ -464,6 +416,66 @@ The Result column was last written by a run at commit 3a98492.
      - ``if (take_queue) begin``
      - ``if (!(take_queue)) begin``
      - trm_frontend_small
+     -
+   * - M37
+     - trm_ordering
+     - ``rtl/units/trm_ordering/trm_ordering_posts.sv``
+     - 219
+     - control
+     - negate-if
+     - ``if (once_leave_i) begin``
+     - ``if (!(once_leave_i)) begin``
+     - ord_random_small
+     -
+   * - M38
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory_put_fill.sv``
+     - 194
+     - control
+     - and-to-or
+     - ``pend_lock_q <= !seg_poisoned && !seg_malformed;``
+     - ``pend_lock_q <= !seg_poisoned || !seg_malformed;``
+     - trm_target_memory_random
+     -
+   * - M39
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory_put_resp.sv``
+     - 110
+     - control
+     - negate-if
+     - ``end else if (seg_alloc_i && fresh_seg_left) begin``
+     - ``end else if (!(seg_alloc_i && fresh_seg_left)) begin``
+     - trm_target_memory_random
+     -
+   * - M40
+     - trm_target_memory
+     - ``rtl/units/trm_target_memory/trm_target_memory_beat_ram.sv``
+     - 168
+     - data
+     - hold-value
+     - ``held_data_q <= held_data;``
+     - ``held_data_q <= held_data_q;``
+     - trm_target_memory_random
+     -
+   * - M41
+     - trm_counter
+     - ``rtl/units/trm_counter/trm_counter.sv``
+     - 820
+     - control
+     - drop-not
+     - ``assign idle_o = !reg_pending_q && !rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q``
+     - ``assign idle_o = !reg_pending_q && rsp_valid_q && !s0_valid_q && !s1_valid_q && !s2_valid_q``
+     - trm_counter_random
+     -
+   * - M42
+     - trm_counter
+     - ``rtl/units/trm_counter/trm_counter_engine.sv``
+     - 202
+     - data
+     - hold-value
+     - ``compare_threshold_q <= word_rdata_i.threshold;``
+     - ``compare_threshold_q <= compare_threshold_q;``
+     - trm_counter_random
      -
 
 Waived rows
@@ -562,3 +574,33 @@ Removed rows
      - ``if (triggered && !bad) begin``
      - ``if (triggered && bad) begin``
      - line gone at commit 8011450a800b
+   * - M18
+     - ``rtl/units/trm_ordering/trm_ordering.sv``
+     - ``end else if (take_new) begin``
+     - ``end else if (!(take_new)) begin``
+     - line gone at commit e23169eda683
+   * - M25
+     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
+     - ``locks_out_q <= '0;``
+     - ``locks_out_q <= '1;``
+     - line gone at commit e23169eda683
+   * - M26
+     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
+     - ``end else if (stream_skip) begin``
+     - ``end else if (!(stream_skip)) begin``
+     - line gone at commit e23169eda683
+   * - M27
+     - ``rtl/units/trm_target_memory/trm_target_memory_put.sv``
+     - ``seg_signal_q[s] <= wseg.signal;``
+     - ``seg_signal_q[s] <= seg_signal_q[s];``
+     - line gone at commit e23169eda683
+   * - M32
+     - ``rtl/units/trm_counter/trm_counter_release.sv``
+     - ``fresh_q <= fresh_q + 1'b1;``
+     - ``fresh_q <= fresh_q + 1'b0;``
+     - line gone at commit e23169eda683
+   * - M33
+     - ``rtl/units/trm_counter/trm_counter_engine.sv``
+     - ``run_index_q <= run_queue_index;``
+     - ``run_index_q <= run_index_q;``
+     - line gone at commit e23169eda683
