@@ -641,7 +641,8 @@ known issues until it exists.
      - The answer buffer and the shared limit of open posts are gone.
        Released operations wait in their trigger slots in a list per queue,
        and a release that cannot park is handed back to its queue's list.
-     - ``passed_posts_fenced_rate``, ``fence_overflow_many_releases``
+     - ``fence_overflow_many_releases``, ``passed_posts_fenced_rate``
+       (fails, listed in the known issues)
    * - R60
      - A post that waits for a walk on its counter holds the counter
        commands of every queue, and then every ring command, for up to
@@ -733,7 +734,8 @@ known issues until it exists.
      - Open posts are counted per queue and gate only that queue's fences,
        quiets and queue events. No shared room is held past a post's
        answer, and a released post holds only its trigger slot.
-     - ``passed_posts_fenced_rate``, ``ord_post_room_small``
+     - ``ord_post_room_small``, ``passed_posts_fenced_rate`` (fails at
+       79.6% against 90%, listed in the known issues)
    * - R71
      - A post of Q is in the walker when Q is disabled, so a sweep passes its
        slot and the post is linked later from a torn-down ring. A sweep that
@@ -776,7 +778,9 @@ known issues until it exists.
      - A list release that must wait for a fence takes its place when it
        parks: it is counted into its entry and the current count with its
        tag and waits on its own arming count, as a parked ring command does.
-     - ``fenced_release_stream_recovers``, ``ord_release_stream_small``
+     - ``ord_release_stream_small``; ``fenced_release_stream_recovers``
+       still fails at the top level, cause not traced (listed in the known
+       issues)
    * - R75
      - One queue's posts into the middle of long lists hold all eight
        post-room credits. Each returned credit resumes every waiting queue,

@@ -503,61 +503,20 @@ Failing tests
 
 .. expected-fail: passed_posts_fenced_rate
 
-* ``passed_posts_fenced_rate`` fails because the ordering unit keeps at most
-  seven posts open over all queues. The fenced queue's releases at once to
-  its fenced node stay open until that fence drains, so the posts of every
-  queue wait. Its first 40 posts were taken only about 6,000 cycles after
-  they were rung, after the slow put had completed, and the 15 other queues
-  posted and put at 0.0824 operations per cycle against 0.2557 alone
-  (32.2%).
-
-.. expected-fail: disable_own_walk
-
-* ``disable_own_walk`` fails because a disable does not sweep the trigger
-  slots. Ten of the queue's twelve posts stayed in the counter's list, the
-  queue read disabled without them, ``TRIGGER_FREE`` read 14 instead of 24,
-  and the add after the enable released them into the new ring. The
-  ``CONTROL`` write bound is not set either.
-
-.. expected-fail: disable_other_walk
-
-* ``disable_other_walk`` fails for the same reason: none of the twelve stored
-  posts of the disabled queue was cancelled while another queue's posts
-  walked past them. The ``CONTROL`` write bound is not set either.
-
-.. expected-fail: walk_bound_full
-
-* ``walk_bound_full`` fails because a post to a counter whose walk is in
-  progress waits at the counter unit's input and holds the counter commands
-  of every queue. Counter adds and sets ran at 0.1669 per cycle beside the
-  walks against 0.8719 alone (19.1%), and the last of the 100 due releases
-  left 8,725 cycles after its update was rung. The walk bound is not set
-  either.
-
-.. expected-fail: release_order_free
-
-* ``release_order_free`` fails because releases of one queue leave the
-  counter unit in one stream. The first release to the fenced node parks in
-  the free slot, and the eight releases to the free node behind it wait at
-  the front end's release output until the fence's put is acknowledged. They
-  were sent 8 to 22 cycles after that acknowledgement.
-
-.. expected-fail: fence_overflow_many_releases
-
-* ``fence_overflow_many_releases`` fails because the fenced queue's
-  releases take the kept parking slot and then wait at the front end's
-  release output, where the other queues' releases queue behind them until
-  the fence drains. The other queues' releases ran at 0.0112 per cycle
-  beside the fence against 0.0962 alone (11.7%), and each round's slow put
-  completed before they did.
+* ``passed_posts_fenced_rate`` fails. With open posts counted per queue and
+  post room kept for one waiting queue at a time, the 15 other queues posted
+  and put at 0.1365 operations per cycle beside the fenced queue against
+  0.1715 alone (79.6%), below the 90% asked. The shared limit of seven open
+  posts gave 32.2%. A build of the revision without the kept post room and
+  the cap of four unanswered posts per queue passed the test, so the loss is
+  thought to come from those rules, but the cause was not traced.
 
 .. expected-fail: fenced_release_stream_recovers
 
-* ``fenced_release_stream_recovers`` fails on the current design. The list
-  release was sent 160 cycles after the last acknowledgement ahead of the
-  fence, against a round trip of 155. The first put after the fence left 6
-  cycles after that acknowledgement, but the 48 puts after the fence took 659
-  cycles from their first request to their last acknowledgement against 336
-  before it, which is 0.0728 puts per cycle against 0.1429 (51.0%). Three
-  more seeds gave the same result within 2 cycles and 0.3%. The cause was
-  not traced at the ports.
+* ``fenced_release_stream_recovers`` fails. A list release that must wait
+  for a fence now parks counted and waits on its own arming count, which the
+  ordering unit's test ``ord_release_stream_small`` passes, but at the top
+  level the release was sent 161 cycles after the last acknowledgement ahead
+  of the fence, against a round trip of 153, and the 48 puts after the fence
+  ran at 51.0% of the rate before it, as before that change. The cause was
+  not traced.
