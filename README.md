@@ -28,7 +28,7 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 | 1,024-entry request tracker with generations | built and tested |
 | Per-queue destination tables, fence and quiet, with two outstanding counts per queue, blocked queues replayed from the front end, and every waiting queue giving back its command slots, keeping heads only from a shared quarter of the buffer | built and tested, see the known issues |
 | Read-ahead of the first packet of puts that wait for a fence | built and tested |
-| 2,048 success and failure counters with triggered operations, every post answered to the ordering unit, and posts beyond the 1,024 trigger slots failed at once | built and tested, see the known issues (the disable sweep of stored posts is not built, and walks and open posts can hold other queues) |
+| 2,048 success and failure counters with triggered operations, posts beyond the 1,024 trigger slots failed at once, released operations held in a list per queue and handed back when they must wait, walks beside the update pipeline, open posts and post room counted per queue, and the disable sweep of stored posts | built and tested, see the known issues (two rate tests of the post path fail) |
 | 256 event rings with interrupt moderation | built and tested |
 | AXI4 master with 256 read IDs and a 1,024-beat reorder buffer shared by its clients | built and tested |
 | Per-unit idle detection and clock enables | built and tested |
@@ -36,6 +36,7 @@ atomics. It is written in SystemVerilog for one clock of 400 MHz on ASAP7.
 | Atomics in 32 and 64 bits, FP32 and FP64 add, the 64-line atomic cache with its coherence interlock, write tickets and an invalidation that drains each marked line | built and tested |
 | Format checks of every request at the target | built and tested |
 | Put-with-signal | built and tested |
+| Arrays in few large one-port macros, with pseudo-two-port and banked RAM wrappers | the host port, tracker, memory-region table, target memory engine and event unit moved; the other units not yet, see the known issues |
 
 What is not built yet, and every test that fails, is listed in
 [doc/known_issues.rst](doc/known_issues.rst).
@@ -74,7 +75,7 @@ and the engine-to-engine tests join engines that are all this design, with
 | Target | Requirement | Measured | Test |
 | --- | --- | --- | --- |
 | Eight-byte inline puts, 16 queues, 8 destinations, 2,000-cycle round trip | 0.48 per cycle | 0.502 per cycle | `inline_put_rate` |
-| The same engine to engine, one initiator and eight target engines | 0.48 per cycle | 0.512 per cycle | `e2e_inline_put_rate` |
+| The same engine to engine, one initiator and eight target engines | 0.48 per cycle | 0.510 per cycle | `e2e_inline_put_rate` |
 | Request beats filled, 4 KB puts, 400-cycle host reads | 95% | 98.6% | `put_beat_fill` |
 | Target host write channel busy, 4 KB puts from 16 queues on three engines into a fourth | 95% | 98.5% | `e2e_put_fill` |
 | Initiator host write channel busy, 4 KB gets from 16 queues to three engines | 95% | 99.6% | `e2e_get_fill` |
@@ -82,20 +83,21 @@ and the engine-to-engine tests join engines that are all this design, with
 | FP64 add to one word | one per 6 cycles | one per 6.00 cycles | `atomic_fadd_rate` |
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
 | The same with a 256-byte or 4 KB post-fence put, read ahead while it waits | 6 cycles | 6 cycles, margin 0 | `fence_latency_put`, `fence_latency_put_4k` |
-| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone, over the middle two thirds of the acknowledgements | within 10% | 98.9% of their rate alone | `replay_fenced_rate` |
-| Streaming rate of 16 queues beside 64 queues in the error state and 64 fenced behind a slow node, 400-cycle host reads | within 10% | 105.6% of their rate alone | `error_and_fenced_queues_rate` |
+| Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone, over the middle two thirds of the acknowledgements | within 10% | 99.7% of their rate alone | `replay_fenced_rate` |
+| Streaming rate of 16 queues beside 64 queues in the error state and 64 fenced behind a slow node, 400-cycle host reads | within 10% | 97.0% of their rate alone | `error_and_fenced_queues_rate` |
+| Counter adds and sets of 15 queues beside walks of a list of 600 posts, full configuration | within 10% | 94.8% of their rate alone | `walk_bound_full` |
 | Idle power against full load | at most 5% | 43.8%, missed after two attempts (SRAM macro leakage, see [doc/power.rst](doc/power.rst)) | `make power` |
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
 [doc/synthesis.rst](doc/synthesis.rst). Every unit meets 2.5 ns alone, and
-all but the ordering unit, the front end and the tracker keep 200 ps of
-margin (see the
-known issues). Layout runs unit by unit from one
-configuration and SDC: every unit under 100,000 cells at full size, and the
-atomic unit, ordering unit and front end in the reduced configuration. The
-control unit passes every layout criterion, and the target memory engine and
-the event unit pass every one but the equivalence proof
+all but the ordering unit, the front end, the counter unit and the target
+front end keep 200 ps of margin (see the known issues). Layout runs unit by
+unit from one configuration and SDC: every unit under 100,000 cells at full
+size, and the atomic unit, ordering unit and front end in the reduced
+configuration. The control unit passes every layout criterion, and the
+layout notes give the figures of the others, which were taken before their
+arrays and the post and release path changed
 ([doc/layout.rst](doc/layout.rst)).
 
 ## Layout
