@@ -363,14 +363,15 @@ Targets missed
 --------------
 
 * The counter unit, synthesized alone (``make synth-trm_counter``) with the
-  walker, released lists and sweep, meets 2.5 ns by 114.6 ps, short of the
-  200 ps kept as margin for layout. Its 401 endpoints under 200 ps are next
+  walker, released lists and sweep, meets 2.5 ns by 129.9 ps, short of the
+  200 ps kept as margin for layout (114.6 ps before its queues of due
+  counters and free slots moved to flops). Its 401 endpoints under 200 ps are next
   links and list registers written by the released lists, from the picked
   queue's register through the pop and the three other list changes of the
   same cycle. Runs of earlier versions of the same logic met 2.5 ns by 88.1
   ps to 190.5 ps on these paths, so their margin is not settled. The unit
-  grew from 64,573 to 102,439 square microns and from 9,898 to 53,704
-  registers, nearly all of them the link, slot and released list flops.
+  grew from 9,898 to 75,142 registers, nearly all of them the link, slot,
+  released list and queue flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
@@ -389,7 +390,8 @@ Targets missed
   the decision and the post it sends, and the release register
   (``u_issue.release_q``), from the tracker's completion. The unit grew to
   39,348 square microns and 42,896 registers.
-* The block (``make synth-trm_rma``) meets 2.5 ns by 21.5 ps, with 2,279
+* The block (``make synth-trm_rma``), last synthesized before the post and
+  release path and the array changes, met 2.5 ns by 21.5 ps, with 2,279
   endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
   62 on the atomic unit's ticket counts (125.8 ps in the block against
   292.7 ps alone, from the interlock writers' head registers) and 1 in the
