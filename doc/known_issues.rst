@@ -505,20 +505,32 @@ Failing tests
 
 .. expected-fail: passed_posts_fenced_rate
 
-* ``passed_posts_fenced_rate`` fails. With open posts counted per queue and
-  post room kept for one waiting queue at a time, the 15 other queues posted
-  and put at 0.1365 operations per cycle beside the fenced queue against
-  0.1715 alone (79.6%), below the 90% asked. The shared limit of seven open
-  posts gave 32.2%. A build of the revision without the kept post room and
-  the cap of four unanswered posts per queue passed the test, so the loss is
-  thought to come from those rules, but the cause was not traced.
+* ``passed_posts_fenced_rate`` depends on the seed. At its listed seed it
+  passes on the merged design (108.4%), but seeds 2, 3 and 4 give 53.4%,
+  48.6% and 39.3% of the rate alone. The other queues wait for post room,
+  not for the fenced queue. Once a burst of posts fills the three post places
+  in front of the counter unit, every post needs a kept credit: a queue
+  without one is refused while any queue waits, each grant reserves a post
+  place as well as a credit, so three kept credits stop every post although
+  the buffer is empty, and a kept credit sits unused for about 51 cycles
+  until its queue's head comes back. The state also occurs in the window
+  alone, so the verdict follows how much of each window it covers. A trial
+  in which a kept credit no longer reserves a post place passed seeds 2, 3,
+  4 and 173 at 96.2% to 100.0%, but it lets a resumed post be refused for a
+  place and was not taken into the design.
 
 .. expected-fail: fenced_release_stream_recovers
 
-* ``fenced_release_stream_recovers`` fails. A list release that must wait
-  for a fence now parks counted and waits on its own arming count, which the
-  ordering unit's test ``ord_release_stream_small`` passes, but at the top
-  level the release was sent 161 cycles after the last acknowledgement ahead
-  of the fence, against a round trip of 153, and the 48 puts after the fence
-  ran at 51.0% of the rate before it, as before that change. The cause was
-  not traced.
+* ``fenced_release_stream_recovers`` fails: the list release was sent 161
+  cycles after the last acknowledgement ahead of the fence, against a round
+  trip of 153, and the 48 puts after the fence ran at 51.0% of the rate
+  before it. A wait on a destination entry is armed with the entry's whole
+  count, so the release, which parks after the first post-fence put has
+  parked, also waits for that put, and the entry stays fenced while the
+  release waits, so the next put parks behind the release. The stream stops
+  for two round trips and a command read. A trial in which a new wait on an
+  entry takes the count of a slot of its queue already waiting on that entry
+  for the same fence sent the release 7 cycles after the acknowledgement and
+  kept 95.5% of the rate, but it was not taken into the design, because its
+  correctness rests on every later operation of the queue on a fenced entry
+  parking, and the fence proof was not run on it.
