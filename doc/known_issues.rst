@@ -252,7 +252,11 @@ Test weaknesses
   lists is bounded to 10 cycles with 4 slots, because one more cycle took
   seven minutes. It covers the slot store alone, with the decision stage,
   walker, release run and sweep left free within the store's own input
-  checks, which the simulator runs as assertions. Every ordering unit proof is bounded,
+  checks, which the simulator runs as assertions. It replaces the unbounded
+  k-induction proof of the release unit that the released lists removed, and
+  the 8-slot bounded proof of that unit, so ``make formal`` runs 19 proofs
+  where it ran 20, and no counter property is proved unbounded now. Every
+  ordering unit proof is bounded,
   because each cycle past its depth roughly doubles its time.
 * The target memory proof takes the response engine's slot release as given,
   constrained only by the check that a freed slot is out, so a response that
