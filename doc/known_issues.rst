@@ -433,20 +433,10 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
-* ``make ci`` took 2,861 s (47.7 minutes) on 8 cores with no other work, run
-  whole by ``.ci/run`` in a fresh clone, above the half hour aimed at: lint
-  21 s, test 1,054 s, elaboration 5 s, coverage 1,555 s, formal 185 s and
-  mutants 41 s. It has not been run whole since each simulator run from a
-  shared compile got a cache folder of its own, the coverage run left out the
-  full-size top-level test, and the reduced top-level coverage model got its
-  evaluation code compiled at ``-O1``. The pieces that these changes touch
-  were measured on a machine loaded by other work (see the test plan). Every
-  test of ``make test`` together took 2,749 s of CPU time there, against
-  6,533 s in the whole run, and the reduced top-level coverage runs took a
-  fourth to a fifth of their time at ``-O0``. Whether the whole run now takes less than half an hour on 8
-  cores, and well under two hours on 2, is not known. The coverage step is the
-  largest part left, and its 9,005 s of CPU time were not broken down by build
-  and run.
+* ``make ci`` took 1,282 s on 8 cores in a fresh clone (the test plan gives
+  the steps), within the half hour aimed at, but with 151 minutes of CPU
+  time it would take about 76 minutes on 2 cores at best, which was not
+  measured.
 * The simulator's time for one test depends on other work of the machine far
   more than its CPU time suggests. ``replay_fenced_rate`` took 34 s of wall
   time with little other work, 100 s to 303 s with load averages of 24 to 47
