@@ -115,7 +115,8 @@ Registers
 The AXI4-Lite address space of 16 MB is split into windows of 1 MB selected by
 address bits 23:20. Every register is 32 bits wide and must be accessed as a
 whole word at a word-aligned address. Byte strobes other than ``4'b1111`` are
-ignored for read-only registers and give undefined results elsewhere. An
+ignored for read-only registers and give undefined results elsewhere. A
+write to a read-only register is answered OKAY and has no effect. An
 access to an address that holds no register returns SLVERR, with read data of
 zero, and has no effect. The block accepts one AXI4-Lite transaction at a
 time and returns its response before it accepts the next.
@@ -237,6 +238,59 @@ The unit numbers used in ``CLOCK_ENABLE``, ``UNIT_IDLE``, ``ERR_STATUS`` and
 ``clk_en_o`` are: 0 command front end, 1 ordering unit, 2 request tracker,
 3 initiator engine, 4 target front end, 5 target memory engine, 6 atomic unit,
 7 counter unit, 8 event unit, 9 host memory port.
+
+``ERR_STATUS`` captures, and ``ERR_COUNT`` counts, the errors below. When
+several units report in one cycle, ``ERR_STATUS`` takes the lowest unit number
+and ``ERR_COUNT`` counts each of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Error
+     - Unit
+     - Code
+     - ``ERR_INFO``
+   * - command fetch error
+     - 0
+     - ``FETCH``
+     - queue number
+   * - SLVERR or DECERR on a local get-data or fetched-value write
+     - 2
+     - ``LOCAL_WRITE``
+     - the operation's packet tag (``tag`` field format)
+   * - a response that matches no tracker entry
+     - 2
+     - ``MALFORMED``
+     - the response's ``tag`` field
+   * - a failure notice or ``FAIL_SET`` that finds operations to the node
+       outstanding
+     - 2
+     - ``DEST_FAILED``
+     - the node
+   * - SLVERR or DECERR on a source read (the operation completes with
+       ``POISON``)
+     - 3
+     - ``SOURCE_READ``
+     - the operation's tag
+   * - a request that fails a check at the target
+     - 4
+     - the request's status
+     - ``src_node`` in bits 31:16, key index in bits 15:0
+   * - SLVERR or DECERR on a target write or read
+     - 5
+     - ``TARGET_WRITE`` or ``TARGET_READ``
+     - initiator node in bits 31:16, the request's ``tag`` in bits 15:0
+   * - SLVERR or DECERR on an atomic fill or write-through
+     - 6
+     - ``ATOMIC_HOST``
+     - the response slot
+   * - SLVERR or DECERR on an event write
+     - 8
+     - ``LOCAL_WRITE``
+     - event queue number
+
+Malformed commands, poisoned payloads at the target, error answers of remote
+targets and a ``FAIL_SET`` that finds nothing outstanding are not captured.
 
 Queues and doorbells
 ~~~~~~~~~~~~~~~~~~~~
@@ -429,7 +483,7 @@ Event queues
      - ``BASE_LO``
      - RW
      - none
-     - ring base bits 31:6
+     - ring base bits 31:6 (bits 5:0 read as zero)
    * - ``0x04``
      - ``BASE_HI``
      - RW
@@ -658,7 +712,8 @@ later atomic's write-through carries only its own four bytes.
 Commands
 --------
 
-A command is 64 bytes. Reserved fields and flags must be zero.
+A command is 64 bytes. Reserved fields and flags must be zero. Fields that a
+command does not use are ignored.
 
 .. list-table::
    :header-rows: 1
@@ -788,12 +843,15 @@ Atomic operations
      - floating-point add
      - old + operand in IEEE 754 binary32 or binary64, round to nearest even,
        subnormals kept, a NaN result is the default quiet NaN
+       (``0x7FC00000`` in binary32, ``0x7FF8000000000000`` in binary64)
 
-A 32-bit atomic uses the low 32 bits of the operand and compare fields and
+An atomic request carries the command's 64-bit operand and compare fields
+whole, and the target of a 32-bit atomic ignores their upper halves. A 32-bit
+atomic uses the low 32 bits of the operand and compare fields and
 must be 4-byte aligned. A 64-bit atomic must be 8-byte aligned. With the fetch
 bit set, the old value is written to local_addr (4 or 8 bytes, aligned like
 the operand) and the operation completes only after that write has landed.
-Every atomic's new value is written to host memory before the operation is
+A failed atomic writes no fetched value. Every atomic's new value is written to host memory before the operation is
 acknowledged.
 
 Malformed commands
@@ -802,8 +860,8 @@ Malformed commands
 A command completes at once with status ``MALFORMED``, without any packet,
 when its opcode is unknown, a reserved bit is set, a put or get has length 0,
 an inline put has length 0 or above 32 (above 16 when triggered), an atomic is
-misaligned or has an unknown operation, or a triggered flag is set on a fence,
-quiet or counter command. The queue goes on with its next command.
+misaligned or has an unknown operation, or a triggered flag is set on a
+no-operation, fence, quiet or counter command. The queue goes on with its next command.
 
 Packets
 -------
@@ -891,7 +949,10 @@ beats placed by the initiator's address of the segment (``local_addr``), in
 the same way. A beat that the target read with an error has ``tuser`` set.
 
 Acknowledgements and atomic responses are a header beat alone, with their
-flags zero.
+flags zero. A non-fetching atomic's response carries zero as its fetched
+value. A get response has its flags zero. One refused by a check at the
+target is a header beat alone, and one with ``TARGET_READ`` carries all its
+payload beats.
 
 Status codes
 ~~~~~~~~~~~~
@@ -943,7 +1004,8 @@ Status codes
      - SLVERR or DECERR on an atomic fill or write-through
    * - 13
      - ``SOURCE_READ``
-     - reserved for a source read error seen at the initiator
+     - SLVERR or DECERR on a source read, seen only in ``ERR_STATUS`` (the
+       operation completes with ``POISON``)
    * - 14
      - ``BAD_REQUEST``
      - the request packet broke the packet format
@@ -1062,7 +1124,8 @@ cycles after the first counted event, for ``HOLDOFF`` = H. An event counts
 once its write has returned OKAY. A pulse clears the pending count and stops
 the timer. With ``HOLDOFF`` = 0 only the threshold raises an interrupt. A
 pulse lasts one cycle, and pulses of one queue may come in consecutive cycles,
-each a separate request.
+each a separate request. Events written while interrupts are disabled are not
+counted.
 
 Operation
 ---------
@@ -1094,6 +1157,9 @@ Every operation that takes part in issue completes exactly once, with status
 
 Counter add and counter set change the success count of the counter in their
 counter field. They complete without an event or counter update of their own.
+A counter command that a disable cancels is not applied, changes no counter,
+and completes with ``CANCELLED`` and an event, as other cancelled commands
+do.
 They take effect in ring order with the queue's other commands, but they
 reach the counters on a path of their own, so their order against the
 completions of earlier operations of the queue is free. Counter commands and
@@ -1224,7 +1290,8 @@ A counter holds the triggered operations posted to it in a list ordered by
 threshold, with equal thresholds in posting order. When its success count
 reaches or passes the threshold of the list's head, the head is released, and
 so on down the list, so one update can release several operations. They leave
-the list in list order. A post whose threshold the success count has already
+the list in list order. Every counter add or set is an update, an add of 0
+included, and releases the heads that the count has reached. A post whose threshold the success count has already
 reached is released at once, provided nothing in the list is at or below the
 count. A counter set that follows an update is applied only after every
 operation that the update made due has been released.
@@ -1340,9 +1407,12 @@ Destination failure
 ~~~~~~~~~~~~~~~~~~~
 
 After node N is marked failed, by the transport or by ``FAIL_SET``, every
-operation to N that has not completed completes with ``DEST_FAILED`` (its data
-may already have been written at N), and every
+operation to N that has not completed completes with ``DEST_FAILED``, and every
 later operation to N completes with ``DEST_FAILED`` without sending a packet.
+After ``FAIL_SET``, an operation that was already issued can still send its
+packet after it has completed with ``DEST_FAILED``. The transport delivers it
+unless it has declared the node failed, so its data can land at N after the
+completion.
 A queue that waits or is blocked behind operations to N goes on once they have
 completed this way.
 An operation whose local get-data or fetched-value writes have been issued
@@ -1368,7 +1438,9 @@ still reported after the completions of the earlier operations of its queue.
 When nothing of the
 queue is buffered or in flight, the queue's state becomes disabled and a
 queue disabled event is written to its error event queue. Until then the
-state reads draining, with ``STATUS`` bit 8 set.
+state reads draining, with ``STATUS`` bit 8 set. A queue disabled event has
+status ``OK``. It can be written after ``STATUS`` reads disabled, so wait for
+it before you enable the queue again.
 
 A disable also sweeps the queue's posts. The engine stops taking the
 queue's posts, waits until every post it has taken is stored or released,
@@ -1422,7 +1494,12 @@ Errors
        written to its error event queue, with the consumer index as its ring
        index. A queue in the error state that waits reads the commands before
        the failed one again after its wait, and an error on that read moves
-       the failed command to the one read in error
+       the failed command to the one read in error. A fetch error on a read
+       whose commands the queue gave back when it started to wait takes
+       effect when they are read again after the wait
+   * - SLVERR or DECERR on an event write
+     - the event is lost, its slot is skipped (``PRODUCER`` counts it), it
+       does not count toward ``THRESHOLD``, and the error is captured
    * - malformed command
      - the command fails with ``MALFORMED``, the queue goes on
    * - failed destination
@@ -1476,7 +1553,9 @@ The whole engine is one reset domain. While ``rst_ni`` is low, and for the
 cycles its synchronizer takes after release, every valid and ready output is
 low and every register holds its reset value. A reset abandons all work in
 flight. The host's AXI4 slave must be reset with the engine, because the
-engine drops every outstanding transaction. The transport must reset the
+engine drops every outstanding transaction. The host's AXI4-Lite master must
+be reset with the engine too, because an access that is open when the engine
+is reset gets no response. The transport must reset the
 engine-side streams and tell the other engines that this node failed, as
 described under The transport. Registers that have no reset value (the
 fields of the memory-region table other than the valid bit, and the counters)
