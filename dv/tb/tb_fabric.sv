@@ -332,6 +332,15 @@ module tb_fabric
       end
     end
 
+    // Failures of nodes that no engine of the fabric holds
+    while (fabric_outside_failures.size() > 0) begin
+      automatic int unsigned node = fabric_outside_failures.pop_front();
+      tb_info($sformatf("fabric: node %0d outside the fabric failed", node));
+      for (int engine = 0; engine < NumEngines; engine++) begin
+        if (!in_reset[engine] && !engine_failed[engine]) fail_notices[engine].push_back(node);
+      end
+    end
+
     for (int traffic_class = 0; traffic_class < NumClasses; traffic_class++) begin
       for (int engine = 0; engine < NumEngines; engine++) begin
         check_transmit(traffic_class, engine);
@@ -402,7 +411,11 @@ module tb_fabric
         fail_notices_accepted[engine]++;
         tb_info($sformatf(
                 "fabric: node%0d accepted the failure notice of node %0d", node_of(engine), node));
-        if (model != null) model.declare_failed(engine, engine_of(node), 1'b1);
+        if (model != null && engine_of(node) >= 0) begin
+          model.declare_failed(engine, engine_of(node), 1'b1);
+        end else if (model != null) begin
+          model.declare_outside_failed(engine, node);
+        end
         note_progress();
       end
       fail_valid_o[engine] <= rst_ni[engine] && fail_notices[engine].size() > 0;

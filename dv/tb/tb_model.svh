@@ -188,6 +188,9 @@ class tb_model;
   bit failed_certain[NumEngines][NumEngines];
   bit failed_any[NumEngines][NumEngines];
 
+  // Nodes outside the fabric marked failed, by initiator engine and node number
+  bit failed_outside[bit [31:0]];
+
   // Areas that the engine writes on its own, skipped by the stray write check
   addr_t engine_area_base[NumEngines][$];
   addr_t engine_area_limit[NumEngines][$];
@@ -360,6 +363,10 @@ class tb_model;
 
   // A target that is not a node of the fabric, or failed before the post, fails the operation
   function automatic bit destination_failed(tb_op op);
+    if (op.target < 0 && failed_outside.exists({16'(op.engine), op.cmd.dest})) begin
+      op.allow(ST_DEST_FAILED);
+      return 1'b1;
+    end
     if (op.target < 0 && phantom_delay_min.exists(op.cmd.dest)) begin
       op.allow(ST_OK);
       return 1'b1;
@@ -818,6 +825,23 @@ class tb_model;
     end
   endfunction
 
+  // A node outside the fabric was marked failed at an engine
+  function automatic void declare_outside_failed(int unsigned engine, int unsigned node);
+    failed_outside[{16'(engine), 16'(node)}] = 1'b1;
+    foreach (ops[key]) begin
+      if (ops[key].engine == engine && ops[key].target < 0 && ops[key].cmd.dest == 16'(node)) begin
+        forget_effects(ops[key]);
+        ops[key].allow(ST_DEST_FAILED);
+      end
+    end
+  endfunction
+
+  function automatic void clear_outside_failed(int unsigned engine, int unsigned node);
+    if (failed_outside.exists({16'(engine), 16'(node)})) begin
+      failed_outside.delete({16'(engine), 16'(node)});
+    end
+  endfunction
+
   function automatic void clear_failed(int unsigned engine, int unsigned target);
     failed_any[engine][target] = 1'b0;
     failed_certain[engine][target] = 1'b0;
@@ -942,6 +966,7 @@ class tb_model;
   // An engine was reset: its own work is lost and work towards it may end either way
   function automatic void engine_reset(int unsigned engine);
     bit [63:0] lost_keys[$];
+    bit [31:0] cleared_outside[$];
     foreach (ops[key]) begin
       tb_op op = ops[key];
       if (op.engine == engine) begin
@@ -959,6 +984,8 @@ class tb_model;
     for (int entry = 0; entry < NumRegions; entry++) region_known[engine][entry] = 1'b0;
     for (int index = 0; index < NumCounters; index++) counter_known[engine][index] = 1'b0;
     for (int target = 0; target < NumEngines; target++) clear_failed(engine, target);
+    foreach (failed_outside[key]) if (key[31:16] == 16'(engine)) cleared_outside.push_back(key);
+    foreach (cleared_outside[k]) failed_outside.delete(cleared_outside[k]);
     for (int queue = 0; queue < NumQueues; queue++) fence_epoch[engine][queue] = 0;
     other_events[engine].delete();
     for (int other = 0; other < NumEngines; other++) begin

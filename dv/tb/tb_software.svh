@@ -382,11 +382,13 @@ class tb_software;
   task automatic fail_set(int unsigned node);
     write_reg(window_addr(WIN_TRACKER, TrkRegFailSet), node);
     if (engine_of(node) >= 0) model.declare_failed(engine, engine_of(node), 1'b1);
+    else model.declare_outside_failed(engine, node);
   endtask
 
   task automatic fail_clear(int unsigned node);
     write_reg(window_addr(WIN_TRACKER, TrkRegFailClear), node);
     if (engine_of(node) >= 0) model.clear_failed(engine, engine_of(node));
+    else model.clear_outside_failed(engine, node);
   endtask
 
   task automatic read_fail_bit(int unsigned node, output bit failed);

@@ -94,6 +94,9 @@ package tb_trm_pkg;
 
   // Fabric requests from the test: nodes to fail, by engine index
   int fabric_fail_requests[$];
+
+  // Node numbers outside the fabric that the transport declares failed to every live engine
+  int unsigned fabric_outside_failures[$];
   bit engine_failed[NumEngines];
   int unsigned fail_notices_accepted[NumEngines];
 
