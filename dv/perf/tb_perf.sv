@@ -18,6 +18,7 @@ module tb_perf;
   localparam int unsigned ResetCycles = 10;
   localparam int unsigned CompletionCounter = 0;
   localparam int unsigned ErrorEventQueue = 0;
+  localparam int unsigned SuccessEventQueue = 1;
   localparam int unsigned EventRingLog2 = 8;
   localparam int unsigned SourceBuffers = 16;
   localparam int unsigned AtomicRegion = 1;
@@ -376,11 +377,16 @@ module tb_perf;
     return cmd;
   endfunction
 
-  // Inline put of a few random bytes at a fresh remote address
+  // Inline put of a few random bytes at a fresh remote address, counted or with a success event
   function automatic addr_t post_inline_put(int unsigned queue, int unsigned dest,
-                                            int unsigned length);
+                                            int unsigned length, bit success_event = 1'b0);
     trm_cmd_t cmd = base_command(OP_PUT_INLINE, dest);
     perf_request_t request;
+    if (success_event) begin
+      cmd.counter = '0;
+      cmd.flags.event_on_success = 1'b1;
+      cmd.event_queue = 8'(SuccessEventQueue);
+    end
     cmd.length = length;
     cmd.remote_addr = next_remote + random_range(0, LineBytes - length);
     next_remote += PageBytes;
@@ -686,12 +692,20 @@ module tb_perf;
     int unsigned post_bytes = 0;
     int unsigned worst = 0;
     int unsigned gate_control = 1;
+    int unsigned inline_pre_fence = 0;
+    bit success_events = $test$plusargs("success_events");
+    int unsigned events_expected = 0;
     bit [31:0] value;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("post_put_bytes=%d", post_bytes));
     void'($value$plusargs("gate_control=%d", gate_control));
+    void'($value$plusargs("inline_pre_fence=%d", inline_pre_fence));
     setup_engine(1, 6);
     fill_sources();
+    if (success_events) begin
+      sw.setup_event_queue(SuccessEventQueue, EventArea + AreaStride, EventRingLog2, 1, 0, 1'b0);
+      tb_info("pre-fence puts ask for an event on success and use no counter");
+    end
     sw.read_reg(sw.window_addr(WIN_GLOBAL, RegGateControl), value);
     if (value[0] != 1'b1) tb_error("GATE_CONTROL does not allow clock gating after reset");
 
@@ -704,7 +718,7 @@ module tb_perf;
     tb_info($sformatf("IDLE_LIMIT %0d", value));
 
     for (int unsigned round = 0; round < rounds; round++) begin
-      int unsigned pre_fence = 1 + round % 3;
+      int unsigned pre_fence = (inline_pre_fence != 0) ? inline_pre_fence : 1 + round % 3;
       addr_t earlier[$];
       addr_t later;
       longint unsigned last_ack = 0;
@@ -717,8 +731,14 @@ module tb_perf;
       trace.delete();
       tracing = 1'b1;
       for (int unsigned k = 0; k < pre_fence; k++) begin
-        if ((round + k) % 2 == 0) earlier.push_back(post_inline_put(0, Dest, 8));
-        else earlier.push_back(post_put(0, Dest, 256, SourceArea + k * PageBytes + 64));
+        if (inline_pre_fence != 0) begin
+          earlier.push_back(post_inline_put(0, Dest, 8, success_events));
+          if (success_events) events_expected++;
+        end else if ((round + k) % 2 == 0) begin
+          earlier.push_back(post_inline_put(0, Dest, 8));
+        end else begin
+          earlier.push_back(post_put(0, Dest, 256, SourceArea + k * PageBytes + 64));
+        end
       end
       cmd = base_command(OP_FENCE, 0);
       cmd.counter = '0;
@@ -779,6 +799,27 @@ module tb_perf;
                "fence latency %0d cycles is above the target of %0d", worst, FenceLatencyTarget));
     end
     drain_and_check(20000);
+    if (success_events) check_success_events(events_expected);
+  endtask
+
+  // One completion event with status OK for every put that asked for one
+  task automatic check_success_events(int unsigned expected);
+    int unsigned found = 0;
+    for (int unsigned slot = 0; slot < (1 << EventRingLog2); slot++) begin
+      trm_event_t entry = trm_event_t'(host_memory[0].read_line(EventArea + AreaStride +
+                                                                  slot * LineBytes));
+      if (!entry.phase) break;
+      if (entry.event_type != EV_COMPLETION || entry.status != ST_OK ||
+          entry.opcode != OP_PUT_INLINE) begin
+        tb_error($sformatf("success event %0d: type %s, status %s, opcode %s", slot,
+                           entry.event_type.name(), entry.status.name(), entry.opcode.name()));
+      end
+      found++;
+    end
+    tb_info($sformatf("%0d success events for %0d puts that asked for one", found, expected));
+    if (found != expected) begin
+      tb_error($sformatf("%0d success events written, expected %0d", found, expected));
+    end
   endtask
 
   // Atomic request from an emulated initiator to the engine's word
