@@ -5,4 +5,5 @@ dv/tb/tb_ctrl_if.sv
 dv/tb/tb_trm_pkg.sv
 dv/tb/tb_host_mem.sv
 dv/tb/tb_fabric.sv
+dv/tb/tb_hold_monitor.sv
 dv/tb/tb_trm_rma.sv

@@ -442,6 +442,7 @@ class tb_test;
               host_write_error_bursts[engine]
               ));
     end
+    report_hold_checks();
     if (error_count != 0) begin
       $display("FAIL %s %0d errors, the first one above", name, error_count);
       $fatal(1, "test failed");

@@ -121,6 +121,49 @@ package tb_trm_pkg;
   int unsigned host_read_bursts[NumEngines];
   int unsigned host_write_bursts[NumEngines];
 
+  // Output streams whose payload must hold while their valid is low
+  typedef enum int unsigned {
+    HOLD_REQ,
+    HOLD_RSP,
+    HOLD_AW,
+    HOLD_W,
+    HOLD_AR,
+    HOLD_AXIL_B,
+    HOLD_AXIL_R
+  } hold_stream_e;
+
+  localparam int unsigned NumHoldStreams = 7;
+  localparam int unsigned MaxHoldFields = 5;
+  localparam int unsigned HoldNotesPerStream = 5;
+
+  localparam string HoldStreamNames[NumHoldStreams] = '{
+      "m_axis_req",
+      "m_axis_rsp",
+      "m_axi_aw",
+      "m_axi_w",
+      "m_axi_ar",
+      "s_axil_b",
+      "s_axil_r"
+  };
+  localparam string HoldFieldNames[NumHoldStreams][MaxHoldFields] = '{
+      '{"tdata", "tkeep", "tlast", "tdest", "tuser"},
+      '{"tdata", "tkeep", "tlast", "tdest", "tuser"},
+      '{"awid", "awaddr", "awlen", "awsize", "awburst"},
+      '{"wdata", "wstrb", "wlast", "", ""},
+      '{"arid", "araddr", "arlen", "arsize", "arburst"},
+      '{"bresp", "", "", "", ""},
+      '{"rdata", "rresp", "", "", ""}
+  };
+
+  // Hold monitor, on with +hold_check. Counts by engine and stream: falls of valid, cycles with
+  // valid low after a low cycle, and how many of each changed the payload, field by field.
+  bit hold_check_enabled;
+  int unsigned hold_falls[NumEngines][NumHoldStreams];
+  int unsigned hold_fall_changes[NumEngines][NumHoldStreams];
+  longint unsigned hold_idle_cycles[NumEngines][NumHoldStreams];
+  longint unsigned hold_idle_changes[NumEngines][NumHoldStreams];
+  longint unsigned hold_field_changes[NumEngines][NumHoldStreams][MaxHoldFields];
+
   function automatic void set_default_knobs();
     knobs.aw_ready_percent = 70;
     knobs.w_ready_percent = 80;
@@ -146,6 +189,7 @@ package tb_trm_pkg;
     void'($value$plusargs("read_interleave_percent=%d", knobs.read_interleave_percent));
     void'($value$plusargs("watchdog_cycles=%d", knobs.watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
+    hold_check_enabled = $test$plusargs("hold_check");
   endfunction
 
   function automatic void note_progress();
@@ -202,6 +246,51 @@ package tb_trm_pkg;
 
   function automatic void tb_info(string message);
     $display("[%0d] %s", cycle, message);
+  endfunction
+
+  // Print the hold counts of every stream, then fail each stream whose payload changed
+  function automatic void report_hold_checks();
+    if (!hold_check_enabled) return;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      for (int stream = 0; stream < NumHoldStreams; stream++) begin
+        string fields = "";
+        for (int field = 0; field < MaxHoldFields; field++) begin
+          if (hold_field_changes[engine][stream][field] != 0) begin
+            fields = {
+              fields,
+              $sformatf(" %s %0d", HoldFieldNames[stream][field], hold_field_changes[engine][stream][field])
+            };
+          end
+        end
+        tb_info($sformatf(
+                "hold: node%0d %s: %0d of %0d falls and %0d of %0d idle cycles changed the payload%s",
+                node_of(
+                    engine
+                ),
+                HoldStreamNames[stream],
+                hold_fall_changes[engine][stream],
+                hold_falls[engine][stream],
+                hold_idle_changes[engine][stream],
+                hold_idle_cycles[engine][stream],
+                (fields == "") ? "" : {",", fields}
+                ));
+      end
+    end
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      for (int stream = 0; stream < NumHoldStreams; stream++) begin
+        if (hold_fall_changes[engine][stream] != 0 || hold_idle_changes[engine][stream] != 0) begin
+          tb_error($sformatf(
+                   "node%0d %s: payload changed while valid was low, at %0d falls and in %0d idle cycles",
+                   node_of(
+                       engine
+                   ),
+                   HoldStreamNames[stream],
+                   hold_fall_changes[engine][stream],
+                   hold_idle_changes[engine][stream]
+                   ));
+        end
+      end
+    end
   endfunction
 
   // Nodes outside the engines that acknowledge puts on their own, with their delay range

@@ -217,6 +217,46 @@ module tb_trm_rma;
         .rready_i (rready)
     );
 
+    tb_hold_monitor #(
+        .Engine(engine)
+    ) u_hold (
+        .clk_i       (clk),
+        .rst_ni      (rst_n[engine]),
+        .req_valid_i (req_tx_valid[engine]),
+        .req_data_i  (req_tx_data[engine]),
+        .req_keep_i  (req_tx_keep[engine]),
+        .req_last_i  (req_tx_last[engine]),
+        .req_dest_i  (req_tx_dest[engine]),
+        .req_poison_i(req_tx_poison[engine]),
+        .rsp_valid_i (rsp_tx_valid[engine]),
+        .rsp_data_i  (rsp_tx_data[engine]),
+        .rsp_keep_i  (rsp_tx_keep[engine]),
+        .rsp_last_i  (rsp_tx_last[engine]),
+        .rsp_dest_i  (rsp_tx_dest[engine]),
+        .rsp_poison_i(rsp_tx_poison[engine]),
+        .awvalid_i   (awvalid),
+        .awid_i      (awid),
+        .awaddr_i    (awaddr),
+        .awlen_i     (awlen),
+        .awsize_i    (awsize),
+        .awburst_i   (awburst),
+        .wvalid_i    (wvalid),
+        .wdata_i     (wdata),
+        .wstrb_i     (wstrb),
+        .wlast_i     (wlast),
+        .arvalid_i   (arvalid),
+        .arid_i      (arid),
+        .araddr_i    (araddr),
+        .arlen_i     (arlen),
+        .arsize_i    (arsize),
+        .arburst_i   (arburst),
+        .bvalid_i    (u_axil.bvalid),
+        .bresp_i     (u_axil.bresp),
+        .rvalid_i    (u_axil.rvalid),
+        .rdata_i     (u_axil.rdata),
+        .rresp_i     (u_axil.rresp)
+    );
+
     // MSI-X model: count interrupt pulses
     always @(posedge clk) begin
       if (rst_n[engine]) begin
