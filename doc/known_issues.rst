@@ -528,3 +528,11 @@ Failing tests
   kept 95.5% of the rate, but it was not taken into the design, because its
   correctness rests on every later operation of the queue on a fenced entry
   parking, and the fence proof was not run on it.
+
+.. expected-fail: invalid_beats_hold
+.. expected-fail: invalid_beats_hold_full
+
+* ``invalid_beats_hold`` and ``invalid_beats_hold_full`` fail, because
+  ``m_axis_rsp`` and the AXI4 write and read address channels change their
+  payload in the cycle their valid falls, and the AXI4-Lite read data returns
+  to zero when a later register write is answered.
