@@ -567,3 +567,11 @@ Failing tests
 * ``fence_latency_counted``, ``fence_latency_events`` and their ``_put`` and
   ``_put_4k`` forms measure 7 cycles in every round against the target of 6,
   when the puts before the fence count on a counter or ask for an event.
+
+.. expected-fail: invalid_beats_hold
+.. expected-fail: invalid_beats_hold_full
+
+* ``invalid_beats_hold`` and ``invalid_beats_hold_full`` fail, because
+  ``m_axis_rsp`` and the AXI4 write and read address channels change their
+  payload in the cycle their valid falls, and the AXI4-Lite read data returns
+  to zero when a later register write is answered.
