@@ -122,6 +122,8 @@ module trm_host_port_read
   logic ar_free;
   ar_t ar_new;
   ar_t ar_head;
+  ar_t ar_shown_q;
+  ar_t ar_out;
   logic ar_valid;
   logic [1:0] ar_count;
   rd_count_t shared_plus;
@@ -282,13 +284,26 @@ module trm_host_port_read
   );
 
   assign m_axi_arvalid_o = ar_valid && clk_en_i;
-  assign m_axi_arid_o = AxiIdW'(ar_head.id);
-  assign m_axi_araddr_o = ar_head.addr;
-  assign m_axi_arlen_o = 8'(ar_head.len);
+
+  // Keep the last shown address while AR is idle
+  always_ff @(posedge clk_i) begin
+    if (m_axi_arvalid_o) begin
+      ar_shown_q <= ar_head;
+    end
+  end
+
+  assign ar_out = m_axi_arvalid_o ? ar_head : ar_shown_q;
+  assign m_axi_arid_o = AxiIdW'(ar_out.id);
+  assign m_axi_araddr_o = ar_out.addr;
+  assign m_axi_arlen_o = 8'(ar_out.len);
   assign m_axi_arsize_o = SizeBeat;
   assign m_axi_arburst_o = BurstIncr;
 
-  assign order_new.id = alloc_id;
+  `TRM_ASSERT(ArIdleIdHeld_A, !m_axi_arvalid_o |-> $stable(m_axi_arid_o))
+  `TRM_ASSERT(ArIdleAddrHeld_A, !m_axi_arvalid_o |-> $stable(m_axi_araddr_o))
+  `TRM_ASSERT(ArIdleLenHeld_A, !m_axi_arvalid_o |-> $stable(m_axi_arlen_o))
+
+  assign order_new.id   = alloc_id;
   assign order_new.last = beat_t'(rd_req_i[request_index].beats - 1'b1);
 
   // Queue each read for its client a cycle after the grant, which keeps the
