@@ -279,11 +279,27 @@ module trm_host_port_write
   );
 
   assign m_axi_awvalid_o = aw_valid && clk_en_i;
-  assign m_axi_awid_o = AxiIdW'(aw_head.id);
-  assign m_axi_awaddr_o = aw_head.addr;
-  assign m_axi_awlen_o = 8'(aw_head.len);
+
+  // Keep the last shown address while AW is idle
+  aw_t aw_shown_q;
+  aw_t aw_out;
+
+  always_ff @(posedge clk_i) begin
+    if (m_axi_awvalid_o) begin
+      aw_shown_q <= aw_head;
+    end
+  end
+
+  assign aw_out = m_axi_awvalid_o ? aw_head : aw_shown_q;
+  assign m_axi_awid_o = AxiIdW'(aw_out.id);
+  assign m_axi_awaddr_o = aw_out.addr;
+  assign m_axi_awlen_o = 8'(aw_out.len);
   assign m_axi_awsize_o = SizeBeat;
   assign m_axi_awburst_o = BurstIncr;
+
+  `TRM_ASSERT(AwIdleIdHeld_A, !m_axi_awvalid_o |-> $stable(m_axi_awid_o))
+  `TRM_ASSERT(AwIdleAddrHeld_A, !m_axi_awvalid_o |-> $stable(m_axi_awaddr_o))
+  `TRM_ASSERT(AwIdleLenHeld_A, !m_axi_awvalid_o |-> $stable(m_axi_awlen_o))
 
   // Record the owner of every pool ID
   // The write waits a cycle in registers, because the grant comes late. A
