@@ -572,6 +572,4 @@ Failing tests
 .. expected-fail: invalid_beats_hold_full
 
 * ``invalid_beats_hold`` and ``invalid_beats_hold_full`` fail, because
-  ``m_axis_rsp`` changes its payload in the cycle its valid falls, and the
-  AXI4-Lite read data returns to zero when a later register write is
-  answered.
+  ``m_axis_rsp`` changes its payload in the cycle its valid falls.

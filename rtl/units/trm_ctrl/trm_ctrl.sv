@@ -66,8 +66,8 @@ module trm_ctrl
   logic aw_load, w_load, ar_load;
 
   // Response
-  logic [RegDataW-1:0] rsp_data_q, rsp_data_d;
-  logic rsp_error_q, rsp_error_d;
+  logic [RegDataW-1:0] read_data_q, rsp_data_d;
+  logic read_error_q, write_error_q, rsp_error_d;
   logic rsp_load;
 
   // Window decode
@@ -120,9 +120,9 @@ module trm_ctrl
 
   assign s_axil_bvalid_o = (state_q == CtrlRespond) && access_q.write;
   assign s_axil_rvalid_o = (state_q == CtrlRespond) && !access_q.write;
-  assign s_axil_bresp_o = rsp_error_q ? AxiSlvErr : AxiOkay;
-  assign s_axil_rresp_o = rsp_error_q ? AxiSlvErr : AxiOkay;
-  assign s_axil_rdata_o = rsp_data_q;
+  assign s_axil_bresp_o = write_error_q ? AxiSlvErr : AxiOkay;
+  assign s_axil_rresp_o = read_error_q ? AxiSlvErr : AxiOkay;
+  assign s_axil_rdata_o = read_data_q;
 
   // Capture the access
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -344,8 +344,8 @@ module trm_ctrl
       default: state_d = CtrlIdle;
     endcase
 
-    // Read data is zero on an error and on every write
-    if (rsp_error_d || access_q.write) begin
+    // Return zero read data on an error
+    if (rsp_error_d) begin
       rsp_data_d = '0;
     end
   end
@@ -356,16 +356,20 @@ module trm_ctrl
       prefer_read_q <= 1'b0;
       aw_taken_q <= 1'b0;
       w_taken_q <= 1'b0;
-      rsp_data_q <= '0;
-      rsp_error_q <= 1'b0;
+      read_data_q <= '0;
+      read_error_q <= 1'b0;
+      write_error_q <= 1'b0;
     end else begin
       state_q <= state_d;
       prefer_read_q <= prefer_read_d;
       aw_taken_q <= aw_taken_d;
       w_taken_q <= w_taken_d;
-      if (rsp_load) begin
-        rsp_data_q  <= rsp_data_d;
-        rsp_error_q <= rsp_error_d;
+      if (rsp_load && !access_q.write) begin
+        read_data_q  <= rsp_data_d;
+        read_error_q <= rsp_error_d;
+      end
+      if (rsp_load && access_q.write) begin
+        write_error_q <= rsp_error_d;
       end
     end
   end
@@ -479,6 +483,11 @@ module trm_ctrl
   `TRM_ASSERT_STABLE_VALID(BHeld_A, s_axil_bvalid_o, s_axil_bready_i, s_axil_bresp_o)
   `TRM_ASSERT_STABLE_VALID(RHeld_A, s_axil_rvalid_o, s_axil_rready_i, {s_axil_rresp_o,
                                                                        s_axil_rdata_o})
+
+  // Responses keep their payload between beats
+  `TRM_ASSERT(BIdleHeld_A, !s_axil_bvalid_o |-> $stable(s_axil_bresp_o))
+  `TRM_ASSERT(RIdleRespHeld_A, !s_axil_rvalid_o |-> $stable(s_axil_rresp_o))
+  `TRM_ASSERT(RIdleDataHeld_A, !s_axil_rvalid_o |-> $stable(s_axil_rdata_o))
 
   // One transaction at a time
   `TRM_ASSERT(OneChannel_A, !(s_axil_arready_o && (s_axil_awready_o || s_axil_wready_o)))
