@@ -121,6 +121,9 @@ Unit streams
      - The merged completions in retirement order. Only completions with the
        counter enable bit go to the counter unit. Only failures, completions
        that ask for an event and queue-level events go to the event unit.
+       Each output holds three completions, one in its output register, so
+       a completion arriving while a gated counter or event unit wakes is
+       never held in the tracker.
    * - ``ctr_cmd``
      - ordering unit, counter unit
      - ``trm_ctr_cmd_t``

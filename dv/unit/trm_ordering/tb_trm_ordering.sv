@@ -8,6 +8,8 @@ module tb_trm_ordering;
 
   localparam int unsigned WatchdogCycles = 4000;
   localparam int unsigned WaitBound = 4;
+  // quiet cycles after which a sleepy counter or event unit sleeps
+  localparam int unsigned SleepAfter = 8;
   // unanswered posts that one queue may hold
   localparam int unsigned QueuePostCap = 4;
   localparam int unsigned ClockPeriod = 10;
@@ -221,6 +223,13 @@ module tb_trm_ordering;
   int unsigned round_posts;
   int unsigned scenario_start;
   int unsigned scenario_cycles;
+  // counter and event units that sleep when quiet and wake a cycle after an
+  // offer, as gated units do
+  bit sleepy_outputs;
+  int unsigned ctr_quiet;
+  int unsigned evt_quiet;
+  int unsigned output_wakes;
+  int unsigned held_offers;
 
   initial begin
     if (!$value$plusargs("testname=%s", name)) name = "ordering";
@@ -250,6 +259,7 @@ module tb_trm_ordering;
     if (!$value$plusargs("expect_room_waits=%d", expect_room_waits)) expect_room_waits = 0;
     if (!$value$plusargs("expect_sweeps=%d", expect_sweeps)) expect_sweeps = 0;
     gating = $test$plusargs("gating");
+    sleepy_outputs = $test$plusargs("sleepy_outputs");
     throughput = $test$plusargs("throughput");
     latency = $test$plusargs("latency");
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "";
@@ -1494,6 +1504,8 @@ module tb_trm_ordering;
       // tracker offers, the watched queue's releases, and retirements in the
       // cycle of a count switch
       if (trk_cpl_valid) offers++;
+      if (trk_cpl_valid && !trk_cpl_ready) held_offers++;
+      if ((ctr_cpl_valid && !ctr_cpl_ready) || (evt_cpl_valid && !evt_cpl_ready)) output_wakes++;
       if (directed && rel_valid && (rel.queue == QueueW'(watch_queue))) begin
         if (rel_ready) begin
           watch_taken++;
@@ -1714,8 +1726,15 @@ module tb_trm_ordering;
 
       issue_ready   <= (tracker_sleep == 0)
                        && (throughput || latency || directed || chance(ready_percent));
-      ctr_cpl_ready <= throughput || latency || directed || chance(ready_percent);
-      evt_cpl_ready <= throughput || latency || directed || chance(ready_percent);
+      if (sleepy_outputs) begin
+        ctr_quiet = ctr_cpl_valid ? 0 : ctr_quiet + int'(ctr_quiet < SleepAfter);
+        evt_quiet = evt_cpl_valid ? 0 : evt_quiet + int'(evt_quiet < SleepAfter);
+        ctr_cpl_ready <= (ctr_quiet < SleepAfter);
+        evt_cpl_ready <= (evt_quiet < SleepAfter);
+      end else begin
+        ctr_cpl_ready <= throughput || latency || directed || chance(ready_percent);
+        evt_cpl_ready <= throughput || latency || directed || chance(ready_percent);
+      end
 
       // the tracker model completes issued operations after a random delay
       if (!(trk_cpl_valid && !trk_cpl_ready)) begin
@@ -1952,6 +1971,24 @@ module tb_trm_ordering;
           wait_ring_done(0);
         end
       end
+      // counted puts, or puts that ask for an event, complete back to back
+      // into sleeping counter and event units, and a fence waits for them
+      "wake_fence": begin
+        watch_queue = 0;
+        for (int unsigned r = 0; r < rounds; r++) begin
+          for (int unsigned i = 0; i < round_posts; i++) begin
+            trm_op_t value;
+            value = directed_op(0, OP_PUT, 0, 1'b0);
+            value.cmd.counter.enable = (r % 2 == 0);
+            value.cmd.flags.event_on_success = (r % 2 != 0);
+            push_op(value);
+          end
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          wait_ring_done(0);
+          repeat (2 * SleepAfter) @(negedge clk);
+        end
+      end
       // a queue with listed posts and releases at once is disabled
       "disable_sweep": begin
         watch_queue = 1;
@@ -2103,6 +2140,14 @@ module tb_trm_ordering;
           report($sformatf("queue 2 got post room only after %0d answers", room_worst));
         end
       end
+      "wake_fence": begin
+        $display("%s: %0d cycles of a completion offered to a sleeping unit, %0d tracker offers held",
+                 name, output_wakes, held_offers);
+        if (output_wakes < rounds) report("the counter and event units seldom slept");
+        if (held_offers != 0) begin
+          report($sformatf("%0d tracker completions waited for a unit to wake", held_offers));
+        end
+      end
       "disable_sweep": begin
         if (sweeps < rounds) report("too few disable sweeps");
         if (releases_cancelled < rounds * round_posts / 2) report("too few releases cancelled");
@@ -2132,6 +2177,10 @@ module tb_trm_ordering;
     worst_release = 0;
     releases_timed = 0;
     offers = 0;
+    held_offers = 0;
+    output_wakes = 0;
+    ctr_quiet = SleepAfter;
+    evt_quiet = SleepAfter;
     waits_timed = 0;
     fences_timed = 0;
     worst_wait = 0;

@@ -37,6 +37,15 @@ module trm_ordering_merge
 );
 
 
+  // Output register and spill FIFO of each output
+  localparam int unsigned NumOutputs = 2;
+  localparam int unsigned OutCtr = 0;
+  localparam int unsigned OutEvt = 1;
+  localparam int unsigned OutDepth = 3;
+  localparam int unsigned SpillDepth = OutDepth - 1;
+  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
+  localparam int unsigned SpillCountW = $clog2(SpillDepth + 1);
+
   trm_cpl_t merge_cpl;
   logic merge_push;
   logic merge_ctr;
@@ -45,6 +54,12 @@ module trm_ordering_merge
   logic evt_in_ready;
   logic ctr_out_valid;
   logic evt_out_valid;
+
+  logic [NumOutputs-1:0] out_push;
+  logic [NumOutputs-1:0] out_in_ready;
+  logic [NumOutputs-1:0] out_ready;
+  logic [NumOutputs-1:0] out_valid;
+  trm_cpl_t [NumOutputs-1:0] out_cpl;
 
   trm_op_t [1:0] own_op;
   trm_cpl_t [1:0] own_cpl;
@@ -123,31 +138,102 @@ module trm_ordering_merge
   assign merge_evt = merge_push && ((merge_cpl.status != ST_OK) || merge_cpl.event_on_success
                                     || (merge_cpl.event_type != EV_COMPLETION));
 
-  trm_skid #(
-      .Width($bits(trm_cpl_t))
-  ) u_ctr_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (merge_ctr),
-      .in_ready_o (ctr_in_ready),
-      .in_data_i  (merge_cpl),
-      .out_valid_o(ctr_out_valid),
-      .out_ready_i(ctr_cpl_ready_i && clk_en_i),
-      .out_data_o (ctr_cpl_o)
-  );
+  // Each output holds three completions, so that the cycle in which a gated
+  // counter or event unit wakes never fills it and holds up a retirement.
+  // The output stays a register, and the input ready a flop.
+  assign out_push[OutCtr] = merge_ctr;
+  assign out_push[OutEvt] = merge_evt;
+  assign out_ready[OutCtr] = ctr_cpl_ready_i && clk_en_i;
+  assign out_ready[OutEvt] = evt_cpl_ready_i && clk_en_i;
 
-  trm_skid #(
-      .Width($bits(trm_cpl_t))
-  ) u_evt_out (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (merge_evt),
-      .in_ready_o (evt_in_ready),
-      .in_data_i  (merge_cpl),
-      .out_valid_o(evt_out_valid),
-      .out_ready_i(evt_cpl_ready_i && clk_en_i),
-      .out_data_o (evt_cpl_o)
-  );
+  for (genvar k = 0; k < NumOutputs; k++) begin : g_out
+    logic main_valid_q;
+    trm_cpl_t main_q;
+    logic [OutCountW-1:0] count_q;
+    logic [OutCountW-1:0] count_d;
+    logic ready_q;
+    logic push;
+    logic take;
+    logic main_free;
+    logic spill_push;
+    logic spill_pop;
+    logic spill_valid;
+    logic spill_in_ready;
+    trm_cpl_t spill_head;
+    logic [SpillCountW-1:0] spill_count;
+
+    // Refill the output register from the spill FIFO first
+    assign push = out_push[k] && ready_q;
+    assign take = main_valid_q && out_ready[k];
+    assign main_free = !main_valid_q || take;
+    assign spill_pop = main_free && spill_valid;
+    assign spill_push = push && !(main_free && !spill_valid);
+
+    trm_fifo #(
+        .Width($bits(trm_cpl_t)),
+        .Depth(SpillDepth)
+    ) u_spill (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (spill_push),
+        .in_ready_o (spill_in_ready),
+        .in_data_i  (merge_cpl),
+        .out_valid_o(spill_valid),
+        .out_ready_i(spill_pop),
+        .out_data_o (spill_head),
+        .count_o    (spill_count)
+    );
+
+    // Count what the output holds
+    always_comb begin
+      count_d = count_q;
+      if (push && !take) begin
+        count_d = count_q + 1'b1;
+      end else if (take && !push) begin
+        count_d = count_q - 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        main_valid_q <= 1'b0;
+        count_q <= '0;
+        ready_q <= 1'b0;
+      end else begin
+        if (main_free) begin
+          main_valid_q <= spill_valid || push;
+        end
+        count_q <= count_d;
+        ready_q <= (count_d != OutCountW'(OutDepth));
+      end
+    end
+
+    // Load the output register on transfers only
+    always_ff @(posedge clk_i) begin
+      if (main_free && (spill_valid || push)) begin
+        main_q <= spill_valid ? spill_head : merge_cpl;
+      end
+    end
+
+    assign out_in_ready[k] = ready_q;
+    assign out_valid[k] = main_valid_q;
+    assign out_cpl[k] = main_q;
+
+    // Checks
+    `TRM_ASSERT(SpillHasRoom_A, spill_push |-> spill_in_ready)
+    `TRM_ASSERT(SpillBehindMain_A, spill_valid |-> main_valid_q)
+    `TRM_ASSERT(CountMatches_A,
+                32'(count_q) == 32'(main_valid_q) + 32'(spill_count))
+    `TRM_ASSERT(OutputHeld_A, (main_valid_q && !out_ready[k]) |=> (main_valid_q && $stable(main_q)))
+  end
+
+  assign ctr_in_ready = out_in_ready[OutCtr];
+  assign evt_in_ready = out_in_ready[OutEvt];
+  assign ctr_out_valid = out_valid[OutCtr];
+  assign evt_out_valid = out_valid[OutEvt];
+  assign ctr_cpl_o = out_cpl[OutCtr];
+  assign evt_cpl_o = out_cpl[OutEvt];
 
   assign ctr_cpl_valid_o = ctr_out_valid && clk_en_i;
   assign evt_cpl_valid_o = evt_out_valid && clk_en_i;
