@@ -119,8 +119,9 @@ Unit streams
      - ordering unit, counter and event units
      - ``trm_cpl_t``
      - The merged completions in retirement order. Only completions with the
-       counter enable bit go to the counter unit. Only failures, completions
-       that ask for an event and queue-level events go to the event unit.
+       counter enable bit go to the counter unit, and never that of a counter
+       add or set (a cancelled one). Only failures, completions that ask for
+       an event and queue-level events go to the event unit.
        Each output holds three completions, one in its output register, so
        a completion arriving while a gated counter or event unit wakes is
        never held in the tracker.

@@ -302,6 +302,7 @@ module tb_trm_ordering;
   int unsigned room_waits;
   int unsigned sweeps;
   int unsigned releases_cancelled;
+  int unsigned counters_cancelled;
   int unsigned issued_beside_room;
   int unsigned generated;
   int unsigned taken_count;
@@ -460,8 +461,11 @@ module tb_trm_ordering;
   endfunction
 
   // Which merged streams carry a completion
+  // A counter add or set updates no counter on completion, whatever bit 15
+  // of its counter field holds
   function automatic bit wants_ctr(trm_cpl_t value);
-    return (value.event_type == EV_COMPLETION) && value.counter.enable;
+    return (value.event_type == EV_COMPLETION) && value.counter.enable
+           && (value.opcode != OP_CTR_ADD) && (value.opcode != OP_CTR_SET);
   endfunction
 
   function automatic bit wants_evt(trm_cpl_t value);
@@ -763,6 +767,10 @@ module tb_trm_ordering;
     end
     if (is_kind(ops[key].op, OP_FENCE) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
       fences_done[value.queue]++;
+    end
+    if (!on_ctr && (value.status == ST_CANCELLED)
+        && ((value.opcode == OP_CTR_ADD) || (value.opcode == OP_CTR_SET))) begin
+      counters_cancelled++;
     end
     if (on_ctr) ops[key].seen_ctr = 1;
     else ops[key].seen_evt = 1;
@@ -1989,6 +1997,29 @@ module tb_trm_ordering;
           repeat (2 * SleepAfter) @(negedge clk);
         end
       end
+      // a queue waits behind a fence on a slow node, and the counter adds and
+      // sets after the fence, with bit 15 of their counter fields set, are
+      // cancelled by a disable
+      "cancel_counter": begin
+        watch_queue = 0;
+        for (int unsigned r = 0; r < rounds; r++) begin
+          trm_op_t value;
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          repeat (min_delay) @(negedge clk);
+          for (int unsigned i = 0; i < round_posts; i++) begin
+            value = directed_op(0, (i % 2 == 0) ? OP_CTR_ADD : OP_CTR_SET, 0, 1'b0);
+            value.status = ST_CANCELLED;
+            value.cmd.counter.enable = 1'b1;
+            push_op(value);
+          end
+          value = directed_op(0, OP_NOP, 0, 1'b0);
+          value.event_type = EV_QUEUE_DISABLED;
+          push_op(value);
+          wait_ring_done(0);
+        end
+      end
       // a queue with listed posts and releases at once is disabled
       "disable_sweep": begin
         watch_queue = 1;
@@ -2148,6 +2179,13 @@ module tb_trm_ordering;
           report($sformatf("%0d tracker completions waited for a unit to wake", held_offers));
         end
       end
+      "cancel_counter": begin
+        $display("%s: %0d cancelled counter commands reported", name, counters_cancelled);
+        if (counters_cancelled != rounds * round_posts) begin
+          report($sformatf("%0d cancelled counter commands reported of %0d", counters_cancelled,
+                           rounds * round_posts));
+        end
+      end
       "disable_sweep": begin
         if (sweeps < rounds) report("too few disable sweeps");
         if (releases_cancelled < rounds * round_posts / 2) report("too few releases cancelled");
@@ -2231,6 +2269,7 @@ module tb_trm_ordering;
     room_waits = 0;
     sweeps = 0;
     releases_cancelled = 0;
+    counters_cancelled = 0;
     issued_beside_room = 0;
     reset_model();
     rst_n = 1'b0;

@@ -63,7 +63,11 @@ module trm_ordering_merge
 
   trm_op_t [1:0] own_op;
   trm_cpl_t [1:0] own_cpl;
+  logic [1:0] own_counts;
+  logic trk_counts;
+  logic merge_counts;
   trm_cpl_t b_cpl_head;
+  logic b_counts_head;
   logic b_cpl_valid;
   logic b_cpl_pop;
   logic b_cpl_in_ready;
@@ -91,12 +95,19 @@ module trm_ordering_merge
       own_cpl[i].local_addr = own_op[i].cmd.local_addr;
       own_cpl[i].remote_addr = own_op[i].cmd.remote_addr;
     end
+
+    // Count no counter add or set, also when it completes as cancelled,
+    // because bit 15 of its counter field is not an enable
+    assign own_counts[i] = (own_op[i].event_type == EV_COMPLETION)
+                           && own_op[i].cmd.counter.enable
+                           && (own_op[i].cmd.opcode != OP_CTR_ADD)
+                           && (own_op[i].cmd.opcode != OP_CTR_SET);
   end
 
   // The decision stage completes into a FIFO of its own, so that it never
   // waits on this cycle's tracker completion
   trm_fifo #(
-      .Width($bits(trm_cpl_t)),
+      .Width($bits(trm_cpl_t) + 1),
       .Depth(2)
   ) u_b_cpl (
       .clk_i      (clk_i),
@@ -104,10 +115,10 @@ module trm_ordering_merge
       .flush_i    (1'b0),
       .in_valid_i (own_valid_i),
       .in_ready_o (b_cpl_in_ready),
-      .in_data_i  (own_cpl[0]),
+      .in_data_i  ({own_counts[0], own_cpl[0]}),
       .out_valid_o(b_cpl_valid),
       .out_ready_i(b_cpl_pop),
-      .out_data_o (b_cpl_head),
+      .out_data_o ({b_counts_head, b_cpl_head}),
       .count_o    (b_cpl_count)
   );
 
@@ -122,19 +133,24 @@ module trm_ordering_merge
   assign own_ready_o = b_cpl_in_ready && !done_valid_i;
   assign merge_push = cpl_accept_i || done_go_o || b_cpl_pop;
 
+  // Decide the count of each source ahead of the select
+  assign trk_counts = (trk_cpl_i.event_type == EV_COMPLETION) && trk_cpl_i.counter.enable;
+
   always_comb begin
     if (cpl_accept_i) begin
       merge_cpl = trk_cpl_i;
+      merge_counts = trk_counts;
     end else if (done_go_o) begin
       merge_cpl = own_cpl[1];
+      merge_counts = own_counts[1];
     end else begin
       merge_cpl = b_cpl_head;
+      merge_counts = b_counts_head;
     end
   end
 
   // Counter updates for operations only, events for failures and requests
-  assign merge_ctr = merge_push && (merge_cpl.event_type == EV_COMPLETION)
-                     && merge_cpl.counter.enable;
+  assign merge_ctr = merge_push && merge_counts;
   assign merge_evt = merge_push && ((merge_cpl.status != ST_OK) || merge_cpl.event_on_success
                                     || (merge_cpl.event_type != EV_COMPLETION));
 
