@@ -304,7 +304,8 @@ The producer index must never run ahead of the consumer index by more than
      - RO
      - 0
      - bits 1:0: state (0 disabled, 1 active, 2 draining, 3 error). Bit 8:
-       commands buffered or in flight.
+       commands buffered or in flight, and set in every read of the draining
+       state.
 
 Enable a queue by writing ``RING_BASE_*`` and ``RING_SIZE`` while it is
 disabled, then setting ``CONTROL`` bit 0. Enabling a queue sets its producer

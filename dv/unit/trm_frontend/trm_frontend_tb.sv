@@ -1841,6 +1841,46 @@ module trm_frontend_tb;
     end
   endtask
 
+  // A queue whose commands have all left is disabled and STATUS is read back
+  // to back until it reads disabled. Every read in the draining state must
+  // have bit 8 set, also while the disabled event waits to leave.
+  task automatic test_status_draining();
+    int queue;
+    int reads;
+    int draining_reads;
+    logic [31:0] rdata;
+    bit error;
+    $display("[%0d] STATUS reads of draining queues", cycle);
+    draining_reads = 0;
+    for (int round = 0; round < 8; round++) begin
+      do queue = random_queue(); while (q_enabled[queue] || q_draining[queue]);
+      enable_queue(queue, 4);
+      post_commands(queue, 3);
+      wait_quiet("commands taken before the disable");
+      op_ready_pct = (round % 2 == 0) ? 0 : 80;
+      disable_queue(queue);
+      reads = 0;
+      do begin
+        reg_access(1'b0, WIN_QUEUE, queue_reg(queue, 'h18), 0, rdata, error);
+        reads++;
+        if (error) fail("STATUS read of a draining queue gave an error");
+        if (rdata[1:0] == 2'd2) begin
+          draining_reads++;
+          if (!rdata[8]) begin
+            fail($sformatf("queue %0d read STATUS %08h in read %0d after its disable", queue,
+                           rdata, reads));
+          end
+        end
+        if (reads == 4) op_ready_pct = 80;
+        if (reads > 500) fail("a disabled queue never drained");
+      end while (rdata[1:0] != 2'd0);
+      op_ready_pct = 80;
+      wait_quiet("drained queue");
+    end
+    $display("[%0d] %0d STATUS reads in the draining state", cycle, draining_reads);
+    if (draining_reads < 8) fail("too few STATUS reads found a queue draining");
+  endtask
+
   task automatic disable_all();
     foreach (q_enabled[i]) begin
       if (q_enabled[i] && !q_draining[i]) disable_queue(i);
@@ -2006,6 +2046,7 @@ module trm_frontend_tb;
     disable_all();
     test_allowance();
     test_disable_kept();
+    test_status_draining();
     test_reclaim();
     test_error_giveback();
     release_pct = 0;

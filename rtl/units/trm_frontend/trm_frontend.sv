@@ -656,8 +656,10 @@ module trm_frontend
             QRegConsumer: rsp_d.rdata = RegDataW'(consumer_q[reg_queue]);
             QRegStatus: begin
               rsp_d.rdata[1:0] = state_q[reg_queue];
-              // A draining queue also counts what waits in the ordering unit
-              rsp_d.rdata[8] = (held_q[reg_queue] != '0) || queue_waiting[reg_queue] ||
+              // Set bit 8 in the whole draining state, because its disabled
+              // event can wait in the issue stages or the ordering unit
+              rsp_d.rdata[8] = (state_q[reg_queue] == QST_DRAINING) ||
+                  (held_q[reg_queue] != '0) || queue_waiting[reg_queue] ||
                   disable_sent[reg_queue];
             end
             default: rsp_d.error = 1'b1;
