@@ -1533,7 +1533,9 @@ enable that gates it), ``idle_o`` and ``err_o``. Every ready and valid output of
 a unit is qualified by ``clk_en_i``. A unit raises ``idle_o`` only when none of
 its outputs is valid, nothing is buffered or outstanding and no timer runs.
 ``err_o`` is valid for one cycle per error, and the control unit captures the
-first one.
+first one. The target memory engine holds the fields of its response channel
+at the last beat offered while ``tvalid`` is low, because its FIFO heads move
+on after a packet's last beat.
 
 Free tags and free response slots are the exception. The tracker and the
 target memory engine offer them while idle, and a gated unit's offer drops

@@ -956,6 +956,30 @@ module tb_trm_target_memory;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Response channel fields held still while nothing is offered
+  // ---------------------------------------------------------------------------
+
+  trm_axis_t   last_rsp_tx;
+  bit          last_rsp_valid;
+  int unsigned rsp_falls;
+  int unsigned rsp_toggles;
+
+  always @(posedge clk_i) begin
+    if (!in_reset && !rsp_tx_valid_o) begin
+      if (last_rsp_valid) rsp_falls++;
+      if (rsp_tx_o !== last_rsp_tx) begin
+        rsp_toggles++;
+        if (rsp_toggles <= 4) begin
+          report_error($sformatf("response fields changed while tvalid is low (%s)",
+                                 last_rsp_valid ? "in the cycle it fell" : "in a later cycle"));
+        end
+      end
+    end
+    last_rsp_tx = rsp_tx_o;
+    last_rsp_valid = rsp_tx_valid_o && !in_reset;
+  end
+
+  // ---------------------------------------------------------------------------
   // Monitor: sample every transfer at the clock edge
   // ---------------------------------------------------------------------------
 
@@ -1437,6 +1461,9 @@ module tb_trm_target_memory;
         || stat_malformed[2] == 0 || stat_malformed_poisoned == 0)) begin
       report_error("some malformed form was never sent");
     end
+    $display("%s: %0d falls of the response tvalid, %0d cycles with a field changed while low",
+             name, rsp_falls, rsp_toggles);
+    if (rsp_falls == 0) report_error("the response tvalid never fell");
     $display("%s: at most %0d grants held at once", name, max_grants_held);
     if (max_grants_held < min_grants) begin
       report_error($sformatf("at most %0d grants held at once, fewer than %0d", max_grants_held,

@@ -290,23 +290,37 @@ module trm_target_memory_rsp
     upper.operand = out_head.value;
   end
 
+  trm_axis_t offered;
+  trm_axis_t offered_q;
+
   always_comb begin
     if (payload_mode_q) begin
-      rsp_tx_o.data   = payload_i.data;
-      rsp_tx_o.keep   = payload_i.keep;
-      rsp_tx_o.last   = payload_i.last;
-      rsp_tx_o.dest   = payload_dest_q;
-      rsp_tx_o.poison = payload_i.poison;
+      offered.data   = payload_i.data;
+      offered.keep   = payload_i.keep;
+      offered.last   = payload_i.last;
+      offered.dest   = payload_dest_q;
+      offered.poison = payload_i.poison;
     end else begin
-      rsp_tx_o.data   = {upper, out_head.hdr};
-      rsp_tx_o.keep   = '1;
-      rsp_tx_o.last   = !out_head.payload;
-      rsp_tx_o.dest   = out_head.hdr.dst_node;
-      rsp_tx_o.poison = 1'b0;
+      offered.data   = {upper, out_head.hdr};
+      offered.keep   = '1;
+      offered.last   = !out_head.payload;
+      offered.dest   = out_head.hdr.dst_node;
+      offered.poison = 1'b0;
     end
   end
 
   assign rsp_tx_valid_o = clk_en_i && (payload_mode_q ? payload_valid_i : out_valid);
+
+  // Hold the last beat offered while nothing is valid. The FIFO heads and the
+  // payload source move on after a packet's last beat, and an idle channel
+  // must not toggle.
+  always_ff @(posedge clk_i) begin
+    if (rsp_tx_valid_o) begin
+      offered_q <= offered;
+    end
+  end
+
+  assign rsp_tx_o = rsp_tx_valid_o ? offered : offered_q;
   assign payload_ready_o = clk_en_i && payload_mode_q && rsp_tx_ready_i;
   assign header_fire = rsp_tx_valid_o && rsp_tx_ready_i && !payload_mode_q;
   assign payload_fire = payload_valid_i && payload_ready_o;
@@ -366,6 +380,7 @@ module trm_target_memory_rsp
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(RspTxHeld_A, rsp_tx_valid_o, rsp_tx_ready_i, rsp_tx_o)
+  `TRM_ASSERT(RspTxIdleStill_A, !rsp_tx_valid_o && $past(rsp_tx_valid_o) |-> $stable(rsp_tx_o))
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> out_fifo_ready)
   `TRM_ASSERT(KnownKind_A,
               read_pending_q |-> (hdr_rdata.kind inside {RSP_ACK, RSP_GET, RSP_ATOMIC}))
