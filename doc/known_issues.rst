@@ -535,41 +535,16 @@ Failing tests
   L | 0x400 failed also fails live node L, so its puts complete
   ``DEST_FAILED`` without a packet and ``FAIL_MAP`` shows bit L set.
 
-.. expected-fail: status_draining_bit
-
-* ``status_draining_bit`` fails: a draining queue reads ``STATUS`` 0x002 once
-  near the end of the sweep of its stored posts.
-
-.. expected-fail: cancelled_counter_command
-
-* ``cancelled_counter_command`` fails: a counter add cancelled by a disable
-  with bit 15 of its counter field set adds 1 to the failure count of its
-  counter.
-
 .. expected-fail: tracker_map_clear_gated
 
 * ``tracker_map_clear_gated`` fails: the tracker drops its clock enable while
   it clears the failed-node map after reset, so the first ``FAIL_MAP`` read
   long after reset waits 2,052 cycles and a failure notice 2,021 cycles.
 
-.. expected-fail: fence_latency_counted
-
-.. expected-fail: fence_latency_counted_put
-
-.. expected-fail: fence_latency_counted_put_4k
-
-.. expected-fail: fence_latency_events
-
-.. expected-fail: fence_latency_events_put
-
-.. expected-fail: fence_latency_events_put_4k
-
-* ``fence_latency_counted``, ``fence_latency_events`` and their ``_put`` and
-  ``_put_4k`` forms measure 7 cycles in every round against the target of 6,
-  when the puts before the fence count on a counter or ask for an event.
-
-.. expected-fail: invalid_beats_hold
-.. expected-fail: invalid_beats_hold_full
-
-* ``invalid_beats_hold`` and ``invalid_beats_hold_full`` fail, because
-  ``m_axis_rsp`` changes its payload in the cycle its valid falls.
+* With eight or more completions that ask for an event ahead of a fence, the
+  first post-fence packet leaves 9 cycles after the last pre-fence
+  acknowledgement with clock gating off and 10 with it on, against the 6 of
+  ``fence_latency``. The event unit takes at most two completions in four
+  cycles, so the ordering unit's merge fills behind it and holds the
+  completion that releases the fence. Measured with a local copy of the
+  fence latency measurement, not with a test of the suite.
