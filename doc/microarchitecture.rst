@@ -1474,6 +1474,14 @@ when the settings shared the ring word. The 8,192 flops and their selects
 grow the unit from 12,390 to 16,900 square microns in synthesis, with the
 ring words in one 256 x 128 macro in place of a 256 x 256 one.
 
+Taking a write response only lowers the count of event writes outstanding and
+hands the landed event to the interrupt moderation, and neither can wait. The
+intake therefore never depends on the completion input, the output queue or
+a queue error or disabled event that waits at its head for earlier writes.
+The event unit tests hold the write responses until a queue disabled event
+waits at the head and the completion input has closed behind it, and then
+check that every held response is taken while the input stays closed.
+
 Put segment hand-off
 --------------------
 
@@ -1666,6 +1674,13 @@ the old width is given under Today.
      - one per held segment
      - FIFO, 1R1W, 8 x 128x64
      - flops (16,384 bits)
+     - 0
+   * - tracker
+     - retire queue and grant release queue
+     - 128 x 27 and 128 x 7
+     - one of each in and out per local write burst
+     - FIFOs, 4 x 33 and 4 x 7, flops
+     - one entry per grant, flops (3,456 and 896 bits)
      - 0
    * - tracker
      - get data write buffer
@@ -2128,6 +2143,19 @@ beat's byte strobes are formed from its burst's first and last byte as it
 leaves the buffer, and a poisoned beat, marked by one bit per beat, leaves
 with none.
 
+The tracker takes a local write's response in the cycle it arrives, whatever
+the completion output does. A burst is written only once a retire entry is
+set aside for it, and the retire queue holds one entry for each of the 128
+grants the tracker can hold (tag, bytes and a 2-bit outcome, 3,456 bits in
+flops). At intake the response's retire entry is queued and its grant goes
+to a release queue of the same depth (896 bits), so neither queue can be
+full. Retire entries reach the entries through the response pipeline and wait
+there while completions are held, which holds the next bursts but never a
+write response. ``trk_cpl_stall_small`` and ``trk_cpl_stall_full`` stop the
+completion output for 800 cycles at a time and check that every write
+response is taken in its first enabled cycle, up to 53 and 60 of them within
+one stall.
+
 The unit tests count the cycles that a record or a response header waits for
 its bank. ``trk_bank_skew_full`` answers odd tags late, as a slow destination
 would, and checks that a tag goes to the bank of the tag before only while no
@@ -2144,15 +2172,15 @@ tag of the other bank is free.
      - Longest wait, record and header
    * - ``trk_random_full``
      - 3,004
-     - 670
-     - 566
-     - 412
-     - 3 and 2 cycles
+     - 725
+     - 734
+     - 627
+     - 3 and 3 cycles
    * - ``trk_bank_skew_full``
      - 4,004
-     - 2,225
-     - 2,220
-     - 3,514
+     - 2,079
+     - 2,045
+     - 2,871
      - 3 and 3 cycles
 
 At the top level, ``inline_put_rate`` measures 0.502 operations per cycle

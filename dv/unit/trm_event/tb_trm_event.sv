@@ -144,6 +144,9 @@ module tb_trm_event;
   bit resetting;
   bit software_running;
   int paused_queue;
+  bit holding_responses;
+  trm_cpl_t directed_cpls[$];
+  int unsigned closed_responses;
 
   ring_t rings[NumEventQueues];
   int unsigned used_queue[UsedQueues];
@@ -524,6 +527,12 @@ module tb_trm_event;
       end
 
       // Responses reach the interrupt model in the cycle the unit counts them
+      if (ev_rsp_valid_i && clk_en_i && !ev_rsp_ready_o) begin
+        fail("a write response waited while the clock enable was high");
+      end
+      if (ev_rsp_valid_i && ev_rsp_ready_o && cpl_valid_i && !cpl_ready_o) begin
+        closed_responses++;
+      end
       if (ev_rsp_valid_i && ev_rsp_ready_o) begin
         last_progress = now;
         writes_open--;
@@ -580,8 +589,13 @@ module tb_trm_event;
 
       // Drive the next cycle
       if (!cpl_valid_i || cpl_ready_o) begin
-        cpl_valid_i <= generating && chance(cpl_rate);
-        cpl_i <= random_cpl();
+        if (directed_cpls.size() != 0) begin
+          cpl_valid_i <= 1'b1;
+          cpl_i <= directed_cpls.pop_front();
+        end else begin
+          cpl_valid_i <= generating && chance(cpl_rate);
+          cpl_i <= random_cpl();
+        end
       end
       if (!reg_req_valid_i || reg_req_ready_o) begin
         if (reg_ops.size() != 0) begin
@@ -616,7 +630,7 @@ module tb_trm_event;
           responses.delete(index);
           responses.push_front(first);
         end
-        if (responses.size() != 0 && responses[0].due <= now) begin
+        if (responses.size() != 0 && responses[0].due <= now && !holding_responses) begin
           ev_rsp_valid_i <= 1'b1;
           ev_rsp_i <= '{tag: ClientTagW'(responses[0].queue), resp: responses[0].resp};
         end
@@ -876,6 +890,59 @@ module tb_trm_event;
     rate_mode = 1'b0;
   endtask
 
+  // Hold the write responses until a queue disabled event waits for them at
+  // the head of the output and the input has closed behind it, then check
+  // that every response is taken while the input stays closed
+  task automatic intake_while_closed();
+    int unsigned v;
+    int unsigned waited;
+    int unsigned closed_run;
+    int unsigned open_at_release;
+    trm_cpl_t cpl;
+    v = used_queue[1];
+    access (1'b1, reg_addr(v, OffControl), 32'h1);
+    access (1'b1, reg_addr(v, OffSize), 32'd8);
+    settle_registers();
+    access (1'b1, reg_addr(v, OffConsumer), 32'(rings[v].producer));
+    settle_registers();
+    holding_responses = 1'b1;
+    req_ready_rate = 100;
+    data_ready_rate = 100;
+    for (int unsigned i = 0; i < 13; i++) begin
+      cpl = random_cpl();
+      cpl.event_type = (i == 4) ? EV_QUEUE_DISABLED : EV_COMPLETION;
+      cpl.status = ST_OK;
+      cpl.event_on_success = 1'b1;
+      cpl.queue = QueueW'(5);
+      cpl.event_queue = 8'(v);
+      directed_cpls.push_back(cpl);
+    end
+
+    // Wait until the input has stayed closed for a while
+    waited = 0;
+    closed_run = 0;
+    while (closed_run < 50 && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+      closed_run = (cpl_valid_i && !cpl_ready_o) ? closed_run + 1 : 0;
+    end
+    if (closed_run < 50) fail("the completion input never closed behind the held responses");
+    open_at_release = writes_open;
+    closed_responses = 0;
+    holding_responses = 1'b0;
+    waited = 0;
+    while ((directed_cpls.size() != 0 || cpl_valid_i) && waited < QuietCycles) begin
+      @(negedge clk_i);
+      waited++;
+    end
+    drain();
+    $display("%s: %0d of %0d held write responses taken while the completion input was closed",
+             testname, closed_responses, open_at_release);
+    if (open_at_release == 0 || closed_responses < open_at_release) begin
+      fail("held write responses were not taken while the completion input was closed");
+    end
+  endtask
+
   function automatic string progress();
     return $sformatf(
         "%0d written, %0d dropped, %0d overflowed, %0d threshold and %0d holdoff interrupts",
@@ -900,6 +967,8 @@ module tb_trm_event;
     software_running = 1'b0;
     resetting = 1'b0;
     paused_queue = -1;
+    holding_responses = 1'b0;
+    closed_responses = 0;
     clk_en_i = 1'b1;
     cpl_valid_i = 1'b0;
     cpl_i = '0;
@@ -983,6 +1052,7 @@ module tb_trm_event;
     end
 
     measure_event_rate();
+    intake_while_closed();
 
     $display("%s: done: %s, %0d consumer writes, %0d register accesses", testname, progress(),
              consumer_writes, reg_done);

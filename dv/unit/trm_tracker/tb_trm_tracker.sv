@@ -91,6 +91,7 @@ module tb_trm_tracker;
     bit finished;
     bit swept;
     int unsigned swept_at;
+    int unsigned stalled_at;
     bit late_fail;
   endclass
 
@@ -257,6 +258,8 @@ module tb_trm_tracker;
   int unsigned write_ready_percent;
   int unsigned lock_delay_max;
   int unsigned work_stall;
+  int unsigned cpl_stall;
+  int unsigned min_stall_responses;
   int unsigned rsp_rate;
   bit gating;
 
@@ -278,6 +281,8 @@ module tb_trm_tracker;
     if (!$value$plusargs("write_ready=%d", write_ready_percent)) write_ready_percent = 70;
     if (!$value$plusargs("lock_delay=%d", lock_delay_max)) lock_delay_max = 20;
     if (!$value$plusargs("work_stall=%d", work_stall)) work_stall = 0;
+    if (!$value$plusargs("cpl_stall=%d", cpl_stall)) cpl_stall = 0;
+    if (!$value$plusargs("min_stall_responses=%d", min_stall_responses)) min_stall_responses = 0;
     if (!$value$plusargs("rsp_rate=%d", rsp_rate)) rsp_rate = 80;
     if (!$value$plusargs("skew=%d", skew_percent)) skew_percent = 0;
     gating = $test$plusargs("gating");
@@ -894,6 +899,11 @@ module tb_trm_tracker;
   int unsigned stall_left;
   int unsigned rsp_blocked;
   int unsigned rsp_blocked_max;
+  int unsigned cpl_stall_left;
+  int unsigned cpl_stalled_cycles;
+  int unsigned stall_responses;
+  int unsigned stall_responses_max;
+  int unsigned write_responses_refused;
 
   // Clear everything the model holds, as a reset does
   task automatic reset_model();
@@ -976,6 +986,7 @@ module tb_trm_tracker;
       if (entry.local_op != null) begin
         entry.local_op.swept = 1'b1;
         entry.local_op.swept_at = cycle;
+        entry.local_op.stalled_at = cpl_stalled_cycles;
         expect_local[int'(entry.issue.op.ring_index)] = entry.local_op;
       end else begin
         expect_cpl[int'(entry.issue.op.ring_index)] =
@@ -1127,8 +1138,10 @@ module tb_trm_tracker;
     op.bursts.delete(found);
 
     // A sweep reaches every entry within two passes of the tags, after which
-    // the bursts of a failed entry are dropped
-    if (op.swept && (cycle > op.swept_at + SweepCycles)) begin
+    // the bursts of a failed entry are dropped. A stalled completion output
+    // holds the sweep as well.
+    if (op.swept && (cycle > op.swept_at + SweepCycles + (cpl_stalled_cycles - op.stalled_at)))
+        begin
       report($sformatf(
              "write at %h of ring index %0d long after its node failed",
              request.addr,
@@ -1525,6 +1538,19 @@ module tb_trm_tracker;
         rsp_offered = 1'b0;
       end
 
+      // write responses are taken whenever the unit is enabled, also while
+      // the completion output stands still
+      if (lw_rsp_valid && clk_en && !lw_rsp_ready) begin
+        write_responses_refused++;
+        report("a write response waited while the clock enable was high");
+      end
+      if (lw_rsp_valid && lw_rsp_ready && cpl_valid && !cpl_ready && (cpl_stall_left > 0)) begin
+        stall_responses++;
+        if (stall_responses > stall_responses_max) begin
+          stall_responses_max = stall_responses;
+        end
+      end
+
       // errors, in any order
       if (err.valid) begin
         int found;
@@ -1582,7 +1608,16 @@ module tb_trm_tracker;
         stall_left = work_stall;
       end
       work_ready <= (stall_left == 0) && chance(ready_percent);
-      cpl_ready  <= (work_stall != 0) || chance(ready_percent);
+
+      // the ordering unit stops taking completions for long stretches when asked
+      if (cpl_stall_left > 0) begin
+        cpl_stall_left--;
+        cpl_stalled_cycles++;
+      end else if ((cpl_stall != 0) && !draining && chance_permille(5)) begin
+        cpl_stall_left  = cpl_stall;
+        stall_responses = 0;
+      end
+      cpl_ready <= (cpl_stall_left == 0) && ((work_stall != 0) || chance(ready_percent));
 
       // response beats, from a random packet of the pool or a stray one
       if (!(rsp_valid && !rsp_ready)) begin
@@ -1831,6 +1866,11 @@ module tb_trm_tracker;
     stall_left = 0;
     rsp_blocked = 0;
     rsp_blocked_max = 0;
+    cpl_stall_left = 0;
+    cpl_stalled_cycles = 0;
+    stall_responses = 0;
+    stall_responses_max = 0;
+    write_responses_refused = 0;
     rsp_packet = new();
     node_id = 16'h0042;
     for (int unsigned d = 0; d < NumDests; d++) begin
@@ -1867,8 +1907,9 @@ module tb_trm_tracker;
           name, cycle, issued, completed, failed_at_issue, strays, bursts_written);
     end
 
-    draining   = 1;
+    draining = 1;
     stall_left = 0;
+    cpl_stall_left = 0;
     wait_drained(20000);
     $display(
         "%s: drained after %0d completions, %0d answered segments, %0d failed by a sweep, %0d cycles gated",
@@ -1901,6 +1942,19 @@ module tb_trm_tracker;
              name, commits_held, headers_held, commit_held_longest, header_held_longest);
     if ($test$plusargs("expect_drops") && bursts_dropped_ungranted == 0) begin
       report("no burst was dropped before its grant");
+    end
+    $display("%s: %0d write responses waited while the clock enable was high", name,
+             write_responses_refused);
+    if (cpl_stall != 0) begin
+      $display("%s: at most %0d write responses taken in one stall of the completion output", name,
+               stall_responses_max);
+      if (stall_responses_max < min_stall_responses) begin
+        report($sformatf(
+               "at most %0d write responses taken in one completion stall, fewer than %0d",
+               stall_responses_max,
+               min_stall_responses
+               ));
+      end
     end
     if (work_stall != 0) begin
       $display("%s: longest response wait while work was stalled: %0d cycles", name,

@@ -59,8 +59,12 @@ module trm_tracker_write
   localparam int unsigned GrantDepth = 2;
   localparam int unsigned StreamDepth = 4;
   localparam int unsigned OutDepth = 3;
-  localparam int unsigned RetireDepth = 4;
-  localparam int unsigned ReleaseDepth = 4;
+  // Every grant the tracker can hold has a retire entry and a release entry,
+  // so that a write response is taken in the cycle it arrives
+  localparam int unsigned RetireDepth = NumLocks;
+  localparam int unsigned ReleaseDepth = NumLocks;
+  localparam int unsigned RecordFlopBits = 16 * 1024;
+  localparam int unsigned OwedW = $clog2(RetireDepth + 1);
   localparam int unsigned BufUsedW = WriteBufIdxW + 1;
   localparam int unsigned SlotCountW = $clog2(BurstSlots + 1);
   localparam int unsigned OutCountW = $clog2(OutDepth + 1);
@@ -85,6 +89,20 @@ module trm_tracker_write
     logic [KeepW-1:0] strb;
     logic             last;
   } out_beat_t;
+
+  typedef enum logic [1:0] {
+    OutcomeOk,
+    OutcomeWriteError,
+    OutcomePoison,
+    OutcomeDropped
+  } outcome_e;
+
+  // A retire entry as queued, with its status in two bits
+  typedef struct packed {
+    trm_tag_t               tag;
+    logic [BurstBytesW-1:0] bytes;
+    outcome_e               outcome;
+  } retire_entry_t;
 
   // ---------------------------------------------------------------------------
   // Input stage
@@ -364,6 +382,7 @@ module trm_tracker_write
   logic            rsp_valid_q;
   logic            retire_push_ready;
   logic            release_push_ready;
+  logic            retire_room;
 
   logic [NumLocks-1:0] flight_valid_q, flight_valid_d;
   trm_trk_flight_t flight_q[NumLocks];
@@ -387,9 +406,9 @@ module trm_tracker_write
   assign req_fire = lw_req_valid_o && lw_req_ready_i;
   assign req_free = !req_valid_q || req_fire;
   assign issue = slot_valid && head_checked_q && !head_drop_q && gnt_valid && req_free
-                 && stream_push_ready;
+                 && stream_push_ready && retire_room;
   assign drop = slot_valid && head_checked_q && head_drop_q && gnt_valid && stream_push_ready
-                && !rsp_valid_q && retire_push_ready && release_push_ready;
+                && !rsp_valid_q && retire_room;
   assign slot_pop = issue || drop;
   assign gnt_pop = issue || drop;
 
@@ -544,25 +563,27 @@ module trm_tracker_write
   trm_trk_flight_t                              rsp_flight;
   logic                                         rsp_fire;
   logic                                         rsp_take;
-  trm_trk_retire_t                              retire_new;
+  retire_entry_t                                retire_new;
+  retire_entry_t                                retire_head;
   logic                                         retire_valid;
+  logic                                         retire_pop;
   logic            [ $clog2(RetireDepth+1)-1:0] retire_count;
+  logic            [                 OwedW-1:0] owed_q;
   logic                                         release_valid;
   logic            [               LockIdW-1:0] release_new;
   logic            [$clog2(ReleaseDepth+1)-1:0] release_count;
 
-  // Register each response before the lookup
-  assign rsp_fire = rsp_valid_q && retire_push_ready && release_push_ready;
-  assign lw_rsp_ready_o = clk_en_i && (!rsp_valid_q || rsp_fire);
+  // Register each response before the lookup. Its retire and release
+  // entries were set aside at issue, so the intake never waits.
+  assign lw_rsp_ready_o = clk_en_i;
   assign rsp_take = lw_rsp_valid_i && lw_rsp_ready_o;
+  assign rsp_fire = rsp_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_valid_q <= 1'b0;
-    end else if (rsp_take) begin
-      rsp_valid_q <= 1'b1;
-    end else if (rsp_fire) begin
-      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rsp_take;
     end
   end
 
@@ -580,17 +601,17 @@ module trm_tracker_write
     if (drop) begin
       retire_new.tag = slot.tag;
       retire_new.bytes = slot.bytes;
-      retire_new.status = ST_DEST_FAILED;
+      retire_new.outcome = OutcomeDropped;
       release_new = gnt_id;
     end else begin
       retire_new.tag   = rsp_flight.tag;
       retire_new.bytes = rsp_flight.bytes;
       if (rsp_q.resp[1]) begin
-        retire_new.status = ST_LOCAL_WRITE;
+        retire_new.outcome = OutcomeWriteError;
       end else if (rsp_flight.poison) begin
-        retire_new.status = ST_POISON;
+        retire_new.outcome = OutcomePoison;
       end else begin
-        retire_new.status = ST_OK;
+        retire_new.outcome = OutcomeOk;
       end
       release_new = rsp_tag.lock;
     end
@@ -614,9 +635,22 @@ module trm_tracker_write
     end
   end
 
-  trm_fifo #(
-      .Width($bits(trm_trk_retire_t)),
-      .Depth(RetireDepth)
+  // Count the retire entries that bursts issued or dropped still hold
+  assign retire_room = (owed_q != OwedW'(RetireDepth));
+  assign retire_pop  = retire_valid && retire_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q <= '0;
+    end else if ((issue || drop) != retire_pop) begin
+      owed_q <= retire_pop ? owed_q - 1'b1 : owed_q + 1'b1;
+    end
+  end
+
+  trm_fifo_ram #(
+      .Width   ($bits(retire_entry_t)),
+      .Depth   (RetireDepth),
+      .FlopBits(RecordFlopBits)
   ) u_retire_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -626,15 +660,28 @@ module trm_tracker_write
       .in_data_i  (retire_new),
       .out_valid_o(retire_valid),
       .out_ready_i(retire_ready_i),
-      .out_data_o (retire_o),
+      .out_data_o (retire_head),
       .count_o    (retire_count)
   );
 
+  // Expand the status of the retire entry
   assign retire_valid_o = retire_valid;
+  assign retire_o.tag   = retire_head.tag;
+  assign retire_o.bytes = retire_head.bytes;
 
-  trm_fifo #(
-      .Width(LockIdW),
-      .Depth(ReleaseDepth)
+  always_comb begin
+    unique case (retire_head.outcome)
+      OutcomeWriteError: retire_o.status = ST_LOCAL_WRITE;
+      OutcomePoison: retire_o.status = ST_POISON;
+      OutcomeDropped: retire_o.status = ST_DEST_FAILED;
+      default: retire_o.status = ST_OK;
+    endcase
+  end
+
+  trm_fifo_ram #(
+      .Width   (LockIdW),
+      .Depth   (ReleaseDepth),
+      .FlopBits(RecordFlopBits)
   ) u_release_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
@@ -688,7 +735,8 @@ module trm_tracker_write
   `TRM_ASSERT(OutputNeverOverflows_A, read_pending_q |-> out_push_ready)
   `TRM_ASSERT(GrantedLockFree_A, issue |-> !flight_valid_q[gnt_id])
   `TRM_ASSERT(ResponseOfBurstInFlight_A, rsp_fire |-> flight_valid_q[rsp_tag.lock])
-  `TRM_ASSERT(ResponseTakenWhenFree_A, rsp_take |-> (!rsp_valid_q || rsp_fire))
+  `TRM_ASSERT(RetireEntrySetAside_A, (rsp_fire || drop) |-> retire_push_ready)
+  `TRM_ASSERT(ReleaseEntrySetAside_A, (rsp_fire || drop) |-> release_push_ready)
   `TRM_ASSERT_KNOWN(BeatValidKnown_A, beat_valid_i)
   `TRM_ASSERT_KNOWN(VerdictValidKnown_A, verdict_valid_i)
   `TRM_ASSERT_KNOWN(RspValidKnown_A, lw_rsp_valid_i)
@@ -714,6 +762,8 @@ module trm_tracker_write
 
   `TRM_PROVE(GrantsMatchBursts_A, 32'($countones(grant_held_q)) == 32'(gnt_count) + 32'($countones
              (flight_valid_q)) + 32'(release_count))
+  `TRM_PROVE(OwedMatchesEntries_A, 32'(owed_q) == 32'(retire_count) + 32'($countones
+             (flight_valid_q)))
   `TRM_PROVE(GrantNewlyHeld_A,
              !(lock_gnt_valid_i && lock_gnt_ready_o) || !grant_held_q[lock_gnt_id_i])
   `TRM_PROVE(ReleaseOfHeldGrant_A,
