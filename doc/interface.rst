@@ -510,8 +510,10 @@ Request tracker
      - RO
      - failed-node map, nodes 32W to 32W+31 in bits 0 to 31
 
-Marking a node failed through ``FAIL_SET`` has the same effect as a failure
-notice on ``fail_*``. Reading ``FAIL_SET`` or ``FAIL_CLEAR`` returns zero.
+The map has 2,048 ``FAIL_MAP`` words (W from 0 to 2,047), one bit for every
+16-bit node number, in the full and the reduced configuration alike. Marking
+a node failed through ``FAIL_SET`` has the same effect as a failure notice on
+``fail_*``. Reading ``FAIL_SET`` or ``FAIL_CLEAR`` returns zero.
 While a failure sweep runs, tracker register accesses wait until it ends
 (about 2,048 cycles in the full configuration). The map is cleared by reset, so after a reset you must
 mark again the nodes that you know to be failed.

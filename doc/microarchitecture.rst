@@ -2143,6 +2143,11 @@ beat's byte strobes are formed from its burst's first and last byte as it
 leaves the buffer, and a poisoned beat, marked by one bit per beat, leaves
 with none.
 
+The failed-node map keeps one bit for every node number in both
+configurations, 2,048 words of 32 bits in one 2048x39 macro. The reduced
+configuration therefore holds the same macro as the full one, where its map
+of 1,024 nodes was 1,024 flops.
+
 The tracker takes a local write's response in the cycle it arrives, whatever
 the completion output does. A burst is written only once a retire entry is
 set aside for it, and the retire queue holds one entry for each of the 128

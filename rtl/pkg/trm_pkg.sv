@@ -22,7 +22,6 @@ package trm_pkg;
   localparam int unsigned RobBeats = 256;
   localparam int unsigned RdIds = 64;
   localparam int unsigned WrIds = 63;
-  localparam int unsigned FailMapBits = 1024;
 `else
   localparam int unsigned NumQueues = 256;
   localparam int unsigned CmdSlots = 256;
@@ -38,7 +37,6 @@ package trm_pkg;
   localparam int unsigned RobBeats = 1024;
   localparam int unsigned RdIds = 256;
   localparam int unsigned WrIds = 255;
-  localparam int unsigned FailMapBits = 65536;
 `endif
 
   localparam int unsigned CmdPerQueue = 16;
@@ -59,6 +57,8 @@ package trm_pkg;
 
   // fixed widths of the formats
   localparam int unsigned NodeW = 16;
+  // failed-node map, one bit per node number in every configuration
+  localparam int unsigned FailMapBits = 2 ** NodeW;
   localparam int unsigned AddrW = 64;
   localparam int unsigned DataW = 512;
   localparam int unsigned KeepW = DataW / 8;

@@ -378,7 +378,7 @@ module tb_trm_tracker;
   endfunction
 
   function automatic int unsigned map_index(logic [NodeW-1:0] node);
-    return int'(node) % FailMapBits;
+    return int'(node);
   endfunction
 
   function automatic logic [DataW-1:0] random_beat();
@@ -1876,10 +1876,8 @@ module tb_trm_tracker;
     for (int unsigned d = 0; d < NumDests; d++) begin
       dests[d] = NodeW'(16'h0100 + d * 16'h0011);
     end
-    // two destinations share a map bit where the map is smaller than the node space
-    if (FailMapBits < 65536) begin
-      dests[NumDests-1] = dests[0] + NodeW'(FailMapBits);
-    end
+    // two destinations differ only in bit 10, above the low ten bits of the node
+    dests[NumDests-1] = dests[0] | NodeW'(16'h0400);
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);

@@ -105,13 +105,17 @@ module trm_tracker_map
   assign reg_is_map = (reg_req_i.addr >= TrkRegFailMap) && (map_offset < MapBytes)
                       && (reg_req_i.addr[1:0] == 2'b00);
 
-  // Nodes above the map size alias onto it, and the control unit has already
-  // decoded the window, so those bits and the strobes go unread
+  // The control unit has already decoded the window, and node numbers take
+  // only the low half of a write
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
-  assign unused_bits = ^{reg_req_i.window, reg_req_i.wstrb, reg_req_i.wdata, fail_node_i,
-                         lookup_node_i};
+  assign unused_bits = ^{reg_req_i.window, reg_req_i.wstrb, reg_req_i.wdata};
   // verilator lint_on UNUSEDSIGNAL
+
+  // Give every node number its own bit
+  if (MapIndexW != NodeW) begin : g_map_size_check
+    $error("the failed-node map must hold a bit for every node number");
+  end
 
   assign reg_index = reg_req_i.wdata[MapIndexW-1:0];
   assign notice_index = fail_node_i[MapIndexW-1:0];
