@@ -515,8 +515,12 @@ The map has 2,048 ``FAIL_MAP`` words (W from 0 to 2,047), one bit for every
 a node failed through ``FAIL_SET`` has the same effect as a failure notice on
 ``fail_*``. Reading ``FAIL_SET`` or ``FAIL_CLEAR`` returns zero.
 While a failure sweep runs, tracker register accesses wait until it ends
-(about 2,048 cycles in the full configuration). The map is cleared by reset, so after a reset you must
-mark again the nodes that you know to be failed.
+(about 2,048 cycles in the full configuration). Reset clears the map, so after
+a reset you must mark again the nodes that you know to be failed. The clear
+takes the first 2,048 cycles after reset in both configurations, whatever the
+clock gating. A ``FAIL_SET``, ``FAIL_CLEAR`` or ``FAIL_MAP`` access or a
+failure notice in that time waits until the clear ends, and operations
+issued meanwhile find every node live.
 
 Host memory port
 ~~~~~~~~~~~~~~~~

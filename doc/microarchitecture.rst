@@ -2148,6 +2148,14 @@ configurations, 2,048 words of 32 bits in one 2048x39 macro. The reduced
 configuration therefore holds the same macro as the full one, where its map
 of 1,024 nodes was 1,024 flops.
 
+After reset the map is cleared one word per cycle. The tracker is not idle
+while the clear runs, so its enable stays high and the clear ends 2,048
+cycles after reset. Map updates wait for its end, and a lookup meanwhile
+answers live without reading the macro, which leaves every cycle to the
+clear. ``trk_idle_after_reset_small`` and ``trk_idle_after_reset_full`` drop
+the enable after one idle cycle for 3,000 cycles after reset and then read
+``FAIL_MAP``, which is answered in 8 cycles.
+
 The tracker takes a local write's response in the cycle it arrives, whatever
 the completion output does. A burst is written only once a retire entry is
 set aside for it, and the retire queue holds one entry for each of the 128
@@ -2177,15 +2185,15 @@ tag of the other bank is free.
      - Longest wait, record and header
    * - ``trk_random_full``
      - 3,004
-     - 725
-     - 734
-     - 627
+     - 753
+     - 705
+     - 483
      - 3 and 3 cycles
    * - ``trk_bank_skew_full``
      - 4,004
-     - 2,079
-     - 2,045
-     - 2,871
+     - 2,051
+     - 2,019
+     - 3,031
      - 3 and 3 cycles
 
 At the top level, ``inline_put_rate`` measures 0.502 operations per cycle

@@ -20,6 +20,8 @@ module tb_trm_tracker;
   // Cycles from a tag's release in the model until the tracker can hand it out
   localparam int unsigned BankSlack = 16;
   localparam int unsigned SweepCycles = 4 * NumTags + 200;
+  // Cycles from a map read's request to its answer once the map is cleared
+  localparam int unsigned MapReadCycles = 16;
 
   typedef enum int {
     TagFree,
@@ -261,6 +263,7 @@ module tb_trm_tracker;
   int unsigned cpl_stall;
   int unsigned min_stall_responses;
   int unsigned rsp_rate;
+  int unsigned idle_after_reset;
   bit gating;
 
   initial begin
@@ -285,6 +288,7 @@ module tb_trm_tracker;
     if (!$value$plusargs("min_stall_responses=%d", min_stall_responses)) min_stall_responses = 0;
     if (!$value$plusargs("rsp_rate=%d", rsp_rate)) rsp_rate = 80;
     if (!$value$plusargs("skew=%d", skew_percent)) skew_percent = 0;
+    if (!$value$plusargs("idle_after_reset=%d", idle_after_reset)) idle_after_reset = 0;
     gating = $test$plusargs("gating");
     if ($test$plusargs("pending")) begin
       get_percent   = 30;
@@ -861,8 +865,10 @@ module tb_trm_tracker;
 
   int unsigned idle_run;
   int unsigned gated_cycles;
+  bit quiet;
 
-  // Gate like the control unit: after idle cycles, and wake on any input valid
+  // Gate like the control unit: after idle cycles, and wake on any input valid.
+  // While the testbench is quiet the enable drops after one idle cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_en <= 1'b1;
@@ -875,6 +881,8 @@ module tb_trm_tracker;
           || lock_gnt_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && (held.size() > 0) && chance(30)) begin
+        clk_en <= 1'b0;
+      end else if (quiet && idle) begin
         clk_en <= 1'b0;
       end
     end
@@ -1589,12 +1597,12 @@ module tb_trm_tracker;
       // ---- drive the next cycle
 
       // tags for the issue side
-      tag_ready <= (held.size() < MaxHeldTags) && chance(80);
+      tag_ready <= !quiet && (held.size() < MaxHeldTags) && chance(80);
 
       // keep an issue held until it is taken
       if (!(issue_valid && !issue_ready)) begin
         issue_valid <= 1'b0;
-        if (!draining && (issued < num_ops) && (held.size() > 0) && chance(70)) begin
+        if (!draining && !quiet && (issued < num_ops) && (held.size() > 0) && chance(70)) begin
           next_issue = random_issue(held[0]);
           issue <= next_issue;
           issue_valid <= 1'b1;
@@ -1624,7 +1632,7 @@ module tb_trm_tracker;
         rsp_valid <= 1'b0;
         if (rsp_beats_left == 0) begin
           rsp_beat = 0;
-          if (!draining && chance(stray_percent)) begin
+          if (!draining && !quiet && chance(stray_percent)) begin
             rsp_packet = stray_packet();
             if (may_start(rsp_packet)) begin
               rsp_beats_left = rsp_packet.beats();
@@ -1693,7 +1701,7 @@ module tb_trm_tracker;
       // failure notices on the test destinations
       if (!(fail_valid && !fail_ready)) begin
         fail_valid <= 1'b0;
-        if (!draining && chance_permille(fail_permille)) begin
+        if (!draining && !quiet && chance_permille(fail_permille)) begin
           logic [NodeW-1:0] node;
           node = dests[$urandom_range(NumDests-1)];
           if (!header_waiting_from(node)) begin
@@ -1749,7 +1757,7 @@ module tb_trm_tracker;
       // register accesses, one at a time
       if (!reg_pending && !reg_waiting) begin
         reg_req_valid <= 1'b0;
-        if (!draining && chance_permille(10)) begin
+        if (!draining && !quiet && chance_permille(10)) begin
           trm_reg_req_t request;
           request = '0;
           request.window = WIN_TRACKER;
@@ -1855,6 +1863,7 @@ module tb_trm_tracker;
     stuck = 0;
     cycle = 0;
     draining = 0;
+    quiet = 0;
     finished = 0;
     resets_done = 0;
     rsp_beat = 0;
@@ -1884,6 +1893,29 @@ module tb_trm_tracker;
     @(negedge clk);
     rst_n = 1'b1;
     $display("%s: %0d operations, %0d tags, map of %0d nodes", name, num_ops, NumTags, FailMapBits);
+
+    // Leave the unit alone after reset with the enable dropping at once, then
+    // read the map, which must not wait for its clear any longer
+    if (idle_after_reset != 0) begin
+      int unsigned asked;
+      int unsigned answered;
+      quiet = 1'b1;
+      repeat (idle_after_reset) @(posedge clk);
+      $display("%s: %0d of %0d cycles gated after reset", name, gated_cycles, idle_after_reset);
+      if (gated_cycles == 0) begin
+        report("the clock was never gated after reset");
+      end
+      asked = cycle;
+      read_register(RegMapRead, 5);
+      answered = cycle;
+      $display("%s: map read answered %0d cycles after it was asked", name, answered - asked);
+      if (answered - asked > MapReadCycles) begin
+        report($sformatf(
+               "map read answered after %0d cycles, more than %0d", answered - asked, MapReadCycles
+               ));
+      end
+      quiet = 1'b0;
+    end
 
     // reset in the middle of traffic, then start again at once
     if (reset_at != 0) begin

@@ -71,9 +71,8 @@ module trm_tracker_map
   logic lookup_fresh_q;
   logic lookup_held_q;
   logic lookup_read;
-  logic [MapAddrW:0] clear_ptr_q;
-  logic clearing;
-  logic clear_we;
+  logic [MapAddrW-1:0] clear_ptr_q;
+  logic clearing_q;
 
   logic ram_we;
   logic ram_re;
@@ -139,7 +138,7 @@ module trm_tracker_map
         end
       end
       MapDrain: begin
-        if (!issue_busy_i && !clearing) begin
+        if (!issue_busy_i && !clearing_q) begin
           state_d = MapRead;
         end
       end
@@ -185,28 +184,27 @@ module trm_tracker_map
   assign sweep_index_o = {word_q, bit_q};
 
   // Share the read port between the issue lookup and the update
-  assign ram_re = (state_q == MapRead) || lookup_valid_i;
+  assign ram_re = (state_q == MapRead) || (lookup_valid_i && !clearing_q);
   assign ram_raddr = (state_q == MapRead) ? word_q : lookup_index[MapIndexW-1:BitW];
-  assign ram_we = ((state_q == MapWrite) && (kind_q != MapFetch)) || clear_we;
+  assign ram_we = ((state_q == MapWrite) && (kind_q != MapFetch)) || clearing_q;
 
-  // Clear the map after reset one word per cycle, so words not yet cleared
-  // read as zero and updates wait until the sweep is done
-  // The map is a one-port RAM, so a clear write waits for a cycle without a
-  // lookup
-  assign clearing = (clear_ptr_q != (MapAddrW + 1)'(MapWords));
-  assign clear_we = clearing && (state_q != MapWrite) && !lookup_valid_i;
-  assign ram_waddr = clear_we ? clear_ptr_q[MapAddrW-1:0] : word_q;
+  // Clear the map after reset, one word in every cycle. Updates wait for the
+  // end of the clear, so every node reads live until then and a lookup
+  // meanwhile leaves the RAM to the clear.
+  assign ram_waddr = clearing_q ? clear_ptr_q : word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      clearing_q  <= 1'b1;
       clear_ptr_q <= '0;
-    end else if (clear_we) begin
+    end else if (clearing_q) begin
+      clearing_q  <= (clear_ptr_q != MapAddrW'(MapWords - 1));
       clear_ptr_q <= clear_ptr_q + 1'b1;
     end
   end
 
   always_comb begin
-    if (clear_we) begin
+    if (clearing_q) begin
       ram_wdata = '0;
     end else begin
       ram_wdata = ram_rdata;
@@ -232,11 +230,11 @@ module trm_tracker_map
       lookup_cleared_q <= 1'b0;
     end else if (lookup_valid_i) begin
       lookup_bit_q <= lookup_index[BitW-1:0];
-      lookup_cleared_q <= ((MapAddrW + 1)'(lookup_index[MapIndexW-1:BitW]) < clear_ptr_q);
+      lookup_cleared_q <= !clearing_q;
     end
   end
 
-  // Keep the looked-up bit while the issue stage holds it, because a clear
+  // Keep the looked-up bit while the issue stage holds it, because a later
   // write leaves the one-port RAM output undefined
   assign lookup_read = lookup_cleared_q && ram_rdata[lookup_bit_q];
 
@@ -298,10 +296,10 @@ module trm_tracker_map
 
   assign reg_rsp_valid_o = rsp_valid_q && clk_en_i;
   assign reg_rsp_o = rsp_q;
-  assign idle_o = (state_q == MapIdle) && !rsp_valid_q;
+  assign idle_o = (state_q == MapIdle) && !rsp_valid_q && !clearing_q;
 
   // Checks
-  `TRM_ASSERT(ClearBeforeUpdate_A, (state_q == MapRead) |-> !clearing)
+  `TRM_ASSERT(ClearBeforeUpdate_A, (state_q == MapRead) |-> !clearing_q)
   `TRM_ASSERT(ReadPortFree_A, (state_q == MapRead) |-> !lookup_valid_i)
   `TRM_ASSERT(OneAccess_A, !(ram_re && ram_we))
   `TRM_ASSERT(WriteAfterRead_A, (state_q == MapWrite) |-> ($past(state_q) == MapRead))
