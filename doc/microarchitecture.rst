@@ -1478,6 +1478,14 @@ when the settings shared the ring word. The 8,192 flops and their selects
 grow the unit from 12,390 to 16,900 square microns in synthesis, with the
 ring words in one 256 x 128 macro in place of a 256 x 256 one.
 
+Taking a write response only lowers the count of event writes outstanding and
+hands the landed event to the interrupt moderation, and neither can wait. The
+intake therefore never depends on the completion input, the output queue or
+a queue error or disabled event that waits at its head for earlier writes.
+The event unit tests hold the write responses until a queue disabled event
+waits at the head and the completion input has closed behind it, and then
+check that every held response is taken while the input stays closed.
+
 Put segment hand-off
 --------------------
 
@@ -1672,6 +1680,13 @@ the old width is given under Today.
      - one per held segment
      - FIFO, 1R1W, 8 x 128x64
      - flops (16,384 bits)
+     - 0
+   * - tracker
+     - retire queue and grant release queue
+     - 128 x 27 and 128 x 7
+     - one of each in and out per local write burst
+     - FIFOs, 4 x 33 and 4 x 7, flops
+     - one entry per grant, flops (3,456 and 896 bits)
      - 0
    * - tracker
      - get data write buffer
@@ -2134,6 +2149,32 @@ beat's byte strobes are formed from its burst's first and last byte as it
 leaves the buffer, and a poisoned beat, marked by one bit per beat, leaves
 with none.
 
+The failed-node map keeps one bit for every node number in both
+configurations, 2,048 words of 32 bits in one 2048x39 macro. The reduced
+configuration therefore holds the same macro as the full one, where its map
+of 1,024 nodes was 1,024 flops.
+
+After reset the map is cleared one word per cycle. The tracker is not idle
+while the clear runs, so its enable stays high and the clear ends 2,048
+cycles after reset. Map updates wait for its end, and a lookup meanwhile
+answers live without reading the macro, which leaves every cycle to the
+clear. ``trk_idle_after_reset_small`` and ``trk_idle_after_reset_full`` drop
+the enable after one idle cycle for 3,000 cycles after reset and then read
+``FAIL_MAP``, which is answered in 8 cycles.
+
+The tracker takes a local write's response in the cycle it arrives, whatever
+the completion output does. A burst is written only once a retire entry is
+set aside for it, and the retire queue holds one entry for each of the 128
+grants the tracker can hold (tag, bytes and a 2-bit outcome, 3,456 bits in
+flops). At intake the response's retire entry is queued and its grant goes
+to a release queue of the same depth (896 bits), so neither queue can be
+full. Retire entries reach the entries through the response pipeline and wait
+there while completions are held, which holds the next bursts but never a
+write response. ``trk_cpl_stall_small`` and ``trk_cpl_stall_full`` stop the
+completion output for 800 cycles at a time and check that every write
+response is taken in its first enabled cycle, up to 53 and 60 of them within
+one stall.
+
 The unit tests count the cycles that a record or a response header waits for
 its bank. ``trk_bank_skew_full`` answers odd tags late, as a slow destination
 would, and checks that a tag goes to the bank of the tag before only while no
@@ -2150,15 +2191,15 @@ tag of the other bank is free.
      - Longest wait, record and header
    * - ``trk_random_full``
      - 3,004
-     - 670
-     - 566
-     - 412
-     - 3 and 2 cycles
+     - 753
+     - 705
+     - 483
+     - 3 and 3 cycles
    * - ``trk_bank_skew_full``
      - 4,004
-     - 2,225
-     - 2,220
-     - 3,514
+     - 2,051
+     - 2,019
+     - 3,031
      - 3 and 3 cycles
 
 At the top level, ``inline_put_rate`` measures 0.502 operations per cycle

@@ -20,6 +20,8 @@ module tb_trm_tracker;
   // Cycles from a tag's release in the model until the tracker can hand it out
   localparam int unsigned BankSlack = 16;
   localparam int unsigned SweepCycles = 4 * NumTags + 200;
+  // Cycles from a map read's request to its answer once the map is cleared
+  localparam int unsigned MapReadCycles = 16;
 
   typedef enum int {
     TagFree,
@@ -91,6 +93,7 @@ module tb_trm_tracker;
     bit finished;
     bit swept;
     int unsigned swept_at;
+    int unsigned stalled_at;
     bit late_fail;
   endclass
 
@@ -257,7 +260,10 @@ module tb_trm_tracker;
   int unsigned write_ready_percent;
   int unsigned lock_delay_max;
   int unsigned work_stall;
+  int unsigned cpl_stall;
+  int unsigned min_stall_responses;
   int unsigned rsp_rate;
+  int unsigned idle_after_reset;
   bit gating;
 
   initial begin
@@ -278,8 +284,11 @@ module tb_trm_tracker;
     if (!$value$plusargs("write_ready=%d", write_ready_percent)) write_ready_percent = 70;
     if (!$value$plusargs("lock_delay=%d", lock_delay_max)) lock_delay_max = 20;
     if (!$value$plusargs("work_stall=%d", work_stall)) work_stall = 0;
+    if (!$value$plusargs("cpl_stall=%d", cpl_stall)) cpl_stall = 0;
+    if (!$value$plusargs("min_stall_responses=%d", min_stall_responses)) min_stall_responses = 0;
     if (!$value$plusargs("rsp_rate=%d", rsp_rate)) rsp_rate = 80;
     if (!$value$plusargs("skew=%d", skew_percent)) skew_percent = 0;
+    if (!$value$plusargs("idle_after_reset=%d", idle_after_reset)) idle_after_reset = 0;
     gating = $test$plusargs("gating");
     if ($test$plusargs("pending")) begin
       get_percent   = 30;
@@ -373,7 +382,7 @@ module tb_trm_tracker;
   endfunction
 
   function automatic int unsigned map_index(logic [NodeW-1:0] node);
-    return int'(node) % FailMapBits;
+    return int'(node);
   endfunction
 
   function automatic logic [DataW-1:0] random_beat();
@@ -856,8 +865,10 @@ module tb_trm_tracker;
 
   int unsigned idle_run;
   int unsigned gated_cycles;
+  bit quiet;
 
-  // Gate like the control unit: after idle cycles, and wake on any input valid
+  // Gate like the control unit: after idle cycles, and wake on any input valid.
+  // While the testbench is quiet the enable drops after one idle cycle.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clk_en <= 1'b1;
@@ -870,6 +881,8 @@ module tb_trm_tracker;
           || lock_gnt_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && (held.size() > 0) && chance(30)) begin
+        clk_en <= 1'b0;
+      end else if (quiet && idle) begin
         clk_en <= 1'b0;
       end
     end
@@ -894,6 +907,11 @@ module tb_trm_tracker;
   int unsigned stall_left;
   int unsigned rsp_blocked;
   int unsigned rsp_blocked_max;
+  int unsigned cpl_stall_left;
+  int unsigned cpl_stalled_cycles;
+  int unsigned stall_responses;
+  int unsigned stall_responses_max;
+  int unsigned write_responses_refused;
 
   // Clear everything the model holds, as a reset does
   task automatic reset_model();
@@ -976,6 +994,7 @@ module tb_trm_tracker;
       if (entry.local_op != null) begin
         entry.local_op.swept = 1'b1;
         entry.local_op.swept_at = cycle;
+        entry.local_op.stalled_at = cpl_stalled_cycles;
         expect_local[int'(entry.issue.op.ring_index)] = entry.local_op;
       end else begin
         expect_cpl[int'(entry.issue.op.ring_index)] =
@@ -1127,8 +1146,10 @@ module tb_trm_tracker;
     op.bursts.delete(found);
 
     // A sweep reaches every entry within two passes of the tags, after which
-    // the bursts of a failed entry are dropped
-    if (op.swept && (cycle > op.swept_at + SweepCycles)) begin
+    // the bursts of a failed entry are dropped. A stalled completion output
+    // holds the sweep as well.
+    if (op.swept && (cycle > op.swept_at + SweepCycles + (cpl_stalled_cycles - op.stalled_at)))
+        begin
       report($sformatf(
              "write at %h of ring index %0d long after its node failed",
              request.addr,
@@ -1525,6 +1546,19 @@ module tb_trm_tracker;
         rsp_offered = 1'b0;
       end
 
+      // write responses are taken whenever the unit is enabled, also while
+      // the completion output stands still
+      if (lw_rsp_valid && clk_en && !lw_rsp_ready) begin
+        write_responses_refused++;
+        report("a write response waited while the clock enable was high");
+      end
+      if (lw_rsp_valid && lw_rsp_ready && cpl_valid && !cpl_ready && (cpl_stall_left > 0)) begin
+        stall_responses++;
+        if (stall_responses > stall_responses_max) begin
+          stall_responses_max = stall_responses;
+        end
+      end
+
       // errors, in any order
       if (err.valid) begin
         int found;
@@ -1563,12 +1597,12 @@ module tb_trm_tracker;
       // ---- drive the next cycle
 
       // tags for the issue side
-      tag_ready <= (held.size() < MaxHeldTags) && chance(80);
+      tag_ready <= !quiet && (held.size() < MaxHeldTags) && chance(80);
 
       // keep an issue held until it is taken
       if (!(issue_valid && !issue_ready)) begin
         issue_valid <= 1'b0;
-        if (!draining && (issued < num_ops) && (held.size() > 0) && chance(70)) begin
+        if (!draining && !quiet && (issued < num_ops) && (held.size() > 0) && chance(70)) begin
           next_issue = random_issue(held[0]);
           issue <= next_issue;
           issue_valid <= 1'b1;
@@ -1582,14 +1616,23 @@ module tb_trm_tracker;
         stall_left = work_stall;
       end
       work_ready <= (stall_left == 0) && chance(ready_percent);
-      cpl_ready  <= (work_stall != 0) || chance(ready_percent);
+
+      // the ordering unit stops taking completions for long stretches when asked
+      if (cpl_stall_left > 0) begin
+        cpl_stall_left--;
+        cpl_stalled_cycles++;
+      end else if ((cpl_stall != 0) && !draining && chance_permille(5)) begin
+        cpl_stall_left  = cpl_stall;
+        stall_responses = 0;
+      end
+      cpl_ready <= (cpl_stall_left == 0) && ((work_stall != 0) || chance(ready_percent));
 
       // response beats, from a random packet of the pool or a stray one
       if (!(rsp_valid && !rsp_ready)) begin
         rsp_valid <= 1'b0;
         if (rsp_beats_left == 0) begin
           rsp_beat = 0;
-          if (!draining && chance(stray_percent)) begin
+          if (!draining && !quiet && chance(stray_percent)) begin
             rsp_packet = stray_packet();
             if (may_start(rsp_packet)) begin
               rsp_beats_left = rsp_packet.beats();
@@ -1658,7 +1701,7 @@ module tb_trm_tracker;
       // failure notices on the test destinations
       if (!(fail_valid && !fail_ready)) begin
         fail_valid <= 1'b0;
-        if (!draining && chance_permille(fail_permille)) begin
+        if (!draining && !quiet && chance_permille(fail_permille)) begin
           logic [NodeW-1:0] node;
           node = dests[$urandom_range(NumDests-1)];
           if (!header_waiting_from(node)) begin
@@ -1714,7 +1757,7 @@ module tb_trm_tracker;
       // register accesses, one at a time
       if (!reg_pending && !reg_waiting) begin
         reg_req_valid <= 1'b0;
-        if (!draining && chance_permille(10)) begin
+        if (!draining && !quiet && chance_permille(10)) begin
           trm_reg_req_t request;
           request = '0;
           request.window = WIN_TRACKER;
@@ -1820,6 +1863,7 @@ module tb_trm_tracker;
     stuck = 0;
     cycle = 0;
     draining = 0;
+    quiet = 0;
     finished = 0;
     resets_done = 0;
     rsp_beat = 0;
@@ -1831,21 +1875,47 @@ module tb_trm_tracker;
     stall_left = 0;
     rsp_blocked = 0;
     rsp_blocked_max = 0;
+    cpl_stall_left = 0;
+    cpl_stalled_cycles = 0;
+    stall_responses = 0;
+    stall_responses_max = 0;
+    write_responses_refused = 0;
     rsp_packet = new();
     node_id = 16'h0042;
     for (int unsigned d = 0; d < NumDests; d++) begin
       dests[d] = NodeW'(16'h0100 + d * 16'h0011);
     end
-    // two destinations share a map bit where the map is smaller than the node space
-    if (FailMapBits < 65536) begin
-      dests[NumDests-1] = dests[0] + NodeW'(FailMapBits);
-    end
+    // two destinations differ only in bit 10, above the low ten bits of the node
+    dests[NumDests-1] = dests[0] | NodeW'(16'h0400);
     reset_model();
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     $display("%s: %0d operations, %0d tags, map of %0d nodes", name, num_ops, NumTags, FailMapBits);
+
+    // Leave the unit alone after reset with the enable dropping at once, then
+    // read the map, which must not wait for its clear any longer
+    if (idle_after_reset != 0) begin
+      int unsigned asked;
+      int unsigned answered;
+      quiet = 1'b1;
+      repeat (idle_after_reset) @(posedge clk);
+      $display("%s: %0d of %0d cycles gated after reset", name, gated_cycles, idle_after_reset);
+      if (gated_cycles == 0) begin
+        report("the clock was never gated after reset");
+      end
+      asked = cycle;
+      read_register(RegMapRead, 5);
+      answered = cycle;
+      $display("%s: map read answered %0d cycles after it was asked", name, answered - asked);
+      if (answered - asked > MapReadCycles) begin
+        report($sformatf(
+               "map read answered after %0d cycles, more than %0d", answered - asked, MapReadCycles
+               ));
+      end
+      quiet = 1'b0;
+    end
 
     // reset in the middle of traffic, then start again at once
     if (reset_at != 0) begin
@@ -1867,8 +1937,9 @@ module tb_trm_tracker;
           name, cycle, issued, completed, failed_at_issue, strays, bursts_written);
     end
 
-    draining   = 1;
+    draining = 1;
     stall_left = 0;
+    cpl_stall_left = 0;
     wait_drained(20000);
     $display(
         "%s: drained after %0d completions, %0d answered segments, %0d failed by a sweep, %0d cycles gated",
@@ -1901,6 +1972,19 @@ module tb_trm_tracker;
              name, commits_held, headers_held, commit_held_longest, header_held_longest);
     if ($test$plusargs("expect_drops") && bursts_dropped_ungranted == 0) begin
       report("no burst was dropped before its grant");
+    end
+    $display("%s: %0d write responses waited while the clock enable was high", name,
+             write_responses_refused);
+    if (cpl_stall != 0) begin
+      $display("%s: at most %0d write responses taken in one stall of the completion output", name,
+               stall_responses_max);
+      if (stall_responses_max < min_stall_responses) begin
+        report($sformatf(
+               "at most %0d write responses taken in one completion stall, fewer than %0d",
+               stall_responses_max,
+               min_stall_responses
+               ));
+      end
     end
     if (work_stall != 0) begin
       $display("%s: longest response wait while work was stalled: %0d cycles", name,
