@@ -465,6 +465,14 @@ Targets missed
   laid out at full size, where the counts of the microarchitecture notes
   hold.
 
+* With eight or more completions that ask for an event ahead of a fence, the
+  first post-fence packet leaves 9 cycles after the last pre-fence
+  acknowledgement with clock gating off and 10 with it on, against the 6 of
+  ``fence_latency``. The event unit takes at most two completions in four
+  cycles, so the ordering unit's merge fills behind it and holds the
+  completion that releases the fence. Measured with a local copy of the
+  fence latency measurement, not with a test of the suite.
+
 Checks not rerun
 ----------------
 
@@ -528,23 +536,3 @@ Failing tests
   kept 95.5% of the rate, but it was not taken into the design, because its
   correctness rests on every later operation of the queue on a fenced entry
   parking, and the fence proof was not run on it.
-
-.. expected-fail: fail_map_high_node
-
-* ``fail_map_high_node`` fails: in the reduced configuration, marking node
-  L | 0x400 failed also fails live node L, so its puts complete
-  ``DEST_FAILED`` without a packet and ``FAIL_MAP`` shows bit L set.
-
-.. expected-fail: tracker_map_clear_gated
-
-* ``tracker_map_clear_gated`` fails: the tracker drops its clock enable while
-  it clears the failed-node map after reset, so the first ``FAIL_MAP`` read
-  long after reset waits 2,052 cycles and a failure notice 2,021 cycles.
-
-* With eight or more completions that ask for an event ahead of a fence, the
-  first post-fence packet leaves 9 cycles after the last pre-fence
-  acknowledgement with clock gating off and 10 with it on, against the 6 of
-  ``fence_latency``. The event unit takes at most two completions in four
-  cycles, so the ordering unit's merge fills behind it and holds the
-  completion that releases the fence. Measured with a local copy of the
-  fence latency measurement, not with a test of the suite.
