@@ -961,7 +961,8 @@ class tb_directed_test extends tb_mixed_test;
     localparam int unsigned Victim = 1;
     localparam int unsigned Sender = 0;
     localparam int unsigned Named = 3;
-    localparam int unsigned Limit = 2000;
+    // A notice waits for the failed-node map's clear of 2,048 cycles after reset
+    localparam int unsigned Limit = 5000;
     tb_software software = sw[Victim];
     tb_packet request = new();
     trm_pkt_hdr_t hdr = '0;
