@@ -85,6 +85,8 @@ module tb_host_mem
   int answer_records[$];
   bit response_busy;
   bit read_beat_busy;
+  longint unsigned hold_end;
+  bit hold_reported;
 
   // Burst rules of the master
   function automatic void check_burst(string channel, bit [AxiIdW-1:0] id, addr_t addr,
@@ -117,6 +119,11 @@ module tb_host_mem
     end
   endfunction
 
+  function automatic bit holds_responses();
+    return knobs.b_hold_period != 0 && (knobs.b_hold_engine < 0 || knobs.b_hold_engine == Engine);
+  endfunction
+
+  // Oldest write of a random ID whose latency has passed
   function automatic int eligible_write();
     int choices[$];
     bit seen[bit [AxiIdW-1:0]];
@@ -224,6 +231,7 @@ module tb_host_mem
       answer_records.delete();
       response_busy  = 1'b0;
       read_beat_busy = 1'b0;
+      hold_end = 0;
       awready_o <= 1'b0;
       wready_o <= 1'b0;
       arready_o <= 1'b0;
@@ -281,6 +289,24 @@ module tb_host_mem
       end
       pair_writes();
 
+      // Hold write responses at the start of every period. A response already offered stays
+      // until it is taken, because BVALID must not fall before BREADY.
+      if (holds_responses() && cycle % knobs.b_hold_period == 0) begin
+        hold_end = cycle + random_range(knobs.b_hold_min, knobs.b_hold_max);
+        if (!hold_reported) begin
+          tb_info($sformatf(
+                  "node%0d host memory: write responses held %0d to %0d cycles in every %0d",
+                  node_of(
+                      Engine
+                  ),
+                  knobs.b_hold_min,
+                  knobs.b_hold_max,
+                  knobs.b_hold_period
+                  ));
+          hold_reported = 1'b1;
+        end
+      end
+
       // Write response, one ID's responses in issue order
       if (bvalid_o && bready_i) begin
         if (bresp_o != AxiOkay) host_write_error_bursts[Engine]++;
@@ -288,7 +314,7 @@ module tb_host_mem
         answer_records.delete();
         response_busy = 1'b0;
       end
-      if (!response_busy && chance(knobs.b_valid_percent)) begin
+      if (!response_busy && cycle >= hold_end && chance(knobs.b_valid_percent)) begin
         automatic int choice = eligible_write();
         if (choice >= 0) begin
           automatic write_t write = writes[choice];
