@@ -71,6 +71,13 @@ class tb_mixed_test extends tb_target_test;
   int unsigned irq_base[NumEngines][NumEventQueues];
   bit moderation_known[NumEngines];
 
+  // Words packed eight bytes apart, so that many atomics share each line, and words made ahead.
+  // Packed words are stored before the cache is invalidated, because the cache does not see
+  // host stores to a line it holds.
+  bit pack_words;
+  addr_t packed_next[NumEngines];
+  tb_mixed_word word_pool[NumEngines][$];
+
   // Queue disable results
   tb_op disabled_ops[$];
   int unsigned disabled_events_before;
@@ -203,9 +210,24 @@ class tb_mixed_test extends tb_target_test;
     posting_queue[engine] = -1;
   endtask
 
-  // Atomic words of one target, stored by its host before any atomic reaches them
+  // Store a word on a line of its own, or at the next eight bytes of the packed area
+  function automatic addr_t word_address(int unsigned target, longint unsigned value);
+    addr_t word;
+    byte unsigned data[];
+    if (!pack_words) return atomic_word(target, value);
+    word = packed_next[target];
+    packed_next[target] += 8;
+    data = new[8];
+    foreach (data[k]) data[k] = byte'(value >> (8 * k));
+    model.host_store(target, word, data);
+    return word;
+  endfunction
+
+  // Atomic words of one target, stored by its host before any atomic reaches them. Words made
+  // ahead into the pool are taken first.
   function automatic tb_mixed_word new_word(int unsigned target, int unsigned kind);
     tb_mixed_word word = new();
+    if (!pack_words && word_pool[target].size() != 0) return word_pool[target].pop_front();
     word.target = target;
     word.wide = kind != 2 && kind != 5;
     word.small_values = kind == 1 || kind == 2;
@@ -219,10 +241,10 @@ class tb_mixed_test extends tb_target_test;
       ) : longint'(fp32_from_fp64(
           $realtobits(start)
       ));
-      word.addr = atomic_word(target, bits);
+      word.addr = word_address(target, bits);
       if (!word.wide) word.addr += 4 * random_range(0, 1);
     end else begin
-      word.addr = atomic_word(target, word.small_values ? 0 : {$urandom, $urandom});
+      word.addr = word_address(target, word.small_values ? 0 : {$urandom, $urandom});
       if (!word.wide) word.addr += 4 * random_range(0, 1);
     end
     return word;

@@ -394,10 +394,11 @@ module tb_trm_rma;
   `include "tb_wait_test.svh"
   `include "tb_post_path_test.svh"
   `include "tb_post_cases_test.svh"
+  `include "tb_hold_test.svh"
 
   // Test
   initial begin
-    tb_post_cases_test test;
+    tb_hold_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start
