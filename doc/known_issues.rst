@@ -338,6 +338,12 @@ Test weaknesses
   which posts were released at once and which list releases were issued
   after a given fence, so the fence and quiet checks of triggered operations
   cover only the tests that do so.
+* No top-level test makes the engine stop taking write responses.
+  ``write_response_hold`` and ``write_response_deadlock`` pass on the current
+  design. The second one sends its atomics after the puts that hold the
+  bucket's tickets, and with 13 or more atomics in the reduced configuration
+  the target takes no later put while the write responses are held, so a put
+  with signal can only come before them, and its data is then answered first.
 * ``release_order_free`` places its eight releases to the free node between
   the first and the second release to the fenced node, because a second
   release that must wait stops the queue's later releases until the fence

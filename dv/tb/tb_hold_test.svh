@@ -30,6 +30,7 @@ class tb_hold_test extends tb_post_cases_test;
     found = 1'b1;
     case (scenario)
       "write_response_hold": write_response_hold();
+      "write_response_deadlock": write_response_deadlock();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -247,5 +248,188 @@ class tb_hold_test extends tb_post_cases_test;
             model.next_serial,
             cycle - started
             ));
+  endtask
+
+  // Wait until the host memory of an engine holds a number of writes, or give up
+  task automatic wait_host_writes(int unsigned engine, int unsigned count, string what);
+    longint unsigned since = cycle;
+    while (host_open_writes[engine] < count && cycle - since < 5000) wait_cycles(1);
+    if (host_open_writes[engine] < count) begin
+      tb_error($sformatf(
+               "node%0d host memory holds %0d writes, %0d expected after %s",
+               node_of(
+                   engine
+               ),
+               host_open_writes[engine],
+               count,
+               what
+               ));
+    end else begin
+      tb_info($sformatf(
+              "node%0d host memory holds %0d writes after %s in cycle %0d",
+              node_of(
+                  engine
+              ),
+              host_open_writes[engine],
+              what,
+              cycle
+              ));
+    end
+  endtask
+
+  // Requests that the fabric has handed to a target for one address
+  function automatic int unsigned requests_delivered(int unsigned target, addr_t addr);
+    int unsigned count = 0;
+    foreach (monitor.requests_delivered_at[k]) begin
+      if (monitor.requests_delivered_at[k].target == node_of(target) &&
+          monitor.requests_delivered_at[k].remote == addr) begin
+        count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // Report the write response channel of the engine under test and every open operation
+  function automatic void report_response_stall(int unsigned engine, int unsigned taken);
+    $display("  node%0d took %0d write responses after the hold", node_of(engine),
+             host_responses_taken[engine] - taken);
+    if (host_response_refused_since[engine] != 0) begin
+      $display("  node%0d has kept m_axi_bready_o low with BVALID high since cycle %0d",
+               node_of(engine), host_response_refused_since[engine]);
+    end
+    for (int other = 0; other < NumEngines; other++) begin
+      $display("  node%0d host memory: %0d writes and %0d reads open", node_of(other),
+               host_open_writes[other], host_open_reads[other]);
+    end
+    model.report_open(40);
+  endfunction
+
+  // A put with signal, puts that hold tickets on one block's bucket and atomics that fill the
+  // atomic unit's wait storage behind that block's fill, all while the target holds its write
+  // responses. Responses then return in issue order, so the put with signal's data comes first.
+  task automatic write_response_deadlock();
+    localparam int unsigned Target = HoldEngine;
+    localparam int unsigned SignalQueue = 0;
+    localparam int unsigned PutQueue = 1;
+    localparam int unsigned AtomicQueue = 2;
+    localparam int unsigned SignalPutBytes = 64;
+    localparam int unsigned WordOffset = BlockBytes - 8;
+    localparam int unsigned HoldCycles = 3000;
+    localparam int unsigned DrainCycles = 6000;
+    int unsigned initiators[3] = '{0, 2, 3};
+    int unsigned block_puts;
+    int unsigned atomics;
+    int unsigned taken;
+    int unsigned last_completions;
+    longint unsigned last_change;
+    longint unsigned held_from;
+    addr_t block;
+    addr_t word;
+    addr_t signal;
+    addr_t offset;
+    trm_cmd_t cmd;
+    tb_op signal_op;
+    tb_op op;
+
+    if (!$value$plusargs("block_puts=%d", block_puts)) block_puts = 12;
+    if (!$value$plusargs("block_atomics=%d", atomics)) atomics = 18;
+    hold_knobs();
+    knobs.b_in_order = 1'b1;
+    knobs.b_hold_engine = Target;
+    tb_info($sformatf(
+            "deadlock: node%0d holds write responses %0d cycles, then answers in issue order",
+            node_of(
+                Target
+            ),
+            HoldCycles
+            ));
+
+    // Place block K and its word, with the signal word in another block
+    block = allocate(AreaAtomic, Target, 2 * BlockBytes, 0);
+    block = (block + BlockBytes - 1) & ~addr_t'(BlockBytes - 1);
+    model.fill_random(Target, block, BlockBytes);
+    word = block + WordOffset;
+    signal = atomic_word(Target, {$urandom, $urandom});
+    invalidate_atomic_cache(Target);
+    tb_info($sformatf("deadlock: block 0x%0h, word 0x%0h, signal word 0x%0h", block, word, signal));
+
+    // Hold write responses at the target
+    knobs.b_held = 1'b1;
+    held_from = cycle;
+
+    // Send the put with signal first, so that its data is the oldest write
+    cmd = prepare_put_signal(initiators[0], SignalQueue, Target, SignalPutBytes, 1'b0, signal,
+                             {$urandom, $urandom}, -1);
+    sw[initiators[0]].post(SignalQueue, cmd, signal_op);
+    sw[initiators[0]].ring(SignalQueue);
+    wait_host_writes(Target, 1, "the put with signal");
+
+    // Cut the block below the word into puts that do not overlap
+    offset = 0;
+    for (int unsigned k = 0; k < block_puts; k++) begin
+      int unsigned engine = initiators[k % 3];
+      addr_t next = (WordOffset * (k + 1)) / block_puts;
+      cmd = prepare_put(engine, PutQueue, Target, int'(next - offset));
+      cmd.remote_addr = block + offset;
+      sw[engine].post(PutQueue, cmd, op);
+      offset = next;
+    end
+    foreach (initiators[k]) sw[initiators[k]].ring(PutQueue);
+    wait_host_writes(Target, 1 + block_puts, "the puts into the block");
+
+    // Send fetch-adds on the word from three initiators
+    for (int unsigned k = 0; k < atomics; k++) begin
+      atomic(initiators[k % 3], AtomicQueue, Target, word, AOP_ADD, 1'b1, 1'b1,
+             {$urandom, $urandom}, 0, op);
+    end
+    foreach (initiators[k]) sw[initiators[k]].ring(AtomicQueue);
+
+    // End the hold
+    while (cycle - held_from < HoldCycles) wait_cycles(10);
+    tb_info($sformatf(
+            {
+              "deadlock: hold ends in cycle %0d, node%0d took %0d of %0d atomics, ",
+              "%0d writes and %0d reads open"
+            },
+            cycle,
+            node_of(
+                Target
+            ),
+            requests_delivered(Target, word),
+            atomics,
+            host_open_writes[Target],
+            host_open_reads[Target]
+            ));
+    taken = host_responses_taken[Target];
+    knobs.b_held = 1'b0;
+
+    // Fail once completions stop while operations are open
+    last_completions = model.completions;
+    last_change = cycle;
+    while (model.open_required() != 0) begin
+      wait_cycles(50);
+      if (model.completions != last_completions) begin
+        last_completions = model.completions;
+        last_change = cycle;
+      end else if (cycle - last_change > DrainCycles) begin
+        tb_error($sformatf(
+                 "no completion for %0d cycles after the hold, %0d operations open",
+                 cycle - last_change,
+                 model.open_required()
+                 ));
+        report_response_stall(Target, taken);
+        $display("FAIL %s completions stopped", test_name);
+        $fatal(1, "completions stopped");
+      end
+    end
+    tb_info($sformatf(
+            "deadlock: every operation completed by cycle %0d, node%0d took %0d write responses",
+            cycle,
+            node_of(
+                Target
+            ),
+            host_responses_taken[Target] - taken
+            ));
+    check_signal_order(signal_op);
   endtask
 endclass

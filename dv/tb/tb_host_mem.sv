@@ -123,10 +123,16 @@ module tb_host_mem
     return knobs.b_hold_period != 0 && (knobs.b_hold_engine < 0 || knobs.b_hold_engine == Engine);
   endfunction
 
-  // Oldest write of a random ID whose latency has passed
+  // A test may hold write responses for as long as it likes
+  function automatic bit held_by_test();
+    return knobs.b_held && (knobs.b_hold_engine < 0 || knobs.b_hold_engine == Engine);
+  endfunction
+
+  // Oldest write of a random ID whose latency has passed, or the oldest write of all in order
   function automatic int eligible_write();
     int choices[$];
     bit seen[bit [AxiIdW-1:0]];
+    if (knobs.b_in_order) return (writes.size() != 0 && writes[0].due <= cycle) ? 0 : -1;
     foreach (writes[k]) begin
       if (!seen.exists(writes[k].id)) begin
         seen[writes[k].id] = 1'b1;
@@ -232,6 +238,8 @@ module tb_host_mem
       response_busy  = 1'b0;
       read_beat_busy = 1'b0;
       hold_end = 0;
+      host_responses_taken[Engine] = 0;
+      host_response_refused_since[Engine] = 0;
       awready_o <= 1'b0;
       wready_o <= 1'b0;
       arready_o <= 1'b0;
@@ -308,13 +316,20 @@ module tb_host_mem
       end
 
       // Write response, one ID's responses in issue order
+      if (bvalid_o && !bready_i) begin
+        if (host_response_refused_since[Engine] == 0) host_response_refused_since[Engine] = cycle;
+      end else begin
+        host_response_refused_since[Engine] = 0;
+      end
       if (bvalid_o && bready_i) begin
         if (bresp_o != AxiOkay) host_write_error_bursts[Engine]++;
+        host_responses_taken[Engine]++;
         foreach (answer_records[k]) host_memory[Engine].record_answer(answer_records[k], cycle);
         answer_records.delete();
         response_busy = 1'b0;
       end
-      if (!response_busy && cycle >= hold_end && chance(knobs.b_valid_percent)) begin
+      if (!response_busy && cycle >= hold_end && !held_by_test() &&
+          chance(knobs.b_valid_percent)) begin
         automatic int choice = eligible_write();
         if (choice >= 0) begin
           automatic write_t write = writes[choice];

@@ -83,6 +83,8 @@ package tb_trm_pkg;
     int unsigned     b_hold_min;
     int unsigned     b_hold_max;
     int              b_hold_engine;
+    bit              b_held;
+    bit              b_in_order;
     longint unsigned watchdog_cycles;
     longint unsigned max_cycles;
   } tb_knobs_t;
@@ -116,6 +118,10 @@ package tb_trm_pkg;
   int unsigned host_open_writes[NumEngines];
   int unsigned host_open_reads[NumEngines];
 
+  // Write responses each engine took, and the cycle since which it has refused one (0 if none)
+  int unsigned host_responses_taken[NumEngines];
+  longint unsigned host_response_refused_since[NumEngines];
+
   // Error responses each host memory gave since its engine's reset
   int unsigned host_read_error_beats[NumEngines];
   int unsigned host_write_error_bursts[NumEngines];
@@ -146,6 +152,8 @@ package tb_trm_pkg;
     knobs.b_hold_min = 500;
     knobs.b_hold_max = 2500;
     knobs.b_hold_engine = -1;
+    knobs.b_held = 1'b0;
+    knobs.b_in_order = 1'b0;
     knobs.watchdog_cycles = 20000;
     knobs.max_cycles = 2000000;
     void'($value$plusargs("read_latency_max=%d", knobs.read_latency_max));
@@ -156,6 +164,7 @@ package tb_trm_pkg;
     void'($value$plusargs("b_hold_min=%d", knobs.b_hold_min));
     void'($value$plusargs("b_hold_max=%d", knobs.b_hold_max));
     void'($value$plusargs("b_hold_engine=%d", knobs.b_hold_engine));
+    if ($test$plusargs("b_in_order")) knobs.b_in_order = 1'b1;
     void'($value$plusargs("watchdog_cycles=%d", knobs.watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
   endfunction
