@@ -338,12 +338,13 @@ Test weaknesses
   which posts were released at once and which list releases were issued
   after a given fence, so the fence and quiet checks of triggered operations
   cover only the tests that do so.
-* No top-level test makes the engine stop taking write responses.
-  ``write_response_hold`` and ``write_response_deadlock`` pass on the current
-  design. The second one sends its atomics after the puts that hold the
-  bucket's tickets, and with 13 or more atomics in the reduced configuration
-  the target takes no later put while the write responses are held, so a put
-  with signal can only come before them, and its data is then answered first.
+* ``write_response_hold`` and ``write_response_deadlock`` pass on the current
+  design, so no test stops the write responses through the target memory
+  engine and the atomic unit. ``write_response_deadlock`` sends its atomics
+  after the puts that hold the bucket's tickets, and with 13 or more atomics
+  in the reduced configuration the target takes no later put while the write
+  responses are held, so a put with signal can only come before them, and its
+  data is then answered first.
 * ``release_order_free`` places its eight releases to the free node between
   the first and the second release to the fenced node, because a second
   release that must wait stops the queue's later releases until the fence
@@ -518,6 +519,19 @@ Failing tests
   in which a kept credit no longer reserves a post place passed seeds 2, 3,
   4 and 173 at 96.2% to 100.0%, but it lets a resumed post be refused for a
   place and was not taken into the design.
+
+.. expected-fail: write_response_events
+
+* ``write_response_events`` fails: once the hold ends, the engine takes 12
+  write responses, all local writes of the gets, and then keeps
+  ``m_axi_bready_o`` low with BVALID high for good (from cycle 5,755 at the
+  listed seed). The queue disabled event and the 40 events behind it are
+  never written, and no operation completes. The tracker takes a local-write
+  response only when it can pass a completion on, the event unit takes no
+  completion while its output waits behind the queue disabled event, and that
+  event waits for the responses of the earlier event writes, which the host
+  port holds behind the tracker's. With 5 gets instead of 20 the scenario
+  passes.
 
 .. expected-fail: fenced_release_stream_recovers
 

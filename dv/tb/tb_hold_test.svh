@@ -31,6 +31,7 @@ class tb_hold_test extends tb_post_cases_test;
     case (scenario)
       "write_response_hold": write_response_hold();
       "write_response_deadlock": write_response_deadlock();
+      "write_response_events": write_response_events();
       default: super.run_corner(scenario, found);
     endcase
   endtask
@@ -432,4 +433,221 @@ class tb_hold_test extends tb_post_cases_test;
             ));
     check_signal_order(signal_op);
   endtask
+
+  // Wait until the open writes at an engine's host memory have stopped changing
+  task automatic wait_host_writes_settle(int unsigned engine, int unsigned quiet_cycles);
+    int unsigned last = host_open_writes[engine];
+    longint unsigned since = cycle;
+    while (cycle - since < quiet_cycles) begin
+      wait_cycles(10);
+      if (host_open_writes[engine] != last) begin
+        last  = host_open_writes[engine];
+        since = cycle;
+      end
+    end
+  endtask
+
+  // Gets whose local writes are the oldest at the target, then events whose writes follow, then
+  // a queue disabled event that waits for those event writes, then enough events behind it to
+  // fill the event unit. Responses return in issue order once the hold ends, so the gets' local
+  // write responses come first, and their completions need the event unit to move.
+  task automatic write_response_events();
+    localparam int unsigned Target = HoldEngine;
+    localparam int unsigned GetQueue = 0;
+    localparam int unsigned FirstQueue = 1;
+    localparam int unsigned DisabledQueue = 2;
+    localparam int unsigned LaterQueue = 3;
+    localparam int unsigned ErrorEventQueue = 0;
+    localparam int unsigned GetBytes = 64;
+    localparam int unsigned DisabledQueueCommands = 2;
+    localparam int unsigned SettleCycles = 400;
+    localparam int unsigned DrainCycles = 6000;
+    int unsigned gets;
+    int unsigned first_events;
+    int unsigned later_events;
+    int unsigned hold_cycles;
+    int shared_event_queue;
+    int unsigned first_event_queue;
+    int unsigned later_event_queue;
+    int unsigned get_writes;
+    int unsigned taken;
+    int unsigned last_completions;
+    int unsigned initiators[$];
+    longint unsigned last_change;
+    longint unsigned held_from;
+    bit [31:0] status;
+    bit [31:0] value;
+    bit [15:0] consumer;
+    int unsigned polls;
+    trm_cmd_t cmd;
+    tb_op op;
+    tb_op disabled_ops[$];
+    tb_op later_ops[$];
+
+    if (!$value$plusargs("event_gets=%d", gets)) gets = 20;
+    if (!$value$plusargs("first_events=%d", first_events)) first_events = 10;
+    if (!$value$plusargs("later_events=%d", later_events)) later_events = 40;
+    if (!$value$plusargs("event_hold=%d", hold_cycles)) hold_cycles = 4000;
+    if (!$value$plusargs("shared_event_queue=%d", shared_event_queue)) shared_event_queue = -1;
+    first_event_queue = (shared_event_queue < 0) ? FirstQueue : shared_event_queue;
+    later_event_queue = (shared_event_queue < 0) ? LaterQueue : shared_event_queue;
+    for (int engine = 0; engine < NumEngines; engine++) begin
+      if (engine != Target) initiators.push_back(engine);
+    end
+    hold_knobs();
+    knobs.b_in_order = 1'b1;
+    knobs.b_hold_engine = Target;
+    tb_info($sformatf(
+            {
+              "events: node%0d holds write responses %0d cycles, %0d gets, %0d events to ",
+              "queue %0d, a disable, %0d events to queue %0d"
+            },
+            node_of(
+                Target
+            ),
+            hold_cycles,
+            gets,
+            first_events,
+            first_event_queue,
+            later_events,
+            later_event_queue
+            ));
+
+    // Hold write responses at the target
+    knobs.b_held = 1'b1;
+    held_from = cycle;
+
+    // Issue gets from the other nodes, so that their local writes are the oldest
+    for (int unsigned k = 0; k < gets; k++) begin
+      cmd = prepare_get(Target, GetQueue, initiators[k % initiators.size()], GetBytes);
+      sw[Target].post(GetQueue, cmd, op);
+    end
+    sw[Target].ring(GetQueue);
+    wait_host_writes(Target, gets, "the gets' data");
+    wait_host_writes_settle(Target, SettleCycles);
+    get_writes = host_open_writes[Target];
+    tb_info($sformatf("events: %0d local writes of the gets open in cycle %0d", get_writes, cycle));
+
+    // Write events behind the gets' writes
+    for (int unsigned k = 0; k < first_events; k++) begin
+      sw[Target].post(FirstQueue, command(OP_NOP, 0, first_event_queue, -1, 1'b1), op);
+    end
+    sw[Target].ring(FirstQueue);
+    wait_host_writes(Target, get_writes + first_events, "the first events");
+
+    // Disable a queue that has just been given commands
+    for (int unsigned k = 0; k < DisabledQueueCommands; k++) begin
+      sw[Target].post(DisabledQueue, command(OP_NOP, 0, ErrorEventQueue, -1, 1'b1), op);
+      disabled_ops.push_back(op);
+    end
+    model.allow_cancelled(Target, DisabledQueue);
+    sw[Target].ring(DisabledQueue);
+    sw[Target].write_reg(sw[Target].queue_reg(DisabledQueue, QRegControl), 32'd0);
+    sw[Target].queue_enabled[DisabledQueue] = 1'b0;
+    polls = 0;
+    do begin
+      wait_cycles(20);
+      sw[Target].read_reg(sw[Target].queue_reg(DisabledQueue, QRegStatus), status);
+      polls++;
+    end while ((status[1:0] != QST_DISABLED || status[8]) && polls < 100);
+    if (status[1:0] != QST_DISABLED || status[8]) begin
+      tb_error($sformatf("node%0d queue %0d: STATUS 0x%0h after %0d polls, not drained",
+                         node_of(Target), DisabledQueue, status, polls));
+    end
+    sw[Target].read_reg(sw[Target].queue_reg(DisabledQueue, QRegConsumer), value);
+    consumer = value[15:0];
+
+    // Forget the commands that were never fetched, so that a completion of one is an error
+    foreach (disabled_ops[k]) begin
+      if (model.unfetched(disabled_ops[k], consumer)) model.retire(disabled_ops[k]);
+    end
+    tb_info($sformatf("events: node%0d queue %0d reads disabled at consumer index %0d in cycle %0d",
+                      node_of(Target), DisabledQueue, consumer, cycle));
+
+    // Pile events up behind the queue disabled event
+    for (int unsigned k = 0; k < later_events; k++) begin
+      sw[Target].post(LaterQueue, command(OP_NOP, 0, later_event_queue, -1, 1'b1), op);
+      later_ops.push_back(op);
+    end
+    sw[Target].ring(LaterQueue);
+
+    // End the hold
+    while (cycle - held_from < hold_cycles) wait_cycles(10);
+    tb_info($sformatf(
+            {
+              "events: hold ends in cycle %0d, %0d writes open, %0d of %0d later events ",
+              "written, disabled event %0s"
+            },
+            cycle,
+            host_open_writes[Target],
+            count_completed(later_ops),
+            later_events,
+            (count_disabled_events(Target, DisabledQueue) != 0) ? "written" : "not written"
+            ));
+    taken = host_responses_taken[Target];
+    knobs.b_held = 1'b0;
+
+    // Fail once completions stop while operations are open
+    last_completions = model.completions;
+    last_change = cycle;
+    while (model.open_required() != 0 ||
+           count_disabled_events(Target, DisabledQueue) == 0) begin
+      wait_cycles(50);
+      if (model.completions != last_completions) begin
+        last_completions = model.completions;
+        last_change = cycle;
+      end else if (cycle - last_change > DrainCycles) begin
+        tb_error($sformatf(
+                 "no completion for %0d cycles after the hold, %0d operations open, disabled event %0s",
+                 cycle - last_change,
+                 model.open_required(),
+                 (count_disabled_events(Target, DisabledQueue) != 0) ? "written" : "not written"
+                 ));
+        report_response_stall(Target, taken);
+        $display("FAIL %s completions stopped", test_name);
+        $fatal(1, "completions stopped");
+      end
+    end
+    tb_info($sformatf(
+            "events: every operation completed by cycle %0d, node%0d took %0d write responses",
+            cycle,
+            node_of(
+                Target
+            ),
+            host_responses_taken[Target] - taken
+            ));
+
+    // Check the queue disabled event and the completions reported before it
+    wait_cycles(200);
+    sw[Target].poll_once();
+    if (count_disabled_events(Target, DisabledQueue) != 1) begin
+      tb_error($sformatf("node%0d queue %0d: %0d queue disabled events, expected 1",
+                         node_of(Target), DisabledQueue,
+                         count_disabled_events(Target, DisabledQueue)));
+    end
+    for (int k = 0; k < model.other_events[Target].size(); k++) begin
+      trm_event_t entry = model.other_events[Target][k];
+      if (entry.event_type != EV_QUEUE_DISABLED || entry.queue != DisabledQueue) continue;
+      if (entry.ring_index != consumer) begin
+        tb_error($sformatf("the queue disabled event carries ring index %0d, CONSUMER reads %0d",
+                           entry.ring_index, consumer));
+      end
+    end
+    foreach (disabled_ops[k]) begin
+      if (!disabled_ops[k].completed) continue;
+      if (disabled_ops[k].event_index > model.disabled_event_index[Target][DisabledQueue]) begin
+        tb_error($sformatf("%s: reported after its queue's disabled event",
+                           disabled_ops[k].describe()));
+      end
+    end
+    model.queue_disabled(Target, DisabledQueue, consumer);
+  endtask
+
+  function automatic int unsigned count_completed(tb_op list[$]);
+    int unsigned count = 0;
+    foreach (list[k]) begin
+      if (list[k].completed) count++;
+    end
+    return count;
+  endfunction
 endclass
