@@ -85,6 +85,8 @@ module tb_host_mem
   int answer_records[$];
   bit response_busy;
   bit read_beat_busy;
+  longint unsigned hold_end;
+  bit hold_reported;
 
   // Burst rules of the master
   function automatic void check_burst(string channel, bit [AxiIdW-1:0] id, addr_t addr,
@@ -117,9 +119,20 @@ module tb_host_mem
     end
   endfunction
 
+  function automatic bit holds_responses();
+    return knobs.b_hold_period != 0 && (knobs.b_hold_engine < 0 || knobs.b_hold_engine == Engine);
+  endfunction
+
+  // A test may hold write responses for as long as it likes
+  function automatic bit held_by_test();
+    return knobs.b_held && (knobs.b_hold_engine < 0 || knobs.b_hold_engine == Engine);
+  endfunction
+
+  // Oldest write of a random ID whose latency has passed, or the oldest write of all in order
   function automatic int eligible_write();
     int choices[$];
     bit seen[bit [AxiIdW-1:0]];
+    if (knobs.b_in_order) return (writes.size() != 0 && writes[0].due <= cycle) ? 0 : -1;
     foreach (writes[k]) begin
       if (!seen.exists(writes[k].id)) begin
         seen[writes[k].id] = 1'b1;
@@ -224,6 +237,9 @@ module tb_host_mem
       answer_records.delete();
       response_busy  = 1'b0;
       read_beat_busy = 1'b0;
+      hold_end = 0;
+      host_responses_taken[Engine] = 0;
+      host_response_refused_since[Engine] = 0;
       awready_o <= 1'b0;
       wready_o <= 1'b0;
       arready_o <= 1'b0;
@@ -281,14 +297,39 @@ module tb_host_mem
       end
       pair_writes();
 
+      // Hold write responses at the start of every period. A response already offered stays
+      // until it is taken, because BVALID must not fall before BREADY.
+      if (holds_responses() && cycle % knobs.b_hold_period == 0) begin
+        hold_end = cycle + random_range(knobs.b_hold_min, knobs.b_hold_max);
+        if (!hold_reported) begin
+          tb_info($sformatf(
+                  "node%0d host memory: write responses held %0d to %0d cycles in every %0d",
+                  node_of(
+                      Engine
+                  ),
+                  knobs.b_hold_min,
+                  knobs.b_hold_max,
+                  knobs.b_hold_period
+                  ));
+          hold_reported = 1'b1;
+        end
+      end
+
       // Write response, one ID's responses in issue order
+      if (bvalid_o && !bready_i) begin
+        if (host_response_refused_since[Engine] == 0) host_response_refused_since[Engine] = cycle;
+      end else begin
+        host_response_refused_since[Engine] = 0;
+      end
       if (bvalid_o && bready_i) begin
         if (bresp_o != AxiOkay) host_write_error_bursts[Engine]++;
+        host_responses_taken[Engine]++;
         foreach (answer_records[k]) host_memory[Engine].record_answer(answer_records[k], cycle);
         answer_records.delete();
         response_busy = 1'b0;
       end
-      if (!response_busy && chance(knobs.b_valid_percent)) begin
+      if (!response_busy && cycle >= hold_end && !held_by_test() &&
+          chance(knobs.b_valid_percent)) begin
         automatic int choice = eligible_write();
         if (choice >= 0) begin
           automatic write_t write = writes[choice];

@@ -79,6 +79,12 @@ package tb_trm_pkg;
     int unsigned     fabric_delay_max;
     int unsigned     axil_gap_max;
     int unsigned     poll_interval;
+    int unsigned     b_hold_period;
+    int unsigned     b_hold_min;
+    int unsigned     b_hold_max;
+    int              b_hold_engine;
+    bit              b_held;
+    bit              b_in_order;
     longint unsigned watchdog_cycles;
     longint unsigned max_cycles;
   } tb_knobs_t;
@@ -114,6 +120,10 @@ package tb_trm_pkg;
   // Open work in the outside models, for the watchdog report
   int unsigned host_open_writes[NumEngines];
   int unsigned host_open_reads[NumEngines];
+
+  // Write responses each engine took, and the cycle since which it has refused one (0 if none)
+  int unsigned host_responses_taken[NumEngines];
+  longint unsigned host_response_refused_since[NumEngines];
 
   // Error responses each host memory gave since its engine's reset
   int unsigned host_read_error_beats[NumEngines];
@@ -184,12 +194,23 @@ package tb_trm_pkg;
     knobs.fabric_delay_max = 80;
     knobs.axil_gap_max = 4;
     knobs.poll_interval = 64;
+    knobs.b_hold_period = 0;
+    knobs.b_hold_min = 500;
+    knobs.b_hold_max = 2500;
+    knobs.b_hold_engine = -1;
+    knobs.b_held = 1'b0;
+    knobs.b_in_order = 1'b0;
     knobs.watchdog_cycles = 20000;
     knobs.max_cycles = 2000000;
     void'($value$plusargs("read_latency_max=%d", knobs.read_latency_max));
     void'($value$plusargs("write_latency_max=%d", knobs.write_latency_max));
     void'($value$plusargs("fabric_delay_max=%d", knobs.fabric_delay_max));
     void'($value$plusargs("read_interleave_percent=%d", knobs.read_interleave_percent));
+    void'($value$plusargs("b_hold_period=%d", knobs.b_hold_period));
+    void'($value$plusargs("b_hold_min=%d", knobs.b_hold_min));
+    void'($value$plusargs("b_hold_max=%d", knobs.b_hold_max));
+    void'($value$plusargs("b_hold_engine=%d", knobs.b_hold_engine));
+    if ($test$plusargs("b_in_order")) knobs.b_in_order = 1'b1;
     void'($value$plusargs("watchdog_cycles=%d", knobs.watchdog_cycles));
     void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
     hold_check_enabled = $test$plusargs("hold_check");

@@ -436,10 +436,11 @@ module tb_trm_rma;
   `include "tb_post_cases_test.svh"
   `include "tb_fault_test.svh"
   `include "tb_hold_test.svh"
+  `include "tb_wrsp_test.svh"
 
   // Test
   initial begin
-    tb_hold_test test;
+    tb_wrsp_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start
