@@ -1336,6 +1336,86 @@ draining a held write, so a delivery read is never refused. A beat counts as
 landed once it is written, so it can be delivered from the next cycle, from
 the write buffer if it is still there.
 
+Write responses
+---------------
+
+The engine takes every write response that host memory offers. While the host
+port is out of reset and enabled, ``m_axi_bready`` is high, and one client's
+responses never wait behind another's. Each write client in turn takes the
+responses from its own queue on a path that never waits on anything that can
+itself wait for a write response (a signal request, the atomic unit's input, a
+completion, an event or a fill). Where the effect of a response must go on
+through a stream that can stall, the client records it in storage sized for
+every write it can have outstanding, and grants of the coherence interlock are
+returned as the response is taken. A ready output is still qualified by the
+unit's registered clock enable, which is not a wait of this kind because the
+enable rises in the cycle after a valid appears.
+
+Each client has a response queue of its own in the host port, and room in it
+is reserved when the client's burst is granted on AW. A pool client is granted
+only while its reservations, which count its bursts from grant until the
+client takes their response, are below its queue's depth, so a returning
+response always finds room. The count is raised from the registered grant and
+the room check adds the grant of the cycle before, so the late grant stays off
+the counter. A response passes two registers, the ID's owner is read in the
+first, and the response is written into its client's queue in the second,
+without a wait. Its pool ID is freed there, not when the client takes it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Depth
+     - Reduced configuration
+     - Storage
+   * - target memory engine
+     - 128
+     - 63
+     - tag and response code, 18 bits, flops
+   * - tracker
+     - 128
+     - 63
+     - tag and response code, 18 bits, flops
+   * - event unit
+     - 128
+     - 63
+     - tag and response code, 18 bits, flops
+   * - atomic unit
+     - 256
+     - 256
+     - response code, 2 bits, flops
+
+The three pool clients share the 255 pool IDs (63 in the reduced
+configuration), and a depth of 128 covers the about 100 bursts that a writer
+needs in flight at line rate with 400-cycle write responses. The reduced
+configuration sizes each queue to the pool, which no client can exceed. The
+atomic unit's write-throughs use the ordered ID, and their tags wait in the
+ordered tag queue of 256 entries, whose room already limits the grants. A tag
+now leaves that queue only when the atomic unit takes its response, so the
+atomic unit's queue holds only the response codes and can never hold more
+entries than the tag queue.
+
+The target memory engine takes a response whenever its lock return is
+ready, which depends only on the atomic unit's clock enable. It returns the
+burst's grant and counts the burst off its segment at once. The last burst
+of a segment writes the segment's slot, status and signal flag into the done
+queue, which holds 128 entries, one per write segment, and the segment's entry
+is freed only when its done entry leaves. The done queue therefore never
+fills, whether its output waits for the response channel or for the atomic
+unit's input.
+
+The atomic unit takes every write-through response at once. The line of the
+response is read at intake, so the line's work count falls and its interlock
+and invalidation waits end without delay, and the response slot and error go
+into an answer queue of one entry per response slot (256, or 32 in the
+reduced configuration). The result value is read from the result storage as
+an answer leaves that queue for the result stream, which waits for the
+target memory engine and the response channel. Every write-through holds a
+response slot until its result leaves, so the answer queue cannot fill.
+
+The tracker and the event unit are write clients under the same rule, and
+must take their write responses in the same way.
+
 Memory-region table
 -------------------
 
