@@ -621,6 +621,10 @@ package trm_pkg;
   localparam int unsigned WrAtomic = 2;
   localparam int unsigned WrEvent = 3;
 
+  // Response room per pool write client in the host port, which bounds the
+  // client's bursts from grant until it takes their response
+  localparam int unsigned WrClientBursts = (WrIds < 128) ? WrIds : 128;
+
   // reads are whole beats, 64-byte aligned, at most 256 bytes, never across 4 KB
   typedef struct packed {
     logic [AddrW-1:0]       addr;

@@ -57,7 +57,9 @@ module trm_host_port_write
   localparam int unsigned QueueDepth = BurstQueueDepth + 1;
   // Owners fit in flops, which cost less than a macro of this size
   localparam int unsigned OwnerFlopBits = 16 * 1024;
-  localparam int unsigned RspDepth = 2;
+  localparam int unsigned PoolRspDepth = WrClientBursts;
+  localparam int unsigned ReserveW = $clog2(PoolRspDepth + 1);
+  localparam int unsigned RspCountW = $clog2(OrderedDepth + 1);
   localparam int unsigned PoolCountW = WrIdW + 1;
   localparam logic [2:0] SizeBeat = 3'd6;
   localparam logic [1:0] BurstIncr = 2'b01;
@@ -114,6 +116,8 @@ module trm_host_port_write
 
   // Burst arbitration
   logic [NumWrClients-1:0] burst_eligible;
+  logic [NumWrClients-1:0] grant_here_q;
+  logic [NumWrClients-1:0] reserve_room;
   logic [NumWrClients-1:0] burst_grant;
   client_t burst_index;
   logic burst_any;
@@ -150,12 +154,10 @@ module trm_host_port_write
   logic b0_valid_q;
   wr_id_t b0_id_q;
   logic [1:0] b0_resp_q;
-  logic b0_move;
   logic b1_valid_q;
   wr_id_t b1_id_q;
   logic [1:0] b1_resp_q;
   logic b1_ordered_q;
-  logic b1_move;
   owner_t owner_rdata;
   owner_t owner_wdata;
   logic owner_we_q;
@@ -166,7 +168,8 @@ module trm_host_port_write
   logic [NumWrClients-1:0] rsp_push;
   logic [NumWrClients-1:0] rsp_ready;
   logic [NumWrClients-1:0] rsp_valid;
-  logic [$clog2(RspDepth+1)-1:0] rsp_count[NumWrClients];
+  logic [NumWrClients-1:0] rsp_take;
+  logic [RspCountW-1:0] rsp_count[NumWrClients];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,7 +189,8 @@ module trm_host_port_write
   // the enable is low, and the enable arrives late in the cycle.
   always_comb begin
     for (int unsigned c = 0; c < NumWrClients; c++) begin
-      burst_eligible[c] = wr_req_valid_i[c] && ((c == WrAtomic) ? ordered_room : pool_available)
+      burst_eligible[c] = wr_req_valid_i[c]
+                          && ((c == WrAtomic) ? ordered_room : (pool_available && reserve_room[c]))
                           && aw_room && queue_room && active_q;
     end
   end
@@ -315,7 +319,7 @@ module trm_host_port_write
       .we_i   (owner_we_q),
       .waddr_i(owner_waddr_q),
       .wdata_i(owner_wdata_q),
-      .re_i   (b0_move && (b0_id_q != OrderedId)),
+      .re_i   (b0_valid_q && (b0_id_q != OrderedId)),
       .raddr_i(b0_id_q),
       .rdata_o(owner_rdata)
   );
@@ -431,21 +435,17 @@ module trm_host_port_write
   assign m_axi_wlast_o = w_last_q;
 
   // Register write responses
-  assign b1_move = b1_valid_q && rsp_ready[b1_client];
-  assign b0_move = b0_valid_q && (!b1_valid_q || b1_move);
-  assign m_axi_bready_o = (!b0_valid_q || b0_move) && active_q && clk_en_i;
+  // Both stages move in every cycle, because the reservation made at grant
+  // leaves room in the client's queue for every response.
+  assign m_axi_bready_o = active_q && clk_en_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       b0_valid_q <= 1'b0;
       b1_valid_q <= 1'b0;
     end else begin
-      if (!b0_valid_q || b0_move) begin
-        b0_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
-      end
-      if (!b1_valid_q || b1_move) begin
-        b1_valid_q <= b0_move;
-      end
+      b0_valid_q <= m_axi_bvalid_i && m_axi_bready_o;
+      b1_valid_q <= b0_valid_q;
     end
   end
 
@@ -457,7 +457,7 @@ module trm_host_port_write
   end
 
   always_ff @(posedge clk_i) begin
-    if (b0_move) begin
+    if (b0_valid_q) begin
       b1_id_q <= b0_id_q;
       b1_resp_q <= b0_resp_q;
       b1_ordered_q <= (b0_id_q == OrderedId);
@@ -466,37 +466,119 @@ module trm_host_port_write
 
   // Route each response to its owner and recycle the ID
   assign b1_client = b1_ordered_q ? client_t'(WrAtomic) : owner_rdata.client;
-  assign b1_rsp.tag = b1_ordered_q ? ordered_head : owner_rdata.tag;
+  assign b1_rsp.tag = owner_rdata.tag;
   assign b1_rsp.resp = b1_resp_q;
-  assign ordered_pop = b1_move && b1_ordered_q;
-  assign free_push = b1_move && !b1_ordered_q;
-  assign error_burst_o = b1_move && b1_resp_q[1];
+  assign free_push = b1_valid_q && !b1_ordered_q;
+  assign error_burst_o = b1_valid_q && b1_resp_q[1];
 
   // Count the pool IDs in use from registers only, because the grant comes
   // too late in the cycle to step a counter
   assign in_use = PoolCountW'(fresh_q) - free_count - PoolCountW'(free_next_count);
 
-  for (genvar c = 0; c < NumWrClients; c++) begin : g_rsp
-    assign rsp_push[c] = b1_move && (b1_client == client_t'(c));
+  // Queue each client's responses apart
+  // A pool client's room is reserved from its grant until it takes the
+  // response. The count steps from the registered grant, and the room check
+  // adds that grant, so the late grant stays off the counter.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_here_q <= '0;
+    end else begin
+      grant_here_q <= burst_grant & {NumWrClients{burst_any}};
+    end
+  end
 
-    trm_fifo #(
-        .Width($bits(trm_wr_rsp_t)),
-        .Depth(RspDepth)
-    ) u_rsp (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (1'b0),
-        .in_valid_i (rsp_push[c]),
-        .in_ready_o (rsp_ready[c]),
-        .in_data_i  (b1_rsp),
-        .out_valid_o(rsp_valid[c]),
-        .out_ready_i(wr_rsp_ready_i[c]),
-        .out_data_o (wr_rsp_o[c]),
-        .count_o    (rsp_count[c])
-    );
+  for (genvar c = 0; c < NumWrClients; c++) begin : g_rsp
+    assign rsp_push[c] = b1_valid_q && (b1_client == client_t'(c));
+    assign rsp_take[c] = wr_rsp_valid_o[c] && wr_rsp_ready_i[c];
+
+    if (c == WrAtomic) begin : g_ordered
+      logic [1:0] resp_head;
+      logic [$clog2(OrderedDepth+1)-1:0] count;
+
+      // Keep only the codes, because the tags wait in the ordered tag queue
+      trm_fifo #(
+          .Width(2),
+          .Depth(OrderedDepth)
+      ) u_rsp (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_valid_i (rsp_push[c]),
+          .in_ready_o (rsp_ready[c]),
+          .in_data_i  (b1_resp_q),
+          .out_valid_o(rsp_valid[c]),
+          .out_ready_i(wr_rsp_ready_i[c]),
+          .out_data_o (resp_head),
+          .count_o    (count)
+      );
+
+      assign rsp_count[c] = RspCountW'(count);
+      assign wr_rsp_o[c].tag = ordered_head;
+      assign wr_rsp_o[c].resp = resp_head;
+      assign ordered_pop = rsp_take[c];
+      // The ordered tag queue's room limits these grants instead
+      logic unused_grant;
+      assign reserve_room[c] = 1'b0;
+      assign unused_grant = grant_here_q[c];
+
+      `TRM_ASSERT(OrderedTagOfResponse_A, rsp_valid[c] |-> ordered_valid)
+      `TRM_ASSERT(OrderedTagsCoverResponses_A, 32'(count) <= 32'(ordered_count))
+    end else begin : g_pool
+      logic [ReserveW-1:0] reserved;
+      logic [$clog2(PoolRspDepth+1)-1:0] count;
+
+      assign reserve_room[c] = (32'(reserved) + 32'(grant_here_q[c])) < PoolRspDepth;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          reserved <= '0;
+        end else if (grant_here_q[c] != rsp_take[c]) begin
+          reserved <= grant_here_q[c] ? reserved + 1'b1 : reserved - 1'b1;
+        end
+      end
+
+      trm_fifo #(
+          .Width($bits(trm_wr_rsp_t)),
+          .Depth(PoolRspDepth)
+      ) u_rsp (
+          .clk_i      (clk_i),
+          .rst_ni     (rst_ni),
+          .flush_i    (1'b0),
+          .in_valid_i (rsp_push[c]),
+          .in_ready_o (rsp_ready[c]),
+          .in_data_i  (b1_rsp),
+          .out_valid_o(rsp_valid[c]),
+          .out_ready_i(wr_rsp_ready_i[c]),
+          .out_data_o (wr_rsp_o[c]),
+          .count_o    (count)
+      );
+
+      assign rsp_count[c] = RspCountW'(count);
+
+      // Count the client's bursts from grant to response
+`ifndef SYNTHESIS
+      logic [ReserveW-1:0] granted_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          granted_q <= '0;
+        end else if (grant_here_q[c] != rsp_push[c]) begin
+          granted_q <= grant_here_q[c] ? granted_q + 1'b1 : granted_q - 1'b1;
+        end
+      end
+
+      `TRM_ASSERT(ReservationCounted_A, 32'(reserved) == 32'(granted_q) + 32'(count))
+`endif
+
+      `TRM_ASSERT(ReservationInRange_A, 32'(reserved) <= PoolRspDepth)
+      `TRM_ASSERT(ReservationCoversQueue_A, 32'(count) <= 32'(reserved))
+      `TRM_ASSERT(TakeOfReserved_A, rsp_take[c] |-> (reserved != '0))
+      `TRM_ASSERT(GrantWithinReservation_A, (burst_any && burst_grant[c]) |-> reserve_room[c])
+    end
 
     assign wr_rsp_valid_o[c] = rsp_valid[c] && clk_en_i;
 
+    `TRM_ASSERT(RspNoOverflow_A, rsp_push[c] |-> rsp_ready[c])
     `TRM_ASSERT(RspCountMatches_A, rsp_valid[c] == (rsp_count[c] != '0))
     `TRM_ASSERT_STABLE_VALID(RspHeld_A, wr_rsp_valid_o[c], wr_rsp_ready_i[c], wr_rsp_o[c])
     `TRM_ASSERT_STABLE_VALID(RequestHeld_A, wr_req_valid_i[c], wr_req_ready_o[c], wr_req_i[c])
@@ -505,8 +587,9 @@ module trm_host_port_write
                 wr_req_valid_i[c] |-> (32'(wr_req_i[c].addr[7:6]) + 32'(wr_req_i[c].beats) <= 4))
   end
 
+  // Leave out the ordered tags whose response has arrived
   assign writes_outstanding_o = WrCountW'(in_use) + WrCountW'(ordered_count)
-                                + WrCountW'(ordered_push_q);
+                                + WrCountW'(ordered_push_q) - WrCountW'(rsp_count[WrAtomic]);
   assign idle_o = !grant_q && (aw_count == '0) && !queue_valid && !w_valid_q && (in_use == '0)
                   && (ordered_count == '0) && !ordered_push_q && !owner_we_q && !b0_valid_q
                   && !b1_valid_q && (rsp_valid == '0);
@@ -538,7 +621,7 @@ module trm_host_port_write
   `TRM_ASSERT(AwNoOverflow_A, grant_q |-> aw_free)
   `TRM_ASSERT(QueueNoOverflow_A, grant_q |-> queue_ready)
   `TRM_ASSERT(OwnerWrittenBeforeRead_A,
-              !(owner_we_q && b0_move && (b0_id_q != OrderedId) && (b0_id_q == owner_waddr_q)))
+              !(owner_we_q && b0_valid_q && (b0_id_q != OrderedId) && (b0_id_q == owner_waddr_q)))
   `TRM_ASSERT(InUseNotAbovePool_A, 32'(free_count) + 32'(free_next_count) <= 32'(fresh_q))
   `TRM_ASSERT(WriteLastMatches_A, w_take |-> (wr_data_i[queue_head.client].last == w_take_last))
   if (WrIds + 1 < 2 ** AxiIdW) begin : g_id_range
