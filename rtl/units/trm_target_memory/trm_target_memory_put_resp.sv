@@ -37,7 +37,15 @@ module trm_target_memory_put_resp
     output logic busy_o
 );
 
-  localparam int unsigned DoneFifoDepth = 2;
+  // One done entry per segment, because a segment keeps its entry until its
+  // done entry leaves
+  localparam int unsigned DoneFifoDepth = WriteSegs;
+
+  typedef struct packed {
+    logic [WriteSegW-1:0] seg;
+    logic                 signal;
+    trm_tm_done_t         done;
+  } done_entry_t;
 
   logic           [               RspSlotW-1:0] seg_slot_q      [WriteSegs];
   logic                                         seg_signal_q    [WriteSegs];
@@ -52,8 +60,12 @@ module trm_target_memory_put_resp
   logic                                         rsp_fire;
   logic                                         rsp_error;
   logic                                         rsp_complete;
+  logic                                         rsp_last;
   logic                                         done_fifo_ready;
+  logic                                         done_pop;
   trm_tm_done_t                                 done_new;
+  done_entry_t                                  done_in;
+  done_entry_t                                  done_head;
   logic           [$clog2(DoneFifoDepth+1)-1:0] done_count;
 
   // Take entries never used since reset first, then freed ones in the order
@@ -114,12 +126,14 @@ module trm_target_memory_put_resp
 
   // Register each response before the table update, which is too long a path
   // behind the port
+  // A response waits only for the grant return, which the atomic unit takes
+  // in every enabled cycle. The done queue has an entry for every segment.
   logic        rsp_valid_q;
   trm_wr_rsp_t rsp_q;
   logic        rsp_take;
 
-  assign rsp_fire = rsp_valid_q && rel_ready_i && done_fifo_ready;
-  assign wr_rsp_ready_o = clk_en_i && rel_ready_i && (!rsp_valid_q || done_fifo_ready);
+  assign rsp_fire = rsp_valid_q && rel_ready_i;
+  assign wr_rsp_ready_o = clk_en_i && rel_ready_i;
   assign rsp_take = wr_rsp_valid_i && wr_rsp_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -142,8 +156,12 @@ module trm_target_memory_put_resp
   assign rsp_error = rsp_q.resp[1];
   // Count down the bursts left, so that the last is found from one entry
   assign rsp_complete = (seg_left_q[rsp_tag.seg] == SegBurstsW'(1));
-  assign seg_free = rsp_fire && rsp_complete;
-  assign seg_free_idx = rsp_tag.seg;
+  assign rsp_last = rsp_fire && rsp_complete;
+
+  // Free a segment's entry as its done entry leaves
+  assign done_pop = done_valid_o && done_ready_i;
+  assign seg_free = done_pop;
+  assign seg_free_idx = done_head.seg;
 
   always_comb begin
     done_new.slot   = seg_slot_q[rsp_tag.seg];
@@ -200,30 +218,41 @@ module trm_target_memory_put_resp
   assign rel_valid_o = rsp_fire;
   assign rel_id_o = rsp_tag.lock;
 
+  // Queue written segments
+  assign done_in.seg = rsp_tag.seg;
+  assign done_in.signal = seg_signal_q[rsp_tag.seg];
+  assign done_in.done = done_new;
+
   trm_fifo #(
-      .Width($bits(trm_tm_done_t) + 1),
+      .Width($bits(done_entry_t)),
       .Depth(DoneFifoDepth)
   ) u_done_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (seg_free),
+      .in_valid_i (rsp_last),
       .in_ready_o (done_fifo_ready),
-      .in_data_i  ({seg_signal_q[rsp_tag.seg], done_new}),
+      .in_data_i  (done_in),
       .out_valid_o(done_valid_o),
       .out_ready_i(done_ready_i),
-      .out_data_o ({done_signal_o, done_o}),
+      .out_data_o (done_head),
       .count_o    (done_count)
   );
 
+  assign done_o = done_head.done;
+  assign done_signal_o = done_head.signal;
+
   logic unused_fields;
-  assign unused_fields = ^{rsp_tag.unused, freed_count, done_count};
+  assign unused_fields = ^{rsp_tag.unused, freed_count};
 
   assign busy_o = (seg_busy_q != '0) || done_valid_o || rsp_valid_q || seg_freed_q;
 
   // Checks
   `TRM_ASSERT_STABLE_VALID(DoneHeld_A, done_valid_o, done_ready_i, done_o)
   `TRM_ASSERT(ResponseTakenWhenFree_A, rsp_take |-> (!rsp_valid_q || rsp_fire))
+  `TRM_ASSERT(DoneNeverOverflows_A, rsp_last |-> done_fifo_ready)
+  `TRM_ASSERT(DoneOfBusySegment_A, done_valid_o |-> seg_busy_q[done_head.seg])
+  `TRM_ASSERT(DoneWithinSegments_A, 32'(done_count) <= 32'($countones(seg_busy_q)))
   `TRM_ASSERT(ResponseForBusySegment_A, rsp_fire |-> seg_busy_q[rsp_tag.seg])
   `TRM_ASSERT(ResponseWithinBursts_A, rsp_fire |-> (seg_left_q[rsp_tag.seg] != '0))
   `TRM_ASSERT(AllocWithEntry_A, seg_alloc_i |-> free_seg_valid_o)
