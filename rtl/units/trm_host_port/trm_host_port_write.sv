@@ -430,9 +430,9 @@ module trm_host_port_write
   end
 
   assign m_axi_wvalid_o = w_valid_q && clk_en_i;
-  assign m_axi_wdata_o = w_data_q;
-  assign m_axi_wstrb_o = w_strb_q;
-  assign m_axi_wlast_o = w_last_q;
+  assign m_axi_wdata_o  = w_data_q;
+  assign m_axi_wstrb_o  = w_strb_q;
+  assign m_axi_wlast_o  = w_last_q;
 
   // Register write responses
   // Both stages move in every cycle, because the reservation made at grant
