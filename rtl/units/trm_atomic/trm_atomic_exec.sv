@@ -287,7 +287,7 @@ module trm_atomic_exec
 
   logic [WordW-1:0] wb_fetched;
   logic [WordBytes-1:0] wb_mask;
-  trm_ato_result_t wb_result;
+  logic [WordW-1:0] wb_value;
   trm_ato_ctx_t alu_ctx;
   trm_ato_ctx_t fpu_ctx;
 
@@ -435,39 +435,69 @@ module trm_atomic_exec
   // Results
   // ---------------------------------------------------------------------------
 
-  logic                             wt_rsp_fire;
-  logic                             rsp_pending_q;
-  logic            [  RspSlotW-1:0] rsp_slot_q;
-  logic                             rsp_error_q;
-  trm_ato_result_t                  rsp_result;
-  logic                             arsp_push;
-  trm_arsp_t                        arsp_new;
-  logic                             arsp_ready;
-  logic                             arsp_valid;
-  logic            [ArspCountW-1:0] arsp_count;
-  logic                             fail_fire;
-  logic            [WorkCountW-1:0] inflight_q;
-  trm_err_t                         err_q;
+  localparam int unsigned AnswerCountW = $clog2(RspSlots + 1);
 
-  assign wb_result.line  = wb_ctx.line;
-  assign wb_result.value = wb_ctx.fetch ? wb_fetched : '0;
+  typedef struct packed {
+    logic [RspSlotW-1:0] slot;
+    logic                error;
+  } answer_t;
+
+  logic                         wt_rsp_fire;
+  logic                         rsp_pending_q;
+  logic      [    RspSlotW-1:0] rsp_slot_q;
+  logic                         rsp_error_q;
+  logic      [       LineW-1:0] rsp_line;
+  answer_t                      answer_new;
+  answer_t                      answer_head;
+  answer_t                      answer_q;
+  logic                         answer_ready;
+  logic                         answer_valid;
+  logic                         answer_pop;
+  logic                         answer_pending_q;
+  logic      [AnswerCountW-1:0] answer_count;
+  logic      [       WordW-1:0] answer_value;
+  logic                         arsp_push;
+  trm_arsp_t                    arsp_new;
+  logic                         arsp_ready;
+  logic                         arsp_valid;
+  logic      [  ArspCountW-1:0] arsp_count;
+  logic                         fail_fire;
+  logic      [  WorkCountW-1:0] inflight_q;
+  trm_err_t                     err_q;
+
+  assign wb_value = wb_ctx.fetch ? wb_fetched : '0;
+
+  // Keep the line and the value of each result by slot
+  // The line is read as the response is taken and the value as the answer
+  // leaves, so they sit in two arrays with a read each.
+  trm_ram_1r1w #(
+      .Width(LineW),
+      .Depth(RspSlots)
+  ) u_result_line (
+      .clk_i  (clk_i),
+      .we_i   (wb_valid),
+      .waddr_i(wb_ctx.slot),
+      .wdata_i(wb_ctx.line),
+      .re_i   (wt_rsp_fire),
+      .raddr_i(wt_rsp_i.tag[RspSlotW-1:0]),
+      .rdata_o(rsp_line)
+  );
 
   trm_ram_1r1w #(
-      .Width($bits(trm_ato_result_t)),
+      .Width(WordW),
       .Depth(RspSlots)
   ) u_result (
       .clk_i  (clk_i),
       .we_i   (wb_valid),
       .waddr_i(wb_ctx.slot),
-      .wdata_i(wb_result),
-      .re_i   (wt_rsp_fire),
-      .raddr_i(wt_rsp_i.tag[RspSlotW-1:0]),
-      .rdata_o(rsp_result)
+      .wdata_i(wb_value),
+      .re_i   (answer_pop),
+      .raddr_i(answer_head.slot),
+      .rdata_o(answer_value)
   );
 
-  // Keep one place in the result queue for a failure
-  assign wt_rsp_ready_o = clk_en_i && running_q
-                          && ((32'(arsp_count) + 32'(rsp_pending_q) + 1) < ArspDepth);
+  // Take every write-through response
+  assign wt_rsp_ready_o = clk_en_i && running_q;
   assign wt_rsp_fire = wt_rsp_valid_i && wt_rsp_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -485,22 +515,61 @@ module trm_atomic_exec
     end
   end
 
-  assign fail_ready_o = clk_en_i && running_q && !rsp_pending_q && (32'(arsp_count) < ArspDepth);
+  // Queue answers for the result stream
+  // Every answer and every write-through in flight holds its own response
+  // slot, so the queue has room for all of them.
+  assign answer_new.slot  = rsp_slot_q;
+  assign answer_new.error = rsp_error_q;
+
+  trm_fifo #(
+      .Width($bits(answer_t)),
+      .Depth(RspSlots)
+  ) u_answer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (rsp_pending_q),
+      .in_ready_o (answer_ready),
+      .in_data_i  (answer_new),
+      .out_valid_o(answer_valid),
+      .out_ready_i(answer_pop),
+      .out_data_o (answer_head),
+      .count_o    (answer_count)
+  );
+
+  // Keep one place in the result queue for a failure
+  assign answer_pop = answer_valid && ((32'(arsp_count) + 32'(answer_pending_q) + 1) < ArspDepth);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      answer_pending_q <= 1'b0;
+    end else begin
+      answer_pending_q <= answer_pop;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (answer_pop) begin
+      answer_q <= answer_head;
+    end
+  end
+
+  assign fail_ready_o = clk_en_i && running_q && !answer_pending_q && (32'(arsp_count) < ArspDepth);
   assign fail_fire = fail_valid_i && fail_ready_o;
 
   always_comb begin
     arsp_new = '0;
-    if (rsp_pending_q) begin
-      arsp_new.slot   = rsp_slot_q;
-      arsp_new.status = rsp_error_q ? ST_ATOMIC_HOST : ST_OK;
-      arsp_new.value  = rsp_error_q ? '0 : rsp_result.value;
+    if (answer_pending_q) begin
+      arsp_new.slot   = answer_q.slot;
+      arsp_new.status = answer_q.error ? ST_ATOMIC_HOST : ST_OK;
+      arsp_new.value  = answer_q.error ? '0 : answer_value;
     end else begin
       arsp_new.slot   = fail_slot_i;
       arsp_new.status = ST_ATOMIC_HOST;
     end
   end
 
-  assign arsp_push = rsp_pending_q || fail_fire;
+  assign arsp_push = answer_pending_q || fail_fire;
 
   trm_fifo #(
       .Width($bits(trm_arsp_t)),
@@ -521,7 +590,7 @@ module trm_atomic_exec
   assign arsp_valid_o = clk_en_i && arsp_valid;
 
   assign done_o = rsp_pending_q;
-  assign done_line_o = rsp_result.line;
+  assign done_line_o = rsp_line;
   assign done_error_o = rsp_error_q;
 
   // Report each failed atomic once
@@ -548,7 +617,8 @@ module trm_atomic_exec
   end
 
   assign writeback_busy_o = wb_valid;
-  assign busy_o = e0_valid_q || (inflight_q != '0) || arsp_valid || err_q.valid;
+  assign busy_o = e0_valid_q || (inflight_q != '0) || answer_valid || answer_pending_q
+                  || arsp_valid || err_q.valid;
 
   // Unused bits
   logic unused_exec;
@@ -566,6 +636,9 @@ module trm_atomic_exec
               (32'(req_count) <= 32'(unsent_req_q)) && (32'(lane_count) <= 32'(unsent_lane_q)))
   `TRM_ASSERT(ArspNeverOverflows_A, arsp_push |-> arsp_ready)
   `TRM_ASSERT(ResponseOfIssued_A, wt_rsp_fire |-> (inflight_q != '0))
+  `TRM_ASSERT(AnswerNeverOverflows_A, rsp_pending_q |-> answer_ready)
+  `TRM_ASSERT(AnswersWithinSlots_A,
+              32'(answer_count) + 32'(answer_pending_q) + 32'(inflight_q) <= RspSlots)
   `TRM_ASSERT(WtReqHeld_A, (wt_req_valid_o && !wt_req_ready_i) |=> wt_req_valid_o && $stable
                            (wt_req_o))
   `TRM_ASSERT(WtDataHeld_A, (wt_data_valid_o && !wt_data_ready_i) |=> wt_data_valid_o && $stable

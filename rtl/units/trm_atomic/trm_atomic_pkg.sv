@@ -106,10 +106,4 @@ package trm_atomic_pkg;
 
   localparam int unsigned CtxW = $bits(trm_ato_ctx_t);
 
-  // Result kept by slot until the write-through's response
-  typedef struct packed {
-    logic [LineW-1:0] line;
-    logic [WordW-1:0] value;
-  } trm_ato_result_t;
-
 endpackage
