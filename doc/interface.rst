@@ -80,7 +80,9 @@ beats (``awsize``/``arsize`` = 6) with ``awlen``/``arlen`` of 0 to 3, and a
 burst never crosses a 256-byte boundary. Write strobes select the bytes that
 are written. The master accepts read data and write responses for different
 IDs in any order, and it relies on the AXI rule that responses with one ID
-return in issue order.
+return in issue order. From the second cycle after reset, ``m_axi_bready_o`` is
+high in every cycle in which the host port's clock enable is high, so write
+responses never wait on the engine.
 
 On the four streams, ``tdest`` carries the destination node of the packet and
 ``tuser`` is the poison bit of the beat. Every beat is 64 bytes wide. The

@@ -1339,11 +1339,11 @@ the write buffer if it is still there.
 Write responses
 ---------------
 
-The engine takes every write response that host memory offers. While the host
-port is out of reset and enabled, ``m_axi_bready`` is high, and one client's
-responses never wait behind another's. Each write client in turn takes the
-responses from its own queue on a path that never waits on anything that can
-itself wait for a write response (a signal request, the atomic unit's input, a
+The engine takes every write response that host memory offers. From the
+second cycle after reset, ``m_axi_bready`` is high whenever the host port is
+enabled, and one client's responses never wait behind another's. Each write
+client in turn takes the responses from its own queue on a path that never
+waits on anything that can itself wait for a write response (a signal request, the atomic unit's input, a
 completion, an event or a fill). Where the effect of a response must go on
 through a stream that can stall, the client records it in storage sized for
 every write it can have outstanding, and grants of the coherence interlock are
@@ -1386,12 +1386,12 @@ without a wait. Its pool ID is freed there, not when the client takes it.
      - response code, 2 bits, flops
 
 The three pool clients share the 255 pool IDs (63 in the reduced
-configuration), and a depth of 128 covers the about 100 bursts that a writer
-needs in flight at line rate with 400-cycle write responses. The reduced
-configuration sizes each queue to the pool, which no client can exceed. The
-atomic unit's write-throughs use the ordered ID, and their tags wait in the
+configuration). Their depth is ``WrClientBursts`` of ``trm_pkg``, and 128
+covers the about 100 bursts that a writer needs in flight at line rate with
+400-cycle write responses. The reduced configuration sizes each queue to the
+pool, which no client can exceed. The atomic unit's write-throughs use the ordered ID, and their tags wait in the
 ordered tag queue of 256 entries, whose room already limits the grants. A tag
-now leaves that queue only when the atomic unit takes its response, so the
+leaves that queue only when the atomic unit takes its response, so the
 atomic unit's queue holds only the response codes and can never hold more
 entries than the tag queue.
 
@@ -1817,9 +1817,9 @@ the old width is given under Today.
    * - atomic
      - results
      - 256 x 64
-     - written per fetching atomic, read per write-through response
-     - 70 bits, 1R1W, 4 x 128x64
-     - flops (16,384 bits), the line is taken from the write-through queue
+     - written per fetching atomic, read per answer
+     - 1R1W, 2 x 128x64, with the line of each result apart in flops
+     - flops (16,384 bits)
      - 0
    * - counter
      - counts and list state
@@ -1942,7 +1942,7 @@ Macro count
      - 6
    * - atomic unit
      - 4
-     - 12
+     - 10
      - 4
    * - counter unit
      - 208
@@ -1958,7 +1958,7 @@ Macro count
      - 8
    * - total
      - 515
-     - 507
+     - 505
      - 57
 
 The power report's column belongs to the revision of its results, and
