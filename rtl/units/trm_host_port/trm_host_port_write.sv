@@ -58,6 +58,7 @@ module trm_host_port_write
   // Owners fit in flops, which cost less than a macro of this size
   localparam int unsigned OwnerFlopBits = 16 * 1024;
   localparam int unsigned PoolRspDepth = WrClientBursts;
+  localparam int unsigned PoolQueueDepth = 2 ** $clog2(PoolRspDepth);
   localparam int unsigned ReserveW = $clog2(PoolRspDepth + 1);
   localparam int unsigned RspCountW = $clog2(OrderedDepth + 1);
   localparam int unsigned PoolCountW = WrIdW + 1;
@@ -496,7 +497,7 @@ module trm_host_port_write
       logic [$clog2(OrderedDepth+1)-1:0] count;
 
       // Keep only the codes, because the tags wait in the ordered tag queue
-      trm_fifo #(
+      trm_fifo_ram #(
           .Width(2),
           .Depth(OrderedDepth)
       ) u_rsp (
@@ -525,7 +526,7 @@ module trm_host_port_write
       `TRM_ASSERT(OrderedTagsCoverResponses_A, 32'(count) <= 32'(ordered_count))
     end else begin : g_pool
       logic [ReserveW-1:0] reserved;
-      logic [$clog2(PoolRspDepth+1)-1:0] count;
+      logic [$clog2(PoolQueueDepth+1)-1:0] count;
 
       assign reserve_room[c] = (32'(reserved) + 32'(grant_here_q[c])) < PoolRspDepth;
 
@@ -537,9 +538,9 @@ module trm_host_port_write
         end
       end
 
-      trm_fifo #(
+      trm_fifo_ram #(
           .Width($bits(trm_wr_rsp_t)),
-          .Depth(PoolRspDepth)
+          .Depth(PoolQueueDepth)
       ) u_rsp (
           .clk_i      (clk_i),
           .rst_ni     (rst_ni),
