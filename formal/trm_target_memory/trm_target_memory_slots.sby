@@ -17,7 +17,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top fv_trm_target_memory -G Slots=4 -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1p.sv trm_fifo.sv trm_rr_arb.sv trm_target_memory_pkg.sv trm_target_memory_beat_ram.sv trm_target_memory_slot_ram.sv trm_target_memory_put_fill.sv trm_target_memory_put_lock.sv trm_target_memory_put_burst.sv trm_target_memory_put_stream.sv trm_target_memory_put_resp.sv trm_target_memory_put.sv trm_target_memory_get.sv trm_target_memory_areq.sv trm_target_memory_rsp.sv trm_target_memory.sv fv_trm_target_memory.sv
+read_slang --top fv_trm_target_memory -G Slots=4 -U SYNTHESIS -D TRM_FORMAL -D TRM_SMALL -I . trm_pkg.sv trm_ram_1p.sv trm_ram_1r1w.sv trm_fifo.sv trm_fifo_ram.sv trm_rr_arb.sv trm_target_memory_pkg.sv trm_target_memory_beat_ram.sv trm_target_memory_slot_ram.sv trm_target_memory_put_fill.sv trm_target_memory_put_lock.sv trm_target_memory_put_burst.sv trm_target_memory_put_stream.sv trm_target_memory_put_resp.sv trm_target_memory_put.sv trm_target_memory_get.sv trm_target_memory_areq.sv trm_target_memory_rsp.sv trm_target_memory.sv fv_trm_target_memory.sv
 prep -top fv_trm_target_memory
 cutpoint w:u_dut.slot_free w:u_dut.slot_free_id
 chformal -assert2assume c:*FreedSlotWasOut_A c:*RequestSlotOut_A
@@ -28,7 +28,9 @@ opt_clean
 rtl/common/trm_assert.svh
 rtl/pkg/trm_pkg.sv
 rtl/common/trm_ram_1p.sv
+rtl/common/trm_ram_1r1w.sv
 rtl/common/trm_fifo.sv
+rtl/common/trm_fifo_ram.sv
 rtl/common/trm_rr_arb.sv
 rtl/units/trm_target_memory/trm_target_memory_pkg.sv
 rtl/units/trm_target_memory/trm_target_memory_beat_ram.sv

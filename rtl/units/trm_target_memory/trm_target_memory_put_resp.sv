@@ -223,7 +223,7 @@ module trm_target_memory_put_resp
   assign done_in.signal = seg_signal_q[rsp_tag.seg];
   assign done_in.done = done_new;
 
-  trm_fifo #(
+  trm_fifo_ram #(
       .Width($bits(done_entry_t)),
       .Depth(DoneFifoDepth)
   ) u_done_fifo (
