@@ -521,7 +521,7 @@ module trm_atomic_exec
   assign answer_new.slot  = rsp_slot_q;
   assign answer_new.error = rsp_error_q;
 
-  trm_fifo #(
+  trm_fifo_ram #(
       .Width($bits(answer_t)),
       .Depth(RspSlots)
   ) u_answer (
