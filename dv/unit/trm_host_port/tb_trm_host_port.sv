@@ -10,6 +10,8 @@ module tb_trm_host_port;
   localparam int unsigned StreamLatency = 60;
   localparam int unsigned FloodCycles = 4000;
   localparam int unsigned WindowCycles = 3000;
+  localparam int unsigned StallCycles = 6000;
+  localparam int unsigned MinStallResponses = 20;
   localparam int unsigned OrderedId = WrIds;
   localparam int unsigned BlockBeats = 4;
   localparam logic [2:0] SizeBeat = 3'd6;
@@ -245,11 +247,14 @@ module tb_trm_host_port;
   bit generating;
   bit stream_mode;
   bit flood_mode;
+  bit stall_mode;
   bit resetting;
   int unsigned stream_client;
   int unsigned stream_latency;
   int unsigned flood_client;
   int unsigned other_client;
+  int unsigned stall_client;
+  int unsigned bready_low;
 
   // Rates of the current phase, in percent
   int unsigned rd_req_rate[NumRdClients];
@@ -277,6 +282,7 @@ module tb_trm_host_port;
   logic [ClientTagW-1:0] wr_next_tag[NumWrClients];
   int unsigned wr_next_block[NumWrClients];
   int unsigned wr_done[NumWrClients];
+  int unsigned wr_accepted[NumWrClients];
   int unsigned accepted_writes;
 
   // Host memory model
@@ -524,6 +530,7 @@ module tb_trm_host_port;
         // Present a burst only when the last one's beats are all taken
         if (wr_req_valid_i[c] && wr_req_ready_o[c]) begin
           accepted_writes++;
+          wr_accepted[c]++;
         end
         if (!wr_req_valid_i[c] || wr_req_ready_o[c]) begin
           wr_req_valid_i[c] <= 1'b0;
@@ -533,7 +540,7 @@ module tb_trm_host_port;
             new_write(c);
           end
         end
-        wr_rsp_ready_i[c]  <= chance(wr_ready_rate[c]);
+        wr_rsp_ready_i[c] <= !(stall_mode && c == stall_client) && chance(wr_ready_rate[c]);
 
         // Beats of presented bursts follow back to back
         wr_data_valid_i[c] <= (wr_beats[c].size() != 0);
@@ -799,6 +806,13 @@ module tb_trm_host_port;
           m_axi_bresp_i <= b_queue[id][0].resp;
         end
       end
+    end
+  end
+
+  // Count the enabled cycles in which write responses are refused
+  always @(posedge clk_i) begin
+    if (rst_ni && !resetting && clk_en_i && stall_mode && !m_axi_bready_o) begin
+      bready_low++;
     end
   end
 
@@ -1105,6 +1119,56 @@ module tb_trm_host_port;
     drain();
   endtask
 
+  // One write client takes no responses while the others go on
+  task automatic measure_stall(int unsigned blocked);
+    int unsigned room;
+    int unsigned held;
+    int unsigned start_done[NumWrClients];
+    room = (blocked == WrAtomic) ? 2 ** AxiIdW : WrClientBursts;
+    $display("%s: write client %0d takes no responses, room for %0d", testname, blocked, room);
+    stall_client = blocked;
+    stall_mode = 1'b1;
+    repeat (2) @(negedge clk_i);
+    bready_low = 0;
+    for (int unsigned c = 0; c < NumWrClients; c++) begin
+      wr_req_rate[c]   = (c == blocked) ? 100 : 30;
+      wr_ready_rate[c] = 60;
+    end
+    generating = 1'b1;
+    repeat (StallCycles) @(negedge clk_i);
+
+    // The blocked client must have been granted exactly its room
+    held = wr_accepted[blocked] - wr_done[blocked];
+    $display("%s: client %0d holds %0d bursts, %0d responses taken", testname, blocked, held,
+             wr_done[blocked]);
+    if (wr_done[blocked] != 0) begin
+      fail($sformatf("client %0d took %0d responses with its ready low", blocked,
+                     wr_done[blocked]));
+    end
+    if (held != room) begin
+      fail($sformatf("client %0d was granted %0d bursts, room %0d", blocked, held, room));
+    end
+
+    // The other clients' responses must still arrive
+    for (int unsigned c = 0; c < NumWrClients; c++) start_done[c] = wr_done[c];
+    repeat (WindowCycles) @(negedge clk_i);
+    $display("%s: in %0d cycles: %s, BREADY low in %0d cycles", testname, WindowCycles,
+             progress(), bready_low);
+    for (int unsigned c = 0; c < NumWrClients; c++) begin
+      if (c != blocked && wr_done[c] - start_done[c] < MinStallResponses) begin
+        fail($sformatf("client %0d got %0d responses while client %0d held its own", c,
+                       wr_done[c] - start_done[c], blocked));
+      end
+    end
+    if (bready_low != 0) begin
+      fail($sformatf("BREADY low in %0d enabled cycles", bready_low));
+    end
+
+    // Then the blocked client takes its responses
+    stall_mode = 1'b0;
+    drain();
+  endtask
+
   initial begin
     string mode;
     int unsigned client;
@@ -1122,6 +1186,7 @@ module tb_trm_host_port;
     generating = 1'b0;
     stream_mode = 1'b0;
     flood_mode = 1'b0;
+    stall_mode = 1'b0;
     resetting = 1'b0;
     stream_client = RdPutData;
     stream_latency = StreamLatency;
@@ -1146,7 +1211,10 @@ module tb_trm_host_port;
       wr_next_tag[c] = ClientTagW'($urandom());
       wr_next_block[c] = 0;
       wr_done[c] = 0;
+      wr_accepted[c] = 0;
     end
+    stall_client = WrTarget;
+    bready_low = 0;
     new_phase();
     rst_ni = 1'b0;
     drive_idle();
@@ -1159,6 +1227,11 @@ module tb_trm_host_port;
       // A lone stream keeps a host latency of data in flight
       if (!$value$plusargs("client=%d", client)) client = RdPutData;
       measure_stream(client, HostLatency, HostLatency / BlockBeats, WindowCycles);
+      check_registers();
+    end else if (mode == "stall") begin
+      // A client that holds its write responses holds no other client's
+      if (!$value$plusargs("blocked=%d", blocked)) blocked = WrTarget;
+      measure_stall(blocked);
       check_registers();
     end else if (mode == "flood") begin
       // A client of one class that holds its data cannot starve the other class
