@@ -9,6 +9,8 @@ module tb_trm_target_memory;
   localparam int unsigned MaxLockIds = 2 ** LockIdW;
   localparam int unsigned MaxHeldSlots = 4;
   localparam int unsigned HoldCycles = 300;
+  localparam int unsigned HoldDoneCycles = 4000;
+  localparam int unsigned HoldDonePuts = 200;
 
   typedef enum int {
     KIND_PUT,
@@ -210,6 +212,9 @@ module tb_trm_target_memory;
   int unsigned             max_grant_delay;
   bit                      in_reset;
   bit                      hold_results;
+  bit                      hold_done;
+  int unsigned             held_rsp_taken;
+  int unsigned             held_rsp_refused;
 
   req_t                    reqs               [int];
   int                      byte_owner         [logic          [     63:0]];
@@ -1012,6 +1017,10 @@ module tb_trm_target_memory;
         grant_pending = 1'b0;
       end
       if (lock_rel_valid_o && lock_rel_ready_i) on_lock_rel();
+      if (hold_done && clk_en_i && wr_rsp_valid_i) begin
+        if (wr_rsp_ready_o) held_rsp_taken++;
+        else held_rsp_refused++;
+      end
       if (wr_rsp_valid_i && wr_rsp_ready_o) begin
         bresp_t e;
         e = bresps[0];
@@ -1055,6 +1064,14 @@ module tb_trm_target_memory;
     lock_rel_ready_i = chance(ready_percent);
     rsp_tx_ready_i = chance(ready_percent);
     rd_req_ready_i = chance(ready_percent);
+
+    // Hold every way out of the done queue, and take grants back as the
+    // atomic unit does
+    if (hold_done) begin
+      rsp_tx_ready_i = 1'b0;
+      areq_ready_i = 1'b0;
+      lock_rel_ready_i = 1'b1;
+    end
 
     // Read data in request order once due
     if (!read_pending && reads.size() != 0 && reads[0].due <= cycle && chance(valid_percent)) begin
@@ -1263,6 +1280,57 @@ module tb_trm_target_memory;
     $display("%s: idle low for %0d cycles with only atomics outstanding", name, held);
   endtask
 
+  // Write puts, a part of them with signal, while neither acknowledgements nor
+  // signals can leave, and check that every write response is taken at once
+  task automatic hold_done_output();
+    longint      start;
+    int unsigned segments;
+    $display("%s: %0d puts written with the response channel and the atomic input held", name,
+             HoldDonePuts);
+    failed_percent = 0;
+    get_percent = 0;
+    atomic_percent = 0;
+    inline_percent = 0;
+    malformed_percent = 0;
+    poison_percent = 0;
+    signal_percent = 30;
+    held_rsp_taken = 0;
+    held_rsp_refused = 0;
+    hold_done = 1'b1;
+    num_requests += HoldDonePuts;
+    repeat (HoldDoneCycles) begin
+      @(negedge clk_i);
+      drive_inputs();
+    end
+    $display("%s: %0d write responses taken, %0d refused, %0d left with the host, %0d answered",
+             name, held_rsp_taken, held_rsp_refused, bresps.size(), answered);
+    if (held_rsp_refused != 0) begin
+      report_error($sformatf("%0d write responses refused while the done output was held",
+                             held_rsp_refused));
+    end
+
+    // Every put that holds a slot and a segment entry must have been written
+    segments = HoldDonePuts;
+    if (RspSlots - MaxHeldSlots < segments) segments = RspSlots - MaxHeldSlots;
+    if (trm_target_memory_pkg::WriteSegs < segments) segments = trm_target_memory_pkg::WriteSegs;
+    if (held_rsp_taken < segments) begin
+      report_error($sformatf("%0d write responses taken while the done output was held, expected %0d or more",
+                             held_rsp_taken, segments));
+    end
+    if (bresps.size() != 0 || bursts.size() != 0) begin
+      report_error("writes left unanswered while the done output was held");
+    end
+    hold_done = 1'b0;
+    start = cycle;
+    while (answered < num_requests) begin
+      @(negedge clk_i);
+      drive_inputs();
+      if (cycle - start > longint'(WatchdogCycles)) begin
+        $fatal(1, "FAIL %s %0d of %0d requests answered", name, answered, num_requests);
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Test sequence
   // ---------------------------------------------------------------------------
@@ -1276,6 +1344,9 @@ module tb_trm_target_memory;
     if (!$value$plusargs("inline_cross=%d", cross_percent)) cross_percent = 0;
     gating = $test$plusargs("gating");
     hold_results = 1'b0;
+    hold_done = 1'b0;
+    held_rsp_taken = 0;
+    held_rsp_refused = 0;
     poison_percent = 8;
     if (!$value$plusargs("malformed=%d", malformed_percent)) malformed_percent = 4;
     stat_malformed = '{default: 0};
@@ -1392,6 +1463,10 @@ module tb_trm_target_memory;
     take_back_slots();
     hold_atomic_results();
     take_back_slots();
+    if ($test$plusargs("hold_done")) begin
+      hold_done_output();
+      take_back_slots();
+    end
     foreach (lock_held[id]) begin
       if (lock_held[id]) report_error($sformatf("lock %0d never released", id));
     end
