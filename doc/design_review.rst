@@ -14,7 +14,8 @@ counts found R54, and a review of the design of every wait that holds only its
 own queue, worked from its documents and models, found R55 to R68. The plan's
 review of the post and release path revision found R69 to R73, a review of
 its design, worked from its documents, found R74 to R77, its model found R78
-and R79, and a review of the array table found R80 to R85. Each row gives the failing case, its severity, the fix or
+and R79, and a review of the array table found R80 to R85. A review of the
+write response rule, worked from its documents, found R86 to R88. Each row gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. A row that says "not
 yet covered" names the test that will cover it, and that test is listed in the
 known issues until it exists.
@@ -879,3 +880,36 @@ known issues until it exists.
      - Two free lists by tag bit 0, handed out in turn, falling back to the
        other when one is empty. A conflict waits at most three cycles.
      - ``trk_bank_skew_full``, ``trk_random_full``
+   * - R86
+     - The tracker returns a burst's interlock grant at intake while its
+       retire entry still waits behind held completions (a queue disabled
+       event or a failure sweep's error events fill the event unit). New
+       bursts then reuse grant numbers whose retires have not been applied,
+       so retires keyed by grant number subtract bytes from the wrong
+       entries, and a retire queue that copies the fields overflows at 136
+       against 128.
+     - data corruption, hang
+     - The tracker sets a retire entry aside before it writes a burst, at
+       most 128 bursts written or dropped and not yet retired. The retire
+       entry copies the tag, generation, bytes and outcome, and the grant
+       is returned at intake, so a burst that waits for an entry waits only
+       on completions.
+     - ``trk_cpl_stall_small``, ``trk_cpl_stall_full``,
+       ``write_response_events``
+   * - R87
+     - In the reduced configuration a pool ID returns when its response is
+       queued, so a client that does not take its 63 queued responses can
+       be granted 63 more bursts against a queue of 63.
+     - hang
+     - The reservation lasts from grant until the client takes the
+       response, and the room check is kept in every configuration.
+     - ``trm_host_port_stall_local_small``, ``trm_host_port_stall_target``
+   * - R88
+     - A write-through's tag leaves the ordered tag queue at intake while its
+       answer still waits, so result storage indexed by tag queue position
+       is overwritten by a new write-through before the answer leaves, and
+       a wrong fetched value is returned.
+     - data corruption
+     - The answer queue and the result storage are indexed by response
+       slot, which the write-through holds until its result leaves.
+     - ``trm_atomic_pipe_backpressure_small``, ``write_response_deadlock``
