@@ -338,13 +338,16 @@ Test weaknesses
   which posts were released at once and which list releases were issued
   after a given fence, so the fence and quiet checks of triggered operations
   cover only the tests that do so.
-* ``write_response_hold`` and ``write_response_deadlock`` pass on the current
-  design, so no test stops the write responses through the target memory
-  engine and the atomic unit. ``write_response_deadlock`` sends its atomics
-  after the puts that hold the bucket's tickets, and with 13 or more atomics
-  in the reduced configuration the target takes no later put while the write
-  responses are held, so a put with signal can only come before them, and its
-  data is then answered first.
+* No top-level test stops the write responses through the target memory
+  engine and the atomic unit on the design before the write response rule:
+  ``write_response_hold`` and ``write_response_deadlock`` passed on it too.
+  ``write_response_deadlock`` sends its atomics after the puts that hold the
+  bucket's tickets, and with 13 or more atomics in the reduced configuration
+  the target takes no later put while the write responses are held, so a put
+  with signal can only come before them, and its data is then answered
+  first. That chain is covered by the unit tests
+  ``trm_target_memory_hold_done`` and ``trm_host_port_stall_target``, and the
+  chain through the tracker and the event unit by ``write_response_events``.
 * ``release_order_free`` places its eight releases to the free node between
   the first and the second release to the fenced node, because a second
   release that must wait stops the queue's later releases until the fence
