@@ -1128,9 +1128,12 @@ Interrupts
 With interrupts enabled, event queue V pulses ``irq_o[V]`` for one cycle when
 the events written since its last pulse reach ``THRESHOLD``, or when the
 holdoff time has passed since the first such event and at least one is
-pending. The holdoff interrupt comes between H x 256 + 1 and (H + 1) x 256
-cycles after the first counted event, for ``HOLDOFF`` = H. An event counts
-once its write has returned OKAY. A pulse clears the pending count and stops
+pending. An event counts 4 cycles after its write response (OKAY) is
+accepted on the B channel, later while other write responses wait ahead of it
+in the engine. A threshold interrupt pulses in the cycle after the event that
+reaches ``THRESHOLD`` counts, and a holdoff interrupt between H x 256 + 2 and
+(H + 1) x 256 + 1 cycles after the first counted event, for ``HOLDOFF`` = H.
+A pulse clears the pending count and stops
 the timer. With ``HOLDOFF`` = 0 only the threshold raises an interrupt. A
 pulse lasts one cycle, and pulses of one queue may come in consecutive cycles,
 each a separate request. Events written while interrupts are disabled are not
