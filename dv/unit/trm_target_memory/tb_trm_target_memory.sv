@@ -10,6 +10,7 @@ module tb_trm_target_memory;
   localparam int unsigned MaxHeldSlots = 4;
   localparam int unsigned HoldCycles = 300;
   localparam int unsigned HoldDoneCycles = 4000;
+  localparam int unsigned HoldDrainCycles = 1000;
   localparam int unsigned HoldDonePuts = 200;
 
   typedef enum int {
@@ -1323,6 +1324,13 @@ module tb_trm_target_memory;
     hold_done = 1'b1;
     num_requests += HoldDonePuts;
     repeat (HoldDoneCycles) begin
+      @(negedge clk_i);
+      drive_inputs();
+    end
+
+    // Give the writes issued late in the window their host latency, still held
+    start = cycle;
+    while ((bresps.size() != 0 || bursts.size() != 0) && cycle - start < HoldDrainCycles) begin
       @(negedge clk_i);
       drive_inputs();
     end
