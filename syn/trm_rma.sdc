@@ -38,13 +38,8 @@ set_load 2.0 [all_outputs]
 
 # Asynchronous reset
 # The block reset asserts without a clock and its release passes a two-register
-# synchronizer inside, so no path from the port is timed. A unit's reset input
-# comes from that synchronizer instead, and it reaches only reset pins.
+# synchronizer inside, so no path from the port is timed. Recovery and removal
+# are timed from the synchronizer's second register through the reset tree to
+# every reset pin. A unit synthesized alone takes its reset at this port, so
+# its reset pins are timed only in the block and in layout.
 set_false_path -from [get_ports $reset_port]
-
-# Before placement the synchronized reset is a single unbuffered net to every
-# register, so recovery and removal at the reset pins are left out until its
-# tree is built. Layout sets RESET_TREE_BUILT from placement on to time them.
-if {![info exists ::env(RESET_TREE_BUILT)]} {
-  set_false_path -to [all_registers -async_pins]
-}
