@@ -155,6 +155,7 @@ report_memories > $option(out)/memories.txt
 report_checks -path_count $option(paths) -format full > $option(out)/paths.txt
 report_checks -slack_max 0 -path_count 1000000 -format end > $option(out)/failing.txt
 report_checks -slack_max 200 -path_count 1000000 -format end > $option(out)/margin.txt
+report_checks -to [all_registers -async_pins] -path_count 4 -format full > $option(out)/reset.txt
 report_estimate -path_count 4 > $option(out)/estimate.txt
 report_check_types > $option(out)/design_rules.txt
 write_netlist $option(out)/$option(top).v
