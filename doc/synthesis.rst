@@ -38,6 +38,8 @@ files below to ``build/syn/<top>/``.
      - every endpoint with negative slack and its start point
    * - ``margin.txt``
      - every endpoint within 200 ps of the clock and its start point
+   * - ``reset.txt``
+     - the four latest paths to reset pins, each in full
    * - ``estimate.txt``
      - the latest paths under the layout estimate, and the largest operators
    * - ``cells.txt``, ``area.txt``
@@ -100,16 +102,20 @@ libraries.
    * - ``rst_ni``
      - false path
      - asserts without a clock, and its release is synchronized inside
-   * - reset pins of registers
-     - false path before placement
-     - the synchronized reset is one unbuffered net until its tree is built
 
-Synthesis times setup only, so the minimum delays serve hold checks in layout.
-Layout must set the environment variable ``RESET_TREE_BUILT`` from placement
-on, so that recovery and removal at the reset pins are timed once the reset
-tree exists. A unit's ``rst_ni`` comes from the block's synchronizer and
-reaches only reset pins, so the false path from the port hides nothing there
-before placement.
+The reset pins of the registers carry no exception. In the block, the reset
+release leaves the second register of the reset synchronizer on ``clk_i``
+and reaches every reset pin through the reset net, so recovery and removal
+are timed there like any other path. A unit synthesized alone takes its
+reset at ``rst_ni``, whose false path covers its reset pins, so these are
+timed only in the block and in layout, where the layout constraints give
+``rst_ni`` the budgets of a data input.
+
+Synthesis times setup and recovery but not hold or removal, so the minimum
+delays and removal are checked in layout. Synthesis leaves the buffer tree
+of the reset net to layout and counts that net as buffered when it times
+recovery. The latest recovery paths of a run are in ``reset.txt``, which
+reports no path for a unit alone.
 
 How slack is measured
 ---------------------
@@ -455,4 +461,6 @@ Not run
 Hold and the fast corner are checked in layout, unit by unit, as described
 in Layout. The static slack of the block uses an ideal clock, so clock skew
 and the clock gates' insertion delay are not in it, and the block is not
-laid out whole.
+laid out whole. Removal at the block's reset pins, and recovery through a
+built reset tree, are therefore checked only in the layouts of single
+units.
