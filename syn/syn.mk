@@ -42,7 +42,7 @@ SYN_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYN_TOPS := $(SYN_UNITS) $(SYN_BLOCK)
 SYN_RUNS := $(addprefix synth-,$(SYN_TOPS))
 
-.PHONY: synth synth-report synth-units synth-check-inputs $(SYN_RUNS)
+.PHONY: synth synth-report synth-units synth-table synth-check-inputs $(SYN_RUNS)
 
 # Synthesize every unit and the block, then list the results
 # A run that fails leaves no summary, so the list below reports it.
@@ -81,6 +81,13 @@ synth-report:
 
 synth-units: $(addprefix synth-,$(SYN_UNITS))
 
+# Enter the figures of the last runs in the synthesis notes
+# Name the runs in SYN_TABLE_TOPS, by default every unit and the block.
+SYN_TABLE_TOPS ?= $(SYN_TOPS)
+synth-table:
+	python3 syn/synth_results.py --build $(SYN_BUILD) --macros "$(SYN_MACRO_SHAPES)" \
+	  --update doc/synthesis.rst $(SYN_TABLE_TOPS)
+
 # Fail early where the platform libraries are missing
 synth-check-inputs:
 	@if [ -z "$(FLOW_HOME)" ]; then \
@@ -100,6 +107,8 @@ syn_sources = $(if $(filter $(SYN_BLOCK),$(1)),$(SYN_COMMON) rtl/trm_rma.f,$(SYN
 $(SYN_RUNS): synth-%: synth-check-inputs
 	@mkdir -p $(SYN_BUILD)/$*
 	@rm -f $(SYN_BUILD)/$*/summary.txt
+	@{ git rev-parse --short HEAD; git status --porcelain -- rtl $(SYN_SDC) $(SYNTH_SCRIPT) | sed 's/^/local change: /'; } \
+	  >$(SYN_BUILD)/$*/commit.txt
 	@echo "Synthesizing $* into $(SYN_BUILD)/$*"
 	@if $(call synth_run,$*,$(SYN_BUILD)/$*,$(call syn_sources,$*),$(SYN_DEFINES),$(SYN_LIBS),$(SYN_MACRO_LIBS),$(SYN_DONT_USE),$(SYN_SDC),$(SYN_RESET),$(SYN_THREADS)) \
 	    >$(SYN_BUILD)/$*.log 2>&1; then \
