@@ -9,9 +9,12 @@ block, at about half a million cells, is past the 40,000 cells up to which
 it would be laid out whole, so it is laid out unit by unit. It is
 synthesized and timed at full size by ``make synth``, as described in
 Synthesis and timing. A unit of up to 100,000 cells is laid out at full
-size. The atomic unit, the ordering unit and the front end are larger and
-take too long at full size on a shared machine, so they are laid out in the
-reduced configuration (``TRM_SMALL``).
+size. The front end, the ordering unit, the tracker, the atomic unit, the
+counter unit, the event unit and the host port are larger and take too long
+at full size on a shared machine, so they are laid out in the reduced
+configuration (``TRM_SMALL``). The layout make file holds the two lists,
+and ``make pnr-report`` fails a unit of the full-size list that synthesis
+takes past 100,000 cells.
 
 After routing, the routed netlist of each unit is proved equal to the unit's
 sources by the equivalence check. The tools and their versions are listed in
@@ -365,7 +368,10 @@ synthesized one in 56 s (again run by hand), and the sources step ended
 without an answer after 1,200 s with 78,185 compare points undecided. In both
 units the hints of the synthesis stages were read as data only. The stuck
 step is therefore the proof of the synthesized netlist against the sources,
-which does not depend on layout.
+which does not depend on layout. The event unit now has 103,660 cells after
+synthesis (``make synth-trm_event`` at ``15b8dbd``), past the limit of a
+full-size layout, so it is laid out in the reduced configuration, which has
+not been run.
 
 The tracker (sources at ``ea353da``, 61,304 cells after synthesis, 113
 macros, 104 of them ``fakeregfile_128x64``) does not pass. Its detailed
@@ -377,9 +383,11 @@ of the same settings had been stopped in its third routing iteration. Almost
 every violation lies at a macro's pin edge: via spacing on V4, line-end
 spacing on M4 and M5, and 244 shorts on M4. The router reports that they do
 not move and names too many wires over the macros as the cause. The macros
-fill 24% of the core at 30% utilization. The next things to try are a
-larger die with wider channels between the macros, or the reduced
-configuration, and neither was run.
+fill 24% of the core at 30% utilization. A larger die with wider channels
+between the macros was not tried. The tracker now has 245,154 cells after
+synthesis (``make synth-trm_tracker`` at ``15b8dbd``), past the limit of a
+full-size layout, so it is laid out in the reduced configuration, which has
+not been run.
 
 The initiator (sources at ``6d6ffdb``, now 35,068 cells after synthesis,
 with 17 macros) does not pass. With the router's default seed, its detailed
@@ -434,14 +442,14 @@ unit below has been run:
      - passed layout in the first attempt, equivalence gave no answer, not
        run again
    * - ``trm_counter``
-     - full
-     - synthesized (48,193 cells, 208 ``fakeregfile_128x64`` macros), layout
-       stopped in placement for lack of time, and the initiator run in its
-       place. It holds more macros than the tracker, which did not route
-       clean.
+     - reduced
+     - not run in the reduced configuration. At full size it was
+       synthesized for layout (48,193 cells, 208 ``fakeregfile_128x64``
+       macros) before its slot state and queues moved to flops, and that
+       layout stopped in placement for lack of time.
    * - ``trm_host_port``
-     - full
-     - not run
+     - reduced
+     - not run, 136,322 cells at full size
    * - ``trm_atomic``
      - reduced
      - not run

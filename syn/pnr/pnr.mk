@@ -15,9 +15,9 @@ LAYOUT_CORES ?= 2
 
 # Units laid out at full size, and those past 100,000 cells, which take too
 # long at full size, in the reduced configuration
-LAYOUT_FULL := trm_ctrl trm_initiator trm_target_frontend trm_tracker trm_event trm_counter \
-  trm_target_memory trm_host_port
-LAYOUT_SMALL := trm_atomic trm_ordering trm_frontend
+LAYOUT_FULL := trm_ctrl trm_initiator trm_target_frontend trm_target_memory
+LAYOUT_SMALL := trm_atomic trm_ordering trm_frontend trm_tracker trm_counter trm_event \
+  trm_host_port
 LAYOUT_CELL_LIMIT := 100000
 LAYOUT_UNITS := $(LAYOUT_FULL) $(LAYOUT_SMALL)
 
