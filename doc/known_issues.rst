@@ -29,8 +29,8 @@ Features not complete
   beside the two link arrays (1,024 x 13 bits, with 256 x 32 bits of released
   lists and counts per queue), and so are the queues of due counters and free
   slots (1,024 x 11 and 1,024 x 10 bits). With those two queues in flops the
-  unit synthesized alone has 75,142 registers, a cell area of 59,030 µm²
-  besides 50,635 µm² of macros, and meets 2.5 ns by 129.9 ps. Its power was
+  unit synthesized alone has 75,141 registers, a cell area of 59,105 µm²
+  besides 50,635 µm² of macros, and meets 2.5 ns by 139.7 ps. Its power was
   not estimated again. The flops that replace the 16 macros also leak, so the
   saving is smaller than the macros' own leakage.
 * A quiet or a fence on an overflowed table that finds no free queue-head
@@ -366,44 +366,55 @@ Test weaknesses
 Targets missed
 --------------
 
-* The counter unit, synthesized alone (``make synth-trm_counter``) with the
-  walker, released lists and sweep, meets 2.5 ns by 129.9 ps, short of the
-  200 ps kept as margin for layout (114.6 ps before its queues of due
-  counters and free slots moved to flops). Its 401 endpoints under 200 ps are next
-  links and list registers written by the released lists, from the picked
-  queue's register through the pop and the three other list changes of the
-  same cycle. Runs of earlier versions of the same logic met 2.5 ns by 88.1
-  ps to 190.5 ps on these paths, so their margin is not settled. The unit
-  grew from 9,898 to 75,142 registers, nearly all of them the link, slot,
-  released list and queue flops.
+* The counter unit, synthesized alone (``make synth-trm_counter`` at
+  ``15b8dbd``), meets 2.5 ns by 139.7 ps, short of the 200 ps kept as margin
+  for layout. Its 33 endpoints under 200 ps are next links
+  (``u_slots.next_q``), from the picked queue's register
+  (``u_slots.pick_queue_q``) through the pop and the other list changes of
+  the same cycle, and slot states (``u_slots.state_q``), the worst of them
+  from the walker's entry (``u_walker.entry_q``). Runs of earlier versions
+  of the same logic met 2.5 ns by 88.1 ps to 190.5 ps on these paths, so
+  their margin is not settled. The unit grew from 9,898 to 75,141
+  registers, nearly all of them the link, slot, released list and queue
+  flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The front end, synthesized alone (``make synth-trm_frontend``), meets
-  2.5 ns by 43.4 ps, short of the 200 ps kept as margin for layout, and
-  14.6 ps less than before the hold of new issue behind a waiting control
-  write. Its 42 endpoints under 200 ps end in the issue stage's registers
-  (``u_issue.b_epoch_q`` among them), from the give-back queue register
-  (``u_issue.giveback_queue_q``) through the issue pick.
-* The ordering unit, synthesized alone (``make synth-trm_ordering``), meets
-  2.5 ns by 115.3 ps, against 151.0 ps for the same script before post-room
-  credits were kept per queue, and short of the 200 ps kept as margin for
-  layout. Its 97 endpoints under 200 ps are the open post counts
+* The front end, synthesized alone (``make synth-trm_frontend`` at
+  ``15b8dbd``), misses 2.5 ns by 47.2 ps at two endpoints, bits 8 and 7 of
+  the credit count (``credits_q``), on paths from the clock enable input
+  ``clk_en_i``. They start at the input budget of 750 ps, which is stricter
+  than the register of the control unit that drives this input in the
+  block. Its 234 endpoints under 200 ps lie mostly in the issue stage's
+  ready flags (``u_issue.issuable_q``, 145 endpoints, from the give-back
+  queue register ``u_issue.giveback_queue_q``) and the fetch stage's
+  registers (``u_fetch``).
+* The ordering unit, synthesized alone (``make synth-trm_ordering`` at
+  ``15b8dbd``), meets 2.5 ns by 115.3 ps, against 151.0 ps for the same
+  script before post-room credits were kept per queue, and short of the
+  200 ps kept as margin for layout. Its 97 endpoints under 200 ps are the open post counts
   (``u_posts.open_q``), from the completion stage's queue register through
   the decision and the post it sends, and the release register
   (``u_issue.release_q``), from the tracker's completion. The unit grew to
   39,348 square microns and 42,896 registers.
-* The block (``make synth-trm_rma``), last synthesized before the post and
-  release path and the array changes, met 2.5 ns by 21.5 ps, with 2,279
-  endpoints under 200 ps: 1,690 in the front end, 526 in the ordering unit,
-  62 on the atomic unit's ticket counts (125.8 ps in the block against
-  292.7 ps alone, from the interlock writers' head registers) and 1 in the
-  tracker.
-* The target front end, synthesized alone at 57fed69, meets 2.5 ns by
-  180.7 ps, short of the 200 ps margin, at three bits of the request's last
-  byte in the check pipeline (``u_check.entry_last_q``), which the table
-  change left as it was.
+* The block (``make synth-trm_rma`` at ``15b8dbd``) meets 2.5 ns by
+  64.5 ps, short of the 200 ps margin, with 229 endpoints under 200 ps: 164
+  in the counter unit, 42 in the front end, 22 in the ordering unit and 1 in
+  the atomic unit. Its worst path lies in the front end's fetch stage, from
+  ``u_fetch.f2_queue_q`` to ``u_fetch.f1_producer_q``.
+* The target front end, synthesized alone (``make synth-trm_target_frontend``
+  at ``15b8dbd``), meets 2.5 ns by 154.3 ps, short of the 200 ps margin, at
+  three bits of the request's last byte in the check pipeline
+  (``u_check.entry_last_q``), from the lookup address
+  (``u_check.lookup_addr_q``).
+* The host port, synthesized alone (``make synth-trm_host_port`` at
+  ``15b8dbd``), meets 2.5 ns by 16.9 ps, short of the 200 ps margin. Its
+  five endpoints under 200 ps start at a read request valid input
+  (``rd_req_valid_i``) and end at a read request ready output
+  (``rd_req_ready_o``) and at the shared read counts (``u_read.shared_q``).
+  The path to the ready output runs from an input to an output of the unit,
+  so it has only the 1,000 ps that the two port budgets leave.
 * A response header can wait for its entry bank, up to three cycles in the
   unit tests, while a write-back goes to a bank whose write buffer is full
   or a record has waited for its bank. An acknowledgement that meets such a
@@ -422,7 +433,7 @@ Targets missed
   its queues of due counters and free slots to flops (208 to 184). The front
   end, ordering unit, initiator, atomic unit and the counter unit's counts,
   list state and commands have not, so the design still holds several times
-  the budget, and the block has not been synthesized again to count them.
+  the budget. The block synthesized at ``15b8dbd`` holds 303 macros.
 * Idle power is 43.8% of full-load power against the limit of 5% (``make
   power``, described in the power notes), after two attempts. Almost all of
   the idle power is the leakage of the 515 SRAM macros, which the platform
@@ -468,31 +479,29 @@ Targets missed
 Checks not rerun
 ----------------
 
-
-* The block was last synthesized whole (``make synth-trm_rma``) at the
-  commit named in the synthesis notes, before the last timing changes of
-  the tracker, counter unit and host port, each of which was then
-  synthesized alone.
 * ``make pnr`` was not run as one target and does not pass. The control unit
   passes every layout criterion. The target memory engine and the event unit
   now route without DRC violations and meet setup and hold at both corners,
   but the proof of their synthesized netlists against the sources gave no
-  answer within 20 minutes. The tracker still ends detailed routing with
-  2,893 violations at the pins of its macros, and the initiator with 3
-  (router seed 2). The target front end was not laid out again, and the
-  counter unit, host port, atomic unit, ordering unit and front end have no
-  complete layout, after two attempts. The layout notes give the figures.
-* ``make gate-test`` passes on the netlists of the current sources, and nine
-  more top-level tests pass on the reduced block netlist. The other top-level
+  answer within 20 minutes. The tracker ended detailed routing at full size
+  with 2,893 violations at the pins of its macros, and the initiator with
+  3 (router seed 2). The target front end was not laid out again. The
+  front end, ordering unit, tracker, atomic unit, counter unit, event unit
+  and host port are past 100,000 cells after synthesis and are laid out in
+  the reduced configuration, in which none of them has been run. The layout
+  notes give the figures.
+* ``make gate-test`` passed on the netlists of commit ``6746038``, and nine
+  more top-level tests passed on the reduced block netlist of that commit.
+  Neither was run on the block as it is now. The other top-level
   tests were not run on a netlist.
 * Layout, equivalence and the gate-level tests have not been rerun on the
   units that other changes touch after the commits named in the layout notes.
 
 * The target front end, the target memory engine and the event unit were
   synthesized alone after their arrays moved to one-port macros, but not
-  laid out or checked for equivalence, and neither the block synthesis nor
-  ``make power`` was rerun. The macro counts and figures of the power notes
-  are therefore those of the earlier arrays.
+  laid out or checked for equivalence, and ``make power`` was not rerun.
+  The macro counts and figures of the power notes are therefore those of
+  the earlier arrays.
 
 Failing tests
 -------------

@@ -5,7 +5,7 @@ Each unit is placed and routed on its own in the stock OpenROAD flow with
 the ASAP7 platform, at the clock of the requirements, 2.5 ns (400 MHz) on
 ``clk_i``. The flow runs from one settings file, ``syn/pnr/config.mk``, and
 one constraints file, ``syn/pnr/trm_layout.sdc``, for every unit. The whole
-block, at about half a million cells, is past the 40,000 cells up to which
+block, at about 1.7 million cells, is past the 40,000 cells up to which
 it would be laid out whole, so it is laid out unit by unit. It is
 synthesized and timed at full size by ``make synth``, as described in
 Synthesis and timing. A unit of up to 100,000 cells is laid out at full
@@ -232,17 +232,18 @@ You can run another top-level test on the reduced netlist with ``make
 gate-top GATE_TEST=<name> GATE_SEED=<seed>``, and add ``-o gate-syn-small``
 to reuse the netlist of the last run.
 
-Both tests pass on the netlists that ``make synth-trm_rma`` and ``make
-gate-test`` wrote from the sources of commit ``6746038``, which this branch
-does not change. The full-size block netlist has
-882,577 cells. In ``gate_reset``, 25 control outputs are unknown before the
-reset and every control output is known for the 200 cycles after it. The
-reduced block netlist has 516,691 cells, and ``gate_put_single`` completes
-its put with all four engines as netlists. Its synthesis missed the clock by
-5.0 ps at one endpoint, which does not affect a test without timing.
-Nine more top-level tests were run on the same reduced netlist with
-``make gate-top -o gate-syn-small`` and the seeds of the test list, and all
-pass:
+Both tests passed on the netlists that ``make synth-trm_rma`` and ``make
+gate-test`` wrote from the sources of commit ``6746038``, when the
+full-size block netlist had 882,577 cells. In ``gate_reset``, 25 control
+outputs were unknown before the reset and every control output was known
+for the 200 cycles after it. The reduced block netlist had 516,691 cells,
+and ``gate_put_single`` completed its put with all four engines as
+netlists. Its synthesis missed the clock by 5.0 ps at one endpoint, which
+does not affect a test without timing. Neither test has been run on the
+block as it is now, which synthesizes to 1,658,982 cells at full size.
+Nine more top-level tests were run on the reduced netlist of ``6746038``
+with ``make gate-top -o gate-syn-small`` and the seeds of the test list, and
+all passed:
 
 .. list-table::
    :header-rows: 1

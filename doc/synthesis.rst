@@ -15,9 +15,11 @@ Running synthesis
 -----------------
 
 You run every unit and the block with ``make synth``. A single unit runs as
-``make synth-trm_counter``. The libraries are taken
-from the platform in ``$FLOW_HOME``, which must be set. On 8 cores the whole
-set takes about 6 minutes, half of it for the block.
+``make synth-trm_counter``. The libraries are taken from the platform in
+``$FLOW_HOME``, which must be set. The runs take ``JOBS`` threads each, and
+run one after another. With three threads on a machine busy with other
+work, the eleven units took 15 minutes together, and the block took 11 to
+16 minutes.
 
 The target prints one line per run as it ends and a table at the end. It
 fails if a run fails, if a run leaves no summary, or if any netlist has
@@ -46,6 +48,9 @@ files below to ``build/syn/<top>/``.
      - cell usage and area
    * - ``memories.txt``
      - arrays that were built from flip-flops
+   * - ``commit.txt``
+     - the commit of the run, and any local change to the sources, the
+       constraints or the synthesis script
    * - ``design_rules.txt``
      - nets over the slew, capacitance and fan-out limits
    * - ``<top>.v``
@@ -53,6 +58,13 @@ files below to ``build/syn/<top>/``.
 
 The synthesis tool and its version are named in the tools README. The script
 that this target runs lies beside it.
+
+``make synth-table`` enters the figures of the last runs in the results
+table below, replacing the rows of every unit and the block. To enter only
+some of them, name them, for example ``make synth-table
+SYN_TABLE_TOPS="trm_tracker trm_event"``. A run with local changes is
+refused, so that every row names the commit that it was taken at. The text
+around the table is not rewritten, so you check it against the new rows.
 
 Libraries
 ---------
@@ -135,13 +147,10 @@ the neighbor's register launches it with the full period ahead.
 Results
 -------
 
-Every row comes from ``make synth`` at the commit in its last column, except
-those of ``trm_target_frontend``, ``trm_target_memory``, ``trm_event``,
-``trm_frontend``, ``trm_ordering``, ``trm_atomic``, ``trm_counter`` and ``trm_host_port``, which come from
-``make synth-<unit>`` of that unit alone.
-Area is in square microns and includes the macros. Slack is in picoseconds.
-The column before the estimate counts the endpoints within 200 ps of the
-clock (``margin.txt``).
+Every row comes from ``make synth`` at the commit in its last column.
+Area is in square microns and includes the macros, whose number is given
+beside it. Slack is in picoseconds. The column before the estimate counts
+the endpoints within 200 ps of the clock (``margin.txt``).
 
 .. list-table::
    :header-rows: 1
@@ -150,6 +159,7 @@ clock (``margin.txt``).
      - Cells
      - Registers
      - Area
+     - Macros
      - Static slack
      - Failing endpoints
      - Endpoints under 200 ps
@@ -159,115 +169,132 @@ clock (``margin.txt``).
      - 1,696
      - 269
      - 246
+     - 0
      - 861.8
      - 0
      - 0
      - 944.1
-     - ``b2ed6af``
+     - ``15b8dbd``
    * - ``trm_frontend``
-     - 237,332
-     - 43,604
-     - 41,055
-     - -42.0
+     - 258,014
+     - 45,474
+     - 43,466
+     - 22
+     - -47.2
      - 2
-     - 132
-     - 9.9
-     - ``6788449``
+     - 234
+     - 2.1
+     - ``15b8dbd``
    * - ``trm_ordering``
-     - 149,416
-     - 33,448
-     - 30,840
-     - 155.1
+     - 209,580
+     - 42,896
+     - 39,348
+     - 32
+     - 115.3
      - 0
-     - 2
-     - 18.4
-     - ``3f33b6f``
+     - 97
+     - 12.9
+     - ``15b8dbd``
    * - ``trm_tracker``
-     - 60,815
-     - 15,313
-     - 38,715
-     - 148.8
+     - 245,154
+     - 66,958
+     - 61,693
+     - 9
+     - 248.2
      - 0
-     - 5
-     - 204.0
-     - ``c9d53ae``
+     - 0
+     - 34.4
+     - ``15b8dbd``
    * - ``trm_initiator``
-     - 34,912
-     - 8,308
-     - 8,360
-     - 273.9
+     - 34,860
+     - 8,304
+     - 8,353
+     - 17
+     - 213.7
      - 0
      - 0
-     - 15.3
-     - ``b2ed6af``
+     - 14.4
+     - ``15b8dbd``
    * - ``trm_target_frontend``
-     - 48,403
-     - 11,272
-     - 34,128
-     - 180.7
+     - 48,495
+     - 11,268
+     - 34,131
+     - 8
+     - 154.3
      - 0
      - 3
-     - 77.0
-     - ``57fed69``
+     - 89.1
+     - ``15b8dbd``
    * - ``trm_target_memory``
-     - 79,567
-     - 19,873
-     - 39,036
-     - 354.2
+     - 79,465
+     - 19,865
+     - 39,022
+     - 10
+     - 275.2
      - 0
      - 0
-     - 129.7
-     - ``0558f1f``
+     - 116.9
+     - ``15b8dbd``
    * - ``trm_atomic``
-     - 135,768
-     - 27,340
-     - 22,434
-     - 260.1
-     - 0
-     - 0
-     - 3.2
-     - ``c15f0bf``
-   * - ``trm_counter``
-     - 50,265
-     - 9,898
-     - 64,573
-     - 478.9
-     - 0
-     - 0
+     - 135,923
+     - 27,332
+     - 22,428
+     - 12
      - 239.1
-     - ``6788449``
+     - 0
+     - 0
+     - 31.4
+     - ``15b8dbd``
+   * - ``trm_counter``
+     - 423,036
+     - 75,141
+     - 109,740
+     - 184
+     - 139.7
+     - 0
+     - 33
+     - 36.2
+     - ``15b8dbd``
    * - ``trm_event``
-     - 104,443
-     - 20,611
-     - 16,900
-     - 286.8
+     - 103,660
+     - 20,607
+     - 16,854
+     - 1
+     - 204.9
      - 0
      - 0
-     - 59.6
-     - ``0558f1f``
+     - 41.7
+     - ``15b8dbd``
    * - ``trm_host_port``
-     - 136,649
-     - 34,955
-     - 41,788
-     - 434.0
+     - 136,322
+     - 34,952
+     - 41,769
+     - 8
+     - 16.9
      - 0
-     - 0
-     - 107.2
-     - ``c40cefc``
+     - 5
+     - 46.2
+     - ``15b8dbd``
    * - ``trm_rma``
-     - 915,058
-     - 193,779
-     - 306,230
-     - 21.5
+     - 1,658,982
+     - 349,280
+     - 415,507
+     - 303
+     - 64.5
      - 0
-     - 2,279
-     - 69.2
-     - ``68a4e09``
+     - 229
+     - 97.6
+     - ``15b8dbd``
 
-The block and every unit meet 2.5 ns in the static timing. The initiator,
-atomic, event and control units have no endpoint within 200 ps of the clock,
-alone or in the block, and the target memory engine has none alone. The rows at ``6872d1b`` belong to units that other
-changes touch after it, and they were not entered again here.
+The block meets 2.5 ns by 64.5 ps. Its reset release is timed from the
+reset synchronizer's second register (``u_rst_sync.stage_q[1]``) through
+the reset net, which reaches 101,469 reset pins, and its latest recovery
+path meets the clock by 2,107.0 ps. The front end misses 2.5 ns alone by
+47.2 ps at two endpoints, on paths from its clock enable input under the
+30% input budget. Every other unit meets 2.5 ns alone. The ordering unit,
+the target front end, the counter unit and the host port meet it by less
+than 200 ps, and the control unit, tracker, initiator, target memory engine,
+atomic unit and event unit keep 200 ps. The known issues list each miss.
 
 Paths changed for margin
 ------------------------
@@ -392,13 +419,10 @@ last two counter paths came up.
        select, which fans out from the result valid. This path came up
        after the change above.
 
-The control unit has no path within 200 ps of the clock. The counter's count
-update remains under 200 ps. An update that depends on the one just before
-it needs the 64-bit sum and the forwarding select in one cycle, and synthesis
-builds the add only as fast as its estimate needs, so a written-out
-parallel-prefix carry network was rebuilt as a ripple and ended at 63.6 ps.
-More margin there needs the add split over two stages, with the count
-compares of the list moved one stage later.
+The counter's count update has no endpoint within 200 ps of the clock at
+``15b8dbd``. A written-out parallel-prefix carry network on that path was
+rebuilt by synthesis as a ripple, because synthesis builds an add only as
+fast as its estimate needs.
 
 The initiator's direct packet path, from ``work_i`` through the opcode
 compare and the load of the 600-bit output register, keeps its margin only
@@ -423,29 +447,38 @@ clock, at the commit of its row in the results.
      - Slack
      - Endpoints under 200 ps
    * - ``trm_frontend``
-     - ``u_fetch.f1_queue_q[1]``
-     - ``u_fetch.f2_count_q[0]``
-     - -42.0
-     - 132
+     - ``clk_en_i``
+     - ``credits_q[8]``
+     - -47.2
+     - 234
    * - ``trm_ordering``
-     - ``u_counts.u_retired_issue.gen_macros.read_row_q``
-     - ``u_park.count_q[164]``
-     - 155.1
-     - 2
-   * - ``trm_tracker``
-     - ``bypass_valid_q``
-     - ``bypass_q[56]``
-     - 148.8
+     - ``u_counts.c1_queue_q[2]``
+     - ``u_posts.open_q[1869]``
+     - 115.3
+     - 97
+   * - ``trm_target_frontend``
+     - ``u_check.lookup_addr_q[12]``
+     - ``u_check.entry_last_q[62]``
+     - 154.3
+     - 3
+   * - ``trm_counter``
+     - ``u_walker.entry_q[443]``
+     - ``u_slots.state_q[1354]``
+     - 139.7
+     - 33
+   * - ``trm_host_port``
+     - ``rd_req_valid_i[1]``
+     - ``rd_req_ready_o[3]``
+     - 16.9
      - 5
    * - ``trm_rma``
-     - ``u_ordering.u_counts.u_retired_issue`` read row
-     - ``u_ordering.u_park.state_q[47]``
-     - 21.5
-     - 2,279
+     - ``u_frontend.u_fetch.f2_queue_q[4]``
+     - ``u_frontend.u_fetch.f1_producer_q[13]``
+     - 64.5
+     - 229
 
-In the block at ``68a4e09``, 1,690 of the endpoints under 200 ps lie in the
-front end, 526 in the ordering unit, 62 in the atomic unit and 1 in the
-tracker. The tracker, counter unit and host port changed after that commit.
+In the block, 164 of the endpoints under 200 ps lie in the counter unit, 42
+in the front end, 22 in the ordering unit and 1 in the atomic unit.
 
 Notes from synthesis
 --------------------

@@ -56,6 +56,7 @@ What is not built yet, and every test that fails, is listed in
 | `make soak SEEDS=N` | the mixed random top-level test on N seeds in the reduced configuration (not in CI) |
 | `make soak SEEDS=N SOAK_CONFIG=full` | the same test in the full configuration (not in CI) |
 | `make synth` | synthesis and timing of each unit and the block (not in CI) |
+| `make synth-table` | enters the figures of the last synthesis runs in [doc/synthesis.rst](doc/synthesis.rst) |
 | `make pnr` | layout of each unit alone at the ASAP7 slow and fast corners, with the equivalence check (not in CI, [doc/layout.rst](doc/layout.rst)) |
 | `make gate-test` | the block netlist from unknown state through reset, and `put_single` on the reduced block netlist (not in CI, after `make synth-trm_rma`) |
 | `make power` | idle and full-load power of the block (not in CI, [doc/power.rst](doc/power.rst)) |
@@ -90,15 +91,19 @@ and the engine-to-engine tests join engines that are all this design, with
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
-[doc/synthesis.rst](doc/synthesis.rst). Every unit meets 2.5 ns alone, and
-all but the ordering unit, the front end, the counter unit and the target
-front end keep 200 ps of margin (see the known issues). Layout runs unit by
-unit from one configuration and SDC: every unit under 100,000 cells at full
-size, and the atomic unit, ordering unit and front end in the reduced
-configuration. The control unit passes every layout criterion, and the
-layout notes give the figures of the others, which were taken before their
-arrays and the post and release path changed
-([doc/layout.rst](doc/layout.rst)).
+[doc/synthesis.rst](doc/synthesis.rst). In the runs recorded there, the
+block meets 2.5 ns by 64.5 ps, with its reset release timed, short of the
+200 ps margin. The front end
+misses 2.5 ns alone by 47.2 ps at two endpoints, and the ordering unit,
+target front end, counter unit and host port meet it with less than 200 ps
+of margin, as the known issues list. The other six units keep 200 ps.
+Layout runs unit by unit from one configuration and SDC. The control unit,
+initiator, target front end and target memory engine, each under 100,000
+cells after synthesis, are laid out at full size, and the other seven units
+in the reduced configuration, in which none has been laid out yet. Only the
+control unit passes every layout criterion. The layout notes give the
+figures of the others, which were taken before their arrays and the post
+and release path changed ([doc/layout.rst](doc/layout.rst)).
 
 ## Layout
 
