@@ -9,6 +9,7 @@ from pathlib import Path
 COLUMNS = ("cells", "registers", "area", "macros", "worst_slack", "failing_endpoints",
            "margin_endpoints", "estimate_slack", "commit")
 ROW_START = re.compile(r"^   \* - ``([a-z_0-9]+)``$")
+TABLE_HEADER = "   * - Top"
 
 
 def read_run(folder, macro_shapes):
@@ -58,8 +59,12 @@ def update_document(path, rows):
     """Replace the rows of the given tops in the results table."""
     lines = path.read_text().splitlines()
     found = set()
-    index = 0
-    while index < len(lines):
+
+    # Find the table whose first column is headed Top
+    if TABLE_HEADER not in lines:
+        raise SystemExit(f"no results table in {path}")
+    index = lines.index(TABLE_HEADER) + 1
+    while index < len(lines) and lines[index].startswith(("   * - ", "     - ")):
         match = ROW_START.match(lines[index])
         if match and match.group(1) in rows:
             end = index + 1
