@@ -483,10 +483,12 @@ in the front end, 22 in the ordering unit and 1 in the atomic unit.
 Notes from synthesis
 --------------------
 
-Three reads can pass the end of an array whose depth is not a power of two:
-``trm_fifo`` at depths 3 and 5, and the row select of a one-row
-``trm_ram_1r1w``. Simulation gives x there, and the netlist any value, so a
-test never sees what the netlist does at those addresses.
+In the block at ``15b8dbd``, ten reads can pass the end of an array whose
+depth is not a power of two: the storage read of ``trm_fifo`` at depths 3,
+5, 6, 176, 184 and 200, the row select of a one-row ``trm_ram_1p`` and
+``trm_ram_1r1w``, and the write row and write data selects of a one-row
+``trm_ram_banked``. Simulation gives x there, and the netlist any value, so
+a test never sees what the netlist does at those addresses.
 
 Not run
 -------
