@@ -488,8 +488,10 @@ Checks not rerun
   3 (router seed 2). The target front end was not laid out again. The
   front end, ordering unit, tracker, atomic unit, counter unit, event unit
   and host port are past 100,000 cells after synthesis and are laid out in
-  the reduced configuration, in which none of them has been run. The layout
-  notes give the figures.
+  the reduced configuration. Of these, only the event unit has been laid
+  out. It routes with no DRC violation and meets setup and hold at both
+  corners, but its equivalence check gave no answer within 20 minutes. The
+  layout notes give the figures.
 * ``make gate-test`` passed on the netlists of commit ``6746038``, and nine
   more top-level tests passed on the reduced block netlist of that commit.
   Neither was run on the block as it is now. The other top-level

@@ -369,10 +369,34 @@ synthesized one in 56 s (again run by hand), and the sources step ended
 without an answer after 1,200 s with 78,185 compare points undecided. In both
 units the hints of the synthesis stages were read as data only. The stuck
 step is therefore the proof of the synthesized netlist against the sources,
-which does not depend on layout. The event unit now has 103,660 cells after
-synthesis (``make synth-trm_event`` at ``15b8dbd``), past the limit of a
-full-size layout, so it is laid out in the reduced configuration, which has
-not been run.
+which does not depend on layout.
+
+The event unit now has 103,660 cells after synthesis (``make
+synth-trm_event`` at ``15b8dbd``), past the limit of a full-size layout, so
+it is laid out in the reduced configuration. ``make pnr-trm_event`` at
+``f32eef6``, with the sources of ``cd8c7e2``, synthesized it to 22,966
+cells with no macros. It routes with no DRC violation and every net routed,
+and it meets setup and hold at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells, routed
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - 27,223
+     - 3,907
+     - 484.0
+     - 46.1
+     - 714.5
+     - 21.3
+
+It fails on equivalence only. The sources step ended without an answer
+(exit 2) when its budget ran out after 1,197 s, so the layout step was not
+run.
 
 The tracker (sources at ``ea353da``, 61,304 cells after synthesis, 113
 macros, 104 of them ``fakeregfile_128x64``) does not pass. Its detailed

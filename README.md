@@ -100,10 +100,12 @@ of margin, as the known issues list. The other six units keep 200 ps.
 Layout runs unit by unit from one configuration and SDC. The control unit,
 initiator, target front end and target memory engine, each under 100,000
 cells after synthesis, are laid out at full size, and the other seven units
-in the reduced configuration, in which none has been laid out yet. Only the
-control unit passes every layout criterion. The layout notes give the
-figures of the others, which were taken before their arrays and the post
-and release path changed ([doc/layout.rst](doc/layout.rst)).
+in the reduced configuration. Only the control unit passes every layout
+criterion. Of the reduced layouts only the event unit's has been run, and
+it routes clean and meets timing at both corners, but its equivalence
+check gave no answer. The layout notes give the figures of the others,
+which were taken before their arrays and the post and release path changed
+([doc/layout.rst](doc/layout.rst)).
 
 ## Layout
 
