@@ -5,13 +5,16 @@ Each unit is placed and routed on its own in the stock OpenROAD flow with
 the ASAP7 platform, at the clock of the requirements, 2.5 ns (400 MHz) on
 ``clk_i``. The flow runs from one settings file, ``syn/pnr/config.mk``, and
 one constraints file, ``syn/pnr/trm_layout.sdc``, for every unit. The whole
-block, at about half a million cells, is past the 40,000 cells up to which
+block, at about 1.7 million cells, is past the 40,000 cells up to which
 it would be laid out whole, so it is laid out unit by unit. It is
 synthesized and timed at full size by ``make synth``, as described in
 Synthesis and timing. A unit of up to 100,000 cells is laid out at full
-size. The atomic unit, the ordering unit and the front end are larger and
-take too long at full size on a shared machine, so they are laid out in the
-reduced configuration (``TRM_SMALL``).
+size. The front end, the ordering unit, the tracker, the atomic unit, the
+counter unit, the event unit and the host port are larger and take too long
+at full size on a shared machine, so they are laid out in the reduced
+configuration (``TRM_SMALL``). The layout make file holds the two lists,
+and ``make pnr-report`` fails a unit of the full-size list that synthesis
+takes past 100,000 cells.
 
 After routing, the routed netlist of each unit is proved equal to the unit's
 sources by the equivalence check. The tools and their versions are listed in
@@ -229,17 +232,18 @@ You can run another top-level test on the reduced netlist with ``make
 gate-top GATE_TEST=<name> GATE_SEED=<seed>``, and add ``-o gate-syn-small``
 to reuse the netlist of the last run.
 
-Both tests pass on the netlists that ``make synth-trm_rma`` and ``make
-gate-test`` wrote from the sources of commit ``6746038``, which this branch
-does not change. The full-size block netlist has
-882,577 cells. In ``gate_reset``, 25 control outputs are unknown before the
-reset and every control output is known for the 200 cycles after it. The
-reduced block netlist has 516,691 cells, and ``gate_put_single`` completes
-its put with all four engines as netlists. Its synthesis missed the clock by
-5.0 ps at one endpoint, which does not affect a test without timing.
-Nine more top-level tests were run on the same reduced netlist with
-``make gate-top -o gate-syn-small`` and the seeds of the test list, and all
-pass:
+Both tests passed on the netlists that ``make synth-trm_rma`` and ``make
+gate-test`` wrote from the sources of commit ``6746038``, when the
+full-size block netlist had 882,577 cells. In ``gate_reset``, 25 control
+outputs were unknown before the reset and every control output was known
+for the 200 cycles after it. The reduced block netlist had 516,691 cells,
+and ``gate_put_single`` completed its put with all four engines as
+netlists. Its synthesis missed the clock by 5.0 ps at one endpoint, which
+does not affect a test without timing. Neither test has been run on the
+block as it is now, which synthesizes to 1,658,982 cells at full size.
+Nine more top-level tests were run on the reduced netlist of ``6746038``
+with ``make gate-top -o gate-syn-small`` and the seeds of the test list, and
+all passed:
 
 .. list-table::
    :header-rows: 1
@@ -367,6 +371,33 @@ units the hints of the synthesis stages were read as data only. The stuck
 step is therefore the proof of the synthesized netlist against the sources,
 which does not depend on layout.
 
+The event unit now has 103,660 cells after synthesis (``make
+synth-trm_event`` at ``15b8dbd``), past the limit of a full-size layout, so
+it is laid out in the reduced configuration. ``make pnr-trm_event`` at
+``f32eef6``, with the sources of ``cd8c7e2``, synthesized it to 22,966
+cells with no macros. It routes with no DRC violation and every net routed,
+and it meets setup and hold at both corners:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells, routed
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+   * - 27,223
+     - 3,907
+     - 484.0
+     - 46.1
+     - 714.5
+     - 21.3
+
+It fails on equivalence only. The sources step ended without an answer
+(exit 2) when its budget ran out after 1,197 s, so the layout step was not
+run.
+
 The tracker (sources at ``ea353da``, 61,304 cells after synthesis, 113
 macros, 104 of them ``fakeregfile_128x64``) does not pass. Its detailed
 routing ended after four rounds with 2,893 violations, where the first
@@ -377,9 +408,11 @@ of the same settings had been stopped in its third routing iteration. Almost
 every violation lies at a macro's pin edge: via spacing on V4, line-end
 spacing on M4 and M5, and 244 shorts on M4. The router reports that they do
 not move and names too many wires over the macros as the cause. The macros
-fill 24% of the core at 30% utilization. The next things to try are a
-larger die with wider channels between the macros, or the reduced
-configuration, and neither was run.
+fill 24% of the core at 30% utilization. A larger die with wider channels
+between the macros was not tried. The tracker now has 245,154 cells after
+synthesis (``make synth-trm_tracker`` at ``15b8dbd``), past the limit of a
+full-size layout, so it is laid out in the reduced configuration, which has
+not been run.
 
 The initiator (sources at ``6d6ffdb``, now 35,068 cells after synthesis,
 with 17 macros) does not pass. With the router's default seed, its detailed
@@ -434,14 +467,14 @@ unit below has been run:
      - passed layout in the first attempt, equivalence gave no answer, not
        run again
    * - ``trm_counter``
-     - full
-     - synthesized (48,193 cells, 208 ``fakeregfile_128x64`` macros), layout
-       stopped in placement for lack of time, and the initiator run in its
-       place. It holds more macros than the tracker, which did not route
-       clean.
+     - reduced
+     - not run in the reduced configuration. At full size it was
+       synthesized for layout (48,193 cells, 208 ``fakeregfile_128x64``
+       macros) before its slot state and queues moved to flops, and that
+       layout stopped in placement for lack of time.
    * - ``trm_host_port``
-     - full
-     - not run
+     - reduced
+     - not run, 136,322 cells at full size
    * - ``trm_atomic``
      - reduced
      - not run
