@@ -27,8 +27,9 @@ module trm_fifo #(
   logic [PtrWidth-1:0] write_ptr_q, write_ptr_d;
   logic [PtrWidth-1:0] read_ptr_q, read_ptr_d;
   logic [CountWidth-1:0] count_q, count_d;
+  logic [CountWidth-1:0] count_plus, count_minus;
   logic push, pop;
-  logic ready_q;
+  logic ready_q, ready_d;
 
   // Handshakes, with ready low until the first edge after reset
   assign in_ready_o = ready_q;
@@ -39,6 +40,10 @@ module trm_fifo #(
   assign count_o = count_q;
 
   // Advance pointers and count
+  // The sums come from the register alone, so that a late pop only selects
+  assign count_plus  = count_q + 1'b1;
+  assign count_minus = count_q - 1'b1;
+
   always_comb begin
     write_ptr_d = write_ptr_q;
     read_ptr_d = read_ptr_q;
@@ -55,10 +60,23 @@ module trm_fifo #(
         read_ptr_d = (read_ptr_q == LastPtr) ? '0 : read_ptr_q + 1'b1;
       end
       if (push && !pop) begin
-        count_d = count_q + 1'b1;
+        count_d = count_plus;
       end else if (pop && !push) begin
-        count_d = count_q - 1'b1;
+        count_d = count_minus;
       end
+    end
+  end
+
+  // Decide the next ready from compares of the register, not from the sum
+  always_comb begin
+    if (flush_i) begin
+      ready_d = 1'b1;
+    end else if (push && !pop) begin
+      ready_d = (count_q != FullCount - 1'b1);
+    end else if (pop && !push) begin
+      ready_d = 1'b1;
+    end else begin
+      ready_d = (count_q != FullCount);
     end
   end
 
@@ -72,7 +90,7 @@ module trm_fifo #(
       write_ptr_q <= write_ptr_d;
       read_ptr_q <= read_ptr_d;
       count_q <= count_d;
-      ready_q <= (count_d != FullCount);
+      ready_q <= ready_d;
     end
   end
 
@@ -90,6 +108,7 @@ module trm_fifo #(
 `endif
 
   `TRM_ASSERT(NoPushWhenFull_A, push |-> (count_q != FullCount))
+  `TRM_ASSERT(ReadyOnlyWithRoom_A, ready_q |-> (count_q != FullCount))
   `TRM_ASSERT(NoPopWhenEmpty_A, pop |-> (count_q != '0))
   // verilator lint_off CMPCONST
   `TRM_ASSERT(CountInRange_A, count_q <= FullCount)

@@ -109,6 +109,8 @@ module trm_host_port_read
   // Request side
   rd_count_t count_q[NumRdClients];
   rd_count_t shared_q;
+  logic shared_up_q;
+  logic shared_down_q;
   rd_count_t total_q;
   logic [NumRdClients-1:0] below_reserve;
   logic [NumRdClients-1:0] above_reserve;
@@ -203,7 +205,10 @@ module trm_host_port_read
   // Offer requests that find a tag in their reserve or the shared rest
   // The clock enable qualifies only the ports. The unit clock stops whenever
   // the enable is low, and the enable arrives late in the cycle.
-  assign shared_room = (shared_q != SharedLimit);
+  // The shared count steps a cycle after its borrow, so the check adds the
+  // step still pending, to keep the arbiters off the count's adder
+  assign shared_room = !((shared_q == SharedLimit) && !shared_down_q)
+                       && !((shared_q == SharedLimit - 1'b1) && shared_up_q);
   assign fresh_left = !fresh_q[RdIdW];
   assign id_avail = fresh_left || free_valid;
 
@@ -602,10 +607,20 @@ module trm_host_port_read
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      shared_up_q <= 1'b0;
+      shared_down_q <= 1'b0;
+    end else begin
+      shared_up_q <= (borrow_up != '0) && (borrow_down == '0);
+      shared_down_q <= (borrow_down != '0) && (borrow_up == '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       shared_q <= '0;
-    end else if ((borrow_up != '0) && (borrow_down == '0)) begin
+    end else if (shared_up_q) begin
       shared_q <= shared_plus;
-    end else if ((borrow_down != '0) && (borrow_up == '0)) begin
+    end else if (shared_down_q) begin
       shared_q <= shared_minus;
     end
   end
@@ -626,7 +641,7 @@ module trm_host_port_read
   end
 
   assign reads_outstanding_o = total_q;
-  assign idle_o = (ar_count == '0) && (total_q == '0) && !r_valid && !d_valid_q && (out_valid == '0)
+  assign idle_o = (ar_count == '0) && (total_q == '0) && !shared_up_q && !shared_down_q && !r_valid && !d_valid_q && (out_valid == '0)
       && !error_beat_q;
 
   // Checks
@@ -655,7 +670,9 @@ module trm_host_port_read
 
   `TRM_ASSERT(RobFitsIds_A, RobBeats == RdIds * BeatsPerId)
   `TRM_ASSERT(ReservesWithinHalf_A, 2 * reserved_total() <= RdIds)
-  `TRM_ASSERT(SharedMatchesCounts_A, 32'(shared_q) == borrowed_sum)
+  `TRM_ASSERT(SharedMatchesCounts_A,
+              32'(shared_q) + 32'(shared_up_q) - 32'(shared_down_q) == borrowed_sum)
+  `TRM_ASSERT(SharedStepsApart_A, !(shared_up_q && shared_down_q))
   `TRM_ASSERT(TotalMatchesCounts_A, 32'(total_q) == count_sum)
   `TRM_ASSERT(TagsAddUp_A, 32'(total_q) + 32'(free_count) + (RdIds - 32'(fresh_q)) == RdIds)
   `TRM_ASSERT(FreeNoOverflow_A, free_push |-> free_ready)
