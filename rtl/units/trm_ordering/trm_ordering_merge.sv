@@ -241,7 +241,26 @@ module trm_ordering_merge
     `TRM_ASSERT(SpillBehindMain_A, spill_valid |-> main_valid_q)
     `TRM_ASSERT(CountMatches_A,
                 32'(count_q) == 32'(main_valid_q) + 32'(spill_count))
-    `TRM_ASSERT(OutputHeld_A, (main_valid_q && !out_ready[k]) |=> (main_valid_q && $stable(main_q)))
+    // Compare with a copy taken by the unit's own flops, because a ready from
+    // another gated unit can be sampled after that unit's edge in some simulators
+`ifndef SYNTHESIS
+    logic held_q;
+    trm_cpl_t held_cpl_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q <= 1'b0;
+      end else begin
+        held_q <= main_valid_q && !take;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      held_cpl_q <= main_q;
+    end
+`endif
+
+    `TRM_ASSERT(OutputHeld_A, held_q |-> (main_valid_q && (main_q == held_cpl_q)))
   end
 
   assign ctr_in_ready = out_in_ready[OutCtr];
