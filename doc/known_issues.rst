@@ -377,54 +377,50 @@ Targets missed
 --------------
 
 * The counter unit, synthesized alone (``make synth-trm_counter`` at
-  ``15b8dbd``), meets 2.5 ns by 139.7 ps, short of the 200 ps kept as margin
-  for layout. Its 33 endpoints under 200 ps are next links
+  ``da4c6f0``), meets 2.5 ns by 94.2 ps, short of the 200 ps kept as margin
+  for layout. Its 922 endpoints under 200 ps are next links
   (``u_slots.next_q``), from the picked queue's register
   (``u_slots.pick_queue_q``) through the pop and the other list changes of
-  the same cycle, and slot states (``u_slots.state_q``), the worst of them
-  from the walker's entry (``u_walker.entry_q``). Runs of earlier versions
-  of the same logic met 2.5 ns by 88.1 ps to 190.5 ps on these paths, so
-  their margin is not settled. The unit grew from 9,898 to 75,141
-  registers, nearly all of them the link, slot, released list and queue
-  flops.
+  the same cycle. Runs of the same logic met 2.5 ns by 88.1 ps to 190.5 ps
+  on these paths (139.7 ps at ``15b8dbd``), so their margin is not settled.
+  The unit grew from 9,898 to 75,141 registers, nearly all of them the link,
+  slot, released list and queue flops.
 * The fence latency is exactly 6 cycles (``fence_latency``), with no margin.
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
 * The front end, synthesized alone (``make synth-trm_frontend`` at
-  ``15b8dbd``), misses 2.5 ns by 47.2 ps at two endpoints, bits 8 and 7 of
-  the credit count (``credits_q``), on paths from the clock enable input
-  ``clk_en_i``. They start at the input budget of 750 ps, which is stricter
-  than the register of the control unit that drives this input in the
-  block. Its 234 endpoints under 200 ps lie mostly in the issue stage's
-  ready flags (``u_issue.issuable_q``, 145 endpoints, from the give-back
-  queue register ``u_issue.giveback_queue_q``) and the fetch stage's
-  registers (``u_fetch``).
+  ``da4c6f0``), meets 2.5 ns by 61.2 ps, short of the 200 ps margin, with 43
+  endpoints under 200 ps, the worst from the give-back queue register
+  (``u_issue.giveback_queue_q``) to the issue stage's epoch
+  (``u_issue.b_epoch_q``). The run at ``15b8dbd``, with nearly the same logic,
+  missed 2.5 ns by 47.2 ps at two bits of the credit count (``credits_q``),
+  on paths from the clock enable input under its 750 ps input budget, so the
+  unit's timing is not settled.
 * The ordering unit, synthesized alone (``make synth-trm_ordering`` at
-  ``15b8dbd``), meets 2.5 ns by 115.3 ps, against 151.0 ps for the same
-  script before post-room credits were kept per queue, and short of the
-  200 ps kept as margin for layout. Its 97 endpoints under 200 ps are the open post counts
-  (``u_posts.open_q``), from the completion stage's queue register through
-  the decision and the post it sends, and the release register
-  (``u_issue.release_q``), from the tracker's completion. The unit grew to
-  39,348 square microns and 42,896 registers.
+  ``da4c6f0``), meets 2.5 ns by 150.9 ps, short of the 200 ps kept as margin
+  for layout, with 44 endpoints under 200 ps, the worst from the retired
+  count's known flag (``u_counts.retired_known_q``) to the parking slot state
+  (``u_park.state_q``). The run at ``15b8dbd`` met it by 115.3 ps at the open
+  post counts (``u_posts.open_q``). The unit has 43,420 registers.
 * The block (``make synth-trm_rma`` at ``15b8dbd``) meets 2.5 ns by
   64.5 ps, short of the 200 ps margin, with 229 endpoints under 200 ps: 164
   in the counter unit, 42 in the front end, 22 in the ordering unit and 1 in
   the atomic unit. Its worst path lies in the front end's fetch stage, from
-  ``u_fetch.f2_queue_q`` to ``u_fetch.f1_producer_q``.
+  ``u_fetch.f2_queue_q`` to ``u_fetch.f1_producer_q``. The block was not
+  synthesized again after the write response, payload hold and failed-node
+  map changes.
 * The target front end, synthesized alone (``make synth-trm_target_frontend``
-  at ``15b8dbd``), meets 2.5 ns by 154.3 ps, short of the 200 ps margin, at
-  three bits of the request's last byte in the check pipeline
+  at ``da4c6f0``), meets 2.5 ns by 155.4 ps, short of the 200 ps margin, at
+  two bits of the request's last byte in the check pipeline
   (``u_check.entry_last_q``), from the lookup address
   (``u_check.lookup_addr_q``).
-* The host port, synthesized alone (``make synth-trm_host_port`` at
-  ``15b8dbd``), meets 2.5 ns by 16.9 ps, short of the 200 ps margin. Its
-  five endpoints under 200 ps start at a read request valid input
-  (``rd_req_valid_i``) and end at a read request ready output
-  (``rd_req_ready_o``) and at the shared read counts (``u_read.shared_q``).
-  The path to the ready output runs from an input to an output of the unit,
-  so it has only the 1,000 ps that the two port budgets leave.
+* The target memory engine, synthesized alone
+  (``make synth-trm_target_memory`` at ``da4c6f0``), meets 2.5 ns by
+  51.1 ps, short of the 200 ps margin, with 38 endpoints under 200 ps, the
+  worst from the head of the done queue (``u_put.u_resp.u_done_fifo``), which
+  now holds an entry for each of the 128 write segments, to its own ready
+  register.
 * A response header can wait for its entry bank, up to three cycles in the
   unit tests, while a write-back goes to a bank whose write buffer is full
   or a record has waited for its bank. An acknowledgement that meets such a

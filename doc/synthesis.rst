@@ -166,115 +166,115 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - Estimate slack
      - Commit
    * - ``trm_ctrl``
-     - 1,696
-     - 269
-     - 246
+     - 1,686
+     - 270
+     - 249
      - 0
-     - 861.8
+     - 813.4
      - 0
      - 0
-     - 944.1
-     - ``15b8dbd``
+     - 846.9
+     - ``da4c6f0``
    * - ``trm_frontend``
-     - 258,014
+     - 255,927
      - 45,474
-     - 43,466
+     - 43,405
      - 22
-     - -47.2
-     - 2
-     - 234
-     - 2.1
-     - ``15b8dbd``
+     - 61.2
+     - 0
+     - 43
+     - 2.3
+     - ``da4c6f0``
    * - ``trm_ordering``
-     - 209,580
-     - 42,896
-     - 39,348
+     - 208,088
+     - 43,420
+     - 39,469
      - 32
-     - 115.3
+     - 150.9
      - 0
-     - 97
-     - 12.9
-     - ``15b8dbd``
+     - 44
+     - 3.5
+     - ``da4c6f0``
    * - ``trm_tracker``
-     - 245,154
-     - 66,958
-     - 61,693
+     - 260,911
+     - 71,326
+     - 63,992
      - 9
-     - 248.2
+     - 331.5
      - 0
      - 0
-     - 34.4
-     - ``15b8dbd``
+     - 18.6
+     - ``da4c6f0``
    * - ``trm_initiator``
-     - 34,860
+     - 34,813
      - 8,304
-     - 8,353
+     - 8,351
      - 17
-     - 213.7
+     - 228.5
      - 0
      - 0
-     - 14.4
-     - ``15b8dbd``
+     - 25.9
+     - ``da4c6f0``
    * - ``trm_target_frontend``
-     - 48,495
+     - 48,637
      - 11,268
-     - 34,131
+     - 34,133
      - 8
-     - 154.3
+     - 155.4
      - 0
-     - 3
-     - 89.1
-     - ``15b8dbd``
+     - 2
+     - 98.6
+     - ``da4c6f0``
    * - ``trm_target_memory``
-     - 79,465
-     - 19,865
-     - 39,022
+     - 87,438
+     - 22,696
+     - 40,411
      - 10
-     - 275.2
+     - 51.1
      - 0
-     - 0
-     - 116.9
-     - ``15b8dbd``
+     - 38
+     - 28.6
+     - ``da4c6f0``
    * - ``trm_atomic``
-     - 135,923
-     - 27,332
-     - 22,428
-     - 12
-     - 239.1
+     - 150,682
+     - 31,248
+     - 24,030
+     - 10
+     - 210.6
      - 0
      - 0
-     - 31.4
-     - ``15b8dbd``
+     - 62.8
+     - ``da4c6f0``
    * - ``trm_counter``
-     - 423,036
+     - 421,019
      - 75,141
-     - 109,740
+     - 109,630
      - 184
-     - 139.7
+     - 94.2
      - 0
-     - 33
-     - 36.2
-     - ``15b8dbd``
+     - 922
+     - 9.7
+     - ``da4c6f0``
    * - ``trm_event``
-     - 103,660
+     - 103,618
      - 20,607
-     - 16,854
+     - 16,853
      - 1
-     - 204.9
+     - 201.3
      - 0
      - 0
-     - 41.7
-     - ``15b8dbd``
+     - 87.4
+     - ``da4c6f0``
    * - ``trm_host_port``
-     - 136,322
-     - 34,952
-     - 41,769
+     - 165,988
+     - 42,684
+     - 46,004
      - 8
-     - 16.9
+     - 313.0
      - 0
-     - 5
-     - 46.2
-     - ``15b8dbd``
+     - 0
+     - 43.0
+     - ``da4c6f0``
    * - ``trm_rma``
      - 1,658,982
      - 349,280
@@ -286,15 +286,19 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 97.6
      - ``15b8dbd``
 
-The block meets 2.5 ns by 64.5 ps. Its reset release is timed from the
-reset synchronizer's second register (``u_rst_sync.stage_q[1]``) through
-the reset net, which reaches 101,469 reset pins, and its latest recovery
-path meets the clock by 2,107.0 ps. The front end misses 2.5 ns alone by
-47.2 ps at two endpoints, on paths from its clock enable input under the
-30% input budget. Every other unit meets 2.5 ns alone. The ordering unit,
-the target front end, the counter unit and the host port meet it by less
-than 200 ps, and the control unit, tracker, initiator, target memory engine,
-atomic unit and event unit keep 200 ps. The known issues list each miss.
+The block meets 2.5 ns by 64.5 ps at ``15b8dbd``, before the write
+response, payload hold and failed-node map changes, and was not synthesized
+again after them. Its reset release is timed from the reset synchronizer's
+second register (``u_rst_sync.stage_q[1]``) through the reset net, which
+reaches 101,469 reset pins, and its latest recovery path meets the clock by
+2,107.0 ps. At ``da4c6f0`` every unit meets 2.5 ns alone. The front end, the
+ordering unit, the target front end, the target memory engine and the counter
+unit meet it by less than 200 ps, and the control unit, tracker, initiator,
+atomic unit, event unit and host port keep 200 ps. The known issues list each
+unit short of the margin. The front end missed 2.5 ns by 47.2 ps at
+``15b8dbd`` on paths from its clock enable input, and the counter unit met it
+by 139.7 ps there, with few changes to either since, which shows how far the
+slack of these units moves between runs.
 
 Paths changed for margin
 ------------------------
@@ -447,37 +451,37 @@ clock, at the commit of its row in the results.
      - Slack
      - Endpoints under 200 ps
    * - ``trm_frontend``
-     - ``clk_en_i``
-     - ``credits_q[8]``
-     - -47.2
-     - 234
+     - ``u_issue.giveback_queue_q[1]``
+     - ``u_issue.b_epoch_q[1]``
+     - 61.2
+     - 43
    * - ``trm_ordering``
-     - ``u_counts.c1_queue_q[2]``
-     - ``u_posts.open_q[1869]``
-     - 115.3
-     - 97
+     - ``u_counts.retired_known_q``
+     - ``u_park.state_q[29]``
+     - 150.9
+     - 44
    * - ``trm_target_frontend``
      - ``u_check.lookup_addr_q[12]``
      - ``u_check.entry_last_q[62]``
-     - 154.3
-     - 3
+     - 155.4
+     - 2
+   * - ``trm_target_memory``
+     - ``u_put.u_resp.u_done_fifo.head_q``
+     - ``u_put.u_resp.u_done_fifo.ready_q``
+     - 51.1
+     - 38
    * - ``trm_counter``
-     - ``u_walker.entry_q[443]``
-     - ``u_slots.state_q[1354]``
-     - 139.7
-     - 33
-   * - ``trm_host_port``
-     - ``rd_req_valid_i[1]``
-     - ``rd_req_ready_o[3]``
-     - 16.9
-     - 5
+     - ``u_slots.pick_queue_q[5]``
+     - ``u_slots.next_q[2660]``
+     - 94.2
+     - 922
    * - ``trm_rma``
      - ``u_frontend.u_fetch.f2_queue_q[4]``
      - ``u_frontend.u_fetch.f1_producer_q[13]``
      - 64.5
      - 229
 
-In the block, 164 of the endpoints under 200 ps lie in the counter unit, 42
+In the block at ``15b8dbd``, 164 of the endpoints under 200 ps lie in the counter unit, 42
 in the front end, 22 in the ordering unit and 1 in the atomic unit.
 
 Notes from synthesis
