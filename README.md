@@ -92,12 +92,12 @@ and the engine-to-engine tests join engines that are all this design, with
 
 Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
-[doc/synthesis.rst](doc/synthesis.rst). In the runs recorded there, the
-block meets 2.5 ns by 64.5 ps, with its reset release timed, short of the
-200 ps margin. The front end
-misses 2.5 ns alone by 47.2 ps at two endpoints, and the ordering unit,
-target front end, counter unit and host port meet it with less than 200 ps
-of margin, as the known issues list. The other six units keep 200 ps.
+[doc/synthesis.rst](doc/synthesis.rst). In the latest unit runs recorded
+there, every unit meets 2.5 ns alone, and the front end, ordering unit,
+target front end, target memory engine and counter unit keep less than
+200 ps of margin, as the known issues list. The block met 2.5 ns by 64.5 ps,
+with its reset release timed, in a run before the latest changes to the
+write response path, and was not synthesized again.
 Layout runs unit by unit from one configuration and SDC. The control unit,
 initiator, target front end and target memory engine, each under 100,000
 cells after synthesis, are laid out at full size, and the other seven units
