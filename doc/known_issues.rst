@@ -403,13 +403,12 @@ Targets missed
   count's known flag (``u_counts.retired_known_q``) to the parking slot state
   (``u_park.state_q``). The run at ``15b8dbd`` met it by 115.3 ps at the open
   post counts (``u_posts.open_q``). The unit has 43,420 registers.
-* The block (``make synth-trm_rma`` at ``15b8dbd``) meets 2.5 ns by
-  64.5 ps, short of the 200 ps margin, with 229 endpoints under 200 ps: 164
-  in the counter unit, 42 in the front end, 22 in the ordering unit and 1 in
-  the atomic unit. Its worst path lies in the front end's fetch stage, from
-  ``u_fetch.f2_queue_q`` to ``u_fetch.f1_producer_q``. The block was not
-  synthesized again after the write response, payload hold and failed-node
-  map changes.
+* The block (``make synth-trm_rma`` at ``c5d507a``) meets 2.5 ns by
+  39.8 ps, short of the 200 ps margin, with 635 endpoints under 200 ps: 532
+  in the counter unit, 67 in the ordering unit, 34 in the front end and 2 in
+  the tracker. Its worst path lies in the front end's issue stage, from the
+  give-back register (``u_issue.giveback_q``) to the epoch of the issue stage
+  (``u_issue.b_epoch_q``).
 * The target front end, synthesized alone (``make synth-trm_target_frontend``
   at ``da4c6f0``), meets 2.5 ns by 155.4 ps, short of the 200 ps margin, at
   two bits of the request's last byte in the check pipeline

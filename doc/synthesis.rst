@@ -276,22 +276,20 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 43.0
      - ``da4c6f0``
    * - ``trm_rma``
-     - 1,658,982
-     - 349,280
-     - 415,507
-     - 303
-     - 64.5
+     - 1,716,455
+     - 366,359
+     - 423,894
+     - 301
+     - 39.8
      - 0
-     - 229
-     - 97.6
-     - ``15b8dbd``
+     - 635
+     - 120.7
+     - ``c5d507a``
 
-The block meets 2.5 ns by 64.5 ps at ``15b8dbd``, before the write
-response, payload hold and failed-node map changes, and was not synthesized
-again after them. Its reset release is timed from the reset synchronizer's
-second register (``u_rst_sync.stage_q[1]``) through the reset net, which
-reaches 101,469 reset pins, and its latest recovery path meets the clock by
-2,107.0 ps. At ``da4c6f0`` every unit meets 2.5 ns alone. The front end, the
+The block meets 2.5 ns by 39.8 ps at ``c5d507a``. Its reset release is
+timed from the reset synchronizer's second register
+(``u_rst_sync.stage_q[1]``) through the reset net to every reset pin, and
+its latest recovery path meets the clock by 2,107.0 ps. At ``da4c6f0`` every unit meets 2.5 ns alone. The front end, the
 ordering unit, the target front end, the target memory engine and the counter
 unit meet it by less than 200 ps, and the control unit, tracker, initiator,
 atomic unit, event unit and host port keep 200 ps. The known issues list each
@@ -476,13 +474,13 @@ clock, at the commit of its row in the results.
      - 94.2
      - 922
    * - ``trm_rma``
-     - ``u_frontend.u_fetch.f2_queue_q[4]``
-     - ``u_frontend.u_fetch.f1_producer_q[13]``
-     - 64.5
-     - 229
+     - ``u_frontend.u_issue.giveback_q``
+     - ``u_frontend.u_issue.b_epoch_q[0]``
+     - 39.8
+     - 635
 
-In the block at ``15b8dbd``, 164 of the endpoints under 200 ps lie in the counter unit, 42
-in the front end, 22 in the ordering unit and 1 in the atomic unit.
+In the block, 532 of the endpoints under 200 ps lie in the counter unit, 67
+in the ordering unit, 34 in the front end and 2 in the tracker.
 
 Notes from synthesis
 --------------------

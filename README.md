@@ -95,9 +95,8 @@ synth`) is described, with its slack per unit, in
 [doc/synthesis.rst](doc/synthesis.rst). In the latest unit runs recorded
 there, every unit meets 2.5 ns alone, and the front end, ordering unit,
 target front end, target memory engine and counter unit keep less than
-200 ps of margin, as the known issues list. The block met 2.5 ns by 64.5 ps,
-with its reset release timed, in a run before the latest changes to the
-write response path, and was not synthesized again.
+200 ps of margin, as the known issues list. The block meets 2.5 ns by
+39.8 ps, with its reset release timed.
 Layout runs unit by unit from one configuration and SDC. The control unit,
 initiator, target front end and target memory engine, each under 100,000
 cells after synthesis, are laid out at full size, and the other seven units
