@@ -228,8 +228,8 @@ Global registers
      - ``ERR_INFO``
      - RO
      - 0
-     - unit-specific detail of the captured error (queue number for a command
-       fetch error, node for a failed destination, tag otherwise)
+     - detail of the captured error, as the table of captured errors below
+       gives it
    * - ``0x28``
      - ``ERR_COUNT``
      - RO
@@ -1419,8 +1419,8 @@ Destination failure
 ~~~~~~~~~~~~~~~~~~~
 
 After node N is marked failed, by the transport or by ``FAIL_SET``, every
-operation to N that has not completed completes with ``DEST_FAILED``, and every
-later operation to N completes with ``DEST_FAILED`` without sending a packet.
+operation to N that has not completed completes with ``DEST_FAILED``, or with
+the error status it has already seen, and every later operation to N completes with ``DEST_FAILED`` without sending a packet.
 After ``FAIL_SET``, an operation that was already issued can still send its
 packet after it has completed with ``DEST_FAILED``. The transport delivers it
 unless it has declared the node failed, so its data can land at N after the
