@@ -110,15 +110,24 @@ Unit streams
      - The tag and generation of every put that ends in the tracker's issue
        stage without work (failed destination, or handed over with a status
        other than ``ST_OK``). The initiator takes one in every enabled cycle.
+   * - ``retire``
+     - tracker, ordering unit
+     - ``trm_retire_t``
+     - Ports ``cpl_retire`` at the tracker and ``trk_retire`` at the ordering
+       unit. One per issued operation, when it completes, with the
+       ``count_select`` it was issued with, from a register. It is sent
+       whether or not the completion output has room, and never after the
+       operation's record on ``cpl``. The ordering unit takes one in every
+       enabled cycle.
    * - ``cpl`` (tracker)
      - tracker, ordering unit
      - ``trm_cpl_t``
-     - One per issued operation, when it completes, with the
-       ``count_select`` it was issued with.
+     - The completion record of every operation that ``retire`` has retired,
+       in the same order. The ordering unit uses it only for reports.
    * - ``ctr_cpl``, ``evt_cpl``
      - ordering unit, counter and event units
      - ``trm_cpl_t``
-     - The merged completions in retirement order. Only completions with the
+     - The merged completions in the order the merge takes them. Only completions with the
        counter enable bit go to the counter unit, and never that of a counter
        add or set (a cancelled one). Only failures, completions that ask for
        an event and queue-level events go to the event unit.
@@ -801,11 +810,11 @@ behind a fenced entry before a quiet's switch therefore retires from the count
 that the quiet waits for.
 
 A parked quiet or fence whose count reaches zero is offered to the completion
-merge in the next cycle. The merge takes it ahead of tracker completions once
-the decision stage's completion FIFO, which may hold an earlier completion of
-its queue, is empty, and the tracker's completion input waits meanwhile, so
-later completions of any queue never hold it. The retirement meets the
-slot's select only in that drained test. A release parked for a drain becomes
+merge in the next cycle. The merge takes it once the records of the
+operations that retired before it have passed (see Retirement) and the
+decision stage's completion FIFO, which may hold an earlier completion of
+its queue, is empty. Later tracker records wait meanwhile, so they never
+hold it. The retirement meets the slot's select only in that drained test. A release parked for a drain becomes
 a candidate for the release register from its registered count alone, so the
 path from the tracker's completion to the release register and the 6-cycle
 fence latency are unchanged.
@@ -814,7 +823,7 @@ Fence release path
 ------------------
 
 A parked operation whose fence clears is released by the ordering unit in the
-cycle after the completion that clears it. Changes to a queue's fenced bits
+cycle after the retirement that clears it. Changes to a queue's fenced bits
 made by the decision stage are written a cycle late and forwarded to the next
 decision, to keep the table read off the 4,096 bits. A fence on an
 overflowed table marks no destination that the table never tracked, so the
@@ -843,6 +852,39 @@ channel is never interrupted, so a released operation that finds one waits
 for its last beat. The tracker records the operation one cycle before the
 header is built, not in the same cycle, because the failed-node check needs
 that cycle.
+
+Retirement
+----------
+
+The tracker tells the ordering unit of every completing operation twice:
+first on ``retire``, which names only the queue, the destination entry and
+the count that the operation joined, and then on ``cpl`` with the whole
+record. The ordering unit lowers its outstanding counts, the counts of its
+parking slots and its open-post counts on ``retire``, which it takes in every
+enabled cycle. A fence or quiet therefore sees an operation complete at the
+same latency whatever the counter and event outputs of the merge hold. The
+records go through the merge as before and keep the order in which the
+operations retired, so the reports of one queue still come in completion
+order.
+
+The tracker loads the retirement register in the cycle after its response
+stage decides that an operation completes, also when that completion then
+waits for room in the two-entry completion buffer. A response is accepted
+only when the response stage moves, so an acknowledgement never waits
+between the port and its retirement. A completion of the failed-node sweep,
+which does not pass the response stage, loads the register when it enters
+the completion buffer. If the register is still full because the ordering
+unit's clock is gated, the response stage and the sweep wait for it.
+
+The ordering unit counts the retirements whose record has not yet arrived,
+at most three (the response stage and the completion buffer). A record is
+never taken while that count is zero, unless its retirement is taken in the
+same cycle. When a drained quiet or fence is first offered to the merge, it
+loads that count into a register of its own, which falls with each record
+taken, and it goes ahead of every later record once the register is zero.
+The records that pass first are exactly those of operations that retired
+before it, because records arrive in retirement order. The unit is not idle
+while the count is above zero.
 
 Triggered posts
 ---------------

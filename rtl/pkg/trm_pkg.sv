@@ -498,6 +498,14 @@ package trm_pkg;
     logic [QueueW-1:0] queue;
   } trm_work_t;
 
+  // retirement of a completing operation, tracker to ordering unit
+  typedef struct packed {
+    logic [QueueW-1:0]    queue;
+    logic [DestSlotW-1:0] dest_slot;
+    logic                 tracked;
+    logic                 count_select;
+  } trm_retire_t;
+
   // completion, tracker and ordering unit to counter and event units
   typedef struct packed {
     trm_event_type_e       event_type;
