@@ -1627,7 +1627,7 @@ target named in the results table of the README.
        cycles) and no other put may hold the read-ahead buffer
    * - quiet bound
      - at the ports of the ordering unit, in its unit testbench: from the
-       cycle in which the tracker's completion of the last operation taken
+       cycle in which the tracker's completion record of the last operation taken
        before a parked quiet, or a parked fence on an overflowed table, is
        accepted to the cycle in which the quiet's or fence's completion is
        first valid on the counter or event output, with both outputs always

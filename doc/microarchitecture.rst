@@ -718,7 +718,7 @@ counts and a select bit that names the current one. An operation that the
 decision stage counts (it issues, or parks to wait for its entry or for a
 drain) joins the current count, and the select goes with it to the tracker in
 ``count_select`` of ``trm_issue_t``. The tracker keeps the bit in the
-operation's entry and returns it in ``count_select`` of ``trm_cpl_t``, so the
+operation's entry and returns it in ``count_select`` of ``trm_retire_t``, so the
 retirement lowers the count that the operation joined, whenever it completes.
 The 16 destination entry counts of a queue are kept once and cover both
 whole-queue counts.
@@ -859,9 +859,9 @@ Retirement
 The tracker tells the ordering unit of every completing operation twice:
 first on ``retire``, which names only the queue, the destination entry and
 the count that the operation joined, and then on ``cpl`` with the whole
-record. The ordering unit lowers its outstanding counts, the counts of its
-parking slots and its open-post counts on ``retire``, which it takes in every
-enabled cycle. A fence or quiet therefore sees an operation complete at the
+record. The ordering unit lowers its outstanding counts and the counts that its
+parking slots, blocked waits and release waits hold on ``retire``, which it
+takes in every enabled cycle. A fence or quiet therefore sees an operation complete at the
 same latency whatever the counter and event outputs of the merge hold. The
 records go through the merge as before and keep the order in which the
 operations retired, so the reports of one queue still come in completion
@@ -882,6 +882,8 @@ never taken while that count is zero, unless its retirement is taken in the
 same cycle. When a drained quiet or fence is first offered to the merge, it
 loads that count into a register of its own, which falls with each record
 taken, and it goes ahead of every later record once the register is zero.
+The decision stage adds no completion of its own while a drained quiet or
+fence is offered, so none can hold it.
 The records that pass first are exactly those of operations that retired
 before it, because records arrive in retirement order. The unit is not idle
 while the count is above zero.
