@@ -20,6 +20,7 @@ module tb_perf;
   localparam int unsigned ErrorEventQueue = 0;
   localparam int unsigned SuccessEventQueue = 1;
   localparam int unsigned EventRingLog2 = 8;
+  localparam int unsigned MaxEventRingLog2 = 14;
   localparam int unsigned SourceBuffers = 16;
   localparam int unsigned AtomicRegion = 1;
 
@@ -309,6 +310,9 @@ module tb_perf;
 
   tb_software sw;
   string scenario;
+
+  // Counter field of every put that asked for a success event, by remote address
+  trm_ctr_ref_t success_event_counter[addr_t];
   bit [15:0] producer[NumQueues];
   addr_t next_remote;
   int unsigned total_posted;
@@ -377,13 +381,15 @@ module tb_perf;
     return cmd;
   endfunction
 
-  // Inline put of a few random bytes at a fresh remote address, counted or with a success event
+  // Inline put of a few random bytes at a fresh remote address, counted, with a success event,
+  // or both
   function automatic addr_t post_inline_put(int unsigned queue, int unsigned dest,
-                                            int unsigned length, bit success_event = 1'b0);
+                                            int unsigned length, bit success_event = 1'b0,
+                                            bit counted_event = 1'b0);
     trm_cmd_t cmd = base_command(OP_PUT_INLINE, dest);
     perf_request_t request;
     if (success_event) begin
-      cmd.counter = '0;
+      if (!counted_event) cmd.counter = '0;
       cmd.flags.event_on_success = 1'b1;
       cmd.event_queue = 8'(SuccessEventQueue);
     end
@@ -401,6 +407,7 @@ module tb_perf;
         payload: cmd.payload
     };
     expect_request(cmd.remote_addr, request);
+    if (success_event) success_event_counter[cmd.remote_addr] = cmd.counter;
     post(queue, cmd);
     return cmd.remote_addr;
   endfunction
@@ -693,18 +700,42 @@ module tb_perf;
     int unsigned worst = 0;
     int unsigned gate_control = 1;
     int unsigned inline_pre_fence = 0;
-    bit success_events = $test$plusargs("success_events");
+    bit counted_events = $test$plusargs("counted_events");
+    bit success_events = $test$plusargs("success_events") || counted_events;
     int unsigned events_expected = 0;
+    int unsigned ring_log2;
+    int unsigned event_ring_log2 = EventRingLog2;
+    int unsigned rounds_over = 0;
     bit [31:0] value;
     void'($value$plusargs("rounds=%d", rounds));
     void'($value$plusargs("post_put_bytes=%d", post_bytes));
     void'($value$plusargs("gate_control=%d", gate_control));
     void'($value$plusargs("inline_pre_fence=%d", inline_pre_fence));
-    setup_engine(1, 6);
+
+    // Size the ring for every round, since the commands are never overwritten
+    ring_log2 = $clog2(rounds * (((inline_pre_fence != 0) ? inline_pre_fence : 3) + 2));
+    if (ring_log2 < 6) ring_log2 = 6;
+    if (ring_log2 > 15) begin
+      tb_error($sformatf("%0d rounds of %0d puts do not fit a ring", rounds, inline_pre_fence));
+      ring_log2 = 15;
+    end
+    setup_engine(1, ring_log2);
     fill_sources();
+
+    // Size the event ring for every success event, so that none is dropped
     if (success_events) begin
-      sw.setup_event_queue(SuccessEventQueue, EventArea + AreaStride, EventRingLog2, 1, 0, 1'b0);
-      tb_info("pre-fence puts ask for an event on success and use no counter");
+      while ((1 << event_ring_log2) < rounds * inline_pre_fence) event_ring_log2++;
+      if (event_ring_log2 > MaxEventRingLog2) begin
+        tb_error($sformatf(
+                 "%0d success events do not fit the event ring area", rounds * inline_pre_fence));
+        event_ring_log2 = MaxEventRingLog2;
+      end
+      sw.setup_event_queue(SuccessEventQueue, EventArea + AreaStride, event_ring_log2, 1, 0, 1'b0);
+      tb_info($sformatf(
+              "pre-fence puts ask for an event on success and %s, event ring of %0d",
+              counted_events ? "count on the counter" : "use no counter",
+              1 << event_ring_log2
+              ));
     end
     sw.read_reg(sw.window_addr(WIN_GLOBAL, RegGateControl), value);
     if (value[0] != 1'b1) tb_error("GATE_CONTROL does not allow clock gating after reset");
@@ -722,6 +753,8 @@ module tb_perf;
       addr_t earlier[$];
       addr_t later;
       longint unsigned last_ack = 0;
+      longint unsigned held_cycles = 0;
+      longint unsigned last_held = 0;
       trm_cmd_t cmd;
       int latency;
 
@@ -732,7 +765,7 @@ module tb_perf;
       tracing = 1'b1;
       for (int unsigned k = 0; k < pre_fence; k++) begin
         if (inline_pre_fence != 0) begin
-          earlier.push_back(post_inline_put(0, Dest, 8, success_events));
+          earlier.push_back(post_inline_put(0, Dest, 8, success_events, counted_events));
           if (success_events) events_expected++;
         end else if ((round + k) % 2 == 0) begin
           earlier.push_back(post_inline_put(0, Dest, 8));
@@ -754,15 +787,22 @@ module tb_perf;
         if (!ack_cycle.exists(earlier[k])) begin
           tb_error($sformatf(
                    "round %0d: pre-fence put to 0x%0h was not acknowledged", round, earlier[k]));
-        end else if (ack_cycle[earlier[k]] > last_ack) begin
-          last_ack = ack_cycle[earlier[k]];
+        end else begin
+          held_cycles += ack_cycle[earlier[k]] - ack_offer_cycle[earlier[k]];
+          if (ack_cycle[earlier[k]] > last_ack) begin
+            last_ack  = ack_cycle[earlier[k]];
+            last_held = ack_cycle[earlier[k]] - ack_offer_cycle[earlier[k]];
+          end
         end
       end
       latency = int'(header_cycle[later]) - int'(last_ack);
+
+      // Report how long the engine held the acknowledgements, which the definition leaves out
       tb_info($sformatf(
               {
                 "round %0d: %0d puts before the fence, last acknowledgement in cycle %0d, ",
                 "post-fence header in cycle %0d, latency %0d cycles, margin %0d, ",
+                "acknowledgements held %0d cycles in all and the last one %0d, ",
                 "enables dropped in the round %b"
               },
               round,
@@ -771,6 +811,8 @@ module tb_perf;
               header_cycle[later],
               latency,
               int'(FenceLatencyTarget) - latency,
+              held_cycles,
+              last_held,
               gated_seen
               ));
       if (latency <= 0) begin
@@ -784,42 +826,95 @@ module tb_perf;
         tb_error($sformatf(
                  "round %0d: no unit dropped its enable, so gating was not exercised", round));
       end
+      if (latency > int'(FenceLatencyTarget)) begin
+        tb_error($sformatf(
+                 "round %0d: fence latency %0d cycles is above the target of %0d",
+                 round,
+                 latency,
+                 FenceLatencyTarget
+                 ));
+        rounds_over++;
+      end
       if (latency > int'(worst)) worst = latency;
       show_fence_trace(pre_fence);
     end
     tb_info($sformatf(
-            "fence latency: at most %0d cycles over %0d rounds, target at most %0d, margin %0d cycles",
+            {
+              "fence latency: at most %0d cycles over %0d rounds, %0d rounds above the ",
+              "target of at most %0d, margin %0d cycles"
+            },
             worst,
             rounds,
+            rounds_over,
             FenceLatencyTarget,
             int'(FenceLatencyTarget) - int'(worst)
             ));
-    if (worst > FenceLatencyTarget) begin
-      tb_error($sformatf(
-               "fence latency %0d cycles is above the target of %0d", worst, FenceLatencyTarget));
-    end
     drain_and_check(20000);
-    if (success_events) check_success_events(events_expected);
+    if (success_events) check_success_events(events_expected, event_ring_log2);
   endtask
 
-  // One completion event with status OK for every put that asked for one
-  task automatic check_success_events(int unsigned expected);
+  // One completion event with status OK for every put that asked for one, and none dropped
+  task automatic check_success_events(int unsigned expected, int unsigned ring_log2);
     int unsigned found = 0;
-    for (int unsigned slot = 0; slot < (1 << EventRingLog2); slot++) begin
-      trm_event_t entry = trm_event_t'(host_memory[0].read_line(EventArea + AreaStride +
-                                                                  slot * LineBytes));
+    int unsigned seen[addr_t];
+    bit [31:0] value;
+    for (int unsigned slot = 0; slot < (1 << ring_log2); slot++) begin
+      trm_event_t entry = trm_event_t'(host_memory[0].read_line(
+          EventArea + AreaStride + slot * LineBytes
+      ));
       if (!entry.phase) break;
-      if (entry.event_type != EV_COMPLETION || entry.status != ST_OK ||
-          entry.opcode != OP_PUT_INLINE) begin
-        tb_error($sformatf("success event %0d: type %s, status %s, opcode %s", slot,
-                           entry.event_type.name(), entry.status.name(), entry.opcode.name()));
-      end
       found++;
+      if (entry.event_type != EV_COMPLETION || entry.status != ST_OK ||
+          entry.opcode != OP_PUT_INLINE || entry.queue != 0 || entry.length != 8) begin
+        tb_error($sformatf(
+                 "success event %0d: type %s, status %s, opcode %s, queue %0d, length %0d",
+                 slot,
+                 entry.event_type.name(),
+                 entry.status.name(),
+                 entry.opcode.name(),
+                 entry.queue,
+                 entry.length
+                 ));
+        continue;
+      end
+      if (!success_event_counter.exists(entry.remote_addr)) begin
+        tb_error(
+            $sformatf(
+            "success event %0d: remote 0x%0h is no put that asked for one", slot, entry.remote_addr
+            ));
+        continue;
+      end
+      if (entry.counter != 16'(success_event_counter[entry.remote_addr])) begin
+        tb_error($sformatf(
+                 "success event %0d: counter field 0x%0h, the command has 0x%0h",
+                 slot,
+                 entry.counter,
+                 16'(success_event_counter[entry.remote_addr])
+                 ));
+      end
+      seen[entry.remote_addr] = seen.exists(entry.remote_addr) ? seen[entry.remote_addr] + 1 : 1;
+    end
+    foreach (success_event_counter[remote]) begin
+      if (!seen.exists(remote) || seen[remote] != 1) begin
+        tb_error($sformatf(
+                 "put to 0x%0h has %0d success events, expected 1",
+                 remote,
+                 seen.exists(
+                     remote
+                 ) ? seen[remote] : 0
+                 ));
+      end
     end
     tb_info($sformatf("%0d success events for %0d puts that asked for one", found, expected));
     if (found != expected) begin
       tb_error($sformatf("%0d success events written, expected %0d", found, expected));
     end
+
+    // Nothing dropped for want of ring space
+    sw.expect_reg(sw.event_reg(SuccessEventQueue, EqRegProducer), expected, "event PRODUCER");
+    sw.expect_reg(sw.event_reg(SuccessEventQueue, EqRegOverflowCount), 0, "event OVERFLOW_COUNT");
+    sw.read_reg(sw.event_reg(SuccessEventQueue, EqRegStatus), value);
+    if (value[0]) tb_error("the success event queue has its overflow flag set");
   endtask
 
   // Atomic request from an emulated initiator to the engine's word

@@ -324,6 +324,7 @@ module tb_perf_fabric
         automatic trm_pkt_hdr_t hdr = trm_pkt_hdr_t'(ack.data[HdrW-1:0]);
         ack_showing = 1'b1;
         ack_showing_remote = ack.remote;
+        ack_offer_cycle[ack.remote] = perf_cycle + 1;
         ack_showing_tag = hdr.tag.tag;
         rsp_rx_data_o   <= ack.data;
         rsp_rx_keep_o   <= '1;

@@ -26,8 +26,10 @@ package tb_perf_pkg;
   // Time at the ports, counted by the emulator at every clock edge
   longint unsigned perf_cycle;
 
-  // Request and acknowledgement timing by remote address
+  // Request and acknowledgement timing by remote address. An acknowledgement is offered at
+  // the edge in ack_offer_cycle and accepted at the edge in ack_cycle.
   longint unsigned header_cycle[addr_t];
+  longint unsigned ack_offer_cycle[addr_t];
   longint unsigned ack_cycle[addr_t];
 
   // Round trip, from the last request beat accepted to the acknowledgement offered
