@@ -483,12 +483,17 @@ Targets missed
   hold.
 
 * With eight or more completions that ask for an event ahead of a fence, the
-  first post-fence packet leaves 9 cycles after the last pre-fence
-  acknowledgement with clock gating off and 10 with it on, against the 6 of
-  ``fence_latency``. The event unit takes at most two completions in four
-  cycles, so the ordering unit's merge fills behind it and holds the
-  completion that releases the fence. Measured with a local copy of the
-  fence latency measurement, not with a test of the suite.
+  first post-fence packet leaves too late. The event unit takes at most two
+  completions in four cycles, so the ordering unit's merge fills behind it and
+  holds the completion that releases the fence. With clock gating on,
+  ``fence_latency_events_8`` measures 10 cycles in every round, and
+  ``fence_latency_events_16``, ``_16_put``, ``_64`` and ``_counted_16`` measure
+  12 cycles in rounds 0 and 2 and 6 in rounds 1 and 3, against a target of 6.
+  With clock gating off (``+gate_control=0``) the 8-event case measures 8 or
+  9 cycles.
+  With 16 or more events the engine also holds acknowledgements on
+  ``s_axis_rsp``, for 8 to 39 cycles in all in a round, and these cycles fall
+  outside the measured latency.
 
 Checks not rerun
 ----------------
@@ -521,6 +526,15 @@ Checks not rerun
 
 Failing tests
 -------------
+
+.. expected-fail: fence_latency_events_8
+.. expected-fail: fence_latency_events_16
+.. expected-fail: fence_latency_events_16_put
+.. expected-fail: fence_latency_events_64
+.. expected-fail: fence_latency_events_counted_16
+
+* The fence latency tests with 8 to 64 completions that ask for an event
+  ahead of the fence fail, for the reason given under Targets missed.
 
 .. expected-fail: passed_posts_fenced_rate
 
