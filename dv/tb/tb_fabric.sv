@@ -244,6 +244,12 @@ module tb_fabric
       else fabric_dropped++;
     end
     pending[traffic_class][engine] = kept;
+
+    // A test may hold every response to one engine, so that they arrive together
+    if (traffic_class == ClassResponse && knobs.responses_held &&
+        knobs.response_hold_engine == int'(engine)) begin
+      return null;
+    end
     foreach (kept[k]) begin
       if (kept[k].due <= cycle) choices.push_back(k);
     end
