@@ -437,10 +437,11 @@ module tb_trm_rma;
   `include "tb_fault_test.svh"
   `include "tb_hold_test.svh"
   `include "tb_wrsp_test.svh"
+  `include "tb_backlog_test.svh"
 
   // Test
   initial begin
-    tb_wrsp_test test;
+    tb_backlog_test test;
 
     // Power-on reset: high at time zero and low before the first clock edge, so that the
     // asynchronous resets see an edge even from a random start
