@@ -112,6 +112,7 @@ module trm_tracker
   logic sweep_start;
   logic [MapIndexW-1:0] sweep_index;
   logic sweep_active_q;
+  logic sweep_busy;
 
   // Take no transfer until the first cycle after reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -143,7 +144,7 @@ module trm_tracker
       .issue_block_o  (map_block),
       .sweep_start_o  (sweep_start),
       .sweep_index_o  (sweep_index),
-      .sweep_busy_i   (sweep_active_q),
+      .sweep_busy_i   (sweep_busy),
       .active_i       (active_q),
       .idle_o         (map_idle)
   );
@@ -371,6 +372,10 @@ module trm_tracker
   assign rsp_header = rsp_accept && !in_packet_q;
   assign sweep_turn = sweep_active_q && sweep_odd_q && !header_waited_q;
   assign sweep_read = sweep_turn && !r1_stall && !read_block[sweep_ptr_q[0]];
+
+  // Start no sweep until the last step of the one before has been decided,
+  // because a waiting decision reads the sweep's node
+  assign sweep_busy = sweep_active_q || (r1_valid_q && (r1_q.kind == KindSweep));
 
   // Sweep every entry once for the failed node
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -757,6 +762,8 @@ module trm_tracker
   `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_o, cpl_ready_i, cpl_o)
   `TRM_ASSERT(IssueOnlyFreeTag_A, commit |-> !live_q[commit_tag])
   `TRM_ASSERT(CompleteOnlyLive_A, (r1_go && r1.complete) |-> live_q[r1_q.tag])
+  `TRM_ASSERT(R1DecisionHeld_A, r1_stall |=> $stable({r1.complete, r1_cpl.queue, r1_cpl.dest_slot,
+                                                      r1_cpl.tracked, r1_cpl.count_select}))
   `TRM_ASSERT(OneHeaderSlot_A, !(internal_go && rsp_header) && !(internal_go && sweep_read))
   `TRM_ASSERT(ActiveBounded_A, 32'(active_q) <= NumTags)
   `TRM_ASSERT(ActiveCountsLive_A, 32'(active_q) == 32'($countones(live_q)))
