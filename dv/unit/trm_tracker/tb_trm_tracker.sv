@@ -22,6 +22,8 @@ module tb_trm_tracker;
   localparam int unsigned SweepCycles = 4 * NumTags + 200;
   // Cycles from a map read's request to its answer once the map is cleared
   localparam int unsigned MapReadCycles = 16;
+  // Retirements that may be taken ahead of their records
+  localparam int unsigned RetireAheadMax = 3;
 
   typedef enum int {
     TagFree,
@@ -97,6 +99,12 @@ module tb_trm_tracker;
     bit late_fail;
   endclass
 
+  // A retirement taken from the tracker, waiting for its record
+  typedef struct {
+    trm_retire_t fields;
+    int unsigned taken_at;
+  } retirement_t;
+
   // An operation that the tracker holds, as the model sees it
   typedef struct {
     trm_issue_t  issue;
@@ -135,6 +143,9 @@ module tb_trm_tracker;
   logic cpl_valid;
   logic cpl_ready;
   trm_cpl_t cpl;
+  logic cpl_retire_valid;
+  logic cpl_retire_ready;
+  trm_retire_t cpl_retire;
   logic rsp_valid;
   logic rsp_ready;
   trm_axis_t rsp;
@@ -187,56 +198,59 @@ module tb_trm_tracker;
   end
 
   trm_tracker u_dut (
-      .clk_i           (dut_clk),
-      .rst_ni          (rst_n),
-      .clk_en_i        (clk_en),
-      .idle_o          (idle),
-      .err_o           (err),
-      .node_id_i       (node_id),
-      .reg_req_valid_i (reg_req_valid),
-      .reg_req_ready_o (reg_req_ready),
-      .reg_req_i       (reg_req),
-      .reg_rsp_valid_o (reg_rsp_valid),
-      .reg_rsp_o       (reg_rsp),
-      .tag_valid_o     (tag_valid),
-      .tag_ready_i     (tag_ready),
-      .tag_o           (tag),
-      .issue_valid_i   (issue_valid),
-      .issue_ready_o   (issue_ready),
-      .issue_i         (issue),
-      .work_valid_o    (work_valid),
-      .work_ready_i    (work_ready),
-      .work_o          (work),
-      .drop_valid_o    (),
-      .drop_ready_i    (1'b1),
-      .drop_o          (),
-      .cpl_valid_o     (cpl_valid),
-      .cpl_ready_i     (cpl_ready),
-      .cpl_o           (cpl),
-      .rsp_valid_i     (rsp_valid),
-      .rsp_ready_o     (rsp_ready),
-      .rsp_i           (rsp),
-      .fail_valid_i    (fail_valid),
-      .fail_ready_o    (fail_ready),
-      .fail_node_i     (fail_node),
-      .lw_req_valid_o  (lw_req_valid),
-      .lw_req_ready_i  (lw_req_ready),
-      .lw_req_o        (lw_req),
-      .lw_data_valid_o (lw_data_valid),
-      .lw_data_ready_i (lw_data_ready),
-      .lw_data_o       (lw_data),
-      .lw_rsp_valid_i  (lw_rsp_valid),
-      .lw_rsp_ready_o  (lw_rsp_ready),
-      .lw_rsp_i        (lw_rsp),
-      .lock_req_valid_o(lock_req_valid),
-      .lock_req_ready_i(lock_req_ready),
-      .lock_req_o      (lock_req),
-      .lock_gnt_valid_i(lock_gnt_valid),
-      .lock_gnt_ready_o(lock_gnt_ready),
-      .lock_gnt_id_i   (lock_gnt_id),
-      .lock_rel_valid_o(lock_rel_valid),
-      .lock_rel_ready_i(lock_rel_ready),
-      .lock_rel_id_o   (lock_rel_id)
+      .clk_i             (dut_clk),
+      .rst_ni            (rst_n),
+      .clk_en_i          (clk_en),
+      .idle_o            (idle),
+      .err_o             (err),
+      .node_id_i         (node_id),
+      .reg_req_valid_i   (reg_req_valid),
+      .reg_req_ready_o   (reg_req_ready),
+      .reg_req_i         (reg_req),
+      .reg_rsp_valid_o   (reg_rsp_valid),
+      .reg_rsp_o         (reg_rsp),
+      .tag_valid_o       (tag_valid),
+      .tag_ready_i       (tag_ready),
+      .tag_o             (tag),
+      .issue_valid_i     (issue_valid),
+      .issue_ready_o     (issue_ready),
+      .issue_i           (issue),
+      .work_valid_o      (work_valid),
+      .work_ready_i      (work_ready),
+      .work_o            (work),
+      .drop_valid_o      (),
+      .drop_ready_i      (1'b1),
+      .drop_o            (),
+      .cpl_retire_valid_o(cpl_retire_valid),
+      .cpl_retire_ready_i(cpl_retire_ready),
+      .cpl_retire_o      (cpl_retire),
+      .cpl_valid_o       (cpl_valid),
+      .cpl_ready_i       (cpl_ready),
+      .cpl_o             (cpl),
+      .rsp_valid_i       (rsp_valid),
+      .rsp_ready_o       (rsp_ready),
+      .rsp_i             (rsp),
+      .fail_valid_i      (fail_valid),
+      .fail_ready_o      (fail_ready),
+      .fail_node_i       (fail_node),
+      .lw_req_valid_o    (lw_req_valid),
+      .lw_req_ready_i    (lw_req_ready),
+      .lw_req_o          (lw_req),
+      .lw_data_valid_o   (lw_data_valid),
+      .lw_data_ready_i   (lw_data_ready),
+      .lw_data_o         (lw_data),
+      .lw_rsp_valid_i    (lw_rsp_valid),
+      .lw_rsp_ready_o    (lw_rsp_ready),
+      .lw_rsp_i          (lw_rsp),
+      .lock_req_valid_o  (lock_req_valid),
+      .lock_req_ready_i  (lock_req_ready),
+      .lock_req_o        (lock_req),
+      .lock_gnt_valid_i  (lock_gnt_valid),
+      .lock_gnt_ready_o  (lock_gnt_ready),
+      .lock_gnt_id_i     (lock_gnt_id),
+      .lock_rel_valid_o  (lock_rel_valid),
+      .lock_rel_ready_i  (lock_rel_ready),
+      .lock_rel_id_o     (lock_rel_id)
   );
 
   // ---------------------------------------------------------------------------
@@ -264,6 +278,11 @@ module tb_trm_tracker;
   int unsigned min_stall_responses;
   int unsigned rsp_rate;
   int unsigned idle_after_reset;
+  int unsigned ord_gating;
+  int unsigned ord_gate_max;
+  int unsigned retire_latency;
+  int unsigned min_retire_ahead;
+  int unsigned min_swept;
   bit gating;
 
   initial begin
@@ -289,6 +308,11 @@ module tb_trm_tracker;
     if (!$value$plusargs("rsp_rate=%d", rsp_rate)) rsp_rate = 80;
     if (!$value$plusargs("skew=%d", skew_percent)) skew_percent = 0;
     if (!$value$plusargs("idle_after_reset=%d", idle_after_reset)) idle_after_reset = 0;
+    if (!$value$plusargs("ord_gating=%d", ord_gating)) ord_gating = 0;
+    if (!$value$plusargs("ord_gate_max=%d", ord_gate_max)) ord_gate_max = 12;
+    if (!$value$plusargs("retire_latency=%d", retire_latency)) retire_latency = 0;
+    if (!$value$plusargs("min_retire_ahead=%d", min_retire_ahead)) min_retire_ahead = 0;
+    if (!$value$plusargs("min_swept=%d", min_swept)) min_swept = 0;
     gating = $test$plusargs("gating");
     if ($test$plusargs("pending")) begin
       get_percent   = 30;
@@ -333,6 +357,22 @@ module tb_trm_tracker;
   int unsigned bursts_written;
   int unsigned write_errors;
   int unsigned local_done;
+
+  // Ordering side: retirements taken ahead of their records, and the cycle in
+  // which each completing acknowledgement was taken
+  retirement_t retire_ahead[$];
+  int unsigned ack_taken_at[int unsigned];
+  int unsigned retirements;
+  int unsigned retire_ahead_max;
+  int unsigned retire_waits;
+  int unsigned ack_retire_min;
+  int unsigned ack_retire_max;
+  int unsigned ack_record_min;
+  int unsigned ack_checked;
+  int unsigned record_seen_at;
+  bit record_seen;
+  int unsigned ord_gate_left;
+  bit ord_en;
 
   // Entry banks: free tags by the model, hand-outs and accesses held by a bank
   int unsigned skew_percent;
@@ -854,6 +894,64 @@ module tb_trm_tracker;
     local_done++;
   endtask
 
+  // Match a record with the oldest retirement taken, and check that
+  // retirement against the operation that the model completes
+  task automatic check_retirement(int unsigned key);
+    retirement_t oldest;
+    trm_issue_t op;
+    trm_retire_t expected;
+    int unsigned retire_cycles;
+    int unsigned record_cycles;
+    if (retire_ahead.size() == 0) begin
+      report($sformatf("record of ring index %0d taken before its retirement", key));
+      return;
+    end
+    oldest = retire_ahead.pop_front();
+
+    // the fields of the operation as issued
+    if (expect_cpl.exists(key)) begin
+      expected = '{
+          queue: expect_cpl[key].queue,
+          dest_slot: expect_cpl[key].dest_slot,
+          tracked: expect_cpl[key].tracked,
+          count_select: expect_cpl[key].count_select
+      };
+    end else if (expect_local.exists(key)) begin
+      op = expect_local[key].issue;
+      expected = '{
+          queue: op.op.queue,
+          dest_slot: op.dest_slot,
+          tracked: op.tracked,
+          count_select: op.count_select
+      };
+    end else begin
+      return;
+    end
+    if (oldest.fields !== expected) begin
+      report($sformatf(
+             "retirement ahead of ring index %0d: %p, expected %p", key, oldest.fields, expected));
+    end
+
+    // an acknowledgement that completes its operation retires it at once
+    if (ack_taken_at.exists(key)) begin
+      retire_cycles = oldest.taken_at - ack_taken_at[key];
+      record_cycles = record_seen_at - ack_taken_at[key];
+      ack_taken_at.delete(key);
+      ack_checked++;
+      if (retire_cycles < ack_retire_min) ack_retire_min = retire_cycles;
+      if (retire_cycles > ack_retire_max) ack_retire_max = retire_cycles;
+      if (record_cycles < ack_record_min) ack_record_min = record_cycles;
+      if ((retire_latency != 0) && (retire_cycles != retire_latency)) begin
+        report($sformatf(
+               "ring index %0d retired %0d cycles after its acknowledgement, expected %0d",
+               key,
+               retire_cycles,
+               retire_latency
+               ));
+      end
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Clock, reset and gating
   // ---------------------------------------------------------------------------
@@ -940,6 +1038,9 @@ module tb_trm_tracker;
     expect_local.delete();
     local_ops.delete();
     expect_err.delete();
+    retire_ahead.delete();
+    ack_taken_at.delete();
+    record_seen = 1'b0;
     pool.delete();
     data_queue.delete();
     answer_queue.delete();
@@ -975,6 +1076,7 @@ module tb_trm_tracker;
     lock_gnt_valid <= 1'b0;
     lock_gnt_id <= '0;
     lock_rel_ready <= 1'b0;
+    cpl_retire_ready <= 1'b0;
   endtask
 
   // A node marked failed fails every live operation to it, keeping an earlier
@@ -1090,6 +1192,7 @@ module tb_trm_tracker;
     end
     if (int'(hdr.length) >= entry.remaining) begin
       expect_cpl[int'(entry.issue.op.ring_index)] = predict_cpl(entry.issue, entry.status);
+      ack_taken_at[int'(entry.issue.op.ring_index)] = cycle;
       live.delete(index);
       set_free(index);
       tag_gen[index]   = (tag_gen[index] + 1) % (1 << GenW);
@@ -1104,6 +1207,7 @@ module tb_trm_tracker;
         expect_handback[index] = predict_handback(entry.issue, entry.held_bytes);
       end else begin
         expect_cpl[int'(entry.issue.op.ring_index)] = predict_cpl(entry.issue, entry.status);
+        ack_taken_at[int'(entry.issue.op.ring_index)] = cycle;
         live.delete(index);
         set_free(index);
         tag_gen[index]   = (tag_gen[index] + 1) % (1 << GenW);
@@ -1291,9 +1395,16 @@ module tb_trm_tracker;
     end
   endtask
 
+  // Count the cycles that a decided completion waits for room in the
+  // retirement buffer
+  int unsigned retire_holds;
+
   always @(posedge clk) begin
     if (rst_n) begin
       count_bank_holds();
+      if (u_dut.u_cpl.stage_retire && !u_dut.u_cpl.retire_room) begin
+        retire_holds++;
+      end
     end
   end
 
@@ -1303,9 +1414,9 @@ module tb_trm_tracker;
     cycle++;
     if (!rst_n) begin
       drive_idle();
-      if (tag_valid || work_valid || cpl_valid || issue_ready || rsp_ready || fail_ready
-          || reg_req_ready || reg_rsp_valid || lw_req_valid || lw_data_valid || lw_rsp_ready
-          || lock_req_valid || lock_gnt_ready || lock_rel_valid) begin
+      if (tag_valid || work_valid || cpl_valid || cpl_retire_valid || issue_ready || rsp_ready
+          || fail_ready || reg_req_ready || reg_rsp_valid || lw_req_valid || lw_data_valid
+          || lw_rsp_ready || lock_req_valid || lock_gnt_ready || lock_rel_valid) begin
         report("an output is high during reset");
       end
     end else if (finished) begin
@@ -1316,14 +1427,18 @@ module tb_trm_tracker;
       progress = 0;
 
       // outputs of a gated unit stay low
-      if (!clk_en && (tag_valid || work_valid || cpl_valid || issue_ready || rsp_ready
-                      || fail_ready || reg_req_ready || reg_rsp_valid || lw_req_valid
+      if (!clk_en && (tag_valid || work_valid || cpl_valid || cpl_retire_valid || issue_ready
+                      || rsp_ready || fail_ready || reg_req_ready || reg_rsp_valid || lw_req_valid
                       || lw_data_valid || lw_rsp_ready || lock_req_valid || lock_gnt_ready
                       || lock_rel_valid)) begin
         report("an output is high while the clock enable is low");
       end
 
       // nothing may be left inside once the tracker says it is idle
+      if (idle && (retire_ahead.size() != 0)) begin
+        report($sformatf("idle with %0d retirements taken and no record for them",
+                         retire_ahead.size()));
+      end
       if (idle && ((live.size() != 0) || (expect_work.size() != 0) || (expect_cpl.size() != 0)
                    || (expect_err.size() != 0) || (expect_local.size() != 0)
                    || (expect_handback.size() != 0) || (data_queue.size() != 0)
@@ -1482,7 +1597,20 @@ module tb_trm_tracker;
         rsp_beats_left--;
       end
 
-      // completions
+      // retirements, taken in every cycle that the ordering unit is enabled
+      if (cpl_retire_valid && cpl_retire_ready) begin
+        retirements++;
+        retire_ahead.push_back('{fields: cpl_retire, taken_at: cycle});
+      end
+      if (cpl_retire_valid && !cpl_retire_ready) begin
+        retire_waits++;
+      end
+
+      // completions, each behind its own retirement
+      if (cpl_valid && !record_seen) begin
+        record_seen = 1'b1;
+        record_seen_at = cycle;
+      end
       if (cpl_valid && cpl_ready) begin
         int unsigned key;
         progress = 1;
@@ -1490,6 +1618,8 @@ module tb_trm_tracker;
         select_seen[cpl.count_select]++;
         if (cpl.status == ST_DEST_FAILED) failed_select_seen[cpl.count_select]++;
         key = int'(cpl.ring_index);
+        check_retirement(key);
+        record_seen = 1'b0;
         if (expect_cpl.exists(key)) begin
           if (cpl !== expect_cpl[key]) begin
             report($sformatf(
@@ -1506,6 +1636,13 @@ module tb_trm_tracker;
         end else begin
           report($sformatf("completion for ring index %0d that the model does not expect", key));
         end
+      end
+      if (retire_ahead.size() > retire_ahead_max) begin
+        retire_ahead_max = retire_ahead.size();
+      end
+      if (retire_ahead.size() > RetireAheadMax) begin
+        report($sformatf("%0d retirements taken ahead of their records, more than %0d",
+                         retire_ahead.size(), RetireAheadMax));
       end
 
       // interlock: requests wait in order, grants are taken, locks released
@@ -1617,6 +1754,16 @@ module tb_trm_tracker;
       end
       work_ready <= (stall_left == 0) && chance(ready_percent);
 
+      // the ordering unit's clock is gated for short stretches when asked, and
+      // both of its readies follow its enable
+      if (ord_gate_left > 0) begin
+        ord_gate_left--;
+      end else if ((ord_gating != 0) && !draining && chance_permille(ord_gating)) begin
+        ord_gate_left = $urandom_range(1, ord_gate_max);
+      end
+      ord_en = (ord_gate_left == 0);
+      cpl_retire_ready <= ord_en;
+
       // the ordering unit stops taking completions for long stretches when asked
       if (cpl_stall_left > 0) begin
         cpl_stall_left--;
@@ -1625,7 +1772,7 @@ module tb_trm_tracker;
         cpl_stall_left  = cpl_stall;
         stall_responses = 0;
       end
-      cpl_ready <= (cpl_stall_left == 0) && ((work_stall != 0) || chance(ready_percent));
+      cpl_ready <= ord_en && (cpl_stall_left == 0) && ((work_stall != 0) || chance(ready_percent));
 
       // response beats, from a random packet of the pool or a stray one
       if (!(rsp_valid && !rsp_ready)) begin
@@ -1817,6 +1964,50 @@ module tb_trm_tracker;
     return (lock_wait_block.size() == 0);
   endfunction
 
+  // Report the retirements and check what the test asked of them
+  task automatic check_retirement_totals();
+    $display("%s: %0d retirements, at most %0d taken ahead of their records", name, retirements,
+             retire_ahead_max);
+    $display("%s: %0d cycles with a retirement not taken, %0d with a completion waiting to retire",
+             name, retire_waits, retire_holds);
+    if (ack_checked != 0) begin
+      $display(
+          "%s: %0d completing acknowledgements, retired after %0d to %0d cycles, record first offered after %0d",
+          name, ack_checked, ack_retire_min, ack_retire_max, ack_record_min);
+    end
+    if (retire_ahead.size() != 0) begin
+      report($sformatf("%0d retirements never had a record", retire_ahead.size()));
+    end
+    if ((resets_done == 0) && (retirements != completed)) begin
+      report($sformatf("%0d retirements for %0d records", retirements, completed));
+    end
+    if (retire_latency != 0) begin
+      if (ack_checked == 0) begin
+        report("no acknowledgement completed an operation");
+      end else if (ack_record_min != retire_latency) begin
+        report($sformatf(
+               "the first record was offered %0d cycles after its acknowledgement, expected %0d",
+               ack_record_min,
+               retire_latency
+               ));
+      end
+    end
+    if (retire_ahead_max < min_retire_ahead) begin
+      report($sformatf(
+             "at most %0d retirements taken ahead of their records, fewer than %0d",
+             retire_ahead_max,
+             min_retire_ahead
+             ));
+    end
+    if ((ord_gating != 0) && (retire_holds == 0)) begin
+      report("no completion waited for room in the retirement buffer");
+    end
+    if ((swept < min_swept) || ((min_swept != 0) && (failed_at_issue == 0))) begin
+      report($sformatf("%0d operations failed by a sweep and %0d at issue, too few", swept,
+                       failed_at_issue));
+    end
+  endtask
+
   task automatic wait_drained(int unsigned limit);
     int unsigned waited;
     waited = 0;
@@ -1880,6 +2071,16 @@ module tb_trm_tracker;
     stall_responses = 0;
     stall_responses_max = 0;
     write_responses_refused = 0;
+    retire_holds = 0;
+    retirements = 0;
+    retire_ahead_max = 0;
+    retire_waits = 0;
+    ack_retire_min = '1;
+    ack_retire_max = 0;
+    ack_record_min = '1;
+    ack_checked = 0;
+    ord_gate_left = 0;
+    ord_en = 1'b1;
     rsp_packet = new();
     node_id = 16'h0042;
     for (int unsigned d = 0; d < NumDests; d++) begin
@@ -1957,6 +2158,7 @@ module tb_trm_tracker;
     if ((swept > 20) && ((failed_select_seen[0] == 0) || (failed_select_seen[1] == 0))) begin
       report("failed completions did not return both count selects");
     end
+    check_retirement_totals();
     begin
       int unsigned min_grants;
       if (!$value$plusargs("min_grants=%d", min_grants)) min_grants = 0;

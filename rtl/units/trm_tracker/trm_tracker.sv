@@ -38,10 +38,13 @@ module trm_tracker
     input  logic     drop_ready_i,
     output trm_tag_t drop_o,
 
-    // completions to the ordering unit
-    output logic     cpl_valid_o,
-    input  logic     cpl_ready_i,
-    output trm_cpl_t cpl_o,
+    // retirements and completions to the ordering unit
+    output logic        cpl_retire_valid_o,
+    input  logic        cpl_retire_ready_i,
+    output trm_retire_t cpl_retire_o,
+    output logic        cpl_valid_o,
+    input  logic        cpl_ready_i,
+    output trm_cpl_t    cpl_o,
 
     // response channel
     input  logic      rsp_valid_i,
@@ -311,10 +314,8 @@ module trm_tracker
   logic handback_busy;
   trm_trk_handback_t handback_entry;
 
-  logic cpl_in_ready;
-  logic cpl_in_valid;
-  logic cpl_out_valid;
-  trm_cpl_t cpl_in;
+  logic cpl_push;
+  logic cpl_busy;
 
   // Header of the first beat
   assign rsp_hdr   = trm_pkt_hdr_t'(rsp_i.data[HdrW-1:0]);
@@ -363,7 +364,6 @@ module trm_tracker
   // Hold responses while a completion cannot leave, while the local write
   // buffer is short of room, and every other cycle of a sweep, which then
   // reads an entry in their place
-  assign r1_stall = r1_valid_q && !cpl_in_ready;
   assign r1_go = r1_valid_q && !r1_stall;
   assign rsp_ready_o = enabled && !r1_stall && !sweep_turn && write_room
                        && (in_packet_q
@@ -649,28 +649,30 @@ module trm_tracker
   // Completions
   // ---------------------------------------------------------------------------
 
-  // Responses first, failed destinations when no response is waiting
-  assign failed_ready = cpl_in_ready && !r1_valid_q;
-  assign cpl_in_valid = (r1_go && r1.complete) || (failed_valid && !r1_valid_q);
-  assign cpl_in = r1_valid_q ? r1_cpl : failed.cpl;
-
-  trm_skid #(
-      .Width($bits(trm_cpl_t))
-  ) u_cpl (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (cpl_in_valid),
-      .in_ready_o (cpl_in_ready),
-      .in_data_i  (cpl_in),
-      .out_valid_o(cpl_out_valid),
-      .out_ready_i(cpl_ready_i && clk_en_i),
-      .out_data_o (cpl_o)
+  // Retire each operation as it is decided, then send its record
+  trm_tracker_cpl u_cpl (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clk_en_i        (clk_en_i),
+      .stage_valid_i   (r1_valid_q),
+      .stage_complete_i(r1.complete),
+      .stage_cpl_i     (r1_cpl),
+      .stage_stall_o   (r1_stall),
+      .failed_valid_i  (failed_valid),
+      .failed_ready_o  (failed_ready),
+      .failed_i        (failed.cpl),
+      .push_o          (cpl_push),
+      .busy_o          (cpl_busy),
+      .retire_valid_o  (cpl_retire_valid_o),
+      .retire_ready_i  (cpl_retire_ready_i),
+      .retire_o        (cpl_retire_o),
+      .cpl_valid_o     (cpl_valid_o),
+      .cpl_ready_i     (cpl_ready_i),
+      .cpl_o           (cpl_o)
   );
 
-  assign cpl_valid_o = cpl_out_valid && clk_en_i;
-
   // Return the tag with its next generation
-  assign free_valid  = cpl_in_valid && cpl_in_ready;
+  assign free_valid = cpl_push;
   always_comb begin
     if (r1_valid_q) begin
       free_tag.tag = r1_q.tag;
@@ -752,14 +754,13 @@ module trm_tracker
   // ---------------------------------------------------------------------------
 
   assign idle_o = !issue_pending && !r1_valid_q && !sweep_active_q && !in_packet_q
-                  && (active_q == '0) && !cpl_out_valid && map_idle && !notice_err_q
+                  && (active_q == '0) && !cpl_busy && map_idle && !notice_err_q
                   && !err_q.valid && !write_busy && !handback_busy;
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
 
-  `TRM_ASSERT_STABLE_VALID(CplHeld_A, cpl_valid_o, cpl_ready_i, cpl_o)
   `TRM_ASSERT(IssueOnlyFreeTag_A, commit |-> !live_q[commit_tag])
   `TRM_ASSERT(CompleteOnlyLive_A, (r1_go && r1.complete) |-> live_q[r1_q.tag])
   `TRM_ASSERT(R1DecisionHeld_A, r1_stall |=> $stable({r1.complete, r1_cpl.queue, r1_cpl.dest_slot,
@@ -769,6 +770,5 @@ module trm_tracker
   `TRM_ASSERT(ActiveCountsLive_A, 32'(active_q) == 32'($countones(live_q)))
   `TRM_ASSERT(SweptOnlyLive_A, (swept_q & ~live_q) == '0)
   `TRM_ASSERT_KNOWN(RspValidKnown_A, rsp_valid_i)
-  `TRM_ASSERT_KNOWN(CplReadyKnown_A, cpl_ready_i)
 
 endmodule
