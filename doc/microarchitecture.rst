@@ -115,10 +115,10 @@ Unit streams
      - ``trm_retire_t``
      - Ports ``cpl_retire`` at the tracker and ``trk_retire`` at the ordering
        unit. One per issued operation, when it completes, with the
-       ``count_select`` it was issued with, from a register. It is sent
-       whether or not the completion output has room, and never after the
-       operation's record on ``cpl``. The ordering unit takes one in every
-       enabled cycle.
+       ``count_select`` it was issued with, from a two-entry buffer. It is
+       sent whether or not the completion output has room, and never after
+       the operation's record on ``cpl``. The ordering unit takes one in every
+       enabled cycle, and takes a record only in such a cycle.
    * - ``cpl`` (tracker)
      - tracker, ordering unit
      - ``trm_cpl_t``
@@ -867,14 +867,29 @@ records go through the merge as before and keep the order in which the
 operations retired, so the reports of one queue still come in completion
 order.
 
-The tracker loads the retirement register in the cycle after its response
-stage decides that an operation completes, also when that completion then
-waits for room in the two-entry completion buffer. A response is accepted
-only when the response stage moves, so an acknowledgement never waits
-between the port and its retirement. A completion of the failed-node sweep,
-which does not pass the response stage, loads the register when it enters
-the completion buffer. If the register is still full because the ordering
-unit's clock is gated, the response stage and the sweep wait for it.
+The tracker's response stage decides in one cycle whether an operation
+completes, and the retirement enters a two-entry retirement buffer at the
+end of that cycle, also when the record then waits for room in the two-entry
+completion buffer. A flag keeps a stage that stays held from retiring the
+same operation twice. A response is accepted only when the response stage
+moves, so an acknowledgement never waits between the port and its
+retirement, which is offered 2 cycles after its header is taken. That is
+also when the record is offered if the completion buffer is empty. Sweep
+steps pass the response stage like responses. An operation whose
+destination had already failed at issue has no entry and does not pass the
+stage, and it retires as its record enters the completion buffer.
+
+The retirement buffer is full only while the completion buffer is full as
+well, because the ordering unit takes a record only in a cycle in which it
+takes retirements, and a record never enters the completion buffer before
+its retirement is loaded. The completion buffer's registered ready therefore
+holds the response stage and the failed destinations for both, and the
+ordering unit's clock enable does not reach the stall. The tracker is not
+idle while the retirement buffer holds a retirement.
+
+A decision held in the stage must not change. The failed-node map therefore
+starts no sweep until the last step of the one before has left the stage,
+because a sweep step is decided against the failed node.
 
 The ordering unit counts the retirements whose record has not yet arrived,
 at most three (the response stage and the completion buffer). A record is
