@@ -207,7 +207,10 @@ module trm_rma
   logic drop_ready;
   trm_tag_t drop;
 
-  // completions
+  // retirements and completions
+  logic trk_retire_valid;
+  logic trk_retire_ready;
+  trm_retire_t trk_retire;
   logic trk_cpl_valid;
   logic trk_cpl_ready;
   trm_cpl_t trk_cpl;
@@ -333,7 +336,7 @@ module trm_rma
 
   assign unit_wake[UNIT_FRONTEND]        = rd_data_valid[RdFetch] | release_valid
                                            | ord_report_valid | (|resume_valid);
-  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_cpl_valid
+  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_retire_valid | trk_cpl_valid
                                            | post_answer_valid | sweep_done_valid;
   assign unit_wake[UNIT_TRACKER]         = op_valid | issue_valid | rsp_rx_valid | fail_valid_i
                                            | wr_rsp_valid[WrLocal] | trk_lock_gnt_valid;
@@ -456,6 +459,9 @@ module trm_rma
     .issue_valid_o    (issue_valid),
     .issue_ready_i    (issue_ready),
     .issue_o          (issue),
+    .trk_retire_valid_i  (trk_retire_valid),
+    .trk_retire_ready_o  (trk_retire_ready),
+    .trk_retire_i        (trk_retire),
     .trk_cpl_valid_i  (trk_cpl_valid),
     .trk_cpl_ready_o  (trk_cpl_ready),
     .trk_cpl_i        (trk_cpl),
@@ -512,6 +518,9 @@ module trm_rma
     .drop_valid_o       (drop_valid),
     .drop_ready_i       (drop_ready),
     .drop_o             (drop),
+    .cpl_retire_valid_o (trk_retire_valid),
+    .cpl_retire_ready_i (trk_retire_ready),
+    .cpl_retire_o       (trk_retire),
     .cpl_valid_o        (trk_cpl_valid),
     .cpl_ready_i        (trk_cpl_ready),
     .cpl_o              (trk_cpl),
