@@ -42,16 +42,20 @@ module trm_ordering
     input  logic       issue_ready_i,
     output trm_issue_t issue_o,
 
-    // tracker completions in, merged completions out
-    input  logic     trk_cpl_valid_i,
-    output logic     trk_cpl_ready_o,
-    input  trm_cpl_t trk_cpl_i,
-    output logic     ctr_cpl_valid_o,
-    input  logic     ctr_cpl_ready_i,
-    output trm_cpl_t ctr_cpl_o,
-    output logic     evt_cpl_valid_o,
-    input  logic     evt_cpl_ready_i,
-    output trm_cpl_t evt_cpl_o,
+    // retirements and completion records from the tracker, merged
+    // completions out
+    input  logic        trk_retire_valid_i,
+    output logic        trk_retire_ready_o,
+    input  trm_retire_t trk_retire_i,
+    input  logic        trk_cpl_valid_i,
+    output logic        trk_cpl_ready_o,
+    input  trm_cpl_t    trk_cpl_i,
+    output logic        ctr_cpl_valid_o,
+    input  logic        ctr_cpl_ready_i,
+    output trm_cpl_t    ctr_cpl_o,
+    output logic        evt_cpl_valid_o,
+    input  logic        evt_cpl_ready_i,
+    output trm_cpl_t    evt_cpl_o,
 
     // read-ahead notices of parked puts
     output logic       prefetch_valid_o,
@@ -316,7 +320,9 @@ module trm_ordering
   logic [QueueW-1:0] release_resume_queue;
   logic prefetch_valid;
   logic park_quiet;
+  logic retire_accept;
   logic cpl_accept;
+  pending_t pending;
   logic [QueueW-1:0] unfence_queue;
   logic [DestSlotW-1:0] unfence_entry;
   logic unfence_waited;
@@ -355,11 +361,11 @@ module trm_ordering
       .count_select_i   (join_select),
       .fence_i          (fence_applied),
       .fence_queue_i    (b_op.queue),
-      .retire_i         (cpl_accept),
-      .retire_queue_i   (trk_cpl_i.queue),
-      .retire_tracked_i (trk_cpl_i.tracked),
-      .retire_entry_i   (trk_cpl_i.dest_slot),
-      .retire_select_i  (trk_cpl_i.count_select),
+      .retire_i         (retire_accept),
+      .retire_queue_i   (trk_retire_i.queue),
+      .retire_tracked_i (trk_retire_i.tracked),
+      .retire_entry_i   (trk_retire_i.dest_slot),
+      .retire_select_i  (trk_retire_i.count_select),
       .release_valid_o  (release_valid),
       .release_ready_i  (release_go),
       .release_o        (release_issue),
@@ -367,6 +373,8 @@ module trm_ordering
       .unfence_queue_i  (unfence_queue),
       .unfence_entry_i  (unfence_entry),
       .unfence_waited_o (unfence_waited),
+      .pending_i        (pending),
+      .record_i         (cpl_accept),
       .done_valid_o     (done_valid),
       .done_ready_i     (done_go),
       .done_op_o        (done_op),
@@ -459,11 +467,11 @@ module trm_ordering
       .write_i         (counts_op),
       .write_queue_i   (b_op.queue),
       .write_data_i    (table_wdata),
-      .retire_i        (cpl_accept),
-      .retire_queue_i  (trk_cpl_i.queue),
-      .retire_tracked_i(trk_cpl_i.tracked),
-      .retire_entry_i  (trk_cpl_i.dest_slot),
-      .retire_select_i (trk_cpl_i.count_select),
+      .retire_i        (retire_accept),
+      .retire_queue_i  (trk_retire_i.queue),
+      .retire_tracked_i(trk_retire_i.tracked),
+      .retire_entry_i  (trk_retire_i.dest_slot),
+      .retire_select_i (trk_retire_i.count_select),
       .c1_valid_o      (c1_valid_q),
       .c1_queue_o      (c1_queue_q),
       .c1_tracked_o    (c1_tracked_q),
@@ -626,9 +634,13 @@ module trm_ordering
   // Retirement
   // ---------------------------------------------------------------------------
 
-  logic merge_ready;
+  logic record_ready;
 
-  assign trk_cpl_ready_o = clk_en_i && merge_ready && !done_valid;
+  // Take a retirement in every enabled cycle, whatever the outputs hold
+  assign trk_retire_ready_o = clk_en_i;
+  assign retire_accept = trk_retire_valid_i && clk_en_i;
+
+  assign trk_cpl_ready_o = record_ready;
   assign cpl_accept = trk_cpl_valid_i && trk_cpl_ready_o;
 
   // ---------------------------------------------------------------------------
@@ -644,7 +656,9 @@ module trm_ordering
       .trk_cpl_valid_i(trk_cpl_valid_i),
       .trk_cpl_i      (trk_cpl_i),
       .cpl_accept_i   (cpl_accept),
-      .merge_ready_o  (merge_ready),
+      .record_ready_o (record_ready),
+      .retire_i       (retire_accept),
+      .pending_o      (pending),
       .done_valid_i   (done_valid),
       .done_op_i      (done_op),
       .done_go_o      (done_go),
@@ -715,15 +729,16 @@ module trm_ordering
   `TRM_COVER(
       CountBesideRetire_C,
       counts_op && c1_valid_q && (c1_queue_q == b_op.queue) && c1_tracked_q && (c1_entry_q == sel_index) && (|sel))
-  `TRM_COVER(ReleaseOnRetire_C, release_go && cpl_accept)
+  `TRM_COVER(ReleaseOnRetire_C, release_go && retire_accept)
+  `TRM_COVER(ReleaseBeforeRecord_C, release_go && (pending != '0))
   `TRM_COVER(TableFull_C, count_new && !any_free)
 
 `ifndef SYNTHESIS
   trm_ordering_shadow u_shadow (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .retire_i       (cpl_accept),
-      .retire_cpl_i   (trk_cpl_i),
+      .retire_i       (retire_accept),
+      .retire_data_i  (trk_retire_i),
       .issue_i        (b_issue),
       .issue_op_i     (b_op),
       .issue_sel_i    (sel),
@@ -739,6 +754,7 @@ module trm_ordering
 `endif
 
   `TRM_ASSERT_KNOWN(OpValidKnown_A, op_valid_i)
+  `TRM_ASSERT_KNOWN(RetireValidKnown_A, trk_retire_valid_i)
   `TRM_ASSERT_KNOWN(CplValidKnown_A, trk_cpl_valid_i)
   `TRM_ASSERT_KNOWN(IssueReadyKnown_A, issue_ready_i)
 

@@ -4,16 +4,21 @@
 
 module trm_ordering_merge
   import trm_pkg::*;
+  import trm_ordering_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
     input logic clk_en_i,
 
-    // tracker completions, taken whenever both outputs have room
+    // tracker records, taken whenever both outputs have room
     input  logic     trk_cpl_valid_i,
     input  trm_cpl_t trk_cpl_i,
     input  logic     cpl_accept_i,
-    output logic     merge_ready_o,
+    output logic     record_ready_o,
+
+    // retirements taken, and those whose record has not been taken
+    input  logic     retire_i,
+    output pending_t pending_o,
 
     // drained quiets and fences
     input  logic    done_valid_i,
@@ -47,6 +52,7 @@ module trm_ordering_merge
   localparam int unsigned SpillCountW = $clog2(SpillDepth + 1);
 
   trm_cpl_t merge_cpl;
+  logic merge_ready;
   logic merge_push;
   logic merge_ctr;
   logic merge_evt;
@@ -72,6 +78,9 @@ module trm_ordering_merge
   logic b_cpl_pop;
   logic b_cpl_in_ready;
   logic [1:0] b_cpl_count;
+  logic b_cpl_push;
+  logic b_head_clear;
+  pending_t pending_q;
 
   // Completions built here, at once or for drained quiets and fences
   assign own_op[0] = own_op_i;
@@ -122,14 +131,55 @@ module trm_ordering_merge
       .count_o    (b_cpl_count)
   );
 
-  // Tracker completions go first, then those of the decision stage. A drained
-  // quiet or fence goes ahead of both once the FIFO, which may hold an earlier
-  // completion of its queue, is empty, so that later completions never hold
-  // it. The decision stage adds nothing while a quiet or fence waits, and
-  // the tracker waits for it.
-  assign merge_ready_o = ctr_in_ready && evt_in_ready;
-  assign done_go_o = clk_en_i && merge_ready_o && done_valid_i && !b_cpl_valid;
-  assign b_cpl_pop = clk_en_i && merge_ready_o && b_cpl_valid && (done_valid_i || !trk_cpl_valid_i);
+  // Each completion of the decision stage waits for the records of the
+  // retirements before its decision, because its counts already left those
+  // out (a quiet or queue event that found its count zero). Records are in
+  // retirement order, so the entry counts down the pending records of its
+  // decision cycle, less one taken in that cycle.
+  pending_t [1:0] own_left_q;
+  pending_t [1:0] own_left_d;
+  logic push_slot;
+
+  assign b_cpl_push = own_valid_i && b_cpl_in_ready;
+  assign push_slot = (b_cpl_count != 2'd0) && !b_cpl_pop;
+  assign b_head_clear = (own_left_q[0] == '0);
+
+  always_comb begin
+    own_left_d = own_left_q;
+    for (int i = 0; i < 2; i++) begin
+      if (cpl_accept_i && (own_left_d[i] != '0)) begin
+        own_left_d[i] = own_left_d[i] - 1'b1;
+      end
+    end
+    if (b_cpl_pop) begin
+      own_left_d[0] = own_left_d[1];
+      own_left_d[1] = '0;
+    end
+    if (b_cpl_push) begin
+      own_left_d[push_slot] = pending_q - pending_t'(cpl_accept_i && (pending_q != '0));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      own_left_q <= '0;
+    end else begin
+      own_left_q <= own_left_d;
+    end
+  end
+
+  // Tracker records go first, then the completions of the decision stage. A
+  // drained quiet or fence is offered once the records owed to it have
+  // passed, and goes ahead of both once the FIFO, which may hold an earlier
+  // completion of its queue, is empty, so that later records never hold it.
+  // Records still pass an offered one while the FIFO's head waits for them.
+  // The decision stage adds nothing while a quiet or fence is offered.
+  assign merge_ready = ctr_in_ready && evt_in_ready;
+  assign record_ready_o = clk_en_i && merge_ready
+                          && !(done_valid_i && (!b_cpl_valid || b_head_clear));
+  assign done_go_o = clk_en_i && merge_ready && done_valid_i && !b_cpl_valid;
+  assign b_cpl_pop = clk_en_i && merge_ready && b_cpl_valid && b_head_clear
+                     && (done_valid_i || !trk_cpl_valid_i);
   assign own_ready_o = b_cpl_in_ready && !done_valid_i;
   assign merge_push = cpl_accept_i || done_go_o || b_cpl_pop;
 
@@ -273,7 +323,18 @@ module trm_ordering_merge
   assign ctr_cpl_valid_o = ctr_out_valid && clk_en_i;
   assign evt_cpl_valid_o = evt_out_valid && clk_en_i;
 
-  assign idle_o = !b_cpl_valid && !ctr_out_valid && !evt_out_valid;
+  // Count the retirements whose record has not arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else if (retire_i != cpl_accept_i) begin
+      pending_q <= retire_i ? pending_q + 1'b1 : pending_q - 1'b1;
+    end
+  end
+
+  assign pending_o = pending_q;
+
+  assign idle_o = !b_cpl_valid && !ctr_out_valid && !evt_out_valid && (pending_q == '0);
 
   // A completion does not say whether its operation was released
   // verilator lint_off UNUSEDSIGNAL
@@ -284,7 +345,16 @@ module trm_ordering_merge
   // Checks
   `TRM_ASSERT(OneMergeSource_A, $onehot0({cpl_accept_i, done_go_o, b_cpl_pop}))
   `TRM_ASSERT(OwnNotDropped_A, own_valid_i && own_ready_o |-> b_cpl_in_ready)
-  `TRM_ASSERT(AcceptOnlyOffered_A, cpl_accept_i |-> (trk_cpl_valid_i && merge_ready_o))
+  `TRM_ASSERT(AcceptOnlyOffered_A, cpl_accept_i |-> (trk_cpl_valid_i && record_ready_o))
+  `TRM_ASSERT(RecordAfterRetire_A, (cpl_accept_i && (pending_q == '0)) |-> retire_i)
+  `TRM_ASSERT(RetireAheadBound_A,
+              (retire_i && (pending_q == pending_t'(RetireAhead))) |-> cpl_accept_i)
+  `TRM_ASSERT(OwnHeadWithinPending_A, b_cpl_valid |-> (own_left_q[0] <= pending_q))
+  `TRM_ASSERT(OwnLeftInOrder_A, (b_cpl_count == 2'd2) |-> (own_left_q[0] <= own_left_q[1]))
+  `TRM_COVER(RecordWithRetire_C, cpl_accept_i && retire_i && (pending_q == '0))
+  `TRM_COVER(OwnWaitsForRecord_C, b_cpl_valid && !b_head_clear)
+  `TRM_COVER(RecordPassesOfferedDone_C, done_valid_i && cpl_accept_i)
+  `TRM_COVER(RetiresAheadFull_C, pending_q == pending_t'(RetireAhead))
   `TRM_ASSERT_STABLE_VALID(CtrHeld_A, ctr_cpl_valid_o, ctr_cpl_ready_i, ctr_cpl_o)
   `TRM_ASSERT_STABLE_VALID(EvtHeld_A, evt_cpl_valid_o, evt_cpl_ready_i, evt_cpl_o)
 

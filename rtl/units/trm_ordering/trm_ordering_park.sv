@@ -68,6 +68,11 @@ module trm_ordering_park
     input  logic [DestSlotW-1:0] unfence_entry_i,
     output logic                 unfence_waited_o,
 
+    // tracker records not yet taken of the retirements so far, and a record
+    // taken this cycle
+    input pending_t pending_i,
+    input logic     record_i,
+
     // quiets and fences that found the queue drained
     output logic    done_valid_o,
     input  logic    done_ready_i,
@@ -125,7 +130,13 @@ module trm_ordering_park
   logic [NumParking-1:0] release_cand;
   logic [NumParking-1:0] release_grant;
   logic [NumParking-1:0] done_cand;
+  logic [NumParking-1:0] done_seen_q;
+  logic [NumParking-1:0] done_new;
+  logic [NumParking-1:0] done_clear;
+  logic [NumParking-1:0] done_offer;
   logic [NumParking-1:0] done_grant;
+  pending_t [NumParking-1:0] records_left;
+  pending_t [NumParking-1:0] records_left_q, records_left_d;
   logic [NumParking-1:0] notice_pick;
   logic [NumParking-1:0] notice_take;
   logic [NumParking-1:0] shared;
@@ -258,10 +269,32 @@ module trm_ordering_park
     end
   end
 
-  // Complete the lowest drained quiet or fence
-  assign done_grant = done_ready_i ? lowest(done_cand) : '0;
-  assign done_valid_o = |done_cand;
-  assign done_slot = index_of(lowest(done_cand));
+  // A drained quiet or fence takes the count of records still owed for the
+  // retirements before its first cycle here, and lets that many records pass
+  // ahead of it. The count is taken from the pending register, not from this
+  // cycle's retirement, so the offer is decided from flops only.
+  for (genvar s = 0; s < NumParking; s++) begin : g_done_wait
+    assign done_new[s] = done_cand[s] && !done_seen_q[s];
+    assign records_left[s] = done_new[s] ? pending_i : records_left_q[s];
+    assign done_clear[s] = (records_left[s] == '0);
+    assign records_left_d[s] = records_left[s] - pending_t'(record_i && !done_clear[s]);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_seen_q <= '0;
+      records_left_q <= '0;
+    end else begin
+      done_seen_q <= done_cand;
+      records_left_q <= records_left_d;
+    end
+  end
+
+  // Complete the lowest drained quiet or fence whose records have passed
+  assign done_offer = done_cand & done_clear;
+  assign done_grant = done_ready_i ? lowest(done_offer) : '0;
+  assign done_valid_o = |done_offer;
+  assign done_slot = index_of(lowest(done_offer));
   assign done_op_o = op_q[done_slot];
 
   // A quiet or fence that leaves lets its queue go on. A released ring command
@@ -407,6 +440,7 @@ module trm_ordering_park
     `TRM_ASSERT(NoLostRetire_A, hit[s] |-> (count_q[s] != '0))
     `TRM_ASSERT(WaitingCountsNonzero_A, (state_q[s] == SlotWaitQueue) |-> (count_q[s] != '0))
     `TRM_ASSERT(NoticeOnlyParked_A, notice_q[s] |-> (state_q[s] == SlotWaitEntry))
+    `TRM_ASSERT(RecordsLeftWithinPending_A, done_cand[s] |-> (records_left[s] <= pending_i))
     if (s >= RingSlots) begin : g_kept
       `TRM_ASSERT(KeptSlotOnlyReleases_A, occupied[s] |-> op_q[s].released)
     end
@@ -437,6 +471,9 @@ module trm_ordering_park
               (|(release_grant & notice_q)))
   `TRM_COVER(ArmOnRetire_C, park_i && (park_kind_i == ParkEntry) && arm_hit)
   `TRM_COVER(DrainArmOnRetire_C, park_i && (park_kind_i == ParkDrain) && arm_hit)
+  `TRM_COVER(DoneWaitsForRecord_C, |(done_cand & ~done_clear))
+  `TRM_COVER(DoneFirstBesideRecord_C, (|(done_new & ~done_clear)) && record_i)
+  `TRM_COVER(DoneFirstBesideRetire_C, (|done_new) && retire_i)
   `TRM_COVER(RetryTaken_C, retry_take_i)
   `TRM_COVER(RetryParksAgain_C, park_i && retry_i)
   `TRM_COVER(KeptSlotsFull_C, (free_slot & ~RingMask) == '0)

@@ -44,6 +44,12 @@ package trm_ordering_pkg;
   localparam int unsigned PostCap = PostRoom / 2;
   localparam int unsigned CtrCountW = $clog2(CtrDepth + 1);
 
+  // retirements taken ahead of their tracker records, at most
+  localparam int unsigned RetireAhead = 3;
+  localparam int unsigned PendingW = $clog2(RetireAhead + 1);
+
+  typedef logic [PendingW-1:0] pending_t;
+
   // count of incomplete operations, modulo 2^11
   localparam int unsigned CountW = 11;
 

@@ -9,11 +9,10 @@ module trm_ordering_shadow
     input logic clk_i,
     input logic rst_ni,
 
-    // only the queue, entry, tracked and select fields are checked
-    // verilator lint_off UNUSEDSIGNAL
-    input logic     retire_i,
-    input trm_cpl_t retire_cpl_i,
+    input logic        retire_i,
+    input trm_retire_t retire_data_i,
 
+    // verilator lint_off UNUSEDSIGNAL
     input logic                      issue_i,
     input trm_op_t                   issue_op_i,
     input logic    [DestEntries-1:0] issue_sel_i,
@@ -45,11 +44,11 @@ module trm_ordering_shadow
   logic issue_passes;
   logic release_passes;
 
-  assign retire_tracked = retire_i && retire_cpl_i.tracked;
-  assign issue_here = retire_tracked && (retire_cpl_i.queue == issue_op_i.queue)
-                      && (retire_cpl_i.dest_slot == issue_entry_i);
-  assign release_here = retire_tracked && (retire_cpl_i.queue == release_issue_i.op.queue)
-                        && (retire_cpl_i.dest_slot == release_issue_i.dest_slot);
+  assign retire_tracked = retire_i && retire_data_i.tracked;
+  assign issue_here = retire_tracked && (retire_data_i.queue == issue_op_i.queue)
+                      && (retire_data_i.dest_slot == issue_entry_i);
+  assign release_here = retire_tracked && (retire_data_i.queue == release_issue_i.op.queue)
+                        && (retire_data_i.dest_slot == release_issue_i.dest_slot);
   assign issue_passes = issue_i && (|issue_sel_i)
                         && (pre_fence[issue_op_i.queue][issue_entry_i] > count_t'(issue_here));
   assign release_passes = release_i && release_issue_i.tracked
@@ -71,10 +70,10 @@ module trm_ordering_shadow
       end
     end else begin
       if (retire_tracked) begin
-        if (pre_fence[retire_cpl_i.queue][retire_cpl_i.dest_slot] != '0) begin
-          pre_fence[retire_cpl_i.queue][retire_cpl_i.dest_slot]--;
+        if (pre_fence[retire_data_i.queue][retire_data_i.dest_slot] != '0) begin
+          pre_fence[retire_data_i.queue][retire_data_i.dest_slot]--;
         end else begin
-          since_fence[retire_cpl_i.queue][retire_cpl_i.dest_slot]--;
+          since_fence[retire_data_i.queue][retire_data_i.dest_slot]--;
         end
       end
       if (issue_i && (|issue_sel_i)) begin
@@ -93,7 +92,7 @@ module trm_ordering_shadow
         outstanding[issue_op_i.queue][count_select_i]++;
       end
       if (retire_i) begin
-        outstanding[retire_cpl_i.queue][retire_cpl_i.count_select]--;
+        outstanding[retire_data_i.queue][retire_data_i.count_select]--;
       end
     end
   end
@@ -104,7 +103,7 @@ module trm_ordering_shadow
 
   // Every counted operation retires exactly once
   `TRM_ASSERT(RetireOnlyIssued_A,
-              !retire_i || (outstanding[retire_cpl_i.queue][retire_cpl_i.count_select] != '0))
+              !retire_i || (outstanding[retire_data_i.queue][retire_data_i.count_select] != '0))
   `TRM_ASSERT(
       CountMatchesIssued_A,
       !decide_valid_i || ((totals_i[0] == outstanding[issue_op_i.queue][0]) && (totals_i[1] == outstanding[issue_op_i.queue][1])))
