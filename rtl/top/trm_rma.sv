@@ -207,7 +207,12 @@ module trm_rma
   logic drop_ready;
   trm_tag_t drop;
 
-  // completions
+  // retirements and completions
+  logic trk_retire_valid;
+  // verilator lint_off UNUSEDSIGNAL
+  logic trk_retire_ready;
+  // verilator lint_on UNUSEDSIGNAL
+  trm_retire_t trk_retire;
   logic trk_cpl_valid;
   logic trk_cpl_ready;
   trm_cpl_t trk_cpl;
@@ -333,7 +338,7 @@ module trm_rma
 
   assign unit_wake[UNIT_FRONTEND]        = rd_data_valid[RdFetch] | release_valid
                                            | ord_report_valid | (|resume_valid);
-  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_cpl_valid
+  assign unit_wake[UNIT_ORDERING]        = op_valid | rel_valid | trk_retire_valid | trk_cpl_valid
                                            | post_answer_valid | sweep_done_valid;
   assign unit_wake[UNIT_TRACKER]         = op_valid | issue_valid | rsp_rx_valid | fail_valid_i
                                            | wr_rsp_valid[WrLocal] | trk_lock_gnt_valid;
@@ -429,6 +434,12 @@ module trm_rma
   // Ordering unit
   // ---------------------------------------------------------------------------
 
+  // Temporary tie-off of the retirement stream, until the tracker's
+  // cpl_retire ports are connected. The ordering unit lowers no count
+  // without it, so the top-level tests cannot pass before then.
+  assign trk_retire_valid = 1'b0;
+  assign trk_retire = '0;
+
   trm_ordering u_ordering (
     .clk_i            (unit_clk[UNIT_ORDERING]),
     .rst_ni           (rst_n),
@@ -456,6 +467,9 @@ module trm_rma
     .issue_valid_o    (issue_valid),
     .issue_ready_i    (issue_ready),
     .issue_o          (issue),
+    .trk_retire_valid_i (trk_retire_valid),
+    .trk_retire_ready_o (trk_retire_ready),
+    .trk_retire_i       (trk_retire),
     .trk_cpl_valid_i  (trk_cpl_valid),
     .trk_cpl_ready_o  (trk_cpl_ready),
     .trk_cpl_i        (trk_cpl),
