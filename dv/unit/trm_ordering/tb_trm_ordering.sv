@@ -15,6 +15,8 @@ module tb_trm_ordering;
   localparam int unsigned ClockPeriod = 10;
   localparam int unsigned MaxDests = 32;
   localparam int unsigned TestTags = (NumTags < 256) ? NumTags : 256;
+  // retirements that the tracker sends ahead of their records, at most
+  localparam int unsigned RetireAhead = 3;
 
   // An operation as the model follows it
   typedef struct {
@@ -26,6 +28,7 @@ module tb_trm_ordering;
     bit          takes_tag;
     bit          ordered;
     bit          issued;
+    bit          retired;
     bit          completed;
     bit          noticed;
     trm_tag_t    notice_tag;
@@ -36,6 +39,12 @@ module tb_trm_ordering;
     int unsigned passed;
     bit          parked;
     int unsigned cpl_cycle;
+    int unsigned retire_cycle;
+    int unsigned record_seq;
+    bit          recorded;
+    bit          fence_parked;
+    bit          freed;
+    int unsigned freed_cycle;
     int unsigned cpl_offers;
     trm_cpl_t    cpl;
     bit          is_post;
@@ -63,6 +72,14 @@ module tb_trm_ordering;
     trm_issue_t  issue;
     int unsigned due;
   } flight_t;
+
+  // A record that the tracker model owes for a retirement it sent
+  typedef struct {
+    trm_cpl_t    cpl;
+    int unsigned index;
+    int unsigned lag;
+    int unsigned cycle;
+  } owed_t;
 
   // ---------------------------------------------------------------------------
   // Design under test
@@ -98,6 +115,9 @@ module tb_trm_ordering;
   logic issue_valid;
   logic issue_ready;
   trm_issue_t issue;
+  logic trk_retire_valid;
+  logic trk_retire_ready;
+  trm_retire_t trk_retire;
   logic trk_cpl_valid;
   logic trk_cpl_ready;
   trm_cpl_t trk_cpl;
@@ -159,6 +179,9 @@ module tb_trm_ordering;
       .issue_valid_o  (issue_valid),
       .issue_ready_i  (issue_ready),
       .issue_o        (issue),
+      .trk_retire_valid_i(trk_retire_valid),
+      .trk_retire_ready_o(trk_retire_ready),
+      .trk_retire_i   (trk_retire),
       .trk_cpl_valid_i(trk_cpl_valid),
       .trk_cpl_ready_o(trk_cpl_ready),
       .trk_cpl_i      (trk_cpl),
@@ -230,6 +253,16 @@ module tb_trm_ordering;
   int unsigned evt_quiet;
   int unsigned output_wakes;
   int unsigned held_offers;
+  // counter and event outputs held not ready for stretches of up to this
+  // many cycles, and an event unit that takes two completions in four cycles
+  int unsigned stall_max;
+  bit stall_on;
+  bit slow_events;
+  int unsigned stall_cycles;
+  // records that the tracker model sends up to this many retirements late,
+  // or once they have waited this many cycles
+  int unsigned record_lag;
+  int unsigned record_wait;
 
   initial begin
     if (!$value$plusargs("testname=%s", name)) name = "ordering";
@@ -266,6 +299,11 @@ module tb_trm_ordering;
     if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
     if (!$value$plusargs("rel_gap=%d", rel_gap)) rel_gap = 4;
     if (!$value$plusargs("round_posts=%d", round_posts)) round_posts = 0;
+    if (!$value$plusargs("stall=%d", stall_max)) stall_max = 0;
+    slow_events = $test$plusargs("slow_events");
+    if (!$value$plusargs("record_lag=%d", record_lag)) record_lag = 2;
+    if (record_lag >= RetireAhead) record_lag = RetireAhead - 1;
+    if (!$value$plusargs("record_wait=%d", record_wait)) record_wait = 4;
     directed = (scenario != "");
     if (num_queues > NumQueues) num_queues = NumQueues;
     if (num_dests > MaxDests) num_dests = MaxDests;
@@ -339,6 +377,22 @@ module tb_trm_ordering;
   int unsigned tag_gen[NumTags];
   trm_tag_t free_tags[$];
   flight_t flight[$];
+  // the tracker model's retirement on offer, the records it owes in order,
+  // and the record order of each queue on each output
+  int unsigned retire_key;
+  owed_t owed[$];
+  int unsigned retires_sent;
+  int unsigned records_taken;
+  int unsigned last_record_out[2][NumQueues];
+  int unsigned records_behind;
+  int unsigned most_behind;
+  // parked puts and atomics timed from the retirement that frees them
+  bit time_fenced;
+  int unsigned fenced_timed;
+  int unsigned fenced_worst;
+  int unsigned freed_in_stall;
+  int unsigned quiets_behind_records;
+  int unsigned at_once_behind_records;
   int unsigned errors;
   int unsigned cycle;
   int unsigned accepted;
@@ -559,8 +613,8 @@ module tb_trm_ordering;
     end else begin
       idle_run <= idle ? idle_run + 1 : 0;
       gated_cycles <= gated_cycles + int'(!clk_en);
-      if (op_valid || rel_valid || tag_valid || trk_cpl_valid || reg_req_valid || answer_valid
-          || sweep_done_valid) begin
+      if (op_valid || rel_valid || tag_valid || trk_retire_valid || trk_cpl_valid || reg_req_valid
+          || answer_valid || sweep_done_valid) begin
         clk_en <= 1'b1;
       end else if (gating && idle && (idle_run > 4) && chance(30)) begin
         clk_en <= 1'b0;
@@ -573,10 +627,10 @@ module tb_trm_ordering;
   // ---------------------------------------------------------------------------
 
   // A put or atomic may leave only once every earlier one of its queue to the
-  // same destination before the last fence has completed
+  // same destination before the last fence has retired
   task automatic check_fence(op_t item);
     foreach (ops[key]) begin
-      if (!ops[key].completed && is_fenced_kind(
+      if (!ops[key].retired && is_fenced_kind(
               ops[key].op
           ) && (ops[key].op.queue == item.op.queue) && (ops[key].op.cmd.dest == item.op.cmd.dest) &&
               (ops[key].epoch < item.after)) begin
@@ -599,7 +653,7 @@ module tb_trm_ordering;
   // An entry holds one destination while it counts operations
   task automatic check_entry(trm_issue_t value);
     foreach (ops[key]) begin
-      if (ops[key].issued && !ops[key].completed && is_fenced_kind(
+      if (ops[key].issued && !ops[key].retired && is_fenced_kind(
               ops[key].op
           ) && ops[key].cpl.tracked && (ops[key].op.queue == value.op.queue)) begin
         if ((ops[key].cpl.dest_slot == value.dest_slot) != (ops[key].op.cmd.dest == value.op.cmd.dest)
@@ -654,10 +708,34 @@ module tb_trm_ordering;
     end
   endtask
 
-  // A parked quiet or fence reports within 4 cycles of the completion of the
-  // last operation taken before it parked. Only directed runs keep both
-  // outputs ready, as the bound assumes. The tracker's offers in between are
-  // counted for the report only, because a drained wait goes ahead of them.
+  // Count a quiet whose last earlier operation retired ahead of its record,
+  // so that the quiet drained while that record was owed
+  task automatic count_behind_records(op_t item);
+    int unsigned last_retire;
+    int unsigned last_key;
+    bit found;
+    found = 0;
+    last_retire = 0;
+    last_key = 0;
+    foreach (ops[key]) begin
+      if ((ops[key].op.queue == item.op.queue) && (ops[key].seq < item.order) && ops[key].retired
+          && (!found || (ops[key].retire_cycle > last_retire))) begin
+        found = 1;
+        last_retire = ops[key].retire_cycle;
+        last_key = key;
+      end
+    end
+    if (found && (ops[last_key].cpl_cycle > last_retire)) begin
+      quiets_behind_records++;
+      if (!item.parked) at_once_behind_records++;
+    end
+  endtask
+
+  // A parked quiet or fence reports within 4 cycles of the record of the
+  // last operation taken before it parked. Only directed runs without stalls
+  // keep both outputs ready, as the bound assumes. The tracker's offers in
+  // between are counted for the report only, because a drained wait goes
+  // ahead of them.
   task automatic check_wait_bound(op_t item);
     int unsigned last_cycle;
     int unsigned last_offers;
@@ -665,7 +743,7 @@ module tb_trm_ordering;
     int unsigned between;
     bit found;
     if (open_waits[item.op.queue] > 0) open_waits[item.op.queue]--;
-    if (!directed) return;
+    if (!directed || (stall_max != 0) || slow_events) return;
     found = 0;
     last_cycle = 0;
     last_offers = 0;
@@ -751,6 +829,14 @@ module tb_trm_ordering;
       report($sformatf(
              "queue %0d ring %0d reported with different fields", value.queue, value.ring_index));
     end
+    // the records of a queue leave each output in the order they were taken
+    if (ops[key].recorded) begin
+      if (ops[key].record_seq < last_record_out[on_ctr][value.queue]) begin
+        report($sformatf("queue %0d ring %0d left the %s output out of record order",
+                         value.queue, value.ring_index, on_ctr ? "counter" : "event"));
+      end
+      last_record_out[on_ctr][value.queue] = ops[key].record_seq;
+    end
     if (on_ctr ? (!ops[key].want_ctr || ops[key].seen_ctr) : (!ops[key].want_evt || ops[key].seen_evt)) begin
       report($sformatf(
              "queue %0d ring %0d reported on the %s stream unexpectedly",
@@ -761,6 +847,9 @@ module tb_trm_ordering;
     end
     if (is_kind(ops[key].op, OP_QUIET) || (ops[key].op.event_type != EV_COMPLETION)) begin
       check_quiet(ops[key], on_ctr);
+      if (is_kind(ops[key].op, OP_QUIET) && !ops[key].seen_ctr && !ops[key].seen_evt) begin
+        count_behind_records(ops[key]);
+      end
     end
     if (ops[key].parked && !ops[key].seen_ctr && !ops[key].seen_evt) begin
       check_wait_bound(ops[key]);
@@ -817,7 +906,7 @@ module tb_trm_ordering;
   int unsigned accept_cycle[int unsigned];
   int unsigned tracker_sleep;
 
-  // Find the parked head that the completion of done should release
+  // Find the parked head that the retirement of done should release
   task automatic predict_release(op_t done);
     int head;
     int unsigned head_seq;
@@ -850,7 +939,7 @@ module tb_trm_ordering;
     end
     blocked = 0;
     foreach (ops[key]) begin
-      if (!ops[key].completed && is_fenced_kind(
+      if (!ops[key].retired && is_fenced_kind(
               ops[key].op
           ) && (ops[key].op.queue == done.op.queue) && (ops[key].op.cmd.dest == done.op.cmd.dest) &&
               (ops[key].epoch < ops[head].after)) begin
@@ -861,6 +950,33 @@ module tb_trm_ordering;
       release_timing = 1;
       release_key = head;
       release_wait_start = cycle;
+    end
+  endtask
+
+  // Note when the last retirement that a parked put or atomic waits for is
+  // taken, to time its issue from there
+  task automatic free_fenced(op_t done);
+    if (!is_fenced_kind(done.op)) return;
+    foreach (ops[key]) begin
+      if (ops[key].fence_parked && !ops[key].issued && !ops[key].freed
+          && (ops[key].op.queue == done.op.queue) && (ops[key].op.cmd.dest == done.op.cmd.dest)
+          && (done.epoch < ops[key].after)) begin
+        bit blocked;
+        blocked = 0;
+        foreach (ops[other]) begin
+          if (!ops[other].retired && (other != key) && is_fenced_kind(ops[other].op)
+              && (ops[other].op.queue == done.op.queue)
+              && (ops[other].op.cmd.dest == done.op.cmd.dest)
+              && (ops[other].epoch < ops[key].after)) begin
+            blocked = 1;
+          end
+        end
+        if (!blocked) begin
+          ops[key].freed = 1;
+          ops[key].freed_cycle = cycle;
+          if (!ctr_cpl_ready && !evt_cpl_ready) freed_in_stall++;
+        end
+      end
     end
   endtask
 
@@ -1034,6 +1150,13 @@ module tb_trm_ordering;
     counters_sent = 0;
     for (int unsigned q = 0; q < NumQueues; q++) last_ctr_seq[q] = 0;
     free_tags.delete();
+    owed.delete();
+    retires_sent = 0;
+    records_behind = 0;
+    for (int unsigned q = 0; q < NumQueues; q++) begin
+      last_record_out[0][q] = 0;
+      last_record_out[1][q] = 0;
+    end
     for (int unsigned q = 0; q < NumQueues; q++) begin
       queue_seq[q] = 0;
       queue_epoch[q] = 0;
@@ -1059,6 +1182,7 @@ module tb_trm_ordering;
     rel <= '0;
     prefetch_ready <= 1'b0;
     tag_valid <= 1'b0;
+    trk_retire_valid <= 1'b0;
     trk_cpl_valid <= 1'b0;
     reg_req_valid <= 1'b0;
     issue_ready <= 1'b0;
@@ -1072,6 +1196,7 @@ module tb_trm_ordering;
     sweep_done_queue <= '0;
     op <= '0;
     tag <= '0;
+    trk_retire <= '0;
     trk_cpl <= '0;
     reg_req <= '0;
   endtask
@@ -1088,8 +1213,8 @@ module tb_trm_ordering;
       bit progress;
       progress = 0;
 
-      if (!clk_en && (op_ready || tag_ready || issue_valid || trk_cpl_ready || ctr_cpl_valid
-                      || evt_cpl_valid || reg_req_ready || reg_rsp_valid)) begin
+      if (!clk_en && (op_ready || tag_ready || issue_valid || trk_retire_ready || trk_cpl_ready
+                      || ctr_cpl_valid || evt_cpl_valid || reg_req_ready || reg_rsp_valid)) begin
         report("an output is high while the clock enable is low");
       end
       if (err.valid) begin
@@ -1181,6 +1306,9 @@ module tb_trm_ordering;
                 && (is_kind(value, OP_QUIET) || is_kind(value, OP_FENCE))) begin
               ops[key_of(value.queue, value.ring_index)].parked = 1;
               open_waits[queue]++;
+            end
+            if (report_value.rewind && is_fenced_kind(value)) begin
+              ops[key_of(value.queue, value.ring_index)].fence_parked = 1;
             end
             if (head_blocked[queue]) begin
               ops[key_of(value.queue, value.ring_index)].order = head_block_seq[queue];
@@ -1434,6 +1562,24 @@ module tb_trm_ordering;
             check_fence(ops[key]);
             check_entry(issue);
           end
+          // a parked put or atomic leaves in the cycle after the retirement
+          // that frees it, whatever the outputs hold
+          if (time_fenced && ops[key].fence_parked) begin
+            if (!ops[key].freed) begin
+              report($sformatf("queue %0d ring %0d left its slot before it was freed",
+                               issue.op.queue, issue.op.ring_index));
+            end else begin
+              fenced_timed++;
+              if (cycle - ops[key].freed_cycle > fenced_worst) begin
+                fenced_worst = cycle - ops[key].freed_cycle;
+              end
+              if (cycle - ops[key].freed_cycle > 1) begin
+                report($sformatf("queue %0d ring %0d issued %0d cycles after its last retirement",
+                                 issue.op.queue, issue.op.ring_index,
+                                 cycle - ops[key].freed_cycle));
+              end
+            end
+          end
           ops[key].issued = 1;
           ops[key].passed = cycle;
           ops[key].cpl.tracked = issue.tracked;
@@ -1450,30 +1596,54 @@ module tb_trm_ordering;
         end
       end
 
-      // completions from the tracker model
+      // retirements from the tracker model, which lower the counts
+      if (trk_retire_valid && trk_retire_ready) begin
+        int unsigned key;
+        progress = 1;
+        key = retire_key;
+        records_behind++;
+        if (!ops.exists(key) || !ops[key].issued || ops[key].retired) begin
+          report($sformatf("retirement of key %0h that the model does not expect", key));
+        end else begin
+          ops[key].retired = 1;
+          ops[key].retire_cycle = cycle;
+          if ((pre_fence_epoch != 0) && (trk_retire.queue == 0)
+              && (ops[key].epoch < pre_fence_epoch) && is_fenced_kind(ops[key].op)) begin
+            last_pre_fence_cpl = cycle;
+          end
+          if (issue_valid && (issue.op.queue == trk_retire.queue) && issue.tracked
+              && trk_retire.tracked && (issue.dest_slot == trk_retire.dest_slot)) begin
+            same_cycle++;
+          end
+          free_fenced(ops[key]);
+          if (latency) begin
+            predict_release(ops[key]);
+          end
+        end
+      end
+
+      // records from the tracker model, which only the reports use
       if (trk_cpl_valid && trk_cpl_ready) begin
         int unsigned key;
         progress = 1;
         completed++;
         key = key_of(trk_cpl.queue, trk_cpl.ring_index);
+        if ((records_behind == 0) || !ops[key].retired) begin
+          report($sformatf("record of queue %0d ring %0d taken ahead of its retirement",
+                           trk_cpl.queue, trk_cpl.ring_index));
+        end else begin
+          records_behind--;
+        end
         ops[key].completed = 1;
         ops[key].cpl_cycle = cycle;
-        if ((pre_fence_epoch != 0) && (trk_cpl.queue == 0) && (ops[key].epoch < pre_fence_epoch)
-            && is_fenced_kind(ops[key].op)) begin
-          last_pre_fence_cpl = cycle;
-        end
+        ops[key].recorded = 1;
+        ops[key].record_seq = ++records_taken;
         ops[key].cpl_offers = offers;
         ops[key].cpl = trk_cpl;
         ops[key].want_ctr = wants_ctr(trk_cpl);
         ops[key].want_evt = wants_evt(trk_cpl);
-        if (issue_valid && (issue.op.queue == trk_cpl.queue) && issue.tracked && trk_cpl.tracked
-            && (issue.dest_slot == trk_cpl.dest_slot)) begin
-          same_cycle++;
-        end
-        if (latency) begin
-          predict_release(ops[key]);
-        end
       end
+      if (records_behind > most_behind) most_behind = records_behind;
 
       if (ctr_cpl_valid && ctr_cpl_ready) begin
         int unsigned key;
@@ -1502,7 +1672,7 @@ module tb_trm_ordering;
 
       if (release_timing && (cycle > release_wait_start + 4)) begin
         report($sformatf(
-               "queue %0d ring %0d not released within 4 cycles of its last completion",
+               "queue %0d ring %0d not released within 4 cycles of its last retirement",
                ops[release_key].op.queue,
                ops[release_key].op.ring_index
                ));
@@ -1514,6 +1684,7 @@ module tb_trm_ordering;
       if (trk_cpl_valid) offers++;
       if (trk_cpl_valid && !trk_cpl_ready) held_offers++;
       if ((ctr_cpl_valid && !ctr_cpl_ready) || (evt_cpl_valid && !evt_cpl_ready)) output_wakes++;
+      if (!ctr_cpl_ready && !evt_cpl_ready) stall_cycles++;
       if (directed && rel_valid && (rel.queue == QueueW'(watch_queue))) begin
         if (rel_ready) begin
           watch_taken++;
@@ -1525,10 +1696,10 @@ module tb_trm_ordering;
         end
       end
       if (u_dut.count_switch && (u_dut.park_used != 0)) parked_at_switch++;
-      if (u_dut.count_switch && u_dut.cpl_accept) begin
-        if (u_dut.trk_cpl_i.queue != u_dut.b_op.queue) begin
+      if (u_dut.count_switch && u_dut.retire_accept) begin
+        if (u_dut.trk_retire_i.queue != u_dut.b_op.queue) begin
           // another queue's retirement proves nothing here
-        end else if (u_dut.trk_cpl_i.count_select == u_dut.cur_select) begin
+        end else if (u_dut.trk_retire_i.count_select == u_dut.cur_select) begin
           switch_old_retire++;
         end else begin
           switch_new_retire++;
@@ -1713,9 +1884,8 @@ module tb_trm_ordering;
       if (gating) begin
         if (issue_valid) begin
           tracker_sleep = 0;
-        end else if ((tracker_sleep == 0) && (flight.size() == 0) && !trk_cpl_valid && chance(
-                5
-            )) begin
+        end else if ((tracker_sleep == 0) && (flight.size() == 0) && (owed.size() == 0)
+                     && !trk_retire_valid && !trk_cpl_valid && chance(5)) begin
           tracker_sleep = $urandom_range(20, 60);
         end else if (tracker_sleep > 0) begin
           tracker_sleep--;
@@ -1739,15 +1909,24 @@ module tb_trm_ordering;
         evt_quiet = evt_cpl_valid ? 0 : evt_quiet + int'(evt_quiet < SleepAfter);
         ctr_cpl_ready <= (ctr_quiet < SleepAfter);
         evt_cpl_ready <= (evt_quiet < SleepAfter);
+      end else if (stall_on) begin
+        ctr_cpl_ready <= 1'b0;
+        evt_cpl_ready <= 1'b0;
+      end else if (slow_events) begin
+        ctr_cpl_ready <= 1'b1;
+        evt_cpl_ready <= ((cycle % 4) < 2);
       end else begin
         ctr_cpl_ready <= throughput || latency || directed || chance(ready_percent);
         evt_cpl_ready <= throughput || latency || directed || chance(ready_percent);
       end
 
-      // the tracker model completes issued operations after a random delay
-      if (!(trk_cpl_valid && !trk_cpl_ready)) begin
-        trk_cpl_valid <= 1'b0;
-        if (flight.size() > 0) begin
+      // the tracker model completes issued operations after a random delay.
+      // Its retirement register holds while the unit's clock is off, and it
+      // retires nothing more once three records are owed.
+      if (!(trk_retire_valid && !trk_retire_ready)) begin
+        trk_retire_valid <= 1'b0;
+        if ((flight.size() > 0)
+            && (owed.size() + int'(trk_cpl_valid && !trk_cpl_ready) < RetireAhead)) begin
           int unsigned pick;
           int unsigned due[$];
           // complete a random one of the operations that are due
@@ -1758,8 +1937,9 @@ module tb_trm_ordering;
           pick = (due.size() > 0) ? due[$urandom_range(due.size() - 1)] : 0;
           if (chance(50) && (due.size() > 0)) pick = due[0];
           if ((flight[pick].due <= cycle) && (throughput || directed || chance(70))) begin
-            trm_cpl_t   value;
-            trm_issue_t done;
+            trm_cpl_t    value;
+            trm_issue_t  done;
+            trm_retire_t retire;
             done = flight[pick].issue;
             flight.delete(pick);
             value = own_cpl(done.op);
@@ -1767,11 +1947,32 @@ module tb_trm_ordering;
             value.tracked = done.tracked;
             value.count_select = done.count_select;
             value.status = chance(10) ? ST_TARGET_WRITE : ST_OK;
-            trk_cpl <= value;
-            trk_cpl_valid <= 1'b1;
+            retire.queue = done.op.queue;
+            retire.dest_slot = done.dest_slot;
+            retire.tracked = done.tracked;
+            retire.count_select = done.count_select;
+            trk_retire <= retire;
+            trk_retire_valid <= 1'b1;
+            retire_key = key_of(done.op.queue, done.op.ring_index);
+            retires_sent++;
+            owed.push_back('{cpl: value, index: retires_sent,
+                             lag: $urandom_range(record_lag), cycle: cycle});
             tag_busy[done.tag.tag] = 0;
             free_tags.push_back('{gen: GenW'(done.tag.gen + 1'b1), tag: done.tag.tag});
           end
+        end
+      end
+
+      // the record follows its retirement, in the same cycle or up to
+      // record_lag retirements later, and is sent anyway after a few cycles
+      if (!(trk_cpl_valid && !trk_cpl_ready)) begin
+        trk_cpl_valid <= 1'b0;
+        if ((owed.size() > 0)
+            && ((retires_sent >= owed[0].index + owed[0].lag)
+                || (cycle >= owed[0].cycle + record_wait))) begin
+          trk_cpl <= owed[0].cpl;
+          trk_cpl_valid <= 1'b1;
+          void'(owed.pop_front());
         end
       end
 
@@ -1876,6 +2077,36 @@ module tb_trm_ordering;
       foreach (list_pending[key]) if (list_pending[key].queue == QueueW'(queue)) busy = 1;
     end
     if (waited >= 20000) report($sformatf("releases of queue %0d did not finish", queue));
+  endtask
+
+  // A quiet that may ask for an event, and a put behind it
+  task automatic push_quiet(int unsigned queue);
+    trm_op_t value;
+    value = directed_op(queue, OP_QUIET, 0, 1'b0);
+    value.cmd.flags.event_on_success = chance(50);
+    push_op(value);
+    push_op(directed_op(queue, OP_PUT, queue % num_dests, 1'b0));
+  endtask
+
+  // Wait until the operations of a queue with ring indices from first up to
+  // last have retired
+  task automatic wait_retired(int unsigned queue, int unsigned first, int unsigned last);
+    int unsigned waited;
+    bit open;
+    waited = 0;
+    open = 1;
+    while (open && (waited < 20000)) begin
+      @(negedge clk);
+      waited++;
+      // each is taken before it can retire, and leaves the model only after
+      open = (ring_cmds[queue].size() != 0);
+      for (int unsigned ring = first; ring < last; ring++) begin
+        int unsigned key;
+        key = key_of(QueueW'(queue), RingIndexW'(ring));
+        if (ops.exists(key) && !ops[key].retired) open = 1;
+      end
+    end
+    if (open) report($sformatf("operations of queue %0d did not retire", queue));
   endtask
 
   task automatic run_scenario();
@@ -2104,6 +2335,74 @@ module tb_trm_ordering;
           repeat ($urandom_range(1, 40)) @(negedge clk);
         end
       end
+      // puts that ask for events pile up behind stalled outputs ahead of a
+      // fence, and the put after the fence waits on its entry
+      "stall_fence": begin
+        watch_queue = 0;
+        time_fenced = 1;
+        for (int unsigned r = 0; r < rounds; r++) begin
+          int unsigned count;
+          count = $urandom_range(1, round_posts);
+          stall_on = 1;
+          for (int unsigned i = 0; i < count; i++) begin
+            trm_op_t value;
+            value = directed_op(0, OP_PUT, 0, 1'b0);
+            value.cmd.flags.event_on_success = 1'b1;
+            value.cmd.counter.enable = chance(50);
+            push_op(value);
+          end
+          push_op(directed_op(0, OP_FENCE, 0, 1'b0));
+          push_op(directed_op(0, OP_PUT, 0, 1'b0));
+          repeat ($urandom_range(stall_max / 2, stall_max)) @(negedge clk);
+          stall_on = 0;
+          wait_ring_done(0);
+          repeat (max_delay) @(negedge clk);
+        end
+      end
+      // puts that ask for events and quiets on several queues, while the
+      // outputs stall now and then. In some rounds each quiet is sent only
+      // once its queue's puts have retired, so that it finds its count zero
+      // while their records are still owed.
+      "stall_quiet": begin
+        watch_queue = 0;
+        for (int unsigned r = 0; r < rounds; r++) begin
+          bit late;
+          int unsigned first_ring[NumQueues];
+          int unsigned last_ring[NumQueues];
+          late = chance(50);
+          if (chance(60)) begin
+            stall_on = 1;
+            fork
+              begin
+                repeat ($urandom_range(stall_max / 2, stall_max)) @(negedge clk);
+                stall_on = 0;
+              end
+            join_none
+          end
+          for (int unsigned q = 0; q < num_queues; q++) begin
+            int unsigned count;
+            trm_op_t value;
+            count = $urandom_range(1, round_posts);
+            first_ring[q] = queue_ring[q];
+            for (int unsigned i = 0; i < count; i++) begin
+              value = directed_op(q, OP_PUT, (q + i) % num_dests, 1'b0);
+              value.cmd.flags.event_on_success = chance(70);
+              value.cmd.counter.enable = chance(70);
+              push_op(value);
+            end
+            last_ring[q] = queue_ring[q];
+            if (!late) push_quiet(q);
+          end
+          if (late) begin
+            for (int unsigned q = 0; q < num_queues; q++) begin
+              wait_retired(q, first_ring[q], last_ring[q]);
+              push_quiet(q);
+            end
+          end
+          for (int unsigned q = 0; q < num_queues; q++) wait_ring_done(q);
+          while (stall_on) @(negedge clk);
+        end
+      end
       default: begin
         $fatal(1, "FAIL %s unknown scenario %s", name, scenario);
       end
@@ -2179,6 +2478,38 @@ module tb_trm_ordering;
           report($sformatf("%0d tracker completions waited for a unit to wake", held_offers));
         end
       end
+      "stall_fence": begin
+        $display("%s: %0d parked puts timed from their retirement, longest %0d cycles", name,
+                 fenced_timed, fenced_worst);
+        $display("%s: %0d of them freed while both outputs stalled", name, freed_in_stall);
+        $display("%s: %0d cycles with both outputs stalled, records at most %0d behind", name,
+                 stall_cycles, most_behind);
+        if (fenced_timed < rounds) begin
+          report($sformatf("only %0d of %0d rounds parked the put after the fence", fenced_timed,
+                           rounds));
+        end
+        if (freed_in_stall < rounds / 4) begin
+          report($sformatf("only %0d parked puts were freed while the outputs stalled",
+                           freed_in_stall));
+        end
+        if (most_behind < RetireAhead) report("the records never fell three retirements behind");
+      end
+      "stall_quiet": begin
+        $display("%s: %0d quiets drained while the record of their last operation was owed", name,
+                 quiets_behind_records);
+        $display("%s: %0d of them completed at once, not parked", name, at_once_behind_records);
+        $display("%s: %0d cycles with both outputs stalled, records at most %0d behind", name,
+                 stall_cycles, most_behind);
+        if (quiets_behind_records < rounds) begin
+          report($sformatf("only %0d quiets drained while a record was owed",
+                           quiets_behind_records));
+        end
+        if (at_once_behind_records < rounds / 4) begin
+          report($sformatf("only %0d quiets found their count zero while a record was owed",
+                           at_once_behind_records));
+        end
+        if (most_behind < RetireAhead) report("the records never fell three retirements behind");
+      end
       "cancel_counter": begin
         $display("%s: %0d cancelled counter commands reported", name, counters_cancelled);
         if (counters_cancelled != rounds * round_posts) begin
@@ -2217,6 +2548,16 @@ module tb_trm_ordering;
     offers = 0;
     held_offers = 0;
     output_wakes = 0;
+    stall_on = 0;
+    stall_cycles = 0;
+    records_taken = 0;
+    most_behind = 0;
+    time_fenced = 0;
+    fenced_timed = 0;
+    fenced_worst = 0;
+    freed_in_stall = 0;
+    quiets_behind_records = 0;
+    at_once_behind_records = 0;
     ctr_quiet = SleepAfter;
     evt_quiet = SleepAfter;
     waits_timed = 0;
@@ -2352,7 +2693,8 @@ module tb_trm_ordering;
         @(posedge clk);
         waited++;
         open = op_valid || rel_valid || (rel_flight.size() != 0) || (list_pending.size() != 0)
-               || (flight.size() != 0) || (answer_due.size() != 0)
+               || (flight.size() != 0) || (owed.size() != 0) || trk_retire_valid
+               || (answer_due.size() != 0)
                || (list_due.size() != 0) || ctr_cmd_valid || sweep_valid || sweep_done_valid
                || trk_cpl_valid || park_busy || !idle;
         for (int unsigned q = 0; q < NumQueues; q++) begin
@@ -2374,13 +2716,15 @@ module tb_trm_ordering;
     $display("%s: %0d issued, %0d completions out, %0d untracked, %0d same-entry cycles", name,
              issued, outputs, untracked, same_cycle);
     if (latency) begin
-      $display("%s: longest completion to issue %0d cycles over %0d releases", name, worst_release,
+      $display("%s: longest retirement to issue %0d cycles over %0d releases", name, worst_release,
                releases_timed);
       if ((releases_timed == 0) || (worst_release > 1)) begin
-        report("a parked operation took more than one cycle to leave after its last completion");
+        report("a parked operation took more than one cycle to leave after its last retirement");
       end
     end
     $display("%s: %0d cycles gated", name, gated_cycles);
+    $display("%s: %0d records, at most %0d behind their retirements", name, records_taken,
+             most_behind);
     $display("%s: %0d taken, %0d rewinds, %0d resumes, %0d stale commands sent, %0d notices",
              name, taken_count, rewinds, resumes, stale_sent, notices);
     $display("%s: %0d disabled events held for their queue", name, disabled_waits);
