@@ -34,8 +34,9 @@ module fv_trm_ordering
     input logic               tag_valid_i,
     input trm_tag_t           tag_i,
     input logic               issue_ready_i,
+    input logic               retire_send_i,
+    input logic     [IdW-1:0] retire_id_i,
     input logic               cpl_send_i,
-    input logic     [IdW-1:0] cpl_id_i,
     input logic               ctr_cpl_ready_i,
     input logic               evt_cpl_ready_i,
     input logic               prefetch_ready_i,
@@ -49,6 +50,8 @@ module fv_trm_ordering
   localparam int unsigned SeqW = 7;
   localparam int unsigned FenceW = 5;
   localparam int unsigned WaitW = 6;
+  localparam int unsigned RetireAhead = 3;
+  localparam int unsigned OwedW = $clog2(RetireAhead + 1);
 
   typedef enum logic [2:0] {
     KindPut,
@@ -65,6 +68,7 @@ module fv_trm_ordering
     IdSent,
     IdTaken,
     IdIssued,
+    IdRetiring,
     IdRetired
   } id_state_e;
 
@@ -96,6 +100,9 @@ module fv_trm_ordering
   logic tag_ready;
   logic issue_valid;
   trm_issue_t issue;
+  logic retire_valid;
+  logic retire_ready;
+  trm_retire_t retire;
   logic cpl_valid;
   logic cpl_ready;
   trm_cpl_t cpl;
@@ -146,6 +153,9 @@ module fv_trm_ordering
       .issue_valid_o      (issue_valid),
       .issue_ready_i      (issue_ready_i),
       .issue_o            (issue),
+      .trk_retire_valid_i (retire_valid),
+      .trk_retire_ready_o (retire_ready),
+      .trk_retire_i       (retire),
       .trk_cpl_valid_i    (cpl_valid),
       .trk_cpl_ready_o    (cpl_ready),
       .trk_cpl_i          (cpl),
@@ -398,21 +408,42 @@ module fv_trm_ordering
                       + FenceW'(fence_taken && (queue_q[report_id] == queue_q[rel_placed_id]));
 
   // ---------------------------------------------------------------------------
-  // Tracker: completes issued operations in any order
+  // Tracker: retires issued operations in any order, and sends their records
+  // in the same order, in the cycle of the retirement or later, with at most
+  // three records owed
   // ---------------------------------------------------------------------------
 
   logic cpl_held_q;
   logic cpl_offered_q;
-  logic [IdW-1:0] cpl_held_id_q;
+  logic [RetireAhead-1:0][IdW-1:0] owed_q;
+  logic [OwedW-1:0] owed_count_q;
   logic [IdW-1:0] cpl_id;
+  logic cpl_offer;
+  logic cpl_take;
+  logic retire_room;
   logic issue_take;
   logic [IdW-1:0] issue_id;
   logic ctr_take;
   logic [IdW-1:0] ctr_id;
 
-  assign cpl_id = cpl_held_q ? cpl_held_id_q : cpl_id_i;
-  assign cpl_valid = cpl_held_q
-                     || (cpl_send_i && (state_q[cpl_id_i] == IdIssued) && !(Fair && cpl_offered_q));
+  // A record offered while three are owed is the oldest of them, so the
+  // room for a retirement does not depend on the retirement itself
+  assign cpl_offer = cpl_send_i && !(Fair && cpl_offered_q);
+  assign retire_room = (owed_count_q < OwedW'(RetireAhead))
+                       || (cpl_ready && (cpl_held_q || cpl_offer));
+  assign retire_valid = retire_send_i && (state_q[retire_id_i] == IdIssued) && retire_room;
+
+  always_comb begin
+    retire = '0;
+    retire.queue = QueueW'(queue_q[retire_id_i]);
+    retire.dest_slot = slot_q[retire_id_i];
+    retire.tracked = tracked_q[retire_id_i];
+    retire.count_select = select_q[retire_id_i];
+  end
+
+  assign cpl_id = (owed_count_q != '0) ? owed_q[0] : retire_id_i;
+  assign cpl_valid = cpl_held_q || (cpl_offer && ((owed_count_q != '0) || retire_valid));
+  assign cpl_take = cpl_valid && cpl_ready;
 
   always_comb begin
     cpl = '0;
@@ -429,18 +460,39 @@ module fv_trm_ordering
     cpl.length = 32'd8;
   end
 
+  // Keep the records owed in retirement order
+  logic [RetireAhead-1:0][IdW-1:0] owed_d;
+  logic [OwedW-1:0] owed_count_d;
+
+  always_comb begin
+    owed_d = owed_q;
+    owed_count_d = owed_count_q;
+    if (cpl_take && (owed_count_q != '0)) begin
+      for (int i = 0; i < RetireAhead - 1; i++) begin
+        owed_d[i] = owed_q[i+1];
+      end
+      owed_count_d = owed_count_q - 1'b1;
+    end
+    if (retire_valid && !(cpl_take && (owed_count_q == '0))) begin
+      owed_d[owed_count_d] = retire_id_i;
+      owed_count_d = owed_count_d + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_held_q <= 1'b0;
       cpl_offered_q <= 1'b0;
+      owed_count_q <= '0;
     end else begin
       cpl_held_q <= cpl_valid && !cpl_ready;
       cpl_offered_q <= cpl_valid;
+      owed_count_q <= owed_count_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    cpl_held_id_q <= cpl_id;
+    owed_q <= owed_d;
   end
 
   assign issue_take = issue_valid && issue_ready_i;
@@ -521,7 +573,10 @@ module fv_trm_ordering
       if (issue_take) begin
         state_q[issue_id] <= IdIssued;
       end
-      if (cpl_valid && cpl_ready) begin
+      if (retire_valid) begin
+        state_q[retire_id_i] <= IdRetiring;
+      end
+      if (cpl_take) begin
         state_q[cpl_id] <= IdRetired;
       end
       if (ctr_take) begin
@@ -668,6 +723,9 @@ module fv_trm_ordering
       // out ahead of a later quiet of its queue
       QuietAfterFailed_A :
       assert (!ctr_cpl_valid || (kind_q[ctr_id] != KindQuiet) || !quiet_failed_early);
+
+      // The unit's count of retirements ahead of their records
+      PendingMatches_A : assert (32'(u_dut.pending) == 32'(owed_count_q));
     end
   end
 
@@ -698,11 +756,12 @@ module fv_trm_ordering
     end
   end
 
-  // The watched quiet's queue has nothing in flight
+  // The watched quiet's queue has nothing in flight, and no record owed
   always_comb begin
     watch_drained = (state_q[watch_id_i] == IdTaken) && (kind_q[watch_id_i] == KindQuiet);
     for (int y = 0; y < Ids; y++) begin
-      if (in_flight[y] && issued_kind[y] && (queue_q[y] == queue_q[watch_id_i])) begin
+      if ((in_flight[y] || (state_q[y] == IdRetiring)) && issued_kind[y]
+          && (queue_q[y] == queue_q[watch_id_i])) begin
         watch_drained = 1'b0;
       end
     end
@@ -726,6 +785,7 @@ module fv_trm_ordering
         WatchFixed_M : assume (watch_id_i == watch_q);
         TagsOffered_M : assume (tag_valid_i);
         IssueReady_M : assume (issue_ready_i);
+        RecordsOffered_M : assume (cpl_send_i);
         CtrReady_M : assume (ctr_cpl_ready_i);
         EvtReady_M : assume (evt_cpl_ready_i);
         PrefetchReady_M : assume (prefetch_ready_i);
@@ -740,7 +800,7 @@ module fv_trm_ordering
 
   // verilator lint_off UNUSEDSIGNAL
   logic unused_bits;
-  assign unused_bits = ^{tag_ready, evt_cpl_valid, evt_cpl, prefetch_valid, prefetch, reg_req_ready,
+  assign unused_bits = ^{tag_ready, retire_ready, evt_cpl_valid, evt_cpl, prefetch_valid, prefetch, reg_req_ready,
                          reg_rsp_valid, reg_rsp, idle, err, park_busy, rel_open, sweep_valid,
                          sweep_queue, slot_return.queue};
   // verilator lint_on UNUSEDSIGNAL

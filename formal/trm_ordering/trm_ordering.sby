@@ -2,17 +2,19 @@
 #
 # The harness plays the front end, the counter unit's release output and the
 # tracker, and keeps a reference of each operation from its offer to its
-# completion. The unit's own shadow counts are left out with SYNTHESIS
-# defined, because the proof reader takes no increment of an array element.
+# completion. Its tracker retires issued operations in any order and sends
+# their records in the same order, at most three behind. The unit's own
+# shadow counts are left out with SYNTHESIS defined, because the proof reader
+# takes no increment of an array element.
 #
 # Every task is bounded. The fence task checks NothingPassesFence_A at the
 # ports with puts, inline puts and fences to three nodes, and the retire task
 # checks RetireOnlyIssued_A and CountMatchesIssued_A at the ports with every
 # modelled command. Each cycle past these depths roughly doubles the time,
 # and at depth 10 each took about four minutes.
-# The progress task holds the tracker and the completion outputs ready and
-# checks the bounds of OfferTaken_A, IssueAfterEarlier_A and
-# QuietAfterDrain_A. A ring command may wait three cycles at the input,
+# The progress task holds the tracker and the completion outputs ready, offers
+# every owed record, and checks the bounds of OfferTaken_A,
+# IssueAfterEarlier_A and QuietAfterDrain_A. A ring command may wait three cycles at the input,
 # because a parked list release whose wait ended is decided again ahead of
 # it, a release from the counter unit goes next, and the retried release's
 # issue can meet one from the parking slots, which holds the stage a cycle. The quiet_order task checks that a quiet completion
