@@ -718,8 +718,9 @@ counts and a select bit that names the current one. An operation that the
 decision stage counts (it issues, or parks to wait for its entry or for a
 drain) joins the current count, and the select goes with it to the tracker in
 ``count_select`` of ``trm_issue_t``. The tracker keeps the bit in the
-operation's entry and returns it in ``count_select`` of ``trm_cpl_t``, so the
-retirement lowers the count that the operation joined, whenever it completes.
+operation's entry and returns it in ``count_select`` of the retirement
+(``trm_retire_t``), so the retirement lowers the count that the operation
+joined, whenever it completes.
 The 16 destination entry counts of a queue are kept once and cover both
 whole-queue counts.
 
@@ -734,7 +735,7 @@ the RAM wrapper picks for them, the issued array grows from 14 to 16 macros
 and each retired copy from 6 to 8, six macros more in the full configuration
 (counted from the wrapper's shape choice, not from a synthesis run). The
 decision stage takes the retirement in stage 1 off the total that the
-retirement's select names. The unit still takes one issue and one completion
+retirement's select names. The unit still takes one issue and one retirement
 per cycle.
 
 Three flags per queue are kept in flops and read with the decision stage's
@@ -809,15 +810,16 @@ the tracker, also when the queue has switched meanwhile. An operation parked
 behind a fenced entry before a quiet's switch therefore retires from the count
 that the quiet waits for.
 
-A parked quiet or fence whose count reaches zero is offered to the completion
-merge in the next cycle. The merge takes it once the records of the
-operations that retired before it have passed (see Retirement) and the
-decision stage's completion FIFO, which may hold an earlier completion of
-its queue, is empty. Later tracker records wait meanwhile, so they never
-hold it. The retirement meets the slot's select only in that drained test. A release parked for a drain becomes
-a candidate for the release register from its registered count alone, so the
-path from the tracker's completion to the release register and the 6-cycle
-fence latency are unchanged.
+A parked quiet or fence whose count reaches zero is drained from the next
+cycle. It is offered to the completion merge once the records of the
+operations that retired before it have passed (see Retirement), and the merge
+takes it when the decision stage's completion FIFO, which may hold an earlier
+completion of its queue, is empty. Later tracker records wait while it is
+offered, so they never hold it. The retirement meets the slot's select only
+in that drained test. A release parked for a drain becomes a candidate for
+the release register from its registered count alone, which keeps the path
+from the retirement input to the release register as short as the 6-cycle
+fence latency needs.
 
 Fence release path
 ------------------
@@ -863,9 +865,8 @@ record. The ordering unit lowers its outstanding counts, the counts of its
 parking slots and its open-post counts on ``retire``, which it takes in every
 enabled cycle. A fence or quiet therefore sees an operation complete at the
 same latency whatever the counter and event outputs of the merge hold. The
-records go through the merge as before and keep the order in which the
-operations retired, so the reports of one queue still come in completion
-order.
+records go through the merge and keep the order in which the operations
+retired, so the reports of one queue come in completion order.
 
 The tracker loads the retirement register in the cycle after its response
 stage decides that an operation completes, also when that completion then
@@ -877,14 +878,51 @@ the completion buffer. If the register is still full because the ordering
 unit's clock is gated, the response stage and the sweep wait for it.
 
 The ordering unit counts the retirements whose record has not yet arrived,
-at most three (the response stage and the completion buffer). A record is
-never taken while that count is zero, unless its retirement is taken in the
-same cycle. When a drained quiet or fence is first offered to the merge, it
-loads that count into a register of its own, which falls with each record
-taken, and it goes ahead of every later record once the register is zero.
-The records that pass first are exactly those of operations that retired
-before it, because records arrive in retirement order. The unit is not idle
-while the count is above zero.
+which is the pending count. It is at most three (the response stage and the
+completion buffer), and a record is never taken while it is zero unless the
+record's retirement is taken in the same cycle. The merge asserts both rules.
+The unit is not idle while the pending count is above zero.
+
+A completion that the ordering unit builds itself is reported after the
+records of the operations that retired before it. Two kinds of register hold
+such a completion back. Each is loaded with the pending count, which covers
+the retirements taken before the cycle of the load, and falls by one with
+each record taken while it is above zero. Records arrive in retirement order,
+so the records that pass first are exactly those of the operations that
+retired before the load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Loaded
+     - Holds back
+   * - records left, one per parking slot (2 bits)
+     - in the first cycle in which the slot holds a drained quiet or fence
+     - the slot's offer to the merge
+   * - records left, one per entry of the decision stage's completion FIFO
+       (2 bits, 2 entries)
+     - when the decision stage completes an operation, less a record taken
+       in that cycle
+     - the entry's turn in the merge
+
+A drained quiet or fence goes ahead of every later record once its register
+is zero. Each slot has a register of its own, so a quiet or fence that drains
+later never makes an earlier one wait for later records. A quiet or queue event that the
+decision stage completes at once, because its count was already zero or its
+blocked wait ended before it was read again, goes through the FIFO, and its
+entry waits in the same way. Records still pass an offered quiet or fence
+while the FIFO's head waits for them, because the quiet or fence waits for
+that head. The offer to the merge and the record ready are decided from these
+registers and the pending count, all flops, so the retirement input never
+reaches them.
+
+A retirement taken in the first cycle of a drained quiet or fence is left out
+of its register. The quiet or fence does not wait for it, because its count
+reached zero from earlier retirements. A record taken in that first cycle
+lowers the register at once if the pending count is above zero, and a record
+taken beside its own retirement while the pending count is zero lowers no
+register.
 
 Triggered posts
 ---------------
@@ -983,7 +1021,7 @@ Each queue has two post counts in flops.
      - post sent
      - answer with ``at_once`` clear, or a cycle after the release at once
        leaves the ordering unit (issues, completes, or leaves its parking
-       slot), to keep the tracker's completion off the counts
+       slot), to keep the tracker's retirement off the counts
      - 11
      - fences, quiets and queue events of the queue
    * - unanswered
