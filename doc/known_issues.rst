@@ -153,6 +153,12 @@ Features not complete
   update stage, which may write, is empty. A burst of error events, such as
   a failed destination with 1,024 operations outstanding, drains at half
   the rate of the earlier two-port arrays. No rate target applies to events.
+  While the event unit is behind, the tracker's completion buffer fills and
+  the response channel holds acknowledgements at ``s_axis_rsp``. In
+  ``fence_latency_events_16`` they wait 8 to 12 cycles in all in a round.
+  The fence latency counts from the acceptance of the last acknowledgement,
+  so these cycles fall outside it. An accepted acknowledgement retires
+  without waiting for the event unit.
 
 Test weaknesses
 ---------------
@@ -482,19 +488,6 @@ Targets missed
   laid out at full size, where the counts of the microarchitecture notes
   hold.
 
-* With eight or more completions that ask for an event ahead of a fence, the
-  first post-fence packet leaves too late. The event unit takes at most two
-  completions in four cycles, so the ordering unit's merge fills behind it and
-  holds the completion that releases the fence. With clock gating on,
-  ``fence_latency_events_8`` measures 10 cycles in every round, and
-  ``fence_latency_events_16``, ``_16_put``, ``_64`` and ``_counted_16`` measure
-  12 cycles in rounds 0 and 2 and 6 in rounds 1 and 3, against a target of 6.
-  With clock gating off (``+gate_control=0``) the 8-event case measures 8 or
-  9 cycles.
-  With 16 or more events the engine also holds acknowledgements on
-  ``s_axis_rsp``, for 8 to 39 cycles in all in a round, and these cycles fall
-  outside the measured latency.
-
 Checks not rerun
 ----------------
 
@@ -526,15 +519,6 @@ Checks not rerun
 
 Failing tests
 -------------
-
-.. expected-fail: fence_latency_events_8
-.. expected-fail: fence_latency_events_16
-.. expected-fail: fence_latency_events_16_put
-.. expected-fail: fence_latency_events_64
-.. expected-fail: fence_latency_events_counted_16
-
-* The fence latency tests with 8 to 64 completions that ask for an event
-  ahead of the fence fail, for the reason given under Targets missed.
 
 .. expected-fail: passed_posts_fenced_rate
 

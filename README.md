@@ -85,7 +85,7 @@ and the engine-to-engine tests join engines that are all this design, with
 | First post-fence packet after the last pre-fence acknowledgement | 6 cycles | 6 cycles, margin 0 | `fence_latency` |
 | The same with a 256-byte or 4 KB post-fence put, read ahead while it waits | 6 cycles | 6 cycles, margin 0 | `fence_latency_put`, `fence_latency_put_4k` |
 | The same after four 8-byte inline puts that count on a counter, or that ask for an event, with each post-fence size | 6 cycles | 6 cycles, margin 0 | `fence_latency_counted`, `fence_latency_events` and their `_put` and `_put_4k` forms |
-| The same after 8, 16 or 64 8-byte inline puts that ask for an event, or 16 that also count, with an 8-byte or 256-byte post-fence put | 6 cycles | 10 cycles with 8 puts, 12 with 16 or 64, missed (see [doc/known_issues.rst](doc/known_issues.rst)) | `fence_latency_events_8`, `_16`, `_16_put`, `_64` and `_counted_16` |
+| The same after 8, 16 or 64 8-byte inline puts that ask for an event, or 16 that also count, with an 8-byte or 256-byte post-fence put | 6 cycles | 6 cycles, margin 0 | `fence_latency_events_8`, `_16`, `_16_put`, `_64` and `_counted_16` |
 | Streaming rate of 50 queues beside 200 queues fenced behind a slow node, against their rate alone, over the middle two thirds of the acknowledgements | within 10% | 99.7% of their rate alone | `replay_fenced_rate` |
 | Streaming rate of 16 queues beside 64 queues in the error state and 64 fenced behind a slow node, 400-cycle host reads | within 10% | 97.0% of their rate alone | `error_and_fenced_queues_rate` |
 | Counter adds and sets of 15 queues beside walks of a list of 600 posts, full configuration | within 10% | 94.8% of their rate alone | `walk_bound_full` |
