@@ -2141,7 +2141,8 @@ array carries one access per bank per cycle.
    * - outstanding counts
      - 1.92 over four banks, 0.48 per bank with 16 queues
      - 1 per bank
-     - issue or completion, one cycle per conflict
+     - issue, one cycle per conflict, because a retirement has no ready and
+       takes its bank first
    * - tracker entries
      - 1.44 over two banks at most, 0.72 per bank with alternate tags,
        less because a response that completes its entry writes nothing
