@@ -15,7 +15,9 @@ own queue, worked from its documents and models, found R55 to R68. The plan's
 review of the post and release path revision found R69 to R73, a review of
 its design, worked from its documents, found R74 to R77, its model found R78
 and R79, and a review of the array table found R80 to R85. A review of the
-write response rule, worked from its documents, found R86 to R88. Each row gives the failing case, its severity, the fix or
+write response rule, worked from its documents, found R86 to R88. A review
+of the retirement stream, worked from its documents, found R89 to R95, and an
+assertion added with that stream found R96. Each row gives the failing case, its severity, the fix or
 the reason for none, and the test or run that covers it. A row that says "not
 yet covered" names the test that will cover it, and that test is listed in the
 known issues until it exists.
@@ -913,3 +915,83 @@ known issues until it exists.
      - The answer queue and the result storage are indexed by response
        slot, which the write-through holds until its result leaves.
      - ``trm_atomic_pipe_backpressure_small``, ``write_response_deadlock``
+   * - R89
+     - A completion that the decision stage makes at once (a blocked quiet
+       whose wait ended, a cancelled or malformed command, a queue event)
+       is reported ahead of the record of an operation of its queue that
+       retired before the decision, in a cycle in which no record is valid
+       at the merge. Software sees the quiet's counter update before the
+       put's.
+     - ordering violation
+     - Each entry of the decision stage's completion FIFO is loaded with the
+       count of retirements whose record is still owed, and waits until that
+       many records have passed.
+     - ``ord_release_fence_small_seed2``, ``ord_posts_no_slot_small``,
+       ``ord_stall_quiet_small``, ``ord_stall_quiet_full``
+   * - R90
+     - A burst of 32 completions that ask for events fills the event output
+       and the tracker's completion buffer, the response stage stops, and
+       the last acknowledgement waits about 20 cycles at ``s_axis_rsp``
+       before it is accepted. The fence latency, counted from acceptance,
+       still reads 6.
+     - target miss
+     - None in the design. The measurement counts from acceptance, as the
+       interface specification defines it. Each round reports the cycles
+       for which acknowledgements were held, and the known issues give them.
+     - ``fence_latency_events_16``, ``fence_latency_events_64``
+   * - R91
+     - A drained quiet waits for the decision stage's FIFO to be empty, and
+       a stream of malformed commands of another queue keeps it full.
+     - hang
+     - None needed. The decision stage adds no completion while a drained
+       quiet or fence is offered, so the FIFO only empties. The notes now say
+       so.
+     - ``ord_quiet_stream_small``, ``ord_stall_quiet_small``
+   * - R92
+     - The notes said that a retirement lowers the open-post counts, which
+       Open posts lowers on answers and releases at once. Both decrements
+       wrap the count and every later wait of the queue hangs.
+     - hang
+     - The notes are corrected. A retirement lowers the outstanding counts
+       and the counts of parked, blocked and release waits, never the
+       open-post counts.
+     - ``ord_released_small``, ``post_answer_fence``
+   * - R93
+     - The planned banked layout of the outstanding counts stalls the later
+       access of a bank conflict, and a retirement has no ready, so it would
+       be lost.
+     - hang
+     - In that layout a retirement takes its bank first and only an issue
+       waits. The layout in use has 1R1W arrays, which take a retirement in
+       every cycle.
+     - not built. ``ord_stall_fence_small`` runs the layout in use
+   * - R94
+     - An operation whose destination failed before issue has no entry and
+       never passes the response stage, so no rule sends its retirement. A
+       completion held in the response stage and one of these could also
+       enter the completion buffer in the other order than they retired.
+     - hang, ordering violation
+     - Such an operation retires as its record enters the completion buffer,
+       which it enters only while the response stage is empty.
+     - ``trk_retire_gated_small``, ``trk_retire_reset_small``,
+       ``trk_failure_small``
+   * - R95
+     - The notes left open which retirement and record of its first cycle a
+       drained quiet's count takes, the cycle in which a retirement is
+       offered, and where the quiet bound starts.
+     - documentation
+     - The notes give the load value (the owed records before the cycle,
+       less a record taken in it), the retirement 2 cycles after the
+       acknowledgement's header, and the quiet bound from the record.
+     - ``ord_stall_quiet_small``, ``trk_retire_hold_small``,
+       ``ord_latency_small``
+   * - R96
+     - A sweep step held in the tracker's response stage by a full
+       completion buffer is decided against the next sweep's node once the
+       failed-node map starts that sweep, so a wrong entry completes or the
+       old node's entry is missed.
+     - data corruption
+     - The map starts no sweep until the last step of the one before has
+       left the stage, and ``R1DecisionHeld_A`` checks that a held decision
+       does not change.
+     - ``trk_retire_gated_small``
