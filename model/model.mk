@@ -35,7 +35,7 @@ model_fixes_atomic_invalidate := REQUEST_WHILE_PENDING_MARKS
 model_fixes_atomic_tickets := FILL_WAITS_FOR_BUCKET TICKET_SEES_FILLS DROP_RETURNS_GRANT \
   OVERFLOW_HOLDS_WRITER FILL_WAITS_ONLY_FOR_GRANTED
 model_fixes_post_order := POST_FAILS_WITHOUT_SLOT WAIT_FOR_ANSWERS RELEASE_ANSWERS_POST \
-  SWITCHED_FENCE_HOLDS_RELEASES
+  SWITCHED_FENCE_HOLDS_RELEASES DONE_COUNTS_RECORDS_AHEAD AT_ONCE_COUNTS_RECORDS_AHEAD
 model_fixes_post_progress :=
 model_fixes_post_stall := RELEASES_PASS_HELD_INPUT
 model_fixes_post_release := AT_ONCE_OPEN_UNTIL_LEAVES
@@ -59,6 +59,8 @@ model_expect_POST_FAILS_WITHOUT_SLOT := deadlock
 model_expect_WAIT_FOR_ANSWERS := quiet completes before an earlier operation
 model_expect_RELEASE_ANSWERS_POST := quiet completes before an earlier operation
 model_expect_SWITCHED_FENCE_HOLDS_RELEASES := post-fence write lands before a pre-fence write
+model_expect_DONE_COUNTS_RECORDS_AHEAD := reported before the record of an operation it waited for
+model_expect_AT_ONCE_COUNTS_RECORDS_AHEAD := reported before the record of an operation it waited for
 model_expect_RELEASES_PASS_HELD_INPUT := deadlock
 model_expect_AT_ONCE_OPEN_UNTIL_LEAVES := quiet completes before an earlier operation
 model_expect_REPORT_WAITS_FOR_PARKED := outlives its disabled report

@@ -1,4 +1,4 @@
--- Posts, answers, trigger slots and outstanding counts
+-- Posts, answers, trigger slots, counts and records
 
 const
   QUEUES: 2;
@@ -39,6 +39,21 @@ const
   -- buffer does.
   RUN_ENDS_AT_TAKE: false;
 
+  -- Records that may follow their retirements, and completions in the
+  -- decision stage's completion FIFO
+  RECORDS: 3;
+  OWN_COMPLETIONS: 2;
+
+  -- False sends a drained quiet or fence to the reports as soon as it is
+  -- offered to the merge, ahead of the records still owed for operations
+  -- that retired before it.
+  DONE_COUNTS_RECORDS_AHEAD: true;
+
+  -- False lets a quiet or fence that completes at once in the decision stage
+  -- leave the completion FIFO ahead of the records still owed for operations
+  -- that retired before its decision.
+  AT_ONCE_COUNTS_RECORDS_AHEAD: true;
+
 type
   Queue: scalarset(QUEUES);
   Node: scalarset(NODES);
@@ -55,6 +70,10 @@ type
   AnswerPos: 0..(OPS - 1);
   AnswerCount: 0..OPS;
   SlotCount: 0..TRIGGER_SLOTS;
+  RecordPos: 0..(RECORDS - 1);
+  RecordCount: 0..RECORDS;
+  OwnPos: 0..(OWN_COMPLETIONS - 1);
+  OwnCount: 0..OWN_COMPLETIONS;
 
   OpKind: enum { OP_PUT, OP_TRIGGERED };
 
@@ -158,11 +177,33 @@ type
     switchOpen: boolean;
     switchQuiet: boolean;
     needs: array[OpId] of boolean;
+    -- ghost: records of the operations it waited for that are still ahead
+    switchRecords: RecordCount;
+    -- ghost: records of the queue not yet taken by the merge
+    unreported: RecordCount;
   end;
 
   Packet: record
     kind: PacketKind;
     node: Node;
+  end;
+
+  -- Completion record of a retired operation, on its way to the merge
+  RecordEntry: record
+    queue: Queue;
+    -- a successful put that adds one to the counter
+    counts: boolean;
+    -- ghost: records of the same queue ahead of it
+    ahead: RecordCount;
+  end;
+
+  -- Completion of a quiet or fence in the decision stage's completion FIFO
+  OwnCompletion: record
+    queue: Queue;
+    -- records that must pass first, noted when it enters the FIFO
+    wait: RecordCount;
+    -- ghost: records that it waited for still ahead of it
+    before: RecordCount;
   end;
 
 var
@@ -195,6 +236,17 @@ var
   sweepActive: boolean;
   sweepNode: Node;
   sweepPending: array[OpId] of boolean;
+  -- records in retirement order, the head at the merge
+  records: array[RecordPos] of RecordEntry;
+  recordCount: RecordCount;
+  -- the decision stage's completion FIFO
+  own: array[OwnPos] of OwnCompletion;
+  ownLength: OwnCount;
+  -- a drained quiet or fence offered to the merge, and the records that
+  -- must pass before it
+  doneValid: boolean;
+  doneQueue: Queue;
+  doneAhead: RecordCount;
 
 -- Helpers
 
@@ -341,6 +393,30 @@ begin
   queue[q].switchOpen := false;
   undefine queue[q].switchQuiet;
   undefine queue[q].needs;
+  undefine queue[q].switchRecords;
+end;
+
+-- Records up to the last one of the queue
+function RecordsThroughLast(q: Queue): RecordCount;
+var
+  c: RecordCount;
+begin
+  c := 0;
+  for i: RecordPos do
+    if i < recordCount then
+      if records[i].queue = q then
+        c := i + 1;
+      end;
+    end;
+  end;
+  return c;
+end;
+
+procedure CheckRecordsBefore(before: RecordCount);
+begin
+  if before != 0 then
+    error "a quiet or fence is reported before the record of an operation it waited for";
+  end;
 end;
 
 -- Fabric
@@ -507,9 +583,19 @@ begin
     end;
   end;
 
-  -- Update the counter
-  if success & op[p].counts & counterValue < MAX_THRESHOLD then
-    counterValue := counterValue + 1;
+  -- Queue the record behind the records of earlier retirements
+  if recordCount = RECORDS then
+    error "a retirement finds no room for its record";
+  end;
+  records[recordCount].queue := q;
+  records[recordCount].counts := success & op[p].counts;
+  records[recordCount].ahead := queue[q].unreported;
+  recordCount := recordCount + 1;
+  queue[q].unreported := queue[q].unreported + 1;
+  if queue[q].switchOpen then
+    if queue[q].needs[p] then
+      queue[q].switchRecords := recordCount;
+    end;
   end;
 
   -- Free the tag
@@ -519,6 +605,18 @@ begin
   ForgetForWaits(p);
   undefine op[p];
   op[p].phase := PH_IDLE;
+end;
+
+-- A quiet or fence that completes at once enters the completion FIFO
+procedure CompleteAtOnce(q: Queue; before: RecordCount);
+begin
+  if ownLength = OWN_COMPLETIONS | doneValid then
+    error "the decision stage completes while its completion FIFO cannot take it";
+  end;
+  own[ownLength].queue := q;
+  own[ownLength].wait := AT_ONCE_COUNTS_RECORDS_AHEAD ? recordCount : 0;
+  own[ownLength].before := before;
+  ownLength := ownLength + 1;
 end;
 
 -- A post that never issues gives back its tag
@@ -548,7 +646,7 @@ begin
     end;
   end;
   return budget = 0 & !sweepActive & pathLength = 0 & answersLength = 0
-       & !inputHeld;
+       & !inputHeld & recordCount = 0 & ownLength = 0 & !doneValid;
 end;
 
 startstate "reset"
@@ -576,7 +674,15 @@ begin
     queue[q].headDone := false;
     queue[q].postsUnanswered := 0;
     queue[q].switchOpen := false;
+    queue[q].unreported := 0;
   end;
+  undefine records;
+  recordCount := 0;
+  undefine own;
+  ownLength := 0;
+  doneValid := false;
+  undefine doneQueue;
+  undefine doneAhead;
   undefine path;
   pathLength := 0;
   undefine answers;
@@ -698,6 +804,13 @@ begin
   end;
   k := cmd[queue[q].ring[0]].kind;
 
+  -- A quiet or fence may complete, which needs room in the completion FIFO
+  -- and no drained quiet or fence offered to the merge
+  if (k = CMD_FENCE | k = CMD_QUIET)
+   & (doneValid | ownLength = OWN_COMPLETIONS) then
+    return false;
+  end;
+
   return !InputWaits(k);
 end;
 
@@ -713,6 +826,7 @@ begin
     if !queue[q].switchOpen then
       error "a whole-queue wait completes on a switch it did not make";
     end;
+    CompleteAtOnce(q, queue[q].switchRecords);
     CloseSwitch(q);
     Finish(c);
   elsif queue[q].count[old] != 0 then
@@ -729,6 +843,7 @@ begin
       ApplyFence(q);
       queue[q].overflow := false;
     end;
+    CompleteAtOnce(q, RecordsThroughLast(q));
     Finish(c);
   else
     -- switch counts and wait for the old one
@@ -738,6 +853,7 @@ begin
     CaptureNeeds(q);
     queue[q].switchOpen := true;
     queue[q].switchQuiet := quiet;
+    queue[q].switchRecords := RecordsThroughLast(q);
     if quiet then
       queue[q].fenceSwitched := false;
     else
@@ -822,6 +938,7 @@ ruleset q: Queue; slotFree: boolean do
       elsif done then
         -- every fence tests it, because a fence that switched has cleared
         -- the overflow mark, and it applies nothing
+        CompleteAtOnce(q, queue[q].switchRecords);
         CloseSwitch(q);
         Finish(c);
       elsif !queue[q].overflow then
@@ -872,9 +989,8 @@ begin
     return credits > 0;
   case WAIT_WHOLE_BLOCKED:
     return queue[q].count[queue[q].waitSelect] = 0;
-  case WAIT_WHOLE_PARKED:
-    return queue[q].count[queue[q].waitSelect] = 0;
   else
+    -- a parked quiet or fence ends at the merge
     return false;
   end;
 end;
@@ -884,10 +1000,7 @@ ruleset q: Queue do
     queue[q].wait != WAIT_NONE & WaitOver(q)
   ==>
   begin
-    if queue[q].wait = WAIT_WHOLE_PARKED then
-      -- the parked quiet or fence completes
-      CloseSwitch(q);
-    elsif queue[q].wait = WAIT_WHOLE_BLOCKED & queue[q].waitSwitched then
+    if queue[q].wait = WAIT_WHOLE_BLOCKED & queue[q].waitSwitched then
       queue[q].headDone := true;
     end;
     queue[q].wait := WAIT_NONE;
@@ -1074,7 +1187,7 @@ end;
 
 ruleset p: OpId do
   rule "tracker records operation"
-    op[p].phase = PH_ISSUED
+    op[p].phase = PH_ISSUED & (!failedMap[op[p].node] | recordCount < RECORDS)
   ==>
   var
     n: Node;
@@ -1113,8 +1226,9 @@ ruleset p: OpId do
     Send(PKT_ACK, p, n);
   end;
 
+  -- The response stage takes an acknowledgement only while it can retire
   rule "fabric delivers acknowledgement"
-    net[p].kind = PKT_ACK
+    net[p].kind = PKT_ACK & recordCount < RECORDS
   ==>
   begin
     Drop(p);
@@ -1163,7 +1277,7 @@ end;
 
 ruleset p: OpId do
   rule "sweep visits one entry"
-    sweepActive & sweepPending[p]
+    sweepActive & sweepPending[p] & recordCount < RECORDS
   ==>
   begin
     sweepPending[p] := false;
@@ -1177,6 +1291,110 @@ ruleset p: OpId do
       undefine sweepNode;
     end;
   end;
+end;
+
+-- Completion merge
+
+function DoneGoesFirst(): boolean;
+begin
+  return doneValid & doneAhead = 0;
+end;
+
+-- The counter unit takes the record's update with it
+rule "merge takes a record"
+  recordCount > 0 & !DoneGoesFirst()
+==>
+var
+  q: Queue;
+begin
+  q := records[0].queue;
+  if records[0].ahead != 0 then
+    error "a record passes an earlier record of its queue";
+  end;
+  if queue[q].unreported = 0 then
+    error "a record is taken for a queue with no retirement owed a record";
+  end;
+  queue[q].unreported := queue[q].unreported - 1;
+  if records[0].counts & counterValue < MAX_THRESHOLD then
+    counterValue := counterValue + 1;
+  end;
+
+  -- Shift the records and the counts that wait for them
+  for i: RecordPos do
+    if i + 1 < recordCount then
+      records[i] := records[i + 1];
+      if records[i].queue = q then
+        records[i].ahead := records[i].ahead - 1;
+      end;
+    end;
+  end;
+  undefine records[recordCount - 1];
+  recordCount := recordCount - 1;
+  if doneValid then
+    doneAhead := doneAhead - 1;
+  end;
+  for i: OwnPos do
+    if i < ownLength then
+      if own[i].wait > 0 then
+        own[i].wait := own[i].wait - 1;
+      end;
+      if own[i].before > 0 then
+        own[i].before := own[i].before - 1;
+      end;
+    end;
+  end;
+  for r: Queue do
+    if queue[r].switchOpen then
+      if queue[r].switchRecords > 0 then
+        queue[r].switchRecords := queue[r].switchRecords - 1;
+      end;
+    end;
+  end;
+end;
+
+-- Ahead of or behind records, as the tracker's records reach the merge
+rule "merge takes a completion of the decision stage"
+  ownLength > 0 & own[0].wait = 0
+==>
+begin
+  CheckRecordsBefore(own[0].before);
+  for i: OwnPos do
+    if i + 1 < ownLength then
+      own[i] := own[i + 1];
+    end;
+  end;
+  undefine own[ownLength - 1];
+  ownLength := ownLength - 1;
+end;
+
+-- A drained quiet or fence notes the records owed when it is first offered
+ruleset q: Queue do
+  rule "drained quiet or fence is offered to the merge"
+    queue[q].wait = WAIT_WHOLE_PARKED
+    & queue[q].count[queue[q].waitSelect] = 0 & !doneValid
+  ==>
+  begin
+    doneValid := true;
+    doneQueue := q;
+    doneAhead := DONE_COUNTS_RECORDS_AHEAD ? recordCount : 0;
+  end;
+end;
+
+rule "merge takes a drained quiet or fence"
+  DoneGoesFirst() & ownLength = 0
+==>
+var
+  q: Queue;
+begin
+  q := doneQueue;
+  CheckRecordsBefore(queue[q].switchRecords);
+  CloseSwitch(q);
+  queue[q].wait := WAIT_NONE;
+  undefine queue[q].waitSwitched;
+  undefine queue[q].waitSelect;
+  doneValid := false;
+  undefine doneQueue;
+  undefine doneAhead;
 end;
 
 rule "all work done"
@@ -1297,3 +1515,30 @@ invariant "a count not waited for is empty"
   forall q: Queue do
     !queue[q].switchOpen -> queue[q].count[1 - queue[q].current] = 0
   end;
+
+function RecordsOf(q: Queue): RecordCount;
+var
+  c: RecordCount;
+begin
+  c := 0;
+  for i: RecordPos do
+    if i < recordCount then
+      if records[i].queue = q then
+        c := c + 1;
+      end;
+    end;
+  end;
+  return c;
+end;
+
+invariant "every retirement is owed exactly one record"
+  forall q: Queue do
+    queue[q].unreported = RecordsOf(q)
+  end;
+
+invariant "the merge waits only for records that are owed"
+  (doneValid -> (doneAhead <= recordCount
+                 & queue[doneQueue].wait = WAIT_WHOLE_PARKED))
+  & forall i: OwnPos do
+      i < ownLength -> own[i].wait <= recordCount
+    end;
