@@ -6,7 +6,8 @@ a protocol rather than on a datapath. The first is the fence, quiet and
 failure protocol of the ordering unit and the tracker, written as messages
 between units. The second takes the triggered posts, their answers, the
 trigger slots and the two outstanding counts of each queue out of the first,
-so that they fit the time limit. The third checks the post and release path
+so that they fit the time limit, and adds the completion records that follow
+the retirements. The third checks the post and release path
 as its last revision builds it, with released lists per queue, the walker
 and the disable sweep. The fourth is the atomic unit's pipeline and cache,
 written cycle by cycle. All run in rumur at the smallest sizes at
@@ -208,9 +209,39 @@ the old count has first read zero, even if later operations join that count
 again after the next switch.
 
 The tracker and the fabric are those of the fence model, and so is the node
-failure, which every run leaves off (see Results). Operations retire through
-the count that they joined, which also lowers the entry-ahead count of every
-operation waiting on the entry.
+failure, which every run leaves off (see Results). An operation retires in
+the step in which the tracker takes its acknowledgement. The retirement
+lowers the count that the operation joined and the entry-ahead count of
+every operation waiting on the entry, and puts the operation's completion
+record at the tail of the records that the merge has not taken. At most
+three records are owed, and while three are, the tracker takes no
+acknowledgement and the sweep retires nothing. The merge takes the head
+record at any time, and the counter unit counts a successful put when its
+record is taken.
+
+A quiet, or a fence that waits for the whole count, reports its completion
+through the merge as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Completion
+     - Report
+   * - at once in the decision stage (its count is zero, or its switched
+       wait ended while it was blocked)
+     - Enters the decision stage's completion FIFO of two and notes the
+       records owed at that moment. It leaves the FIFO, in any order with
+       later records, once that many records have been taken.
+   * - parked, once its old count has drained
+     - Is offered to the merge, one at a time, and notes the records owed
+       when it is first offered. Records pass until that many have been
+       taken. It then goes ahead of later records, once the completion FIFO
+       is empty, and its queue waits until it has gone.
+
+The decision stage decides no quiet or fence while the FIFO is full or a
+drained one is offered. The noted count of a quiet or fence that completes
+at once is a rule of the model that the microarchitecture notes
+(Retirement) do not give (see Results).
 
 The model checks the following.
 
@@ -228,7 +259,14 @@ The model checks the following.
        bits.
    * - Quiet
      - A quiet completes only after every operation ordered before it has
-       completed, a post's release at once included.
+       completed, a post's release at once included. It is reported only
+       after the records of those operations, and so is a fence that waits
+       for the whole count.
+   * - Records
+     - Every retirement is owed exactly one record until the merge takes
+       it, and the records of a queue are taken in the order in which their
+       operations retired. A completion waits only for records that are
+       owed, and at the end none is.
    * - Waits
      - Every operation in the count that a quiet or fence drains was ordered
        before it, so later operations never delay it. The count that is not
@@ -592,7 +630,7 @@ built by ``make model`` at a load average near 55. It took 635 seconds, more
 than the former limit of five minutes, so the limit is now fifteen minutes.
 The three post and count rows were measured by ``make model``, through its
 run targets for that model with ``MODEL_THREADS=2``, at a load average
-between 26 and 41. The three runs took 6 minutes 11 seconds in all, with
+between 8 and 16. The three runs took 5 minutes 37 seconds in all, with
 generation and compilation. The four released list and sweep rows were
 measured by ``make model`` through their run targets with
 ``MODEL_THREADS=1``, on one core each, at a load average near 40, and took
@@ -600,7 +638,8 @@ measured by ``make model`` through their run targets with
 With the released list and sweep model added, and its output moved under
 the build folder, a whole ``make model`` with ``MODEL_THREADS=2`` at a load
 average between 30 and 55 passed every run in 21 minutes, with the state
-counts of the table for every other model.
+counts of the table for every model but the post and count model, whose
+rows were measured again since.
 
 .. list-table::
    :header-rows: 1
@@ -616,19 +655,19 @@ counts of the table for every other model.
      - 635
      - no error
    * - Post and count, standard run
-     - 1,395,934
-     - 6,517,588
-     - 200
+     - 2,336,098
+     - 11,120,683
+     - 202
      - no error
    * - Post and count, progress run
-     - 65,462
-     - 264,047
-     - 13
+     - 85,493
+     - 344,994
+     - 12
      - no error, liveness proved
    * - Post and count, stall run
-     - 374,773
-     - 1,776,079
-     - 60
+     - 669,409
+     - 3,209,403
+     - 65
      - no error
    * - Released list and sweep, release run
      - 168,271
@@ -667,13 +706,38 @@ counts of the table for every other model.
      - no error, liveness proved
 
 With each of its switches off in turn, the post and count model failed on
-one thread through ``make model-counterexamples`` after 20,289 states and 2
-seconds (``WAIT_FOR_ANSWERS``), 62,663 states and 11 seconds
-(``RELEASE_ANSWERS_POST``), 283,560 states and 130 seconds
-(``POST_FAILS_WITHOUT_SLOT``), 1,149,237 states and 481
-seconds (``SWITCHED_FENCE_HOLDS_RELEASES``), and, in the stall run, 275,853
-states and 79 seconds (``RELEASES_PASS_HELD_INPUT``), at a load average near
-40.
+one thread through ``make model-counterexamples``, two at a time, at a load
+average between 1 and 19, after 20,377 states and 1 second
+(``WAIT_FOR_ANSWERS``), 64,857 states and 6 seconds
+(``RELEASE_ANSWERS_POST``), 324,729 states and 41 seconds
+(``POST_FAILS_WITHOUT_SLOT``), 1,926,270 states and 292 seconds
+(``SWITCHED_FENCE_HOLDS_RELEASES``), 383,623 states and 49 seconds
+(``DONE_COUNTS_RECORDS_AHEAD``), 265,182 states and 29 seconds
+(``AT_ONCE_COUNTS_RECORDS_AHEAD``), and, in the stall run, 402,237 states
+and 60 seconds (``RELEASES_PASS_HELD_INPUT``).
+
+Both switches of the completion records end in a quiet that is reported
+ahead of the record of a put of its queue. Each trace starts with a put and
+a quiet written to one queue, and the decision stage takes the put, which
+issues. With ``DONE_COUNTS_RECORDS_AHEAD`` off, the quiet switches counts
+and parks, the put lands and retires, and the drained quiet is offered to
+the merge and taken while the put's record is still owed. With
+``AT_ONCE_COUNTS_RECORDS_AHEAD`` off, the put lands and retires first, and
+the quiet finds both counts at zero, completes at once, and leaves the
+completion FIFO while the put's record is still owed. The microarchitecture
+notes (Retirement) give the noted count only to a drained quiet or fence,
+so the second trace shows a rule that the ordering unit needs as well. A
+merge that takes tracker records ahead of the FIFO keeps that order only if
+every owed record has already reached its input, and if records still go
+first while the FIFO is emptied for a drained quiet or fence of another
+queue.
+
+To show that the record checks can fail, the standard run was also run once
+on one thread, outside ``make model``, with an error placed in each. A merge
+that may take any record failed "a record passes an earlier record of its
+queue" after 641,395 states and 75 seconds, and a tracker that drops the
+third owed record failed "every retirement is owed exactly one record" after
+1,472,316 states and 187 seconds.
 
 With each of its switches off in turn, the released list and sweep model
 failed on one thread through ``make model-counterexamples``, at a load
@@ -700,16 +764,15 @@ The post and count model was also run once with one queue and five
 commands, enough for a quiet or fence behind a fence's drain and a
 release parked for it. It was generated from the model with those two
 constants changed and the same generator and compiler options, outside
-``make model``, because it takes longer than the limit of five minutes that
-the post runs keep. It explored 2,374,061 states and fired 10,394,292 rules
-in 473 seconds on two threads with no error.
+``make model``, because it takes too much of the limit. It explored
+4,691,291 states and fired 22,021,250 rules in 487 seconds on two threads,
+at a load average that rose from 10 to 45, with no error.
 
 The post and count model also holds a node failure, which no run of
-``make model`` turns on. With three commands and one failure it explored
-about 855,000 states in 195 seconds on two threads with no error, and its
-liveness proof was then stopped, because it would have taken about ten
-minutes more. The stall run with a node failure passed 410,000 states in 68
-seconds with its queue still growing, and was stopped.
+``make model`` turns on. With three commands and one failure, whose sweep
+also waits while three records are owed, it explored 1,108,944 states and
+fired 6,019,534 rules in 84 seconds on two threads with no error, without
+the liveness proof.
 
 The fence model before the replay was added (no front end, four commands,
 fetching atomics and a separate target step) was also run once with two node
@@ -1352,14 +1415,32 @@ What the models leave out
      - A fenced bit clears in the step that releases the parked operation,
        not two cycles later, and a registered count is read in the step it
        reaches zero. Each later read only adds waits.
+   * - The cycle in which a record reaches the merge, and the merge's
+       priority between tracker records and the completion FIFO, in the
+       post and count model
+     - The merge takes records and FIFO entries in any order, which covers
+       every priority and every delay of a record up to the bound of
+       three.
+   * - Reports of other commands that complete at once, and the counter and
+       event outputs of the merge, in the post and count model
+     - Only a quiet's report must follow the reports of earlier operations
+       (Tahiti-RMA interface specification, Fence and quiet). A fence that
+       sets its fenced bits at once waits for nothing, so its report keeps
+       no order. The outputs pass on what the merge has taken in its order,
+       and a successful put counts at the counter unit when the merge takes
+       its record.
+   * - Completion records in the fence model
+     - It retires and reports an operation in one step. The post and count
+       model checks the records against the two counts, the parked and
+       blocked waits and the completion FIFO that the ordering unit has.
    * - A node failure in the post and count model, and the liveness proof
        in its standard run
-     - With either, a run takes more than the limit (see Results). With four
-       commands the liveness proof settled about 300 of its 1.36 million
-       states a second, so it would have taken more than an hour, and it was
-       stopped. The progress run proves liveness with three commands, and
-       the fence model checks the failure sweep, which retires operations
-       through the same completion path.
+     - With four commands the liveness proof settled about 300 of its 1.36
+       million states a second, so it would have taken more than an hour,
+       and it was stopped. The progress run proves liveness with three
+       commands. A node failure was run once with three commands (see
+       Results), and the fence model checks the failure sweep with the
+       replay.
    * - The front end, give-back, epochs, parking of ring commands, several
        nodes, table overflow, counter sets and node failure in the released
        list and sweep model
