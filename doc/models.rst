@@ -239,9 +239,8 @@ through the merge as follows.
        is empty, and its queue waits until it has gone.
 
 The decision stage decides no quiet or fence while the FIFO is full or a
-drained one is offered. The noted count of a quiet or fence that completes
-at once is a rule of the model that the microarchitecture notes
-(Retirement) do not give (see Results).
+drained one is offered. The ordering unit holds every entry of its completion
+FIFO by the same noted count (microarchitecture notes, Retirement).
 
 The model checks the following.
 
@@ -724,13 +723,10 @@ and parks, the put lands and retires, and the drained quiet is offered to
 the merge and taken while the put's record is still owed. With
 ``AT_ONCE_COUNTS_RECORDS_AHEAD`` off, the put lands and retires first, and
 the quiet finds both counts at zero, completes at once, and leaves the
-completion FIFO while the put's record is still owed. The microarchitecture
-notes (Retirement) give the noted count only to a drained quiet or fence,
-so the second trace shows a rule that the ordering unit needs as well. A
-merge that takes tracker records ahead of the FIFO keeps that order only if
-every owed record has already reached its input, and if records still go
-first while the FIFO is emptied for a drained quiet or fence of another
-queue.
+completion FIFO while the put's record is still owed. The ordering unit
+holds every entry of its completion FIFO by a count of the records owed at
+its decision (microarchitecture notes, Retirement), which is the rule of the
+second switch.
 
 To show that the record checks can fail, the standard run was also run once
 on one thread, outside ``make model``, with an error placed in each. A merge
