@@ -404,17 +404,17 @@ Targets missed
   on paths from the clock enable input under its 750 ps input budget, so the
   unit's timing is not settled.
 * The ordering unit, synthesized alone (``make synth-trm_ordering`` at
-  ``da4c6f0``), meets 2.5 ns by 150.9 ps, short of the 200 ps kept as margin
-  for layout, with 44 endpoints under 200 ps, the worst from the retired
-  count's known flag (``u_counts.retired_known_q``) to the parking slot state
-  (``u_park.state_q``). The run at ``15b8dbd`` met it by 115.3 ps at the open
-  post counts (``u_posts.open_q``). The unit has 43,420 registers.
-* The block (``make synth-trm_rma`` at ``c5d507a``) meets 2.5 ns by
-  39.8 ps, short of the 200 ps margin, with 635 endpoints under 200 ps: 532
-  in the counter unit, 67 in the ordering unit, 34 in the front end and 2 in
-  the tracker. Its worst path lies in the front end's issue stage, from the
-  give-back register (``u_issue.giveback_q``) to the epoch of the issue stage
-  (``u_issue.b_epoch_q``).
+  ``9df8cda``), meets 2.5 ns by 107.5 ps, short of the 200 ps kept as margin
+  for layout, with 12 endpoints under 200 ps, the worst from the retired
+  count's known flag (``u_counts.retired_known_q``) to a parking slot's count
+  (``u_park.count_q``). The run at ``da4c6f0`` met it by 150.9 ps on the same
+  path. The unit has 43,474 registers.
+* The block (``make synth-trm_rma`` at ``9df8cda``) meets 2.5 ns by
+  53.2 ps, short of the 200 ps margin, with 1,625 endpoints under 200 ps:
+  1,529 in the counter unit, 63 in the ordering unit and 33 in the front end.
+  Its worst path lies in the counter unit, from a trigger slot's return
+  register (``u_slots.return_q``) to the slot list's next pointers
+  (``u_slots.next_q``).
 * The target front end, synthesized alone (``make synth-trm_target_frontend``
   at ``da4c6f0``), meets 2.5 ns by 155.4 ps, short of the 200 ps margin, at
   two bits of the request's last byte in the check pipeline

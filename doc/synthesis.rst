@@ -186,25 +186,25 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 2.3
      - ``da4c6f0``
    * - ``trm_ordering``
-     - 208,088
-     - 43,420
-     - 39,469
+     - 209,618
+     - 43,474
+     - 39,606
      - 32
-     - 150.9
+     - 107.5
      - 0
-     - 44
-     - 3.5
-     - ``da4c6f0``
+     - 12
+     - 15.6
+     - ``9df8cda``
    * - ``trm_tracker``
-     - 260,911
-     - 71,326
-     - 63,992
+     - 261,469
+     - 71,358
+     - 64,041
      - 9
-     - 331.5
+     - 321.1
      - 0
      - 0
-     - 18.6
-     - ``da4c6f0``
+     - 19.9
+     - ``9df8cda``
    * - ``trm_initiator``
      - 34,813
      - 8,304
@@ -276,20 +276,22 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 43.0
      - ``da4c6f0``
    * - ``trm_rma``
-     - 1,716,455
-     - 366,359
-     - 423,894
+     - 1,717,003
+     - 366,434
+     - 424,238
      - 301
-     - 39.8
+     - 53.2
      - 0
-     - 635
-     - 120.7
-     - ``c5d507a``
+     - 1,625
+     - 10.7
+     - ``9df8cda``
 
-The block meets 2.5 ns by 39.8 ps at ``c5d507a``. Its reset release is
+The block meets 2.5 ns by 53.2 ps at ``9df8cda``. Its reset release is
 timed from the reset synchronizer's second register
 (``u_rst_sync.stage_q[1]``) through the reset net to every reset pin, and
-its latest recovery path meets the clock by 2,107.0 ps. At ``da4c6f0`` every unit meets 2.5 ns alone. The front end, the
+its latest recovery path meets the clock by 2,107.0 ps. At ``da4c6f0``, and
+at ``9df8cda`` for the ordering unit and the tracker, every unit meets 2.5 ns
+alone. The front end, the
 ordering unit, the target front end, the target memory engine and the counter
 unit meet it by less than 200 ps, and the control unit, tracker, initiator,
 atomic unit, event unit and host port keep 200 ps. The known issues list each
@@ -455,9 +457,9 @@ clock, at the commit of its row in the results.
      - 43
    * - ``trm_ordering``
      - ``u_counts.retired_known_q``
-     - ``u_park.state_q[29]``
-     - 150.9
-     - 44
+     - ``u_park.count_q[119]``
+     - 107.5
+     - 12
    * - ``trm_target_frontend``
      - ``u_check.lookup_addr_q[12]``
      - ``u_check.entry_last_q[62]``
@@ -474,13 +476,15 @@ clock, at the commit of its row in the results.
      - 94.2
      - 922
    * - ``trm_rma``
-     - ``u_frontend.u_issue.giveback_q``
-     - ``u_frontend.u_issue.b_epoch_q[0]``
-     - 39.8
-     - 635
+     - ``u_counter.u_slots.return_q[1]``
+     - ``u_counter.u_slots.next_q[91]``
+     - 53.2
+     - 1,625
 
-In the block, 532 of the endpoints under 200 ps lie in the counter unit, 67
-in the ordering unit, 34 in the front end and 2 in the tracker.
+In the block, 1,529 of the endpoints under 200 ps lie in the counter unit,
+63 in the ordering unit and 33 in the front end. Of the ordering unit's, 53
+are the counter output's spill register, reached from the counter unit's
+ready.
 
 Notes from synthesis
 --------------------

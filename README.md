@@ -97,7 +97,7 @@ synth`) is described, with its slack per unit, in
 there, every unit meets 2.5 ns alone, and the front end, ordering unit,
 target front end, target memory engine and counter unit keep less than
 200 ps of margin, as the known issues list. The block meets 2.5 ns by
-39.8 ps, with its reset release timed.
+53.2 ps, with its reset release timed.
 Layout runs unit by unit from one configuration and SDC. The control unit,
 initiator, target front end and target memory engine, each under 100,000
 cells after synthesis, are laid out at full size, and the other seven units
