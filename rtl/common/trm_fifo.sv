@@ -36,7 +36,24 @@ module trm_fifo #(
   assign out_valid_o = (count_q != '0);
   assign push = in_valid_i && ready_q;
   assign pop = out_valid_o && out_ready_i;
-  assign out_data_o = storage_q[read_ptr_q];
+  // Read only entries that exist
+  // With a depth that is not a power of two, pointer values past the last
+  // entry read the entry of the lower half that shares their low bits, so
+  // that no pointer value reads past the end.
+  if (Depth == (1 << PtrWidth)) begin : gen_read_all
+    assign out_data_o = storage_q[read_ptr_q];
+  end else begin : gen_read_part
+    localparam int unsigned Half = 1 << (PtrWidth - 1);
+    logic [Width-1:0] read_table[1 << PtrWidth];
+    for (genvar e = 0; e < (1 << PtrWidth); e++) begin : gen_entry
+      if (e < Depth) begin : gen_real
+        assign read_table[e] = storage_q[e];
+      end else begin : gen_alias
+        assign read_table[e] = storage_q[e-Half];
+      end
+    end
+    assign out_data_o = read_table[read_ptr_q];
+  end
   assign count_o = count_q;
 
   // Advance pointers and count

@@ -138,7 +138,18 @@ module trm_ram_1r1w #(
     // verilator lint_off UNUSEDSIGNAL
     logic [PaddedWidth-1:0] selected_rdata;
     // verilator lint_on UNUSEDSIGNAL
-    assign selected_rdata = row_rdata[read_row_q];
+    // Row numbers past the last row read the row of the lower half that
+    // shares their low bits, so that no value of the row register reads past
+    // the end
+    logic [PaddedWidth-1:0] row_table[1 << RowWidth];
+    for (genvar r = 0; r < (1 << RowWidth); r++) begin : gen_read_row
+      if (r < Rows) begin : gen_real
+        assign row_table[r] = row_rdata[r];
+      end else begin : gen_alias
+        assign row_table[r] = row_rdata[r-(1<<(RowWidth-1))];
+      end
+    end
+    assign selected_rdata = row_table[read_row_q];
     assign rdata_o = selected_rdata[Width-1:0];
 
     `TRM_ASSERT_CLK(OneRowWritten_A, $onehot0(row_we) && ((row_we != '0) == we_i), clk_i, 1'b1)
