@@ -12,7 +12,11 @@ Synthesis and timing. A unit of up to 100,000 cells is laid out at full
 size. The front end, the ordering unit, the tracker, the atomic unit, the
 counter unit, the event unit and the host port are larger and take too long
 at full size on a shared machine, so they are laid out in the reduced
-configuration (``TRM_SMALL``). The layout make file holds the two lists,
+configuration (``TRM_SMALL``). The top module of the block adds to the
+units only the reset synchronizer, a clock gate for each gated unit, the OR
+of each unit's wake signals and wiring; it is synthesized and timed with the
+block by ``make synth`` and is not laid out on its own. The layout make file
+holds the two lists,
 and ``make pnr-report`` fails a unit of the full-size list that synthesis
 takes past 100,000 cells.
 
@@ -23,9 +27,12 @@ the tools README.
 Running layout
 --------------
 
-You lay out every unit with ``make pnr``. It runs two units at a time, each
-on two cores, and ends with ``make pnr-report``, which reads the reports of
-every unit and fails on any miss. A single unit runs as ``make
+You lay out every unit with ``make pnr`` after ``make synth``. It runs two
+units at a time, each on two cores, then the gate-level tests of ``make
+gate-test`` (below), whose reset test takes the block netlist that ``make
+synth`` wrote, and ends with ``make pnr-report``, which reads the reports of
+every unit and fails on any miss. ``make pnr`` fails if either the gate-level
+tests or the report fail. A single unit runs as ``make
 pnr-trm_ctrl``, and its three steps as ``pnr-syn-<unit>``,
 ``pnr-route-<unit>`` and ``pnr-eq-<unit>``. ``make pnr-resume-<unit>`` goes on
 with a layout from the last step that finished, with the same settings.
@@ -198,16 +205,23 @@ The routed netlist is proved equal to the sources in two steps. First the
 synthesized netlist is proved against the unit's sources, read with the same
 defines, with the macros compared at their pins. This step proves that every
 power-up of the netlist behaves as some power-up of the sources after reset,
-with registers free to be merged, copied or moved by synthesis, and with an
-unknown value of the sources matched by any value. Then the routed netlist is
-proved against the synthesized netlist register by register from the first
-cycle, because layout sizes, buffers and copies gates but keeps every
-register under its name. Both steps must end with a proof.
+with registers free to be merged, copied or moved by synthesis. An unknown
+value (x) of the sources is taken as free: the netlist has to agree whatever
+value it holds. Then the routed netlist is proved against the synthesized
+netlist register by register from the first cycle, because layout sizes,
+buffers and copies gates but keeps every register under its name. Both steps
+must end with a proof.
 
-The routed netlist was checked directly against the sources in the first
-attempt, and that check gave no answer within 20 minutes on the target front
-end and the event unit. The settings of each step are listed in the tools
-README.
+Because an x of the sources is free, a read that the sources leave unknown
+in a state that reset never reaches still has to be matched by the netlist,
+and the check can then find no relation between the registers of the two
+designs. The sources therefore read no array past its end: a FIFO whose depth
+is not a power of two, and a memory of a single row of macros, map every
+pointer or row value past the last entry onto an entry that exists
+(``rtl/common/trm_fifo.sv``, ``trm_ram_1p.sv`` and ``trm_ram_1r1w.sv``). The
+reference that the check reads may still hold x as the default arm of a
+choice whose selects always pick an arm, which the check decides without
+reaching a state. The settings of each step are listed in the tools README.
 
 Gate-level tests
 ----------------
@@ -232,18 +246,17 @@ You can run another top-level test on the reduced netlist with ``make
 gate-top GATE_TEST=<name> GATE_SEED=<seed>``, and add ``-o gate-syn-small``
 to reuse the netlist of the last run.
 
-Both tests passed on the netlists that ``make synth-trm_rma`` and ``make
-gate-test`` wrote from the sources of commit ``6746038``, when the
-full-size block netlist had 882,577 cells. In ``gate_reset``, 25 control
-outputs were unknown before the reset and every control output was known
-for the 200 cycles after it. The reduced block netlist had 516,691 cells,
-and ``gate_put_single`` completed its put with all four engines as
-netlists. Its synthesis missed the clock by 5.0 ps at one endpoint, which
-does not affect a test without timing. Neither test has been run on the
-block as it is now, which synthesizes to 1,658,982 cells at full size.
-Nine more top-level tests were run on the reduced netlist of ``6746038``
-with ``make gate-top -o gate-syn-small`` and the seeds of the test list, and
-all passed:
+Both tests passed at commit ``68e1de7`` (``make synth``, then ``make
+gate-test``, in 5 minutes on 8 cores). The full-size block netlist had
+1,725,953 cells; 25 control outputs were unknown before the reset and every
+control output was known for the 200 cycles after it. The reduced block
+netlist had 633,240 cells, and ``put_single`` completed its put with all four
+engines as netlists. That synthesis, in the reduced configuration, misses the
+clock by 155.2 ps at 528 endpoints, which does not affect a test without
+timing; the reduced block is not laid out. Nine more top-level tests were
+run on the reduced netlist of an earlier commit, ``6746038``, with ``make
+gate-top -o gate-syn-small`` and the seeds of the test list, and all passed;
+they were not run again:
 
 .. list-table::
    :header-rows: 1

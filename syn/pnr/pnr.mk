@@ -33,10 +33,15 @@ LAYOUT_EQ_LIBS = $(SYN_LIBS) $(SYN_MACRO_LIBS)
   $(addprefix pnr-syn-,$(LAYOUT_UNITS)) $(addprefix pnr-route-,$(LAYOUT_UNITS)) \
   $(addprefix pnr-eq-,$(LAYOUT_UNITS)) $(addprefix pnr-resume-,$(LAYOUT_UNITS))
 
-# Lay out every unit, two at a time, then check the reports
+# Lay out every unit, two at a time, run the gate-level tests, then check
+# the reports; the gate-level reset test takes the block netlist of make synth
 pnr:
 	@$(MAKE) --no-print-directory -f syn/pnr/pnr.mk --keep-going -j2 BUILD=$(BUILD) $(addprefix pnr-,$(LAYOUT_UNITS)) || true
-	@$(MAKE) --no-print-directory -f syn/pnr/pnr.mk BUILD=$(BUILD) pnr-report
+	@status=0; \
+	$(MAKE) --no-print-directory -f syn/pnr/pnr.mk BUILD=$(BUILD) gate-test || status=1; \
+	$(MAKE) --no-print-directory -f syn/pnr/pnr.mk BUILD=$(BUILD) pnr-report || status=1; \
+	if [ $$status -ne 0 ]; then echo "FAIL pnr"; else echo "PASS pnr"; fi; \
+	exit $$status
 
 pnr-report:
 	@python3 syn/pnr/check_layout.py --build $(LAYOUT_BUILD) --full "$(LAYOUT_FULL)" --small "$(LAYOUT_SMALL)" --cell-limit $(LAYOUT_CELL_LIMIT) --out $(LAYOUT_BUILD)/summary.txt

@@ -57,8 +57,8 @@ What is not built yet, and every test that fails, is listed in
 | `make soak SEEDS=N SOAK_CONFIG=full` | the same test in the full configuration (not in CI) |
 | `make synth` | synthesis and timing of each unit and the block (not in CI) |
 | `make synth-table` | enters the figures of the last synthesis runs in [doc/synthesis.rst](doc/synthesis.rst) |
-| `make pnr` | layout of each unit alone at the ASAP7 slow and fast corners, with the equivalence check (not in CI, [doc/layout.rst](doc/layout.rst)) |
-| `make gate-test` | the block netlist from unknown state through reset, and `put_single` on the reduced block netlist (not in CI, after `make synth-trm_rma`) |
+| `make pnr` | layout of each unit alone at the ASAP7 slow and fast corners, with the equivalence check, then `make gate-test` (not in CI, after `make synth`, [doc/layout.rst](doc/layout.rst)) |
+| `make gate-test` | the block netlist from unknown state through reset, and `put_single` on the reduced block netlist (not in CI, after `make synth` or `make synth-trm_rma`) |
 | `make power` | idle and full-load power of the block (not in CI, [doc/power.rst](doc/power.rst)) |
 | `make model` | the Murphi models of the ordering protocol and the atomic pipeline (not in CI) |
 
