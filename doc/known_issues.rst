@@ -382,10 +382,12 @@ Test weaknesses
 Targets missed
 --------------
 
-* The counter unit, synthesized alone (``make synth-trm_counter`` at
-  ``da4c6f0``), meets 2.5 ns by 94.2 ps, short of the 200 ps kept as margin
-  for layout. Its 922 endpoints under 200 ps are next links
-  (``u_slots.next_q``), from the picked queue's register
+* The counter unit, synthesized alone (``make synth`` at ``68e1de7``), meets
+  2.5 ns by 184.6 ps, short of the 200 ps kept as margin for layout. Its 15
+  endpoints under 200 ps are next links (``u_slots.next_q``) and slot states
+  (``u_slots.state_q``), the worst from the walker's entry
+  (``u_walker.entry_q``). At ``da4c6f0`` it met 2.5 ns by 94.2 ps with 922
+  endpoints under 200 ps, from the picked queue's register
   (``u_slots.pick_queue_q``) through the pop and the other list changes of
   the same cycle. Runs of the same logic met 2.5 ns by 88.1 ps to 190.5 ps
   on these paths (139.7 ps at ``15b8dbd``), so their margin is not settled.
@@ -395,37 +397,46 @@ Targets missed
   It holds only while the request channel is free, as the measurement
   definition says. A post-fence packet that finds another operation's packet
   in progress on the request channel waits for that packet's last beat.
-* The front end, synthesized alone (``make synth-trm_frontend`` at
-  ``da4c6f0``), meets 2.5 ns by 61.2 ps, short of the 200 ps margin, with 43
+* The front end, synthesized alone (``make synth`` at ``68e1de7``, the same
+  figures as at ``da4c6f0``), meets 2.5 ns by 61.2 ps, short of the 200 ps margin, with 43
   endpoints under 200 ps, the worst from the give-back queue register
   (``u_issue.giveback_queue_q``) to the issue stage's epoch
   (``u_issue.b_epoch_q``). The run at ``15b8dbd``, with nearly the same logic,
   missed 2.5 ns by 47.2 ps at two bits of the credit count (``credits_q``),
   on paths from the clock enable input under its 750 ps input budget, so the
   unit's timing is not settled.
-* The ordering unit, synthesized alone (``make synth-trm_ordering`` at
-  ``9df8cda``), meets 2.5 ns by 107.5 ps, short of the 200 ps kept as margin
+* The ordering unit, synthesized alone (``make synth`` at ``68e1de7``, the
+  same figures as at ``9df8cda``), meets 2.5 ns by 107.5 ps, short of the 200 ps kept as margin
   for layout, with 12 endpoints under 200 ps, the worst from the retired
   count's known flag (``u_counts.retired_known_q``) to a parking slot's count
   (``u_park.count_q``). The run at ``da4c6f0`` met it by 150.9 ps on the same
   path. The unit has 43,474 registers.
-* The block (``make synth-trm_rma`` at ``9df8cda``) meets 2.5 ns by
-  53.2 ps, short of the 200 ps margin, with 1,625 endpoints under 200 ps:
-  1,529 in the counter unit, 63 in the ordering unit and 33 in the front end.
-  Its worst path lies in the counter unit, from a trigger slot's return
-  register (``u_slots.return_q``) to the slot list's next pointers
-  (``u_slots.next_q``).
-* The target front end, synthesized alone (``make synth-trm_target_frontend``
-  at ``da4c6f0``), meets 2.5 ns by 155.4 ps, short of the 200 ps margin, at
-  two bits of the request's last byte in the check pipeline
+* The block (``make synth`` at ``68e1de7``) meets 2.5 ns by 51.7 ps, short
+  of the 200 ps margin, with 625 endpoints under 200 ps: 417 in the event
+  unit, 91 in the ordering unit, 88 in the counter unit and 29 in the front
+  end. Its worst path lies in the event unit, from the queue of the read
+  stage (``u_event.r1_queue_q``) to the interrupt holdoff timers
+  (``u_event.u_irq.g_queue[*].timer_q``), which the event unit alone meets
+  by more than 200 ps. At ``9df8cda`` the block met 2.5 ns by 53.2 ps with
+  its worst path in the counter unit (``u_slots.return_q`` to
+  ``u_slots.next_q``).
+* The target front end, synthesized alone (``make synth`` at ``68e1de7``),
+  meets 2.5 ns by 141.1 ps (155.4 ps at ``da4c6f0``), short of the 200 ps
+  margin, at five endpoints, bits of the request's last byte and the bounds
+  flag in the check pipeline
   (``u_check.entry_last_q``), from the lookup address
   (``u_check.lookup_addr_q``).
-* The target memory engine, synthesized alone
-  (``make synth-trm_target_memory`` at ``da4c6f0``), meets 2.5 ns by
-  51.1 ps, short of the 200 ps margin, with 38 endpoints under 200 ps, the
-  worst from the head of the done queue (``u_put.u_resp.u_done_fifo``), which
-  now holds an entry for each of the 128 write segments, to its own ready
-  register.
+* The target memory engine, synthesized alone (``make synth`` at
+  ``68e1de7``), meets 2.5 ns by 10.3 ps, short of the 200 ps margin, with 37
+  endpoints under 200 ps, all in the done queue (``u_put.u_resp.u_done_fifo``),
+  which holds an entry for each of the 128 write segments: the worst runs
+  from its head register through 31 cells to its first entry. At
+  ``da4c6f0`` it met 2.5 ns by 51.1 ps on the same queue. Its layout
+  synthesis, under the layout constraints, met 2.5 ns by 50.2 ps.
+* The host port, synthesized alone (``make synth`` at ``68e1de7``), meets
+  2.5 ns by 170.7 ps (313.0 ps at ``da4c6f0``), short of the 200 ps margin,
+  at one endpoint, the read data register of the response reorder store
+  (``u_read.u_rob_resp``), from the head beat count (``u_read.head_beat_q``).
 * A response header can wait for its entry bank, up to three cycles in the
   unit tests, while a write-back goes to a bank whose write buffer is full
   or a record has waited for its bank. An acknowledgement that meets such a

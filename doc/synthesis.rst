@@ -174,7 +174,7 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 0
      - 846.9
-     - ``da4c6f0``
+     - ``68e1de7``
    * - ``trm_frontend``
      - 255,927
      - 45,474
@@ -184,7 +184,7 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 43
      - 2.3
-     - ``da4c6f0``
+     - ``68e1de7``
    * - ``trm_ordering``
      - 209,618
      - 43,474
@@ -194,17 +194,17 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 12
      - 15.6
-     - ``9df8cda``
+     - ``68e1de7``
    * - ``trm_tracker``
-     - 261,469
+     - 261,506
      - 71,358
-     - 64,041
+     - 64,037
      - 9
-     - 321.1
+     - 272.8
      - 0
      - 0
-     - 19.9
-     - ``9df8cda``
+     - 0.3
+     - ``68e1de7``
    * - ``trm_initiator``
      - 34,813
      - 8,304
@@ -214,27 +214,27 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 0
      - 25.9
-     - ``da4c6f0``
+     - ``68e1de7``
    * - ``trm_target_frontend``
-     - 48,637
+     - 47,962
      - 11,268
-     - 34,133
+     - 34,109
      - 8
-     - 155.4
+     - 141.1
      - 0
-     - 2
-     - 98.6
-     - ``da4c6f0``
+     - 5
+     - 94.9
+     - ``68e1de7``
    * - ``trm_target_memory``
-     - 87,438
+     - 91,413
      - 22,696
-     - 40,411
+     - 40,573
      - 10
-     - 51.1
+     - 10.3
      - 0
-     - 38
-     - 28.6
-     - ``da4c6f0``
+     - 37
+     - 3.7
+     - ``68e1de7``
    * - ``trm_atomic``
      - 150,682
      - 31,248
@@ -244,17 +244,17 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 0
      - 62.8
-     - ``da4c6f0``
+     - ``68e1de7``
    * - ``trm_counter``
-     - 421,019
+     - 424,072
      - 75,141
-     - 109,630
+     - 109,690
      - 184
-     - 94.2
+     - 184.6
      - 0
-     - 922
-     - 9.7
-     - ``da4c6f0``
+     - 15
+     - 33.1
+     - ``68e1de7``
    * - ``trm_event``
      - 103,618
      - 20,607
@@ -264,38 +264,37 @@ the endpoints within 200 ps of the clock (``margin.txt``).
      - 0
      - 0
      - 87.4
-     - ``da4c6f0``
+     - ``68e1de7``
    * - ``trm_host_port``
-     - 165,988
+     - 166,291
      - 42,684
-     - 46,004
+     - 46,021
      - 8
-     - 313.0
+     - 170.7
      - 0
-     - 0
-     - 43.0
-     - ``da4c6f0``
+     - 1
+     - 101.1
+     - ``68e1de7``
    * - ``trm_rma``
-     - 1,717,003
+     - 1,725,953
      - 366,434
-     - 424,238
+     - 424,637
      - 301
-     - 53.2
+     - 51.7
      - 0
-     - 1,625
-     - 10.7
-     - ``9df8cda``
+     - 625
+     - 63.0
+     - ``68e1de7``
 
-The block meets 2.5 ns by 53.2 ps at ``9df8cda``. Its reset release is
+The block meets 2.5 ns by 51.7 ps at ``68e1de7``. Its reset release is
 timed from the reset synchronizer's second register
 (``u_rst_sync.stage_q[1]``) through the reset net to every reset pin, and
-its latest recovery path meets the clock by 2,107.0 ps. At ``da4c6f0``, and
-at ``9df8cda`` for the ordering unit and the tracker, every unit meets 2.5 ns
-alone. The front end, the
-ordering unit, the target front end, the target memory engine and the counter
-unit meet it by less than 200 ps, and the control unit, tracker, initiator,
-atomic unit, event unit and host port keep 200 ps. The known issues list each
-unit short of the margin. The front end missed 2.5 ns by 47.2 ps at
+its latest recovery path meets the clock by 2,107.0 ps. At ``68e1de7`` every
+unit meets 2.5 ns alone. The front end, the ordering unit, the target front
+end, the target memory engine, the counter unit and the host port meet it by
+less than 200 ps, and the control unit, tracker, initiator, atomic unit and
+event unit keep 200 ps. The known issues list each unit short of the margin.
+The front end missed 2.5 ns by 47.2 ps at
 ``15b8dbd`` on paths from its clock enable input, and the counter unit met it
 by 139.7 ps there, with few changes to either since, which shows how far the
 slack of these units moves between runs.
