@@ -48,6 +48,18 @@ export MACRO_PLACE_HALO ?= 8 3
 export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= 1
 endif
 
+# Ports padded for hold
+# The host port has thousands of port bits, and the hold padding of its ports
+# needs more buffers than the flow's repair after the clock tree adds, so
+# the repair goes on after that step (syn/pnr/hold_repair.tcl), and the core
+# has the room to place them beside the pins.
+ifeq ($(LAYOUT_TOP),trm_host_port)
+export CORE_UTILIZATION ?= 35
+export PLACE_DENSITY ?= 0.50
+export POST_CTS_TCL ?= $(LAYOUT_DIR)/hold_repair.tcl
+export LAYOUT_HOLD_BUFFER_PERCENT ?= 60
+endif
+
 # Router seed of the initiator
 # The default seed left a short at one macro pin, which the final extraction
 # refuses, and seed 2 leaves none.
