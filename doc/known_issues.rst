@@ -498,34 +498,27 @@ Targets missed
   laid out at full size, where the counts of the microarchitecture notes
   hold.
 
+* Every port of a unit is padded for hold against a virtual clock whose
+  latency spans the clock tree's arrival at both corners (the layout notes,
+  Hold padding of the ports), so hold repair adds many buffers on port paths
+  that one die at one corner would not need: the host port grows from 93,061
+  cells after synthesis to about 140,000 routed, and needs its own hook and
+  a less full core to place them. A timing mode for each corner would give
+  each its own latency; it was not tried in the stock flow.
+
 Checks not rerun
 ----------------
 
-* ``make pnr`` was not run as one target and does not pass. The control unit
-  passes every layout criterion. The target memory engine and the event unit
-  now route without DRC violations and meet setup and hold at both corners,
-  but the proof of their synthesized netlists against the sources gave no
-  answer within 20 minutes. The tracker ended detailed routing at full size
-  with 2,893 violations at the pins of its macros, and the initiator with
-  3 (router seed 2). The target front end was not laid out again. The
-  front end, ordering unit, tracker, atomic unit, counter unit, event unit
-  and host port are past 100,000 cells after synthesis and are laid out in
-  the reduced configuration. Of these, only the event unit has been laid
-  out. It routes with no DRC violation and meets setup and hold at both
-  corners, but its equivalence check gave no answer within 20 minutes. The
-  layout notes give the figures.
-* ``make gate-test`` passed on the netlists of commit ``6746038``, and nine
-  more top-level tests passed on the reduced block netlist of that commit.
-  Neither was run on the block as it is now. The other top-level
+* ``make pnr`` passes at ``052c6e4`` after ``make synth``, both run in a
+  fresh clone on 8 cores (see the layout notes for the figures and run
+  times). Its gate-level tests run the block netlist of ``make synth`` and
+  the reduced block netlist; nine more top-level tests passed on the reduced
+  block netlist of ``6746038`` and were not run again. The other top-level
   tests were not run on a netlist.
-* Layout, equivalence and the gate-level tests have not been rerun on the
-  units that other changes touch after the commits named in the layout notes.
-
-* The target front end, the target memory engine and the event unit were
-  synthesized alone after their arrays moved to one-port macros, but not
-  laid out or checked for equivalence, and ``make power`` was not rerun.
-  The macro counts and figures of the power notes are therefore those of
-  the earlier arrays.
+* ``make power`` was not rerun after the target front end, the target
+  memory engine and the event unit moved their arrays to one-port macros,
+  so the macro counts and figures of the power notes are those of the
+  earlier arrays.
 
 Failing tests
 -------------

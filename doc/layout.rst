@@ -106,7 +106,7 @@ Flow settings
      - 15 ps
      - keeps hold positive at the fast corner after the final extraction
 
-Three units take their own floorplan settings in the same file:
+Four units take their own floorplan settings in the same file:
 
 .. list-table::
    :header-rows: 1
@@ -126,9 +126,41 @@ Three units take their own floorplan settings in the same file:
      - 0.60
      - 8 µm beside, 3 µm above and below
      - one site on each side in detailed placement
+   * - ``trm_host_port``
+     - 35%
+     - 0.50
+     - 2 µm
+     - none
 
-The initiator is routed with router seed 2 (``OR_SEED``), as described in
-Results.
+The initiator is routed with router seed 2 (``OR_SEED``): with the default
+seed, an earlier netlist of it ended detailed routing with a short at one
+macro pin, which the final extraction refused.
+
+Hold padding of the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every port is timed against the virtual clock ``clk_ports``, which follows
+the clock tree (see Constraints). The tree reaches the registers at about
+205 ps at the fast corner and 380 ps to 450 ps at the slow one, and the
+virtual clock has one latency for both corners: its earliest value is the
+fast corner's arrival and its latest the slow corner's. A hold check at a
+port therefore launches at the earliest and captures at the latest
+latency, and the repair pads each port path by up to about 200 ps. The
+layout tool warns of this and names a timing mode for each corner as the
+way to give each corner its own latency; the stock flow times all corners
+in one mode, and this was not changed, so the ports are timed as before.
+
+In the host port, 4,779 endpoints missed hold after the clock tree, the
+worst at output ports such as the write data of its memory port. The flow's
+repair after the clock tree stops adding hold buffers at a fifth of the
+design, and at ``68e1de7`` that cap was reached in the clock tree step and
+again after global routing, and the routed unit missed hold by 21.8 ps at
+the slow corner and 130.5 ps at the fast one. For the host port alone, a
+hook after the clock tree step (``syn/pnr/hold_repair.tcl``) goes on with
+the same 15 ps hold margin up to 60% of the design in buffers, and the
+core is less full (35%, placement density 0.50) so that the buffers fit
+beside the pins. With the hook alone, global routing failed on congestion at
+the corner of the die that holds the pins and the read reorder macros.
 
 Synthesis for layout uses the libraries and the script of ``make synth``,
 with the layout constraints.
@@ -247,7 +279,8 @@ gate-top GATE_TEST=<name> GATE_SEED=<seed>``, and add ``-o gate-syn-small``
 to reuse the netlist of the last run.
 
 Both tests passed at commit ``68e1de7`` (``make synth``, then ``make
-gate-test``, in 5 minutes on 8 cores). The full-size block netlist had
+gate-test``, in 5 minutes on 8 cores), and again within ``make pnr`` at
+``052c6e4``, whose sources are the same. The full-size block netlist had
 1,725,953 cells; 25 control outputs were unknown before the reset and every
 control output was known for the 200 cycles after it. The reduced block
 netlist had 633,240 cells, and ``put_single`` completed its put with all four
@@ -295,13 +328,16 @@ they were not run again:
 Results
 -------
 
-Each unit below was run with ``make pnr-<unit>`` and the flow settings,
-constraints and scripts of commit ``6150e39`` of this branch. The column
-"Sources" gives the last commit that changed the unit's sources, the package
-or the common modules, and no unit had local changes. Area is the cell and
-macro area in square microns, without fillers and taps. Slack is in
-picoseconds. Cells are counted after synthesis and in the routed design,
-which adds the clock tree, hold buffers and repairs.
+``make synth`` and then ``make pnr`` were run at commit ``052c6e4`` in a
+fresh clone on 8 cores, and both passed: ``make synth`` in 10 minutes and
+``make pnr`` in 38 minutes, the gate-level tests included. The column
+"Sources" gives the last commit that changed the unit's sources, the
+package or the common modules; no unit had local changes. The host port's
+settings changed after ``68e1de7``; the other units' settings are those of
+earlier commits. Area is the cell and macro area in square microns,
+without fillers and taps. Slack is in picoseconds. Cells are counted after
+synthesis and in the routed design, which adds the clock tree, hold buffers
+and repairs.
 
 .. list-table::
    :header-rows: 1
@@ -311,7 +347,6 @@ which adds the clock tree, hold buffers and repairs.
      - Sources
      - Cells, synthesis
      - Cells, routed
-     - Macros
      - Area
      - Setup WC
      - Hold WC
@@ -322,178 +357,162 @@ which adds the clock tree, hold buffers and repairs.
      - Equivalence
    * - ``trm_ctrl``
      - full
-     - ``6d6ffdb``
-     - 1,699
-     - 2,897
+     - ``68e1de7``
+     - 1,685
+     - 2,892
+     - 340
+     - 1186.6
+     - 27.4
+     - 1441.3
+     - 13.6
      - 0
-     - 337
-     - 1157.9
-     - 27.6
-     - 1431.9
-     - 14.0
+     - 0
+     - proved
+   * - ``trm_initiator``
+     - full
+     - ``68e1de7``
+     - 35,076
+     - 48,788
+     - 9,680
+     - 403.0
+     - 16.6
+     - 659.9
+     - 14.6
+     - 0
+     - 0
+     - proved
+   * - ``trm_target_frontend``
+     - full
+     - ``68e1de7``
+     - 48,286
+     - 67,992
+     - 36,076
+     - 96.3
+     - 48.5
+     - 643.6
+     - 29.7
      - 0
      - 0
      - proved
    * - ``trm_target_memory``
      - full
-     - ``ea353da``
-     - 60,210
-     - 94,539
-     - 28
-     - 19,661
-     - 282.3
-     - 29.9
-     - 559.0
-     - 19.1
+     - ``68e1de7``
+     - 87,331
+     - 125,956
+     - 44,341
+     - 57.4
+     - 23.2
+     - 443.2
+     - 7.8
      - 0
      - 0
-     - no answer in 20 minutes
-   * - ``trm_event``
-     - full
-     - ``a023594``
-     - 70,555
-     - 80,431
-     - 6
-     - 12,394
-     - 442.6
-     - 45.4
-     - 670.9
-     - 22.3
-     - 0
-     - 0
-     - no answer in 20 minutes
-
-The control unit passes every criterion. Its equivalence took 10 s for the
-sources step and 3 s for the layout step.
-
-The target memory engine now routes with no DRC violation, where the first
-attempt ended with 2,631, and meets setup and hold at both corners. It fails
-on equivalence only. The layout step proved the routed netlist equal to the
-synthesized one in 23 s (run by hand with the job that the script had
-written, after the sources step had stopped), but the sources step ended
-without an answer (exit 2) when its budget of 1,200 s ran out, with 99,405
-compare points undecided. A longer budget and a check by submodule were not
-tried.
-
-The event unit routes with no DRC violation, where the first attempt ended
-with 665, and meets setup and hold at both corners. It too fails on
-equivalence only. The layout step proved the routed netlist equal to the
-synthesized one in 56 s (again run by hand), and the sources step ended
-without an answer after 1,200 s with 78,185 compare points undecided. In both
-units the hints of the synthesis stages were read as data only. The stuck
-step is therefore the proof of the synthesized netlist against the sources,
-which does not depend on layout.
-
-The event unit now has 103,660 cells after synthesis (``make
-synth-trm_event`` at ``15b8dbd``), past the limit of a full-size layout, so
-it is laid out in the reduced configuration. ``make pnr-trm_event`` at
-``f32eef6``, with the sources of ``cd8c7e2``, synthesized it to 22,966
-cells with no macros. It routes with no DRC violation and every net routed,
-and it meets setup and hold at both corners:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cells, routed
-     - Area
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-   * - 27,223
-     - 3,907
-     - 484.0
-     - 46.1
-     - 714.5
-     - 21.3
-
-It fails on equivalence only. The sources step ended without an answer
-(exit 2) when its budget ran out after 1,197 s, so the layout step was not
-run.
-
-The tracker (sources at ``ea353da``, 61,304 cells after synthesis, 113
-macros, 104 of them ``fakeregfile_128x64``) does not pass. Its detailed
-routing ended after four rounds with 2,893 violations, where the first
-attempt was stopped with 8,383, and the flow stopped there, so it has no
-timing, cell or area figures and no equivalence result. The run was resumed
-from global routing with ``make pnr-resume-trm_tracker`` after a first pass
-of the same settings had been stopped in its third routing iteration. Almost
-every violation lies at a macro's pin edge: via spacing on V4, line-end
-spacing on M4 and M5, and 244 shorts on M4. The router reports that they do
-not move and names too many wires over the macros as the cause. The macros
-fill 24% of the core at 30% utilization. A larger die with wider channels
-between the macros was not tried. The tracker now has 245,154 cells after
-synthesis (``make synth-trm_tracker`` at ``15b8dbd``), past the limit of a
-full-size layout, so it is laid out in the reduced configuration, which has
-not been run.
-
-The initiator (sources at ``6d6ffdb``, now 35,068 cells after synthesis,
-with 17 macros) does not pass. With the router's default seed, its detailed
-routing ended after 20 rounds with 7 violations at the pins of one macro, one
-of them a short, and the final extraction refused the shorted net, so that
-run has no timing figures. The detailed route was then run again from the
-same global route with ``OR_SEED=2`` (``make pnr-resume-trm_initiator``, with
-the routed results removed first), which ``config.mk`` now sets for this
-unit. It ended after eight rounds with 3 spacing violations at the pins of
-one macro and no short, and it meets timing with every net routed:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cells, routed
-     - Macros
-     - Area
-     - Setup WC
-     - Hold WC
-     - Setup BC
-     - Hold BC
-     - Router DRC
-     - Unrouted nets
-   * - 47,785
-     - 17
-     - 9,593
-     - 160.6
-     - 29.5
-     - 620.6
-     - 17.1
-     - 3
-     - 0
-
-Its equivalence was run with a budget of 480 s per step (``EQ_BUDGET_S=480``)
-to end in the time left, and the sources step ended without an answer, so
-the layout step was not run. The first attempt had proved the initiator at an
-earlier commit, when it had 22,236 cells.
-
-The other units were not laid out again on this branch. The first attempt
-laid out the target front end at an earlier commit, and its reports are not
-in this build. ``make pnr`` therefore fails until every
-unit below has been run:
-
-.. list-table::
-   :header-rows: 1
-
-   * - Unit
-     - Layout size
-     - State
-   * - ``trm_target_frontend``
-     - full
-     - passed layout in the first attempt, equivalence gave no answer, not
-       run again
-   * - ``trm_counter``
-     - reduced
-     - not run in the reduced configuration. At full size it was
-       synthesized for layout (48,193 cells, 208 ``fakeregfile_128x64``
-       macros) before its slot state and queues moved to flops, and that
-       layout stopped in placement for lack of time.
-   * - ``trm_host_port``
-     - reduced
-     - not run, 136,322 cells at full size
+     - proved
    * - ``trm_atomic``
      - reduced
-     - not run
+     - ``68e1de7``
+     - 91,854
+     - 105,529
+     - 16,372
+     - 479.3
+     - 38.4
+     - 687.7
+     - 25.8
+     - 0
+     - 0
+     - proved
    * - ``trm_ordering``
      - reduced
-     - not run
+     - ``68e1de7``
+     - 62,021
+     - 85,391
+     - 11,211
+     - 216.6
+     - 39.7
+     - 625.4
+     - 17.1
+     - 0
+     - 0
+     - proved
    * - ``trm_frontend``
      - reduced
-     - not run
+     - ``68e1de7``
+     - 45,191
+     - 59,895
+     - 9,932
+     - 423.1
+     - 38.5
+     - 729.3
+     - 13.9
+     - 0
+     - 0
+     - proved
+   * - ``trm_tracker``
+     - reduced
+     - ``68e1de7``
+     - 131,388
+     - 160,926
+     - 32,157
+     - 345.3
+     - 28.2
+     - 606.7
+     - 8.7
+     - 0
+     - 0
+     - proved
+   * - ``trm_counter``
+     - reduced
+     - ``68e1de7``
+     - 73,701
+     - 88,366
+     - 15,277
+     - 57.0
+     - 50.1
+     - 602.1
+     - 17.2
+     - 0
+     - 0
+     - proved
+   * - ``trm_event``
+     - reduced
+     - ``68e1de7``
+     - 22,714
+     - 26,488
+     - 3,865
+     - 550.5
+     - 38.8
+     - 748.4
+     - 15.1
+     - 0
+     - 0
+     - proved
+   * - ``trm_host_port``
+     - reduced
+     - ``68e1de7``
+     - 93,061
+     - 140,357
+     - 30,374
+     - 128.1
+     - 52.8
+     - 488.6
+     - 19.5
+     - 0
+     - 0
+     - proved
+
+Every unit routes with no DRC violation and every net routed, and meets
+setup and hold at both corners. The least margins are the fast corner's
+hold slack of the target memory engine (7.8 ps) and of the tracker
+(8.7 ps), above the zero that the check asks for. The ordering unit, the
+front end and the tracker miss 2.5 ns in their layout synthesis, under the
+layout constraints and at the reduced size, by 7.9 ps, 112.2 ps and 63.0 ps,
+which the flow's repairs after placement recover.
+
+The proof of each routed netlist took 2 s to 68 s for the sources step and
+1 s to 13 s for the layout step. Before ``68e1de7`` the sources step ended
+without an answer on every unit but the control unit (see Equivalence
+check).
+
+The gate-level tests of the same run passed as described in Gate-level
+tests: the full-size block netlist of ``make synth`` (1,725,953 cells) left
+reset with every control output known, and ``put_single`` passed on the
+reduced block netlist (633,240 cells).

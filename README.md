@@ -95,18 +95,19 @@ Synthesis of the whole block at 2.5 ns on the ASAP7 slow corner (`make
 synth`) is described, with its slack per unit, in
 [doc/synthesis.rst](doc/synthesis.rst). In the latest unit runs recorded
 there, every unit meets 2.5 ns alone, and the front end, ordering unit,
-target front end, target memory engine and counter unit keep less than
-200 ps of margin, as the known issues list. The block meets 2.5 ns by
-53.2 ps, with its reset release timed.
-Layout runs unit by unit from one configuration and SDC. The control unit,
-initiator, target front end and target memory engine, each under 100,000
-cells after synthesis, are laid out at full size, and the other seven units
-in the reduced configuration. Only the control unit passes every layout
-criterion. Of the reduced layouts only the event unit's has been run, and
-it routes clean and meets timing at both corners, but its equivalence
-check gave no answer. The layout notes give the figures of the others,
-which were taken before their arrays and the post and release path changed
-([doc/layout.rst](doc/layout.rst)).
+target front end, target memory engine, counter unit and host port keep
+less than 200 ps of margin, as the known issues list. The block meets
+2.5 ns by 51.7 ps, with its reset release timed.
+Layout runs unit by unit from one configuration and SDC (`make pnr`, after
+`make synth`). The control unit, initiator, target front end and target
+memory engine, each under 100,000 cells after synthesis, are laid out at
+full size, and the other seven units in the reduced configuration
+(`TRM_SMALL`); the block's top module, which adds only the reset
+synchronizer, the clock gates and the wake logic, is not laid out on its
+own. Every unit routes with no DRC violation and every net routed, meets
+setup and hold at the slow and fast corners, and its routed netlist is
+proved equal to its sources; the gate-level reset and `put_single` tests
+pass ([doc/layout.rst](doc/layout.rst)).
 
 ## Layout
 
