@@ -466,10 +466,11 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
-* ``make ci`` took 1,913 s on 8 cores in a fresh clone (the test plan gives
-  the steps), just over the half hour aimed at. With 234 minutes of CPU time
-  it would take about 117 minutes on 2 cores at best, close to the two hours
-  allowed there, which was not measured.
+* ``make ci`` took 1,913 s on 8 cores in a fresh clone at d478f16 and
+  2,016 s at fd28788 (the test plan gives the steps), just over the half
+  hour aimed at. With 234 and 241 minutes of CPU time it would take about
+  117 and 121 minutes on 2 cores at best, at the two hours allowed there
+  and not well under them, which was not measured.
 * The simulator's time for one test depends on other work of the machine far
   more than its CPU time suggests. ``replay_fenced_rate`` took 34 s of wall
   time with little other work, 100 s to 303 s with load averages of 24 to 47
