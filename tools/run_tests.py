@@ -254,6 +254,8 @@ class Poppy:
         self.cache = out_dir / "cache"
         self.shared = set()
         self.ready = {}
+        self.remaining = {}
+        self.lock = threading.Lock()
         self.builds = {}
         self.seconds = {}
         self.cpu = {}
@@ -276,6 +278,7 @@ class Poppy:
             if not test.random_init:
                 counts[self.build_key(test)] = counts.get(self.build_key(test), 0) + 1
         self.shared = {key for key, count in counts.items() if count > 1}
+        self.remaining = {key: counts[key] for key in self.shared}
         self.ready = {key: threading.Event() for key in self.shared}
         if self.shared:
             # Start from an empty cache, so no run can take a model of other sources
@@ -286,6 +289,34 @@ class Poppy:
 
     def build_cache(self, key):
         return self.cache / hashlib.sha1(repr(key).encode()).hexdigest()[:8]
+
+    def keep_code(self, key, cache):
+        """Hand the code that a run compiled on to the later runs of its
+        configuration, where it holds more than what the build has."""
+        build = self.build_cache(key)
+        with self.lock:
+            for code in cache.glob("*.link"):
+                kept = build / code.name
+                if kept.is_file() and kept.stat().st_size >= code.stat().st_size:
+                    continue
+                # The simulator writes a new file rather than change one in
+                # place, so a link is enough
+                spare = build / (code.name + ".new")
+                spare.unlink(missing_ok=True)
+                try:
+                    os.link(code, spare)
+                except OSError:
+                    shutil.copy2(code, spare)
+                os.replace(spare, kept)
+
+    def release(self, key):
+        """Delete a configuration's build once its last test has run, so that the
+        builds of a whole run never sit on the disk together."""
+        with self.lock:
+            self.remaining[key] -= 1
+            last = self.remaining[key] == 0
+        if last:
+            shutil.rmtree(self.build_cache(key), ignore_errors=True)
 
     def run_cache(self, test):
         """Give a run its own cache folder with links to its configuration's build."""
@@ -299,12 +330,18 @@ class Poppy:
                 shutil.copy2(entry, folder / entry.name)
         return folder
 
+    def thread_options(self):
+        # Cap the simulator's compile threads at the run's share of the cores
+        # too, because runs that each compile on every core were seen to take
+        # up to twice the CPU time of runs with one compile thread
+        return ["--threads", str(self.threads), "--build-threads", str(self.threads)]
+
     def command(self, test, status_file, time_limit, cache):
         # The cache entry depends on every option but the seed, the status
         # file, the cache folder and the plusargs, so the build and the runs
         # give the same ones
         command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
-        command += ["--threads", str(self.threads), "--cache", str(cache)]
+        command += self.thread_options() + ["--cache", str(cache)]
         command += ["-timeout", str(time_limit), "--status", str(status_file)]
         return command + test.defines + test.params
 
@@ -344,32 +381,44 @@ class Poppy:
         status_file.unlink(missing_ok=True)
         key = self.build_key(test)
         if key in self.shared:
-            # Wait for the build, which was handed to the pool before this test
-            self.ready[key].wait()
-            reason, build_log = self.builds.get(key, ("not built", None))
-            if reason == "no build":
-                log.write_text(f"build log: {os.path.relpath(build_log, ROOT)}\n" + build_log.read_text(errors="replace"))
-                return log, 1, reason
-            # Give each run a folder of its own, because every run writes the
-            # code that it compiles while it runs into its cache folder, and two
-            # runs that shared one folder were seen to take two to three times
-            # the CPU time of runs with a folder each
-            cache = self.run_cache(test)
-            command = self.command(test, status_file, POPPY_TIME_LIMIT, cache) + ["--seed", str(test.seed)]
-        else:
-            cache = None
-            command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
-            command += ["--seed", str(test.seed), "--threads", str(self.threads)]
-            command += ["--status", str(status_file)]
-            command += test.defines + test.params
-            if test.random_init:
-                command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
+            try:
+                return self.run_shared(test, key, log, status_file)
+            finally:
+                self.release(key)
+        command = ["poppy", "sim", "-f", test.file_list, "--top", test.top]
+        command += ["--seed", str(test.seed)] + self.thread_options()
+        command += ["--status", str(status_file)]
+        command += test.defines + test.params
+        if test.random_init:
+            command += [f"--two-state=random:{test.seed}", "--two-state-module", test.random_init]
+        return self.run_command(test, command, log, status_file, None)
+
+    def run_shared(self, test, key, log, status_file):
+        # Wait for the build, which was handed to the pool before this test
+        self.ready[key].wait()
+        reason, build_log = self.builds.get(key, ("not built", None))
+        if reason == "no build":
+            log.write_text(f"build log: {os.path.relpath(build_log, ROOT)}\n" + build_log.read_text(errors="replace"))
+            return log, 1, reason
+        # Give each run a folder of its own, because every run writes the
+        # code that it compiles while it runs into its cache folder, and two
+        # runs that shared one folder were seen to take two to three times
+        # the CPU time of runs with a folder each
+        cache = self.run_cache(test)
+        command = self.command(test, status_file, POPPY_TIME_LIMIT, cache) + ["--seed", str(test.seed)]
+        return self.run_command(test, command, log, status_file, cache, key)
+
+    def run_command(self, test, command, log, status_file, cache, key=None):
         command += [f"+testname={test.name}"] + test.plusargs
         started = time.monotonic()
-        status, timed_out, self.cpu[test.name] = run_measured(command, log, test.wall_seconds)
+        try:
+            status, timed_out, self.cpu[test.name] = run_measured(command, log, test.wall_seconds)
+            if cache is not None and status == 0 and not timed_out:
+                self.keep_code(key, cache)
+        finally:
+            if cache is not None:
+                shutil.rmtree(cache, ignore_errors=True)
         self.seconds[test.name] = time.monotonic() - started
-        if cache is not None:
-            shutil.rmtree(cache, ignore_errors=True)
         if timed_out:
             return log, status, f"no finish within {test.wall_seconds} s"
 
