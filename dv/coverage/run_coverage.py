@@ -21,8 +21,10 @@ from run_tests import (ListError, estimate_times, judge, parse_expected_failures
                        read_times, run_logged, write_times)
 
 VERILATOR = "verilator"
+# Join the C++ of a model into at most 16 files, because the reduced top-level
+# model compiled with a third less CPU time that way than in its 249 files
 BUILD_OPTIONS = ["--main", "--exe", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                 "--coverage-line", "--coverage-user", "--x-initial", "unique"]
+                 "--coverage-line", "--coverage-user", "--x-initial", "unique", "--output-groups", "16"]
 PLAN_NAME = "plan.json"
 MAKEFILE_NAME = "runs.mk"
 TIMES_NAME = "times.txt"
@@ -80,7 +82,8 @@ def children_cpu():
 
 
 def build_stamp(build):
-    return shlex.join(build["command"]) + f"\nC++ {build['opt']}, initial code {build['opt_slow']}\n"
+    return (shlex.join(build["command"]) + f"\nC++ {build['opt']}, initial code {build['opt_slow']}, "
+            f"library {build['opt_global']}\n")
 
 
 def write_plan(tests, out_dir, args):
@@ -116,6 +119,7 @@ def write_plan(tests, out_dir, args):
             "label": build_label(key),
             "opt": args.opt_fast if run_seconds[key] >= args.fast_above else args.opt,
             "opt_slow": args.opt,
+            "opt_global": args.opt_fast,
             "top": top,
             "path_seconds": path[key],
             "command": [VERILATOR] + BUILD_OPTIONS + ["--top-module", top, "-f", file_list]
@@ -142,21 +146,26 @@ def write_plan(tests, out_dir, args):
     # List every build and run by the longest path that starts with it, because
     # make starts the ready targets in this order. A run that waits for its
     # build is passed over until the build is done.
-    targets = [(build["path_seconds"], f"{out}/builds/{name}/sim") for name, build in plan["builds"].items()]
+    # Name each build folder by its full path, as Verilator's dependency file
+    # does, so that a changed source makes the model out of date
+    builds_dir = (out_dir / "builds").resolve()
+    targets = [(build["path_seconds"], f"{builds_dir}/{name}/sim") for name, build in plan["builds"].items()]
     targets += [(run["path_seconds"], f"{out}/{test}.result") for test, run in plan["tests"].items()]
     targets = [target for _, target in sorted(targets, key=lambda t: -t[0])]
     lines.append("all: " + " ".join(targets))
     lines.append("")
 
-    # Compile Verilator's own library once, on a one-line model with the same options
+    # Compile Verilator's own library once, on a small model with the same
+    # options and a delay, so that the library's timing part is built too
     runtime = f"{out}/builds/runtime"
     (out_dir / "builds").mkdir(parents=True, exist_ok=True)
     runtime_source = out_dir / "builds" / "coverage_runtime.sv"
-    runtime_source.write_text("module coverage_runtime;\n  initial $finish;\nendmodule\n")
+    runtime_source.write_text("module coverage_runtime;\n  initial begin\n    #1;\n    $finish;\n  end\nendmodule\n")
     runtime_command = [VERILATOR] + BUILD_OPTIONS + ["--top-module", "coverage_runtime", "-Mdir", runtime,
                                                      "-o", "sim", f"{out}/builds/coverage_runtime.sv"]
+    runtime_command += shlex.split(args.build_flags)
     runtime_stamp = out_dir / "builds" / "runtime.command"
-    stamp = build_stamp({"command": runtime_command, "opt": args.opt_fast, "opt_slow": args.opt})
+    stamp = build_stamp({"command": runtime_command, "opt": args.opt_fast, "opt_slow": args.opt, "opt_global": args.opt_fast})
     if not runtime_stamp.is_file() or runtime_stamp.read_text() != stamp:
         shutil.rmtree(out_dir / "builds" / "runtime", ignore_errors=True)
         runtime_stamp.write_text(stamp)
@@ -174,7 +183,7 @@ def write_plan(tests, out_dir, args):
         "",
     ]
     for name, build in plan["builds"].items():
-        folder = f"{out}/builds/{name}"
+        folder = f"{builds_dir}/{name}"
         log = f"{folder}.log"
         top = build["top"]
 
@@ -189,13 +198,15 @@ def write_plan(tests, out_dir, args):
             f"\t@python3 {this} --out {out} --build-seconds {args.build_seconds} --generate {name}",
             "",
             f"{folder}/sim: {folder}/V{top}.mk {runtime}/sim",
-            f"\t@cp -p {runtime}/verilated*.o {folder}/",
+            # Copy the library with new times, because Verilator's makefile
+            # builds it again where it is older than the model's makefile
+            f"\t@cp {runtime}/verilated*.o {folder}/",
             f"\t@python3 {this} --out {out} --build-seconds {args.build_seconds} --compile {name} --make \"$(MAKE)\"",
             "",
         ]
     for name, test in plan["tests"].items():
         lines += [
-            f"{out}/{name}.result: {out}/builds/{test['build']}/sim",
+            f"{out}/{name}.result: {builds_dir}/{test['build']}/sim",
             f"\t@python3 {this} --out {out} --run {name}",
             "",
         ]
@@ -235,7 +246,7 @@ def compile_model(out_dir, name, seconds, make):
     folder = out_dir / "builds" / name
     log = folder.with_suffix(".log")
     command = shlex.split(make) + ["--no-print-directory", "-C", str(folder), "-f", f"V{build['top']}.mk"]
-    command += [f"OPT_FAST={build['opt']}", f"OPT_SLOW={build['opt_slow']}", f"OPT_GLOBAL={build['opt']}", "sim"]
+    command += [f"OPT_FAST={build['opt']}", f"OPT_SLOW={build['opt_slow']}", f"OPT_GLOBAL={build['opt_global']}", "sim"]
     started = time.monotonic()
     status, timed_out = run_logged(command, log, seconds)
     if status != 0 or timed_out:
@@ -243,6 +254,12 @@ def compile_model(out_dir, name, seconds, make):
         print_now(f"FAIL build {build['label']} (C++ compile "
                   f"{f'passed {seconds} s' if timed_out else f'exited {status}'}, see {os.path.relpath(log)})")
         return 1
+    # Keep the model and what make needs to tell whether it is current, and
+    # delete the C++ and object files, which take most of the disk of a run
+    kept = {"sim", f"V{build['top']}.mk", f"V{build['top']}__ver.d", f"V{build['top']}__verFiles.dat"}
+    for entry in folder.iterdir():
+        if entry.name not in kept and entry.suffix in (".o", ".a", ".cpp", ".h", ".d", ".gch", ".fast", ".slow"):
+            entry.unlink(missing_ok=True)
     cpu_file = out_dir / "builds" / f"{name}.cpu"
     cpu = children_cpu() + (float(cpu_file.read_text()) if cpu_file.is_file() else 0.0)
     cpu_file.write_text(f"{cpu:.1f}\n")
