@@ -466,23 +466,21 @@ Targets missed
   broke 2.5 ns, and the power notes explain why no arrangement of these
   macros reaches 5%. The figures of the design predate the full-load run
   that loads the target side.
-* ``make ci`` took 1,913 s on 8 cores in a fresh clone at d478f16 and
-  2,016 s at fd28788 (the test plan gives the steps), just over the half
-  hour aimed at. With 234 and 241 minutes of CPU time it would take about
-  117 and 121 minutes on 2 cores at best, at the two hours allowed there
-  and not well under them, which was not measured.
 * The simulator's time for one test depends on other work of the machine far
   more than its CPU time suggests. ``replay_fenced_rate`` took 34 s of wall
   time with little other work, 100 s to 303 s with load averages of 24 to 47
-  on 8 cores, and 643 s in the last whole ``make ci``. Compiled code is written
-  into the cache folder while a test runs, and the runs' wall-clock limits
-  allow for this only by a factor of two.
+  on 8 cores, and 643 s in a whole ``make ci`` before the tests shared their
+  compiled code. The runs' wall-clock limits allow for this only by a factor
+  of two.
 * Compiling the reduced top-level coverage model with ``-O1`` did not finish
   one file of its initial values (``trm_rma__17__Slow.cpp``, 4.5 MB) within
   20 minutes, so that model's initial and rarely run code stays at ``-O0``
   while its evaluation code is compiled at ``-O1``. The other coverage models
-  stay at ``-O0``, and the rule that picks the model by its tests' time in
-  the simulator was not tried on a whole coverage run.
+  stay at ``-O0``. In the whole coverage runs at 51c2c86 and ecfab6f the
+  rule that picks the model by its tests' time in the simulator chose only
+  the reduced top-level model, and two unit models whose coverage runs take
+  longest (the initiator's ``trm_initiator_ahead_reuse`` and
+  ``trm_initiator_idle_latency``, about 96 s each) stay at ``-O0``.
 
 * The target memory engine's ten 256 x 256 macros take about 32,800 square
   microns with their halos, against about 13,000 for the 28 register files

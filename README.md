@@ -45,7 +45,7 @@ What is not built yet, and every test that fails, is listed in
 
 | Command | What it runs |
 | --- | --- |
-| `make ci` | lint, test, elab, coverage, formal and mutants in turn, each to its end (CI runs this command) |
+| `make ci` | lint, test, elab, coverage, formal and mutants in turn, each to its end (CI runs it through `.ci/run`, which first checks for 6 GB of free disk) |
 | `make lint` | Verilator `-Wall` and slang on the full and the reduced configuration |
 | `make test` | every unit and top-level test and the measurements, in the simulator, with one compile per testbench configuration and the slowest tests first |
 | `make elab` | the synthesis tool's elaboration check for latches, loops and undriven or multiply driven nets |
